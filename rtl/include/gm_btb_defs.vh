@@ -1,0 +1,3 @@
+// btb metadata and checkpoint widths
+localparam integer GM_BTB_META_W = 48;
+localparam integer GM_BTB_SNAP_W = 512;
