@@ -5,16 +5,16 @@ ${GM_ROOT}/rtl/common/gm_ram_sp.v
 ${GM_ROOT}/rtl/common/gm_ram_sp_flops.v
 ${GM_ROOT}/rtl/common/gm_ram_sp_tiled.v
 ${GM_ROOT}/rtl/common/gm_ram_1r1w.v
-${GM_ROOT}/rtl/cfg/gm_cfg.v
-${GM_ROOT}/rtl/iag/gm_iag.v
-${GM_ROOT}/rtl/ftq/gm_ftq.v
-${GM_ROOT}/rtl/ghm/gm_ghm.v
-${GM_ROOT}/rtl/ras/gm_ras.v
-${GM_ROOT}/rtl/cbp/gm_cbp.v
-${GM_ROOT}/rtl/btb/gm_btb.v
-${GM_ROOT}/rtl/ijp/gm_ijp.v
-${GM_ROOT}/rtl/dip/gm_dip.v
-${GM_ROOT}/rtl/icache/gm_icache.v
-${GM_ROOT}/rtl/itlb/gm_itlb.v
-${GM_ROOT}/rtl/align/gm_align.v
+-f ${GM_ROOT}/rtl/cfg/gm_cfg.f
+-f ${GM_ROOT}/rtl/iag/gm_iag.f
+-f ${GM_ROOT}/rtl/ftq/gm_ftq.f
+-f ${GM_ROOT}/rtl/ghm/gm_ghm.f
+-f ${GM_ROOT}/rtl/ras/gm_ras.f
+-f ${GM_ROOT}/rtl/cbp/gm_cbp.f
+-f ${GM_ROOT}/rtl/btb/gm_btb.f
+-f ${GM_ROOT}/rtl/ijp/gm_ijp.f
+-f ${GM_ROOT}/rtl/dip/gm_dip.f
+-f ${GM_ROOT}/rtl/icache/gm_icache.f
+-f ${GM_ROOT}/rtl/itlb/gm_itlb.f
+-f ${GM_ROOT}/rtl/align/gm_align.f
 ${GM_ROOT}/rtl/top/gm_ifu.v

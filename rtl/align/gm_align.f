@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/align/gm_align.v

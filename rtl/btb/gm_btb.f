@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/btb/gm_btb.v

@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/cbp/gm_cbp.v

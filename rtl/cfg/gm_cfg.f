@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/cfg/gm_cfg.v

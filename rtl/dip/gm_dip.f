@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/dip/gm_dip.v

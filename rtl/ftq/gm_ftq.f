@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/ftq/gm_ftq.v

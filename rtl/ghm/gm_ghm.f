@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/ghm/gm_ghm.v

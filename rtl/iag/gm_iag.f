@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/iag/gm_iag.v

@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/icache/gm_icache.v

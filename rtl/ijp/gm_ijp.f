@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/ijp/gm_ijp.v

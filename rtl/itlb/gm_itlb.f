@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/itlb/gm_itlb.v

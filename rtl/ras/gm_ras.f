@@ -1,0 +1,1 @@
+${GM_ROOT}/rtl/ras/gm_ras.v
