@@ -1,0 +1,583 @@
+Gemmi-IFU interface specification
+==================================
+
+Gemmi-IFU fetches instructions for an 8-wide RV64GC out-of-order core. It predicts one fetch
+block of up to 32 bytes per cycle, queues the predictions in a fetch target queue (FTQ),
+translates and fetches each block from a 64 KB instruction cache, and hands up to eight
+instructions per cycle to decode. The back end tells it about resolved control transfers,
+commits and serializing instructions. Misses go to L2 over an AXI4 read master and
+translation misses go to the core's page walker.
+
+This document specifies what is seen at the ports of ``gm_ifu`` and in its registers. It is
+the reference for the testbench.
+
+Clock, reset and parameters
+---------------------------
+
+The block has one clock, ``clk``, specified at 400 MHz, and one active-low asynchronous
+reset, ``rst_n``. Reset is asserted asynchronously and released two rising edges after
+``rst_n`` goes high. Because there is one clock domain, a reset always resets the whole block.
+
+While the block is in reset no port accepts a transfer: ``gm_ifu_dec_valid``,
+``gm_ifu_ar_valid`` and ``gm_ifu_ptw_req_valid`` are low, ``gm_ifu_pready`` is low,
+``gm_ifu_r_ready`` is low, and the resolve, commit, serializing and walker response inputs
+are ignored. Outstanding AXI reads and walks are forgotten, so the testbench must not return
+responses that were requested before the reset. After reset the block fetches from
+``gm_ifu_reset_pc`` in machine mode with translation off (Bare), with every predictor
+structure and the cache empty and every enable set.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``BTB_ENTRIES``
+     - 4096
+     - 1024 to 8192, power of two
+     - BTB entries over both ways
+   * - ``FTQ_ENTRIES``
+     - 32
+     - 8 to 64, power of two
+     - FTQ entries; FTQ indices are ``log2(FTQ_ENTRIES)`` bits wide (``W`` below)
+   * - ``RAS_ENTRIES``
+     - 32
+     - 8 to 64, power of two
+     - return stack entries
+   * - ``IC_WAYS``
+     - 4
+     - 2 to 8
+     - cache ways; each way holds 256 sets of 64-byte lines
+
+Fetch blocks
+------------
+
+A fetch block starts at any halfword address, covers at most 32 bytes and never crosses a
+64-byte line, so it never crosses a page. Its limit is the lower of start + 32 and the end of
+the line. A block ends at the first of these: a control transfer predicted taken, the control
+transfer that the fetch-block policy makes its last, or its limit.
+
+Each block has two slots for control transfers. Under the default policy (bypass one not-taken
+branch) the first conditional branch of a block occupies slot 0, and the block ends at its
+next control transfer, which occupies slot 1. A block whose first control transfer is not a
+conditional branch has slot 0 empty. Under the other policy (no bypass) a block ends at its
+first control transfer, which occupies slot 1.
+
+Offsets are counted in halfwords from the block start (0 to 15). The offset of an instruction
+is the offset of its last halfword. A 32-bit instruction that straddles a block end belongs to
+the later block, whose start is the earlier block's limit. Its offset is 0 in the later block
+and its PC is the later block's start minus 2. This can happen only when the earlier block
+falls through to its limit, and it can happen at a line end and at a page end.
+
+Control transfers are classified as follows (``x1`` and ``x5`` are link registers).
+
+.. list-table:: Control-transfer types
+   :header-rows: 1
+
+   * - Type
+     - Instructions
+     - Stack action
+   * - conditional
+     - ``beq``, ``bne``, ``blt``, ``bge``, ``bltu``, ``bgeu``, ``c.beqz``, ``c.bnez``
+     - none
+   * - jump
+     - ``jal`` with rd not a link register, ``c.j``
+     - none
+   * - call
+     - ``jal`` with rd a link register
+     - push the address after the call
+   * - return
+     - ``jalr`` with rs1 a link register and rd not a link register, ``c.jr`` with rs1 a link register
+     - pop
+   * - indirect jump
+     - any other ``jalr`` with rd not a link register, any other ``c.jr``
+     - none
+   * - indirect call
+     - ``jalr`` with rd a link register (whatever rs1 is), ``c.jalr``
+     - push the address after the call
+
+Decode port
+-----------
+
+The decode port presents up to eight instructions per cycle in program order. Lanes are
+filled from lane 0, so ``gm_ifu_dec_valid`` is always of the form ``0...01...1``. When
+``gm_ifu_dec_ready`` is high at a rising edge, decode takes every valid lane. The lanes and
+their fields must stay unchanged while they are valid and not taken, unless a redirect
+squashes them.
+
+.. list-table:: Decode port
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``gm_ifu_dec_valid``
+     - out
+     - 8
+     - lane valid
+   * - ``gm_ifu_dec_ready``
+     - in
+     - 1
+     - decode takes all valid lanes
+   * - ``gm_ifu_dec_pc``
+     - out
+     - 8 x 64
+     - instruction address (lane i in bits ``64*i+63:64*i``)
+   * - ``gm_ifu_dec_instr``
+     - out
+     - 8 x 32
+     - instruction bits; a compressed instruction is in bits 15:0 with bits 31:16 zero
+   * - ``gm_ifu_dec_rvc``
+     - out
+     - 8
+     - the instruction is compressed
+   * - ``gm_ifu_dec_ftq_idx``
+     - out
+     - 8 x W
+     - FTQ entry of the block that holds the instruction
+   * - ``gm_ifu_dec_offset``
+     - out
+     - 8 x 4
+     - offset of the instruction in its block
+   * - ``gm_ifu_dec_slot_valid``
+     - out
+     - 8
+     - the instruction is a control transfer in one of its block's slots
+   * - ``gm_ifu_dec_slot``
+     - out
+     - 8
+     - that slot (0 or 1)
+   * - ``gm_ifu_dec_pred_taken``
+     - out
+     - 8
+     - the instruction is its block's predicted taken exit
+   * - ``gm_ifu_dec_pred_target``
+     - out
+     - 8 x 64
+     - predicted address of the next instruction: the exit's target, or PC plus length
+   * - ``gm_ifu_dec_exc``
+     - out
+     - 8
+     - the lane carries a fetch exception instead of an instruction
+   * - ``gm_ifu_dec_exc_cause``
+     - out
+     - 4
+     - 1 for instruction access fault, 12 for instruction page fault
+   * - ``gm_ifu_dec_exc_tval``
+     - out
+     - 64
+     - faulting address
+
+The 56-bit internal address is extended to 64 bits by the translation mode in effect. In Bare
+mode (and in machine mode) it is zero-extended. Under Sv39 it is sign-extended from bit 38
+and under Sv48 from bit 47.
+
+Every instruction of a block is delivered at most once per epoch, and the blocks of one
+epoch are delivered in the order of their FTQ entries. The predicted exit of a block is the
+only instruction with ``gm_ifu_dec_pred_taken`` set, and the first instruction of the next
+delivered block (in the same epoch) is at its ``gm_ifu_dec_pred_target``. A block that falls
+through continues at the address after its last instruction.
+
+Fetch exceptions
+^^^^^^^^^^^^^^^^
+
+A fetch exception is delivered as a lane with ``gm_ifu_dec_exc`` set. It is the last valid
+lane of its cycle, it carries the PC of the instruction that could not be fetched, and after
+it the block delivers nothing until the next redirect.
+
+.. list-table:: Fetch exceptions
+   :header-rows: 1
+
+   * - Condition
+     - Cause
+     - PC and tval
+   * - Translation fault (page fault response, or an X, A or U check failing)
+     - 12
+     - PC of the instruction; tval equal to PC
+   * - Walker access fault
+     - 1
+     - PC; tval equal to PC
+   * - AXI response other than OKAY for the line
+     - 1
+     - PC of the first instruction of the block that needs the line; tval equal to PC
+   * - Non-canonical address under Sv39 or Sv48 (bits 63 to 38, or 63 to 47, not all equal)
+     - 12
+     - the full 64-bit address as PC and as tval
+   * - Address with a bit above 55 set in Bare mode or machine mode
+     - 1
+     - the full 64-bit address as PC and as tval
+   * - 32-bit instruction straddling into a page whose translation faults
+     - 12 or 1
+     - PC of the instruction (the first page); tval is the start address of the second page
+
+Resolve port
+------------
+
+The back end reports resolved control transfers and replays on two lanes. Lane 0 is older
+than lane 1 when both are valid. Every conditional branch, indirect jump, indirect call and
+return must be resolved once, and a mispredict or refetch may be reported for any instruction.
+
+.. list-table:: Resolve port (two lanes)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``gm_ifu_res_valid``
+     - 2
+     - lane valid
+   * - ``gm_ifu_res_ftq_idx``
+     - 2 x W
+     - FTQ entry of the instruction
+   * - ``gm_ifu_res_offset``
+     - 2 x 4
+     - offset of the instruction in its block
+   * - ``gm_ifu_res_slot``
+     - 2
+     - slot of the instruction, as delivered
+   * - ``gm_ifu_res_kind``
+     - 2 x 2
+     - 0 resolved as predicted, 1 mispredict, 2 refetch
+   * - ``gm_ifu_res_taken``
+     - 2
+     - resolved direction
+   * - ``gm_ifu_res_target``
+     - 2 x 64
+     - resolved target when taken
+
+A mispredict redirects fetch to the resolved outcome of the instruction. The instructions
+of the block up to and including the mispredicted instruction stay delivered. If the
+corrected block continues within the same block (a slot 0 branch that resolves not taken),
+the rest of the block is delivered next, under the same FTQ index, and then the blocks that
+follow it.
+
+A refetch (a back-end flush that replays from an instruction) restarts fetch at the named
+instruction. That instruction and everything after it in program order are delivered again
+in a new epoch. The prediction side is not disturbed.
+
+Commit port
+-----------
+
+The back end commits whole blocks in order, up to two per cycle, and the block never stalls
+a commit. A block is committed when all of its delivered instructions have retired.
+
+.. list-table:: Commit port
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``gm_ifu_cmt_valid``
+     - 2
+     - lane valid; lane 0 is older
+   * - ``gm_ifu_cmt_ftq_idx``
+     - 2 x W
+     - FTQ entry committed
+   * - ``gm_ifu_cmt_count``
+     - 2 x 5
+     - instructions retired from that block
+   * - ``gm_ifu_ser_valid``
+     - 1
+     - a serializing instruction commits
+   * - ``gm_ifu_ser_ftq_idx``
+     - W
+     - its FTQ entry
+   * - ``gm_ifu_ser_offset``
+     - 4
+     - its offset in the block
+   * - ``gm_ifu_ser_pc``
+     - 64
+     - restart address
+   * - ``gm_ifu_ser_priv``
+     - 2
+     - privilege level from the restart on (0 U, 1 S, 3 M)
+   * - ``gm_ifu_ser_satp_mode``
+     - 4
+     - satp MODE from the restart on (0 Bare, 8 Sv39, 9 Sv48)
+   * - ``gm_ifu_ser_asid``
+     - 16
+     - satp ASID from the restart on
+   * - ``gm_ifu_ser_cmd``
+     - 2
+     - 0 none, 1 ``fence.i``, 2 ``sfence.vma``
+   * - ``gm_ifu_ser_sfence_addr_valid``
+     - 1
+     - ``sfence.vma`` names an address (rs1 is not x0)
+   * - ``gm_ifu_ser_sfence_asid_valid``
+     - 1
+     - ``sfence.vma`` names an ASID (rs2 is not x0)
+   * - ``gm_ifu_ser_sfence_addr``
+     - 64
+     - the address
+   * - ``gm_ifu_ser_sfence_asid``
+     - 16
+     - the ASID
+
+A serializing commit is sent for every instruction after which fetch must restart under a
+possibly new mode: traps and returns from traps, ``fence.i``, ``sfence.vma``, writes to
+``satp`` and any instruction after which software expects a register write to the block to
+take effect. The entry it names is released by it and is not committed on the lanes. Entries
+older than it are committed on the lanes in the same or an earlier cycle. The block squashes
+everything younger than the serializing instruction, applies the pending configuration, the
+new privilege, mode and ASID and the command, and restarts at ``gm_ifu_ser_pc``. The restart
+block is accepted by the cache within 24 cycles of the cycle in which ``gm_ifu_ser_valid``
+was high.
+
+Order of redirects
+------------------
+
+Mispredicts, refetches, serializing commits and the block's own misfetch corrections are all
+redirects. Each names an FTQ entry and an offset. Entry ages are counted from the oldest
+uncommitted entry. When several redirects are presented in one cycle, the oldest one is
+applied and the younger ones are dropped, because the older one squashes their instructions.
+Two redirects naming the same instruction are ordered mispredict before refetch. 
+
+A serializing commit that meets an older redirect in the same cycle is dropped, and so are
+its mode change and command. A serializing commit that meets a younger redirect is applied
+and the younger redirect is dropped. The back end must not present a redirect for an entry
+that is already committed or released.
+
+Every redirect starts a new epoch. Instructions delivered before a redirect from blocks older
+than the redirect point stay valid. Instructions delivered after the redirect come from the
+new epoch.
+
+AXI4 read master
+----------------
+
+.. list-table:: AXI4 read master
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``gm_ifu_ar_valid``, ``gm_ifu_ar_ready``
+     - out, in
+     - 1
+     - address handshake
+   * - ``gm_ifu_ar_id``
+     - out
+     - 2
+     - miss status register (MSHR) number
+   * - ``gm_ifu_ar_addr``
+     - out
+     - 56
+     - physical address of the critical 32-byte half of the line
+   * - ``gm_ifu_ar_len``
+     - out
+     - 8
+     - always 1 (two beats)
+   * - ``gm_ifu_ar_size``
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - ``gm_ifu_ar_burst``
+     - out
+     - 2
+     - always WRAP
+   * - ``gm_ifu_ar_prot``
+     - out
+     - 3
+     - bit 2 set (instruction), bit 1 clear, bit 0 set for S and M mode
+   * - ``gm_ifu_ar_cache``
+     - out
+     - 4
+     - memory attributes of the request
+   * - ``gm_ifu_r_valid``, ``gm_ifu_r_ready``
+     - in, out
+     - 1
+     - data handshake; ready is high outside reset
+   * - ``gm_ifu_r_id``, ``gm_ifu_r_data``, ``gm_ifu_r_resp``, ``gm_ifu_r_last``
+     - in
+     - 2, 256, 2, 1
+     - read data beat
+
+Each line miss issues one two-beat WRAP burst. At most four bursts are outstanding, one per
+ID. Beats of different IDs may return in any order and interleaved. A response other than
+OKAY on either beat makes the whole line an access fault for the fetch that needs it, and
+the line is not installed.
+
+Page-walker port
+----------------
+
+.. list-table:: Page-walker port
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``gm_ifu_ptw_req_valid``, ``gm_ifu_ptw_req_ready``
+     - out, in
+     - 1
+     - request handshake
+   * - ``gm_ifu_ptw_req_vpn``
+     - out
+     - 36
+     - virtual page number (virtual address bits 47:12)
+   * - ``gm_ifu_ptw_req_asid``
+     - out
+     - 16
+     - ASID
+   * - ``gm_ifu_ptw_req_mode``
+     - out
+     - 2
+     - 1 Sv39, 2 Sv48
+   * - ``gm_ifu_ptw_resp_valid``
+     - in
+     - 1
+     - response (no handshake; the block always takes it)
+   * - ``gm_ifu_ptw_resp_ppn``
+     - in
+     - 44
+     - physical page number of the leaf
+   * - ``gm_ifu_ptw_resp_level``
+     - in
+     - 2
+     - leaf size: 0 4 KB, 1 2 MB, 2 1 GB, 3 512 GB
+   * - ``gm_ifu_ptw_resp_perm``
+     - in
+     - 4
+     - leaf bits {G, U, X, A}
+   * - ``gm_ifu_ptw_resp_page_fault``
+     - in
+     - 1
+     - the walk found no valid leaf
+   * - ``gm_ifu_ptw_resp_access_fault``
+     - in
+     - 1
+     - the walk hit a physical memory error
+
+At most one walk is outstanding. A response always follows an accepted request, even after
+a redirect, an ``sfence.vma`` or a mode change. The block then discards it and does not issue
+the next request before it has arrived. Execute permission is checked by the block: X and A
+must be set, U must be set in user mode and clear in supervisor mode. A 512 GB Sv48 leaf is
+held as the 1 GB page that covers the address, and ``sfence.vma`` by address removes every
+piece of it.
+
+Configuration registers
+-----------------------
+
+The registers sit on an APB4 slave with 32-bit data and 12-bit addresses. They are accepted
+without wait states (``gm_ifu_pready`` is high outside reset). An access to an offset not
+listed sets ``gm_ifu_pslverr`` and reads zero. ``gm_ifu_pstrb`` is honoured per byte.
+
+CTRL, CONTEXT and FLUSH are written into pending registers. They take effect together at the
+next serializing commit that is applied, and not before, so software that changes them must
+follow the write with a serializing instruction.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x000
+     - CTRL
+     - RW, pending
+     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN
+     - 0x0000_007F
+   * - 0x004
+     - CONTEXT
+     - RW, pending
+     - 3:0 CTX
+     - 0
+   * - 0x008
+     - FLUSH
+     - write 1 to set, pending
+     - 0 BIM, 1 TAGE, 2 BTB, 3 IJP, 4 RAS, 5 DIP, 6 IC, 7 ITLB, 8 HIST; reads return the pending bits
+     - 0
+   * - 0x00C
+     - ACTIVE_CTRL
+     - RO
+     - CTRL in effect
+     - 0x0000_007F
+   * - 0x010
+     - ACTIVE_MODE
+     - RO
+     - 3:0 CTX, 5:4 PRIV, 7:6 MODE (0 Bare, 1 Sv39, 2 Sv48) in effect
+     - CTX 0, PRIV 3, MODE 0
+   * - 0x014
+     - STATUS
+     - RO
+     - 0 CHANGE_PENDING (pending CTRL or CONTEXT differ from the active ones, or a flush is pending)
+     - 0
+   * - 0x018
+     - TRAIN_DROPS
+     - RO, a write clears
+     - training records dropped because the training queue was full (saturating)
+     - 0
+   * - 0x01C
+     - RECONFIGS
+     - RO, a write clears
+     - serializing commits applied
+     - 0
+   * - 0x020
+     - RECONF_CYCLES
+     - RO
+     - cycles from the last applied serializing commit to its restart block being accepted by the cache
+     - 0
+   * - 0x024
+     - MISFETCHES
+     - RO, a write clears
+     - misfetch corrections (saturating)
+     - 0
+   * - 0x028
+     - PARAMS
+     - RO
+     - 3:0 log2 BTB_ENTRIES, 11:8 log2 FTQ_ENTRIES, 19:16 log2 RAS_ENTRIES, 27:24 IC_WAYS
+     - by parameters
+   * - 0x02C
+     - ID
+     - RO
+     - 0x474D_4946
+     - 0x474D_4946
+
+The owner of a predictor entry is the pair of privilege level and CTX. With PART_EN set, a
+lookup hits only entries of the current owner, so no entry trained in one context or privilege
+steers another. When the owner changes at a serializing commit, the return stack and the
+global history are cleared. A disabled structure is neither read nor trained, and its lookups
+miss. A change of POLICY also flushes the conditional predictor, the BTB and the decode tables.
+A flush clears the structure in one cycle. With IC_EN clear every fetch reads the line from
+L2 and nothing is installed.
+
+Requests that meet
+------------------
+
+.. list-table:: Outcome where requests meet on one address or resource
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two resolve lanes in one cycle
+     - Both are recorded. If both redirect, the older (lane order when they name the same block, else FTQ age) is applied and the other is dropped.
+   * - Resolve redirect and serializing commit in one cycle
+     - The older of the two is applied and the younger is dropped (see Order of redirects).
+   * - Misfetch correction and back-end redirect in one cycle
+     - The older is applied. A misfetch of a block younger than the back-end redirect point is dropped, and a back-end redirect younger than the misfetched block is dropped.
+   * - ``fence.i`` with a miss to the same line outstanding
+     - Every valid bit is cleared and every outstanding miss is poisoned. A poisoned fill installs nothing and delivers nothing. A fetch of that line after the ``fence.i`` waits for the poisoned burst to end and then reads the line again, so it sees memory as of after the ``fence.i``.
+   * - Fill write and fetch read on one cache bank
+     - The fill write goes first and the fetch read waits a cycle. A fetch waiting for that line is served from the fill buffer.
+   * - Training write and prediction read on one predictor RAM
+     - Training uses a RAM bank that the prediction read leaves free. When the training queue is more than half full, training may take the prediction's cycle, and fetch block generation waits. Predictions never see a partly written row.
+   * - ``sfence.vma`` or mode change with a walk outstanding
+     - The response is discarded when it arrives, the fetch that needed it walks again under the new state, and no new walk is requested before the old response has arrived.
+   * - Two misses to one set
+     - They take different victim ways. No two outstanding misses share a set and way, and the victim way is invalid from the start of its miss until its fill ends.
+   * - Two misses to one line
+     - The second joins the first; one burst is issued.
+   * - Commit and resolve naming one entry in one cycle
+     - The order is free for the block's state: the resolve is recorded before the entry is released.
+
+Fetch-block generation rate
+---------------------------
+
+On warm code whose control flow is fully predictable, the block accepts one fetch block per
+cycle into the cache. After a back-end redirect presented in cycle r, the corrected block is
+to be accepted by the cache in cycle r + 1, and the next four blocks are to follow with at most
+one bubble. The measured figures are given in the README with the target that measured them.
