@@ -1,0 +1,52 @@
+GM_ROOT := $(CURDIR)
+export GM_ROOT
+BUILD ?= $(GM_ROOT)/build
+
+include tools/tools.mk
+
+RTL_F := rtl/gm_ifu.f
+MACROS_F := rtl/macros.f
+TOP := gm_ifu
+
+# shipped builds: default sizes and the two range ends
+BUILDS := default min max
+PARAMS_default :=
+PARAMS_min := -GBTB_ENTRIES=1024 -GFTQ_ENTRIES=8 -GRAS_ENTRIES=8 -GIC_WAYS=2
+PARAMS_max := -GBTB_ENTRIES=8192 -GFTQ_ENTRIES=64 -GRAS_ENTRIES=64 -GIC_WAYS=8
+
+.PHONY: all lint elab test unit test-top mutants ci clean list-unit-tests
+all: lint elab test
+
+# lint
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	verilator --lint-only -Wall rtl/gm_ifu.vlt -f $(RTL_F) -f $(MACROS_F) --top-module $(TOP) $(PARAMS_$*)
+
+lint-slang-%:
+	slang -f $(RTL_F) -f $(MACROS_F) --top $(TOP) $(PARAMS_$*) -Weverything -Wno-unused-but-set-net -Wno-unused-port -Wno-unused-net -Wno-unused-param
+
+# elaboration check of each shipped build
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(ELAB_CHECK) --top $(TOP) $(PARAMS_$*) --ours rtl/macros/fakeram7_256x256.v --ours rtl/macros/fakeram7_64x256.v --ours rtl/macros/fakeram_256x64.v --ours rtl/macros/fakeram_256x128.v -f $(RTL_F)
+
+# tests
+-include dv/unit/*/unit.mk
+-include dv/dv.mk
+
+UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk)))
+
+unit: $(UNIT_TESTS)
+
+list-unit-tests:
+	@echo $(UNIT_TESTS)
+
+test: unit test-top
+
+ci:
+	./scripts/ci.sh
+
+clean:
+	rm -rf $(BUILD)
