@@ -1,0 +1,221 @@
+Gemmi-IFU microarchitecture
+===========================
+
+Gemmi-IFU is split into a prediction side and a fetch side, which meet at the fetch target
+queue (FTQ). The prediction side produces one fetch block per cycle. Its tables are SRAMs
+whose reads take two or three cycles, so each read is started several blocks ahead of the
+block it serves, and the last index bits are taken from the blocks predicted in between. The
+fetch side translates each block address, reads the cache, predecodes the bytes and hands
+instructions to decode. The method follows the reference "Effective ahead pipelining of
+instruction block address generation" (slides "Ahead pipelining the IAG", "Inflight path
+incorporation", "Predicting decode information" and "Recovering after a misprediction").
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Storage at the default sizes
+   * - ``gm_iag``
+     - final selection, redirect arbitration, epochs, restart checkpoint
+     - final-selection registers, checkpoint RAM (one row per FTQ entry)
+   * - ``gm_cbp``
+     - bimodal base and four tagged tables, two predictions per block
+     - 9 RAM macros, row-valid and owner flops
+   * - ``gm_btb``
+     - two-way skewed-associative BTB of 4K entries
+     - 8 RAM macros, row-valid flops
+   * - ``gm_ijp``
+     - 1K-entry indirect target predictor
+     - RAM macros
+   * - ``gm_ras``
+     - return stack with speculative pointer and per-entry checkpoints
+     - flops
+   * - ``gm_dip``
+     - return-decode table and two-block-ahead decode table
+     - flops and one RAM macro
+   * - ``gm_ghm``
+     - global and path history, folded histories, checkpoints, training queue
+     - flops and RAM macros
+   * - ``gm_ftq``
+     - block records, fetch, prefetch and commit pointers, training records
+     - flops
+   * - ``gm_icache``
+     - 64 KB four-way VIPT cache, four MSHRs, AXI4 read master
+     - 8 data and 4 tag macros, valid flops
+   * - ``gm_itlb``
+     - 48-entry fully associative ITLB and walker port
+     - flops
+   * - ``gm_align``
+     - predecode, straddle joining, misfetch check, instruction buffer, decode port
+     - flops
+   * - ``gm_cfg``
+     - registers, enables, partitioning, flushes, serializing-commit sequencer
+     - flops
+
+``gm_ifu`` instantiates every unit and connects them by name. A signal is named after the
+unit that drives it (``gm_btb_hit_p0`` is driven by ``gm_btb``). Stage suffixes ``_p4`` to
+``_p0`` mark work done for block B(k) in cycles k-4 to k, and ``_f0`` and ``_f1`` mark the
+cache stages. Shared widths, field layouts and encodings are in ``rtl/include/gm_defs.vh``
+and the per-table include files.
+
+Ahead-pipelined prediction
+--------------------------
+
+B(k) is the block in the final-selection register in cycle k. In cycle k ``gm_iag`` chooses
+B(k+1) from inputs that were registered at the start of cycle k, so the selection loop never
+waits for a RAM. ``gm_iag_adv_p0`` is high when B(k+1) enters the register at the end of the
+cycle. Every ahead stage of every table advances with it and holds otherwise, and a holding
+stage presents its RAM read again, because RAM output is not held.
+
+.. list-table:: Work done for B(k)
+   :header-rows: 1
+
+   * - Structure
+     - Index from
+     - k-4
+     - k-3
+     - k-2
+     - k-1
+   * - ``gm_cbp``
+     - address of B(k-4), history up to B(k-5)
+     - index and tag hash, RAM address
+     - rows out, column by a bit of B(k-3)
+     - column by a bit of B(k-2), tag compare
+     - column by a bit of B(k-1), provider and alternate, register
+   * - ``gm_btb``, ``gm_ijp``
+     - address of B(k-3), path history
+     -
+     - index hash, RAM address
+     - rows out, column by a bit of B(k-2)
+     - column by a bit of B(k-1), register
+   * - ``gm_dip`` two-ahead table
+     - address of B(k-2)
+     -
+     -
+     - index
+     - row out, register
+   * - ``gm_dip`` return table
+     - stack top in cycle k-1
+     -
+     -
+     -
+     - read, register
+   * - ``gm_ras``
+     -
+     -
+     -
+     -
+     - push or pop of B(k-1) applied, top registered
+
+The in-flight bit of an intermediate block is one bit of its start address, taken from
+``gm_iag_pc_p0`` in the cycle that block is in the final-selection register. Every table and
+every BTB way uses its own bit positions.
+
+Decode information
+------------------
+
+Decode information (dinfo) describes one block in 21 bits: two slots of {valid, type, offset},
+the end offset used when no slot is taken, and the straddle flag. The dinfo of B(k) is taken
+from the first source that applies:
+
+1. B(k) was reached by a taken direct branch, a jump or an indirect jump: B(k)'s own BTB
+   entry, checked by its partial tag.
+2. B(k) was reached by a return: the return-decode table, read in cycle k-1 with the stack top
+   of cycle k-1.
+3. B(k) is the fallthrough successor of B(k-1) and B(k-1) hit in the BTB: the
+   fallthrough-successor dinfo of B(k-1)'s entry.
+4. B(k) is the fallthrough successor of a block without a BTB entry: the two-block-ahead table,
+   indexed by B(k-2).
+5. Otherwise the block is taken to hold no control transfer and to run to its limit.
+
+Final selection
+---------------
+
+In cycle k ``gm_iag`` computes the exit of B(k) from its dinfo and slot predictions and picks
+the next address among the fallthrough, the two BTB targets (stored as address bits 20:1 with a
+region code), the indirect target and the stack top. The same exit selects the stack operation,
+the history bits and the predicted BTB way of B(k+1). The record of B(k) is written into its
+FTQ entry at the end of the cycle and holds everything the selection used, so the selection
+of any block in the FTQ can be repeated from its record.
+
+``gm_iag`` advances only when the FTQ has room for two more blocks (one is kept for the block
+a redirect creates), no table stalls and no restart or tag correction is pending.
+
+Redirects and restart
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Source
+     - Effect
+   * - serializing commit
+     - commit port through ``gm_cfg``
+     - entry m ends after the serializing instruction; fetch restarts at the given address under the new mode
+   * - mispredict
+     - resolve port
+     - the exit of entry m is corrected with the resolved outcome and target
+   * - refetch
+     - resolve port
+     - fetch restarts inside entry m; the prediction side is untouched
+   * - misfetch
+     - ``gm_align``
+     - the exit of entry m is recomputed from the corrected dinfo
+   * - BTB tag correction
+     - ``gm_iag``
+     - the selection is repeated one cycle later; not a redirect for the other units
+
+Requests are taken oldest first, by FTQ age and then offset. A redirect squashes by position:
+each unit drops what is younger than the redirect point. Every redirect but the tag correction
+starts a new epoch, which guards responses that return late and the reuse of FTQ indices.
+
+For a mispredict, misfetch or serializing commit the selection of B(m)'s successor is repeated
+from entry m's record with the corrected input, and gives X. The history is restored from the
+checkpoint of the redirecting slot and the corrected outcomes are inserted. The return stack
+takes back the pointer and top saved for B(m) and applies B(m)'s corrected operation. When the
+correction leaves the rest of B(m) to fetch, the rest is fetched first under entry m.
+
+Each table exports its pipeline registers as a snapshot. In the cycle B(m+1) is in the
+final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
+RAM. On a redirect of entry m in cycle r, row m is read in r, the tables load it at the end of
+r+1, and X's successor is selected in r+2. A serializing commit that changes the owner, the
+policy, an enable or a flush restarts cold: the checkpoint is ignored and every ahead stage is
+invalidated, so no prediction read under the old mode steers the new one.
+
+Fetch side
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - F0
+     - block from the FTQ (or from the final-selection register), ITLB lookup, tag and data RAM addresses from virtual address bits 13:6
+   * - F1
+     - tag compare with physical address bits 55:12, way select, rotation into a 32-byte window starting at the block start
+   * - align
+     - predecode, straddle join, dinfo check, instruction buffer, decode port
+
+Training
+--------
+
+Every committed block becomes a training record in a 16-entry commit-ordered queue in
+``gm_ghm``. Each table consumes records at its own pace and updates its rows by
+read-modify-write through its single RAM port on a bank that the prediction reads leave free.
+A record that targets a row already being modified by an older record takes the merged row.
+When the queue is more than half full a table may take the prediction's port cycle. A record
+older than a flush of the structure it trains is discarded.
+
+RAMs
+----
+
+Every RAM is reached through ``gm_ram_sp`` (single port, no write mask) or ``gm_ram_1r1w``.
+Arrays over 4,096 bits are tiled onto the ASAP7 fakeram macros by depth and width, and smaller
+ones are flops. Read data is valid in the cycle after the address edge and is not held.
+Contents are not reset, so every structure in RAM is qualified by reset flops.
