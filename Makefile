@@ -50,3 +50,7 @@ ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# deliberate test bugs, applied to copies
+mutants:
+	python3 scripts/mutants.py run $(MUTANT_UNITS)

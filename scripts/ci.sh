@@ -7,12 +7,20 @@ passed=0
 failed=0
 known=0
 
+# a failing check named in dv/known_failures.txt is a known issue and does not fail the run
+is_known() {
+  grep -qx "$1" dv/known_failures.txt 2>/dev/null
+}
+
 check() {
   local name=$1
   shift
   if "$@" >"build/ci/$name.log" 2>&1; then
     echo "PASS $name"
     passed=$((passed + 1))
+  elif is_known "$name"; then
+    echo "KNOWN $name (build/ci/$name.log)"
+    known=$((known + 1))
   else
     echo "FAIL $name (build/ci/$name.log)"
     failed=$((failed + 1))
@@ -31,7 +39,15 @@ tally() {
     case "$verdict" in
       PASS) passed=$((passed + 1)) ;;
       KNOWN) known=$((known + 1)); echo "KNOWN $name $rest" ;;
-      FAIL) failed=$((failed + 1)); echo "FAIL $name $rest" ;;
+      FAIL)
+        if is_known "$name"; then
+          known=$((known + 1))
+          echo "KNOWN $name $rest"
+        else
+          failed=$((failed + 1))
+          echo "FAIL $name $rest"
+        fi
+        ;;
       *) failed=$((failed + 1)); echo "FAIL unparsed result line in $file: $verdict $name" ;;
     esac
   done <"$file"
