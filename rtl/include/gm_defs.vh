@@ -1,3 +1,6 @@
+// the shared set is declared whole and every unit uses a subset of it
+/* verilator lint_off UNUSEDPARAM */
+
 // addresses
 localparam integer GM_VA_W = 56;
 localparam integer GM_PA_W = 56;
@@ -244,3 +247,5 @@ localparam integer GM_TR_BTBM_LSB = GM_TR_CBPM_LSB + GM_CBP_META_W;
 localparam integer GM_TR_IJPM_LSB = GM_TR_BTBM_LSB + GM_BTB_META_W;
 localparam integer GM_TR_DIPM_LSB = GM_TR_IJPM_LSB + GM_IJP_META_W;
 localparam integer GM_TR_W = GM_TR_DIPM_LSB + GM_DIP_META_W;
+
+/* verilator lint_on UNUSEDPARAM */
