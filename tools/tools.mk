@@ -19,3 +19,22 @@ check-tools:
 	@for tool in verilator slang verible-verilog-format poppy gatesyn; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# synthesis of the default build at the slow corner, macros as black boxes with their timing
+ASAP7_LIB := $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS := $(addprefix $(ASAP7_LIB)/,fakeram7_256x256.lib fakeram7_64x256.lib \
+  fakeram_256x64.lib fakeram_256x128.lib)
+SYNTH_TOP ?= gm_ifu
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)
+
+.PHONY: synth
+synth:
+	mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && TMPDIR=/tmp $(SYNTH) --top $(SYNTH_TOP) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(shell nproc) -D GM_SYNTH \
+	  -o $(SYNTH_DIR)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f $(SYNTH_ARGS) > $(SYNTH_DIR)/synth.log 2>&1
+	grep -iE "slack|worst|area|cells" $(SYNTH_DIR)/synth.log | tail -20
