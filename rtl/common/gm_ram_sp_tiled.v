@@ -39,9 +39,14 @@ module gm_ram_sp_tiled (
   wire [ROW_W-1:0] gm_ram_row;
   wire [PAD_W-1:0] gm_ram_wdata_pad;
   wire [ROWS*PAD_W-1:0] gm_ram_rdata_rows;
-  reg [ROW_W-1:0] gm_ram_row_q;
 
-  assign gm_ram_macro_addr = addr[MACRO_ADDR_W-1:0];
+  generate
+    if (ADDR_W >= MACRO_ADDR_W) begin : g_addr_full
+      assign gm_ram_macro_addr = addr[MACRO_ADDR_W-1:0];
+    end else begin : g_addr_pad
+      assign gm_ram_macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, addr};
+    end
+  endgenerate
   assign gm_ram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
 
   generate
@@ -51,13 +56,6 @@ module gm_ram_sp_tiled (
       assign gm_ram_row = {ROW_W{1'b0}};
     end
   endgenerate
-
-  // row of the last access picks the output
-  always @(posedge clk) begin
-    if (ce) begin
-      gm_ram_row_q <= gm_ram_row;
-    end
-  end
 
   genvar row;
   genvar col;
@@ -109,8 +107,28 @@ module gm_ram_sp_tiled (
     end
   endgenerate
 
+  // the padding columns of the last tile are read but not used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PAD_W-1:0] gm_ram_rdata_pad;
-  assign gm_ram_rdata_pad = gm_ram_rdata_rows[gm_ram_row_q*PAD_W+:PAD_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (ROWS > 1) begin : g_out_mux
+      reg [ROW_W-1:0] gm_ram_row_q;
+
+      // row of the last access picks the output
+      always @(posedge clk) begin
+        if (ce) begin
+          gm_ram_row_q <= gm_ram_row;
+        end
+      end
+
+      assign gm_ram_rdata_pad = gm_ram_rdata_rows[gm_ram_row_q*PAD_W+:PAD_W];
+    end else begin : g_out_one
+      assign gm_ram_rdata_pad = gm_ram_rdata_rows;
+    end
+  endgenerate
+
   assign rdata = gm_ram_rdata_pad[WIDTH-1:0];
 
 endmodule
