@@ -2,10 +2,11 @@
 # lint, elaboration, tests and mutants; one line per check and a closing count
 set -u
 cd "$(dirname "$0")/.."
-mkdir -p build/ci
+mkdir -p build/ci build/results
 passed=0
 failed=0
 known=0
+last_ok=0
 
 # a failing check named in dv/known_failures.txt is a known issue and does not fail the run
 is_known() {
@@ -15,9 +16,11 @@ is_known() {
 check() {
   local name=$1
   shift
+  last_ok=0
   if "$@" >"build/ci/$name.log" 2>&1; then
     echo "PASS $name"
     passed=$((passed + 1))
+    last_ok=1
   elif is_known "$name"; then
     echo "KNOWN $name (build/ci/$name.log)"
     known=$((known + 1))
@@ -27,18 +30,18 @@ check() {
   fi
 }
 
-# results files hold one line per case: PASS name, FAIL name or KNOWN name
+# results files hold one line per case: PASS name or FAIL name, with a reason after it
 tally() {
   local file=$1
-  if [ ! -s "$file" ]; then
-    echo "FAIL $(basename "$file") (no results)"
+  local allow_empty=${2:-no}
+  if [ ! -f "$file" ] || { [ ! -s "$file" ] && [ "$allow_empty" = no ]; }; then
+    echo "FAIL $(basename "$file" .txt) (no results written)"
     failed=$((failed + 1))
     return
   fi
   while read -r verdict name rest; do
     case "$verdict" in
       PASS) passed=$((passed + 1)) ;;
-      KNOWN) known=$((known + 1)); echo "KNOWN $name $rest" ;;
       FAIL)
         if is_known "$name"; then
           known=$((known + 1))
@@ -48,7 +51,10 @@ tally() {
           echo "FAIL $name $rest"
         fi
         ;;
-      *) failed=$((failed + 1)); echo "FAIL unparsed result line in $file: $verdict $name" ;;
+      *)
+        failed=$((failed + 1))
+        echo "FAIL unparsed line in $file: $verdict $name $rest"
+        ;;
     esac
   done <"$file"
 }
@@ -59,8 +65,13 @@ for build in default min max; do
   check "elab-$build" make "elab-$build"
 done
 
-for unit in $(make -s list-unit-tests); do
-  check "$unit" make "$unit"
+# the mutants of a unit run once its own tests pass
+mutant_units=""
+for target in $(make -s list-unit-tests); do
+  check "$target" make "$target"
+  if [ "$last_ok" -eq 1 ]; then
+    mutant_units="$mutant_units ${target#unit-}"
+  fi
 done
 
 rm -f build/results/top.txt
@@ -68,8 +79,9 @@ make test-top >build/ci/test-top.log 2>&1
 tally build/results/top.txt
 
 rm -f build/results/mutants.txt
-make mutants >build/ci/mutants.log 2>&1
-tally build/results/mutants.txt
+make mutants MUTANT_UNITS="$mutant_units" >build/ci/mutants.log 2>&1
+grep '^SKIP' build/ci/mutants.log
+tally build/results/mutants.txt allow-empty
 
 echo "known issues: $known (doc/known_issues.rst)"
 echo "$passed passed, $failed failed"

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into dv/mutants.tsv, or run the table against the tests."""
+import concurrent.futures
 import os
 import re
 import shutil
@@ -72,37 +73,48 @@ def draw(count):
         handle.write(HEADER + "\n".join(rows) + "\n")
 
 
+def run_one(row):
+    ident, unit, path, number, kind, old, new, test = row.split("\t")
+    copy = os.path.join(ROOT, "build", "mutant", ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(copy, path)
+    text = open(target).read().splitlines(keepends=True)
+    line = text[int(number) - 1]
+    if old not in line:
+        return f"FAIL {ident} line {path}:{number} no longer holds the drawn text"
+    text[int(number) - 1] = line.replace(old, new, 1)
+    open(target, "w").writelines(text)
+    env = dict(os.environ, GM_ROOT=copy)
+    try:
+        proc = subprocess.run(["make", "-C", copy, test, f"BUILD={copy}/build"], env=env,
+                              capture_output=True, text=True, timeout=900)
+    except subprocess.TimeoutExpired:
+        return f"FAIL {ident} wall-clock time-out is no kill"
+    log = proc.stdout + proc.stderr
+    with open(os.path.join(ROOT, "build", "mutant", ident + ".log"), "w") as handle:
+        handle.write(log)
+    shutil.rmtree(copy, ignore_errors=True)
+    # the testbenches print a closing count; without it the mutant did not build or run
+    if proc.returncode == 0:
+        return f"FAIL {ident} survived {test}"
+    if not re.search(r"\d+ passed, \d+ failed", log):
+        return f"FAIL {ident} did not build or run, which is no kill"
+    return f"PASS {ident} killed by {test}"
+
+
 def run(units):
     results = os.path.join(ROOT, "build", "results")
+    os.makedirs(os.path.join(ROOT, "build", "mutant"), exist_ok=True)
     os.makedirs(results, exist_ok=True)
-    lines = []
-    for row in open(TABLE).read().splitlines()[2:]:
-        if not row.strip():
-            continue
-        ident, unit, path, number, kind, old, new, test = row.split("\t")
-        if units and unit not in units:
-            continue
-        copy = os.path.join(ROOT, "build", "mutant", ident)
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(copy, path)
-        text = open(target).read().splitlines(keepends=True)
-        line = text[int(number) - 1]
-        if old not in line:
-            lines.append(f"FAIL {ident} line no longer holds the drawn text")
-            continue
-        text[int(number) - 1] = line.replace(old, new, 1)
-        open(target, "w").writelines(text)
-        proc = subprocess.run(["make", "-C", copy, test, f"BUILD={copy}/build"],
-                              capture_output=True, text=True)
-        log = proc.stdout + proc.stderr
-        if proc.returncode != 0 and re.search(r"error:|Error-|syntax error", log) and "passed" not in log:
-            lines.append(f"FAIL {ident} build error is no kill")
-        elif proc.returncode != 0:
-            lines.append(f"PASS {ident} killed by {test}")
-        else:
-            lines.append(f"FAIL {ident} survived {test}")
-        shutil.rmtree(copy, ignore_errors=True)
+    rows = [r for r in open(TABLE).read().splitlines()[2:] if r.strip()]
+    chosen = [r for r in rows if r.split("\t")[1] in units]
+    for row in rows:
+        if row not in chosen:
+            print(f"SKIP {row.split(chr(9))[0]} unit {row.split(chr(9))[1]} has no passing tests of its own yet")
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        lines = list(pool.map(run_one, chosen))
     with open(os.path.join(results, "mutants.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
