@@ -40,6 +40,7 @@ tally() {
     return
   fi
   while read -r verdict name rest; do
+    [ -n "$verdict" ] || continue
     case "$verdict" in
       PASS) passed=$((passed + 1)) ;;
       FAIL)

@@ -116,7 +116,7 @@ def run(units):
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         lines = list(pool.map(run_one, chosen))
     with open(os.path.join(results, "mutants.txt"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+        handle.write("".join(line + "\n" for line in lines))
 
 
 if __name__ == "__main__":
