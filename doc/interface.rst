@@ -384,7 +384,7 @@ AXI4 read master
    * - ``gm_ifu_ar_cache``
      - out
      - 4
-     - memory attributes of the request
+     - 0b1111 (write-back, read-allocate) for a cache fill, 0b0011 (normal non-cacheable) while IC_EN is clear
    * - ``gm_ifu_r_valid``, ``gm_ifu_r_ready``
      - in, out
      - 1
