@@ -91,7 +91,7 @@ module gm_iag (
     gm_ras_top_p0
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer FTQ_ENTRIES = 32;
   parameter integer FTQ_IDX_W = 5;
@@ -186,5 +186,757 @@ module gm_iag (
   input gm_dip_stall_p0;
   input gm_ras_valid_p0;
   input [GM_VA_W-1:0] gm_ras_top_p0;
+
+  localparam integer SNAP_W = GM_CBP_SNAP_W + GM_BTB_SNAP_W + GM_IJP_SNAP_W + GM_DIP_SNAP_W;
+  localparam [FTQ_IDX_W-1:0] IDX_LAST = FTQ_ENTRIES[FTQ_IDX_W-1:0] - 1'b1;
+  localparam integer HI_W = GM_VA_W - GM_BTBT_LOW_W - 1;
+  localparam integer LINE_W = GM_VA_W - 6;
+
+  function [FTQ_IDX_W-1:0] idx_inc;
+    input [FTQ_IDX_W-1:0] idx;
+    begin
+      idx_inc = (idx == IDX_LAST) ? {FTQ_IDX_W{1'b0}} : idx + 1'b1;
+    end
+  endfunction
+
+  // position a strictly older than position b, both in use
+  function older;
+    input [FTQ_IDX_W-1:0] a_idx;
+    input [GM_HW_OFF_W-1:0] a_off;
+    input [FTQ_IDX_W-1:0] b_idx;
+    input [GM_HW_OFF_W-1:0] b_off;
+    input [FTQ_IDX_W-1:0] head;
+    reg a_high;
+    reg b_high;
+    begin
+      a_high = a_idx >= head;
+      b_high = b_idx >= head;
+      if (a_high != b_high) older = a_high;
+      else older = (a_idx < b_idx) || ((a_idx == b_idx) && (a_off < b_off));
+    end
+  endfunction
+
+  // btb target: bits 20:1 and a region code relative to the block
+  function [GM_VA_W-1:0] expand_target;
+    input [GM_BTBT_W-1:0] field;
+    input [HI_W-1:0] hi;
+    input [HI_W-1:0] hi_up;
+    input [HI_W-1:0] hi_down;
+    reg [1:0] region;
+    begin
+      region = field[GM_BTBT_W-1:GM_BTBT_LOW_W];
+      expand_target = {
+        (region == GM_REGION_UP) ? hi_up : (region == GM_REGION_DOWN) ? hi_down : hi,
+        field[GM_BTBT_LOW_W-1:0],
+        1'b0
+      };
+    end
+  endfunction
+
+  function [GM_HW_OFF_W-1:0] exit_offset;
+    input [GM_EXIT_W-1:0] exit_code;
+    input [GM_HW_OFF_W-1:0] slot0_off;
+    input [GM_HW_OFF_W-1:0] slot1_off;
+    input [GM_HW_OFF_W-1:0] end_off;
+    begin
+      case (exit_code)
+        GM_EXIT_SLOT0: exit_offset = slot0_off;
+        GM_EXIT_SLOT1: exit_offset = slot1_off;
+        default: exit_offset = end_off;
+      endcase
+    end
+  endfunction
+
+  // a direct slot that would be taken needs the block's own entry
+  function need_entry;
+    input [GM_DINFO_W-1:0] dinfo;
+    input [1:0] cond_taken;
+    reg [GM_TYPE_W-1:0] type0;
+    reg [GM_TYPE_W-1:0] type1;
+    begin
+      type0 = dinfo[GM_DI_SLOT0_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+      type1 = dinfo[GM_DI_SLOT1_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+      need_entry = (dinfo[GM_DI_SLOT0_LSB+GM_SLOT_VALID_BIT] &&
+          (((type0 == GM_TYPE_COND) && cond_taken[0]) || (type0 == GM_TYPE_JUMP) ||
+          (type0 == GM_TYPE_CALL))) || (dinfo[GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] &&
+          (((type1 == GM_TYPE_COND) && cond_taken[1]) || (type1 == GM_TYPE_JUMP) ||
+          (type1 == GM_TYPE_CALL)));
+    end
+  endfunction
+
+  function way_bit;
+    input [2:0] ways;
+    input [GM_EXIT_W-1:0] exit_code;
+    begin
+      case (exit_code)
+        GM_EXIT_SLOT0: way_bit = ways[GM_BTBE_WAY_SLOT0];
+        GM_EXIT_SLOT1: way_bit = ways[GM_BTBE_WAY_SLOT1];
+        default: way_bit = ways[GM_BTBE_WAY_FALL];
+      endcase
+    end
+  endfunction
+
+  function noncanonical;
+    input [GM_XLEN-1:38] pc;
+    input [GM_MODE_W-1:0] mode;
+    input [GM_PRIV_W-1:0] priv;
+    begin
+      if ((priv == GM_PRIV_M) || (mode == GM_MODE_BARE)) noncanonical = |pc[GM_XLEN-1:GM_VA_W];
+      else if (mode == GM_MODE_SV39) noncanonical = !((&pc[63:38]) || !(|pc[63:38]));
+      else noncanonical = !((&pc[63:47]) || !(|pc[63:47]));
+    end
+  endfunction
+
+  // final-selection register
+  reg gm_iag_valid_q;
+  reg gm_iag_wait_q;
+  reg gm_iag_fault_q;
+  reg gm_iag_stop_q;
+  reg gm_iag_pend_q;
+  reg gm_iag_cold_q;
+  reg gm_iag_live_q;
+  reg gm_iag_check_q;
+  reg gm_iag_row_pend_q;
+  reg gm_iag_noent_q;
+  reg gm_iag_fixed_q;
+  reg gm_iag_way_q;
+  reg gm_iag_ftdi_valid_q;
+  reg [GM_VA_W-1:0] gm_iag_pc_q;
+  reg [FTQ_IDX_W-1:0] gm_iag_idx_q;
+  reg [FTQ_IDX_W-1:0] gm_iag_prev_idx_q;
+  reg [GM_REACH_W-1:0] gm_iag_reach_q;
+  reg [GM_DSRC_W-1:0] gm_iag_dsrc_q;
+  reg [GM_DINFO_W-1:0] gm_iag_ftdi_q;
+  reg [GM_EPOCH_W-1:0] gm_iag_epoch_q;
+  reg [GM_XLEN-1:0] gm_iag_bad_pc_q;
+
+  // structure enables
+  wire gm_iag_en_cond;
+  wire gm_iag_en_btb;
+  wire gm_iag_en_ijp;
+  wire gm_iag_en_ras;
+  wire gm_iag_en_dip;
+
+  assign gm_iag_en_cond = gm_cfg_enable[GM_EN_BIM] || gm_cfg_enable[GM_EN_TAGE];
+  assign gm_iag_en_btb  = gm_cfg_enable[GM_EN_BTB];
+  assign gm_iag_en_ijp  = gm_cfg_enable[GM_EN_IJP];
+  assign gm_iag_en_ras  = gm_cfg_enable[GM_EN_RAS];
+  assign gm_iag_en_dip  = gm_cfg_enable[GM_EN_DIP];
+
+  // block state
+  wire gm_iag_bad_now;
+  wire gm_iag_has_entry;
+  wire gm_iag_stall;
+
+  assign gm_iag_bad_now = gm_iag_check_q && noncanonical(
+      gm_iag_bad_pc_q[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W]
+  );
+  assign gm_iag_has_entry = gm_iag_valid_q && !gm_iag_wait_q;
+  assign gm_iag_valid_p0 = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_bad_now;
+  assign gm_iag_pc_p0 = gm_iag_pc_q;
+  assign gm_iag_ftq_idx_p0 = gm_iag_idx_q;
+  assign gm_iag_epoch = gm_iag_epoch_q;
+  assign gm_iag_bad_pc = gm_iag_bad_pc_q;
+  assign gm_iag_stall = gm_cbp_stall_p0 || gm_btb_stall_p0 || gm_ijp_stall_p0 || gm_dip_stall_p0;
+
+  // btb entry of the predicted way
+  wire [GM_BTBE_W-1:0] gm_iag_entry;
+  wire gm_iag_hit_pred;
+  wire gm_iag_hit_other;
+  wire gm_iag_entry_use;
+  wire gm_iag_entry_valid;
+  wire [HI_W-1:0] gm_iag_hi;
+  wire [HI_W-1:0] gm_iag_hi_up;
+  wire [HI_W-1:0] gm_iag_hi_down;
+  wire [LINE_W-1:0] gm_iag_line_inc;
+  wire [GM_VA_W-1:0] gm_iag_target0;
+  wire [GM_VA_W-1:0] gm_iag_target1;
+  wire [2:0] gm_iag_ways;
+
+  assign gm_iag_entry = gm_iag_way_q ? gm_btb_way1_p0 : gm_btb_way0_p0;
+  assign gm_iag_hit_pred = gm_iag_way_q ? gm_btb_hit_p0[1] : gm_btb_hit_p0[0];
+  assign gm_iag_hit_other = gm_iag_way_q ? gm_btb_hit_p0[0] : gm_btb_hit_p0[1];
+  assign gm_iag_entry_use = !gm_iag_noent_q && gm_iag_en_btb;
+  assign gm_iag_entry_valid = gm_iag_entry_use && gm_iag_hit_pred;
+  assign gm_iag_hi = gm_iag_pc_q[GM_VA_W-1:GM_BTBT_LOW_W+1];
+  assign gm_iag_hi_up = gm_iag_hi + 1'b1;
+  assign gm_iag_hi_down = gm_iag_hi - 1'b1;
+  assign gm_iag_line_inc = gm_iag_pc_q[GM_VA_W-1:6] + 1'b1;
+  assign gm_iag_target0 = expand_target(
+      gm_iag_entry[GM_BTBE_TGT0_LSB+:GM_BTBT_W], gm_iag_hi, gm_iag_hi_up, gm_iag_hi_down
+  );
+  assign gm_iag_target1 = expand_target(
+      gm_iag_entry[GM_BTBE_TGT1_LSB+:GM_BTBT_W], gm_iag_hi, gm_iag_hi_up, gm_iag_hi_down
+  );
+  assign gm_iag_ways = gm_iag_entry_valid ? gm_iag_entry[GM_BTBE_WAYS_LSB+:3] : 3'b000;
+
+  // decode information source
+  reg gm_iag_dinfo_valid;
+  reg [GM_DINFO_W-1:0] gm_iag_dinfo;
+
+  always @(*) begin
+    case (gm_iag_dsrc_q)
+      GM_DSRC_OWN: begin
+        gm_iag_dinfo_valid = gm_iag_entry_use;
+        gm_iag_dinfo = gm_iag_entry[GM_BTBE_DINFO_LSB+:GM_DINFO_W];
+      end
+      GM_DSRC_RET: begin
+        gm_iag_dinfo_valid = gm_dip_ret_valid_p0 && gm_iag_en_dip;
+        gm_iag_dinfo = gm_dip_ret_dinfo_p0;
+      end
+      GM_DSRC_FTSUCC: begin
+        gm_iag_dinfo_valid = gm_iag_ftdi_valid_q;
+        gm_iag_dinfo = gm_iag_ftdi_q;
+      end
+      GM_DSRC_TWO: begin
+        gm_iag_dinfo_valid = gm_dip_two_valid_p0 && gm_iag_en_dip;
+        gm_iag_dinfo = gm_dip_two_dinfo_p0;
+      end
+      default: begin
+        gm_iag_dinfo_valid = 1'b0;
+        gm_iag_dinfo = gm_dip_two_dinfo_p0;
+      end
+    endcase
+  end
+
+  // final selection
+  wire [GM_EXIT_W-1:0] gm_iag_sel_exit;
+  wire [GM_VA_W-1:0] gm_iag_sel_next;
+  wire [GM_TYPE_W-1:0] gm_iag_sel_type;
+  wire [GM_RAS_OP_W-1:0] gm_iag_sel_ras_op;
+  wire [GM_VA_W-1:0] gm_iag_sel_push;
+  wire [1:0] gm_iag_sel_hist_valid;
+  wire [1:0] gm_iag_sel_hist_taken;
+  wire [GM_DINFO_W-1:0] gm_iag_sel_dinfo;
+
+  gm_iag_exit u_sel (
+      .gm_iag_pc(gm_iag_pc_q[GM_VA_W-1:1]),
+      .gm_iag_line_inc(gm_iag_line_inc),
+      .gm_iag_dinfo_valid(gm_iag_dinfo_valid),
+      .gm_iag_dinfo(gm_iag_dinfo),
+      .gm_iag_cond_taken(gm_cbp_taken_p0 & {2{gm_iag_en_cond}}),
+      .gm_iag_dir_valid({2{gm_iag_entry_use}}),
+      .gm_iag_target0(gm_iag_target0),
+      .gm_iag_target1(gm_iag_target1),
+      .gm_iag_ras_valid(gm_ras_valid_p0 && gm_iag_en_ras),
+      .gm_iag_ras_top(gm_ras_top_p0),
+      .gm_iag_ind_valid(gm_ijp_valid_p0 && gm_iag_en_ijp),
+      .gm_iag_ind_target(gm_ijp_target_p0),
+      .gm_iag_ovr_valid(2'b00),
+      .gm_iag_ovr_taken(2'b00),
+      .gm_iag_ovr_target(gm_ijp_target_p0),
+      .gm_iag_exit(gm_iag_sel_exit),
+      .gm_iag_next_pc(gm_iag_sel_next),
+      .gm_iag_exit_type(gm_iag_sel_type),
+      .gm_iag_ras_op(gm_iag_sel_ras_op),
+      .gm_iag_push_pc(gm_iag_sel_push),
+      .gm_iag_hist_valid(gm_iag_sel_hist_valid),
+      .gm_iag_hist_taken(gm_iag_sel_hist_taken),
+      .gm_iag_dinfo_eff(gm_iag_sel_dinfo)
+  );
+
+  // partial-tag check where the entry matters
+  wire gm_iag_sel_need_entry;
+  wire gm_iag_matters;
+  wire gm_iag_tagfix;
+
+  assign gm_iag_sel_need_entry = need_entry(
+      gm_iag_sel_dinfo, gm_cbp_taken_p0 & {2{gm_iag_en_cond}}
+  );
+  assign gm_iag_matters = ((gm_iag_dsrc_q == GM_DSRC_OWN) || gm_iag_sel_need_entry) &&
+      gm_iag_entry_use && !gm_iag_fixed_q;
+  assign gm_iag_tagfix = gm_iag_valid_p0 && !gm_iag_pend_q && gm_iag_matters && !gm_iag_hit_pred;
+
+  // redirect requests
+  wire gm_iag_req_valid_q;
+  wire [GM_RDR_W-1:0] gm_iag_req_kind_q;
+  wire [FTQ_IDX_W-1:0] gm_iag_req_idx_q;
+  wire [GM_HW_OFF_W-1:0] gm_iag_req_offset_q;
+  wire gm_iag_req_slot_q;
+  wire gm_iag_req_taken_q;
+  wire [GM_XLEN-1:0] gm_iag_req_target_q;
+  wire [GM_DINFO_W-1:0] gm_iag_req_dinfo_q;
+  wire [GM_VA_W-1:0] gm_iag_req_target0_q;
+  wire [GM_VA_W-1:0] gm_iag_req_target1_q;
+
+  gm_iag_rdrq #(
+      .FTQ_IDX_W(FTQ_IDX_W)
+  ) u_rdrq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_ftq_head_idx(gm_ftq_head_idx),
+      .gm_ifu_res_valid(gm_ifu_res_valid),
+      .gm_ifu_res_ftq_idx(gm_ifu_res_ftq_idx),
+      .gm_ifu_res_offset(gm_ifu_res_offset),
+      .gm_ifu_res_slot(gm_ifu_res_slot),
+      .gm_ifu_res_kind(gm_ifu_res_kind),
+      .gm_ifu_res_taken(gm_ifu_res_taken),
+      .gm_ifu_res_target(gm_ifu_res_target),
+      .gm_align_mf_valid(gm_align_mf_valid),
+      .gm_align_mf_ftq_idx(gm_align_mf_ftq_idx),
+      .gm_align_mf_dinfo(gm_align_mf_dinfo),
+      .gm_align_mf_target0(gm_align_mf_target0),
+      .gm_align_mf_target1(gm_align_mf_target1),
+      .gm_iag_rdr_valid(gm_iag_rdr_valid),
+      .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
+      .gm_iag_rdr_offset(gm_iag_rdr_offset),
+      .gm_iag_req_valid_q(gm_iag_req_valid_q),
+      .gm_iag_req_kind_q(gm_iag_req_kind_q),
+      .gm_iag_req_idx_q(gm_iag_req_idx_q),
+      .gm_iag_req_offset_q(gm_iag_req_offset_q),
+      .gm_iag_req_slot_q(gm_iag_req_slot_q),
+      .gm_iag_req_taken_q(gm_iag_req_taken_q),
+      .gm_iag_req_target_q(gm_iag_req_target_q),
+      .gm_iag_req_dinfo_q(gm_iag_req_dinfo_q),
+      .gm_iag_req_target0_q(gm_iag_req_target0_q),
+      .gm_iag_req_target1_q(gm_iag_req_target1_q)
+  );
+
+  // arbitration between the registered request and the serializing commit
+  wire gm_iag_ser_wins;
+  wire gm_iag_req_wins;
+  wire gm_iag_rdr_any;
+  wire gm_iag_rdr_restart;
+  wire gm_iag_is_mispred;
+  wire gm_iag_is_misfetch;
+  wire gm_iag_is_refetch;
+  wire [FTQ_IDX_W-1:0] gm_iag_m;
+  wire [FTQ_IDX_W-1:0] gm_iag_m_next;
+
+  assign gm_iag_ser_wins = gm_cfg_ser_req && (!gm_iag_req_valid_q || !older(
+      gm_iag_req_idx_q, gm_iag_req_offset_q, gm_cfg_ser_ftq_idx, gm_cfg_ser_offset, gm_ftq_head_idx
+  ));
+  assign gm_iag_req_wins = gm_iag_req_valid_q && !gm_iag_ser_wins;
+  assign gm_iag_rdr_any = gm_iag_ser_wins || gm_iag_req_wins;
+  assign gm_iag_is_mispred = gm_iag_req_wins && (gm_iag_req_kind_q == GM_RDR_MISPRED);
+  assign gm_iag_is_misfetch = gm_iag_req_wins && (gm_iag_req_kind_q == GM_RDR_MISFETCH);
+  assign gm_iag_is_refetch = gm_iag_req_wins && (gm_iag_req_kind_q == GM_RDR_REFETCH);
+  assign gm_iag_rdr_restart = gm_iag_rdr_any && !gm_iag_is_refetch;
+  assign gm_iag_m = gm_iag_ser_wins ? gm_cfg_ser_ftq_idx : gm_iag_req_idx_q;
+  assign gm_iag_m_next = idx_inc(gm_iag_m);
+  assign gm_iag_ftq_rd_idx = gm_iag_m;
+  assign gm_iag_ser_accept = gm_iag_ser_wins;
+
+  // record of the block in the register
+  reg [GM_FR_W-1:0] gm_iag_rec;
+  wire [GM_DSRC_W-1:0] gm_iag_dsrc_eff;
+  wire gm_iag_next_ftdi_valid;
+
+  assign gm_iag_dsrc_eff = gm_iag_dinfo_valid ? gm_iag_dsrc_q : GM_DSRC_NONE;
+  assign gm_iag_next_ftdi_valid = gm_iag_entry_valid && gm_iag_entry[GM_BTBE_FTDI_VALID_BIT];
+
+  always @(*) begin
+    gm_iag_rec = {GM_FR_W{1'b0}};
+    gm_iag_rec[GM_FR_PC_LSB+:GM_VA_W] = gm_iag_pc_q;
+    gm_iag_rec[GM_FR_DINFO_LSB+:GM_DINFO_W] = gm_iag_sel_dinfo;
+    gm_iag_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] = gm_iag_dsrc_eff;
+    gm_iag_rec[GM_FR_TAKEN_LSB+:2] = gm_cbp_taken_p0 & {2{gm_iag_en_cond}};
+    gm_iag_rec[GM_FR_TGT0_LSB+:GM_VA_W] = gm_iag_target0;
+    gm_iag_rec[GM_FR_TGT1_LSB+:GM_VA_W] = gm_iag_target1;
+    gm_iag_rec[GM_FR_TGTV_LSB+:2] = {2{gm_iag_entry_valid}};
+    gm_iag_rec[GM_FR_IJP_LSB+:GM_VA_W] = gm_ijp_target_p0;
+    gm_iag_rec[GM_FR_IJPV_BIT] = gm_ijp_valid_p0 && gm_iag_en_ijp;
+    gm_iag_rec[GM_FR_RAS_LSB+:GM_VA_W] = gm_ras_top_p0;
+    gm_iag_rec[GM_FR_WAYS_LSB+:3] = gm_iag_ways;
+    gm_iag_rec[GM_FR_BTBHIT_LSB+:2] = gm_btb_hit_p0 & {2{gm_iag_en_btb}};
+    gm_iag_rec[GM_FR_FTDI_LSB+:GM_DINFO_W] = gm_iag_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W];
+    gm_iag_rec[GM_FR_FTDIV_BIT] = gm_iag_next_ftdi_valid;
+    gm_iag_rec[GM_FR_EXIT_LSB+:GM_EXIT_W] = gm_iag_sel_exit;
+    gm_iag_rec[GM_FR_NEXT_LSB+:GM_VA_W] = gm_iag_sel_next;
+    gm_iag_rec[GM_FR_OWNER_LSB+:GM_OWNER_W] = gm_cfg_owner;
+    gm_iag_rec[GM_FR_FAULT_BIT] = 1'b0;
+    gm_iag_rec[GM_FR_REACH_LSB+:GM_REACH_W] = gm_iag_reach_q;
+    gm_iag_rec[GM_FR_POLICY_BIT] = gm_cfg_policy;
+    gm_iag_rec[GM_FR_CBPM_LSB+:GM_CBP_META_W] = gm_cbp_meta_p0;
+    gm_iag_rec[GM_FR_BTBM_LSB+:GM_BTB_META_W] = gm_btb_meta_p0;
+    gm_iag_rec[GM_FR_IJPM_LSB+:GM_IJP_META_W] = gm_ijp_meta_p0;
+    gm_iag_rec[GM_FR_DIPM_LSB+:GM_DIP_META_W] = gm_dip_meta_p0;
+  end
+
+  // fault record: no prediction, fetched as an exception
+  reg [GM_FR_W-1:0] gm_iag_fault_rec;
+
+  always @(*) begin
+    gm_iag_fault_rec = {GM_FR_W{1'b0}};
+    gm_iag_fault_rec[GM_FR_PC_LSB+:GM_VA_W] = gm_iag_pc_q;
+    gm_iag_fault_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] = GM_DSRC_NONE;
+    gm_iag_fault_rec[GM_FR_EXIT_LSB+:GM_EXIT_W] = GM_EXIT_FALL;
+    gm_iag_fault_rec[GM_FR_NEXT_LSB+:GM_VA_W] = gm_iag_pc_q;
+    gm_iag_fault_rec[GM_FR_OWNER_LSB+:GM_OWNER_W] = gm_cfg_owner;
+    gm_iag_fault_rec[GM_FR_FAULT_BIT] = 1'b1;
+    gm_iag_fault_rec[GM_FR_REACH_LSB+:GM_REACH_W] = gm_iag_reach_q;
+    gm_iag_fault_rec[GM_FR_POLICY_BIT] = gm_cfg_policy;
+  end
+
+  // record of entry m: the block in the register has none written yet
+  wire gm_iag_live_sel;
+  wire [GM_FR_W-1:0] gm_iag_mrec;
+  wire [GM_VA_W-1:1] gm_iag_m_pc;
+  wire [GM_DINFO_W-1:0] gm_iag_m_dinfo;
+  wire [1:0] gm_iag_m_taken;
+  wire [2:0] gm_iag_m_ways;
+  wire gm_iag_m_ftdi_valid;
+  wire [GM_EXIT_W-1:0] gm_iag_m_exit;
+  wire gm_iag_use_pdi;
+  wire [GM_DINFO_W-1:0] gm_iag_rep_dinfo;
+  wire [GM_VA_W-1:0] gm_iag_rep_target0;
+  wire [GM_VA_W-1:0] gm_iag_rep_target1;
+  wire [1:0] gm_iag_rep_dir_valid;
+  wire [1:0] gm_iag_rep_cond;
+  wire [1:0] gm_iag_ovr_valid;
+  wire [1:0] gm_iag_ovr_taken;
+  wire [LINE_W-1:0] gm_iag_m_line_inc;
+
+  assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_valid_q && !gm_iag_wait_q &&
+      !gm_iag_stop_q;
+  assign gm_iag_mrec = gm_iag_live_sel ? gm_iag_rec : gm_ftq_rd_rec;
+  assign gm_iag_m_pc = gm_iag_mrec[GM_FR_PC_LSB+1+:GM_VA_W-1];
+  assign gm_iag_m_dinfo = gm_iag_mrec[GM_FR_DINFO_LSB+:GM_DINFO_W];
+  assign gm_iag_m_taken = gm_iag_mrec[GM_FR_TAKEN_LSB+:2];
+  assign gm_iag_m_ways = gm_iag_mrec[GM_FR_WAYS_LSB+:3];
+  assign gm_iag_m_ftdi_valid = gm_iag_mrec[GM_FR_FTDIV_BIT];
+  assign gm_iag_m_exit = gm_iag_mrec[GM_FR_EXIT_LSB+:GM_EXIT_W];
+  assign gm_iag_m_line_inc = gm_iag_m_pc[GM_VA_W-1:6] + 1'b1;
+
+  // corrected inputs: predecode wins over the prediction it replaced
+  assign gm_iag_use_pdi = (gm_iag_is_mispred || gm_iag_ser_wins) && gm_ftq_rd_pdi_valid;
+  assign gm_iag_rep_dinfo = gm_iag_is_misfetch ? gm_iag_req_dinfo_q :
+      gm_iag_use_pdi ? gm_ftq_rd_pdi : gm_iag_m_dinfo;
+  assign gm_iag_rep_target0 = gm_iag_is_misfetch ? gm_iag_req_target0_q :
+      gm_iag_use_pdi ? gm_ftq_rd_pd_target0 : gm_iag_mrec[GM_FR_TGT0_LSB+:GM_VA_W];
+  assign gm_iag_rep_target1 = gm_iag_is_misfetch ? gm_iag_req_target1_q :
+      gm_iag_use_pdi ? gm_ftq_rd_pd_target1 : gm_iag_mrec[GM_FR_TGT1_LSB+:GM_VA_W];
+  assign gm_iag_rep_dir_valid = (gm_iag_is_misfetch || gm_iag_use_pdi) ? 2'b11 :
+      gm_iag_mrec[GM_FR_TGTV_LSB+:2];
+  assign gm_iag_rep_cond[0] = (gm_iag_is_mispred && gm_ftq_rd_res_valid[0]) ?
+      gm_ftq_rd_res_taken[0] : gm_iag_m_taken[0];
+  assign gm_iag_rep_cond[1] = (gm_iag_is_mispred && gm_ftq_rd_res_valid[1]) ?
+      gm_ftq_rd_res_taken[1] : gm_iag_m_taken[1];
+
+  // the resolved slot is forced, and slot 1 resolving means slot 0 fell through
+  assign gm_iag_ovr_valid = !gm_iag_is_mispred ? 2'b00 : gm_iag_req_slot_q ? 2'b11 : 2'b01;
+  assign gm_iag_ovr_taken = !gm_iag_is_mispred ? 2'b00 :
+      gm_iag_req_slot_q ? {gm_iag_req_taken_q, 1'b0} : {1'b0, gm_iag_req_taken_q};
+
+  wire [GM_EXIT_W-1:0] gm_iag_rep_exit;
+  wire [GM_VA_W-1:0] gm_iag_rep_next;
+  wire [GM_TYPE_W-1:0] gm_iag_rep_type;
+  wire [GM_RAS_OP_W-1:0] gm_iag_rep_ras_op;
+  wire [GM_VA_W-1:0] gm_iag_rep_push;
+  wire [1:0] gm_iag_rep_hist_valid;
+  wire [1:0] gm_iag_rep_hist_taken;
+  wire [GM_DINFO_W-1:0] gm_iag_rep_dinfo_eff;
+
+  gm_iag_exit u_rep (
+      .gm_iag_pc(gm_iag_m_pc),
+      .gm_iag_line_inc(gm_iag_m_line_inc),
+      .gm_iag_dinfo_valid(1'b1),
+      .gm_iag_dinfo(gm_iag_rep_dinfo),
+      .gm_iag_cond_taken(gm_iag_rep_cond),
+      .gm_iag_dir_valid(gm_iag_rep_dir_valid),
+      .gm_iag_target0(gm_iag_rep_target0),
+      .gm_iag_target1(gm_iag_rep_target1),
+      .gm_iag_ras_valid(1'b1),
+      .gm_iag_ras_top(gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W]),
+      .gm_iag_ind_valid(gm_iag_mrec[GM_FR_IJPV_BIT]),
+      .gm_iag_ind_target(gm_iag_mrec[GM_FR_IJP_LSB+:GM_VA_W]),
+      .gm_iag_ovr_valid(gm_iag_ovr_valid),
+      .gm_iag_ovr_taken(gm_iag_ovr_taken),
+      .gm_iag_ovr_target(gm_iag_req_target_q[GM_VA_W-1:0]),
+      .gm_iag_exit(gm_iag_rep_exit),
+      .gm_iag_next_pc(gm_iag_rep_next),
+      .gm_iag_exit_type(gm_iag_rep_type),
+      .gm_iag_ras_op(gm_iag_rep_ras_op),
+      .gm_iag_push_pc(gm_iag_rep_push),
+      .gm_iag_hist_valid(gm_iag_rep_hist_valid),
+      .gm_iag_hist_taken(gm_iag_rep_hist_taken),
+      .gm_iag_dinfo_eff(gm_iag_rep_dinfo_eff)
+  );
+
+  // conditional slots ahead of the serializing instruction fell through
+  wire [1:0] gm_iag_ser_hist_valid;
+
+  assign gm_iag_ser_hist_valid[0] = gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_VALID_BIT] &&
+      (gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
+      (gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_cfg_ser_offset);
+  assign gm_iag_ser_hist_valid[1] = gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] &&
+      (gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
+      (gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_cfg_ser_offset);
+
+  // corrected block
+  reg [GM_EXIT_W-1:0] gm_iag_fix_exit;
+  reg [GM_VA_W-1:0] gm_iag_fix_next;
+  reg [1:0] gm_iag_fix_hist_valid;
+  reg [1:0] gm_iag_fix_hist_taken;
+  reg [GM_RAS_OP_W-1:0] gm_iag_fix_ras_op;
+  reg gm_iag_fix_slot;
+  reg [GM_HW_OFF_W-1:0] gm_iag_fix_offset;
+  reg gm_iag_fix_rest;
+  reg [GM_HW_OFF_W-1:0] gm_iag_fix_rest_offset;
+  wire [GM_HW_OFF_W-1:0] gm_iag_pred_exit_off;
+  wire [GM_HW_OFF_W-1:0] gm_iag_rep_exit_off;
+
+  assign gm_iag_pred_exit_off = exit_offset(
+      gm_iag_m_exit,
+      gm_iag_m_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
+      gm_iag_m_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
+      gm_iag_m_dinfo[GM_DI_END_LSB+:GM_HW_OFF_W]
+  );
+  assign gm_iag_rep_exit_off = exit_offset(
+      gm_iag_rep_exit,
+      gm_iag_rep_dinfo_eff[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
+      gm_iag_rep_dinfo_eff[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
+      gm_iag_rep_dinfo_eff[GM_DI_END_LSB+:GM_HW_OFF_W]
+  );
+
+  always @(*) begin
+    gm_iag_fix_exit = gm_iag_rep_exit;
+    gm_iag_fix_next = gm_iag_rep_next;
+    gm_iag_fix_hist_valid = gm_iag_rep_hist_valid;
+    gm_iag_fix_hist_taken = gm_iag_rep_hist_taken;
+    gm_iag_fix_ras_op = gm_iag_rep_ras_op;
+    gm_iag_fix_slot = 1'b0;
+    gm_iag_fix_offset = {GM_HW_OFF_W{1'b0}};
+    gm_iag_fix_rest = 1'b0;
+    gm_iag_fix_rest_offset = gm_iag_req_offset_q;
+    if (gm_iag_ser_wins) begin
+      gm_iag_fix_exit = GM_EXIT_FALL;
+      gm_iag_fix_next = gm_cfg_ser_pc[GM_VA_W-1:0];
+      gm_iag_fix_hist_valid = gm_iag_ser_hist_valid;
+      gm_iag_fix_hist_taken = 2'b00;
+      gm_iag_fix_ras_op = GM_RAS_NONE;
+      gm_iag_fix_offset = gm_cfg_ser_offset;
+    end else if (gm_iag_is_mispred) begin
+      gm_iag_fix_slot = gm_iag_req_slot_q;
+      gm_iag_fix_offset = gm_iag_req_offset_q;
+      gm_iag_fix_rest = gm_iag_rep_exit_off > gm_iag_req_offset_q;
+      gm_iag_fix_rest_offset = gm_iag_req_offset_q + 1'b1;
+      if (gm_iag_req_slot_q) begin
+        gm_iag_fix_hist_valid = {1'b0, gm_iag_rep_hist_valid[1]};
+        gm_iag_fix_hist_taken = {1'b0, gm_iag_rep_hist_taken[1]};
+      end
+    end else if (gm_iag_is_misfetch) begin
+      gm_iag_fix_rest = gm_iag_rep_exit_off > gm_iag_pred_exit_off;
+      gm_iag_fix_rest_offset = gm_iag_pred_exit_off + 1'b1;
+    end else begin
+      gm_iag_fix_offset = gm_iag_req_offset_q;
+    end
+  end
+
+  // redirect outputs
+  wire gm_iag_x_free;
+  wire gm_iag_x_check;
+  wire [GM_REACH_W-1:0] gm_iag_x_reach;
+  reg [GM_DSRC_W-1:0] gm_iag_x_dsrc;
+  wire gm_iag_cold;
+
+  assign gm_iag_cold = gm_iag_ser_wins && gm_cfg_ser_cold;
+  assign gm_iag_x_free = gm_iag_m_next != gm_ftq_head_idx;
+  assign gm_iag_x_check = gm_iag_ser_wins || (gm_iag_is_mispred && gm_iag_req_taken_q);
+  assign gm_iag_x_reach = gm_iag_ser_wins ? GM_REACH_RESTART :
+      (gm_iag_fix_exit == GM_EXIT_FALL) ? GM_REACH_FALL :
+      (gm_iag_rep_type == GM_TYPE_RET) ? GM_REACH_RET : GM_REACH_TAKEN;
+
+  always @(*) begin
+    case (gm_iag_x_reach)
+      GM_REACH_TAKEN: gm_iag_x_dsrc = GM_DSRC_OWN;
+      GM_REACH_RET: gm_iag_x_dsrc = GM_DSRC_RET;
+      GM_REACH_FALL: gm_iag_x_dsrc = gm_iag_m_ftdi_valid ? GM_DSRC_FTSUCC : GM_DSRC_TWO;
+      default: gm_iag_x_dsrc = gm_iag_cold ? GM_DSRC_NONE : GM_DSRC_OWN;
+    endcase
+  end
+
+  assign gm_iag_rdr_valid = gm_iag_rdr_any;
+  assign gm_iag_rdr_kind = gm_iag_ser_wins ? GM_RDR_SERIAL : gm_iag_req_kind_q;
+  assign gm_iag_rdr_ftq_idx = gm_iag_m;
+  assign gm_iag_rdr_slot = gm_iag_fix_slot;
+  assign gm_iag_rdr_offset = gm_iag_fix_offset;
+  assign gm_iag_rdr_cold = gm_iag_cold;
+  assign gm_iag_rdr_hist_cnt = {1'b0, gm_iag_fix_hist_valid[0]} + {1'b0, gm_iag_fix_hist_valid[1]};
+  assign gm_iag_rdr_hist_bits = gm_iag_fix_hist_valid[0] ?
+      {gm_iag_fix_hist_valid[1] && gm_iag_fix_hist_taken[1], gm_iag_fix_hist_taken[0]} :
+      {1'b0, gm_iag_fix_hist_valid[1] && gm_iag_fix_hist_taken[1]};
+  assign gm_iag_rdr_ras_op = gm_iag_fix_ras_op;
+  assign gm_iag_rdr_ras_push_pc = gm_iag_rep_push;
+  assign gm_iag_rdr_fetch_idx = (gm_iag_is_refetch || gm_iag_fix_rest) ? gm_iag_m : gm_iag_m_next;
+  assign gm_iag_rdr_fetch_offset = gm_iag_is_refetch ? gm_iag_req_offset_q :
+      gm_iag_fix_rest ? gm_iag_fix_rest_offset : {GM_HW_OFF_W{1'b0}};
+
+  // corrected record of entry m
+  reg [GM_FR_W-1:0] gm_iag_fix_rec;
+
+  always @(*) begin
+    gm_iag_fix_rec = gm_iag_mrec;
+    if (gm_iag_is_misfetch) begin
+      gm_iag_fix_rec[GM_FR_DINFO_LSB+:GM_DINFO_W] = gm_iag_rep_dinfo_eff;
+      gm_iag_fix_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] = GM_DSRC_REDIRECT;
+      gm_iag_fix_rec[GM_FR_TGT0_LSB+:GM_VA_W] = gm_iag_req_target0_q;
+      gm_iag_fix_rec[GM_FR_TGT1_LSB+:GM_VA_W] = gm_iag_req_target1_q;
+      gm_iag_fix_rec[GM_FR_TGTV_LSB+:2] = 2'b11;
+    end
+    gm_iag_fix_rec[GM_FR_EXIT_LSB+:GM_EXIT_W] = gm_iag_fix_exit;
+    gm_iag_fix_rec[GM_FR_NEXT_LSB+:GM_VA_W]   = gm_iag_fix_next;
+  end
+
+  // advance
+  wire gm_iag_fault_write;
+
+  assign gm_iag_adv_p0 = gm_iag_valid_p0 && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_tagfix &&
+      !gm_iag_pend_q && !gm_iag_req_valid_q && !gm_cfg_ser_req;
+  assign gm_iag_fault_write = gm_iag_has_entry && gm_iag_fault_q && !gm_iag_stop_q &&
+      !gm_iag_rdr_restart;
+
+  assign gm_iag_hist_cnt_p0 = {1'b0, gm_iag_sel_hist_valid[0]} + {1'b0, gm_iag_sel_hist_valid[1]};
+  assign gm_iag_hist_bits_p0 = gm_iag_sel_hist_valid[0] ?
+      {gm_iag_sel_hist_valid[1] && gm_iag_sel_hist_taken[1], gm_iag_sel_hist_taken[0]} :
+      {1'b0, gm_iag_sel_hist_valid[1] && gm_iag_sel_hist_taken[1]};
+  assign gm_iag_ras_op_p0 = gm_iag_sel_ras_op;
+  assign gm_iag_ras_push_pc_p0 = gm_iag_sel_push;
+
+  // ftq write: redirect rewrite, fault record or the advancing block
+  assign gm_iag_ftq_wr_p0 = gm_iag_rdr_restart || gm_iag_fault_write || gm_iag_adv_p0;
+  assign gm_iag_ftq_wr_idx_p0 = gm_iag_rdr_restart ? gm_iag_m : gm_iag_idx_q;
+  assign gm_iag_ftq_rec_p0 = gm_iag_rdr_restart ? gm_iag_fix_rec :
+      gm_iag_fault_q ? gm_iag_fault_rec : gm_iag_rec;
+
+  assign gm_iag_alloc_idx = gm_iag_rdr_restart ? (gm_iag_x_free ? idx_inc(
+      gm_iag_m_next
+  ) : gm_iag_m_next) : gm_iag_has_entry ? idx_inc(
+      gm_iag_idx_q
+  ) : gm_iag_idx_q;
+
+  // checkpoint rows
+  wire gm_iag_ckpt_rd;
+  wire gm_iag_ckpt_wr;
+  wire gm_iag_ckpt_written;
+  wire [SNAP_W-1:0] gm_iag_ckpt_rdata;
+  wire [SNAP_W-1:0] gm_iag_snap;
+  wire [SNAP_W-1:0] gm_iag_restore;
+  wire [FTQ_IDX_W-1:0] gm_iag_next_idx;
+
+  assign gm_iag_ckpt_rd = gm_iag_rdr_restart && !gm_iag_cold;
+  assign gm_iag_ckpt_wr = gm_iag_row_pend_q && !gm_iag_pend_q;
+  assign gm_iag_snap = {gm_dip_snap_p0, gm_ijp_snap_p0, gm_btb_snap_p0, gm_cbp_snap_p0};
+  assign gm_iag_next_idx = idx_inc(gm_iag_idx_q);
+
+  gm_iag_ckpt #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W(FTQ_IDX_W),
+      .SNAP_W(SNAP_W)
+  ) u_ckpt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_iag_ckpt_rd(gm_iag_ckpt_rd),
+      .gm_iag_ckpt_rd_idx(gm_iag_m),
+      .gm_iag_ckpt_wr(gm_iag_ckpt_wr),
+      .gm_iag_ckpt_wr_idx(gm_iag_prev_idx_q),
+      .gm_iag_ckpt_wdata(gm_iag_snap),
+      .gm_iag_ckpt_clr(gm_iag_rdr_restart || gm_iag_adv_p0),
+      .gm_iag_ckpt_clr_idx(gm_iag_rdr_restart ? gm_iag_m_next : gm_iag_next_idx),
+      .gm_iag_ckpt_written(gm_iag_ckpt_written),
+      .gm_iag_ckpt_rdata(gm_iag_ckpt_rdata)
+  );
+
+  // the tables held in the redirect cycle, so their live state is still that of row m
+  assign gm_iag_restore = gm_iag_live_q ? gm_iag_snap : gm_iag_ckpt_rdata;
+  assign gm_iag_restore_p0 = gm_iag_pend_q && !gm_iag_cold_q;
+  assign gm_iag_restore_cbp = gm_iag_restore[0+:GM_CBP_SNAP_W];
+  assign gm_iag_restore_btb = gm_iag_restore[GM_CBP_SNAP_W+:GM_BTB_SNAP_W];
+  assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];
+  assign gm_iag_restore_dip = gm_iag_restore[SNAP_W-GM_DIP_SNAP_W+:GM_DIP_SNAP_W];
+
+  // next block
+  wire [GM_REACH_W-1:0] gm_iag_next_reach;
+  wire [ GM_DSRC_W-1:0] gm_iag_next_dsrc;
+
+  assign gm_iag_next_reach = (gm_iag_sel_exit == GM_EXIT_FALL) ? GM_REACH_FALL :
+      (gm_iag_sel_type == GM_TYPE_RET) ? GM_REACH_RET : GM_REACH_TAKEN;
+  assign gm_iag_next_dsrc = (gm_iag_next_reach == GM_REACH_TAKEN) ? GM_DSRC_OWN :
+      (gm_iag_next_reach == GM_REACH_RET) ? GM_DSRC_RET :
+      gm_iag_next_ftdi_valid ? GM_DSRC_FTSUCC : GM_DSRC_TWO;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_valid_q <= 1'b1;
+      gm_iag_wait_q <= 1'b0;
+      gm_iag_fault_q <= 1'b0;
+      gm_iag_stop_q <= 1'b0;
+      gm_iag_pend_q <= 1'b0;
+      gm_iag_cold_q <= 1'b1;
+      gm_iag_live_q <= 1'b0;
+      gm_iag_check_q <= 1'b0;
+      gm_iag_row_pend_q <= 1'b0;
+      gm_iag_noent_q <= 1'b0;
+      gm_iag_fixed_q <= 1'b0;
+      gm_iag_way_q <= 1'b0;
+      gm_iag_ftdi_valid_q <= 1'b0;
+      gm_iag_pc_q <= gm_ifu_reset_pc;
+      gm_iag_idx_q <= {FTQ_IDX_W{1'b0}};
+      gm_iag_prev_idx_q <= {FTQ_IDX_W{1'b0}};
+      gm_iag_reach_q <= GM_REACH_RESTART;
+      gm_iag_dsrc_q <= GM_DSRC_NONE;
+      gm_iag_ftdi_q <= {GM_DINFO_W{1'b0}};
+      gm_iag_epoch_q <= {GM_EPOCH_W{1'b0}};
+      gm_iag_bad_pc_q <= {GM_XLEN{1'b0}};
+    end else begin
+      if (gm_iag_rdr_any) begin
+        gm_iag_epoch_q <= gm_iag_epoch_q + 1'b1;
+      end
+
+      if (gm_iag_rdr_restart) begin
+        gm_iag_valid_q <= 1'b1;
+        gm_iag_wait_q <= !gm_iag_x_free;
+        gm_iag_fault_q <= 1'b0;
+        gm_iag_stop_q <= 1'b0;
+        gm_iag_pend_q <= 1'b1;
+        gm_iag_cold_q <= gm_iag_cold;
+        gm_iag_live_q <= !gm_iag_ckpt_written;
+        gm_iag_check_q <= gm_iag_x_check;
+        gm_iag_row_pend_q <= 1'b1;
+        gm_iag_noent_q <= 1'b0;
+        gm_iag_fixed_q <= 1'b0;
+        gm_iag_way_q <= gm_iag_ser_wins ? 1'b0 : way_bit(gm_iag_m_ways, gm_iag_fix_exit);
+        gm_iag_ftdi_valid_q <= gm_iag_m_ftdi_valid;
+        gm_iag_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc[GM_VA_W-1:0] : gm_iag_rep_next;
+        gm_iag_idx_q <= gm_iag_m_next;
+        gm_iag_prev_idx_q <= gm_iag_m;
+        gm_iag_reach_q <= gm_iag_x_reach;
+        gm_iag_dsrc_q <= gm_iag_x_dsrc;
+        gm_iag_ftdi_q <= gm_iag_mrec[GM_FR_FTDI_LSB+:GM_DINFO_W];
+        if (gm_iag_x_check) begin
+          gm_iag_bad_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc : gm_iag_req_target_q;
+        end
+      end else if (gm_iag_adv_p0) begin
+        gm_iag_pend_q <= 1'b0;
+        gm_iag_cold_q <= 1'b0;
+        gm_iag_check_q <= 1'b0;
+        gm_iag_row_pend_q <= 1'b1;
+        gm_iag_noent_q <= 1'b0;
+        gm_iag_fixed_q <= 1'b0;
+        gm_iag_way_q <= way_bit(gm_iag_ways, gm_iag_sel_exit);
+        gm_iag_ftdi_valid_q <= gm_iag_next_ftdi_valid;
+        gm_iag_pc_q <= gm_iag_sel_next;
+        gm_iag_idx_q <= gm_iag_next_idx;
+        gm_iag_prev_idx_q <= gm_iag_idx_q;
+        gm_iag_reach_q <= gm_iag_next_reach;
+        gm_iag_dsrc_q <= gm_iag_next_dsrc;
+        gm_iag_ftdi_q <= gm_iag_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W];
+      end else begin
+        gm_iag_pend_q <= 1'b0;
+        gm_iag_check_q <= 1'b0;
+        gm_iag_fault_q <= gm_iag_fault_q || gm_iag_bad_now;
+        gm_iag_stop_q <= gm_iag_stop_q || gm_iag_fault_write;
+        gm_iag_row_pend_q <= gm_iag_row_pend_q && !gm_iag_ckpt_wr;
+        if (gm_iag_wait_q && (gm_ftq_head_idx != gm_iag_idx_q)) begin
+          gm_iag_wait_q <= 1'b0;
+        end
+        if (gm_iag_tagfix) begin
+          gm_iag_way_q   <= gm_iag_hit_other ? !gm_iag_way_q : gm_iag_way_q;
+          gm_iag_noent_q <= !gm_iag_hit_other;
+          gm_iag_fixed_q <= 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule
