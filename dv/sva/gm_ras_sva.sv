@@ -1,0 +1,132 @@
+module gm_ras_sva #(
+    parameter integer FTQ_ENTRIES = 32,
+    parameter integer FTQ_IDX_W   = 5,
+    parameter integer RAS_ENTRIES = 32,
+    parameter integer RAS_IDX_W   = 5,
+    parameter integer RAS_CNT_W   = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic gm_iag_adv_p0,
+    input logic gm_iag_rdr_valid,
+    input logic [1:0] gm_iag_rdr_kind,
+    input logic [1:0] gm_iag_ras_op_p0,
+    input logic [55:0] gm_iag_ras_push_pc_p0,
+    input logic [6:0] gm_cfg_enable,
+    input logic [8:0] gm_cfg_flush,
+    input logic gm_ras_valid_p0,
+    input logic [55:0] gm_ras_top_p0,
+    input logic [RAS_IDX_W-1:0] gm_ras_ptr_q,
+    input logic [RAS_CNT_W-1:0] gm_ras_count_q,
+    input logic [6:0] gm_ras_obs_ptr,
+    input logic [55:0] gm_ras_obs_top
+);
+
+  localparam logic [1:0] RDR_REFETCH = 2'd2;
+  localparam logic [1:0] OP_NONE = 2'd0;
+  localparam logic [1:0] OP_PUSH = 2'd1;
+  localparam logic [1:0] OP_POP = 2'd2;
+  localparam integer EN_RAS = 4;
+  localparam integer FL_RAS = 4;
+
+  logic restore;
+  logic plain;
+
+  assign restore = gm_iag_rdr_valid && (gm_iag_rdr_kind != RDR_REFETCH);
+  assign plain   = !restore && !gm_cfg_flush[FL_RAS];
+
+  // sizes
+  initial begin
+    assert ((RAS_ENTRIES & (RAS_ENTRIES - 1)) == 0 && RAS_ENTRIES >= 8 && RAS_ENTRIES <= 64)
+    else $error("RAS_ENTRIES must be a power of two in 8..64");
+    assert (FTQ_ENTRIES == (1 << FTQ_IDX_W))
+    else $error("FTQ_IDX_W must be log2 FTQ_ENTRIES");
+  end
+
+  // count bounded
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(gm_ras_count_q) <= RAS_ENTRIES);
+
+  // valid follows count and enable
+  a_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_ras_valid_p0 == ((gm_ras_count_q != 0) && gm_cfg_enable[EN_RAS]));
+
+  // flush empties the stack
+  a_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_cfg_flush[FL_RAS] |=> (gm_ras_count_q == 0) && (gm_ras_ptr_q == 0));
+
+  // idle holds
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) plain && !gm_iag_adv_p0 |=> $stable(
+      gm_ras_ptr_q
+  ) && $stable(
+      gm_ras_count_q
+  ) && $stable(
+      gm_ras_top_p0
+  ));
+
+  // disabled stack ignores operations
+  a_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) plain && !gm_cfg_enable[EN_RAS] |=> $stable(
+      gm_ras_ptr_q
+  ) && $stable(
+      gm_ras_count_q
+  ));
+
+  // push and pop
+  a_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plain && gm_iag_adv_p0 && gm_cfg_enable[EN_RAS] && (gm_iag_ras_op_p0 == OP_PUSH)
+      |=> (gm_ras_top_p0 == $past(
+      gm_iag_ras_push_pc_p0
+  )) && (gm_ras_ptr_q == RAS_IDX_W'($past(
+      gm_ras_ptr_q
+  ) + 1)) && (gm_ras_count_q != 0));
+
+  a_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plain && gm_iag_adv_p0 && gm_cfg_enable[EN_RAS] && (gm_iag_ras_op_p0 == OP_POP)
+      |=> (gm_ras_ptr_q == RAS_IDX_W'($past(
+      gm_ras_ptr_q
+  ) - 1)));
+
+  a_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plain && (gm_iag_ras_op_p0 == OP_NONE) |=> $stable(
+      gm_ras_ptr_q
+  ) && $stable(
+      gm_ras_top_p0
+  ));
+
+  // observation points
+  a_obs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gm_ras_obs_ptr == 7'(gm_ras_ptr_q)) && (gm_ras_obs_top == gm_ras_top_p0));
+
+endmodule
+
+bind gm_ras gm_ras_sva #(
+    .FTQ_ENTRIES(FTQ_ENTRIES),
+    .FTQ_IDX_W  (FTQ_IDX_W),
+    .RAS_ENTRIES(RAS_ENTRIES),
+    .RAS_IDX_W  (RAS_IDX_W),
+    .RAS_CNT_W  (RAS_CNT_W)
+) u_gm_ras_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gm_iag_adv_p0(gm_iag_adv_p0),
+    .gm_iag_rdr_valid(gm_iag_rdr_valid),
+    .gm_iag_rdr_kind(gm_iag_rdr_kind),
+    .gm_iag_ras_op_p0(gm_iag_ras_op_p0),
+    .gm_iag_ras_push_pc_p0(gm_iag_ras_push_pc_p0),
+    .gm_cfg_enable(gm_cfg_enable),
+    .gm_cfg_flush(gm_cfg_flush),
+    .gm_ras_valid_p0(gm_ras_valid_p0),
+    .gm_ras_top_p0(gm_ras_top_p0),
+    .gm_ras_ptr_q(gm_ras_ptr_q),
+    .gm_ras_count_q(gm_ras_count_q),
+    .gm_ras_obs_ptr(gm_ras_obs_ptr),
+    .gm_ras_obs_top(gm_ras_obs_top)
+);

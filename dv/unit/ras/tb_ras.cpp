@@ -1,0 +1,388 @@
+#include <cstdint>
+#include <cstdlib>
+#include <cstdio>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgm_ras.h"
+#include "verilated.h"
+
+#ifndef RAS_N
+#define RAS_N 32
+#endif
+#ifndef FTQ_N
+#define FTQ_N 32
+#endif
+
+namespace {
+
+constexpr uint64_t kVaMask = (1ull << 56) - 1;
+constexpr int kOpNone = 0;
+constexpr int kOpPush = 1;
+constexpr int kOpPop = 2;
+constexpr int kOpPopPush = 3;
+constexpr int kRdrSerial = 0;
+constexpr int kRdrMispred = 1;
+constexpr int kRdrRefetch = 2;
+constexpr int kRdrMisfetch = 3;
+constexpr int kEnRas = 4;
+constexpr int kFlRas = 4;
+
+// Return stack as the contract describes it: a circular array, a pointer to the next free slot,
+// a count of valid entries, and per-block checkpoints of pointer, count and top value.
+struct RasModel {
+  struct Checkpoint {
+    int ptr = 0;
+    int count = 0;
+    uint64_t top = 0;
+  };
+
+  std::vector<uint64_t> slots = std::vector<uint64_t>(RAS_N, 0);
+  std::vector<Checkpoint> saved = std::vector<Checkpoint>(FTQ_N);
+  int ptr = 0;
+  int count = 0;
+  uint64_t top = 0;
+
+  static int wrap(int value) { return ((value % RAS_N) + RAS_N) % RAS_N; }
+
+  void reset() {
+    ptr = 0;
+    count = 0;
+    top = 0;
+  }
+
+  void apply(int op, uint64_t pc) {
+    switch (op) {
+      case kOpPush:
+        slots[wrap(ptr)] = pc;
+        ptr = wrap(ptr + 1);
+        count = count < RAS_N ? count + 1 : RAS_N;
+        top = pc;
+        break;
+      case kOpPop:
+        ptr = wrap(ptr - 1);
+        count = count > 0 ? count - 1 : 0;
+        top = slots[wrap(ptr - 1)];
+        break;
+      case kOpPopPush:
+        slots[wrap(ptr - 1)] = pc;
+        count = count > 0 ? count : 1;
+        top = pc;
+        break;
+      default:
+        break;
+    }
+  }
+
+  Checkpoint live() const { return Checkpoint{ptr, count, top}; }
+
+  void restore(const Checkpoint& state) {
+    ptr = state.ptr;
+    count = state.count;
+    top = state.top;
+    slots[wrap(ptr - 1)] = top;
+  }
+};
+
+struct Bench {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vgm_ras> dut;
+  RasModel model;
+  bool enabled = true;
+  bool trace = std::getenv("GM_TRACE") != nullptr;
+  int checks = 0;
+  int errors = 0;
+  uint64_t cycle = 0;
+  std::string test;
+
+  Bench() : context(new VerilatedContext), dut(new Vgm_ras(context.get())) {
+    context->fatalOnError(false);
+  }
+
+  void idle_inputs() {
+    dut->gm_iag_adv_p0 = 0;
+    dut->gm_iag_rdr_valid = 0;
+    dut->gm_iag_rdr_kind = 0;
+    dut->gm_iag_rdr_ftq_idx = 0;
+    dut->gm_iag_rdr_slot = 0;
+    dut->gm_iag_rdr_offset = 0;
+    dut->gm_iag_rdr_cold = 0;
+    dut->gm_iag_ras_op_p0 = kOpNone;
+    dut->gm_iag_ras_push_pc_p0 = 0;
+    dut->gm_iag_rdr_ras_op = kOpNone;
+    dut->gm_iag_rdr_ras_push_pc = 0;
+    dut->gm_cfg_flush = 0;
+    dut->gm_cfg_enable = enabled ? 0x7f : (0x7f & ~(1 << kEnRas));
+  }
+
+  void tick() {
+    dut->clk = 0;
+    dut->eval();
+    context->timeInc(1);
+    dut->clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    ++cycle;
+  }
+
+  void reset() {
+    dut->rst_n = 0;
+    dut->gm_iag_valid_p0 = 0;
+    dut->gm_iag_pc_p0 = 0;
+    dut->gm_iag_ftq_idx_p0 = 0;
+    idle_inputs();
+    tick();
+    tick();
+    dut->rst_n = 1;
+    tick();
+    model.reset();
+  }
+
+  void expect(bool ok, const char* what, uint64_t seen, uint64_t want) {
+    ++checks;
+    if (!ok) {
+      ++errors;
+      if (errors <= 10) {
+        std::printf("  %s: cycle %llu: %s: seen 0x%llx expected 0x%llx\n", test.c_str(),
+                    (unsigned long long)cycle, what, (unsigned long long)seen,
+                    (unsigned long long)want);
+      }
+    }
+  }
+
+  void compare() {
+    dut->eval();
+    bool want_valid = enabled && model.count > 0;
+    expect(dut->gm_ras_valid_p0 == want_valid, "valid", dut->gm_ras_valid_p0, want_valid);
+    if (want_valid) {
+      expect(dut->gm_ras_top_p0 == model.top, "top", dut->gm_ras_top_p0, model.top);
+    }
+  }
+
+  // one prediction cycle: block in register at ftq index idx advances with op
+  void advance(int idx, int op, uint64_t pc) {
+    if (trace) {
+      std::printf("%llu advance idx %d op %d pc %llx\n", (unsigned long long)cycle, idx, op,
+                  (unsigned long long)pc);
+    }
+    idle_inputs();
+    dut->gm_iag_valid_p0 = 1;
+    dut->gm_iag_ftq_idx_p0 = idx;
+    dut->gm_iag_adv_p0 = 1;
+    dut->gm_iag_ras_op_p0 = op;
+    dut->gm_iag_ras_push_pc_p0 = pc & kVaMask;
+    model.saved[idx] = model.live();
+    if (enabled) model.apply(op, pc & kVaMask);
+    tick();
+    compare();
+  }
+
+  void hold(int idx) {
+    idle_inputs();
+    dut->gm_iag_valid_p0 = 1;
+    dut->gm_iag_ftq_idx_p0 = idx;
+    dut->gm_iag_ras_op_p0 = kOpPush;
+    dut->gm_iag_ras_push_pc_p0 = 0x123456;
+    tick();
+    compare();
+  }
+
+  void redirect(int kind, int m, int op, uint64_t pc, int register_idx) {
+    if (trace) {
+      std::printf("%llu redirect kind %d entry %d op %d\n", (unsigned long long)cycle, kind, m, op);
+    }
+    idle_inputs();
+    dut->gm_iag_valid_p0 = 1;
+    dut->gm_iag_ftq_idx_p0 = register_idx;
+    dut->gm_iag_rdr_valid = 1;
+    dut->gm_iag_rdr_kind = kind;
+    dut->gm_iag_rdr_ftq_idx = m;
+    dut->gm_iag_rdr_ras_op = op;
+    dut->gm_iag_rdr_ras_push_pc = pc & kVaMask;
+    if (kind != kRdrRefetch) {
+      model.restore(m == register_idx ? model.live() : model.saved[m]);
+      if (enabled) model.apply(op, pc & kVaMask);
+    }
+    tick();
+    compare();
+  }
+
+  void flush() {
+    idle_inputs();
+    dut->gm_cfg_flush = 1 << kFlRas;
+    model.reset();
+    tick();
+    compare();
+  }
+};
+
+using TestFn = bool (*)(Bench&, uint32_t);
+
+bool test_overflow_wrap(Bench& bench, uint32_t) {
+  int idx = 0;
+  const int total = RAS_N + 3;
+  for (int i = 0; i < total; ++i) {
+    bench.advance(idx, kOpPush, 0x1000 + 4 * i);
+    idx = (idx + 1) % FTQ_N;
+  }
+  bench.expect(bench.dut->gm_ras_top_p0 == uint64_t(0x1000 + 4 * (total - 1)), "newest",
+               bench.dut->gm_ras_top_p0, 0x1000 + 4 * (total - 1));
+  for (int i = 0; i < RAS_N; ++i) {
+    uint64_t want = 0x1000 + 4 * (total - 1 - i);
+    bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == want, "unwind",
+                 bench.dut->gm_ras_top_p0, want);
+    bench.advance(idx, kOpPop, 0);
+    idx = (idx + 1) % FTQ_N;
+  }
+  bench.expect(!bench.dut->gm_ras_valid_p0, "empty after capacity pops", bench.dut->gm_ras_valid_p0,
+               0);
+  return bench.errors == 0;
+}
+
+bool test_underflow(Bench& bench, uint32_t) {
+  int idx = 0;
+  for (int i = 0; i < 3; ++i) {
+    bench.advance(idx, kOpPop, 0);
+    idx = (idx + 1) % FTQ_N;
+    bench.expect(!bench.dut->gm_ras_valid_p0, "pop from empty", bench.dut->gm_ras_valid_p0, 0);
+  }
+  bench.advance(idx, kOpPush, 0xabc0);
+  idx = (idx + 1) % FTQ_N;
+  bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == 0xabc0, "push after underflow",
+               bench.dut->gm_ras_top_p0, 0xabc0);
+  bench.advance(idx, kOpPopPush, 0xdef0);
+  bench.expect(bench.dut->gm_ras_top_p0 == 0xdef0, "pop-push", bench.dut->gm_ras_top_p0, 0xdef0);
+  return bench.errors == 0;
+}
+
+bool test_repair(Bench& bench, uint32_t) {
+  // call A, call B, then a wrong-path return and call overwrite B's slot
+  bench.advance(0, kOpPush, 0xa000);
+  bench.advance(1, kOpPush, 0xb000);
+  bench.advance(2, kOpPop, 0);
+  bench.advance(3, kOpPush, 0xeee0);
+  bench.hold(4);
+  bench.redirect(kRdrMispred, 2, kOpNone, 0, 4);
+  bench.expect(bench.dut->gm_ras_top_p0 == 0xb000, "top repaired", bench.dut->gm_ras_top_p0, 0xb000);
+  bench.advance(3, kOpPop, 0);
+  bench.expect(bench.dut->gm_ras_top_p0 == 0xa000, "below", bench.dut->gm_ras_top_p0, 0xa000);
+  bench.advance(4, kOpPop, 0);
+  bench.expect(!bench.dut->gm_ras_valid_p0, "empty", bench.dut->gm_ras_valid_p0, 0);
+
+  // call and return in consecutive blocks, then a misfetch that turns the return into a call
+  bench.advance(5, kOpPush, 0xc000);
+  bench.advance(6, kOpPop, 0);
+  bench.redirect(kRdrMisfetch, 6, kOpPush, 0xd000, 7);
+  bench.expect(bench.dut->gm_ras_top_p0 == 0xd000, "corrected push", bench.dut->gm_ras_top_p0, 0xd000);
+  bench.advance(7, kOpPop, 0);
+  bench.expect(bench.dut->gm_ras_top_p0 == 0xc000, "call below", bench.dut->gm_ras_top_p0, 0xc000);
+
+  // refetch leaves the stack alone
+  bench.redirect(kRdrRefetch, 5, kOpPop, 0, 8);
+  bench.expect(bench.dut->gm_ras_top_p0 == 0xc000, "refetch", bench.dut->gm_ras_top_p0, 0xc000);
+
+  // serializing restart of the block still in the register uses the live state
+  bench.redirect(kRdrSerial, 8, kOpPush, 0xf000, 8);
+  bench.expect(bench.dut->gm_ras_top_p0 == 0xf000, "live restore", bench.dut->gm_ras_top_p0, 0xf000);
+  return bench.errors == 0;
+}
+
+bool test_flush_disable(Bench& bench, uint32_t) {
+  bench.advance(0, kOpPush, 0x100);
+  bench.advance(1, kOpPush, 0x200);
+  bench.flush();
+  bench.expect(!bench.dut->gm_ras_valid_p0, "flushed", bench.dut->gm_ras_valid_p0, 0);
+  bench.advance(2, kOpPush, 0x300);
+  bench.enabled = false;
+  bench.advance(3, kOpPush, 0x400);
+  bench.expect(!bench.dut->gm_ras_valid_p0, "disabled", bench.dut->gm_ras_valid_p0, 0);
+  bench.advance(4, kOpPop, 0);
+  bench.enabled = true;
+  bench.hold(5);
+  bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == 0x300, "enabled again",
+               bench.dut->gm_ras_top_p0, 0x300);
+  return bench.errors == 0;
+}
+
+bool test_random(Bench& bench, uint32_t seed) {
+  std::mt19937 rng(seed);
+  auto chance = [&](int percent) { return int(rng() % 100) < percent; };
+  int idx = 0;
+  std::vector<int> inflight;
+  for (int step = 0; step < 20000; ++step) {
+    if (chance(2)) bench.enabled = !bench.enabled || chance(80);
+    int roll = rng() % 100;
+    if (roll < 60) {
+      int op = rng() % 4;
+      if (chance(30)) op = kOpPush;
+      bench.advance(idx, op, (uint64_t(rng()) << 24 | rng()) & ~1ull);
+      inflight.push_back(idx);
+      if (int(inflight.size()) > FTQ_N - 2) inflight.erase(inflight.begin());
+      idx = (idx + 1) % FTQ_N;
+    } else if (roll < 75) {
+      bench.hold(idx);
+    } else if (roll < 94 && !inflight.empty()) {
+      int pick = rng() % inflight.size();
+      int m = inflight[pick];
+      int kind = rng() % 4;
+      bool use_live = chance(5);
+      if (use_live) m = idx;
+      bench.redirect(kind, m, rng() % 4, (uint64_t(rng()) << 20 | rng()) & ~1ull, idx);
+      if (kind != kRdrRefetch) {
+        if (!use_live) inflight.resize(pick + 1);
+        idx = (m + 1) % FTQ_N;
+      }
+    } else if (roll < 95) {
+      bench.flush();
+      inflight.clear();
+    } else {
+      bench.idle_inputs();
+      bench.dut->gm_iag_valid_p0 = 0;
+      bench.tick();
+      bench.compare();
+    }
+  }
+  bench.enabled = true;
+  return bench.errors == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  struct Case {
+    const char* name;
+    TestFn fn;
+    uint32_t seed;
+  };
+  const Case cases[] = {
+      {"overflow_wrap", test_overflow_wrap, 0}, {"underflow", test_underflow, 0},
+      {"repair", test_repair, 0},               {"flush_disable", test_flush_disable, 0},
+      {"random_1", test_random, 1},             {"random_2", test_random, 2},
+      {"random_3", test_random, 3},
+  };
+  int passed = 0;
+  int failed = 0;
+  for (const Case& item : cases) {
+    Bench bench;
+    bench.test = std::string(item.name);
+    bench.reset();
+    bool ok = item.fn(bench, item.seed) && bench.errors == 0;
+    bench.dut->final();
+    if (bench.context->gotError()) {
+      std::printf("  %s: assertion failed\n", item.name);
+      ok = false;
+    }
+    if (ok && bench.errors == 0) {
+      ++passed;
+    } else {
+      ++failed;
+    }
+    std::printf("ras%d %s: %s (%d checks, %d errors)\n", RAS_N, item.name,
+                ok ? "pass" : "FAIL", bench.checks, bench.errors);
+  }
+  std::printf("ras%d: %d passed, %d failed\n", RAS_N, passed, failed);
+  return failed == 0 ? 0 : 1;
+}
