@@ -24,7 +24,7 @@ module gm_cbp (
     gm_cbp_trn_ready
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer FTQ_ENTRIES = 32;
   parameter integer FTQ_IDX_W = 5;
@@ -52,5 +52,242 @@ module gm_cbp (
   input [GM_TR_W-1:0] gm_ghm_trn_cbp_rec;
   input gm_ghm_trn_urgent;
   output gm_cbp_trn_ready;
+
+  integer t;
+
+  // configuration
+  wire gm_cbp_tage_en;
+  wire gm_cbp_bim_en;
+  wire gm_cbp_cold;
+  wire gm_cbp_flush_tage;
+  wire gm_cbp_flush_bim;
+
+  assign gm_cbp_tage_en = gm_cfg_enable[GM_EN_TAGE];
+  assign gm_cbp_bim_en = gm_cfg_enable[GM_EN_BIM];
+  assign gm_cbp_cold = gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind == GM_RDR_SERIAL);
+  assign gm_cbp_flush_tage = gm_cfg_flush[GM_FL_TAGE];
+  assign gm_cbp_flush_bim = gm_cfg_flush[GM_FL_BIM];
+
+  // stage valids {s0, s1, s2, s3}
+  reg [3:0] gm_cbp_valid_q;
+  reg gm_cbp_cold_q;
+  wire [3:0] gm_cbp_restore_valid;
+
+  // a restore right after a cold restart would bring back predictions made under the old mode
+  assign gm_cbp_restore_valid = gm_cbp_cold_q ? 4'b0000 : gm_iag_restore_cbp[GM_CBP_SNAP_V_LSB+:4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cbp_valid_q <= 4'b0000;
+      gm_cbp_cold_q  <= 1'b0;
+    end else begin
+      gm_cbp_cold_q <= gm_cbp_cold;
+      if (gm_cbp_cold) begin
+        gm_cbp_valid_q <= 4'b0000;
+      end else if (gm_iag_restore_p0) begin
+        gm_cbp_valid_q <= gm_cbp_restore_valid;
+      end else if (gm_iag_adv_p0) begin
+        gm_cbp_valid_q <= {gm_cbp_valid_q[2:0], gm_iag_valid_p0};
+      end
+    end
+  end
+
+  // training decode
+  wire [GM_CBP_TABLES-1:0] gm_cbp_op_valid_t;
+  wire [GM_CBP_TABLES*GM_CBP_OP_W-1:0] gm_cbp_ops_t;
+  wire [GM_CBP_TABLES-1:0] gm_cbp_op_ready_t;
+  wire gm_cbp_bop_valid_t;
+  wire [GM_CBP_BOP_W-1:0] gm_cbp_bop_t;
+  wire gm_cbp_bop_ready_t;
+  wire gm_cbp_age_t;
+
+  gm_cbp_train u_train (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .gm_ghm_trn_cbp_valid(gm_ghm_trn_cbp_valid),
+      .gm_ghm_trn_cbp_rec  (gm_ghm_trn_cbp_rec),
+      .gm_cbp_trn_ready    (gm_cbp_trn_ready),
+      .gm_cbp_tage_en      (gm_cbp_tage_en),
+      .gm_cbp_bim_en       (gm_cbp_bim_en),
+      .gm_cbp_flush_t      (gm_cbp_flush_tage || gm_cbp_flush_bim),
+      .gm_cbp_op_ready_t   (gm_cbp_op_ready_t),
+      .gm_cbp_bop_ready_t  (gm_cbp_bop_ready_t),
+      .gm_cbp_op_valid_t   (gm_cbp_op_valid_t),
+      .gm_cbp_ops_t        (gm_cbp_ops_t),
+      .gm_cbp_bop_valid_t  (gm_cbp_bop_valid_t),
+      .gm_cbp_bop_t        (gm_cbp_bop_t),
+      .gm_cbp_age_t        (gm_cbp_age_t)
+  );
+
+  // port steal when the queue is urgent
+  reg gm_cbp_steal_q;
+  wire [GM_CBP_TABLES:0] gm_cbp_wait_t;
+  wire [GM_CBP_TABLES:0] gm_cbp_miss_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cbp_steal_q <= 1'b0;
+    end else begin
+      gm_cbp_steal_q <= gm_ghm_trn_urgent && (|gm_cbp_wait_t);
+    end
+  end
+
+  assign gm_cbp_stall_p0 = gm_cbp_steal_q || (|gm_cbp_miss_q);
+
+  // tagged tables
+  wire [GM_CBP_TABLES*9-1:0] gm_cbp_tc0_p1;
+  wire [GM_CBP_TABLES*9-1:0] gm_cbp_tc1_p1;
+  wire [GM_CBP_TABLES*GM_CBP_PT_W-1:0] gm_cbp_tcommon_p1;
+
+  genvar table_i;
+  generate
+    for (table_i = 0; table_i < GM_CBP_TABLES; table_i = table_i + 1) begin : g_table
+      gm_cbp_table #(
+          .TABLE(table_i)
+      ) u_table (
+          .clk(clk),
+          .rst_n(rst_n),
+          .gm_iag_adv_p0(gm_iag_adv_p0),
+          .gm_iag_pc_p0(gm_iag_pc_p0),
+          .gm_cbp_fold_p4(gm_ghm_fold[table_i*GM_FOLD_W+:GM_FOLD_W]),
+          .gm_cbp_en(gm_cbp_tage_en),
+          .gm_cfg_part_en(gm_cfg_part_en),
+          .gm_cfg_owner(gm_cfg_owner),
+          .gm_cbp_s3_valid(gm_cbp_valid_q[0]),
+          .gm_iag_restore_p0(gm_iag_restore_p0),
+          .gm_cbp_restore_s3_valid(gm_cbp_restore_valid[0]),
+          .gm_cbp_restore_snap    (gm_iag_restore_cbp[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
+          .gm_cbp_snap(gm_cbp_snap_p0[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
+          .gm_cbp_cand0_p1(gm_cbp_tc0_p1[table_i*9+:9]),
+          .gm_cbp_cand1_p1(gm_cbp_tc1_p1[table_i*9+:9]),
+          .gm_cbp_common_p1(gm_cbp_tcommon_p1[table_i*GM_CBP_PT_W+:GM_CBP_PT_W]),
+          .gm_cbp_op_valid_t(gm_cbp_op_valid_t[table_i]),
+          .gm_cbp_op_t(gm_cbp_ops_t[table_i*GM_CBP_OP_W+:GM_CBP_OP_W]),
+          .gm_cbp_op_ready_t(gm_cbp_op_ready_t[table_i]),
+          .gm_cbp_flush_t(gm_cbp_flush_tage),
+          .gm_cbp_age_t(gm_cbp_age_t),
+          .gm_cbp_steal_q(gm_cbp_steal_q),
+          .gm_cbp_wait_t(gm_cbp_wait_t[table_i]),
+          .gm_cbp_miss_q(gm_cbp_miss_q[table_i])
+      );
+    end
+  endgenerate
+
+  // bimodal
+  wire [ 3:0] gm_cbp_bc0_p1;
+  wire [ 3:0] gm_cbp_bc1_p1;
+  wire [13:0] gm_cbp_bcommon_p1;
+
+  gm_cbp_bim u_bim (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .gm_iag_adv_p0          (gm_iag_adv_p0),
+      .gm_iag_pc_p0           (gm_iag_pc_p0),
+      .gm_cbp_en              (gm_cbp_bim_en),
+      .gm_cfg_part_en         (gm_cfg_part_en),
+      .gm_cfg_owner           (gm_cfg_owner),
+      .gm_cbp_s3_valid        (gm_cbp_valid_q[0]),
+      .gm_iag_restore_p0      (gm_iag_restore_p0),
+      .gm_cbp_restore_s3_valid(gm_cbp_restore_valid[0]),
+      .gm_cbp_restore_snap    (gm_iag_restore_cbp[GM_CBP_SNAP_B_LSB+:GM_CBP_BSNAP_W]),
+      .gm_cbp_snap            (gm_cbp_snap_p0[GM_CBP_SNAP_B_LSB+:GM_CBP_BSNAP_W]),
+      .gm_cbp_cand0_p1        (gm_cbp_bc0_p1),
+      .gm_cbp_cand1_p1        (gm_cbp_bc1_p1),
+      .gm_cbp_common_p1       (gm_cbp_bcommon_p1),
+      .gm_cbp_op_valid_t      (gm_cbp_bop_valid_t),
+      .gm_cbp_op_t            (gm_cbp_bop_t),
+      .gm_cbp_op_ready_t      (gm_cbp_bop_ready_t),
+      .gm_cbp_flush_t         (gm_cbp_flush_bim),
+      .gm_cbp_steal_q         (gm_cbp_steal_q),
+      .gm_cbp_wait_t          (gm_cbp_wait_t[GM_CBP_TABLES]),
+      .gm_cbp_miss_q          (gm_cbp_miss_q[GM_CBP_TABLES])
+  );
+
+  // k-1: provider and alternate for both candidates
+  wire [GM_CBP_PC_W-1:0] gm_cbp_pick0_p1;
+  wire [GM_CBP_PC_W-1:0] gm_cbp_pick1_p1;
+
+  gm_cbp_choose u_choose0 (
+      .gm_cbp_tc_p1  (gm_cbp_tc0_p1),
+      .gm_cbp_bc_p1  (gm_cbp_bc0_p1),
+      .gm_cbp_bok_p1 (gm_cbp_bcommon_p1[13]),
+      .gm_cbp_pick_p1(gm_cbp_pick0_p1)
+  );
+
+  gm_cbp_choose u_choose1 (
+      .gm_cbp_tc_p1  (gm_cbp_tc1_p1),
+      .gm_cbp_bc_p1  (gm_cbp_bc1_p1),
+      .gm_cbp_bok_p1 (gm_cbp_bcommon_p1[13]),
+      .gm_cbp_pick_p1(gm_cbp_pick1_p1)
+  );
+
+  // last stage register
+  reg [GM_CBP_S0_W-1:0] gm_cbp_s0_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cbp_s0_q <= {GM_CBP_S0_W{1'b0}};
+    end else if (gm_iag_restore_p0) begin
+      gm_cbp_s0_q <= gm_iag_restore_cbp[GM_CBP_SNAP_S0_LSB+:GM_CBP_S0_W];
+    end else if (gm_iag_adv_p0) begin
+      gm_cbp_s0_q <= {gm_cbp_pick1_p1, gm_cbp_pick0_p1, gm_cbp_bcommon_p1, gm_cbp_tcommon_p1};
+    end
+  end
+
+  assign gm_cbp_snap_p0[GM_CBP_SNAP_S0_LSB+:GM_CBP_S0_W] = gm_cbp_s0_q;
+  assign gm_cbp_snap_p0[GM_CBP_SNAP_V_LSB+:4] = gm_cbp_valid_q;
+
+  // cycle k: candidate by the bit of B(k)
+  localparam integer S0_B_LSB = GM_CBP_TABLES * GM_CBP_PT_W;
+  localparam integer S0_C0_LSB = S0_B_LSB + 14;
+  localparam integer S0_C1_LSB = S0_C0_LSB + GM_CBP_PC_W;
+
+  wire gm_cbp_cur_p0;
+  wire [GM_CBP_PC_W-1:0] gm_cbp_pick_p0;
+  wire [13:0] gm_cbp_bcommon_p0;
+  reg [GM_CBP_META_W-1:0] gm_cbp_meta;
+  reg [GM_CBP_PT_W-1:0] gm_cbp_pt;
+
+  assign gm_cbp_cur_p0 = gm_iag_pc_p0[GM_CBP_CUR_BIT_A] ^ gm_iag_pc_p0[GM_CBP_CUR_BIT_B];
+  assign gm_cbp_pick_p0 = gm_cbp_cur_p0 ? gm_cbp_s0_q[S0_C1_LSB+:GM_CBP_PC_W] :
+                          gm_cbp_s0_q[S0_C0_LSB+:GM_CBP_PC_W];
+  assign gm_cbp_bcommon_p0 = gm_cbp_s0_q[S0_B_LSB+:14];
+  assign gm_cbp_taken_p0 = gm_cbp_valid_q[3] ? gm_cbp_pick_p0[GM_CBP_PC_TAKEN_LSB+:2] : 2'b00;
+
+  // metadata
+  always @(*) begin
+    gm_cbp_meta = {GM_CBP_META_W{1'b0}};
+    gm_cbp_meta[GM_CBP_META_VALID_BIT] = 1'b1;
+    for (t = 0; t < GM_CBP_TABLES; t = t + 1) begin
+      gm_cbp_pt = gm_cbp_s0_q[t*GM_CBP_PT_W+:GM_CBP_PT_W];
+      gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_ROW_LSB+:GM_CBP_ROW_W] = gm_cbp_pt[8:0];
+      gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_COL_LSB+:3] = {
+        gm_cbp_pt[10], gm_cbp_pt[11], gm_cbp_pt[9] ^ gm_cbp_cur_p0
+      };
+      gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_TAG_LSB+:GM_CBP_TAG_W] =
+          gm_cbp_pt[12+:GM_CBP_TAG_W];
+      gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_HIT_BIT] =
+          gm_cbp_pick_p0[GM_CBP_PC_HIT_LSB+t];
+      gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_U_LSB+:2] =
+          gm_cbp_pick_p0[GM_CBP_PC_U_LSB+t*2+:2];
+    end
+    gm_cbp_meta[GM_CBP_META_BROW_LSB+:GM_CBP_BIM_ROW_W] = gm_cbp_bcommon_p0[7:0];
+    gm_cbp_meta[GM_CBP_META_BCOL_LSB+:GM_CBP_BIM_COL_W] = {
+      gm_cbp_bcommon_p0[9:8],
+      gm_cbp_bcommon_p0[10],
+      gm_cbp_bcommon_p0[11],
+      gm_cbp_bcommon_p0[12],
+      gm_cbp_cur_p0
+    };
+    gm_cbp_meta[GM_CBP_META_BOK_BIT] = gm_cbp_bcommon_p0[13];
+    gm_cbp_meta[GM_CBP_META_BCTR_LSB+:4] = gm_cbp_pick_p0[GM_CBP_PC_BCTR_LSB+:4];
+    gm_cbp_meta[GM_CBP_META_PROV_LSB+:3] = gm_cbp_pick_p0[GM_CBP_PC_PROV_LSB+:3];
+    gm_cbp_meta[GM_CBP_META_ALT_LSB+:3] = gm_cbp_pick_p0[GM_CBP_PC_ALT_LSB+:3];
+    gm_cbp_meta[GM_CBP_META_PCTR_LSB+:6] = gm_cbp_pick_p0[GM_CBP_PC_PCTR_LSB+:6];
+    gm_cbp_meta[GM_CBP_META_ACTR_LSB+:6] = gm_cbp_pick_p0[GM_CBP_PC_ACTR_LSB+:6];
+    gm_cbp_meta[GM_CBP_META_TAKEN_LSB+:2] = gm_cbp_pick_p0[GM_CBP_PC_TAKEN_LSB+:2];
+  end
+
+  assign gm_cbp_meta_p0 = gm_cbp_valid_q[3] ? gm_cbp_meta : {GM_CBP_META_W{1'b0}};
 
 endmodule

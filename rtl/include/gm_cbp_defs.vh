@@ -1,3 +1,112 @@
-// conditional predictor metadata and checkpoint widths
-localparam integer GM_CBP_META_W = 128;
-localparam integer GM_CBP_SNAP_W = 512;
+// conditional predictor geometry
+localparam integer GM_CBP_TABLES = 4;
+localparam integer GM_CBP_ROW_W = 9;
+localparam integer GM_CBP_BANK_ROWS = 256;
+localparam integer GM_CBP_COL_W = 3;
+localparam integer GM_CBP_TAG_W = 12;
+localparam integer GM_CBP_CTR_W = 3;
+localparam integer GM_CBP_U_W = 2;
+localparam integer GM_CBP_BIM_ROW_W = 8;
+localparam integer GM_CBP_BIM_COL_W = 6;
+localparam integer GM_CBP_BIM_CTR_W = 2;
+localparam integer GM_CBP_AGE_W = 8;
+
+// tagged entry in a 32-bit column {pad, owner, valid, useful, ctr1, ctr0, tag}
+localparam integer GM_CBP_ENT_W = 32;
+localparam integer GM_CBP_ENT_TAG_LSB = 0;
+localparam integer GM_CBP_ENT_CTR0_LSB = 12;
+localparam integer GM_CBP_ENT_CTR1_LSB = 15;
+localparam integer GM_CBP_ENT_U_LSB = 18;
+localparam integer GM_CBP_ENT_VALID_BIT = 20;
+localparam integer GM_CBP_ENT_OWNER_LSB = 21;
+
+// bimodal entry {ctr1, ctr0} and its reset value (weakly not taken)
+localparam integer GM_CBP_BENT_W = 4;
+localparam [3:0] GM_CBP_BENT_INIT = 4'b0101;
+
+// entry as carried through the ahead stages {u, ctr1, ctr0, hit1, hit0}
+localparam integer GM_CBP_CAND_W = 10;
+
+// in-flight bit positions of B(k-3), B(k-2), B(k-1) per structure, {k-1, k-2, k-3} in 4-bit fields
+localparam [11:0] GM_CBP_FLY_BIM = {4'd5, 4'd3, 4'd1};
+localparam [11:0] GM_CBP_FLY_T0 = {4'd1, 4'd4, 4'd2};
+localparam [11:0] GM_CBP_FLY_T1 = {4'd2, 4'd5, 4'd3};
+localparam [11:0] GM_CBP_FLY_T2 = {4'd3, 4'd1, 4'd4};
+localparam [11:0] GM_CBP_FLY_T3 = {4'd4, 4'd2, 4'd5};
+localparam [47:0] GM_CBP_FLY_TABLES = {GM_CBP_FLY_T3, GM_CBP_FLY_T2, GM_CBP_FLY_T1, GM_CBP_FLY_T0};
+// the bit of B(k) itself is shared by all structures: pc[3] ^ pc[6]
+localparam integer GM_CBP_CUR_BIT_A = 3;
+localparam integer GM_CBP_CUR_BIT_B = 6;
+// tag bit that takes the bit of B(k-1), per table
+localparam [15:0] GM_CBP_TAGX_POS = {4'd9, 4'd6, 4'd3, 4'd0};
+
+// metadata: valid, per table {u, hit, tag, col, row}, bimodal, provider data, predictions
+localparam integer GM_CBP_MT_W = 27;
+localparam integer GM_CBP_MT_ROW_LSB = 0;
+localparam integer GM_CBP_MT_COL_LSB = 9;
+localparam integer GM_CBP_MT_TAG_LSB = 12;
+localparam integer GM_CBP_MT_HIT_BIT = 24;
+localparam integer GM_CBP_MT_U_LSB = 25;
+localparam integer GM_CBP_META_VALID_BIT = 0;
+localparam integer GM_CBP_META_T_LSB = 1;
+localparam integer GM_CBP_META_BROW_LSB = GM_CBP_META_T_LSB + GM_CBP_TABLES * GM_CBP_MT_W;
+localparam integer GM_CBP_META_BCOL_LSB = GM_CBP_META_BROW_LSB + GM_CBP_BIM_ROW_W;
+localparam integer GM_CBP_META_BOK_BIT = GM_CBP_META_BCOL_LSB + GM_CBP_BIM_COL_W;
+localparam integer GM_CBP_META_BCTR_LSB = GM_CBP_META_BOK_BIT + 1;
+localparam integer GM_CBP_META_PROV_LSB = GM_CBP_META_BCTR_LSB + 4;
+localparam integer GM_CBP_META_ALT_LSB = GM_CBP_META_PROV_LSB + 3;
+localparam integer GM_CBP_META_PCTR_LSB = GM_CBP_META_ALT_LSB + 3;
+localparam integer GM_CBP_META_ACTR_LSB = GM_CBP_META_PCTR_LSB + 6;
+localparam integer GM_CBP_META_TAKEN_LSB = GM_CBP_META_ACTR_LSB + 6;
+localparam integer GM_CBP_META_W = GM_CBP_META_TAKEN_LSB + 2;
+
+// per-candidate part of the last stage {taken, actr, pctr, alt, prov, bctr, u[4], hit[4]}
+localparam integer GM_CBP_PC_HIT_LSB = 0;
+localparam integer GM_CBP_PC_U_LSB = 4;
+localparam integer GM_CBP_PC_BCTR_LSB = 12;
+localparam integer GM_CBP_PC_PROV_LSB = 16;
+localparam integer GM_CBP_PC_ALT_LSB = 19;
+localparam integer GM_CBP_PC_PCTR_LSB = 22;
+localparam integer GM_CBP_PC_ACTR_LSB = 28;
+localparam integer GM_CBP_PC_TAKEN_LSB = 34;
+localparam integer GM_CBP_PC_W = 36;
+
+// per-table common part of the last stage {tag, col[1], col[2], column hash bit 0, row}
+localparam integer GM_CBP_PT_W = 24;
+
+// stage registers kept in each table {s1, s2, s3}
+localparam integer GM_CBP_TS3_W = 24;
+localparam integer GM_CBP_TS2_W = 24 + 4 * GM_CBP_CAND_W;
+localparam integer GM_CBP_TS1_W = 24 + 2 * GM_CBP_CAND_W;
+localparam integer GM_CBP_TSNAP_W = GM_CBP_TS3_W + GM_CBP_TS2_W + GM_CBP_TS1_W;
+localparam integer GM_CBP_BS3_W = 10;
+localparam integer GM_CBP_BS2_W = 12 + 8 * GM_CBP_BENT_W;
+localparam integer GM_CBP_BS1_W = 13 + 4 * GM_CBP_BENT_W;
+localparam integer GM_CBP_BSNAP_W = GM_CBP_BS3_W + GM_CBP_BS2_W + GM_CBP_BS1_W;
+localparam integer GM_CBP_S0_W = GM_CBP_TABLES * GM_CBP_PT_W + 14 + 2 * GM_CBP_PC_W;
+
+// checkpoint {valid s0..s3, s0, bimodal, tables}
+localparam integer GM_CBP_SNAP_T_LSB = 0;
+localparam integer GM_CBP_SNAP_B_LSB = GM_CBP_TABLES * GM_CBP_TSNAP_W;
+localparam integer GM_CBP_SNAP_S0_LSB = GM_CBP_SNAP_B_LSB + GM_CBP_BSNAP_W;
+localparam integer GM_CBP_SNAP_V_LSB = GM_CBP_SNAP_S0_LSB + GM_CBP_S0_W;
+localparam integer GM_CBP_SNAP_W = GM_CBP_SNAP_V_LSB + 4;
+
+// tagged training operation {u op, ctr dir, ctr enable, owner, tag, kind, col, row}
+localparam integer GM_CBP_OP_ROW_LSB = 0;
+localparam integer GM_CBP_OP_COL_LSB = 9;
+localparam integer GM_CBP_OP_KIND_LSB = 12;
+localparam integer GM_CBP_OP_TAG_LSB = 14;
+localparam integer GM_CBP_OP_OWNER_LSB = 26;
+localparam integer GM_CBP_OP_EN_LSB = 32;
+localparam integer GM_CBP_OP_DIR_LSB = 34;
+localparam integer GM_CBP_OP_U_LSB = 36;
+localparam integer GM_CBP_OP_W = 38;
+
+// bimodal training operation {ctr dir, ctr enable, owner, col, row}
+localparam integer GM_CBP_BOP_ROW_LSB = 0;
+localparam integer GM_CBP_BOP_COL_LSB = 8;
+localparam integer GM_CBP_BOP_OWNER_LSB = 14;
+localparam integer GM_CBP_BOP_EN_LSB = 20;
+localparam integer GM_CBP_BOP_DIR_LSB = 22;
+localparam integer GM_CBP_BOP_W = 24;

@@ -1,0 +1,279 @@
+module gm_cbp_bim (
+    clk,
+    rst_n,
+    gm_iag_adv_p0,
+    gm_iag_pc_p0,
+    gm_cbp_en,
+    gm_cfg_part_en,
+    gm_cfg_owner,
+    gm_cbp_s3_valid,
+    gm_iag_restore_p0,
+    gm_cbp_restore_s3_valid,
+    gm_cbp_restore_snap,
+    gm_cbp_snap,
+    gm_cbp_cand0_p1,
+    gm_cbp_cand1_p1,
+    gm_cbp_common_p1,
+    gm_cbp_op_valid_t,
+    gm_cbp_op_t,
+    gm_cbp_op_ready_t,
+    gm_cbp_flush_t,
+    gm_cbp_steal_q,
+    gm_cbp_wait_t,
+    gm_cbp_miss_q
+);
+
+  `include "gm_defs.vh"
+
+  localparam integer FLY3 = {28'd0, GM_CBP_FLY_BIM[3:0]};
+  localparam integer FLY2 = {28'd0, GM_CBP_FLY_BIM[7:4]};
+  localparam integer FLY1 = {28'd0, GM_CBP_FLY_BIM[11:8]};
+  localparam integer ROW_W = GM_CBP_BIM_ROW_W;
+  localparam integer ROWS = 256;
+  localparam integer ENT_W = GM_CBP_BENT_W;
+  localparam integer RAM_W = 64 * ENT_W;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_READ = 2'd1;
+  localparam [1:0] ST_CAPTURE = 2'd2;
+  localparam [1:0] ST_WRITE = 2'd3;
+
+  input clk;
+  input rst_n;
+  input gm_iag_adv_p0;
+  input [GM_VA_W-1:0] gm_iag_pc_p0;
+  input gm_cbp_en;
+  input gm_cfg_part_en;
+  input [GM_OWNER_W-1:0] gm_cfg_owner;
+  input gm_cbp_s3_valid;
+  input gm_iag_restore_p0;
+  input gm_cbp_restore_s3_valid;
+  input [GM_CBP_BSNAP_W-1:0] gm_cbp_restore_snap;
+  output [GM_CBP_BSNAP_W-1:0] gm_cbp_snap;
+  output [ENT_W-1:0] gm_cbp_cand0_p1;
+  output [ENT_W-1:0] gm_cbp_cand1_p1;
+  output [13:0] gm_cbp_common_p1;
+  input gm_cbp_op_valid_t;
+  input [GM_CBP_BOP_W-1:0] gm_cbp_op_t;
+  output gm_cbp_op_ready_t;
+  input gm_cbp_flush_t;
+  input gm_cbp_steal_q;
+  output gm_cbp_wait_t;
+  output gm_cbp_miss_q;
+
+  integer i;
+
+  // index
+  wire [GM_CBP_BS3_W-1:0] gm_cbp_s3_next;
+
+  assign gm_cbp_s3_next = {gm_iag_pc_p0[18:17], gm_iag_pc_p0[8:1] ^ gm_iag_pc_p0[16:9]};
+
+  // stage registers
+  reg  [GM_CBP_BS3_W-1:0] gm_cbp_s3_q;
+  reg  [GM_CBP_BS2_W-1:0] gm_cbp_s2_q;
+  reg  [GM_CBP_BS1_W-1:0] gm_cbp_s1_q;
+  wire [GM_CBP_BS2_W-1:0] gm_cbp_s2_next;
+  wire [GM_CBP_BS1_W-1:0] gm_cbp_s1_next;
+  wire [GM_CBP_BS3_W-1:0] gm_cbp_restore_s3;
+
+  assign gm_cbp_restore_s3 = gm_cbp_restore_snap[0+:GM_CBP_BS3_W];
+  assign gm_cbp_snap = {gm_cbp_s1_q, gm_cbp_s2_q, gm_cbp_s3_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cbp_s3_q <= {GM_CBP_BS3_W{1'b0}};
+      gm_cbp_s2_q <= {GM_CBP_BS2_W{1'b0}};
+      gm_cbp_s1_q <= {GM_CBP_BS1_W{1'b0}};
+    end else if (gm_iag_restore_p0) begin
+      gm_cbp_s3_q <= gm_cbp_restore_s3;
+      gm_cbp_s2_q <= gm_cbp_restore_snap[GM_CBP_BS3_W+:GM_CBP_BS2_W];
+      gm_cbp_s1_q <= gm_cbp_restore_snap[GM_CBP_BS3_W+GM_CBP_BS2_W+:GM_CBP_BS1_W];
+    end else if (gm_iag_adv_p0) begin
+      gm_cbp_s3_q <= gm_cbp_s3_next;
+      gm_cbp_s2_q <= gm_cbp_s2_next;
+      gm_cbp_s1_q <= gm_cbp_s1_next;
+    end
+  end
+
+  // row valid and row owner
+  reg [ROWS-1:0] gm_cbp_row_valid_q;
+  reg [GM_OWNER_W-1:0] gm_cbp_row_owner_q[0:ROWS-1];
+
+  // prediction port use
+  wire gm_cbp_pred_read;
+  wire [ROW_W-1:0] gm_cbp_pred_row;
+
+  assign gm_cbp_pred_read = gm_cbp_en && (gm_iag_restore_p0 ? gm_cbp_restore_s3_valid :
+                                          (gm_iag_adv_p0 || gm_cbp_s3_valid));
+  assign gm_cbp_pred_row = gm_iag_restore_p0 ? gm_cbp_restore_s3[ROW_W-1:0] :
+                           gm_iag_adv_p0 ? gm_cbp_s3_next[ROW_W-1:0] : gm_cbp_s3_q[ROW_W-1:0];
+
+  // training engine
+  reg [1:0] gm_cbp_state_q;
+  reg [1:0] gm_cbp_state_next;
+  reg [GM_CBP_BOP_W-1:0] gm_cbp_op_q;
+  reg [RAM_W-1:0] gm_cbp_buf_q;
+  reg [ROW_W-1:0] gm_cbp_buf_row_q;
+  reg gm_cbp_buf_valid_q;
+  reg gm_cbp_miss_q;
+  reg [RAM_W-1:0] gm_cbp_merged;
+  wire [RAM_W-1:0] gm_cbp_rdata;
+  wire [ROW_W-1:0] gm_cbp_op_row;
+  wire [ROW_W-1:0] gm_cbp_new_row;
+  wire [GM_OWNER_W-1:0] gm_cbp_new_owner;
+  wire gm_cbp_new_reset;
+  wire gm_cbp_trn_port;
+  wire gm_cbp_grant;
+  wire gm_cbp_trn_go;
+
+  assign gm_cbp_op_row = gm_cbp_op_q[GM_CBP_BOP_ROW_LSB+:ROW_W];
+  assign gm_cbp_new_row = gm_cbp_op_t[GM_CBP_BOP_ROW_LSB+:ROW_W];
+  assign gm_cbp_new_owner = gm_cbp_op_t[GM_CBP_BOP_OWNER_LSB+:GM_OWNER_W];
+  assign gm_cbp_new_reset = !gm_cbp_row_valid_q[gm_cbp_new_row] ||
+      (gm_cfg_part_en && gm_cbp_row_owner_q[gm_cbp_new_row] != gm_cbp_new_owner);
+  assign gm_cbp_trn_port = (gm_cbp_state_q == ST_READ) || (gm_cbp_state_q == ST_WRITE);
+  assign gm_cbp_grant = !gm_cbp_pred_read || (gm_cbp_steal_q && !gm_iag_restore_p0);
+  assign gm_cbp_trn_go = gm_cbp_trn_port && gm_cbp_grant && !gm_cbp_flush_t;
+  assign gm_cbp_op_ready_t = (gm_cbp_state_q == ST_IDLE);
+
+  always @(*) begin
+    gm_cbp_state_next = gm_cbp_state_q;
+    case (gm_cbp_state_q)
+      ST_IDLE: begin
+        if (gm_cbp_op_valid_t) begin
+          if (gm_cbp_new_reset || (gm_cbp_buf_valid_q && gm_cbp_buf_row_q == gm_cbp_new_row)) begin
+            gm_cbp_state_next = ST_WRITE;
+          end else begin
+            gm_cbp_state_next = ST_READ;
+          end
+        end
+      end
+      ST_READ: if (gm_cbp_grant) gm_cbp_state_next = ST_CAPTURE;
+      ST_CAPTURE: gm_cbp_state_next = ST_WRITE;
+      default: if (gm_cbp_grant) gm_cbp_state_next = ST_IDLE;
+    endcase
+    if (gm_cbp_flush_t) begin
+      gm_cbp_state_next = ST_IDLE;
+    end
+  end
+
+  assign gm_cbp_wait_t = (gm_cbp_state_next == ST_READ) || (gm_cbp_state_next == ST_WRITE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cbp_state_q <= ST_IDLE;
+      gm_cbp_op_q <= {GM_CBP_BOP_W{1'b0}};
+      gm_cbp_buf_row_q <= {ROW_W{1'b0}};
+      gm_cbp_buf_valid_q <= 1'b0;
+      gm_cbp_miss_q <= 1'b0;
+      gm_cbp_row_valid_q <= {ROWS{1'b0}};
+    end else begin
+      gm_cbp_state_q <= gm_cbp_state_next;
+      gm_cbp_miss_q  <= gm_cbp_trn_go && gm_cbp_pred_read;
+      if (gm_cbp_flush_t) begin
+        gm_cbp_buf_valid_q <= 1'b0;
+        gm_cbp_row_valid_q <= {ROWS{1'b0}};
+      end else begin
+        if (gm_cbp_state_q == ST_IDLE && gm_cbp_op_valid_t) begin
+          gm_cbp_op_q <= gm_cbp_op_t;
+          if (gm_cbp_new_reset) begin
+            gm_cbp_buf_row_q   <= gm_cbp_new_row;
+            gm_cbp_buf_valid_q <= 1'b1;
+          end
+        end
+        if (gm_cbp_state_q == ST_CAPTURE) begin
+          gm_cbp_buf_row_q   <= gm_cbp_op_row;
+          gm_cbp_buf_valid_q <= 1'b1;
+        end
+        if (gm_cbp_state_q == ST_WRITE && gm_cbp_grant) begin
+          gm_cbp_row_valid_q[gm_cbp_op_row] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // owner and row buffer hold data only
+  always @(posedge clk) begin
+    if (gm_cbp_trn_go && gm_cbp_state_q == ST_WRITE) begin
+      gm_cbp_row_owner_q[gm_cbp_op_row] <= gm_cbp_op_q[GM_CBP_BOP_OWNER_LSB+:GM_OWNER_W];
+    end
+    if (gm_cbp_state_q == ST_IDLE && gm_cbp_op_valid_t && gm_cbp_new_reset) begin
+      gm_cbp_buf_q <= {64{GM_CBP_BENT_INIT}};
+    end else if (gm_cbp_state_q == ST_CAPTURE) begin
+      gm_cbp_buf_q <= gm_cbp_rdata;
+    end else if (gm_cbp_state_q == ST_WRITE && gm_cbp_grant) begin
+      gm_cbp_buf_q <= gm_cbp_merged;
+    end
+  end
+
+  // counter update
+  wire [5:0] gm_cbp_op_col;
+  wire [1:0] gm_cbp_op_en;
+  wire [1:0] gm_cbp_op_dir;
+  reg  [1:0] gm_cbp_ctr;
+
+  assign gm_cbp_op_col = gm_cbp_op_q[GM_CBP_BOP_COL_LSB+:6];
+  assign gm_cbp_op_en  = gm_cbp_op_q[GM_CBP_BOP_EN_LSB+:2];
+  assign gm_cbp_op_dir = gm_cbp_op_q[GM_CBP_BOP_DIR_LSB+:2];
+
+  always @(*) begin
+    gm_cbp_merged = gm_cbp_buf_q;
+    for (i = 0; i < 2; i = i + 1) begin
+      gm_cbp_ctr = gm_cbp_buf_q[gm_cbp_op_col*ENT_W+i*2+:2];
+      if (gm_cbp_op_en[i]) begin
+        if (gm_cbp_op_dir[i] && gm_cbp_ctr != 2'd3) gm_cbp_ctr = gm_cbp_ctr + 2'd1;
+        if (!gm_cbp_op_dir[i] && gm_cbp_ctr != 2'd0) gm_cbp_ctr = gm_cbp_ctr - 2'd1;
+      end
+      gm_cbp_merged[gm_cbp_op_col*ENT_W+i*2+:2] = gm_cbp_ctr;
+    end
+  end
+
+  gm_ram_sp #(
+      .DEPTH(ROWS),
+      .WIDTH(RAM_W)
+  ) u_ram (
+      .clk  (clk),
+      .ce   (gm_cbp_trn_go || gm_cbp_pred_read),
+      .we   (gm_cbp_trn_go && gm_cbp_state_q == ST_WRITE),
+      .addr (gm_cbp_trn_go ? gm_cbp_op_row : gm_cbp_pred_row),
+      .wdata(gm_cbp_merged),
+      .rdata(gm_cbp_rdata)
+  );
+
+  // k-3: eight entries by pc bits of B(k-4) and B(k-3)
+  wire [ROW_W-1:0] gm_cbp_row_p3;
+  wire [1:0] gm_cbp_colp_p3;
+  wire gm_cbp_b3_p3;
+  wire gm_cbp_ok_p3;
+  wire [8*ENT_W-1:0] gm_cbp_ents_p3;
+
+  assign gm_cbp_row_p3 = gm_cbp_s3_q[0+:ROW_W];
+  assign gm_cbp_colp_p3 = gm_cbp_s3_q[ROW_W+:2];
+  assign gm_cbp_b3_p3 = gm_iag_pc_p0[FLY3];
+  assign gm_cbp_ok_p3 = gm_cbp_en && gm_cbp_row_valid_q[gm_cbp_row_p3] &&
+      (!gm_cfg_part_en || gm_cbp_row_owner_q[gm_cbp_row_p3] == gm_cfg_owner);
+  assign gm_cbp_ents_p3 = gm_cbp_rdata[{gm_cbp_colp_p3, gm_cbp_b3_p3}*8*ENT_W+:8*ENT_W];
+  assign gm_cbp_s2_next = {
+    gm_cbp_ents_p3, gm_cbp_ok_p3, gm_cbp_b3_p3, gm_cbp_colp_p3, gm_cbp_row_p3
+  };
+
+  // k-2: column by B(k-2)
+  wire gm_cbp_b2_p2;
+
+  assign gm_cbp_b2_p2 = gm_iag_pc_p0[FLY2];
+  assign gm_cbp_s1_next = {
+    gm_cbp_b2_p2 ? gm_cbp_s2_q[12+16+:16] : gm_cbp_s2_q[12+:16],
+    gm_cbp_s2_q[11],
+    gm_cbp_b2_p2,
+    gm_cbp_s2_q[0+:11]
+  };
+
+  // k-1: column by B(k-1), both candidates for B(k)
+  wire gm_cbp_b1_p1;
+
+  assign gm_cbp_b1_p1 = gm_iag_pc_p0[FLY1];
+  assign gm_cbp_cand0_p1 = gm_cbp_b1_p1 ? gm_cbp_s1_q[13+8+:4] : gm_cbp_s1_q[13+:4];
+  assign gm_cbp_cand1_p1 = gm_cbp_b1_p1 ? gm_cbp_s1_q[13+12+:4] : gm_cbp_s1_q[13+4+:4];
+  assign gm_cbp_common_p1 = {gm_cbp_s1_q[12], gm_cbp_b1_p1, gm_cbp_s1_q[11:0]};
+
+endmodule
