@@ -252,7 +252,8 @@ module gm_cbp_bim (
   assign gm_cbp_b3_p3 = gm_iag_pc_p0[FLY3];
   assign gm_cbp_ok_p3 = gm_cbp_en && gm_cbp_row_valid_q[gm_cbp_row_p3] &&
       (!gm_cfg_part_en || gm_cbp_row_owner_q[gm_cbp_row_p3] == gm_cfg_owner);
-  assign gm_cbp_ents_p3 = gm_cbp_rdata[{gm_cbp_colp_p3, gm_cbp_b3_p3}*8*ENT_W+:8*ENT_W];
+  assign gm_cbp_ents_p3 = gm_cbp_ok_p3 ?
+      gm_cbp_rdata[{gm_cbp_colp_p3, gm_cbp_b3_p3}*8*ENT_W+:8*ENT_W] : {8{GM_CBP_BENT_INIT}};
   assign gm_cbp_s2_next = {
     gm_cbp_ents_p3, gm_cbp_ok_p3, gm_cbp_b3_p3, gm_cbp_colp_p3, gm_cbp_row_p3
   };

@@ -1,0 +1,669 @@
+#include "gm_cbp_model.h"
+
+namespace gm {
+
+namespace {
+
+enum { kIdle = 0, kRead = 1, kCapture = 2, kWrite = 3 };
+enum { kOpUpdate = 0, kOpAlloc = 1, kOpUdec = 2 };
+enum { kUKeep = 0, kUInc = 1, kUDec = 2 };
+
+constexpr unsigned kBimInit = 0x5;
+constexpr unsigned kTagMask = 0xfff;
+constexpr unsigned kFly[5][3] = {{1, 3, 5}, {2, 4, 1}, {3, 5, 2}, {4, 1, 3}, {5, 2, 4}};
+constexpr unsigned kTagX[kTables] = {0, 3, 6, 9};
+
+unsigned bits(uint64_t v, int hi, int lo) {
+  return static_cast<unsigned>((v >> lo) & ((1ull << (hi - lo + 1)) - 1));
+}
+
+unsigned bit(uint64_t v, unsigned pos) { return static_cast<unsigned>((v >> pos) & 1); }
+
+void put(std::array<uint32_t, kMetaWords>& w, int lsb, int width, unsigned value) {
+  for (int i = 0; i < width; ++i) {
+    if ((value >> i) & 1) w[(lsb + i) / 32] |= 1u << ((lsb + i) % 32);
+  }
+}
+
+unsigned get(const uint32_t* w, int lsb, int width) {
+  unsigned v = 0;
+  for (int i = 0; i < width; ++i) v |= ((w[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1u) << i;
+  return v;
+}
+
+unsigned step3(unsigned c, bool up) { return up ? (c == 7 ? c : c + 1) : (c == 0 ? c : c - 1); }
+unsigned step2(unsigned c, bool up) { return up ? (c == 3 ? c : c + 1) : (c == 0 ? c : c - 1); }
+
+struct TableIndex {
+  unsigned row, tag, colx;
+};
+
+TableIndex table_index(uint64_t pc, const CbpFold& f) {
+  unsigned idx = bits(pc, 10, 1) ^ bits(pc, 20, 11) ^ f.idx;
+  TableIndex x;
+  x.row = idx & 0x1ff;
+  x.colx = (((idx >> 9) & 1) << 2) | (bits(pc, 22, 21) ^ (f.tag2 & 3));
+  x.tag = (bits(pc, 12, 1) ^ bits(pc, 24, 13) ^ f.tag1 ^ (f.tag2 << 1)) & kTagMask;
+  return x;
+}
+
+unsigned bim_row(uint64_t pc) { return bits(pc, 8, 1) ^ bits(pc, 16, 9); }
+unsigned bim_colp(uint64_t pc) { return bits(pc, 18, 17); }
+
+CbpPick choose(const std::array<CbpCand, kTables>& c, const std::array<bool, kTables>& b1,
+               unsigned bctr, bool bok) {
+  CbpPick p;
+  unsigned pu = 0;
+  for (int t = 0; t < kTables; ++t) {
+    bool hit = b1[t] ? c[t].hit1 : c[t].hit0;
+    p.hit |= unsigned(hit) << t;
+    p.u |= c[t].u << (2 * t);
+    if (hit) {
+      p.alt = p.prov;
+      p.actr = p.pctr;
+      p.prov = t + 1;
+      p.pctr = c[t].ctr0 | (c[t].ctr1 << 3);
+      pu = c[t].u;
+    }
+  }
+  p.bctr = bctr;
+  unsigned bpred = (bok && (bctr & 2) ? 1 : 0) | (bok && (bctr & 8) ? 2 : 0);
+  unsigned apred = p.alt ? (((p.actr >> 2) & 1) | (((p.actr >> 5) & 1) << 1)) : bpred;
+  for (int s = 0; s < 2; ++s) {
+    unsigned ctr = (p.pctr >> (3 * s)) & 7;
+    bool weak = ctr == 3 || ctr == 4;
+    unsigned v;
+    if (p.prov == 0) v = (bpred >> s) & 1;
+    else if (pu == 0 && weak) v = (apred >> s) & 1;
+    else v = ctr >> 2;
+    p.taken |= v << s;
+  }
+  return p;
+}
+
+}  // namespace
+
+std::array<uint32_t, kMetaWords> CbpMeta::pack() const {
+  std::array<uint32_t, kMetaWords> w{};
+  put(w, 0, 1, valid);
+  for (int t = 0; t < kTables; ++t) {
+    int b = 1 + 27 * t;
+    put(w, b + 0, 9, this->t[t].row);
+    put(w, b + 9, 3, this->t[t].col);
+    put(w, b + 12, 12, this->t[t].tag);
+    put(w, b + 24, 1, this->t[t].hit);
+    put(w, b + 25, 2, this->t[t].u);
+  }
+  put(w, 109, 8, brow);
+  put(w, 117, 6, bcol);
+  put(w, 123, 1, bok);
+  put(w, 124, 4, bctr);
+  put(w, 128, 3, prov);
+  put(w, 131, 3, alt);
+  put(w, 134, 6, pctr);
+  put(w, 140, 6, actr);
+  put(w, 146, 2, taken);
+  return w;
+}
+
+CbpMeta CbpMeta::unpack(const uint32_t* w) {
+  CbpMeta m;
+  m.valid = get(w, 0, 1);
+  for (int t = 0; t < kTables; ++t) {
+    int b = 1 + 27 * t;
+    m.t[t].row = get(w, b + 0, 9);
+    m.t[t].col = get(w, b + 9, 3);
+    m.t[t].tag = get(w, b + 12, 12);
+    m.t[t].hit = get(w, b + 24, 1);
+    m.t[t].u = get(w, b + 25, 2);
+  }
+  m.brow = get(w, 109, 8);
+  m.bcol = get(w, 117, 6);
+  m.bok = get(w, 123, 1);
+  m.bctr = get(w, 124, 4);
+  m.prov = get(w, 128, 3);
+  m.alt = get(w, 131, 3);
+  m.pctr = get(w, 134, 6);
+  m.actr = get(w, 140, 6);
+  m.taken = get(w, 146, 2);
+  return m;
+}
+
+CbpModel::CbpModel(bool ahead) : ahead_(ahead) { reset(); }
+
+unsigned CbpModel::fly_pos(int structure, int stage) { return kFly[structure][stage]; }
+
+unsigned CbpModel::cur_bit(uint64_t pc) { return bit(pc, 3) ^ bit(pc, 6); }
+
+void CbpModel::reset() {
+  for (int t = 0; t < kTables; ++t) {
+    tab_[t].assign(kRows, CbpRow{});
+    row_valid_[t].assign(kRows, false);
+    row_uvalid_[t].assign(kRows, false);
+    eng_[t] = Engine{};
+  }
+  CbpBimRow init;
+  init.fill(kBimInit);
+  bim_.assign(kBimRows, init);
+  brow_valid_.assign(kBimRows, false);
+  brow_owner_.assign(kBimRows, 0);
+  beng_ = BimEngine{};
+  st_ = CbpSnap{};
+  cold_q_ = false;
+  steal_q_ = false;
+  rec_valid_ = false;
+  rec_ = CbpRecord{};
+  age_ = 0;
+}
+
+CbpSnap CbpModel::snapshot() const { return st_; }
+
+CbpDecoded CbpModel::decode(const CbpRecord& rec, const CbpConfig& cfg) {
+  CbpDecoded d;
+  const CbpMeta& m = rec.meta;
+  bool tage_en = (cfg.enable >> kEnTage) & 1;
+  bool bim_en = (cfg.enable >> kEnBim) & 1;
+  unsigned trn = 0;
+  for (int s = 0; s < 2; ++s) {
+    unsigned slot = (rec.pdi >> (8 * s)) & 0xff;
+    bool c = m.valid && rec.pdiv && ((slot >> 7) & 1) && ((rec.rvalid >> s) & 1) &&
+             ((slot >> 4) & 7) == kTypeCond;
+    trn |= unsigned(c) << s;
+  }
+  unsigned out = rec.rtaken & 3;
+  unsigned bpred = (m.bok && (m.bctr & 2) ? 1 : 0) | (m.bok && (m.bctr & 8) ? 2 : 0);
+  unsigned ppred = m.prov ? (((m.pctr >> 2) & 1) | (((m.pctr >> 5) & 1) << 1)) : bpred;
+  unsigned apred = m.alt ? (((m.actr >> 2) & 1) | (((m.actr >> 5) & 1) << 1)) : bpred;
+  bool misp = (trn & (m.taken ^ out)) != 0;
+  bool prov_ok = (trn & (ppred ^ out)) == 0;
+  bool alt_ok = (trn & (apred ^ out)) == 0;
+  unsigned pu = m.prov ? m.t[m.prov - 1].u : 0;
+  auto moves3 = [&](unsigned ctr) {
+    unsigned mv = 0;
+    for (int s = 0; s < 2; ++s) {
+      unsigned c = (ctr >> (3 * s)) & 7;
+      bool o = (out >> s) & 1;
+      if (((trn >> s) & 1) && (o ? c != 7 : c != 0)) mv |= 1u << s;
+    }
+    return mv;
+  };
+  unsigned pmove = moves3(m.pctr);
+  unsigned amove = moves3(m.actr);
+  unsigned uop = prov_ok == alt_ok ? kUKeep : (prov_ok ? kUInc : kUDec);
+  bool umove = (uop == kUInc && pu != 3) || (uop == kUDec && pu != 0);
+  unsigned bmove = 0;
+  for (int s = 0; s < 2; ++s) {
+    unsigned c = (m.bctr >> (2 * s)) & 3;
+    bool o = (out >> s) & 1;
+    if (((trn >> s) & 1) && (o ? c != 3 : c != 0)) bmove |= 1u << s;
+  }
+  d.alloc = misp && tage_en && m.prov != 4;
+  bool pick[kTables] = {};
+  bool longer[kTables] = {};
+  for (int t = 0; t < kTables; ++t) {
+    longer[t] = unsigned(t) >= m.prov;
+    bool fr = longer[t] && m.t[t].u == 0;
+    pick[t] = fr && !d.found;
+    d.found = d.found || fr;
+  }
+  for (int t = 0; t < kTables; ++t) {
+    CbpOp& op = d.op[t];
+    op.row = m.t[t].row;
+    op.col = m.t[t].col;
+    op.tag = m.t[t].tag;
+    op.owner = rec.owner;
+    op.en = trn;
+    op.dir = out;
+    if (!(tage_en && trn)) continue;
+    if (m.prov == unsigned(t + 1)) {
+      op.kind = kOpUpdate;
+      op.uop = uop;
+      d.need[t] = pmove || umove;
+    } else if (m.alt == unsigned(t + 1)) {
+      op.kind = kOpUpdate;
+      d.need[t] = pu == 0 && amove;
+    } else if (d.alloc && pick[t]) {
+      op.kind = kOpAlloc;
+      d.need[t] = true;
+    } else if (d.alloc && !d.found && longer[t]) {
+      op.kind = kOpUdec;
+      d.need[t] = true;
+    }
+  }
+  bool bim_use = m.prov == 0 || (m.alt == 0 && pu == 0);
+  d.bneed = bim_en && trn && bim_use && (!m.bok || bmove);
+  d.bop.row = m.brow;
+  d.bop.col = m.bcol;
+  d.bop.owner = rec.owner;
+  d.bop.en = trn;
+  d.bop.dir = out;
+  return d;
+}
+
+CbpRow CbpModel::merge(const CbpRow& row, const CbpOp& op, bool uvalid, bool part_en) {
+  CbpRow r = row;
+  for (int c = 0; c < kCols; ++c) {
+    CbpEntry e = row[c];
+    unsigned u = uvalid ? e.u : 0;
+    bool match = e.valid && e.tag == op.tag && (!part_en || e.owner == op.owner);
+    if (unsigned(c) == op.col) {
+      if (op.kind == kOpAlloc) {
+        e = CbpEntry{};
+        e.tag = op.tag;
+        e.ctr0 = ((op.en & 1) && (op.dir & 1)) ? 4 : 3;
+        e.ctr1 = ((op.en & 2) && (op.dir & 2)) ? 4 : 3;
+        e.valid = true;
+        e.owner = op.owner;
+        u = 0;
+      } else if (op.kind == kOpUpdate) {
+        if (match) {
+          if (op.en & 1) e.ctr0 = step3(e.ctr0, op.dir & 1);
+          if (op.en & 2) e.ctr1 = step3(e.ctr1, op.dir & 2);
+          if (op.uop == kUInc && u != 3) ++u;
+          if (op.uop == kUDec && u != 0) --u;
+        }
+      } else if (e.valid && u != 0) {
+        --u;
+      }
+    }
+    e.u = u;
+    r[c] = e;
+  }
+  return r;
+}
+
+CbpMeta CbpModel::predict(uint64_t pc, const std::array<CbpFold, kTables>& fold,
+                          const uint64_t fly_pc[4], const CbpConfig& cfg) const {
+  bool tage_en = (cfg.enable >> kEnTage) & 1;
+  bool bim_en = (cfg.enable >> kEnBim) & 1;
+  unsigned cur = cur_bit(fly_pc[3]);
+  CbpMeta m;
+  m.valid = true;
+  std::array<CbpCand, kTables> cand{};
+  std::array<bool, kTables> b1{};
+  for (int t = 0; t < kTables; ++t) {
+    TableIndex x = table_index(pc, fold[t]);
+    unsigned c3 = bit(fly_pc[0], kFly[t + 1][0]) ^ (x.colx >> 2);
+    unsigned c2 = bit(fly_pc[1], kFly[t + 1][1]) ^ ((x.colx >> 1) & 1);
+    unsigned c0 = cur ^ (x.colx & 1);
+    b1[t] = bit(fly_pc[2], kFly[t + 1][2]);
+    unsigned col = (c3 << 2) | (c2 << 1) | c0;
+    const CbpEntry& e = tab_[t][x.row][col];
+    bool ok = tage_en && row_valid_[t][x.row] && e.valid && (!cfg.part_en || e.owner == cfg.owner);
+    cand[t].hit0 = ok && e.tag == x.tag;
+    cand[t].hit1 = ok && e.tag == (x.tag ^ (1u << kTagX[t]));
+    cand[t].ctr0 = e.ctr0;
+    cand[t].ctr1 = e.ctr1;
+    cand[t].u = (ok && row_uvalid_[t][x.row]) ? e.u : 0;
+    m.t[t].row = x.row;
+    m.t[t].col = col;
+    m.t[t].tag = x.tag ^ (b1[t] << kTagX[t]);
+  }
+  unsigned brow = bim_row(pc);
+  unsigned bcol = (bim_colp(pc) << 4) | (bit(fly_pc[0], kFly[0][0]) << 3) |
+                  (bit(fly_pc[1], kFly[0][1]) << 2) | (bit(fly_pc[2], kFly[0][2]) << 1) | cur;
+  bool bok = bim_en && brow_valid_[brow] && (!cfg.part_en || brow_owner_[brow] == cfg.owner);
+  unsigned bctr = bok ? bim_[brow][bcol] : kBimInit;
+  CbpPick p = choose(cand, b1, bctr, bok);
+  for (int t = 0; t < kTables; ++t) {
+    m.t[t].hit = (p.hit >> t) & 1;
+    m.t[t].u = (p.u >> (2 * t)) & 3;
+  }
+  m.brow = brow;
+  m.bcol = bcol;
+  m.bok = bok;
+  m.bctr = bctr;
+  m.prov = p.prov;
+  m.alt = p.alt;
+  m.pctr = p.pctr;
+  m.actr = p.actr;
+  m.taken = p.taken;
+  return m;
+}
+
+CbpMeta CbpModel::predict_plain(uint64_t pc, const std::array<CbpFold, kTables>& fold,
+                                const CbpConfig& cfg) const {
+  const uint64_t fly[4] = {pc, pc, pc, pc};
+  return predict(pc, fold, fly, cfg);
+}
+
+void CbpModel::train_now(const CbpRecord& rec, const CbpConfig& cfg) {
+  CbpDecoded d = decode(rec, cfg);
+  for (int t = 0; t < kTables; ++t) {
+    if (!d.need[t]) continue;
+    const CbpOp& op = d.op[t];
+    CbpRow base = row_valid_[t][op.row] ? tab_[t][op.row] : CbpRow{};
+    tab_[t][op.row] = merge(base, op, row_uvalid_[t][op.row], cfg.part_en);
+    row_valid_[t][op.row] = true;
+    row_uvalid_[t][op.row] = true;
+  }
+  if (d.bneed) {
+    const CbpBimOp& op = d.bop;
+    CbpBimRow base = bim_[op.row];
+    if (!brow_valid_[op.row] || (cfg.part_en && brow_owner_[op.row] != op.owner)) base.fill(kBimInit);
+    for (int s = 0; s < 2; ++s) {
+      if (!((op.en >> s) & 1)) continue;
+      unsigned c = (base[op.col] >> (2 * s)) & 3;
+      c = step2(c, (op.dir >> s) & 1);
+      base[op.col] = (base[op.col] & ~(3u << (2 * s))) | (c << (2 * s));
+    }
+    bim_[op.row] = base;
+    brow_valid_[op.row] = true;
+    brow_owner_[op.row] = op.owner;
+  }
+  if (d.alloc && !d.found) {
+    if (age_ == 254) {
+      age_ = 0;
+      for (int t = 0; t < kTables; ++t) row_uvalid_[t].assign(kRows, false);
+    } else {
+      ++age_;
+    }
+  } else if (d.alloc && age_ != 0) {
+    --age_;
+  }
+}
+
+bool CbpModel::dispatch(const CbpInputs& in, CbpDecoded* dec) const {
+  bool flush_any = (in.flush & ((1u << kFlTage) | (1u << kFlBim))) != 0;
+  *dec = decode(rec_, in.cfg);
+  if (!rec_valid_ || flush_any) return false;
+  for (int t = 0; t < kTables; ++t) {
+    if (dec->need[t] && eng_[t].state != kIdle) return false;
+  }
+  if (dec->bneed && beng_.state != kIdle) return false;
+  return true;
+}
+
+CbpMeta CbpModel::meta_out(unsigned cur) const {
+  CbpMeta m;
+  const CbpLast& s0 = st_.s0;
+  const CbpPick& p = s0.pick[cur];
+  m.valid = true;
+  for (int t = 0; t < kTables; ++t) {
+    m.t[t].row = s0.t[t].row;
+    m.t[t].col = (s0.t[t].c3 << 2) | (s0.t[t].c2 << 1) | (s0.t[t].colx0 ^ cur);
+    m.t[t].tag = s0.t[t].tag;
+    m.t[t].hit = (p.hit >> t) & 1;
+    m.t[t].u = (p.u >> (2 * t)) & 3;
+  }
+  m.brow = s0.brow;
+  m.bcol = (s0.bcolp << 4) | (s0.bb3 << 3) | (s0.bb2 << 2) | (s0.bb1 << 1) | cur;
+  m.bok = s0.bok;
+  m.bctr = p.bctr;
+  m.prov = p.prov;
+  m.alt = p.alt;
+  m.pctr = p.pctr;
+  m.actr = p.actr;
+  m.taken = p.taken;
+  return m;
+}
+
+CbpOutputs CbpModel::eval(const CbpInputs& in) const {
+  CbpOutputs o;
+  unsigned cur = cur_bit(in.pc);
+  bool v0 = (st_.valid >> 3) & 1;
+  o.taken = v0 ? st_.s0.pick[cur].taken : 0;
+  if (v0) o.meta = meta_out(cur);
+  o.stall = steal_q_ || beng_.miss;
+  for (int t = 0; t < kTables; ++t) o.stall = o.stall || eng_[t].miss;
+  CbpDecoded dec;
+  o.trn_ready = !rec_valid_ || dispatch(in, &dec);
+  return o;
+}
+
+void CbpModel::step(const CbpInputs& in) {
+  const CbpConfig& cfg = in.cfg;
+  bool tage_en = (cfg.enable >> kEnTage) & 1;
+  bool bim_en = (cfg.enable >> kEnBim) & 1;
+  bool flush_tage = (in.flush >> kFlTage) & 1;
+  bool flush_bim = (in.flush >> kFlBim) & 1;
+  bool cold = in.rdr_valid && in.rdr_cold && in.rdr_kind == kRdrSerial;
+  unsigned restore_valid = cold_q_ ? 0 : (in.restore_snap.valid & 0xf);
+  bool s3_valid = st_.valid & 1;
+  uint64_t pc = in.pc;
+  CbpSnap nx = st_;
+
+  // ahead stages
+  std::array<CbpCand, kTables> cand[2];
+  std::array<bool, kTables> b1{};
+  for (int t = 0; t < kTables; ++t) {
+    const CbpTableStages& s = st_.t[t];
+    CbpTableStages& n = nx.t[t];
+    TableIndex x = table_index(pc, in.fold[t]);
+    n.s3_row = x.row;
+    n.s3_tag = x.tag;
+    n.s3_colx = x.colx;
+
+    unsigned half = bit(pc, kFly[t + 1][0]) ^ (s.s3_colx >> 2);
+    bool rv = row_valid_[t][s.s3_row];
+    bool uv = row_uvalid_[t][s.s3_row];
+    for (int i = 0; i < 4; ++i) {
+      const CbpEntry& e = tab_[t][s.s3_row][half * 4 + i];
+      bool ok = tage_en && rv && e.valid && (!cfg.part_en || e.owner == cfg.owner);
+      CbpCand& c = n.s2_cand[i];
+      c.hit0 = ok && e.tag == s.s3_tag;
+      c.hit1 = ok && e.tag == (s.s3_tag ^ (1u << kTagX[t]));
+      c.ctr0 = e.ctr0;
+      c.ctr1 = e.ctr1;
+      c.u = (ok && uv) ? e.u : 0;
+    }
+    n.s2_half = half;
+    n.s2_colx = s.s3_colx & 3;
+    n.s2_tag = s.s3_tag;
+    n.s2_row = s.s3_row;
+
+    unsigned c2 = bit(pc, kFly[t + 1][1]) ^ ((s.s2_colx >> 1) & 1);
+    n.s1_cand[0] = s.s2_cand[c2 * 2];
+    n.s1_cand[1] = s.s2_cand[c2 * 2 + 1];
+    n.s1_c2 = c2;
+    n.s1_c3 = s.s2_half;
+    n.s1_colx0 = s.s2_colx & 1;
+    n.s1_tag = s.s2_tag;
+    n.s1_row = s.s2_row;
+
+    b1[t] = bit(pc, kFly[t + 1][2]);
+    for (int c = 0; c < 2; ++c) cand[c][t] = s.s1_cand[c ^ s.s1_colx0];
+    CbpLast::Common& cm = nx.s0.t[t];
+    cm.row = s.s1_row;
+    cm.colx0 = s.s1_colx0;
+    cm.c3 = s.s1_c3;
+    cm.c2 = s.s1_c2;
+    cm.tag = s.s1_tag ^ (unsigned(b1[t]) << kTagX[t]);
+  }
+  {
+    const CbpBimStages& s = st_.b;
+    CbpBimStages& n = nx.b;
+    n.s3_row = bim_row(pc);
+    n.s3_colp = bim_colp(pc);
+
+    unsigned b3 = bit(pc, kFly[0][0]);
+    bool ok = bim_en && brow_valid_[s.s3_row] && (!cfg.part_en || brow_owner_[s.s3_row] == cfg.owner);
+    for (int i = 0; i < 8; ++i) n.s2_ent[i] = ok ? bim_[s.s3_row][(s.s3_colp * 2 + b3) * 8 + i] : kBimInit;
+    n.s2_ok = ok;
+    n.s2_b3 = b3;
+    n.s2_colp = s.s3_colp;
+    n.s2_row = s.s3_row;
+
+    unsigned b2 = bit(pc, kFly[0][1]);
+    for (int j = 0; j < 4; ++j) n.s1_ent[j] = s.s2_ent[b2 * 4 + j];
+    n.s1_ok = s.s2_ok;
+    n.s1_b2 = b2;
+    n.s1_b3 = s.s2_b3;
+    n.s1_colp = s.s2_colp;
+    n.s1_row = s.s2_row;
+
+    unsigned bb1 = bit(pc, kFly[0][2]);
+    nx.s0.brow = s.s1_row;
+    nx.s0.bcolp = s.s1_colp;
+    nx.s0.bb3 = s.s1_b3;
+    nx.s0.bb2 = s.s1_b2;
+    nx.s0.bb1 = bb1;
+    nx.s0.bok = s.s1_ok;
+    for (int c = 0; c < 2; ++c) {
+      nx.s0.pick[c] = choose(cand[c], b1, s.s1_ent[bb1 * 2 + c], s.s1_ok);
+    }
+  }
+
+  // training decode and dispatch
+  CbpDecoded dec;
+  bool disp = dispatch(in, &dec);
+  bool flush_any = flush_tage || flush_bim;
+  bool ready = !rec_valid_ || disp;
+  bool fail = disp && dec.alloc && !dec.found;
+  bool age = fail && age_ == 254;
+  bool any_wait = false;
+
+  // tagged engines
+  for (int t = 0; t < kTables; ++t) {
+    Engine& e = eng_[t];
+    bool op_valid = disp && dec.need[t];
+    const CbpOp& nop = dec.op[t];
+    bool pred_read = tage_en && (in.restore ? (restore_valid & 1) : (in.adv || s3_valid));
+    unsigned pred_row = in.restore ? in.restore_snap.t[t].s3_row : (in.adv ? nx.t[t].s3_row : st_.t[t].s3_row);
+    bool trn_port = e.state == kRead || e.state == kWrite;
+    bool conflict = pred_read && ((pred_row >> 8) & 1) == ((e.op.row >> 8) & 1);
+    bool grant = !conflict || (steal_q_ && !in.restore);
+    unsigned next = e.state;
+    switch (e.state) {
+      case kIdle:
+        if (op_valid) {
+          next = (!row_valid_[t][nop.row] || (e.buf_valid && e.buf_row == nop.row)) ? kWrite : kRead;
+        }
+        break;
+      case kRead:
+        if (grant) next = kCapture;
+        break;
+      case kCapture:
+        next = kWrite;
+        break;
+      default:
+        if (grant) next = kIdle;
+    }
+    if (flush_tage) next = kIdle;
+    any_wait = any_wait || next == kRead || next == kWrite;
+    bool trn_go = trn_port && grant && !flush_tage;
+    CbpRow merged = merge(e.buf, e.op, row_uvalid_[t][e.op.row], cfg.part_en);
+    CbpRow new_buf = e.buf;
+    if (e.state == kIdle && op_valid && !row_valid_[t][nop.row]) new_buf = CbpRow{};
+    else if (e.state == kCapture) new_buf = tab_[t][e.op.row];
+    else if (e.state == kWrite && grant) new_buf = merged;
+    bool miss = trn_port && conflict && grant && !flush_tage;
+    unsigned state = e.state;
+    CbpOp op = e.op;
+
+    if (flush_tage) {
+      e.buf_valid = false;
+      row_valid_[t].assign(kRows, false);
+    } else {
+      if (state == kIdle && op_valid) {
+        e.op = nop;
+        if (!row_valid_[t][nop.row]) {
+          e.buf_row = nop.row;
+          e.buf_valid = true;
+        }
+      }
+      if (state == kCapture) {
+        e.buf_row = op.row;
+        e.buf_valid = true;
+      }
+      if (state == kWrite && grant) row_valid_[t][op.row] = true;
+    }
+    if (age) row_uvalid_[t].assign(kRows, false);
+    else if (!flush_tage && state == kWrite && grant) row_uvalid_[t][op.row] = true;
+    if (trn_go && state == kWrite) tab_[t][op.row] = merged;
+    e.buf = new_buf;
+    e.state = next;
+    e.miss = miss;
+  }
+
+  // bimodal engine
+  {
+    BimEngine& e = beng_;
+    bool op_valid = disp && dec.bneed;
+    const CbpBimOp& nop = dec.bop;
+    bool pred_read = bim_en && (in.restore ? (restore_valid & 1) : (in.adv || s3_valid));
+    bool new_reset = !brow_valid_[nop.row] || (cfg.part_en && brow_owner_[nop.row] != nop.owner);
+    bool trn_port = e.state == kRead || e.state == kWrite;
+    bool grant = !pred_read || (steal_q_ && !in.restore);
+    bool trn_go = trn_port && grant && !flush_bim;
+    unsigned next = e.state;
+    switch (e.state) {
+      case kIdle:
+        if (op_valid) next = (new_reset || (e.buf_valid && e.buf_row == nop.row)) ? kWrite : kRead;
+        break;
+      case kRead:
+        if (grant) next = kCapture;
+        break;
+      case kCapture:
+        next = kWrite;
+        break;
+      default:
+        if (grant) next = kIdle;
+    }
+    if (flush_bim) next = kIdle;
+    any_wait = any_wait || next == kRead || next == kWrite;
+    CbpBimRow merged = e.buf;
+    for (int s = 0; s < 2; ++s) {
+      if (!((e.op.en >> s) & 1)) continue;
+      unsigned c = (e.buf[e.op.col] >> (2 * s)) & 3;
+      c = step2(c, (e.op.dir >> s) & 1);
+      merged[e.op.col] = (merged[e.op.col] & ~(3u << (2 * s))) | (c << (2 * s));
+    }
+    CbpBimRow new_buf = e.buf;
+    if (e.state == kIdle && op_valid && new_reset) new_buf.fill(kBimInit);
+    else if (e.state == kCapture) new_buf = bim_[e.op.row];
+    else if (e.state == kWrite && grant) new_buf = merged;
+    bool miss = trn_go && pred_read;
+    unsigned state = e.state;
+    CbpBimOp op = e.op;
+
+    if (flush_bim) {
+      e.buf_valid = false;
+      brow_valid_.assign(kBimRows, false);
+    } else {
+      if (state == kIdle && op_valid) {
+        e.op = nop;
+        if (new_reset) {
+          e.buf_row = nop.row;
+          e.buf_valid = true;
+        }
+      }
+      if (state == kCapture) {
+        e.buf_row = op.row;
+        e.buf_valid = true;
+      }
+      if (state == kWrite && grant) brow_valid_[op.row] = true;
+    }
+    if (trn_go && state == kWrite) {
+      brow_owner_[op.row] = op.owner;
+      bim_[op.row] = merged;
+    }
+    e.buf = new_buf;
+    e.state = next;
+    e.miss = miss;
+  }
+
+  // record register, aging, steal
+  if (flush_any) {
+    rec_valid_ = false;
+  } else if (ready) {
+    rec_valid_ = in.trn_valid;
+    if (in.trn_valid) rec_ = in.rec;
+  }
+  if (age) age_ = 0;
+  else if (fail) ++age_;
+  else if (disp && dec.alloc && age_ != 0) --age_;
+  steal_q_ = in.urgent && any_wait;
+
+  // stage registers and valids
+  unsigned valid = st_.valid;
+  if (cold) valid = 0;
+  else if (in.restore) valid = restore_valid;
+  else if (in.adv) valid = ((st_.valid << 1) | (in.valid ? 1 : 0)) & 0xf;
+  if (in.restore) st_ = in.restore_snap;
+  else if (in.adv) st_ = nx;
+  st_.valid = valid;
+  cold_q_ = cold;
+}
+
+}  // namespace gm

@@ -1,0 +1,241 @@
+#ifndef GM_CBP_MODEL_H
+#define GM_CBP_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace gm {
+
+// layout constants shared with rtl/include/gm_cbp_defs.vh and gm_defs.vh
+constexpr int kTables = 4;
+constexpr int kRows = 512;
+constexpr int kCols = 8;
+constexpr int kBimRows = 256;
+constexpr int kBimCols = 64;
+constexpr int kFoldIdxW = 10;
+constexpr int kFoldTag1W = 12;
+constexpr int kFoldTag2W = 11;
+constexpr int kMetaW = 148;
+constexpr int kMetaWords = (kMetaW + 31) / 32;
+constexpr int kEnBim = 0;
+constexpr int kEnTage = 1;
+constexpr int kFlBim = 0;
+constexpr int kFlTage = 1;
+constexpr int kRdrSerial = 0;
+constexpr int kTypeCond = 0;
+
+struct CbpFold {
+  uint32_t idx = 0;
+  uint32_t tag1 = 0;
+  uint32_t tag2 = 0;
+};
+
+struct CbpMetaTable {
+  unsigned row = 0;
+  unsigned col = 0;
+  unsigned tag = 0;
+  bool hit = false;
+  unsigned u = 0;
+};
+
+struct CbpMeta {
+  bool valid = false;
+  std::array<CbpMetaTable, kTables> t{};
+  unsigned brow = 0;
+  unsigned bcol = 0;
+  bool bok = false;
+  unsigned bctr = 0;
+  unsigned prov = 0;
+  unsigned alt = 0;
+  unsigned pctr = 0;
+  unsigned actr = 0;
+  unsigned taken = 0;
+
+  std::array<uint32_t, kMetaWords> pack() const;
+  static CbpMeta unpack(const uint32_t* words);
+};
+
+struct CbpRecord {
+  unsigned owner = 0;
+  uint32_t pdi = 0;
+  bool pdiv = false;
+  unsigned rvalid = 0;
+  unsigned rtaken = 0;
+  CbpMeta meta;
+};
+
+struct CbpConfig {
+  unsigned enable = 0x7f;
+  bool part_en = false;
+  unsigned owner = 0;
+};
+
+// stage registers
+struct CbpCand {
+  bool hit0 = false;
+  bool hit1 = false;
+  unsigned ctr0 = 0;
+  unsigned ctr1 = 0;
+  unsigned u = 0;
+};
+
+struct CbpTableStages {
+  unsigned s3_row = 0, s3_tag = 0, s3_colx = 0;
+  std::array<CbpCand, 4> s2_cand{};
+  unsigned s2_half = 0, s2_colx = 0, s2_tag = 0, s2_row = 0;
+  std::array<CbpCand, 2> s1_cand{};
+  unsigned s1_c2 = 0, s1_c3 = 0, s1_colx0 = 0, s1_tag = 0, s1_row = 0;
+};
+
+struct CbpBimStages {
+  unsigned s3_row = 0, s3_colp = 0;
+  std::array<unsigned, 8> s2_ent{};
+  unsigned s2_ok = 0, s2_b3 = 0, s2_colp = 0, s2_row = 0;
+  std::array<unsigned, 4> s1_ent{};
+  unsigned s1_ok = 0, s1_b2 = 0, s1_b3 = 0, s1_colp = 0, s1_row = 0;
+};
+
+struct CbpPick {
+  unsigned hit = 0;
+  unsigned u = 0;
+  unsigned bctr = 0;
+  unsigned prov = 0;
+  unsigned alt = 0;
+  unsigned pctr = 0;
+  unsigned actr = 0;
+  unsigned taken = 0;
+};
+
+struct CbpLast {
+  struct Common {
+    unsigned row = 0, colx0 = 0, c3 = 0, c2 = 0, tag = 0;
+  };
+  std::array<Common, kTables> t{};
+  unsigned brow = 0, bcolp = 0, bb3 = 0, bb2 = 0, bb1 = 0, bok = 0;
+  std::array<CbpPick, 2> pick{};
+};
+
+struct CbpSnap {
+  std::array<CbpTableStages, kTables> t{};
+  CbpBimStages b;
+  CbpLast s0;
+  unsigned valid = 0;
+};
+
+struct CbpInputs {
+  bool adv = false;
+  bool valid = false;
+  uint64_t pc = 0;
+  bool rdr_valid = false;
+  unsigned rdr_kind = 0;
+  bool rdr_cold = false;
+  CbpConfig cfg;
+  unsigned flush = 0;
+  std::array<CbpFold, kTables> fold{};
+  bool restore = false;
+  CbpSnap restore_snap;
+  bool trn_valid = false;
+  CbpRecord rec;
+  bool urgent = false;
+};
+
+struct CbpOutputs {
+  unsigned taken = 0;
+  bool stall = false;
+  bool trn_ready = false;
+  CbpMeta meta;
+};
+
+struct CbpEntry {
+  unsigned tag = 0, ctr0 = 0, ctr1 = 0, u = 0, owner = 0;
+  bool valid = false;
+};
+
+using CbpRow = std::array<CbpEntry, kCols>;
+using CbpBimRow = std::array<unsigned, kBimCols>;
+
+// one training operation of a tagged table
+struct CbpOp {
+  unsigned row = 0, col = 0, kind = 0, tag = 0, owner = 0, en = 0, dir = 0, uop = 0;
+};
+
+struct CbpBimOp {
+  unsigned row = 0, col = 0, owner = 0, en = 0, dir = 0;
+};
+
+struct CbpDecoded {
+  std::array<bool, kTables> need{};
+  std::array<CbpOp, kTables> op{};
+  bool bneed = false;
+  CbpBimOp bop;
+  bool alloc = false;
+  bool found = false;
+};
+
+class CbpModel {
+ public:
+  // ahead = true indexes as the hardware does; false indexes from B(k) and history up to B(k-1)
+  explicit CbpModel(bool ahead = true);
+
+  void reset();
+
+  // cycle interface (ahead mode)
+  CbpOutputs eval(const CbpInputs& in) const;
+  void step(const CbpInputs& in);
+  CbpSnap snapshot() const;
+
+  // functional interface (either mode): prediction for one block, immediate training
+  CbpMeta predict(uint64_t pc, const std::array<CbpFold, kTables>& fold, const uint64_t fly_pc[4],
+                  const CbpConfig& cfg) const;
+  CbpMeta predict_plain(uint64_t pc, const std::array<CbpFold, kTables>& fold,
+                        const CbpConfig& cfg) const;
+  void train_now(const CbpRecord& rec, const CbpConfig& cfg);
+
+  static unsigned fly_pos(int structure, int stage);
+  static unsigned cur_bit(uint64_t pc);
+  static CbpDecoded decode(const CbpRecord& rec, const CbpConfig& cfg);
+  static CbpRow merge(const CbpRow& row, const CbpOp& op, bool uvalid, bool part_en);
+
+ private:
+  struct Engine {
+    unsigned state = 0;
+    CbpOp op;
+    CbpRow buf{};
+    unsigned buf_row = 0;
+    bool buf_valid = false;
+    bool miss = false;
+  };
+  struct BimEngine {
+    unsigned state = 0;
+    CbpBimOp op;
+    CbpBimRow buf{};
+    unsigned buf_row = 0;
+    bool buf_valid = false;
+    bool miss = false;
+  };
+
+  bool ahead_;
+  std::vector<CbpRow> tab_[kTables];
+  std::vector<bool> row_valid_[kTables];
+  std::vector<bool> row_uvalid_[kTables];
+  std::vector<CbpBimRow> bim_;
+  std::vector<bool> brow_valid_;
+  std::vector<unsigned> brow_owner_;
+
+  CbpSnap st_;
+  bool cold_q_ = false;
+  Engine eng_[kTables];
+  BimEngine beng_;
+  bool steal_q_ = false;
+  bool rec_valid_ = false;
+  CbpRecord rec_;
+  unsigned age_ = 0;
+
+  bool dispatch(const CbpInputs& in, CbpDecoded* dec) const;
+  CbpMeta meta_out(unsigned cur) const;
+};
+
+}  // namespace gm
+
+#endif

@@ -1,0 +1,495 @@
+#include <verilated.h>
+
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgm_cbp_unit_top.h"
+#include "gm_cbp_model.h"
+
+namespace {
+
+constexpr int kHistLen[gm::kTables] = {8, 32, 128, 512};
+constexpr unsigned kTypeCond = 0;
+constexpr unsigned kTypeJump = 1;
+constexpr unsigned kRdrMispred = 1;
+
+template <typename W>
+void set_bits(W& w, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    int b = lsb + i;
+    uint32_t m = 1u << (b % 32);
+    if ((value >> i) & 1) w[b / 32] |= m;
+    else w[b / 32] &= ~m;
+  }
+}
+
+template <typename W>
+void clear_words(W& w, int bits) {
+  for (int i = 0; i < (bits + 31) / 32; ++i) w[i] = 0;
+}
+
+enum Behaviour { kAlways, kNever, kBiased, kPeriodic, kCorrelated, kRandom, kBehaviours };
+
+struct Branch {
+  Behaviour kind = kAlways;
+  unsigned period = 2;
+  unsigned count = 0;
+  unsigned pattern = 0;
+};
+
+struct Block {
+  uint64_t pc = 0;
+  bool cond0 = false;
+  unsigned type1 = 0;
+  bool slot1 = false;
+  Branch br[2];
+  int fall = 0;
+  int target0 = 0;
+  int target1 = 0;
+  uint32_t dinfo = 0;
+};
+
+struct TestSpec {
+  std::string name;
+  uint32_t seed;
+  int cycles;
+  int blocks;
+  double hold;
+  double idle;
+  double restore;
+  double cold;
+  int commit_min;
+  int commit_max;
+  bool toggle_config;
+  int behaviours;
+  double max_late_stall;
+};
+
+struct Position {
+  long index;
+  int block;
+  std::vector<uint32_t> rtl_snap;
+  gm::CbpSnap model_snap;
+  std::deque<uint8_t> hist;
+  bool have_snap = false;
+};
+
+struct Pending {
+  long position;
+  long commit_at;
+  gm::CbpRecord rec;
+  std::vector<uint32_t> meta_bits;
+};
+
+class Bench {
+ public:
+  explicit Bench(const TestSpec& spec)
+      : spec_(spec), rng_(spec.seed), dut_(new Vgm_cbp_unit_top), model_(true) {}
+
+  bool run();
+
+ private:
+  TestSpec spec_;
+  std::mt19937 rng_;
+  std::unique_ptr<Vgm_cbp_unit_top> dut_;
+  gm::CbpModel model_;
+  std::vector<Block> prog_;
+  std::deque<uint8_t> hist_;
+  std::deque<Position> window_;
+  std::deque<Pending> pending_;
+  std::deque<Pending> queue_;
+  gm::CbpConfig cfg_;
+  long pos_ = 0;
+  int cur_ = 0;
+  long cycle_ = 0;
+  long errors_ = 0;
+  long mispredicts_ = 0;
+  long branches_ = 0;
+  long late_mispredicts_ = 0;
+  long late_branches_ = 0;
+  long restores_ = 0;
+  long colds_ = 0;
+  long stalls_ = 0;
+  long late_stalls_ = 0;
+  long trained_ = 0;
+
+  double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
+  int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
+
+  void build_program();
+  bool outcome(Branch& b);
+  std::array<gm::CbpFold, gm::kTables> folds() const;
+  void tick(gm::CbpInputs& in);
+  bool compare(const gm::CbpInputs& in);
+};
+
+void Bench::build_program() {
+  prog_.resize(spec_.blocks);
+  for (auto& b : prog_) {
+    uint64_t base = 0x80000000ull + (uint64_t(pick(1 << 16)) << 6);
+    b.pc = base + 2 * pick(16);
+    unsigned room = 15 - ((b.pc >> 1) & 15) + 1;
+    b.cond0 = uniform() < 0.6;
+    b.slot1 = uniform() < 0.8;
+    b.type1 = uniform() < 0.7 ? kTypeCond : kTypeJump;
+    for (auto& br : b.br) {
+      br.kind = Behaviour(pick(spec_.behaviours));
+      br.period = 2 + pick(7);
+      br.pattern = unsigned(rng_());
+    }
+    unsigned off0 = 0;
+    unsigned off1 = room > 2 ? room - 1 : 1;
+    uint32_t slot0 = b.cond0 ? ((1u << 7) | (kTypeCond << 4) | off0) : 0;
+    uint32_t slot1 = b.slot1 ? ((1u << 7) | (b.type1 << 4) | (off1 & 15)) : 0;
+    b.dinfo = slot0 | (slot1 << 8) | (((room - 1) & 15) << 16);
+  }
+  // a ring of fallthroughs with taken exits to random blocks keeps the walk spread out
+  for (int i = 0; i < spec_.blocks; ++i) {
+    prog_[i].fall = (i + 1) % spec_.blocks;
+    prog_[i].target0 = pick(spec_.blocks);
+    prog_[i].target1 = pick(spec_.blocks);
+  }
+}
+
+bool Bench::outcome(Branch& b) {
+  bool t = false;
+  switch (b.kind) {
+    case kAlways: t = true; break;
+    case kNever: t = false; break;
+    case kBiased: t = uniform() < 0.9; break;
+    case kPeriodic: t = (b.pattern >> (b.count % b.period)) & 1; break;
+    case kCorrelated: t = (hist_.size() > 3) ? (hist_[1] ^ hist_[3]) : false; break;
+    default: t = uniform() < 0.5;
+  }
+  ++b.count;
+  return t;
+}
+
+std::array<gm::CbpFold, gm::kTables> Bench::folds() const {
+  std::array<gm::CbpFold, gm::kTables> f{};
+  for (int t = 0; t < gm::kTables; ++t) {
+    int n = std::min<int>(kHistLen[t], int(hist_.size()));
+    for (int i = 0; i < n; ++i) {
+      if (!hist_[i]) continue;
+      f[t].idx ^= 1u << (i % gm::kFoldIdxW);
+      f[t].tag1 ^= 1u << (i % gm::kFoldTag1W);
+      f[t].tag2 ^= 1u << (i % gm::kFoldTag2W);
+    }
+  }
+  return f;
+}
+
+bool Bench::compare(const gm::CbpInputs& in) {
+  gm::CbpOutputs exp = model_.eval(in);
+  bool ok = true;
+  unsigned taken = dut_->gm_cbp_taken_p0;
+  if (taken != exp.taken) ok = false;
+  if (bool(dut_->gm_cbp_stall_p0) != exp.stall) ok = false;
+  if (bool(dut_->gm_cbp_trn_ready) != exp.trn_ready) ok = false;
+  auto words = exp.meta.pack();
+  for (int i = 0; i < gm::kMetaWords; ++i) {
+    if (dut_->gm_cbp_meta_p0[i] != words[i]) ok = false;
+  }
+  if (!ok && errors_ < 5) {
+    gm::CbpMeta got = gm::CbpMeta::unpack(&dut_->gm_cbp_meta_p0[0]);
+    std::printf("  %s cycle %ld: taken %u/%u stall %d/%d ready %d/%d meta prov %u/%u alt %u/%u "
+                "pctr %o/%o bctr %x/%x hit %d%d%d%d/%d%d%d%d\n",
+                spec_.name.c_str(), cycle_, taken, exp.taken, dut_->gm_cbp_stall_p0, exp.stall,
+                dut_->gm_cbp_trn_ready, exp.trn_ready, got.prov, exp.meta.prov, got.alt,
+                exp.meta.alt, got.pctr, exp.meta.pctr, got.bctr, exp.meta.bctr, got.t[0].hit,
+                got.t[1].hit, got.t[2].hit, got.t[3].hit, exp.meta.t[0].hit, exp.meta.t[1].hit,
+                exp.meta.t[2].hit, exp.meta.t[3].hit);
+  }
+  if (!ok) ++errors_;
+  return ok;
+}
+
+void Bench::tick(gm::CbpInputs& in) {
+  model_.step(in);
+  dut_->clk = 1;
+  dut_->eval();
+  dut_->clk = 0;
+  dut_->eval();
+  ++cycle_;
+}
+
+bool Bench::run() {
+  build_program();
+  const int tr_w = 0;
+  (void)tr_w;
+  dut_->clk = 0;
+  dut_->rst_n = 0;
+  dut_->eval();
+  dut_->rst_n = 1;
+  dut_->eval();
+  const int fold_w = int(dut_->gm_unit_fold_w);
+  const int tr_bits = int(dut_->gm_unit_tr_w);
+  if (int(dut_->gm_unit_meta_w) != gm::kMetaW) {
+    std::printf("  %s: metadata width %u, model expects %d\n", spec_.name.c_str(),
+                dut_->gm_unit_meta_w, gm::kMetaW);
+    return false;
+  }
+
+  cfg_.enable = 0x7f;
+  cfg_.owner = 0x30;
+  int redirect_phase = 0;
+  std::vector<uint32_t> restore_bits;
+  gm::CbpSnap restore_snap;
+  bool snap_taken = false;
+  long drops = 0;
+
+  for (int c = 0; c < spec_.cycles; ++c) {
+    gm::CbpInputs in;
+    in.cfg = cfg_;
+    in.valid = true;
+    in.pc = prog_[cur_].pc;
+    in.fold = folds();
+    in.urgent = queue_.size() > 8;
+
+    // snapshot of the position in the register, first cycle only
+    if (!snap_taken && redirect_phase == 0) {
+      Position p;
+      p.index = pos_;
+      p.block = cur_;
+      p.rtl_snap.assign(dut_->gm_cbp_snap_p0.data(), dut_->gm_cbp_snap_p0.data() + 25);
+      p.model_snap = model_.snapshot();
+      p.hist = hist_;
+      p.have_snap = true;
+      window_.push_back(p);
+      while (window_.size() > 8) window_.pop_front();
+      snap_taken = true;
+    }
+
+    // commits into the training queue
+    while (!pending_.empty() && pending_.front().commit_at <= cycle_) {
+      if (queue_.size() < 16) queue_.push_back(pending_.front());
+      else ++drops;
+      pending_.pop_front();
+    }
+
+    // redirect sequence: r (request), r+1 (restore)
+    bool restore_now = false;
+    if (redirect_phase == 2) {
+      restore_now = true;
+      in.restore = true;
+      in.restore_snap = restore_snap;
+    }
+    bool start_restore = false;
+    bool start_cold = false;
+    if (redirect_phase == 0 && window_.size() >= 3 && uniform() < spec_.restore) start_restore = true;
+    else if (redirect_phase == 0 && uniform() < spec_.cold) start_cold = true;
+
+    if (start_cold) {
+      in.rdr_valid = true;
+      in.rdr_kind = gm::kRdrSerial;
+      in.rdr_cold = true;
+      if (spec_.toggle_config) {
+        if (uniform() < 0.3) in.flush |= 1u << gm::kFlTage;
+        if (uniform() < 0.3) in.flush |= 1u << gm::kFlBim;
+      }
+    }
+    if (start_restore) {
+      in.rdr_valid = true;
+      in.rdr_kind = kRdrMispred;
+    }
+
+    // training record on offer
+    in.trn_valid = !queue_.empty();
+    if (in.trn_valid) in.rec = queue_.front().rec;
+    dut_->gm_ghm_trn_cbp_valid = in.trn_valid;
+    clear_words(dut_->gm_ghm_trn_cbp_rec, tr_bits);
+    if (in.trn_valid) {
+      const Pending& p = queue_.front();
+      set_bits(dut_->gm_ghm_trn_cbp_rec, int(dut_->gm_unit_tr_owner_lsb), 6, p.rec.owner);
+      set_bits(dut_->gm_ghm_trn_cbp_rec, int(dut_->gm_unit_tr_pdi_lsb), 21, p.rec.pdi);
+      set_bits(dut_->gm_ghm_trn_cbp_rec, int(dut_->gm_unit_tr_pdiv_bit), 1, p.rec.pdiv);
+      set_bits(dut_->gm_ghm_trn_cbp_rec, int(dut_->gm_unit_tr_rvalid_lsb), 2, p.rec.rvalid);
+      set_bits(dut_->gm_ghm_trn_cbp_rec, int(dut_->gm_unit_tr_rtaken_lsb), 2, p.rec.rtaken);
+      for (int i = 0; i < gm::kMetaW; ++i) {
+        set_bits(dut_->gm_ghm_trn_cbp_rec, int(dut_->gm_unit_tr_cbpm_lsb) + i, 1,
+                 (p.meta_bits[i / 32] >> (i % 32)) & 1);
+      }
+    }
+
+    // drive the inputs
+    dut_->gm_iag_valid_p0 = in.valid;
+    dut_->gm_iag_pc_p0 = in.pc;
+    dut_->gm_iag_rdr_valid = in.rdr_valid;
+    dut_->gm_iag_rdr_kind = in.rdr_kind;
+    dut_->gm_iag_rdr_cold = in.rdr_cold;
+    dut_->gm_cfg_enable = in.cfg.enable;
+    dut_->gm_cfg_flush = in.flush;
+    dut_->gm_cfg_part_en = in.cfg.part_en;
+    dut_->gm_cfg_owner = in.cfg.owner;
+    for (int t = 0; t < gm::kTables; ++t) {
+      uint64_t f = in.fold[t].idx | (uint64_t(in.fold[t].tag1) << 10) |
+                   (uint64_t(in.fold[t].tag2) << 22);
+      set_bits(dut_->gm_ghm_fold, t * fold_w, fold_w, f);
+    }
+    dut_->gm_iag_restore_p0 = in.restore;
+    clear_words(dut_->gm_iag_restore_cbp, int(dut_->gm_unit_snap_w));
+    if (in.restore) {
+      for (size_t i = 0; i < restore_bits.size(); ++i) dut_->gm_iag_restore_cbp[i] = restore_bits[i];
+    }
+    dut_->gm_ghm_trn_urgent = in.urgent;
+    dut_->gm_iag_adv_p0 = 0;
+    dut_->eval();
+
+    compare(in);
+    bool stall = dut_->gm_cbp_stall_p0;
+    if (stall) ++stalls_;
+    if (stall && c >= spec_.cycles / 2) ++late_stalls_;
+
+    // advance decision
+    bool hold = uniform() < spec_.hold;
+    bool adv = in.valid && !stall && !hold && redirect_phase == 0 && !start_restore && !start_cold;
+    if (uniform() < spec_.idle) {
+      adv = false;
+    }
+    in.adv = adv;
+    dut_->gm_iag_adv_p0 = adv;
+    dut_->eval();
+
+    bool pop = in.trn_valid && dut_->gm_cbp_trn_ready;
+    if (pop) ++trained_;
+
+    // outcome of the block in the register
+    if (adv) {
+      Block& b = prog_[cur_];
+      unsigned rvalid = 0, rtaken = 0;
+      int next = b.fall;
+      unsigned bitsin = 0, nbits = 0;
+      bool exit0 = false;
+      if (b.cond0) {
+        rvalid |= 1;
+        exit0 = outcome(b.br[0]);
+        rtaken |= exit0;
+        bitsin |= unsigned(exit0) << nbits++;
+        if (exit0) next = b.target0;
+      }
+      if (!exit0 && b.slot1) {
+        rvalid |= 2;
+        bool t1 = b.type1 == kTypeCond ? outcome(b.br[1]) : true;
+        rtaken |= unsigned(t1) << 1;
+        if (b.type1 == kTypeCond) bitsin |= unsigned(t1) << nbits++;
+        if (t1) next = b.target1;
+      }
+      unsigned pred = dut_->gm_cbp_taken_p0;
+      bool meta_valid = dut_->gm_cbp_meta_p0[0] & 1;
+      for (int s = 0; s < 2; ++s) {
+        bool is_cond = s == 0 ? b.cond0 : (b.slot1 && b.type1 == kTypeCond);
+        if (is_cond && ((rvalid >> s) & 1) && meta_valid) {
+          ++branches_;
+          bool wrong = ((pred >> s) & 1) != ((rtaken >> s) & 1);
+          if (wrong) ++mispredicts_;
+          if (c >= spec_.cycles / 2) {
+            ++late_branches_;
+            if (wrong) ++late_mispredicts_;
+          }
+        }
+      }
+      Pending p;
+      p.position = pos_;
+      p.commit_at = std::max<long>(pending_.empty() ? 0 : pending_.back().commit_at,
+                                   cycle_ + spec_.commit_min + pick(spec_.commit_max - spec_.commit_min + 1));
+      p.rec.owner = cfg_.owner;
+      p.rec.pdi = b.dinfo;
+      p.rec.pdiv = true;
+      p.rec.rvalid = rvalid;
+      p.rec.rtaken = rtaken;
+      p.meta_bits.assign(dut_->gm_cbp_meta_p0.data(), dut_->gm_cbp_meta_p0.data() + gm::kMetaWords);
+      p.rec.meta = gm::CbpMeta::unpack(p.meta_bits.data());
+      pending_.push_back(p);
+      for (unsigned i = 0; i < nbits; ++i) {
+        hist_.push_front((bitsin >> i) & 1);
+      }
+      while (hist_.size() > 600) hist_.pop_back();
+      cur_ = next;
+      ++pos_;
+      snap_taken = false;
+    }
+
+    tick(in);
+    if (pop) queue_.pop_front();
+
+    // redirect bookkeeping for the next cycle
+    if (redirect_phase == 2) {
+      redirect_phase = 0;
+      snap_taken = false;
+    } else if (redirect_phase == 1) {
+      redirect_phase = 2;
+    }
+    if (start_restore) {
+      int back = 1 + pick(std::min<int>(4, int(window_.size()) - 1));
+      const Position& target = window_[window_.size() - back];
+      restore_bits = target.rtl_snap;
+      restore_snap = target.model_snap;
+      hist_ = target.hist;
+      long m = target.index - 1;
+      while (!pending_.empty() && pending_.back().position > m) pending_.pop_back();
+      while (!window_.empty() && window_.back().index >= target.index) window_.pop_back();
+      pos_ = target.index;
+      cur_ = pick(spec_.blocks);
+      redirect_phase = 1;
+      ++restores_;
+    }
+    if (start_cold) {
+      pending_.clear();
+      queue_.clear();
+      window_.clear();
+      cur_ = pick(spec_.blocks);
+      snap_taken = false;
+      ++colds_;
+      if (spec_.toggle_config) {
+        if (uniform() < 0.5) cfg_.part_en = !cfg_.part_en;
+        if (uniform() < 0.5) cfg_.owner = (cfg_.owner & 0x30) | unsigned(pick(2));
+        cfg_.enable = 0x7c | (uniform() < 0.85 ? 1u : 0u) | (uniform() < 0.85 ? 2u : 0u);
+      }
+    }
+  }
+
+  double rate = branches_ ? double(mispredicts_) / branches_ : 0;
+  double late = late_branches_ ? double(late_mispredicts_) / late_branches_ : 0;
+  std::printf("  %s: %ld cycles, %ld positions, %ld branches, mispredict %.3f (second half %.3f), "
+              "%ld restores, %ld cold, %ld stall cycles, %ld records trained, %ld dropped, %ld "
+              "mismatches\n",
+              spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, stalls_,
+              trained_, drops, errors_);
+  double late_stall = double(late_stalls_) / (spec_.cycles - spec_.cycles / 2);
+  if (late_stall > spec_.max_late_stall) {
+    std::printf("  %s: stall fraction %.3f in the second half, limit %.3f\n", spec_.name.c_str(),
+                late_stall, spec_.max_late_stall);
+    return false;
+  }
+  return errors_ == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  const std::vector<TestSpec> tests = {
+      {"trained", 7, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 2, 0.01},
+      {"periodic", 8, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0},
+      {"steady", 1, 30000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 6, 1.0},
+      {"holds", 2, 30000, 40, 0.2, 0.05, 0.0, 0.0, 6, 30, false, 6, 1.0},
+      {"restore", 3, 30000, 40, 0.05, 0.0, 0.05, 0.0, 6, 30, false, 6, 1.0},
+      {"urgent", 4, 30000, 64, 0.0, 0.0, 0.01, 0.0, 2, 4, false, 6, 1.0},
+      {"reconfig", 5, 30000, 40, 0.05, 0.02, 0.02, 0.002, 6, 30, true, 6, 1.0},
+      {"mixed", 6, 60000, 96, 0.1, 0.02, 0.03, 0.001, 2, 40, true, 6, 1.0},
+  };
+  int passed = 0, failed = 0;
+  for (const TestSpec& t : tests) {
+    Bench bench(t);
+    bool ok = bench.run();
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", t.name.c_str());
+    (ok ? passed : failed)++;
+  }
+  std::printf("unit-cbp: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
