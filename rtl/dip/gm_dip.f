@@ -1,1 +1,2 @@
+${GM_ROOT}/rtl/dip/gm_dip_ret.v
 ${GM_ROOT}/rtl/dip/gm_dip.v
