@@ -1,1 +1,3 @@
+${GM_ROOT}/rtl/icache/gm_icache_victim.v
+${GM_ROOT}/rtl/icache/gm_icache_mshr.v
 ${GM_ROOT}/rtl/icache/gm_icache.v

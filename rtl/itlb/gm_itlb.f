@@ -1,1 +1,2 @@
+${GM_ROOT}/rtl/itlb/gm_itlb_lookup.v
 ${GM_ROOT}/rtl/itlb/gm_itlb.v

@@ -75,4 +75,301 @@ module gm_itlb (
   input gm_ifu_ptw_resp_page_fault;
   input gm_ifu_ptw_resp_access_fault;
 
+
+  localparam integer ENTRIES = 48;
+  localparam integer FTQ_unused = FTQ_ENTRIES + FTQ_IDX_W;
+  localparam integer LFSR_W = 6;
+  localparam [1:0] SIZE_4K = 2'd0;
+  localparam [1:0] SIZE_2M = 2'd1;
+  localparam [1:0] SIZE_1G = 2'd2;
+
+  // entry array
+  reg [ENTRIES-1:0] gm_itlb_valid_q;
+  reg [ENTRIES*GM_VPN_W-1:0] gm_itlb_vpn_q;
+  reg [ENTRIES*2-1:0] gm_itlb_size_q;
+  reg [ENTRIES-1:0] gm_itlb_big_q;
+  reg [ENTRIES*GM_ASID_W-1:0] gm_itlb_asid_q;
+  reg [ENTRIES-1:0] gm_itlb_g_q;
+  reg [ENTRIES-1:0] gm_itlb_u_q;
+  reg [ENTRIES-1:0] gm_itlb_x_q;
+  reg [ENTRIES-1:0] gm_itlb_a_q;
+  reg [ENTRIES*GM_PPN_W-1:0] gm_itlb_ppn_q;
+
+  // walk state
+  reg gm_itlb_walk_busy_q;
+  reg gm_itlb_walk_req_q;
+  reg gm_itlb_walk_drop_q;
+  reg [GM_VPN_W-1:0] gm_itlb_walk_vpn_q;
+  reg [GM_ASID_W-1:0] gm_itlb_walk_asid_q;
+  reg [GM_MODE_W-1:0] gm_itlb_walk_mode_q;
+
+  // fault answer held for the fetch that started the walk
+  reg gm_itlb_fault_valid_q;
+  reg [GM_VPN_W-1:0] gm_itlb_fault_vpn_q;
+  reg [GM_ASID_W-1:0] gm_itlb_fault_asid_q;
+  reg [GM_MODE_W-1:0] gm_itlb_fault_mode_q;
+  reg [GM_EXC_W-1:0] gm_itlb_fault_exc_q;
+
+  reg [LFSR_W-1:0] gm_itlb_lfsr_q;
+
+  wire gm_itlb_translate;
+  wire gm_itlb_hit_lk;
+  wire gm_itlb_miss_lk;
+  wire [GM_PPN_W-1:0] gm_itlb_ppn_lk;
+  wire [GM_EXC_W-1:0] gm_itlb_exc_lk;
+  wire [ENTRIES-1:0] gm_itlb_match_lk;
+  wire gm_itlb_pf_hit_lk;
+  wire gm_itlb_pf_miss_lk;
+  wire [GM_PPN_W-1:0] gm_itlb_pf_ppn_lk;
+  wire [GM_EXC_W-1:0] gm_itlb_pf_exc_lk;
+  wire [ENTRIES-1:0] gm_itlb_pf_match_lk;
+
+  assign gm_itlb_translate = (gm_cfg_mode != GM_MODE_BARE) && (gm_cfg_priv != GM_PRIV_M);
+
+  // fetch port
+  gm_itlb_lookup #(
+      .ENTRIES(ENTRIES)
+  ) u_lookup_f0 (
+      .va(gm_icache_tlb_va_f0[GM_VA_W-1:12]),
+      .translate(gm_itlb_translate),
+      .mode(gm_cfg_mode),
+      .priv(gm_cfg_priv),
+      .asid(gm_cfg_asid),
+      .entry_valid(gm_itlb_valid_q),
+      .entry_vpn(gm_itlb_vpn_q),
+      .entry_size(gm_itlb_size_q),
+      .entry_asid(gm_itlb_asid_q),
+      .entry_g(gm_itlb_g_q),
+      .entry_u(gm_itlb_u_q),
+      .entry_x(gm_itlb_x_q),
+      .entry_a(gm_itlb_a_q),
+      .entry_ppn(gm_itlb_ppn_q),
+      .hit(gm_itlb_hit_lk),
+      .miss(gm_itlb_miss_lk),
+      .ppn(gm_itlb_ppn_lk),
+      .exc(gm_itlb_exc_lk),
+      .match(gm_itlb_match_lk)
+  );
+
+  // prefetch port
+  gm_itlb_lookup #(
+      .ENTRIES(ENTRIES)
+  ) u_lookup_pf (
+      .va(gm_icache_pf_tlb_va[GM_VA_W-1:12]),
+      .translate(gm_itlb_translate),
+      .mode(gm_cfg_mode),
+      .priv(gm_cfg_priv),
+      .asid(gm_cfg_asid),
+      .entry_valid(gm_itlb_valid_q),
+      .entry_vpn(gm_itlb_vpn_q),
+      .entry_size(gm_itlb_size_q),
+      .entry_asid(gm_itlb_asid_q),
+      .entry_g(gm_itlb_g_q),
+      .entry_u(gm_itlb_u_q),
+      .entry_x(gm_itlb_x_q),
+      .entry_a(gm_itlb_a_q),
+      .entry_ppn(gm_itlb_ppn_q),
+      .hit(gm_itlb_pf_hit_lk),
+      .miss(gm_itlb_pf_miss_lk),
+      .ppn(gm_itlb_pf_ppn_lk),
+      .exc(gm_itlb_pf_exc_lk),
+      .match(gm_itlb_pf_match_lk)
+  );
+
+  // held walk fault
+  wire gm_itlb_fault_hit;
+
+  assign gm_itlb_fault_hit = gm_itlb_fault_valid_q && gm_itlb_miss_lk &&
+                             (gm_itlb_fault_vpn_q == gm_icache_tlb_va_f0[47:12]);
+
+  assign gm_itlb_hit_f0 = gm_icache_tlb_req_f0 && gm_itlb_hit_lk;
+  assign gm_itlb_miss_f0 = gm_icache_tlb_req_f0 && gm_itlb_miss_lk && !gm_itlb_fault_hit;
+  assign gm_itlb_ppn_f0 = gm_itlb_ppn_lk;
+  assign gm_itlb_exc_f0 = !gm_icache_tlb_req_f0 ? GM_EXC_NONE :
+                          gm_itlb_fault_hit ? gm_itlb_fault_exc_q : gm_itlb_exc_lk;
+
+  assign gm_itlb_pf_hit = gm_icache_pf_tlb_req && gm_itlb_pf_hit_lk;
+  assign gm_itlb_pf_ppn = gm_itlb_pf_ppn_lk;
+
+  // events that void a walk in flight
+  wire gm_itlb_flush_all;
+  wire gm_itlb_kill;
+
+  assign gm_itlb_flush_all = gm_cfg_flush[GM_FL_ITLB];
+  assign gm_itlb_kill = gm_iag_rdr_valid || gm_cfg_sfence || gm_itlb_flush_all ||
+                        (gm_cfg_mode != gm_itlb_walk_mode_q) || (gm_cfg_asid != gm_itlb_walk_asid_q);
+
+  wire gm_itlb_walk_start;
+  wire gm_itlb_resp;
+  wire gm_itlb_resp_use;
+  wire gm_itlb_resp_fault;
+  wire gm_itlb_install;
+
+  assign gm_itlb_walk_start = gm_icache_tlb_req_f0 && gm_itlb_miss_lk && !gm_itlb_fault_hit &&
+                              !gm_itlb_walk_busy_q && !gm_iag_rdr_valid && !gm_cfg_sfence &&
+                              !gm_itlb_flush_all;
+  assign gm_itlb_resp = gm_itlb_walk_busy_q && !gm_itlb_walk_req_q && gm_ifu_ptw_resp_valid;
+  assign gm_itlb_resp_use = gm_itlb_resp && !gm_itlb_walk_drop_q && !gm_itlb_kill;
+  assign gm_itlb_resp_fault = gm_ifu_ptw_resp_page_fault || gm_ifu_ptw_resp_access_fault;
+  assign gm_itlb_install = gm_itlb_resp_use && !gm_itlb_resp_fault;
+
+  assign gm_ifu_ptw_req_valid = gm_itlb_walk_req_q;
+  assign gm_ifu_ptw_req_vpn = gm_itlb_walk_vpn_q;
+  assign gm_ifu_ptw_req_asid = gm_itlb_walk_asid_q;
+  assign gm_ifu_ptw_req_mode = gm_itlb_walk_mode_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_itlb_walk_busy_q <= 1'b0;
+      gm_itlb_walk_req_q <= 1'b0;
+      gm_itlb_walk_drop_q <= 1'b0;
+      gm_itlb_walk_vpn_q <= {GM_VPN_W{1'b0}};
+      gm_itlb_walk_asid_q <= {GM_ASID_W{1'b0}};
+      gm_itlb_walk_mode_q <= GM_MODE_BARE;
+    end else begin
+      if (gm_itlb_walk_start) begin
+        gm_itlb_walk_busy_q <= 1'b1;
+        gm_itlb_walk_req_q <= 1'b1;
+        gm_itlb_walk_drop_q <= 1'b0;
+        gm_itlb_walk_vpn_q <= gm_icache_tlb_va_f0[47:12];
+        gm_itlb_walk_asid_q <= gm_cfg_asid;
+        gm_itlb_walk_mode_q <= gm_cfg_mode;
+      end else begin
+        if (gm_itlb_walk_req_q && gm_ifu_ptw_req_ready) begin
+          gm_itlb_walk_req_q <= 1'b0;
+        end
+        if (gm_itlb_resp) begin
+          gm_itlb_walk_busy_q <= 1'b0;
+        end else if (gm_itlb_walk_busy_q && gm_itlb_kill) begin
+          gm_itlb_walk_drop_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // fault answer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_itlb_fault_valid_q <= 1'b0;
+      gm_itlb_fault_vpn_q <= {GM_VPN_W{1'b0}};
+      gm_itlb_fault_asid_q <= {GM_ASID_W{1'b0}};
+      gm_itlb_fault_mode_q <= GM_MODE_BARE;
+      gm_itlb_fault_exc_q <= GM_EXC_NONE;
+    end else begin
+      if (gm_itlb_resp_use && gm_itlb_resp_fault) begin
+        gm_itlb_fault_valid_q <= 1'b1;
+        gm_itlb_fault_vpn_q <= gm_itlb_walk_vpn_q;
+        gm_itlb_fault_asid_q <= gm_itlb_walk_asid_q;
+        gm_itlb_fault_mode_q <= gm_itlb_walk_mode_q;
+        gm_itlb_fault_exc_q <= gm_ifu_ptw_resp_access_fault ? GM_EXC_ACCESS : GM_EXC_PAGE;
+      end else if (gm_iag_rdr_valid || gm_cfg_sfence || gm_itlb_flush_all ||
+                   gm_itlb_walk_start || (gm_cfg_mode != gm_itlb_fault_mode_q) ||
+                   (gm_cfg_asid != gm_itlb_fault_asid_q)) begin
+        gm_itlb_fault_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // replacement: first free entry, else pseudo-random
+  reg [5:0] gm_itlb_free_idx;
+  reg gm_itlb_free_any;
+  wire [5:0] gm_itlb_victim;
+  integer i;
+
+  always @(*) begin
+    gm_itlb_free_idx = 6'd0;
+    gm_itlb_free_any = 1'b0;
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!gm_itlb_valid_q[i]) begin
+        gm_itlb_free_idx = i[5:0];
+        gm_itlb_free_any = 1'b1;
+      end
+    end
+  end
+
+  assign gm_itlb_victim = gm_itlb_free_any ? gm_itlb_free_idx :
+                          (gm_itlb_lfsr_q < ENTRIES[5:0]) ? gm_itlb_lfsr_q : gm_itlb_lfsr_q - 6'd16;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_itlb_lfsr_q <= 6'h2d;
+    end else begin
+      gm_itlb_lfsr_q <= {gm_itlb_lfsr_q[4:0], gm_itlb_lfsr_q[5] ^ gm_itlb_lfsr_q[4]};
+    end
+  end
+
+  // new entry fields
+  wire [1:0] gm_itlb_new_size;
+  wire gm_itlb_new_big;
+  wire [GM_PPN_W-1:0] gm_itlb_new_ppn;
+
+  assign gm_itlb_new_big = (gm_ifu_ptw_resp_level == GM_LVL_512G);
+  assign gm_itlb_new_size = (gm_ifu_ptw_resp_level == GM_LVL_4K) ? SIZE_4K :
+                            (gm_ifu_ptw_resp_level == GM_LVL_2M) ? SIZE_2M : SIZE_1G;
+
+  // a 512 GB leaf is kept as the 1 GB page that covers the walked address
+  assign gm_itlb_new_ppn = gm_itlb_new_big ?
+      {gm_ifu_ptw_resp_ppn[43:27], gm_itlb_walk_vpn_q[26:18], gm_ifu_ptw_resp_ppn[17:0]} :
+      gm_ifu_ptw_resp_ppn;
+
+  // sfence.vma match per entry
+  reg [ENTRIES-1:0] gm_itlb_fence_hit;
+  reg gm_itlb_fence_addr;
+  reg gm_itlb_fence_asid;
+
+  always @(*) begin
+    gm_itlb_fence_hit = {ENTRIES{1'b0}};
+    gm_itlb_fence_addr = 1'b0;
+    gm_itlb_fence_asid = 1'b0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (gm_itlb_big_q[i]) begin
+        gm_itlb_fence_addr = gm_itlb_vpn_q[i*GM_VPN_W+27+:9] == gm_cfg_sfence_vpn[35:27];
+      end else begin
+        gm_itlb_fence_addr = (gm_itlb_vpn_q[i*GM_VPN_W+18+:18] == gm_cfg_sfence_vpn[35:18]) &&
+            ((gm_itlb_size_q[i*2+:2] == SIZE_1G) ||
+             (gm_itlb_vpn_q[i*GM_VPN_W+9+:9] == gm_cfg_sfence_vpn[17:9])) &&
+            ((gm_itlb_size_q[i*2+:2] != SIZE_4K) ||
+             (gm_itlb_vpn_q[i*GM_VPN_W+:9] == gm_cfg_sfence_vpn[8:0]));
+      end
+      gm_itlb_fence_asid = !gm_itlb_g_q[i] &&
+                           (gm_itlb_asid_q[i*GM_ASID_W+:GM_ASID_W] == gm_cfg_sfence_asid);
+      gm_itlb_fence_hit[i] = (!gm_cfg_sfence_addr_valid || gm_itlb_fence_addr) &&
+                             (!gm_cfg_sfence_asid_valid || gm_itlb_fence_asid);
+    end
+  end
+
+  // entry update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_itlb_valid_q <= {ENTRIES{1'b0}};
+    end else if (gm_itlb_flush_all) begin
+      gm_itlb_valid_q <= {ENTRIES{1'b0}};
+    end else if (gm_cfg_sfence) begin
+      gm_itlb_valid_q <= gm_itlb_valid_q & ~gm_itlb_fence_hit;
+    end else if (gm_itlb_install) begin
+      gm_itlb_valid_q[gm_itlb_victim] <= 1'b1;
+    end
+  end
+
+  // payload is qualified by the valid flops
+  always @(posedge clk) begin
+    if (gm_itlb_install && !gm_itlb_flush_all && !gm_cfg_sfence) begin
+      gm_itlb_vpn_q[gm_itlb_victim*GM_VPN_W+:GM_VPN_W] <= gm_itlb_walk_vpn_q;
+      gm_itlb_size_q[gm_itlb_victim*2+:2] <= gm_itlb_new_size;
+      gm_itlb_big_q[gm_itlb_victim] <= gm_itlb_new_big;
+      gm_itlb_asid_q[gm_itlb_victim*GM_ASID_W+:GM_ASID_W] <= gm_itlb_walk_asid_q;
+      gm_itlb_g_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_G];
+      gm_itlb_u_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_U];
+      gm_itlb_x_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_X];
+      gm_itlb_a_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_A];
+      gm_itlb_ppn_q[gm_itlb_victim*GM_PPN_W+:GM_PPN_W] <= gm_itlb_new_ppn;
+    end
+  end
+
+  wire gm_itlb_unused_ok;
+
+  assign gm_itlb_unused_ok = &{1'b0, gm_iag_rdr_kind, gm_itlb_pf_miss_lk, gm_itlb_pf_exc_lk,
+                               gm_itlb_pf_match_lk, gm_itlb_match_lk, gm_cfg_flush,
+                               gm_icache_tlb_va_f0[11:0], gm_icache_pf_tlb_va[11:0]};
+
 endmodule
