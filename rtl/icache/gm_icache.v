@@ -140,17 +140,11 @@ module gm_icache (
   localparam [GM_VA_W-1:0] FAULT_PROBE_VA = {1'b1, {(GM_VA_W - 1) {1'b0}}};
 
   wire gm_icache_enabled;
-  reg gm_icache_alive_q;
+  wire gm_icache_alive;
 
+  // the reset is released synchronously, so it can gate the handshakes directly
+  assign gm_icache_alive = rst_n;
   assign gm_icache_enabled = gm_cfg_enable[GM_EN_IC];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_icache_alive_q <= 1'b0;
-    end else begin
-      gm_icache_alive_q <= 1'b1;
-    end
-  end
 
   // miss status registers and read master
   wire gm_icache_alloc;
@@ -299,7 +293,7 @@ module gm_icache (
        !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b0) && gm_icache_need_lo_f0) &&
        !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b1) && gm_icache_need_hi_f0));
 
-  assign gm_icache_ready_f0 = gm_icache_alive_q && !gm_iag_rdr_valid &&
+  assign gm_icache_ready_f0 = gm_icache_alive && !gm_iag_rdr_valid &&
                               (!gm_icache_valid_f1_q || gm_icache_leave_f1) &&
                               (gm_ftq_fetch_fault_f0 || !gm_itlb_miss_f0) &&
                               (gm_ftq_fetch_fault_f0 || gm_itlb_hit_f0 ||
@@ -331,7 +325,7 @@ module gm_icache (
   wire gm_icache_pf_fire;
   wire gm_icache_pf_probe;
 
-  assign gm_icache_pf_idle = gm_icache_alive_q && !gm_iag_rdr_valid && !gm_icache_tag_wr_q &&
+  assign gm_icache_pf_idle = gm_icache_alive && !gm_iag_rdr_valid && !gm_icache_tag_wr_q &&
                              !gm_icache_read_f0 && !gm_icache_reread_f1;
   assign gm_icache_pf_ready = gm_icache_pf_idle;
   assign gm_icache_pf_fire = gm_ftq_pf_valid && gm_icache_pf_idle;

@@ -145,17 +145,14 @@ module gm_icache_mshr (
   reg [GM_AXI_ID_W-1:0] gm_icache_r_id_q;
   reg [GM_AXI_DATA_W-1:0] gm_icache_r_data_q;
   reg gm_icache_r_err_q;
-  reg gm_icache_r_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gm_icache_r_ready_q <= 1'b0;
       gm_icache_r_valid_q <= 1'b0;
       gm_icache_r_id_q <= {GM_AXI_ID_W{1'b0}};
       gm_icache_r_err_q <= 1'b0;
     end else begin
-      gm_icache_r_ready_q <= 1'b1;
-      gm_icache_r_valid_q <= gm_ifu_r_valid && gm_icache_r_ready_q;
+      gm_icache_r_valid_q <= gm_ifu_r_valid;
       gm_icache_r_id_q <= gm_ifu_r_id;
       gm_icache_r_err_q <= (gm_ifu_r_resp != GM_AXI_RESP_OKAY);
     end
@@ -167,7 +164,7 @@ module gm_icache_mshr (
     end
   end
 
-  assign gm_ifu_r_ready = gm_icache_r_ready_q;
+  assign gm_ifu_r_ready = rst_n;
 
   // beat bookkeeping
   wire gm_icache_beat;
