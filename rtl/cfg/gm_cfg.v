@@ -51,7 +51,7 @@ module gm_cfg (
     gm_align_mf_valid
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer FTQ_ENTRIES = 32;
   parameter integer FTQ_IDX_W = 5;
@@ -109,5 +109,301 @@ module gm_cfg (
   input gm_icache_fetch_fire_f0;
   input [GM_VA_W-1:0] gm_icache_fetch_pc_f0;
   input gm_align_mf_valid;
+
+  // register offsets
+  localparam [9:0] REG_CTRL = 10'h000;
+  localparam [9:0] REG_CONTEXT = 10'h001;
+  localparam [9:0] REG_FLUSH = 10'h002;
+  localparam [9:0] REG_ACTIVE_CTRL = 10'h003;
+  localparam [9:0] REG_ACTIVE_MODE = 10'h004;
+  localparam [9:0] REG_STATUS = 10'h005;
+  localparam [9:0] REG_TRAIN_DROPS = 10'h006;
+  localparam [9:0] REG_RECONFIGS = 10'h007;
+  localparam [9:0] REG_RECONF_CYCLES = 10'h008;
+  localparam [9:0] REG_MISFETCHES = 10'h009;
+  localparam [9:0] REG_PARAMS = 10'h00A;
+  localparam [9:0] REG_ID = 10'h00B;
+
+  // CTRL fields
+  localparam integer CTRL_W = 10;
+  localparam integer CTRL_POLICY = 8;
+  localparam integer CTRL_PART_EN = 9;
+  localparam [CTRL_W-1:0] CTRL_RESET = 10'h07F;
+  localparam [31:0] ID_VALUE = 32'h474D_4946;
+
+  // satp MODE values
+  localparam [3:0] SATP_BARE = 4'd0;
+  localparam [3:0] SATP_SV39 = 4'd8;
+  localparam [3:0] SATP_SV48 = 4'd9;
+
+  localparam integer LOG2_BTB = $clog2(BTB_ENTRIES);
+  localparam integer LOG2_FTQ = $clog2(FTQ_ENTRIES);
+  localparam integer LOG2_RAS = $clog2(RAS_ENTRIES);
+  localparam [31:0] PARAMS_VALUE = (LOG2_BTB & 32'hF) | ((LOG2_FTQ & 32'hF) << 8) |
+      ((LOG2_RAS & 32'hF) << 16) | ((IC_WAYS & 32'hF) << 24);
+
+  reg [CTRL_W-1:0] gm_cfg_ctrl_q;
+  reg [GM_CTX_W-1:0] gm_cfg_ctx_q;
+  reg [GM_FL_W-1:0] gm_cfg_flush_q;
+  reg [CTRL_W-1:0] gm_cfg_act_ctrl_q;
+  reg [GM_CTX_W-1:0] gm_cfg_act_ctx_q;
+  reg [GM_PRIV_W-1:0] gm_cfg_act_priv_q;
+  reg [GM_MODE_W-1:0] gm_cfg_act_satp_q;
+  reg [GM_ASID_W-1:0] gm_cfg_act_asid_q;
+  reg [31:0] gm_cfg_drops_q;
+  reg [31:0] gm_cfg_reconfigs_q;
+  reg [31:0] gm_cfg_reconf_cycles_q;
+  reg [31:0] gm_cfg_misfetches_q;
+  reg [31:0] gm_cfg_run_q;
+  reg gm_cfg_run_valid_q;
+  reg gm_cfg_run_armed_q;
+
+  reg gm_cfg_ser_q;
+  reg [FTQ_IDX_W-1:0] gm_cfg_ser_idx_q;
+  reg [GM_HW_OFF_W-1:0] gm_cfg_ser_off_q;
+  reg [GM_XLEN-1:0] gm_cfg_ser_pc_q;
+  reg [GM_PRIV_W-1:0] gm_cfg_ser_priv_q;
+  reg [3:0] gm_cfg_ser_satp_q;
+  reg [GM_ASID_W-1:0] gm_cfg_ser_asid_q;
+  reg [GM_SER_W-1:0] gm_cfg_ser_cmd_q;
+  reg gm_cfg_ser_addr_valid_q;
+  reg gm_cfg_ser_asid_valid_q;
+  reg [GM_VPN_W-1:0] gm_cfg_ser_vpn_q;
+  reg [GM_ASID_W-1:0] gm_cfg_ser_sasid_q;
+
+  // apb decode
+  wire gm_cfg_access = gm_ifu_psel & gm_ifu_penable;
+  wire gm_cfg_aligned = gm_ifu_paddr[1:0] == 2'b00;
+  wire [9:0] gm_cfg_reg = gm_ifu_paddr[11:2];
+  wire gm_cfg_mapped = gm_cfg_aligned & (gm_cfg_reg <= REG_ID);
+  wire gm_cfg_wr = gm_cfg_access & gm_ifu_pwrite & gm_cfg_mapped;
+  wire [31:0] gm_cfg_bytes = {
+    {8{gm_ifu_pstrb[3]}}, {8{gm_ifu_pstrb[2]}}, {8{gm_ifu_pstrb[1]}}, {8{gm_ifu_pstrb[0]}}
+  };
+  wire [31:0] gm_cfg_wmask = gm_ifu_pwdata & gm_cfg_bytes;
+
+  wire gm_cfg_wr_ctrl = gm_cfg_wr & (gm_cfg_reg == REG_CTRL);
+  wire gm_cfg_wr_ctx = gm_cfg_wr & (gm_cfg_reg == REG_CONTEXT);
+  wire gm_cfg_wr_flush = gm_cfg_wr & (gm_cfg_reg == REG_FLUSH);
+  wire gm_cfg_wr_drops = gm_cfg_wr & (gm_cfg_reg == REG_TRAIN_DROPS);
+  wire gm_cfg_wr_reconfigs = gm_cfg_wr & (gm_cfg_reg == REG_RECONFIGS);
+  wire gm_cfg_wr_misfetches = gm_cfg_wr & (gm_cfg_reg == REG_MISFETCHES);
+
+  // pending versus active
+  wire [GM_OWNER_W-1:0] gm_cfg_act_owner = {gm_cfg_act_priv_q, gm_cfg_act_ctx_q};
+  wire [GM_OWNER_W-1:0] gm_cfg_new_owner = {gm_cfg_ser_priv_q, gm_cfg_ctx_q};
+  wire gm_cfg_owner_change = gm_cfg_new_owner != gm_cfg_act_owner;
+  wire gm_cfg_policy_change = gm_cfg_ctrl_q[CTRL_POLICY] != gm_cfg_act_ctrl_q[CTRL_POLICY];
+  wire gm_cfg_ctrl_change = gm_cfg_ctrl_q != gm_cfg_act_ctrl_q;
+  wire gm_cfg_change_pending = gm_cfg_ctrl_change | (gm_cfg_ctx_q != gm_cfg_act_ctx_q) |
+      (|gm_cfg_flush_q);
+
+  // serializing redirect
+  wire gm_cfg_serial = gm_iag_rdr_valid & (gm_iag_rdr_kind == GM_RDR_SERIAL);
+  wire gm_cfg_accepted = gm_cfg_ser_q & gm_iag_ser_accept;
+
+  reg [GM_MODE_W-1:0] gm_cfg_new_satp;
+  always @(*) begin
+    case (gm_cfg_ser_satp_q)
+      SATP_BARE: gm_cfg_new_satp = GM_MODE_BARE;
+      SATP_SV39: gm_cfg_new_satp = GM_MODE_SV39;
+      SATP_SV48: gm_cfg_new_satp = GM_MODE_SV48;
+      default:   gm_cfg_new_satp = gm_cfg_act_satp_q;
+    endcase
+  end
+
+  // flush pulse
+  wire [GM_FL_W-1:0] gm_cfg_owner_flush = gm_cfg_owner_change ?
+      ((1 << GM_FL_HIST) | (1 << GM_FL_RAS)) : {GM_FL_W{1'b0}};
+  wire [GM_FL_W-1:0] gm_cfg_policy_flush = gm_cfg_policy_change ?
+      ((1 << GM_FL_BIM) | (1 << GM_FL_TAGE) | (1 << GM_FL_BTB) | (1 << GM_FL_DIP)) :
+      {GM_FL_W{1'b0}};
+  wire [GM_FL_W-1:0] gm_cfg_flush_all = gm_cfg_flush_q | gm_cfg_owner_flush | gm_cfg_policy_flush;
+
+  assign gm_cfg_flush = gm_cfg_serial ? gm_cfg_flush_all : {GM_FL_W{1'b0}};
+  assign gm_cfg_fencei = gm_cfg_serial &
+      ((gm_cfg_ser_cmd_q == GM_SER_FENCEI) | gm_cfg_flush_q[GM_FL_IC]);
+  assign gm_cfg_sfence = gm_cfg_serial & (gm_cfg_ser_cmd_q == GM_SER_SFENCE);
+  assign gm_cfg_sfence_addr_valid = gm_cfg_ser_addr_valid_q;
+  assign gm_cfg_sfence_asid_valid = gm_cfg_ser_asid_valid_q;
+  assign gm_cfg_sfence_vpn = gm_cfg_ser_vpn_q;
+  assign gm_cfg_sfence_asid = gm_cfg_ser_sasid_q;
+
+  assign gm_cfg_ser_req = gm_cfg_ser_q;
+  assign gm_cfg_ser_ftq_idx = gm_cfg_ser_idx_q;
+  assign gm_cfg_ser_offset = gm_cfg_ser_off_q;
+  assign gm_cfg_ser_pc = gm_cfg_ser_pc_q;
+  assign gm_cfg_ser_cold = gm_cfg_owner_change | gm_cfg_ctrl_change | (|gm_cfg_flush_q);
+
+  // active outputs
+  assign gm_cfg_enable = gm_cfg_act_ctrl_q[GM_EN_W-1:0];
+  assign gm_cfg_policy = gm_cfg_act_ctrl_q[CTRL_POLICY];
+  assign gm_cfg_part_en = gm_cfg_act_ctrl_q[CTRL_PART_EN];
+  assign gm_cfg_owner = gm_cfg_act_owner;
+  assign gm_cfg_priv = gm_cfg_act_priv_q;
+  assign gm_cfg_asid = gm_cfg_act_asid_q;
+
+  // machine mode fetches untranslated whatever satp holds
+  assign gm_cfg_mode = (gm_cfg_act_priv_q == GM_PRIV_M) ? GM_MODE_BARE : gm_cfg_act_satp_q;
+
+  // serializing commit register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cfg_ser_q <= 1'b0;
+      gm_cfg_ser_idx_q <= {FTQ_IDX_W{1'b0}};
+      gm_cfg_ser_off_q <= {GM_HW_OFF_W{1'b0}};
+      gm_cfg_ser_pc_q <= {GM_XLEN{1'b0}};
+      gm_cfg_ser_priv_q <= GM_PRIV_M;
+      gm_cfg_ser_satp_q <= SATP_BARE;
+      gm_cfg_ser_asid_q <= {GM_ASID_W{1'b0}};
+      gm_cfg_ser_cmd_q <= GM_SER_NONE;
+      gm_cfg_ser_addr_valid_q <= 1'b0;
+      gm_cfg_ser_asid_valid_q <= 1'b0;
+      gm_cfg_ser_vpn_q <= {GM_VPN_W{1'b0}};
+      gm_cfg_ser_sasid_q <= {GM_ASID_W{1'b0}};
+    end else begin
+      gm_cfg_ser_q <= gm_ifu_ser_valid;
+      if (gm_ifu_ser_valid) begin
+        gm_cfg_ser_idx_q <= gm_ifu_ser_ftq_idx;
+        gm_cfg_ser_off_q <= gm_ifu_ser_offset;
+        gm_cfg_ser_pc_q <= gm_ifu_ser_pc;
+        gm_cfg_ser_priv_q <= gm_ifu_ser_priv;
+        gm_cfg_ser_satp_q <= gm_ifu_ser_satp_mode;
+        gm_cfg_ser_asid_q <= gm_ifu_ser_asid;
+        gm_cfg_ser_cmd_q <= gm_ifu_ser_cmd;
+        gm_cfg_ser_addr_valid_q <= gm_ifu_ser_sfence_addr_valid;
+        gm_cfg_ser_asid_valid_q <= gm_ifu_ser_sfence_asid_valid;
+        gm_cfg_ser_vpn_q <= gm_ifu_ser_sfence_addr[12+:GM_VPN_W];
+        gm_cfg_ser_sasid_q <= gm_ifu_ser_sfence_asid;
+      end
+    end
+  end
+
+  // pending registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cfg_ctrl_q  <= CTRL_RESET;
+      gm_cfg_ctx_q   <= {GM_CTX_W{1'b0}};
+      gm_cfg_flush_q <= {GM_FL_W{1'b0}};
+    end else begin
+      if (gm_cfg_wr_ctrl) begin
+        gm_cfg_ctrl_q <= (gm_cfg_ctrl_q & ~gm_cfg_bytes[CTRL_W-1:0]) | gm_cfg_wmask[CTRL_W-1:0];
+      end
+      if (gm_cfg_wr_ctx) begin
+        gm_cfg_ctx_q <= (gm_cfg_ctx_q & ~gm_cfg_bytes[GM_CTX_W-1:0]) | gm_cfg_wmask[GM_CTX_W-1:0];
+      end
+
+      // a set in the cycle of the commit is kept for the next one
+      gm_cfg_flush_q <= (gm_cfg_serial ? {GM_FL_W{1'b0}} : gm_cfg_flush_q) |
+          (gm_cfg_wr_flush ? gm_cfg_wmask[GM_FL_W-1:0] : {GM_FL_W{1'b0}});
+    end
+  end
+
+  // active registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cfg_act_ctrl_q <= CTRL_RESET;
+      gm_cfg_act_ctx_q  <= {GM_CTX_W{1'b0}};
+      gm_cfg_act_priv_q <= GM_PRIV_M;
+      gm_cfg_act_satp_q <= GM_MODE_BARE;
+      gm_cfg_act_asid_q <= {GM_ASID_W{1'b0}};
+    end else if (gm_cfg_serial) begin
+      gm_cfg_act_ctrl_q <= gm_cfg_ctrl_q;
+      gm_cfg_act_ctx_q  <= gm_cfg_ctx_q;
+      gm_cfg_act_priv_q <= gm_cfg_ser_priv_q;
+      gm_cfg_act_satp_q <= gm_cfg_new_satp;
+      gm_cfg_act_asid_q <= gm_cfg_ser_asid_q;
+    end
+  end
+
+  // event counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cfg_drops_q <= 32'd0;
+      gm_cfg_reconfigs_q <= 32'd0;
+      gm_cfg_misfetches_q <= 32'd0;
+    end else begin
+      if (gm_cfg_wr_drops) begin
+        gm_cfg_drops_q <= {31'd0, gm_ghm_trn_drop};
+      end else if (gm_ghm_trn_drop && gm_cfg_drops_q != 32'hFFFF_FFFF) begin
+        gm_cfg_drops_q <= gm_cfg_drops_q + 32'd1;
+      end
+      if (gm_cfg_wr_reconfigs) begin
+        gm_cfg_reconfigs_q <= {31'd0, gm_cfg_accepted};
+      end else if (gm_cfg_accepted) begin
+        gm_cfg_reconfigs_q <= gm_cfg_reconfigs_q + 32'd1;
+      end
+      if (gm_cfg_wr_misfetches) begin
+        gm_cfg_misfetches_q <= {31'd0, gm_align_mf_valid};
+      end else if (gm_align_mf_valid && gm_cfg_misfetches_q != 32'hFFFF_FFFF) begin
+        gm_cfg_misfetches_q <= gm_cfg_misfetches_q + 32'd1;
+      end
+    end
+  end
+
+  // reconfiguration time
+  // The count starts when the commit arrives on the port and is kept only if the request is
+  // accepted, so a dropped commit leaves the last measurement in place.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cfg_run_q <= 32'd0;
+      gm_cfg_run_valid_q <= 1'b0;
+      gm_cfg_run_armed_q <= 1'b0;
+      gm_cfg_reconf_cycles_q <= 32'd0;
+    end else begin
+      if (gm_ifu_ser_valid) begin
+        gm_cfg_run_q <= 32'd1;
+        gm_cfg_run_valid_q <= 1'b1;
+        gm_cfg_run_armed_q <= 1'b0;
+      end else if (gm_cfg_run_valid_q) begin
+        if (gm_cfg_run_q != 32'hFFFF_FFFF) begin
+          gm_cfg_run_q <= gm_cfg_run_q + 32'd1;
+        end
+        if (gm_cfg_ser_q && !gm_iag_ser_accept) begin
+          gm_cfg_run_valid_q <= 1'b0;
+        end else if (gm_cfg_accepted) begin
+          gm_cfg_run_armed_q <= 1'b1;
+        end else if (gm_cfg_run_armed_q && gm_icache_fetch_fire_f0) begin
+          gm_cfg_reconf_cycles_q <= gm_cfg_run_q;
+          gm_cfg_run_valid_q <= 1'b0;
+          gm_cfg_run_armed_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // read data
+  reg [31:0] gm_cfg_rdata;
+  always @(*) begin
+    case (gm_cfg_reg)
+      REG_CTRL: gm_cfg_rdata = {{(32 - CTRL_W) {1'b0}}, gm_cfg_ctrl_q};
+      REG_CONTEXT: gm_cfg_rdata = {{(32 - GM_CTX_W) {1'b0}}, gm_cfg_ctx_q};
+      REG_FLUSH: gm_cfg_rdata = {{(32 - GM_FL_W) {1'b0}}, gm_cfg_flush_q};
+      REG_ACTIVE_CTRL: gm_cfg_rdata = {{(32 - CTRL_W) {1'b0}}, gm_cfg_act_ctrl_q};
+      REG_ACTIVE_MODE: gm_cfg_rdata = {24'd0, gm_cfg_mode, gm_cfg_act_priv_q, gm_cfg_act_ctx_q};
+      REG_STATUS: gm_cfg_rdata = {31'd0, gm_cfg_change_pending};
+      REG_TRAIN_DROPS: gm_cfg_rdata = gm_cfg_drops_q;
+      REG_RECONFIGS: gm_cfg_rdata = gm_cfg_reconfigs_q;
+      REG_RECONF_CYCLES: gm_cfg_rdata = gm_cfg_reconf_cycles_q;
+      REG_MISFETCHES: gm_cfg_rdata = gm_cfg_misfetches_q;
+      REG_PARAMS: gm_cfg_rdata = PARAMS_VALUE;
+      REG_ID: gm_cfg_rdata = ID_VALUE;
+      default: gm_cfg_rdata = 32'd0;
+    endcase
+  end
+
+  // the synchronized reset is a flop output, so it serves as the ready level directly
+  assign gm_ifu_pready  = rst_n;
+  assign gm_ifu_prdata  = (gm_cfg_access & !gm_ifu_pwrite & gm_cfg_mapped) ? gm_cfg_rdata : 32'd0;
+  assign gm_ifu_pslverr = gm_cfg_access & !gm_cfg_mapped;
+
+  wire gm_cfg_unused = &{
+    1'b0,
+    gm_ifu_pprot,
+    gm_icache_fetch_pc_f0,
+    gm_ifu_ser_sfence_addr[GM_XLEN-1:12+GM_VPN_W],
+    gm_ifu_ser_sfence_addr[11:0],
+    gm_cfg_wmask[31:CTRL_W]
+  };
 
 endmodule
