@@ -1,0 +1,378 @@
+module gm_align_ibuf (
+    clk,
+    rst_n,
+    gm_align_flush,
+    gm_align_load,
+    gm_align_ready,
+    gm_align_data,
+    gm_align_fhw,
+    gm_align_e32,
+    gm_align_mask,
+    gm_align_count,
+    gm_align_slot0_valid,
+    gm_align_slot0_off,
+    gm_align_slot1_valid,
+    gm_align_slot1_off,
+    gm_align_exit_valid,
+    gm_align_exit_off,
+    gm_align_start_pc,
+    gm_align_next_pc,
+    gm_align_idx,
+    gm_align_exc,
+    gm_align_cause,
+    gm_align_tval,
+    gm_align_pc_raw,
+    gm_cfg_mode,
+    gm_ifu_dec_valid,
+    gm_ifu_dec_ready,
+    gm_ifu_dec_pc,
+    gm_ifu_dec_instr,
+    gm_ifu_dec_rvc,
+    gm_ifu_dec_ftq_idx,
+    gm_ifu_dec_offset,
+    gm_ifu_dec_slot_valid,
+    gm_ifu_dec_slot,
+    gm_ifu_dec_pred_taken,
+    gm_ifu_dec_pred_target,
+    gm_ifu_dec_exc,
+    gm_ifu_dec_exc_cause,
+    gm_ifu_dec_exc_tval
+);
+
+  `include "gm_defs.vh"
+
+  parameter integer FTQ_IDX_W = 5;
+
+  input clk;
+  input rst_n;
+  input gm_align_flush;
+  input gm_align_load;
+  output gm_align_ready;
+  input [255:0] gm_align_data;
+  input [15:0] gm_align_fhw;
+  input [GM_BLK_HW-1:0] gm_align_e32;
+  input [GM_BLK_HW-1:0] gm_align_mask;
+  input [4:0] gm_align_count;
+  input gm_align_slot0_valid;
+  input [GM_HW_OFF_W-1:0] gm_align_slot0_off;
+  input gm_align_slot1_valid;
+  input [GM_HW_OFF_W-1:0] gm_align_slot1_off;
+  input gm_align_exit_valid;
+  input [GM_HW_OFF_W-1:0] gm_align_exit_off;
+  input [GM_VA_W-1:0] gm_align_start_pc;
+  input [GM_VA_W-1:0] gm_align_next_pc;
+  input [FTQ_IDX_W-1:0] gm_align_idx;
+  input gm_align_exc;
+  input [3:0] gm_align_cause;
+  input [GM_XLEN-1:0] gm_align_tval;
+  input gm_align_pc_raw;
+  input [GM_MODE_W-1:0] gm_cfg_mode;
+  output [7:0] gm_ifu_dec_valid;
+  input gm_ifu_dec_ready;
+  output [8*GM_XLEN-1:0] gm_ifu_dec_pc;
+  output [8*32-1:0] gm_ifu_dec_instr;
+  output [7:0] gm_ifu_dec_rvc;
+  output [8*FTQ_IDX_W-1:0] gm_ifu_dec_ftq_idx;
+  output [8*GM_HW_OFF_W-1:0] gm_ifu_dec_offset;
+  output [7:0] gm_ifu_dec_slot_valid;
+  output [7:0] gm_ifu_dec_slot;
+  output [7:0] gm_ifu_dec_pred_taken;
+  output [8*GM_XLEN-1:0] gm_ifu_dec_pred_target;
+  output [7:0] gm_ifu_dec_exc;
+  output [3:0] gm_ifu_dec_exc_cause;
+  output [GM_XLEN-1:0] gm_ifu_dec_exc_tval;
+
+  localparam integer DEPTH = 32;
+  localparam integer PTR_W = 5;
+  localparam integer BLOCKS = 8;
+  localparam integer BLK_W = 3;
+  localparam integer LANES = 8;
+
+  // instruction entry
+  localparam integer E_WORD = 0;
+  localparam integer E_RVC = 32;
+  localparam integer E_OFF = 33;
+  localparam integer E_SLOTV = 37;
+  localparam integer E_SLOT = 38;
+  localparam integer E_TAKEN = 39;
+  localparam integer E_EXC = 40;
+  localparam integer E_BLK = 41;
+  localparam integer E_LAST = 44;
+  localparam integer E_W = 45;
+
+  // block entry
+  localparam integer B_START = 0;
+  localparam integer B_NEXT = B_START + GM_VA_W;
+  localparam integer B_IDX = B_NEXT + GM_VA_W;
+  localparam integer B_CAUSE = B_IDX + FTQ_IDX_W;
+  localparam integer B_TVAL = B_CAUSE + 4;
+  localparam integer B_RAW = B_TVAL + GM_XLEN;
+  localparam integer B_W = B_RAW + 1;
+
+  // staged block
+  reg gm_align_s3_valid_q;
+  reg [255:0] gm_align_s3_data_q;
+  reg [15:0] gm_align_s3_fhw_q;
+  reg [GM_BLK_HW-1:0] gm_align_s3_e32_q;
+  reg [GM_BLK_HW-1:0] gm_align_s3_mask_q;
+  reg [4:0] gm_align_s3_count_q;
+  reg gm_align_s3_s0v_q;
+  reg [GM_HW_OFF_W-1:0] gm_align_s3_s0off_q;
+  reg gm_align_s3_s1v_q;
+  reg [GM_HW_OFF_W-1:0] gm_align_s3_s1off_q;
+  reg gm_align_s3_exv_q;
+  reg [GM_HW_OFF_W-1:0] gm_align_s3_exoff_q;
+  reg gm_align_s3_exc_q;
+  reg [B_W-1:0] gm_align_s3_block_q;
+
+  // buffer state
+  reg [E_W-1:0] gm_align_buf_q[0:DEPTH-1];
+  reg [B_W-1:0] gm_align_blk_q[0:BLOCKS-1];
+  reg [PTR_W-1:0] gm_align_head_q;
+  reg [PTR_W-1:0] gm_align_tail_q;
+  reg [PTR_W:0] gm_align_count_q;
+  reg [BLK_W-1:0] gm_align_bhead_q;
+  reg [BLK_W-1:0] gm_align_btail_q;
+  reg [BLK_W:0] gm_align_bcount_q;
+
+  // move the staged block into the buffer
+  wire [PTR_W:0] gm_align_free = DEPTH[PTR_W:0] - gm_align_count_q;
+  wire gm_align_go = gm_align_s3_valid_q & ({1'b0, gm_align_s3_count_q} <= gm_align_free) &
+      (gm_align_bcount_q != BLOCKS[BLK_W:0]);
+  assign gm_align_ready = !gm_align_s3_valid_q | gm_align_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_s3_valid_q <= 1'b0;
+    end else if (gm_align_flush) begin
+      gm_align_s3_valid_q <= 1'b0;
+    end else if (gm_align_load & gm_align_ready) begin
+      gm_align_s3_valid_q <= 1'b1;
+    end else if (gm_align_go) begin
+      gm_align_s3_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gm_align_load & gm_align_ready) begin
+      gm_align_s3_data_q <= gm_align_data;
+      gm_align_s3_fhw_q <= gm_align_fhw;
+      gm_align_s3_e32_q <= gm_align_e32;
+      gm_align_s3_mask_q <= gm_align_mask;
+      gm_align_s3_count_q <= gm_align_count;
+      gm_align_s3_s0v_q <= gm_align_slot0_valid;
+      gm_align_s3_s0off_q <= gm_align_slot0_off;
+      gm_align_s3_s1v_q <= gm_align_slot1_valid;
+      gm_align_s3_s1off_q <= gm_align_slot1_off;
+      gm_align_s3_exv_q <= gm_align_exit_valid;
+      gm_align_s3_exoff_q <= gm_align_exit_off;
+      gm_align_s3_exc_q <= gm_align_exc;
+      gm_align_s3_block_q <= {
+        gm_align_pc_raw,
+        gm_align_tval,
+        gm_align_cause,
+        gm_align_idx,
+        gm_align_next_pc,
+        gm_align_start_pc
+      };
+    end
+  end
+
+  // per-halfword entries of the staged block
+  reg [GM_BLK_HW*E_W-1:0] gm_align_ents;
+  reg [GM_BLK_HW*5-1:0] gm_align_rank;
+  reg [4:0] gm_align_seen;
+  reg [31:0] gm_align_word;
+  integer e;
+  always @(*) begin
+    gm_align_seen = 5'd0;
+    for (e = 0; e < GM_BLK_HW; e = e + 1) begin
+      if (!gm_align_s3_e32_q[e]) begin
+        gm_align_word = {16'd0, gm_align_s3_data_q[16*e+:16]};
+      end else if (e == 0) begin
+        gm_align_word = {gm_align_s3_data_q[15:0], gm_align_s3_fhw_q};
+      end else begin
+        gm_align_word = gm_align_s3_data_q[16*(e-1)+:32];
+      end
+      if (gm_align_s3_exc_q) gm_align_word = 32'd0;
+      gm_align_ents[E_W*e+E_WORD+:32] = gm_align_word;
+      gm_align_ents[E_W*e+E_RVC] = !gm_align_s3_e32_q[e];
+      gm_align_ents[E_W*e+E_OFF+:GM_HW_OFF_W] = e[GM_HW_OFF_W-1:0];
+      gm_align_ents[E_W*e+E_SLOTV] =
+          (gm_align_s3_s0v_q & (gm_align_s3_s0off_q == e[GM_HW_OFF_W-1:0])) |
+          (gm_align_s3_s1v_q & (gm_align_s3_s1off_q == e[GM_HW_OFF_W-1:0]));
+      gm_align_ents[E_W*e+E_SLOT] = gm_align_s3_s1v_q & (gm_align_s3_s1off_q == e[GM_HW_OFF_W-1:0]);
+      gm_align_ents[E_W*e+E_TAKEN] = gm_align_s3_exv_q &
+          (gm_align_s3_exoff_q == e[GM_HW_OFF_W-1:0]);
+      gm_align_ents[E_W*e+E_EXC] = gm_align_s3_exc_q;
+      gm_align_ents[E_W*e+E_BLK+:BLK_W] = gm_align_btail_q;
+      gm_align_ents[E_W*e+E_LAST] = gm_align_s3_count_q == gm_align_seen + 5'd1;
+      gm_align_rank[5*e+:5] = gm_align_seen;
+      gm_align_seen = gm_align_seen + {4'd0, gm_align_s3_mask_q[e]};
+    end
+  end
+
+  // compact the delivered instructions by rank
+  reg [GM_BLK_HW*E_W-1:0] gm_align_packed;
+  integer r;
+  integer h;
+  always @(*) begin
+    gm_align_packed = {GM_BLK_HW * E_W{1'b0}};
+    for (r = 0; r < GM_BLK_HW; r = r + 1) begin
+      for (h = 0; h < GM_BLK_HW; h = h + 1) begin
+        if (gm_align_s3_mask_q[h] && gm_align_rank[5*h+:5] == r[4:0]) begin
+          gm_align_packed[E_W*r+:E_W] = gm_align_packed[E_W*r+:E_W] | gm_align_ents[E_W*h+:E_W];
+        end
+      end
+    end
+  end
+
+  // buffer writes
+  reg [DEPTH-1:0] gm_align_wen;
+  reg [DEPTH*E_W-1:0] gm_align_wdata;
+  reg [PTR_W-1:0] gm_align_slot_rank;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      gm_align_slot_rank = k[PTR_W-1:0] - gm_align_tail_q;
+      gm_align_wen[k] = gm_align_go & ({1'b0, gm_align_slot_rank} < {1'b0, gm_align_s3_count_q});
+      gm_align_wdata[E_W*k+:E_W] = gm_align_packed[E_W*gm_align_slot_rank[3:0]+:E_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      if (gm_align_wen[k]) gm_align_buf_q[k] <= gm_align_wdata[E_W*k+:E_W];
+    end
+    if (gm_align_go) gm_align_blk_q[gm_align_btail_q] <= gm_align_s3_block_q;
+  end
+
+  // decode lanes
+  reg [7:0] gm_align_lane_valid;
+  reg [LANES*E_W-1:0] gm_align_lane;
+  reg [LANES*B_W-1:0] gm_align_lane_blk;
+  integer l;
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      gm_align_lane_valid[l] = gm_align_count_q > l[PTR_W:0];
+      gm_align_lane[E_W*l+:E_W] = gm_align_buf_q[gm_align_head_q+l[PTR_W-1:0]];
+      gm_align_lane_blk[B_W*l+:B_W] = gm_align_blk_q[gm_align_lane[E_W*l+E_BLK+:BLK_W]];
+    end
+  end
+
+  wire [LANES-1:0] gm_align_lane_take = gm_ifu_dec_ready ? gm_align_lane_valid : {LANES{1'b0}};
+
+  // retire whole blocks as their last instruction leaves
+  reg  [  PTR_W:0] gm_align_taken;
+  reg  [  BLK_W:0] gm_align_blocks_done;
+  always @(*) begin
+    gm_align_taken = {(PTR_W + 1) {1'b0}};
+    gm_align_blocks_done = {(BLK_W + 1) {1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      gm_align_taken = gm_align_taken + {{PTR_W{1'b0}}, gm_align_lane_take[l]};
+      gm_align_blocks_done = gm_align_blocks_done +
+          {{BLK_W{1'b0}}, gm_align_lane_take[l] & gm_align_lane[E_W*l+E_LAST]};
+    end
+  end
+
+  wire [PTR_W:0] gm_align_added = gm_align_go ? {1'b0, gm_align_s3_count_q} : {(PTR_W + 1) {1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_head_q   <= {PTR_W{1'b0}};
+      gm_align_tail_q   <= {PTR_W{1'b0}};
+      gm_align_count_q  <= {(PTR_W + 1) {1'b0}};
+      gm_align_bhead_q  <= {BLK_W{1'b0}};
+      gm_align_btail_q  <= {BLK_W{1'b0}};
+      gm_align_bcount_q <= {(BLK_W + 1) {1'b0}};
+    end else if (gm_align_flush) begin
+      gm_align_head_q   <= {PTR_W{1'b0}};
+      gm_align_tail_q   <= {PTR_W{1'b0}};
+      gm_align_count_q  <= {(PTR_W + 1) {1'b0}};
+      gm_align_bhead_q  <= {BLK_W{1'b0}};
+      gm_align_btail_q  <= {BLK_W{1'b0}};
+      gm_align_bcount_q <= {(BLK_W + 1) {1'b0}};
+    end else begin
+      gm_align_head_q   <= gm_align_head_q + gm_align_taken[PTR_W-1:0];
+      gm_align_tail_q   <= gm_align_tail_q + gm_align_added[PTR_W-1:0];
+      gm_align_count_q  <= gm_align_count_q + gm_align_added - gm_align_taken;
+      gm_align_bhead_q  <= gm_align_bhead_q + gm_align_blocks_done[BLK_W-1:0];
+      gm_align_btail_q  <= gm_align_btail_q + {{(BLK_W - 1) {1'b0}}, gm_align_go};
+      gm_align_bcount_q <= gm_align_bcount_q + {{BLK_W{1'b0}}, gm_align_go} - gm_align_blocks_done;
+    end
+  end
+
+  // lane fields
+  function [GM_XLEN-1:0] extend;
+    input [GM_VA_W-1:0] address;
+    input [GM_MODE_W-1:0] mode;
+    begin
+      case (mode)
+        GM_MODE_SV39: extend = {{(GM_XLEN - 39) {address[38]}}, address[38:0]};
+        GM_MODE_SV48: extend = {{(GM_XLEN - 48) {address[47]}}, address[47:0]};
+        default: extend = {{(GM_XLEN - GM_VA_W) {1'b0}}, address};
+      endcase
+    end
+  endfunction
+
+  reg [8*GM_XLEN-1:0] gm_align_out_pc;
+  reg [8*GM_XLEN-1:0] gm_align_out_target;
+  reg [8*32-1:0] gm_align_out_instr;
+  reg [7:0] gm_align_out_rvc;
+  reg [8*FTQ_IDX_W-1:0] gm_align_out_idx;
+  reg [8*GM_HW_OFF_W-1:0] gm_align_out_off;
+  reg [7:0] gm_align_out_slotv;
+  reg [7:0] gm_align_out_slot;
+  reg [7:0] gm_align_out_taken;
+  reg [7:0] gm_align_out_exc;
+  reg [3:0] gm_align_out_cause;
+  reg [GM_XLEN-1:0] gm_align_out_tval;
+  reg [E_W-1:0] gm_align_ent;
+  reg [B_W-1:0] gm_align_blk;
+  reg [GM_VA_W-1:0] gm_align_pc56;
+  reg [GM_VA_W-1:0] gm_align_seq56;
+  always @(*) begin
+    gm_align_out_cause = 4'd0;
+    gm_align_out_tval  = {GM_XLEN{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      gm_align_ent = gm_align_lane[E_W*l+:E_W];
+      gm_align_blk = gm_align_lane_blk[B_W*l+:B_W];
+      gm_align_pc56 = gm_align_blk[B_START+:GM_VA_W] +
+          {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_ent[E_OFF+:GM_HW_OFF_W], 1'b0} -
+          (gm_align_ent[E_RVC] ? 0 : 2);
+      gm_align_seq56 = gm_align_pc56 + (gm_align_ent[E_RVC] ? 2 : 4);
+      gm_align_out_pc[GM_XLEN*l+:GM_XLEN] = gm_align_blk[B_RAW] ?
+          gm_align_blk[B_TVAL+:GM_XLEN] : extend(gm_align_pc56, gm_cfg_mode);
+      gm_align_out_target[GM_XLEN*l+:GM_XLEN] = gm_align_ent[E_TAKEN] ?
+          extend(gm_align_blk[B_NEXT+:GM_VA_W], gm_cfg_mode) : extend(gm_align_seq56, gm_cfg_mode);
+      gm_align_out_instr[32*l+:32] = gm_align_ent[E_WORD+:32];
+      gm_align_out_rvc[l] = gm_align_ent[E_RVC];
+      gm_align_out_idx[FTQ_IDX_W*l+:FTQ_IDX_W] = gm_align_blk[B_IDX+:FTQ_IDX_W];
+      gm_align_out_off[GM_HW_OFF_W*l+:GM_HW_OFF_W] = gm_align_ent[E_OFF+:GM_HW_OFF_W];
+      gm_align_out_slotv[l] = gm_align_lane_valid[l] & gm_align_ent[E_SLOTV];
+      gm_align_out_slot[l] = gm_align_ent[E_SLOT];
+      gm_align_out_taken[l] = gm_align_lane_valid[l] & gm_align_ent[E_TAKEN];
+      gm_align_out_exc[l] = gm_align_lane_valid[l] & gm_align_ent[E_EXC];
+      if (gm_align_out_exc[l]) begin
+        gm_align_out_cause = gm_align_blk[B_CAUSE+:4];
+        gm_align_out_tval = gm_align_blk[B_RAW] ? gm_align_blk[B_TVAL+:GM_XLEN] :
+            extend(gm_align_blk[B_TVAL+:GM_VA_W], gm_cfg_mode);
+      end
+    end
+  end
+
+  assign gm_ifu_dec_valid = gm_align_lane_valid;
+  assign gm_ifu_dec_pc = gm_align_out_pc;
+  assign gm_ifu_dec_instr = gm_align_out_instr;
+  assign gm_ifu_dec_rvc = gm_align_out_rvc;
+  assign gm_ifu_dec_ftq_idx = gm_align_out_idx;
+  assign gm_ifu_dec_offset = gm_align_out_off;
+  assign gm_ifu_dec_slot_valid = gm_align_out_slotv;
+  assign gm_ifu_dec_slot = gm_align_out_slot;
+  assign gm_ifu_dec_pred_taken = gm_align_out_taken;
+  assign gm_ifu_dec_pred_target = gm_align_out_target;
+  assign gm_ifu_dec_exc = gm_align_out_exc;
+  assign gm_ifu_dec_exc_cause = gm_align_out_cause;
+  assign gm_ifu_dec_exc_tval = gm_align_out_tval;
+
+endmodule
