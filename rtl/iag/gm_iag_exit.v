@@ -141,11 +141,12 @@ module gm_iag_exit (
   assign gm_iag_hist_valid[1] = gm_iag_slot_valid[1] && gm_iag_is_cond[1] && !gm_iag_take[0];
   assign gm_iag_hist_taken = gm_iag_take;
 
+  // null decode information has both slots clear
   assign gm_iag_dinfo_eff[GM_DI_SLOT0_LSB+:GM_SLOT_W] = {
-    gm_iag_slot_valid[0], gm_iag_slot[0][GM_SLOT_W-2:0]
+    gm_iag_slot_valid[0], gm_iag_slot[0][GM_SLOT_W-2:0] & {(GM_SLOT_W - 1) {gm_iag_dinfo_valid}}
   };
   assign gm_iag_dinfo_eff[GM_DI_SLOT1_LSB+:GM_SLOT_W] = {
-    gm_iag_slot_valid[1], gm_iag_slot[1][GM_SLOT_W-2:0]
+    gm_iag_slot_valid[1], gm_iag_slot[1][GM_SLOT_W-2:0] & {(GM_SLOT_W - 1) {gm_iag_dinfo_valid}}
   };
   assign gm_iag_dinfo_eff[GM_DI_END_LSB+:GM_HW_OFF_W] = gm_iag_end;
   assign gm_iag_dinfo_eff[GM_DI_STRADDLE_BIT] = gm_iag_dinfo_valid &&

@@ -1,0 +1,178 @@
+module gm_iag_sva #(
+    parameter integer FTQ_ENTRIES = 32,
+    parameter integer FTQ_IDX_W   = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic gm_iag_adv_p0,
+    input logic gm_iag_valid_p0,
+    input logic [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0,
+    input logic [3:0] gm_iag_epoch,
+    input logic gm_iag_ftq_wr_p0,
+    input logic [FTQ_IDX_W-1:0] gm_iag_ftq_wr_idx_p0,
+    input logic gm_iag_rdr_valid,
+    input logic [1:0] gm_iag_rdr_kind,
+    input logic [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx,
+    input logic gm_iag_rdr_cold,
+    input logic gm_iag_ser_accept,
+    input logic gm_cfg_ser_req,
+    input logic gm_iag_restore_p0,
+    input logic gm_ftq_room_p0,
+    input logic [FTQ_IDX_W-1:0] gm_ftq_head_idx,
+    input logic gm_cbp_stall_p0,
+    input logic gm_btb_stall_p0,
+    input logic gm_ijp_stall_p0,
+    input logic gm_dip_stall_p0,
+    input logic gm_iag_tagfix,
+    input logic gm_iag_rdr_restart,
+    input logic gm_iag_live_sel,
+    input logic gm_iag_wait_q,
+    input logic gm_iag_stop_q,
+    input logic [FTQ_IDX_W-1:0] gm_iag_idx_q
+);
+
+  localparam logic [1:0] KIND_SERIAL = 2'd0;
+  localparam logic [1:0] KIND_REFETCH = 2'd2;
+
+  function automatic logic [FTQ_IDX_W-1:0] next_idx(input logic [FTQ_IDX_W-1:0] idx);
+    return (idx == FTQ_ENTRIES - 1) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic int age(input logic [FTQ_IDX_W-1:0] idx, input logic [FTQ_IDX_W-1:0] head);
+    return (int'(idx) - int'(head) + FTQ_ENTRIES) % FTQ_ENTRIES;
+  endfunction
+
+  logic [  FTQ_IDX_W-1:0] head_q;
+  logic [FTQ_ENTRIES-1:0] used_q;
+  logic [FTQ_ENTRIES-1:0] released;
+  logic [FTQ_ENTRIES-1:0] in_use;
+  logic [FTQ_ENTRIES-1:0] used_d;
+
+  // entries the head moved past since the last cycle
+  always_comb begin
+    released = '0;
+    for (int i = 0; i < FTQ_ENTRIES; i++) begin
+      if (age(i[FTQ_IDX_W-1:0], head_q) < age(gm_ftq_head_idx, head_q)) released[i] = 1'b1;
+    end
+  end
+
+  // entries holding a record that has not been committed
+  assign in_use = used_q & ~released;
+
+  always_comb begin
+    used_d = in_use;
+    if (gm_iag_ftq_wr_p0) used_d[gm_iag_ftq_wr_idx_p0] = 1'b1;
+    if (gm_iag_rdr_restart) begin
+      for (int i = 0; i < FTQ_ENTRIES; i++) begin
+        if (age(i[FTQ_IDX_W-1:0], gm_ftq_head_idx) > age(gm_iag_rdr_ftq_idx, gm_ftq_head_idx))
+          used_d[i] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      used_q <= '0;
+    end else begin
+      head_q <= gm_ftq_head_idx;
+      used_q <= used_d;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // advance
+  adv_needs_room :
+  assert property (gm_iag_adv_p0 |-> gm_ftq_room_p0 && gm_iag_valid_p0);
+  adv_needs_no_stall :
+  assert property (gm_iag_adv_p0 |-> !(gm_cbp_stall_p0 || gm_btb_stall_p0 ||
+                                                           gm_ijp_stall_p0 || gm_dip_stall_p0));
+  adv_not_in_tag_fix :
+  assert property (gm_iag_tagfix |-> !gm_iag_adv_p0);
+  adv_not_in_restore :
+  assert property (gm_iag_restore_p0 |-> !gm_iag_adv_p0);
+  adv_not_in_redirect :
+  assert property (gm_iag_rdr_restart |-> !gm_iag_adv_p0);
+
+  // allocation never takes an entry that still holds an uncommitted record
+  alloc_free_entry :
+  assert property (gm_iag_adv_p0 |-> !in_use[gm_iag_ftq_idx_p0]);
+  rewrite_in_use :
+  assert property (gm_iag_rdr_restart |-> in_use[gm_iag_rdr_ftq_idx] || gm_iag_live_sel);
+  wait_for_entry :
+  assert property (gm_iag_rdr_restart && next_idx(
+      gm_iag_rdr_ftq_idx
+  ) == gm_ftq_head_idx |=> !gm_iag_valid_p0);
+  waiting_not_valid :
+  assert property (gm_iag_wait_q |-> !gm_iag_valid_p0);
+  write_in_window :
+  assert property (gm_iag_ftq_wr_p0 && !gm_iag_wait_q |-> age(
+      gm_iag_ftq_wr_idx_p0, gm_ftq_head_idx
+  ) <= age(
+      gm_iag_idx_q, gm_ftq_head_idx
+  ));
+
+  // one redirect per cycle, and the serializing request is accepted exactly when it is applied
+  ser_accept_is_redirect :
+  assert property (
+      gm_iag_ser_accept |-> gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL && gm_cfg_ser_req);
+  serial_redirect_accepted :
+  assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL |-> gm_iag_ser_accept);
+  cold_only_serial :
+  assert property (gm_iag_rdr_cold |-> gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL);
+
+  // epochs
+  epoch_steps_on_redirect :
+  assert property (gm_iag_rdr_valid |=> gm_iag_epoch == $past(gm_iag_epoch) + 4'd1);
+  epoch_only_on_redirect :
+  assert property (!gm_iag_rdr_valid |=> gm_iag_epoch == $past(gm_iag_epoch));
+
+  // restore follows every warm restart by one cycle
+  restore_after_restart :
+  assert property (gm_iag_rdr_restart && !gm_iag_rdr_cold |=> gm_iag_restore_p0);
+  no_restore_after_cold :
+  assert property (gm_iag_rdr_cold |=> !gm_iag_restore_p0);
+  refetch_keeps_prediction :
+  assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_REFETCH |-> !gm_iag_rdr_restart);
+
+  // a fault block stops the unit until a redirect
+  stopped_until_redirect :
+  assert property (gm_iag_stop_q && !gm_iag_rdr_restart |=> !gm_iag_valid_p0);
+
+endmodule
+
+bind gm_iag gm_iag_sva #(
+    .FTQ_ENTRIES(FTQ_ENTRIES),
+    .FTQ_IDX_W  (FTQ_IDX_W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gm_iag_adv_p0(gm_iag_adv_p0),
+    .gm_iag_valid_p0(gm_iag_valid_p0),
+    .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
+    .gm_iag_epoch(gm_iag_epoch),
+    .gm_iag_ftq_wr_p0(gm_iag_ftq_wr_p0),
+    .gm_iag_ftq_wr_idx_p0(gm_iag_ftq_wr_idx_p0),
+    .gm_iag_rdr_valid(gm_iag_rdr_valid),
+    .gm_iag_rdr_kind(gm_iag_rdr_kind),
+    .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
+    .gm_iag_rdr_cold(gm_iag_rdr_cold),
+    .gm_iag_ser_accept(gm_iag_ser_accept),
+    .gm_cfg_ser_req(gm_cfg_ser_req),
+    .gm_iag_restore_p0(gm_iag_restore_p0),
+    .gm_ftq_room_p0(gm_ftq_room_p0),
+    .gm_ftq_head_idx(gm_ftq_head_idx),
+    .gm_cbp_stall_p0(gm_cbp_stall_p0),
+    .gm_btb_stall_p0(gm_btb_stall_p0),
+    .gm_ijp_stall_p0(gm_ijp_stall_p0),
+    .gm_dip_stall_p0(gm_dip_stall_p0),
+    .gm_iag_tagfix(gm_iag_tagfix),
+    .gm_iag_rdr_restart(gm_iag_rdr_restart),
+    .gm_iag_live_sel(gm_iag_live_sel),
+    .gm_iag_wait_q(gm_iag_wait_q),
+    .gm_iag_stop_q(gm_iag_stop_q),
+    .gm_iag_idx_q(gm_iag_idx_q)
+);

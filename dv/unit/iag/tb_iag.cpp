@@ -1,0 +1,1280 @@
+// gm_iag unit testbench: behavioural tables and queue around the unit, and a
+// reference model of final selection and redirect repair written from the
+// interface rules. Every output is compared in every cycle.
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "Vtb_iag_top.h"
+#include "verilated.h"
+
+#ifndef FTQ_N
+#define FTQ_N 32
+#endif
+
+typedef uint64_t u64;
+typedef uint32_t u32;
+
+static const u64 VA_MASK = (1ULL << 56) - 1;
+static const int N = FTQ_N;
+
+// encodings of the shared definitions
+enum { T_COND = 0, T_JUMP = 1, T_CALL = 2, T_RET = 3, T_IJMP = 4, T_ICALL = 5 };
+enum { X_FALL = 0, X_SLOT0 = 1, X_SLOT1 = 2 };
+enum { R_FALL = 0, R_TAKEN = 1, R_RET = 2, R_RESTART = 3 };
+enum { D_NONE = 0, D_OWN = 1, D_RET = 2, D_FTSUCC = 3, D_TWO = 4, D_REDIRECT = 5 };
+enum { OP_NONE = 0, OP_PUSH = 1, OP_POP = 2 };
+enum { K_SERIAL = 0, K_MISPRED = 1, K_REFETCH = 2, K_MISFETCH = 3 };
+enum { RES_RESOLVED = 0, RES_MISPREDICT = 1, RES_REFETCH = 2 };
+enum { MODE_BARE = 0, MODE_SV39 = 1, MODE_SV48 = 2 };
+enum { EN_BIM = 0, EN_TAGE = 1, EN_BTB = 2, EN_IJP = 3, EN_RAS = 4, EN_DIP = 5, EN_IC = 6 };
+enum { REGION_SAME = 0, REGION_UP = 1, REGION_DOWN = 2 };
+
+// random source
+struct Rng {
+  u64 s;
+  explicit Rng(u64 seed) : s(seed * 0x9E3779B97F4A7C15ULL + 1) {}
+  u64 next() {
+    u64 z = (s += 0x9E3779B97F4A7C15ULL);
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ULL;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBULL;
+    return z ^ (z >> 31);
+  }
+  u64 below(u64 n) { return next() % n; }
+  bool chance(int num, int den) { return (int)below(den) < num; }
+};
+
+static u64 mix(u64 a, u64 b) {
+  u64 z = a ^ (b * 0xD6E8FEB86659FD93ULL) ^ 0x5851F42D4C957F2DULL;
+  z = (z ^ (z >> 32)) * 0xD6E8FEB86659FD93ULL;
+  z = (z ^ (z >> 32)) * 0xD6E8FEB86659FD93ULL;
+  return z ^ (z >> 32);
+}
+
+// decode information fields
+static int slot_valid(u32 d, int s) { return (d >> (8 * s + 7)) & 1; }
+static int slot_type(u32 d, int s) { return (d >> (8 * s + 4)) & 7; }
+static int slot_off(u32 d, int s) { return (d >> (8 * s)) & 15; }
+static int dinfo_end(u32 d) { return (d >> 16) & 15; }
+static u32 make_slot(int v, int t, int off) { return (u32)((v << 7) | (t << 4) | off); }
+static u32 make_dinfo(u32 s0, u32 s1, int end, int straddle) {
+  return s0 | (s1 << 8) | ((u32)end << 16) | ((u32)straddle << 20);
+}
+static bool is_direct(int t) { return t == T_COND || t == T_JUMP || t == T_CALL; }
+static bool is_ind(int t) { return t == T_IJMP || t == T_ICALL; }
+static bool is_call(int t) { return t == T_CALL || t == T_ICALL; }
+
+static int idx_inc(int i) { return (i + 1) % N; }
+static int age_of(int i, int head) { return (i - head + N) % N; }
+
+// true when canonical rules of the translation mode reject a 64-bit address
+static bool non_canonical(u64 a, int mode, int priv) {
+  if (priv == 3 || mode == MODE_BARE) return (a >> 56) != 0;
+  int top = (mode == MODE_SV39) ? 38 : 47;
+  u64 hi = a >> top;
+  u64 ones = (1ULL << (64 - top)) - 1;
+  return !(hi == 0 || hi == ones);
+}
+
+// one block selection as the interface describes it
+struct SelIn {
+  u64 pc;
+  bool dv;
+  u32 dinfo;
+  int cond[2];
+  int dirv[2];
+  u64 tgt[2];
+  bool rasv;
+  u64 ras;
+  bool ijv;
+  u64 ijt;
+  int ovr_v[2];
+  int ovr_t[2];
+  u64 ovr_tgt;
+};
+struct SelOut {
+  int exit;
+  u64 next;
+  int rasop;
+  u64 push;
+  int hv[2];
+  int ht[2];
+  u32 deff;
+  int exit_off;
+  int exit_type;
+};
+
+static SelOut select_block(const SelIn &in) {
+  SelOut o;
+  memset(&o, 0, sizeof(o));
+  u64 line_end = (in.pc | 63) + 1;
+  u64 limit = (in.pc + 32 < line_end) ? in.pc + 32 : line_end;
+  int lim = (int)((limit - in.pc) / 2) - 1;
+  int end = lim;
+  if (in.dv && dinfo_end(in.dinfo) < lim) end = dinfo_end(in.dinfo);
+  int sv[2], take[2];
+  u64 st[2];
+  for (int s = 0; s < 2; s++) {
+    int t = slot_type(in.dinfo, s);
+    sv[s] = in.dv && slot_valid(in.dinfo, s) && slot_off(in.dinfo, s) <= lim;
+    int can;
+    if (is_direct(t))
+      can = in.dirv[s] && (t != T_COND || in.cond[s]);
+    else if (t == T_RET)
+      can = in.rasv;
+    else
+      can = is_ind(t) && in.ijv;
+    take[s] = sv[s] && (in.ovr_v[s] ? in.ovr_t[s] : can);
+    if (in.ovr_v[s])
+      st[s] = in.ovr_tgt;
+    else if (is_direct(t))
+      st[s] = in.tgt[s];
+    else if (t == T_RET)
+      st[s] = in.ras;
+    else
+      st[s] = in.ijt;
+  }
+  int es = -1;
+  if (take[0])
+    es = 0;
+  else if (take[1])
+    es = 1;
+  o.exit = (es == 0) ? X_SLOT0 : (es == 1) ? X_SLOT1 : X_FALL;
+  o.next = (es >= 0) ? st[es] : ((in.pc + 2 * (u64)(end + 1)) & VA_MASK);
+  o.exit_off = (es >= 0) ? slot_off(in.dinfo, es) : end;
+  o.exit_type = (es >= 0) ? slot_type(in.dinfo, es) : slot_type(in.dinfo, 1);
+  o.rasop = OP_NONE;
+  if (es >= 0) {
+    int t = slot_type(in.dinfo, es);
+    if (is_call(t)) o.rasop = OP_PUSH;
+    else if (t == T_RET) o.rasop = OP_POP;
+    o.push = (in.pc + 2 * (u64)(slot_off(in.dinfo, es) + 1)) & VA_MASK;
+  }
+  o.hv[0] = sv[0] && slot_type(in.dinfo, 0) == T_COND;
+  o.ht[0] = take[0];
+  o.hv[1] = sv[1] && slot_type(in.dinfo, 1) == T_COND && !take[0];
+  o.ht[1] = take[1];
+  u32 keep = in.dv ? 0x7f : 0;
+  o.deff = make_dinfo((u32)((sv[0] << 7) | (in.dinfo & keep)), (u32)((sv[1] << 7) | ((in.dinfo >> 8) & keep)),
+                      end, in.dv ? (int)((in.dinfo >> 20) & 1) : 0);
+  return o;
+}
+
+static bool needs_entry(u32 deff, const int cond[2]) {
+  for (int s = 0; s < 2; s++) {
+    int t = slot_type(deff, s);
+    if (slot_valid(deff, s) && ((t == T_COND && cond[s]) || t == T_JUMP || t == T_CALL)) return true;
+  }
+  return false;
+}
+
+static u64 expand_target(u64 pc, u32 field) {
+  u64 hi = pc >> 21;
+  int region = (field >> 20) & 3;
+  if (region == REGION_UP) hi += 1;
+  if (region == REGION_DOWN) hi -= 1;
+  return ((hi << 21) | ((u64)(field & 0xFFFFF) << 1)) & VA_MASK;
+}
+
+static int way_for_exit(int ways, int exit) {
+  return (exit == X_SLOT0) ? ((ways >> 1) & 1) : (exit == X_SLOT1) ? ((ways >> 2) & 1) : (ways & 1);
+}
+
+static void pack_hist(const int hv[2], const int ht[2], int &cnt, int &bits) {
+  cnt = hv[0] + hv[1];
+  if (hv[0])
+    bits = ht[0] | ((hv[1] && ht[1]) << 1);
+  else
+    bits = hv[1] && ht[1];
+}
+
+// block record
+struct Rec {
+  u64 pc;
+  u32 dinfo;
+  int dsrc;
+  int taken;
+  u64 tgt[2];
+  int tgtv;
+  u64 ijp;
+  int ijpv;
+  u64 ras;
+  int ways;
+  int btbhit;
+  u32 ftdi;
+  int ftdiv;
+  int exit;
+  u64 next;
+  int fault;
+  int reach;
+  u64 meta;
+};
+
+// table outputs for one cycle
+struct Tables {
+  int cbp_taken;
+  u32 w_dinfo[2], w_ftdi[2];
+  int w_ftdiv[2];
+  u32 w_tgt[2][2];
+  int w_ways[2];
+  int hit;
+  int ijpv;
+  u64 ijpt;
+  int retv;
+  u32 retd;
+  int twov;
+  u32 twod;
+  int rasv;
+  u64 ras;
+  int stall[4];
+};
+
+struct Req {
+  bool valid;
+  int kind;
+  int idx;
+  int off;
+  int slot;
+  int taken;
+  u64 target;
+  u32 dinfo;
+  u64 t0, t1;
+};
+
+struct Stats {
+  long adv = 0, tagfix = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
+  long stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
+};
+
+// reference state of gm_iag
+struct Model {
+  bool valid, wait, fault, stop, pend, cold, check, noent, fixed, ftdiv;
+  int way;
+  u64 pc;
+  int idx;
+  int reach, dsrc;
+  u32 ftdi;
+  int epoch;
+  u64 bad_pc;
+  Req req;
+  u64 rowval[64][4];
+  bool row_written[64];
+  bool row_pend;
+  int row_prev;
+  bool restore_live;
+  int restore_row;
+};
+
+struct Expect {
+  bool valid, adv, wr, rdr, ser_accept, restore;
+  u64 pc;
+  int idx, epoch, alloc;
+  int hist_cnt, hist_bits, ras_op;
+  u64 ras_push;
+  int wr_idx;
+  Rec rec;
+  bool rec_full;
+  bool meta_live;
+  int rdr_kind, rdr_idx, rdr_slot, rdr_off, rdr_cold, rdr_hcnt, rdr_hbits, rdr_rasop;
+  u64 rdr_push;
+  int fetch_idx, fetch_off;
+  u64 bad_pc;
+  u64 rs[4];
+};
+
+static bool older(int ai, int ao, int bi, int bo, int head) {
+  int a = age_of(ai, head) * 16 + ao;
+  int b = age_of(bi, head) * 16 + bo;
+  return a < b;
+}
+
+class Bench {
+ public:
+  Vtb_iag_top *top;
+  Rng rng;
+  Model m;
+  Stats st;
+  long errors = 0;
+  long cycle = 0;
+  std::string name;
+  bool trace = getenv("TB_TRACE") != nullptr;
+  long trace_from = getenv("TB_FROM") ? atol(getenv("TB_FROM")) : 0;
+  long trace_to = getenv("TB_TO") ? atol(getenv("TB_TO")) : 1L << 40;
+
+  // queue stand-in
+  int head = 0;
+  bool written[64];
+  Rec ftq[64];
+  int pdi_valid[64];
+  u32 pdi[64];
+  u64 pd_t[64][2];
+  int res_valid[64], res_taken[64];
+
+  // table stand-ins
+  u64 seed[4];
+  u64 ras_seed;
+  int stall_next[4];
+  Tables tab;
+
+  // configuration
+  int enable = 0x7f, policy = 0, owner = 0x30, mode = MODE_BARE;
+  int next_enable = 0x7f, next_owner = 0x30, next_mode = MODE_BARE;
+
+  // stimulus knobs
+  int rdr_rate;
+  bool commit_hold = false;
+  int phase_left = 0;
+  bool ser_pending = false;
+  Req ser;
+  int ser_cold = 0;
+  u64 reset_pc;
+
+  Bench(u64 s, const char *n, int rate) : rng(s), rdr_rate(rate), name(n) {
+    top = new Vtb_iag_top;
+    memset(written, 0, sizeof(written));
+    memset(pdi_valid, 0, sizeof(pdi_valid));
+    memset(res_valid, 0, sizeof(res_valid));
+    memset(res_taken, 0, sizeof(res_taken));
+    memset(ftq, 0, sizeof(ftq));
+    for (int t = 0; t < 4; t++) seed[t] = 0, stall_next[t] = 0;
+    ras_seed = rng.next();
+    reset_pc = (rng.next() & 0xFFFFFFFEULL) | 0x80000000ULL;
+  }
+  ~Bench() { delete top; }
+
+  void fail(const char *what, u64 got, u64 exp) {
+    if (errors < 20)
+      printf("  [%s] cycle %ld: %s got 0x%llx expected 0x%llx\n", name.c_str(), cycle, what, (unsigned long long)got,
+             (unsigned long long)exp);
+    errors++;
+  }
+  void check(const char *what, u64 got, u64 exp) {
+    if (got != exp) fail(what, got, exp);
+  }
+
+  int count_in_use(int alloc) {
+    int c = (alloc - head + N) % N;
+    return c == 0 ? N : c;
+  }
+
+  // ---- table stand-ins ----
+  u32 rand_dinfo(u64 h, bool legal_pc, u64 pc) {
+    Rng r(h);
+    int lim = 15;
+    if (legal_pc) {
+      u64 line_end = (pc | 63) + 1;
+      u64 limit = (pc + 32 < line_end) ? pc + 32 : line_end;
+      lim = (int)((limit - pc) / 2) - 1;
+    }
+    int o0 = (int)r.below(lim + 1);
+    int o1 = o0 + (int)r.below(lim + 1 - o0);
+    if (r.chance(1, 8)) o1 = (int)r.below(16);
+    int v0 = r.chance(1, 2), v1 = r.chance(2, 3);
+    int t0 = r.chance(3, 4) ? T_COND : (int)r.below(6);
+    int t1 = (int)r.below(6);
+    int end = v1 ? o1 : (int)r.below(16);
+    return make_dinfo(make_slot(v0, t0, o0), make_slot(v1, t1, o1), end, r.chance(1, 16));
+  }
+
+  void make_tables(u64 pc) {
+    Tables &t = tab;
+    u64 sc = seed[0], sb = seed[1], si = seed[2], sd = seed[3];
+    t.cbp_taken = sc ? (int)(mix(sc, 1) & 3) : 0;
+    for (int w = 0; w < 2; w++) {
+      u64 h = mix(sb, 10 + w);
+      t.w_dinfo[w] = rand_dinfo(h, (h & 0x700) != 0, pc);
+      t.w_ftdi[w] = rand_dinfo(mix(h, 3), true, pc);
+      t.w_ftdiv[w] = (int)((h >> 20) & 1);
+      for (int k = 0; k < 2; k++) {
+        u64 g = mix(h, 5 + k);
+        int region = (int)((g >> 40) % 4);
+        t.w_tgt[w][k] = (u32)((g & 0xFFFFF) | ((u64)region << 20));
+      }
+      t.w_ways[w] = (int)((h >> 30) & 7);
+    }
+    u64 hh = mix(sb, 77);
+    t.hit = sb ? (int)(hh & 3) : 0;
+    if (sb && (hh & 0x30) == 0) t.hit = 3;
+    t.ijpv = si ? (int)(mix(si, 2) & 1) : 0;
+    t.ijpt = (mix(si, 3) & VA_MASK & ~1ULL) & 0xFFFFFFFFFFULL;
+    t.retv = sd ? (int)(mix(sd, 4) & 1) : 0;
+    t.retd = rand_dinfo(mix(sd, 5), true, pc);
+    t.twov = sd ? (int)((mix(sd, 6) & 3) != 0) : 0;
+    t.twod = rand_dinfo(mix(sd, 7), (mix(sd, 8) & 7) != 0, pc);
+    t.rasv = (int)((ras_seed & 7) != 0);
+    t.ras = (mix(ras_seed, 9) & 0xFFFFFFFFFEULL);
+    for (int k = 0; k < 4; k++) t.stall[k] = stall_next[k];
+  }
+
+  void drive_tables() {
+    const Tables &t = tab;
+    top->cbp_taken = t.cbp_taken;
+    top->cbp_seed = seed[0];
+    top->btb_seed = seed[1];
+    top->ijp_seed = seed[2];
+    top->dip_seed = seed[3];
+    top->w0_dinfo = t.w_dinfo[0];
+    top->w1_dinfo = t.w_dinfo[1];
+    top->w0_ftdi = t.w_ftdi[0];
+    top->w1_ftdi = t.w_ftdi[1];
+    top->w0_ftdiv = t.w_ftdiv[0];
+    top->w1_ftdiv = t.w_ftdiv[1];
+    top->w0_tgt0 = t.w_tgt[0][0];
+    top->w0_tgt1 = t.w_tgt[0][1];
+    top->w1_tgt0 = t.w_tgt[1][0];
+    top->w1_tgt1 = t.w_tgt[1][1];
+    top->w0_ways = t.w_ways[0];
+    top->w1_ways = t.w_ways[1];
+    top->btb_hit = t.hit;
+    top->ijp_valid = t.ijpv;
+    top->ijp_target = t.ijpt;
+    top->ret_valid = t.retv;
+    top->ret_dinfo = t.retd;
+    top->two_valid = t.twov;
+    top->two_dinfo = t.twod;
+    top->ras_valid = t.rasv;
+    top->ras_top = t.ras;
+    top->cbp_stall = t.stall[0];
+    top->btb_stall = t.stall[1];
+    top->ijp_stall = t.stall[2];
+    top->dip_stall = t.stall[3];
+  }
+
+  void drive_rd(int i) {
+    const Rec &r = ftq[i];
+    top->rd_pc = r.pc;
+    top->rd_dinfo = r.dinfo;
+    top->rd_dsrc = r.dsrc;
+    top->rd_taken = r.taken;
+    top->rd_tgt0 = r.tgt[0];
+    top->rd_tgt1 = r.tgt[1];
+    top->rd_tgtv = r.tgtv;
+    top->rd_ijp = r.ijp;
+    top->rd_ijpv = r.ijpv;
+    top->rd_ras = r.ras;
+    top->rd_ways = r.ways;
+    top->rd_btbhit = r.btbhit;
+    top->rd_ftdi = r.ftdi;
+    top->rd_ftdiv = r.ftdiv;
+    top->rd_exit = r.exit;
+    top->rd_next = r.next;
+    top->rd_reach = r.reach;
+    top->rd_fault = r.fault;
+    top->rd_meta = r.meta;
+    top->pdi_valid = pdi_valid[i];
+    top->pdi = pdi[i];
+    top->pd_target0 = pd_t[i][0];
+    top->pd_target1 = pd_t[i][1];
+    top->rd_res_valid = res_valid[i];
+    top->rd_res_taken = res_taken[i];
+  }
+
+  // ---- reference model ----
+  bool has_entry() const { return m.valid && !m.wait; }
+
+  void reset_model() {
+    memset(&m, 0, sizeof(m));
+    m.valid = true;
+    m.cold = true;
+    m.pc = reset_pc;
+    m.idx = 0;
+    m.reach = R_RESTART;
+    m.dsrc = D_NONE;
+    for (int i = 0; i < 64; i++) {
+      m.row_written[i] = false;
+      for (int t = 0; t < 4; t++) m.rowval[i][t] = 0;
+    }
+  }
+
+  // block record and selection of the block in the register
+  Rec cur_rec;
+  SelOut cur_sel;
+  bool cur_tagfix = false, cur_hit_other = false, cur_entry_valid = false;
+
+  void select_current(int cond_en) {
+    const Tables &t = tab;
+    int w = m.way;
+    int hit_pred = (t.hit >> w) & 1;
+    cur_hit_other = (t.hit >> (1 - w)) & 1;
+    bool entry_use = !m.noent && ((enable >> EN_BTB) & 1);
+    cur_entry_valid = entry_use && hit_pred;
+    bool dv = false;
+    u32 d = 0;
+    switch (m.dsrc) {
+      case D_OWN: dv = entry_use; d = t.w_dinfo[w]; break;
+      case D_RET: dv = t.retv && ((enable >> EN_DIP) & 1); d = t.retd; break;
+      case D_FTSUCC: dv = m.ftdiv; d = m.ftdi; break;
+      case D_TWO: dv = t.twov && ((enable >> EN_DIP) & 1); d = t.twod; break;
+      default: dv = false;
+    }
+    SelIn in;
+    memset(&in, 0, sizeof(in));
+    in.pc = m.pc;
+    in.dv = dv;
+    in.dinfo = d;
+    in.cond[0] = cond_en && (t.cbp_taken & 1);
+    in.cond[1] = cond_en && ((t.cbp_taken >> 1) & 1);
+    in.dirv[0] = in.dirv[1] = entry_use;
+    in.tgt[0] = expand_target(m.pc, t.w_tgt[w][0]);
+    in.tgt[1] = expand_target(m.pc, t.w_tgt[w][1]);
+    in.rasv = t.rasv && ((enable >> EN_RAS) & 1);
+    in.ras = t.ras;
+    in.ijv = t.ijpv && ((enable >> EN_IJP) & 1);
+    in.ijt = t.ijpt;
+    cur_sel = select_block(in);
+    bool matters = (m.dsrc == D_OWN || needs_entry(cur_sel.deff, in.cond)) && entry_use && !m.fixed;
+    cur_tagfix = matters && !hit_pred;
+    Rec &r = cur_rec;
+    memset(&r, 0, sizeof(r));
+    r.pc = m.pc;
+    r.dinfo = cur_sel.deff;
+    r.dsrc = dv ? m.dsrc : D_NONE;
+    r.taken = in.cond[0] | (in.cond[1] << 1);
+    r.tgt[0] = in.tgt[0];
+    r.tgt[1] = in.tgt[1];
+    r.tgtv = cur_entry_valid ? 3 : 0;
+    r.ijp = t.ijpt;
+    r.ijpv = in.ijv;
+    r.ras = t.ras;
+    r.ways = cur_entry_valid ? t.w_ways[w] : 0;
+    r.btbhit = ((enable >> EN_BTB) & 1) ? t.hit : 0;
+    r.ftdi = t.w_ftdi[w];
+    r.ftdiv = cur_entry_valid && t.w_ftdiv[w];
+    r.exit = cur_sel.exit;
+    r.next = cur_sel.next;
+    r.fault = 0;
+    r.reach = m.reach;
+  }
+
+  // one cycle of the model; port requests and serializing commit are this cycle's inputs
+  Expect ex;
+  Req port_win;
+  bool port_win_valid;
+  int x_idx_applied = -1;
+  bool rdr_restart = false, rdr_any = false, ser_wins = false, adv = false;
+  bool x_free = true, x_check = false, live_sel = false, fault_write = false, bad_now = false;
+  Rec fix_rec;
+  u64 x_pc, x_bad;
+  int x_reach, x_dsrc, x_way;
+  bool cold_now = false;
+  bool tagfix = false;
+  int m_idx = 0;
+
+  void model_cycle(const Req lanes[2], const Req &mf, bool room, int head_now) {
+    Expect &e = ex;
+    memset(&e, 0, sizeof(e));
+    int priv = (owner >> 4) & 3;
+    bad_now = m.check && non_canonical(m.bad_pc, mode, priv);
+    bool valid_p0 = has_entry() && !m.fault && !m.stop && !bad_now;
+    int cond_en = ((enable >> EN_BIM) & 1) || ((enable >> EN_TAGE) & 1);
+    select_current(cond_en);
+    tagfix = valid_p0 && !m.pend && cur_tagfix;
+    bool stall = tab.stall[0] || tab.stall[1] || tab.stall[2] || tab.stall[3];
+
+    // arbitration
+    ser_wins = ser_pending && (!m.req.valid || !older(m.req.idx, m.req.off, ser.idx, ser.off, head_now));
+    bool req_wins = m.req.valid && !ser_wins;
+    rdr_any = ser_wins || req_wins;
+    int kind = ser_wins ? K_SERIAL : m.req.kind;
+    rdr_restart = rdr_any && kind != K_REFETCH;
+    m_idx = ser_wins ? ser.idx : m.req.idx;
+    adv = valid_p0 && room && !stall && !tagfix && !m.pend && !m.req.valid && !ser_pending;
+    fault_write = has_entry() && m.fault && !m.stop && !rdr_restart;
+    cold_now = ser_wins && ser_cold;
+
+    e.valid = valid_p0;
+    e.pc = m.pc;
+    e.idx = m.idx;
+    e.epoch = m.epoch;
+    e.adv = adv;
+    e.bad_pc = m.bad_pc;
+    e.restore = m.pend && !m.cold;
+    if (e.restore) {
+      for (int t = 0; t < 4; t++) e.rs[t] = m.restore_live ? seed[t] : m.rowval[m.restore_row][t];
+    }
+    if (adv) {
+      pack_hist(cur_sel.hv, cur_sel.ht, e.hist_cnt, e.hist_bits);
+      e.ras_op = cur_sel.rasop;
+      e.ras_push = cur_sel.push;
+    }
+
+    // redirect repair
+    e.rdr = rdr_any;
+    e.ser_accept = ser_wins;
+    live_sel = false;
+    if (rdr_any) {
+      int mi = m_idx;
+      e.rdr_kind = kind;
+      e.rdr_idx = mi;
+      live_sel = mi == m.idx && m.valid && !m.wait && !m.stop;
+      Rec r = live_sel ? cur_rec : ftq[mi];
+      if (!live_sel) r.meta = ftq[mi].meta;
+      bool is_mp = kind == K_MISPRED, is_mf = kind == K_MISFETCH;
+      bool use_pdi = (is_mp || kind == K_SERIAL) && pdi_valid[mi];
+      SelIn in;
+      memset(&in, 0, sizeof(in));
+      in.pc = r.pc;
+      in.dv = true;
+      in.dinfo = is_mf ? m.req.dinfo : use_pdi ? pdi[mi] : r.dinfo;
+      in.tgt[0] = is_mf ? m.req.t0 : use_pdi ? pd_t[mi][0] : r.tgt[0];
+      in.tgt[1] = is_mf ? m.req.t1 : use_pdi ? pd_t[mi][1] : r.tgt[1];
+      in.dirv[0] = (is_mf || use_pdi) ? 1 : (r.tgtv & 1);
+      in.dirv[1] = (is_mf || use_pdi) ? 1 : ((r.tgtv >> 1) & 1);
+      for (int s = 0; s < 2; s++) {
+        in.cond[s] = (r.taken >> s) & 1;
+        if (is_mp && ((res_valid[mi] >> s) & 1)) in.cond[s] = (res_taken[mi] >> s) & 1;
+      }
+      in.rasv = true;
+      in.ras = r.ras;
+      in.ijv = r.ijpv;
+      in.ijt = r.ijp;
+      if (is_mp) {
+        in.ovr_v[m.req.slot] = 1;
+        in.ovr_t[m.req.slot] = m.req.taken;
+        if (m.req.slot == 1) in.ovr_v[0] = 1, in.ovr_t[0] = 0;
+        in.ovr_tgt = m.req.target & VA_MASK;
+      }
+      SelOut so = select_block(in);
+      int hv[2] = {so.hv[0], so.hv[1]}, ht[2] = {so.ht[0], so.ht[1]};
+      e.rdr_slot = 0;
+      e.rdr_off = 0;
+      e.rdr_rasop = so.rasop;
+      e.rdr_push = so.push;
+      int exit = so.exit;
+      u64 next = so.next;
+      e.fetch_idx = idx_inc(mi);
+      e.fetch_off = 0;
+      if (kind == K_SERIAL) {
+        exit = X_FALL;
+        next = ser.target & VA_MASK;
+        e.rdr_off = ser.off;
+        e.rdr_rasop = OP_NONE;
+        for (int s = 0; s < 2; s++) {
+          hv[s] = slot_valid(in.dinfo, s) && slot_type(in.dinfo, s) == T_COND && slot_off(in.dinfo, s) < ser.off;
+          ht[s] = 0;
+        }
+      } else if (is_mp) {
+        e.rdr_slot = m.req.slot;
+        e.rdr_off = m.req.off;
+        if (m.req.slot == 1) hv[0] = 0, ht[0] = 0;
+        if (so.exit_off > m.req.off) {
+          e.fetch_idx = mi;
+          e.fetch_off = (m.req.off + 1) & 15;
+          st.rest++;
+        }
+      } else if (is_mf) {
+        int pred_off = (r.exit == X_SLOT0) ? slot_off(r.dinfo, 0) : (r.exit == X_SLOT1) ? slot_off(r.dinfo, 1)
+                                                                                        : dinfo_end(r.dinfo);
+        if (so.exit_off > pred_off) {
+          e.fetch_idx = mi;
+          e.fetch_off = (pred_off + 1) & 15;
+          st.rest++;
+        }
+      } else {
+        e.rdr_off = m.req.off;
+        e.fetch_idx = mi;
+        e.fetch_off = m.req.off;
+      }
+      pack_hist(hv, ht, e.rdr_hcnt, e.rdr_hbits);
+      e.rdr_cold = cold_now;
+
+      // corrected block
+      x_pc = (kind == K_SERIAL) ? (ser.target & VA_MASK) : so.next;
+      x_check = kind == K_SERIAL || (is_mp && m.req.taken);
+      x_bad = (kind == K_SERIAL) ? ser.target : m.req.target;
+      if (kind == K_SERIAL)
+        x_reach = R_RESTART;
+      else if (exit == X_FALL)
+        x_reach = R_FALL;
+      else
+        x_reach = (so.exit_type == T_RET) ? R_RET : R_TAKEN;
+      x_dsrc = (x_reach == R_TAKEN) ? D_OWN : (x_reach == R_RET) ? D_RET : (x_reach == R_FALL) ? (r.ftdiv ? D_FTSUCC : D_TWO)
+                                                                                           : (cold_now ? D_NONE : D_OWN);
+      x_way = (kind == K_SERIAL) ? 0 : way_for_exit(r.ways, exit);
+      x_free = idx_inc(mi) != head_now;
+      fix_rec = r;
+      if (is_mf) {
+        fix_rec.dinfo = so.deff;
+        fix_rec.dsrc = D_REDIRECT;
+        fix_rec.tgt[0] = m.req.t0;
+        fix_rec.tgt[1] = m.req.t1;
+        fix_rec.tgtv = 3;
+      }
+      fix_rec.exit = exit;
+      fix_rec.next = next;
+    }
+
+    // queue write
+    e.wr = rdr_restart || fault_write || adv;
+    e.meta_live = true;
+    if (rdr_restart) {
+      e.wr_idx = m_idx;
+      e.rec = fix_rec;
+      e.rec_full = true;
+      e.meta_live = live_sel;
+    } else if (fault_write) {
+      e.wr_idx = m.idx;
+      memset(&e.rec, 0, sizeof(e.rec));
+      e.rec.pc = m.pc;
+      e.rec.next = m.pc;
+      e.rec.exit = X_FALL;
+      e.rec.fault = 1;
+      e.rec.reach = m.reach;
+      e.rec_full = false;
+    } else if (adv) {
+      e.wr_idx = m.idx;
+      e.rec = cur_rec;
+      e.rec_full = true;
+    }
+
+    // allocation
+    if (rdr_restart)
+      e.alloc = x_free ? idx_inc(idx_inc(m_idx)) : idx_inc(m_idx);
+    else
+      e.alloc = has_entry() ? idx_inc(m.idx) : m.idx;
+
+    // the port stage keeps the oldest request unless this cycle's redirect squashed it
+    port_win_valid = false;
+    const Req *best = nullptr;
+    for (int l = 0; l < 2; l++) {
+      if (!lanes[l].valid) continue;
+      if (!best || older(lanes[l].idx, lanes[l].off, best->idx, best->off, head_now)) best = &lanes[l];
+    }
+    if (mf.valid && (!best || older(mf.idx, 0, best->idx, best->off, head_now))) best = &mf;
+    if (best) {
+      port_win = *best;
+      if (best == &mf) port_win.off = 0;
+      int rdr_off = e.rdr_off;
+      bool stale = rdr_any && !older(port_win.idx, port_win.off, m_idx, rdr_off, head_now);
+      port_win_valid = !stale;
+      if (stale) st.stale++;
+    }
+  }
+
+  u64 seeds_now[4];
+
+  void model_edge(int head_now) {
+    // the checkpoint row of the previous block is written in a cycle without restore or read
+    bool row_write = m.row_pend && !m.pend && !(rdr_restart && !cold_now);
+    if (row_write) {
+      m.row_written[m.row_prev] = true;
+      for (int t = 0; t < 4; t++) m.rowval[m.row_prev][t] = seeds_now[t];
+      m.row_pend = false;
+    }
+    if (rdr_restart) {
+      m.row_pend = true;
+      m.row_prev = m_idx;
+      m.row_written[idx_inc(m_idx)] = false;
+    } else if (adv) {
+      m.row_pend = true;
+      m.row_prev = m.idx;
+      m.row_written[idx_inc(m.idx)] = false;
+    }
+    if (rdr_any) m.epoch = (m.epoch + 1) & 15;
+    if (rdr_restart) {
+      m.valid = true;
+      m.wait = !x_free;
+      m.fault = m.stop = false;
+      m.pend = true;
+      m.cold = cold_now;
+      m.check = x_check;
+      if (x_check) m.bad_pc = x_bad;
+      m.noent = m.fixed = false;
+      m.way = x_way;
+      m.ftdi = fix_rec.ftdi;
+      m.ftdiv = fix_rec.ftdiv;
+      m.pc = x_pc;
+      m.idx = idx_inc(m_idx);
+      m.reach = x_reach;
+      m.dsrc = x_dsrc;
+      m.restore_live = !m.row_written[m_idx];
+      m.restore_row = m_idx;
+    } else if (adv) {
+      m.pend = m.cold = m.check = false;
+      m.noent = m.fixed = false;
+      m.way = way_for_exit(cur_rec.ways, cur_sel.exit);
+      m.ftdiv = cur_rec.ftdiv;
+      m.ftdi = cur_rec.ftdi;
+      m.pc = cur_sel.next;
+      m.idx = idx_inc(m.idx);
+      m.reach = (cur_sel.exit == X_FALL) ? R_FALL : (cur_sel.exit_type == T_RET) ? R_RET : R_TAKEN;
+      m.dsrc = (m.reach == R_TAKEN) ? D_OWN : (m.reach == R_RET) ? D_RET : (m.ftdiv ? D_FTSUCC : D_TWO);
+    } else {
+      m.pend = false;
+      m.check = false;
+      m.fault = m.fault || bad_now;
+      m.stop = m.stop || fault_write;
+      if (m.wait && head_now != m.idx) m.wait = false;
+      if (tagfix) {
+        if (cur_hit_other) m.way ^= 1;
+        m.noent = !cur_hit_other;
+        m.fixed = true;
+      }
+    }
+    m.req = port_win;
+    m.req.valid = port_win_valid;
+  }
+
+  // ---- comparison ----
+  void compare() {
+    const Expect &e = ex;
+    check("valid", top->valid, e.valid);
+    check("pc", top->pc, e.pc);
+    check("idx", top->idx, e.idx);
+    check("epoch", top->epoch, e.epoch);
+    check("adv", top->adv, e.adv);
+    check("alloc_idx", top->alloc_idx, e.alloc);
+    check("bad_pc", top->bad_pc, e.bad_pc);
+    if (e.adv) {
+      check("hist_cnt", top->hist_cnt, e.hist_cnt);
+      check("hist_bits", top->hist_bits, e.hist_bits);
+      check("ras_op", top->ras_op, e.ras_op);
+      if (e.ras_op == OP_PUSH) check("ras_push", top->ras_push, e.ras_push);
+    }
+    check("ftq_wr", top->wr, e.wr);
+    if (e.wr && top->wr) {
+      const Rec &r = e.rec;
+      check("wr_idx", top->wr_idx, e.wr_idx);
+      check("rec.pc", top->w_pc, r.pc);
+      check("rec.exit", top->w_exit, r.exit);
+      check("rec.next", top->w_next, r.next);
+      check("rec.fault", top->w_fault, r.fault);
+      check("rec.reach", top->w_reach, r.reach);
+      check("rec.owner", top->w_owner, owner);
+      check("rec.policy", top->w_policy, policy);
+      if (e.rec_full) {
+        check("rec.dinfo", top->w_dinfo, r.dinfo);
+        check("rec.dsrc", top->w_dsrc, r.dsrc);
+        check("rec.taken", top->w_taken, r.taken);
+        check("rec.tgt0", top->w_tgt0, r.tgt[0]);
+        check("rec.tgt1", top->w_tgt1, r.tgt[1]);
+        check("rec.tgtv", top->w_tgtv, r.tgtv);
+        check("rec.ijp", top->w_ijp, r.ijp);
+        check("rec.ijpv", top->w_ijpv, r.ijpv);
+        check("rec.ras", top->w_ras, r.ras);
+        check("rec.ways", top->w_ways, r.ways);
+        check("rec.btbhit", top->w_btbhit, r.btbhit);
+        check("rec.ftdi", top->w_ftdi, r.ftdi);
+        check("rec.ftdiv", top->w_ftdiv, r.ftdiv);
+        if (e.meta_live)
+          check("rec.meta(live)", top->w_meta_live, 1);
+        else
+          check("rec.meta(queue)", top->w_meta_rd, 1);
+      }
+    }
+    check("rdr_valid", top->rdr_valid, e.rdr);
+    check("ser_accept", top->ser_accept, e.ser_accept);
+    if (e.rdr && top->rdr_valid) {
+      check("rdr_kind", top->rdr_kind, e.rdr_kind);
+      check("rdr_idx", top->rdr_idx, e.rdr_idx);
+      check("ftq_rd_idx", top->rd_idx, e.rdr_idx);
+      check("rdr_slot", top->rdr_slot, e.rdr_slot);
+      check("rdr_offset", top->rdr_offset, e.rdr_off);
+      check("rdr_cold", top->rdr_cold, e.rdr_cold);
+      check("rdr_fetch_idx", top->rdr_fetch_idx, e.fetch_idx);
+      check("rdr_fetch_off", top->rdr_fetch_off, e.fetch_off);
+      if (e.rdr_kind != K_REFETCH) {
+        check("rdr_hist_cnt", top->rdr_hist_cnt, e.rdr_hcnt);
+        check("rdr_hist_bits", top->rdr_hist_bits, e.rdr_hbits);
+        check("rdr_ras_op", top->rdr_ras_op, e.rdr_rasop);
+        if (e.rdr_rasop == OP_PUSH) check("rdr_ras_push", top->rdr_ras_push, e.rdr_push);
+      }
+    }
+    check("restore", top->restore, e.restore);
+    if (e.restore && top->restore) {
+      check("restore.cbp", top->rs_cbp, e.rs[0]);
+      check("restore.btb", top->rs_btb, e.rs[1]);
+      check("restore.ijp", top->rs_ijp, e.rs[2]);
+      check("restore.dip", top->rs_dip, e.rs[3]);
+      check("restore.whole", top->rs_whole, 1);
+    }
+  }
+
+  // ---- stimulus ----
+  u64 rand_target() {
+    u64 t = rng.next() & 0xFFFFFFFFFEULL;
+    int k = (int)rng.below(24);
+    if (k == 0) t = 0x0100000080000000ULL;
+    if (k == 1) t = 0x0080000000000000ULL;
+    if (k == 2) t = 0xFFFFFFC000001000ULL;
+    if (k == 3) t = 0x0000004000000100ULL;
+    if (k == 4) t = 0xFFFF800000002000ULL;
+    return t;
+  }
+
+  // entries a request may name: in use and holding a record, or the block in the register
+  int pick_entry(int alloc, bool newest) {
+    int cnt = count_in_use(alloc);
+    std::vector<int> c;
+    for (int a = 0; a < cnt; a++) {
+      int i = (head + a) % N;
+      bool live = (i == m.idx) && has_entry() && !m.stop && !m.fault;
+      if ((written[i] && !ftq[i].fault) || live) c.push_back(i);
+    }
+    if (c.empty()) return -1;
+    if (newest) return c.back();
+    return c[rng.below(c.size())];
+  }
+
+  Rec view_of(int i) {
+    bool live = (i == m.idx) && has_entry();
+    return live ? cur_rec : ftq[i];
+  }
+
+  void gen_requests(Req lanes[2], Req &mf, int alloc) {
+    memset(lanes, 0, 2 * sizeof(Req));
+    memset(&mf, 0, sizeof(mf));
+    if (!rng.chance(rdr_rate, 100)) return;
+    bool newest = commit_hold && rng.chance(1, 2);
+    int nreq = 1 + (int)rng.below(3);
+    for (int q = 0; q < nreq; q++) {
+      int i = pick_entry(alloc, newest);
+      if (i < 0) return;
+      // a serializing commit in this cycle has retired everything up to its own entry
+      if (ser_pending && age_of(i, head) <= age_of(ser.idx, head)) continue;
+      int what = (int)rng.below(10);
+      if (what < 5) {
+        // mispredict on a valid slot of the dinfo in use
+        Rec r = view_of(i);
+        u32 d = pdi_valid[i] ? pdi[i] : r.dinfo;
+        int s = (int)rng.below(2);
+        if (!slot_valid(d, s)) s ^= 1;
+        if (!slot_valid(d, s)) continue;
+        int l = lanes[0].valid ? 1 : 0;
+        if (lanes[l].valid) continue;
+        Req &x = lanes[l];
+        x.valid = true;
+        x.kind = RES_MISPREDICT;
+        x.idx = i;
+        x.slot = s;
+        x.off = slot_off(d, s);
+        int t = slot_type(d, s);
+        x.taken = (t == T_COND) ? (int)rng.below(2) : 1;
+        x.target = rand_target();
+      } else if (what < 7) {
+        int l = lanes[0].valid ? 1 : 0;
+        if (lanes[l].valid) continue;
+        Req &x = lanes[l];
+        x.valid = true;
+        x.kind = rng.chance(1, 2) ? RES_REFETCH : RES_RESOLVED;
+        x.idx = i;
+        x.slot = (int)rng.below(2);
+        x.off = (int)rng.below(16);
+        x.taken = (int)rng.below(2);
+        x.target = rand_target();
+      } else if (!mf.valid) {
+        Rec r = view_of(i);
+        mf.valid = true;
+        mf.kind = K_MISFETCH;
+        mf.idx = i;
+        mf.dinfo = rand_dinfo(rng.next(), true, r.pc);
+        mf.t0 = rng.next() & 0xFFFFFFFFFEULL;
+        mf.t1 = rng.next() & 0xFFFFFFFFFEULL;
+      }
+    }
+  }
+
+  void drive_requests(const Req lanes[2], const Req &mf) {
+    top->res_valid = (lanes[0].valid ? 1 : 0) | (lanes[1].valid ? 2 : 0);
+    top->res_idx0 = lanes[0].idx;
+    top->res_idx1 = lanes[1].idx;
+    top->res_off0 = lanes[0].off;
+    top->res_off1 = lanes[1].off;
+    top->res_slot = lanes[0].slot | (lanes[1].slot << 1);
+    top->res_kind0 = lanes[0].kind;
+    top->res_kind1 = lanes[1].kind;
+    top->res_taken = lanes[0].taken | (lanes[1].taken << 1);
+    top->res_target0 = lanes[0].target;
+    top->res_target1 = lanes[1].target;
+    top->mf_valid = mf.valid;
+    top->mf_idx = mf.idx;
+    top->mf_dinfo = mf.dinfo;
+    top->mf_target0 = mf.t0;
+    top->mf_target1 = mf.t1;
+    top->ser_req = ser_pending;
+    top->ser_idx = ser.idx;
+    top->ser_off = ser.off;
+    top->ser_pc = ser.target;
+    top->ser_cold = ser_cold;
+    top->cfg_enable = enable;
+    top->cfg_policy = policy;
+    top->cfg_owner = owner;
+    top->cfg_mode = mode;
+    top->head = head;
+  }
+
+  void tick() {
+    top->clk = 0;
+    top->eval();
+    top->clk = 1;
+    top->eval();
+  }
+
+  // ---- one run ----
+  bool run(long cycles) {
+    top->clk = 0;
+    top->rst_n = 0;
+    top->reset_pc = reset_pc;
+    Req none[2];
+    memset(none, 0, sizeof(none));
+    Req nmf;
+    memset(&nmf, 0, sizeof(nmf));
+    drive_requests(none, nmf);
+    top->room = 0;
+    top->eval();
+    tick();
+    tick();
+    top->rst_n = 1;
+    reset_model();
+    ser_pending = false;
+
+    for (cycle = 0; cycle < cycles; cycle++) {
+      // phases: normal traffic or commits held so the queue fills
+      if (phase_left-- <= 0) {
+        commit_hold = rng.chance(1, 3);
+        phase_left = 50 + (int)rng.below(150);
+      }
+      make_tables(m.pc);
+      drive_tables();
+      for (int t = 0; t < 4; t++) seeds_now[t] = seed[t];
+
+      // model's view of allocation decides room
+      int alloc_model = has_entry() ? idx_inc(m.idx) : m.idx;
+      int free_entries = N - count_in_use(alloc_model);
+      bool room = free_entries >= 2;
+      top->room = room;
+
+      Req lanes[2], mf;
+      gen_requests(lanes, mf, alloc_model);
+      drive_requests(lanes, mf);
+      top->eval();
+      drive_rd(top->rd_idx);
+      top->eval();
+
+      Req mlanes[2];
+      for (int l = 0; l < 2; l++) {
+        mlanes[l] = lanes[l];
+        mlanes[l].valid = lanes[l].valid && lanes[l].kind != RES_RESOLVED;
+        mlanes[l].kind = lanes[l].kind == RES_REFETCH ? K_REFETCH : K_MISPRED;
+      }
+      Req mmf = mf;
+      model_cycle(mlanes, mmf, room, head);
+      if (trace && cycle >= trace_from && cycle <= trace_to)
+        printf("c%ld v%d pc%llx i%d adv%d rdr%d k%d m%d wr%d wi%d wf%d mst f%d s%d chk%d w%d p%d head%d alloc%d/%d req%d ser%d rs%d\n", cycle,
+               (int)top->valid, (unsigned long long)top->pc, (int)top->idx, (int)top->adv, (int)top->rdr_valid, (int)top->rdr_kind,
+               (int)top->rdr_idx, (int)top->wr, (int)top->wr_idx, (int)top->w_fault, m.fault, m.stop, m.check, m.wait, m.pend, head,
+               (int)top->alloc_idx, ex.alloc, m.req.valid, ser_pending, (int)top->restore);
+      compare();
+
+      // statistics
+      if (ex.adv) st.adv++;
+      if (tagfix) st.tagfix++;
+      if (ex.rdr) st.rdr[ex.rdr_kind]++;
+      if (ex.rdr && live_sel) st.live++;
+      if (ex.rdr && ex.rdr_cold) st.cold++;
+      if (rdr_restart && !x_free) st.full_redirect++;
+      if (m.wait) st.wait++;
+      if (fault_write) st.fault++;
+      if (ex.restore && m.restore_live) st.restore_live++;
+      if (ser_pending && !ser_wins) st.ser_drop++;
+      if (ser_wins && m.req.valid) st.ser_over_req++;
+
+      // queue and table reactions to the outputs of this cycle
+      bool d_rdr = top->rdr_valid, d_restart = d_rdr && top->rdr_kind != K_REFETCH;
+      int d_m = top->rdr_idx;
+      bool d_restore = top->restore;
+      u64 rs[4] = {top->rs_cbp, top->rs_btb, top->rs_ijp, top->rs_dip};
+      bool d_adv = top->adv;
+      u64 d_pc = top->pc;
+      if (top->wr) {
+        int i = top->wr_idx;
+        Rec &r = ftq[i];
+        bool alloc_write = !d_restart;
+        r.pc = top->w_pc;
+        r.dinfo = top->w_dinfo;
+        r.dsrc = top->w_dsrc;
+        r.taken = top->w_taken;
+        r.tgt[0] = top->w_tgt0;
+        r.tgt[1] = top->w_tgt1;
+        r.tgtv = top->w_tgtv;
+        r.ijp = top->w_ijp;
+        r.ijpv = top->w_ijpv;
+        r.ras = top->w_ras;
+        r.ways = top->w_ways;
+        r.btbhit = top->w_btbhit;
+        r.ftdi = top->w_ftdi;
+        r.ftdiv = top->w_ftdiv;
+        r.exit = top->w_exit;
+        r.next = top->w_next;
+        r.fault = top->w_fault;
+        r.reach = top->w_reach;
+        if (alloc_write) r.meta = rng.next();
+        written[i] = true;
+      }
+      for (int l = 0; l < 2; l++) {
+        if (lanes[l].valid && lanes[l].kind != RES_REFETCH) {
+          res_valid[lanes[l].idx] |= 1 << lanes[l].slot;
+          res_taken[lanes[l].idx] &= ~(1 << lanes[l].slot);
+          res_taken[lanes[l].idx] |= lanes[l].taken << lanes[l].slot;
+        }
+      }
+      int head_before = head;
+      if (d_restart) {
+        int am = age_of(d_m, head);
+        for (int a = am + 1; a < N; a++) {
+          int i = (head + a) % N;
+          written[i] = false;
+          pdi_valid[i] = 0;
+          res_valid[i] = 0;
+        }
+      }
+      if (top->ser_accept) {
+        // the serializing commit releases its own entry
+        for (int a = 0; a <= age_of(ser.idx, head); a++) {
+          int i = (head + a) % N;
+          written[i] = false;
+          pdi_valid[i] = res_valid[i] = 0;
+        }
+        head = idx_inc(ser.idx);
+        enable = next_enable;
+        owner = next_owner;
+        mode = next_mode;
+      } else if (!commit_hold && !lanes[0].valid && !lanes[1].valid && !mf.valid && !ser_pending && !m.req.valid) {
+        int n = (int)rng.below(3);
+        for (int k = 0; k < n; k++) {
+          int cnt = count_in_use(ex.alloc);
+          if (age_of(head, head_before) >= 2) break;
+          if (k >= cnt) break;
+          bool live_head = head == m.idx && has_entry();
+          if (live_head || !written[head] || ftq[head].fault) break;
+          written[head] = false;
+          pdi_valid[head] = res_valid[head] = 0;
+          head = idx_inc(head);
+        }
+      }
+
+      // predecode write-back for a random entry
+      if (rng.chance(1, 4)) {
+        int i = (int)rng.below(N);
+        if (written[i] && !ftq[i].fault) {
+          pdi_valid[i] = 1;
+          pdi[i] = rng.chance(2, 3) ? ftq[i].dinfo : rand_dinfo(rng.next(), true, ftq[i].pc);
+          pd_t[i][0] = rng.next() & 0xFFFFFFFFFEULL;
+          pd_t[i][1] = rng.next() & 0xFFFFFFFFFEULL;
+        }
+      }
+
+      // table stand-ins follow the unit's advance and restore
+      if (d_restore) {
+        for (int t = 0; t < 4; t++) seed[t] = rs[t];
+      } else if (d_rdr && top->rdr_cold) {
+        for (int t = 0; t < 4; t++) seed[t] = 0;
+      } else if (d_adv) {
+        for (int t = 0; t < 4; t++) seed[t] = mix(seed[t] + t, d_pc) | 1;
+      }
+      if (d_adv || d_restart) ras_seed = rng.next();
+      for (int t = 0; t < 4; t++) stall_next[t] = rng.chance(1, 40);
+
+      model_edge(head_before);
+      // next serializing commit (registered in the configuration unit)
+      bool was_ser = ser_pending;
+      ser_pending = false;
+      if (!was_ser && rng.chance(rdr_rate, 900)) {
+        int alloc = has_entry() ? idx_inc(m.idx) : m.idx;
+        int pick = rng.chance(3, 4) ? head : pick_entry(alloc, false);
+        bool live = pick == m.idx && has_entry() && !m.stop && !m.fault;
+        if (pick >= 0 && age_of(pick, head) < count_in_use(alloc) && (written[pick] || live)) {
+          ser_pending = true;
+          ser.idx = pick;
+          ser.off = (int)rng.below(16);
+          ser.target = rand_target();
+          ser_cold = rng.chance(1, 3);
+          next_enable = rng.chance(1, 4) ? (int)(rng.next() & 0x7f) : enable;
+          next_owner = rng.chance(1, 3) ? (int)(rng.next() & 0x3f) : owner;
+          next_mode = rng.chance(1, 3) ? (int)rng.below(3) : mode;
+        }
+      }
+
+      tick();
+    }
+    return errors == 0;
+  }
+};
+
+struct Summary {
+  int passed = 0, failed = 0;
+};
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  long cycles = 20000;
+  int seeds = 6;
+  int only = -1;
+  for (int a = 1; a < argc; a++) {
+    if (!strncmp(argv[a], "--cycles=", 9)) cycles = atol(argv[a] + 9);
+    if (!strncmp(argv[a], "--seeds=", 8)) seeds = atoi(argv[a] + 8);
+    if (!strncmp(argv[a], "--only=", 7)) only = atoi(argv[a] + 7);
+  }
+  Summary sum;
+  Stats total;
+  const int rates[3] = {3, 10, 25};
+  for (int s = 0; s < seeds; s++) {
+    if (only >= 0 && s != only) continue;
+    char name[64];
+    snprintf(name, sizeof(name), "ftq%d-seed%d-rate%d", N, s + 1, rates[s % 3]);
+    Bench b((u64)(s + 1) * 7919 + N, name, rates[s % 3]);
+    bool ok = b.run(cycles);
+    printf("%s %s: %ld adv, %ld tag fixes, rdr ser/mp/rf/mf %ld/%ld/%ld/%ld, live %ld, full %ld, fault %ld, cold %ld,"
+           " rest %ld, stale %ld, live restore %ld, %ld errors\n",
+           ok ? "PASS" : "FAIL", name, b.st.adv, b.st.tagfix, b.st.rdr[0], b.st.rdr[1], b.st.rdr[2], b.st.rdr[3],
+           b.st.live, b.st.full_redirect, b.st.fault, b.st.cold, b.st.rest, b.st.stale, b.st.restore_live, b.errors);
+    if (ok)
+      sum.passed++;
+    else
+      sum.failed++;
+    total.adv += b.st.adv;
+    total.tagfix += b.st.tagfix;
+    for (int k = 0; k < 4; k++) total.rdr[k] += b.st.rdr[k];
+    total.live += b.st.live;
+    total.full_redirect += b.st.full_redirect;
+    total.fault += b.st.fault;
+    total.cold += b.st.cold;
+    total.rest += b.st.rest;
+    total.stale += b.st.stale;
+    total.restore_live += b.st.restore_live;
+    total.ser_drop += b.st.ser_drop;
+    total.ser_over_req += b.st.ser_over_req;
+  }
+  // every scenario the cases need must have occurred
+  struct {
+    const char *what;
+    long n;
+  } cover[] = {{"advance", total.adv},
+               {"tag correction", total.tagfix},
+               {"serializing redirect", total.rdr[K_SERIAL]},
+               {"mispredict redirect", total.rdr[K_MISPRED]},
+               {"refetch redirect", total.rdr[K_REFETCH]},
+               {"misfetch redirect", total.rdr[K_MISFETCH]},
+               {"redirect of the block in the register", total.live},
+               {"redirect with no free entry", total.full_redirect},
+               {"fault block", total.fault},
+               {"cold restart", total.cold},
+               {"rest of block first", total.rest},
+               {"stale request dropped", total.stale},
+               {"restore from live state", total.restore_live},
+               {"serializing request dropped for an older redirect", total.ser_drop},
+               {"serializing request beats a younger redirect", total.ser_over_req}};
+  for (auto &c : cover) {
+    bool ok = c.n > 0;
+    printf("%s cover %s: %ld\n", ok ? "PASS" : "FAIL", c.what, c.n);
+    if (ok)
+      sum.passed++;
+    else
+      sum.failed++;
+  }
+  printf("tests: %d %d\n", sum.passed, sum.failed);
+  return sum.failed ? 1 : 0;
+}
