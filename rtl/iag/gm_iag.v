@@ -288,6 +288,7 @@ module gm_iag (
   endfunction
 
   // final-selection register
+  reg gm_iag_boot_q;
   reg gm_iag_valid_q;
   reg gm_iag_wait_q;
   reg gm_iag_fault_q;
@@ -857,7 +858,8 @@ module gm_iag (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gm_iag_valid_q <= 1'b1;
+      gm_iag_boot_q <= 1'b1;
+      gm_iag_valid_q <= 1'b0;
       gm_iag_wait_q <= 1'b0;
       gm_iag_fault_q <= 1'b0;
       gm_iag_stop_q <= 1'b0;
@@ -870,7 +872,7 @@ module gm_iag (
       gm_iag_fixed_q <= 1'b0;
       gm_iag_way_q <= 1'b0;
       gm_iag_ftdi_valid_q <= 1'b0;
-      gm_iag_pc_q <= gm_ifu_reset_pc;
+      gm_iag_pc_q <= {GM_VA_W{1'b0}};
       gm_iag_idx_q <= {FTQ_IDX_W{1'b0}};
       gm_iag_prev_idx_q <= {FTQ_IDX_W{1'b0}};
       gm_iag_reach_q <= GM_REACH_RESTART;
@@ -883,7 +885,12 @@ module gm_iag (
         gm_iag_epoch_q <= gm_iag_epoch_q + 1'b1;
       end
 
-      if (gm_iag_rdr_restart) begin
+      // the reset address is a strap, so B(0) is loaded one cycle after reset
+      if (gm_iag_boot_q) begin
+        gm_iag_boot_q <= 1'b0;
+        gm_iag_valid_q <= 1'b1;
+        gm_iag_pc_q <= gm_ifu_reset_pc;
+      end else if (gm_iag_rdr_restart) begin
         gm_iag_valid_q <= 1'b1;
         gm_iag_wait_q <= !gm_iag_x_free;
         gm_iag_fault_q <= 1'b0;

@@ -246,11 +246,13 @@ struct Req {
 
 struct Stats {
   long adv = 0, tagfix = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
+  long resets = 0, warm_cycles = 0, warm_adv = 0;
   long stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
 };
 
 // reference state of gm_iag
 struct Model {
+  bool boot;
   bool valid, wait, fault, stop, pend, cold, check, noent, fixed, ftdiv;
   int way;
   u64 pc;
@@ -325,6 +327,7 @@ class Bench {
 
   // stimulus knobs
   int rdr_rate;
+  bool warm = false;
   bool commit_hold = false;
   int phase_left = 0;
   bool ser_pending = false;
@@ -406,7 +409,8 @@ class Bench {
     t.twod = rand_dinfo(mix(sd, 7), (mix(sd, 8) & 7) != 0, pc);
     t.rasv = (int)((ras_seed & 7) != 0);
     t.ras = (mix(ras_seed, 9) & 0xFFFFFFFFFEULL);
-    for (int k = 0; k < 4; k++) t.stall[k] = stall_next[k];
+    for (int k = 0; k < 4; k++) t.stall[k] = warm ? 0 : stall_next[k];
+    if (warm) t.hit = 3;
   }
 
   void drive_tables() {
@@ -477,9 +481,10 @@ class Bench {
 
   void reset_model() {
     memset(&m, 0, sizeof(m));
-    m.valid = true;
+    m.boot = true;
+    m.valid = false;
     m.cold = true;
-    m.pc = reset_pc;
+    m.pc = 0;
     m.idx = 0;
     m.reach = R_RESTART;
     m.dsrc = D_NONE;
@@ -774,7 +779,12 @@ class Bench {
       m.row_written[idx_inc(m.idx)] = false;
     }
     if (rdr_any) m.epoch = (m.epoch + 1) & 15;
-    if (rdr_restart) {
+    if (m.boot) {
+      // B(0) enters from the reset address one cycle after reset
+      m.boot = false;
+      m.valid = true;
+      m.pc = reset_pc;
+    } else if (rdr_restart) {
       m.valid = true;
       m.wait = !x_free;
       m.fault = m.stop = false;
@@ -1032,9 +1042,27 @@ class Bench {
     ser_pending = false;
 
     for (cycle = 0; cycle < cycles; cycle++) {
+      // a reset in the middle of traffic, then traffic again from the first cycle after it
+      if (cycle == cycles / 2) {
+        top->rst_n = 0;
+        top->eval();
+        tick();
+        top->rst_n = 1;
+        reset_model();
+        head = 0;
+        memset(written, 0, sizeof(written));
+        memset(pdi_valid, 0, sizeof(pdi_valid));
+        memset(res_valid, 0, sizeof(res_valid));
+        for (int t = 0; t < 4; t++) seed[t] = 0;
+        ser_pending = false;
+        enable = next_enable = 0x7f;
+        owner = next_owner = 0x30;
+        mode = next_mode = MODE_BARE;
+        st.resets++;
+      }
       // phases: normal traffic or commits held so the queue fills
       if (phase_left-- <= 0) {
-        commit_hold = rng.chance(1, 3);
+        commit_hold = !warm && rng.chance(1, 3);
         phase_left = 50 + (int)rng.below(150);
       }
       make_tables(m.pc);
@@ -1071,6 +1099,10 @@ class Bench {
 
       // statistics
       if (ex.adv) st.adv++;
+      if (cycle % (cycles / 2) >= 8) {
+        st.warm_cycles++;
+        if (top->adv) st.warm_adv++;
+      }
       if (tagfix) st.tagfix++;
       if (ex.rdr) st.rdr[ex.rdr_kind]++;
       if (ex.rdr && live_sel) st.live++;
@@ -1143,7 +1175,7 @@ class Bench {
         owner = next_owner;
         mode = next_mode;
       } else if (!commit_hold && !lanes[0].valid && !lanes[1].valid && !mf.valid && !ser_pending && !m.req.valid) {
-        int n = (int)rng.below(3);
+        int n = warm ? 2 : (int)rng.below(3);
         for (int k = 0; k < n; k++) {
           int cnt = count_in_use(ex.alloc);
           if (age_of(head, head_before) >= 2) break;
@@ -1248,6 +1280,23 @@ int main(int argc, char **argv) {
     total.ser_drop += b.st.ser_drop;
     total.ser_over_req += b.st.ser_over_req;
   }
+  // straight-line and taken-target blocks that hit the predicted way advance every cycle
+  for (int s = 0; s < 2; s++) {
+    char name[64];
+    snprintf(name, sizeof(name), "ftq%d-warm%d", N, s + 1);
+    Bench b((u64)(s + 101) * 7919 + N, name, 0);
+    b.warm = true;
+    bool ok = b.run(cycles / 4);
+    double rate = b.st.warm_cycles ? (double)b.st.warm_adv / (double)b.st.warm_cycles : 0.0;
+    ok = ok && rate >= 0.99;
+    printf("%s %s: %.4f blocks per cycle over %ld cycles, %ld errors\n", ok ? "PASS" : "FAIL", name, rate,
+           b.st.warm_cycles, b.errors);
+    if (ok)
+      sum.passed++;
+    else
+      sum.failed++;
+  }
+
   // every scenario the cases need must have occurred
   struct {
     const char *what;

@@ -5,7 +5,7 @@ UNIT_IAG_SRC := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 UNIT_IAG_ROOT := $(abspath $(UNIT_IAG_SRC)/../../..)
 UNIT_IAG_OUT := $(UNIT_IAG_ROOT)/build/unit-iag
 UNIT_IAG_SIZES := 32 8 64
-UNIT_IAG_FLAGS := --cc --exe --build --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+UNIT_IAG_FLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-UNOPTFLAT -j 4
 
 .PHONY: unit-iag
@@ -19,7 +19,7 @@ unit-iag:
 	      -f $(UNIT_IAG_ROOT)/rtl/gm_ifu.f -f $(UNIT_IAG_ROOT)/rtl/macros.f \
 	      $(UNIT_IAG_ROOT)/dv/sva/gm_iag_sva.sv $(UNIT_IAG_SRC)/tb_iag_top.sv \
 	      $(UNIT_IAG_SRC)/tb_iag.cpp > $$dir.build.log 2>&1; then \
-	    $$dir/Vtb_iag_top | tee $$dir.log; \
+	    $$dir/Vtb_iag_top +verilator+rand+reset+2 +verilator+seed+$$n | tee $$dir.log; \
 	    line=$$(grep '^tests:' $$dir.log); \
 	    if [ -n "$$line" ]; then \
 	      set -- $$line; pass=$$((pass + $$2)); fail=$$((fail + $$3)); \
