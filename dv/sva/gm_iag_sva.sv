@@ -14,6 +14,7 @@ module gm_iag_sva #(
     input logic [1:0] gm_iag_rdr_kind,
     input logic [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx,
     input logic gm_iag_rdr_cold,
+    input logic [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx,
     input logic gm_iag_ser_accept,
     input logic gm_cfg_ser_req,
     input logic gm_iag_restore_p0,
@@ -28,6 +29,8 @@ module gm_iag_sva #(
     input logic gm_iag_live_sel,
     input logic gm_iag_wait_q,
     input logic gm_iag_stop_q,
+    input logic gm_iag_check_q,
+    input logic gm_iag_pend_q,
     input logic [FTQ_IDX_W-1:0] gm_iag_idx_q
 );
 
@@ -138,6 +141,10 @@ module gm_iag_sva #(
   refetch_keeps_prediction :
   assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_REFETCH |-> !gm_iag_rdr_restart);
 
+  // the canonical check of a redirect target only happens in the restart cycle
+  check_in_restart :
+  assert property (gm_iag_check_q |-> gm_iag_pend_q);
+
   // a fault block stops the unit until a redirect
   stopped_until_redirect :
   assert property (gm_iag_stop_q && !gm_iag_rdr_restart |=> !gm_iag_valid_p0);
@@ -160,6 +167,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_rdr_kind(gm_iag_rdr_kind),
     .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
     .gm_iag_rdr_cold(gm_iag_rdr_cold),
+    .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
     .gm_iag_ser_accept(gm_iag_ser_accept),
     .gm_cfg_ser_req(gm_cfg_ser_req),
     .gm_iag_restore_p0(gm_iag_restore_p0),
@@ -174,5 +182,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_live_sel(gm_iag_live_sel),
     .gm_iag_wait_q(gm_iag_wait_q),
     .gm_iag_stop_q(gm_iag_stop_q),
+    .gm_iag_check_q(gm_iag_check_q),
+    .gm_iag_pend_q(gm_iag_pend_q),
     .gm_iag_idx_q(gm_iag_idx_q)
 );

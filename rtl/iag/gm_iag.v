@@ -446,7 +446,11 @@ module gm_iag (
   );
   assign gm_iag_matters = ((gm_iag_dsrc_q == GM_DSRC_OWN) || gm_iag_sel_need_entry) &&
       gm_iag_entry_use && !gm_iag_fixed_q;
-  assign gm_iag_tagfix = gm_iag_valid_p0 && !gm_iag_pend_q && gm_iag_matters && !gm_iag_hit_pred;
+  // the canonical check only runs with a restart pending, so it stays off the advance path
+  wire gm_iag_ready;
+
+  assign gm_iag_ready  = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_pend_q;
+  assign gm_iag_tagfix = gm_iag_ready && gm_iag_matters && !gm_iag_hit_pred;
 
   // redirect requests
   wire gm_iag_req_valid_q;
@@ -504,7 +508,7 @@ module gm_iag (
   wire [FTQ_IDX_W-1:0] gm_iag_m;
   wire [FTQ_IDX_W-1:0] gm_iag_m_next;
 
-  assign gm_iag_ser_wins = gm_cfg_ser_req && (!gm_iag_req_valid_q || !older(
+  assign gm_iag_ser_wins = gm_cfg_ser_req && !gm_iag_boot_q && (!gm_iag_req_valid_q || !older(
       gm_iag_req_idx_q, gm_iag_req_offset_q, gm_cfg_ser_ftq_idx, gm_cfg_ser_offset, gm_ftq_head_idx
   ));
   assign gm_iag_req_wins = gm_iag_req_valid_q && !gm_iag_ser_wins;
@@ -514,8 +518,11 @@ module gm_iag (
   assign gm_iag_is_refetch = gm_iag_req_wins && (gm_iag_req_kind_q == GM_RDR_REFETCH);
   assign gm_iag_rdr_restart = gm_iag_rdr_any && !gm_iag_is_refetch;
   assign gm_iag_m = gm_iag_ser_wins ? gm_cfg_ser_ftq_idx : gm_iag_req_idx_q;
+
+  // the serializing commit retires everything older than its own entry, so an older request can
+  // only name that same entry: the queue read starts without waiting for the age compare
+  assign gm_iag_ftq_rd_idx = gm_cfg_ser_req ? gm_cfg_ser_ftq_idx : gm_iag_req_idx_q;
   assign gm_iag_m_next = idx_inc(gm_iag_m);
-  assign gm_iag_ftq_rd_idx = gm_iag_m;
   assign gm_iag_ser_accept = gm_iag_ser_wins;
 
   // record of the block in the register
@@ -782,8 +789,8 @@ module gm_iag (
   // advance
   wire gm_iag_fault_write;
 
-  assign gm_iag_adv_p0 = gm_iag_valid_p0 && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_tagfix &&
-      !gm_iag_pend_q && !gm_iag_req_valid_q && !gm_cfg_ser_req;
+  assign gm_iag_adv_p0 = gm_iag_ready && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_tagfix &&
+      !gm_iag_req_valid_q && !gm_cfg_ser_req;
   assign gm_iag_fault_write = gm_iag_has_entry && gm_iag_fault_q && !gm_iag_stop_q &&
       !gm_iag_rdr_restart;
 

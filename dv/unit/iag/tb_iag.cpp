@@ -1216,7 +1216,8 @@ class Bench {
       ser_pending = false;
       if (!was_ser && rng.chance(rdr_rate, 900)) {
         int alloc = has_entry() ? idx_inc(m.idx) : m.idx;
-        int pick = rng.chance(3, 4) ? head : pick_entry(alloc, false);
+        // a serializing commit is the oldest instruction, so it names the head entry
+        int pick = head;
         bool live = pick == m.idx && has_entry() && !m.stop && !m.fault;
         if (pick >= 0 && age_of(pick, head) < count_in_use(alloc) && (written[pick] || live)) {
           ser_pending = true;
