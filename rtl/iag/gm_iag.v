@@ -724,8 +724,10 @@ module gm_iag (
         gm_iag_fix_hist_taken = {1'b0, gm_iag_rep_hist_taken[1]};
       end
     end else if (gm_iag_is_misfetch) begin
+      // the redirect point is the last halfword both the predicted and the corrected block cover
       gm_iag_fix_rest = gm_iag_rep_exit_off > gm_iag_pred_exit_off;
       gm_iag_fix_rest_offset = gm_iag_pred_exit_off + 1'b1;
+      gm_iag_fix_offset = gm_iag_fix_rest ? gm_iag_pred_exit_off : gm_iag_rep_exit_off;
     end else begin
       gm_iag_fix_offset = gm_iag_req_offset_q;
     end

@@ -673,6 +673,8 @@ class Bench {
       } else if (is_mf) {
         int pred_off = (r.exit == X_SLOT0) ? slot_off(r.dinfo, 0) : (r.exit == X_SLOT1) ? slot_off(r.dinfo, 1)
                                                                                         : dinfo_end(r.dinfo);
+        // everything after the last halfword both blocks agree on is squashed
+        e.rdr_off = so.exit_off < pred_off ? so.exit_off : pred_off;
         if (so.exit_off > pred_off) {
           e.fetch_idx = mi;
           e.fetch_off = (pred_off + 1) & 15;
