@@ -288,6 +288,7 @@ module gm_iag (
   endfunction
 
   // final-selection register
+  reg gm_iag_boot_q;
   reg gm_iag_valid_q;
   reg gm_iag_wait_q;
   reg gm_iag_fault_q;
@@ -445,7 +446,11 @@ module gm_iag (
   );
   assign gm_iag_matters = ((gm_iag_dsrc_q == GM_DSRC_OWN) || gm_iag_sel_need_entry) &&
       gm_iag_entry_use && !gm_iag_fixed_q;
-  assign gm_iag_tagfix = gm_iag_valid_p0 && !gm_iag_pend_q && gm_iag_matters && !gm_iag_hit_pred;
+  // the canonical check only runs with a restart pending, so it stays off the advance path
+  wire gm_iag_ready;
+
+  assign gm_iag_ready  = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_pend_q;
+  assign gm_iag_tagfix = gm_iag_ready && gm_iag_matters && !gm_iag_hit_pred;
 
   // redirect requests
   wire gm_iag_req_valid_q;
@@ -503,7 +508,7 @@ module gm_iag (
   wire [FTQ_IDX_W-1:0] gm_iag_m;
   wire [FTQ_IDX_W-1:0] gm_iag_m_next;
 
-  assign gm_iag_ser_wins = gm_cfg_ser_req && (!gm_iag_req_valid_q || !older(
+  assign gm_iag_ser_wins = gm_cfg_ser_req && !gm_iag_boot_q && (!gm_iag_req_valid_q || !older(
       gm_iag_req_idx_q, gm_iag_req_offset_q, gm_cfg_ser_ftq_idx, gm_cfg_ser_offset, gm_ftq_head_idx
   ));
   assign gm_iag_req_wins = gm_iag_req_valid_q && !gm_iag_ser_wins;
@@ -513,8 +518,11 @@ module gm_iag (
   assign gm_iag_is_refetch = gm_iag_req_wins && (gm_iag_req_kind_q == GM_RDR_REFETCH);
   assign gm_iag_rdr_restart = gm_iag_rdr_any && !gm_iag_is_refetch;
   assign gm_iag_m = gm_iag_ser_wins ? gm_cfg_ser_ftq_idx : gm_iag_req_idx_q;
+
+  // the serializing commit retires everything older than its own entry, so an older request can
+  // only name that same entry: the queue read starts without waiting for the age compare
+  assign gm_iag_ftq_rd_idx = gm_cfg_ser_req ? gm_cfg_ser_ftq_idx : gm_iag_req_idx_q;
   assign gm_iag_m_next = idx_inc(gm_iag_m);
-  assign gm_iag_ftq_rd_idx = gm_iag_m;
   assign gm_iag_ser_accept = gm_iag_ser_wins;
 
   // record of the block in the register
@@ -716,8 +724,10 @@ module gm_iag (
         gm_iag_fix_hist_taken = {1'b0, gm_iag_rep_hist_taken[1]};
       end
     end else if (gm_iag_is_misfetch) begin
+      // the redirect point is the last halfword both the predicted and the corrected block cover
       gm_iag_fix_rest = gm_iag_rep_exit_off > gm_iag_pred_exit_off;
       gm_iag_fix_rest_offset = gm_iag_pred_exit_off + 1'b1;
+      gm_iag_fix_offset = gm_iag_fix_rest ? gm_iag_pred_exit_off : gm_iag_rep_exit_off;
     end else begin
       gm_iag_fix_offset = gm_iag_req_offset_q;
     end
@@ -781,8 +791,8 @@ module gm_iag (
   // advance
   wire gm_iag_fault_write;
 
-  assign gm_iag_adv_p0 = gm_iag_valid_p0 && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_tagfix &&
-      !gm_iag_pend_q && !gm_iag_req_valid_q && !gm_cfg_ser_req;
+  assign gm_iag_adv_p0 = gm_iag_ready && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_tagfix &&
+      !gm_iag_req_valid_q && !gm_cfg_ser_req;
   assign gm_iag_fault_write = gm_iag_has_entry && gm_iag_fault_q && !gm_iag_stop_q &&
       !gm_iag_rdr_restart;
 
@@ -857,7 +867,8 @@ module gm_iag (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gm_iag_valid_q <= 1'b1;
+      gm_iag_boot_q <= 1'b1;
+      gm_iag_valid_q <= 1'b0;
       gm_iag_wait_q <= 1'b0;
       gm_iag_fault_q <= 1'b0;
       gm_iag_stop_q <= 1'b0;
@@ -870,7 +881,7 @@ module gm_iag (
       gm_iag_fixed_q <= 1'b0;
       gm_iag_way_q <= 1'b0;
       gm_iag_ftdi_valid_q <= 1'b0;
-      gm_iag_pc_q <= gm_ifu_reset_pc;
+      gm_iag_pc_q <= {GM_VA_W{1'b0}};
       gm_iag_idx_q <= {FTQ_IDX_W{1'b0}};
       gm_iag_prev_idx_q <= {FTQ_IDX_W{1'b0}};
       gm_iag_reach_q <= GM_REACH_RESTART;
@@ -883,7 +894,12 @@ module gm_iag (
         gm_iag_epoch_q <= gm_iag_epoch_q + 1'b1;
       end
 
-      if (gm_iag_rdr_restart) begin
+      // the reset address is a strap, so B(0) is loaded one cycle after reset
+      if (gm_iag_boot_q) begin
+        gm_iag_boot_q <= 1'b0;
+        gm_iag_valid_q <= 1'b1;
+        gm_iag_pc_q <= gm_ifu_reset_pc;
+      end else if (gm_iag_rdr_restart) begin
         gm_iag_valid_q <= 1'b1;
         gm_iag_wait_q <= !gm_iag_x_free;
         gm_iag_fault_q <= 1'b0;
