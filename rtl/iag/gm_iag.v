@@ -803,8 +803,10 @@ module gm_iag (
   assign gm_iag_ras_op_p0 = gm_iag_sel_ras_op;
   assign gm_iag_ras_push_pc_p0 = gm_iag_sel_push;
 
-  // ftq write: redirect rewrite, fault record or the advancing block
-  assign gm_iag_ftq_wr_p0 = gm_iag_rdr_restart || gm_iag_fault_write || gm_iag_adv_p0;
+  // ftq write: redirect rewrite, fault record or the block in the register
+  // the record is written in every cycle the block waits, not only when it advances, because
+  // the fetch side may take the block from the register and read its record two cycles later
+  assign gm_iag_ftq_wr_p0 = gm_iag_rdr_restart || gm_iag_fault_write || gm_iag_valid_p0;
   assign gm_iag_ftq_wr_idx_p0 = gm_iag_rdr_restart ? gm_iag_m : gm_iag_idx_q;
   assign gm_iag_ftq_rec_p0 = gm_iag_rdr_restart ? gm_iag_fix_rec :
       gm_iag_fault_q ? gm_iag_fault_rec : gm_iag_rec;
