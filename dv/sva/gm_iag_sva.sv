@@ -64,7 +64,10 @@ module gm_iag_sva #(
 
   always_comb begin
     used_d = in_use;
-    if (gm_iag_ftq_wr_p0) used_d[gm_iag_ftq_wr_idx_p0] = 1'b1;
+    // a waiting block rewrites its own record every cycle; it is in use once it advances
+    if (gm_iag_ftq_wr_p0 && !(gm_iag_valid_p0 && !gm_iag_adv_p0 &&
+                              gm_iag_ftq_wr_idx_p0 == gm_iag_ftq_idx_p0))
+      used_d[gm_iag_ftq_wr_idx_p0] = 1'b1;
     if (gm_iag_rdr_restart) begin
       for (int i = 0; i < FTQ_ENTRIES; i++) begin
         if (age(i[FTQ_IDX_W-1:0], gm_ftq_head_idx) > age(gm_iag_rdr_ftq_idx, gm_ftq_head_idx))

@@ -715,7 +715,7 @@ class Bench {
     }
 
     // queue write
-    e.wr = rdr_restart || fault_write || adv;
+    e.wr = rdr_restart || fault_write || e.valid;
     e.meta_live = true;
     if (rdr_restart) {
       e.wr_idx = m_idx;
@@ -731,10 +731,11 @@ class Bench {
       e.rec.fault = 1;
       e.rec.reach = m.reach;
       e.rec_full = false;
-    } else if (adv) {
+    } else if (e.valid) {
+      // a waiting block rewrites its record each cycle; only the advancing write is final
       e.wr_idx = m.idx;
       e.rec = cur_rec;
-      e.rec_full = true;
+      e.rec_full = adv;
     }
 
     // allocation
