@@ -317,7 +317,10 @@ module gm_ftq (
   assign gm_ftq_p_fault = gm_ftq_p_rec[GM_FR_FAULT_BIT];
   assign gm_ftq_p_cand = !gm_ftq_p_behind && (gm_ftq_pdist_q < gm_ftq_used)
       && gm_ftq_ent_valid[gm_ftq_pptr_q];
-  assign gm_ftq_p_same = gm_ftq_pf_last_valid_q && (gm_ftq_p_line == gm_ftq_pf_last_line_q);
+  // with no request since the last redirect, the block right after the fetch point is compared with the fetch
+  assign gm_ftq_p_same = gm_ftq_pf_last_valid_q ? (gm_ftq_p_line == gm_ftq_pf_last_line_q) :
+      (gm_ftq_fetch_valid_f0 && (gm_ftq_pdist_q == gm_ftq_fdist_q + 1'b1)
+      && (gm_ftq_p_line == gm_ftq_fetch_pc_f0[GM_VA_W-1:6]));
   assign gm_ftq_p_skip = gm_ftq_p_cand && (gm_ftq_p_same || gm_ftq_p_fault);
   assign gm_ftq_pf_valid = gm_ftq_p_cand && !gm_ftq_p_same && !gm_ftq_p_fault
       && (gm_ftq_pf_lines_q < FTQ_PF_LINES[2:0]);
@@ -350,7 +353,7 @@ module gm_ftq (
       gm_ftq_pdist_q <= gm_ftq_pdist_q + {{(FTQ_DIST_W - 1) {1'b0}}, gm_ftq_p_step}
           - {{(FTQ_DIST_W - 2) {1'b0}}, gm_ftq_commits};
       gm_ftq_pf_lines_q <= gm_ftq_pf_lines_q + {2'd0, gm_ftq_pf_fire} - {2'd0, gm_ftq_f_pass_mark};
-      if (gm_ftq_pf_fire) begin
+      if (gm_ftq_pf_fire || (gm_ftq_p_cand && gm_ftq_p_same)) begin
         gm_ftq_pf_last_valid_q <= 1'b1;
         gm_ftq_pf_last_line_q  <= gm_ftq_p_line;
       end

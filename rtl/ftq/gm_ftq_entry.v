@@ -155,11 +155,12 @@ module gm_ftq_entry (
 
   // block record
   // A rewrite in a redirect cycle corrects the record but keeps the original prediction for training.
+  // A block redirected before its first write has only the corrected one.
   always @(posedge clk) begin
     if (gm_ftq_wr) begin
       gm_ftq_rec_q <= gm_ftq_wr_rec;
     end
-    if (gm_ftq_wr && gm_ftq_wr_fresh) begin
+    if (gm_ftq_wr && (gm_ftq_wr_fresh || !gm_ftq_valid_q)) begin
       gm_ftq_pred_taken_q <= gm_ftq_wr_rec[GM_FR_TAKEN_LSB+:2];
       gm_ftq_pred_exit_q  <= gm_ftq_wr_rec[GM_FR_EXIT_LSB+:GM_EXIT_W];
       gm_ftq_pred_next_q  <= gm_ftq_wr_rec[GM_FR_NEXT_LSB+:GM_VA_W];

@@ -107,7 +107,7 @@ module gm_ftq_train (
   always @(*) begin
     gm_ftq_trn = {GM_TR_W{1'b0}};
     gm_ftq_trn[GM_TR_PC_LSB+:GM_VA_W] = gm_ftq_pc;
-    gm_ftq_trn[GM_TR_PDI_LSB+:GM_DINFO_W] = gm_ftq_pdi;
+    gm_ftq_trn[GM_TR_PDI_LSB+:GM_DINFO_W] = gm_ftq_pdi_valid ? gm_ftq_pdi : {GM_DINFO_W{1'b0}};
     gm_ftq_trn[GM_TR_PDIV_BIT] = gm_ftq_pdi_valid;
     gm_ftq_trn[GM_TR_DINFO_LSB+:GM_DINFO_W] = gm_ftq_dinfo;
     gm_ftq_trn[GM_TR_DSRC_LSB+:GM_DSRC_W] = gm_ftq_rec[GM_FR_DSRC_LSB+:GM_DSRC_W];
@@ -127,13 +127,15 @@ module gm_ftq_train (
     gm_ftq_trn[GM_TR_FTDI_LSB+:GM_DINFO_W] = gm_ftq_rec[GM_FR_FTDI_LSB+:GM_DINFO_W];
     gm_ftq_trn[GM_TR_FTDIV_BIT] = gm_ftq_rec[GM_FR_FTDIV_BIT];
     gm_ftq_trn[GM_TR_PREVV_BIT] = gm_ftq_prev_valid;
-    gm_ftq_trn[GM_TR_PREV_PC_LSB+:GM_VA_W] = gm_ftq_prev_pc;
-    gm_ftq_trn[GM_TR_PREV_EXIT_LSB+:GM_EXIT_W] = gm_ftq_prev_exit;
-    gm_ftq_trn[GM_TR_PREV_HIT_LSB+:2] = gm_ftq_prev_hit;
-    gm_ftq_trn[GM_TR_PREV_WAYS_LSB+:3] = gm_ftq_prev_ways;
-    gm_ftq_trn[GM_TR_PREV_BTBM_LSB+:GM_BTB_META_W] = gm_ftq_prev_btbm;
-    gm_ftq_trn[GM_TR_PREV_FTDI_LSB+:GM_DINFO_W] = gm_ftq_prev_ftdi;
-    gm_ftq_trn[GM_TR_PREV_FTDIV_BIT] = gm_ftq_prev_ftdiv;
+    if (gm_ftq_prev_valid) begin
+      gm_ftq_trn[GM_TR_PREV_PC_LSB+:GM_VA_W] = gm_ftq_prev_pc;
+      gm_ftq_trn[GM_TR_PREV_EXIT_LSB+:GM_EXIT_W] = gm_ftq_prev_exit;
+      gm_ftq_trn[GM_TR_PREV_HIT_LSB+:2] = gm_ftq_prev_hit;
+      gm_ftq_trn[GM_TR_PREV_WAYS_LSB+:3] = gm_ftq_prev_ways;
+      gm_ftq_trn[GM_TR_PREV_BTBM_LSB+:GM_BTB_META_W] = gm_ftq_prev_btbm;
+      gm_ftq_trn[GM_TR_PREV_FTDI_LSB+:GM_DINFO_W] = gm_ftq_prev_ftdi;
+      gm_ftq_trn[GM_TR_PREV_FTDIV_BIT] = gm_ftq_prev_ftdiv;
+    end
     gm_ftq_trn[GM_TR_CBPM_LSB+:GM_CBP_META_W] = gm_ftq_rec[GM_FR_CBPM_LSB+:GM_CBP_META_W];
     gm_ftq_trn[GM_TR_BTBM_LSB+:GM_BTB_META_W] = gm_ftq_rec[GM_FR_BTBM_LSB+:GM_BTB_META_W];
     gm_ftq_trn[GM_TR_IJPM_LSB+:GM_IJP_META_W] = gm_ftq_rec[GM_FR_IJPM_LSB+:GM_IJP_META_W];
