@@ -1122,6 +1122,31 @@ bool test_fault_block(Bench& bench) {
   return bench.errors == 0;
 }
 
+// A written fault block is never prefetched.
+bool test_fault_not_prefetched(Bench& bench) {
+  for (int i = 0; i < 5; ++i) {
+    Stim stim;
+    stim.adv = bench.room();
+    stim.ready = i == 0;
+    stim.pf_ready = false;
+    bench.reg_rec.set(layout("GM_FR_PC_LSB"), kVa, 0x30000 + 0x40 * i);
+    bench.reg_rec.set(layout("GM_FR_FAULT_BIT"), 1, i == 2);
+    bench.step(stim);
+  }
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 6; ++i) {
+    Stim stim;
+    stim.ready = false;
+    if (bench.dut->gm_ftq_pf_valid) lines.push_back(bench.dut->gm_ftq_pf_pc >> 6);
+    bench.step(stim);
+  }
+  bench.expect(lines.size() == 2, "requests around the fault block", lines.size(), 2);
+  for (uint64_t line : lines) {
+    bench.expect(line != (0x30000 + 0x80) >> 6, "fault block line", line, 0);
+  }
+  return bench.errors == 0;
+}
+
 bool run_random(Bench& bench, int cycles, bool with_resets) {
   bench.fault_percent = 2;
   for (int i = 0; i < cycles; ++i) {
@@ -1168,6 +1193,7 @@ int main(int argc, char** argv) {
       {"straddle_refetch", test_straddle_refetch, 4},
       {"register_fetch_once", test_register_fetch_once, 5},
       {"fault_block", test_fault_block, 6},
+      {"fault_not_prefetched", test_fault_not_prefetched, 7},
       {"random_1", test_random, 11},
       {"random_2", test_random, 12},
       {"random_resets", test_random_resets, 13},

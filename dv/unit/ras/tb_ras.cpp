@@ -136,7 +136,6 @@ struct Bench {
     tick();
     tick();
     dut->rst_n = 1;
-    tick();
     model.reset();
   }
 
@@ -306,6 +305,20 @@ bool test_flush_disable(Bench& bench, uint32_t) {
   return bench.errors == 0;
 }
 
+// reset in the middle of traffic, then a push in the first cycle after it
+bool test_reset_mid_traffic(Bench& bench, uint32_t) {
+  for (int i = 0; i < 5; ++i) bench.advance(i, kOpPush, 0x4000 + 0x10 * i);
+  bench.redirect(kRdrMispred, 2, kOpPop, 0, 5);
+  bench.reset();
+  bench.expect(!bench.dut->gm_ras_valid_p0, "empty after reset", bench.dut->gm_ras_valid_p0, 0);
+  bench.advance(0, kOpPush, 0x5550);
+  bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == 0x5550, "first push after reset",
+               bench.dut->gm_ras_top_p0, 0x5550);
+  bench.advance(1, kOpPop, 0);
+  bench.expect(!bench.dut->gm_ras_valid_p0, "pop back to empty", bench.dut->gm_ras_valid_p0, 0);
+  return bench.errors == 0;
+}
+
 bool test_random(Bench& bench, uint32_t seed) {
   std::mt19937 rng(seed);
   auto chance = [&](int percent) { return int(rng() % 100) < percent; };
@@ -360,6 +373,7 @@ int main(int argc, char** argv) {
   const Case cases[] = {
       {"overflow_wrap", test_overflow_wrap, 0}, {"underflow", test_underflow, 0},
       {"repair", test_repair, 0},               {"flush_disable", test_flush_disable, 0},
+      {"reset_mid_traffic", test_reset_mid_traffic, 0},
       {"random_1", test_random, 1},             {"random_2", test_random, 2},
       {"random_3", test_random, 3},
   };
