@@ -140,6 +140,8 @@ module gm_ftq (
   localparam integer FTQ_LINE_W = GM_VA_W - 6;
   localparam integer FTQ_PF_LINES = 4;
   localparam integer FTQ_DIST_W = FTQ_IDX_W + 1;
+  localparam integer FTQ_ROOM_LIMIT = FTQ_ENTRIES - 2;
+  localparam [FTQ_DIST_W-1:0] FTQ_ROOM_MAX = FTQ_ROOM_LIMIT[FTQ_DIST_W-1:0];
 
   // entry state buses
   wire [FTQ_ENTRIES-1:0] gm_ftq_ent_valid;
@@ -191,7 +193,6 @@ module gm_ftq (
   reg [GM_BTB_META_W-1:0] gm_ftq_prev_btbm_q;
   reg [GM_DINFO_W-1:0] gm_ftq_prev_ftdi_q;
   reg gm_ftq_prev_ftdiv_q;
-
 
   wire gm_ftq_wr_fresh;
   wire gm_ftq_rdr_free;
@@ -259,7 +260,7 @@ module gm_ftq (
   assign gm_ftq_used_raw = gm_iag_alloc_idx - gm_ftq_head_q;
   assign gm_ftq_full = (gm_ftq_used_raw == {FTQ_IDX_W{1'b0}}) && gm_ftq_ent_valid[gm_ftq_head_q];
   assign gm_ftq_used = {gm_ftq_full, gm_ftq_used_raw};
-  assign gm_ftq_room_p0 = (gm_ftq_used <= FTQ_ENTRIES[FTQ_DIST_W-1:0] - {{(FTQ_DIST_W - 2) {1'b0}}, 2'd2});
+  assign gm_ftq_room_p0 = (gm_ftq_used <= FTQ_ROOM_MAX);
   assign gm_ftq_head_idx = gm_ftq_head_q;
 
   // fetch source
@@ -317,7 +318,8 @@ module gm_ftq (
   assign gm_ftq_p_fault = gm_ftq_p_rec[GM_FR_FAULT_BIT];
   assign gm_ftq_p_cand = !gm_ftq_p_behind && (gm_ftq_pdist_q < gm_ftq_used)
       && gm_ftq_ent_valid[gm_ftq_pptr_q];
-  // with no request since the last redirect, the block right after the fetch point is compared with the fetch
+  // Nothing has been requested yet after a redirect, so the block right after the fetch point is
+  // compared with the block being fetched.
   assign gm_ftq_p_same = gm_ftq_pf_last_valid_q ? (gm_ftq_p_line == gm_ftq_pf_last_line_q) :
       (gm_ftq_fetch_valid_f0 && (gm_ftq_pdist_q == gm_ftq_fdist_q + 1'b1)
       && (gm_ftq_p_line == gm_ftq_fetch_pc_f0[GM_VA_W-1:6]));
@@ -345,7 +347,7 @@ module gm_ftq (
       // restart just past the fetch point, taking its line as already requested
       gm_ftq_pptr_q <= gm_ftq_fptr_next + 1'b1;
       gm_ftq_pdist_q <= gm_ftq_fdist_next + 1'b1;
-      gm_ftq_pf_lines_q <= gm_ftq_pf_lines_q - {2'd0, gm_ftq_f_pass_mark};
+      gm_ftq_pf_lines_q <= 3'd0;
       gm_ftq_pf_last_valid_q <= gm_ftq_fetch_valid_f0;
       gm_ftq_pf_last_line_q <= gm_ftq_fetch_pc_f0[GM_VA_W-1:6];
     end else begin
