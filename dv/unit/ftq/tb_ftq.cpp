@@ -156,6 +156,11 @@ class Bench {
   int trn_seen = 0;
   int redirects = 0;
   int bypass_hits = 0;
+  int serials = 0;
+  int refetches = 0;
+  int full_redirects = 0;
+  int fault_fetches = 0;
+  bool trace = std::getenv("GM_TRACE") != nullptr;
 
   explicit Bench(uint64_t seed) : context(new VerilatedContext), dut(new Vgm_ftq(context.get())), rng(seed) {
     context->fatalOnError(false);
@@ -540,7 +545,7 @@ class Bench {
     // compare fetch, room, head and read ports
     Fetch fetch = expected_fetch();
     expect(dut->gm_ftq_fetch_valid_f0 == fetch.valid, "fetch valid", dut->gm_ftq_fetch_valid_f0, fetch.valid);
-    if (getenv("GM_TRACE")) {
+    if (trace) {
       std::printf("%llu fetch %d %llx pf %d %llx fcount %d used %d\n", (unsigned long long)cycle,
                   dut->gm_ftq_fetch_valid_f0, (unsigned long long)dut->gm_ftq_fetch_pc_f0, dut->gm_ftq_pf_valid,
                   (unsigned long long)dut->gm_ftq_pf_pc, fcount, used());
@@ -561,6 +566,7 @@ class Bench {
     // model: fetch handshake
     bool fire = fetch.valid && stim.ready && !stim.rdr;
     if (fire) {
+      if (fetch.fault) ++fault_fetches;
       ent[fetch.idx].fetched = true;
       fidx = wrap(fidx + 1);
       ++fcount;
@@ -638,6 +644,9 @@ class Bench {
     // model: redirect
     if (stim.rdr) {
       ++redirects;
+      if (ser_commit) ++serials;
+      if (stim.rdr_kind == kRdrRefetch) ++refetches;
+      if (stim.rdr_kind != kRdrRefetch && used() == rdr_pos + 1 && used() == FTQ_N) ++full_redirects;
       for (auto& entry : ent) entry.fetched = false;
       pf_issued.clear();
       pf_last_valid = false;
@@ -804,6 +813,8 @@ class Bench {
 
     if (chance(redirect_percent) && committable > 0) {
       int pos = presented + rand_int(committable);
+      // with commit stalled, aim at the newest fetched block to run the queue out of entries
+      if (commit_percent == 0 && chance(50)) pos = fcount - 1;
       int m = order[pos];
       stim.rdr = true;
       stim.rdr_m = m;
@@ -1167,6 +1178,12 @@ bool run_random(Bench& bench, int cycles, bool with_resets) {
   bench.expect(bench.trn_seen > cycles / 10, "commit progress", bench.trn_seen, cycles / 10);
   bench.expect(bench.pf_fires > 0, "prefetches issued", bench.pf_fires, 1);
   bench.expect(bench.bypass_hits > 0, "resolve and commit in one cycle", bench.bypass_hits, 1);
+  bench.expect(bench.serials > 0 && bench.refetches > 0 && bench.fault_fetches > 0, "redirect kinds",
+               bench.serials, 1);
+  std::printf("  %s: %d fetches, %d prefetches, %d training records, %d redirects (%d serializing, %d refetch, "
+              "%d newest with no free entry), %d fault packets\n",
+              bench.test.c_str(), bench.fires, bench.pf_fires, bench.trn_seen, bench.redirects, bench.serials,
+              bench.refetches, bench.full_redirects, bench.fault_fetches);
   return bench.errors == 0;
 }
 
