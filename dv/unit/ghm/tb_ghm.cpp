@@ -1,0 +1,756 @@
+// Unit testbench for gm_ghm. The reference model below keeps the history as a plain bit
+// list and computes every fold from it directly, and keeps the training queue as a list of
+// records with one pending flag per table.
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgm_ghm.h"
+#include "Vgm_ghm___024root.h"
+#include "verilated.h"
+
+namespace {
+
+using Root = Vgm_ghm___024root;
+
+// shared definitions
+constexpr int kTrW = Root::gm_ghm__DOT__GM_TR_W;
+constexpr int kFoldIdxW = Root::gm_ghm__DOT__GM_FOLD_IDX_W;
+constexpr int kFoldTag1W = Root::gm_ghm__DOT__GM_FOLD_TAG1_W;
+constexpr int kFoldTag2W = Root::gm_ghm__DOT__GM_FOLD_TAG2_W;
+constexpr int kFoldW = kFoldIdxW + kFoldTag1W + kFoldTag2W;
+constexpr int kPathW = Root::gm_ghm__DOT__GM_PATH_W;
+constexpr int kFtqEntries = Root::gm_ghm__DOT__FTQ_ENTRIES;
+constexpr int kTrWords = (kTrW + 31) / 32;
+constexpr int kTables = 4;
+constexpr int kQueueDepth = 16;
+constexpr int kHistLength[4] = {8, 32, 128, 512};
+
+// redirect kinds and flush bits
+constexpr int kRdrSerial = 0;
+constexpr int kRdrMispred = 1;
+constexpr int kRdrRefetch = 2;
+constexpr int kRdrMisfetch = 3;
+constexpr int kFlBim = 0;
+constexpr int kFlTage = 1;
+constexpr int kFlBtb = 2;
+constexpr int kFlIjp = 3;
+constexpr int kFlRas = 4;
+constexpr int kFlDip = 5;
+constexpr int kFlHist = 8;
+
+// slot-1 contents of a block
+constexpr int kSlotNone = 0;
+constexpr int kSlotCond = 1;
+constexpr int kSlotOther = 2;
+
+struct Rng {
+  std::mt19937_64 gen;
+  explicit Rng(uint64_t seed) : gen(seed) {}
+  uint64_t bits() { return gen(); }
+  uint64_t below(uint64_t n) { return n ? gen() % n : 0; }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(gen) < p; }
+};
+
+bool get_bit(const uint32_t* words, int bit) { return (words[bit / 32] >> (bit % 32)) & 1u; }
+
+void set_bit(uint32_t* words, int bit, bool value) {
+  if (value) {
+    words[bit / 32] |= 1u << (bit % 32);
+  } else {
+    words[bit / 32] &= ~(1u << (bit % 32));
+  }
+}
+
+uint64_t get_field(const uint32_t* words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    value |= static_cast<uint64_t>(get_bit(words, lsb + i)) << i;
+  }
+  return value;
+}
+
+// history reference
+struct History {
+  std::vector<uint8_t> bits;  // oldest first
+  uint32_t count = 0;
+  uint32_t path = 0;
+
+  void clear() {
+    bits.clear();
+    count = 0;
+    path = 0;
+  }
+
+  void insert(int bit) {
+    bits.push_back(static_cast<uint8_t>(bit & 1));
+    if (bits.size() > 4096) {
+      bits.erase(bits.begin(), bits.begin() + 2048);
+    }
+    if (count != 0xffffffffu) {
+      ++count;
+    }
+  }
+
+  int age(size_t i) const { return i < bits.size() ? bits[bits.size() - 1 - i] : 0; }
+
+  uint64_t fold(int length, int width) const {
+    uint64_t value = 0;
+    for (int i = 0; i < length; ++i) {
+      if (age(i)) {
+        value ^= 1ull << (i % width);
+      }
+    }
+    return value;
+  }
+
+  uint64_t newest() const {
+    uint64_t value = 0;
+    for (int i = 0; i < 64; ++i) {
+      value |= static_cast<uint64_t>(age(i)) << i;
+    }
+    return value;
+  }
+
+  void shift_path(uint64_t pc) {
+    uint32_t bits_in = static_cast<uint32_t>(((pc >> 4) ^ (pc >> 1)) & 3u);
+    path = ((path << 2) | bits_in) & ((1u << kPathW) - 1u);
+  }
+};
+
+struct Block {
+  bool slot0 = false;   // conditional branch in slot 0
+  bool taken0 = false;  // its outcome on this path
+  int slot1 = kSlotNone;
+  bool taken1 = false;
+  uint64_t pc = 0;
+};
+
+std::vector<int> block_bits(const Block& block) {
+  std::vector<int> bits;
+  if (block.slot0) {
+    bits.push_back(block.taken0);
+    if (block.taken0) {
+      return bits;
+    }
+  }
+  if (block.slot1 == kSlotCond) {
+    bits.push_back(block.taken1);
+  }
+  return bits;
+}
+
+Block random_block(Rng& rng, uint64_t pc) {
+  Block block;
+  block.pc = pc;
+  block.slot0 = rng.chance(0.5);
+  block.taken0 = rng.chance(0.4);
+  int pick = static_cast<int>(rng.below(3));
+  block.slot1 = pick;
+  block.taken1 = rng.chance(0.5);
+  return block;
+}
+
+struct Entry {
+  History before;
+  uint32_t path_after = 0;
+  Block block;
+};
+
+struct Record {
+  uint64_t id;
+  std::vector<uint32_t> data;
+  unsigned pending;  // one bit per table
+};
+
+struct Knobs {
+  const char* name;
+  uint64_t cycles;
+  double adv;
+  double redirect;
+  double back_to_back;
+  double clear;
+  double enqueue;
+  double both_lanes;
+  double ready[kTables];
+  double flush;
+  double policy;
+  double reset;
+  bool slow_phases;
+};
+
+const Knobs kScenarios[] = {
+    {"hist_basic", 20000, 0.8, 0.0, 0.0, 0.0, 0.3, 0.3, {0.9, 0.9, 0.9, 0.9}, 0.0, 0.0, 0.0, false},
+    {"hist_redirect", 30000, 0.75, 0.08, 0.3, 0.0, 0.4, 0.4, {0.8, 0.7, 0.9, 0.6}, 0.0, 0.0, 0.0,
+     false},
+    {"hist_clear", 30000, 0.7, 0.06, 0.2, 0.004, 0.4, 0.4, {0.8, 0.7, 0.9, 0.6}, 0.0, 0.0, 0.0,
+     false},
+    {"queue_flow", 30000, 0.6, 0.03, 0.1, 0.0, 0.4, 0.3, {0.95, 0.9, 0.95, 0.85}, 0.0, 0.0, 0.0,
+     false},
+    {"queue_full", 30000, 0.6, 0.03, 0.1, 0.0, 0.9, 0.8, {0.2, 0.1, 0.3, 0.05}, 0.0, 0.0, 0.0,
+     true},
+    {"queue_flush", 30000, 0.6, 0.03, 0.1, 0.001, 0.8, 0.6, {0.3, 0.2, 0.4, 0.1}, 0.01, 0.005,
+     0.0, true},
+    {"mixed_reset", 40000, 0.7, 0.05, 0.2, 0.002, 0.7, 0.6, {0.4, 0.3, 0.5, 0.2}, 0.005, 0.002,
+     0.0004, true},
+};
+
+class Bench {
+ public:
+  Bench(const Knobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+    dut_ = std::make_unique<Vgm_ghm>(context_.get());
+    entries_.resize(kFtqEntries);
+  }
+
+  int run();
+
+ private:
+  void drive_idle();
+  void reset_model();
+  void apply_reset(int cycles);
+  void check_history();
+  void check_queue(const bool discard[kTables]);
+  void fail(const char* what, uint64_t expected, uint64_t seen);
+  void tick();
+  int pick_slot_for_mispredict(const Block& block);
+
+  const Knobs& knobs_;
+  Rng rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vgm_ghm> dut_;
+  uint64_t cycle_ = 0;
+  uint64_t errors_ = 0;
+
+  // history side
+  History hist_;
+  std::vector<Entry> entries_;
+  std::deque<int> live_;
+  int alloc_ = 0;
+  bool fix_pending_ = false;
+  History fix_result_;
+  int hold_ = 0;
+
+  // queue side
+  std::deque<Record> queue_;
+  uint64_t next_id_ = 1;
+  uint64_t drops_ = 0;
+  uint64_t pulses_ = 0;
+  int policy_ = 0;
+  int policy_prev_ = 0;
+
+  // statistics
+  uint64_t stat_adv_ = 0;
+  uint64_t stat_repair_ = 0;
+  uint64_t stat_slot1_ = 0;
+  uint64_t stat_clear_ = 0;
+  uint64_t stat_taken_ = 0;
+  uint64_t stat_discard_ = 0;
+  uint64_t stat_resets_ = 0;
+};
+
+void Bench::fail(const char* what, uint64_t expected, uint64_t seen) {
+  ++errors_;
+  if (errors_ <= 10) {
+    std::printf("  cycle %" PRIu64 ": %s expected 0x%" PRIx64 " seen 0x%" PRIx64 "\n", cycle_, what,
+                expected, seen);
+  }
+}
+
+void Bench::tick() {
+  context_->timeInc(1);
+  dut_->clk = 1;
+  dut_->eval();
+  context_->timeInc(1);
+  dut_->clk = 0;
+  dut_->eval();
+  ++cycle_;
+}
+
+void Bench::drive_idle() {
+  dut_->gm_iag_adv_p0 = 0;
+  dut_->gm_iag_valid_p0 = 0;
+  dut_->gm_iag_rdr_valid = 0;
+  dut_->gm_ftq_trn_valid = 0;
+  dut_->gm_cfg_flush = 0;
+}
+
+void Bench::reset_model() {
+  hist_.clear();
+  live_.clear();
+  fix_pending_ = false;
+  hold_ = 0;
+  queue_.clear();
+  drops_ = 0;
+  pulses_ = 0;
+  policy_prev_ = 0;
+}
+
+void Bench::apply_reset(int cycles) {
+  dut_->rst_n = 0;
+  dut_->eval();
+  for (int i = 0; i < cycles; ++i) {
+    // random traffic on the inputs must be ignored in reset
+    dut_->gm_iag_adv_p0 = rng_.below(2);
+    dut_->gm_iag_valid_p0 = 1;
+    dut_->gm_iag_hist_cnt_p0 = rng_.below(3);
+    dut_->gm_iag_hist_bits_p0 = rng_.below(4);
+    dut_->gm_ftq_trn_valid = rng_.below(4);
+    dut_->gm_iag_rdr_valid = rng_.below(2);
+    dut_->eval();
+    if (dut_->gm_ghm_trn_cbp_valid || dut_->gm_ghm_trn_btb_valid ||
+        dut_->gm_ghm_trn_ijp_valid || dut_->gm_ghm_trn_dip_valid ||
+        dut_->gm_ghm_trn_urgent || dut_->gm_ghm_trn_drop) {
+      fail("training port active in reset", 0, 1);
+    }
+    tick();
+  }
+  dut_->rst_n = 1;
+  reset_model();
+  ++stat_resets_;
+}
+
+void Bench::check_history() {
+  Root* root = dut_->rootp;
+  const uint32_t* fold = dut_->gm_ghm_fold.data();
+  for (int t = 0; t < 4; ++t) {
+    int lsb = t * kFoldW;
+    static const char* names[3] = {"fold idx", "fold tag1", "fold tag2"};
+    int widths[3] = {kFoldIdxW, kFoldTag1W, kFoldTag2W};
+    int offset = 0;
+    for (int f = 0; f < 3; ++f) {
+      uint64_t expected = hist_.fold(kHistLength[t], widths[f]);
+      uint64_t seen = get_field(fold, lsb + offset, widths[f]);
+      if (expected != seen) {
+        char what[64];
+        std::snprintf(what, sizeof what, "table %d %s", t, names[f]);
+        fail(what, expected, seen);
+      }
+      offset += widths[f];
+    }
+  }
+  if (dut_->gm_ghm_path != hist_.path) {
+    fail("path", hist_.path, dut_->gm_ghm_path);
+  }
+  if (root->gm_ghm__DOT__gm_ghm_obs_hist != hist_.newest()) {
+    fail("newest bits", hist_.newest(), root->gm_ghm__DOT__gm_ghm_obs_hist);
+  }
+  if (root->gm_ghm__DOT__gm_ghm_obs_count != hist_.count) {
+    fail("bit count", hist_.count, root->gm_ghm__DOT__gm_ghm_obs_count);
+  }
+}
+
+void Bench::check_queue(const bool discard[kTables]) {
+  const uint8_t valid[kTables] = {dut_->gm_ghm_trn_cbp_valid, dut_->gm_ghm_trn_btb_valid,
+                                  dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid};
+  const uint32_t* rec[kTables] = {dut_->gm_ghm_trn_cbp_rec.data(), dut_->gm_ghm_trn_btb_rec.data(),
+                                  dut_->gm_ghm_trn_ijp_rec.data(), dut_->gm_ghm_trn_dip_rec.data()};
+  bool urgent = queue_.size() > kQueueDepth / 2;
+  if (dut_->gm_ghm_trn_urgent != urgent) {
+    fail("urgent", urgent, dut_->gm_ghm_trn_urgent);
+  }
+  for (int t = 0; t < kTables; ++t) {
+    const Record* front = nullptr;
+    for (const Record& record : queue_) {
+      if (record.pending & (1u << t)) {
+        front = &record;
+        break;
+      }
+    }
+    bool expected_valid = front && !discard[t];
+    if (valid[t] != expected_valid) {
+      char what[64];
+      std::snprintf(what, sizeof what, "table %d valid (next record %" PRIu64 ")", t,
+                    front ? front->id : 0);
+      fail(what, expected_valid, valid[t]);
+      continue;
+    }
+    if (expected_valid && std::memcmp(front->data.data(), rec[t], kTrWords * 4) != 0) {
+      char what[64];
+      std::snprintf(what, sizeof what, "table %d record id", t);
+      fail(what, front->id, get_field(rec[t], 0, 32));
+    }
+  }
+}
+
+int Bench::pick_slot_for_mispredict(const Block& block) {
+  bool slot0 = block.slot0;
+  bool slot1 = block.slot1 != kSlotNone && (!block.slot0 || !block.taken0);
+  if (slot0 && slot1) {
+    return static_cast<int>(rng_.below(2));
+  }
+  if (slot0) {
+    return 0;
+  }
+  if (slot1) {
+    return 1;
+  }
+  return -1;
+}
+
+int Bench::run() {
+  // start with reset released so that asserting it is an edge, as at power-up
+  dut_->clk = 0;
+  dut_->rst_n = 1;
+  drive_idle();
+  dut_->gm_cfg_policy = 0;
+  dut_->eval();
+  context_->timeInc(1);
+  apply_reset(3);
+
+  double ready[kTables];
+  for (int t = 0; t < kTables; ++t) {
+    ready[t] = knobs_.ready[t];
+  }
+  double enqueue = knobs_.enqueue;
+  uint64_t drain_from = knobs_.cycles > 400 ? knobs_.cycles - 400 : 0;
+
+  // the run ends once the queue has drained and every drop has been pulsed
+  uint64_t limit = knobs_.cycles + 70000;
+  while (cycle_ < knobs_.cycles ||
+         (cycle_ < limit && (!queue_.empty() || pulses_ != drops_ || fix_pending_))) {
+    bool draining = cycle_ >= drain_from;
+
+    // slow and fast phases for the tables
+    if (knobs_.slow_phases && cycle_ % 1500 == 0) {
+      int slow = static_cast<int>(rng_.below(kTables + 2));
+      for (int t = 0; t < kTables; ++t) {
+        ready[t] = t == slow ? 0.02 : knobs_.ready[t];
+      }
+      enqueue = rng_.chance(0.2) ? 1.0 : knobs_.enqueue;
+    }
+    if (draining) {
+      for (int t = 0; t < kTables; ++t) {
+        ready[t] = 1.0;
+      }
+      enqueue = 0.0;
+    }
+
+    if (!draining && rng_.chance(knobs_.reset)) {
+      apply_reset(1 + static_cast<int>(rng_.below(3)));
+      continue;
+    }
+
+    // prediction side inputs
+    dut_->gm_iag_rdr_valid = 0;
+    dut_->gm_iag_rdr_kind = rng_.below(4);
+    dut_->gm_iag_rdr_ftq_idx = rng_.below(kFtqEntries);
+    dut_->gm_iag_rdr_slot = rng_.below(2);
+    dut_->gm_iag_rdr_offset = rng_.below(16);
+    dut_->gm_iag_rdr_cold = rng_.below(2);
+    dut_->gm_iag_rdr_hist_cnt = rng_.below(3);
+    dut_->gm_iag_rdr_hist_bits = rng_.below(4);
+    dut_->gm_iag_adv_p0 = 0;
+    dut_->gm_iag_valid_p0 = rng_.below(2);
+    dut_->gm_iag_pc_p0 = rng_.bits() & 0x00fffffffffffffeull;
+    dut_->gm_iag_ftq_idx_p0 = alloc_;
+    dut_->gm_iag_hist_cnt_p0 = rng_.below(4);
+    dut_->gm_iag_hist_bits_p0 = rng_.below(4);
+    uint32_t flush = 0;
+
+    bool repair = false;
+    bool clear = !draining && rng_.chance(knobs_.clear);
+    bool redirect_ok = hold_ == 0 || (hold_ == 1 && rng_.chance(knobs_.back_to_back));
+    bool redirect = !draining && !live_.empty() && redirect_ok && rng_.chance(knobs_.redirect);
+    History repair_result;
+    bool advance = false;
+    Block advance_block;
+
+    if (redirect) {
+      int pick = static_cast<int>(rng_.below(live_.size()));
+      int m = live_[pick];
+      Entry& entry = entries_[m];
+      int kind_roll = static_cast<int>(rng_.below(100));
+      int kind = kind_roll < 50 ? kRdrMispred : kind_roll < 65 ? kRdrMisfetch
+                                              : kind_roll < 75 ? kRdrSerial
+                                                               : kRdrRefetch;
+      int slot = 0;
+      std::vector<int> bits;
+      if (kind == kRdrMispred) {
+        slot = pick_slot_for_mispredict(entry.block);
+        if (slot < 0) {
+          kind = kRdrMisfetch;
+        }
+      }
+      Block corrected = entry.block;
+      if (kind == kRdrMispred && slot == 0) {
+        corrected.taken0 = !entry.block.taken0;
+        if (!corrected.taken0 && corrected.slot1 == kSlotCond) {
+          corrected.taken1 = rng_.chance(0.5);
+        }
+        bits = block_bits(corrected);
+      } else if (kind == kRdrMispred) {
+        if (corrected.slot1 == kSlotCond) {
+          corrected.taken1 = !entry.block.taken1;
+          bits.push_back(corrected.taken1);
+        }
+      } else if (kind == kRdrMisfetch || kind == kRdrSerial) {
+        corrected = random_block(rng_, entry.block.pc);
+        bits = block_bits(corrected);
+      }
+
+      dut_->gm_iag_rdr_valid = 1;
+      dut_->gm_iag_rdr_kind = kind;
+      dut_->gm_iag_rdr_ftq_idx = m;
+      if (kind != kRdrSerial && kind != kRdrRefetch) {
+        dut_->gm_iag_rdr_slot = slot;
+      }
+      if (kind != kRdrRefetch) {
+        unsigned packed = 0;
+        for (size_t i = 0; i < bits.size(); ++i) {
+          packed |= static_cast<unsigned>(bits[i]) << i;
+        }
+        dut_->gm_iag_rdr_hist_cnt = static_cast<uint8_t>(bits.size());
+        dut_->gm_iag_rdr_hist_bits = packed;
+
+        // a serializing redirect may carry the history flush of an owner change
+        if (kind == kRdrSerial && rng_.chance(0.3)) {
+          clear = true;
+        }
+        repair = !clear;
+        if (repair) {
+          repair_result = entry.before;
+          repair_result.path = entry.path_after;
+          if (kind == kRdrMispred && slot == 1 && entry.block.slot0) {
+            repair_result.insert(entry.block.taken0);
+            ++stat_slot1_;
+          }
+          for (int bit : bits) {
+            repair_result.insert(bit);
+          }
+          entry.block = corrected;
+          while (!live_.empty() && live_.back() != m) {
+            live_.pop_back();
+          }
+          alloc_ = (m + 1) % kFtqEntries;
+          ++stat_repair_;
+        }
+      }
+    }
+
+    if (clear) {
+      flush |= 1u << kFlHist;
+      live_.clear();
+    }
+
+    // a block may advance outside the repair window
+    if (!repair && !clear && hold_ == 0 && rng_.chance(knobs_.adv)) {
+      advance = true;
+      advance_block = random_block(rng_, rng_.bits() & 0x00fffffffffffffeull);
+      std::vector<int> bits = block_bits(advance_block);
+      unsigned packed = 0;
+      for (size_t i = 0; i < bits.size(); ++i) {
+        packed |= static_cast<unsigned>(bits[i]) << i;
+      }
+      dut_->gm_iag_adv_p0 = 1;
+      dut_->gm_iag_valid_p0 = 1;
+      dut_->gm_iag_pc_p0 = advance_block.pc;
+      dut_->gm_iag_ftq_idx_p0 = alloc_;
+      dut_->gm_iag_hist_cnt_p0 = static_cast<uint8_t>(bits.size());
+      dut_->gm_iag_hist_bits_p0 = packed;
+    }
+
+    // training side inputs
+    bool discard[kTables] = {false, false, false, false};
+    if (!draining && rng_.chance(knobs_.flush)) {
+      static const int structures[5] = {kFlBim, kFlTage, kFlBtb, kFlIjp, kFlDip};
+      flush |= 1u << structures[rng_.below(5)];
+      if (rng_.chance(0.3)) {
+        flush |= 1u << structures[rng_.below(5)];
+      }
+    }
+    if (!draining && rng_.chance(0.01)) {
+      flush |= 1u << kFlRas;
+    }
+    if (!draining && rng_.chance(knobs_.policy)) {
+      policy_ ^= 1;
+    }
+    dut_->gm_cfg_policy = policy_;
+    dut_->gm_cfg_flush = flush;
+    bool policy_change = policy_ != policy_prev_;
+    discard[0] = (flush >> kFlBim & 1) || (flush >> kFlTage & 1) || policy_change;
+    discard[1] = (flush >> kFlBtb & 1) || policy_change;
+    discard[2] = flush >> kFlIjp & 1;
+    discard[3] = (flush >> kFlDip & 1) || policy_change;
+
+    unsigned lanes = 0;
+    if (rng_.chance(enqueue)) {
+      lanes = rng_.chance(knobs_.both_lanes) ? 3u : (rng_.chance(0.8) ? 1u : 2u);
+    }
+    std::vector<uint32_t> lane_data[2];
+    VlWide<(2 * kTrW + 31) / 32>& port = dut_->gm_ftq_trn_rec;
+    for (int w = 0; w < (2 * kTrW + 31) / 32; ++w) {
+      port[w] = static_cast<uint32_t>(rng_.bits());
+    }
+    uint64_t lane_id[2] = {0, 0};
+    for (int lane = 0; lane < 2; ++lane) {
+      lane_data[lane].assign(kTrWords, 0);
+      if (!(lanes >> lane & 1)) {
+        continue;
+      }
+      lane_id[lane] = next_id_++;
+      for (int b = 0; b < kTrW; ++b) {
+        bool value = b < 32 ? ((lane_id[lane] >> b) & 1) : (rng_.bits() & 1);
+        set_bit(lane_data[lane].data(), b, value);
+        set_bit(port.data(), lane * kTrW + b, value);
+      }
+    }
+    dut_->gm_ftq_trn_valid = lanes;
+
+    bool ready_now[kTables];
+    for (int t = 0; t < kTables; ++t) {
+      ready_now[t] = rng_.chance(ready[t]);
+    }
+    dut_->gm_cbp_trn_ready = ready_now[0];
+    dut_->gm_btb_trn_ready = ready_now[1];
+    dut_->gm_ijp_trn_ready = ready_now[2];
+    dut_->gm_dip_trn_ready = ready_now[3];
+
+    dut_->eval();
+    check_history();
+    check_queue(discard);
+    uint8_t valid_seen[kTables] = {dut_->gm_ghm_trn_cbp_valid, dut_->gm_ghm_trn_btb_valid,
+                                   dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid};
+    if (dut_->gm_ghm_trn_drop) {
+      ++pulses_;
+      if (pulses_ > drops_) {
+        fail("drop pulses ahead of drops", drops_, pulses_);
+      }
+    }
+
+    tick();
+
+    // history model at the edge
+    if (clear) {
+      hist_.clear();
+      fix_pending_ = false;
+      ++stat_clear_;
+    } else {
+      if (fix_pending_) {
+        hist_ = fix_result_;
+        fix_pending_ = false;
+      }
+      if (repair) {
+        fix_pending_ = true;
+        fix_result_ = repair_result;
+      }
+      if (advance) {
+        Entry& entry = entries_[alloc_];
+        entry.before = hist_;
+        entry.block = advance_block;
+        hist_.shift_path(advance_block.pc);
+        entry.path_after = hist_.path;
+        for (int bit : block_bits(advance_block)) {
+          hist_.insert(bit);
+        }
+        live_.push_back(alloc_);
+        alloc_ = (alloc_ + 1) % kFtqEntries;
+        while (static_cast<int>(live_.size()) > kFtqEntries - 2) {
+          live_.pop_front();
+        }
+        ++stat_adv_;
+      }
+    }
+    if (repair) {
+      hold_ = 1;
+    } else if (hold_ > 0) {
+      --hold_;
+    }
+
+    // queue model at the edge
+    for (int t = 0; t < kTables; ++t) {
+      if (valid_seen[t] && ready_now[t] && !discard[t]) {
+        for (Record& record : queue_) {
+          if (record.pending & (1u << t)) {
+            record.pending &= ~(1u << t);
+            break;
+          }
+        }
+        ++stat_taken_;
+      }
+    }
+    size_t room = kQueueDepth - queue_.size();
+    for (int lane = 0; lane < 2; ++lane) {
+      if (!(lanes >> lane & 1)) {
+        continue;
+      }
+      if (room > 0) {
+        queue_.push_back(Record{lane_id[lane], lane_data[lane], 0xfu});
+        --room;
+      } else {
+        ++drops_;
+      }
+    }
+    for (int t = 0; t < kTables; ++t) {
+      if (discard[t]) {
+        for (Record& record : queue_) {
+          record.pending &= ~(1u << t);
+        }
+        ++stat_discard_;
+      }
+    }
+    while (!queue_.empty() && queue_.front().pending == 0) {
+      queue_.pop_front();
+    }
+    policy_prev_ = policy_;
+
+    if (errors_ > 50) {
+      break;
+    }
+  }
+
+  // drop pulses are paid out after the drops, so all of them are in once the queue drains
+  if (pulses_ != drops_) {
+    fail("drop pulses after drain", drops_, pulses_);
+  }
+  if (!queue_.empty()) {
+    fail("records left after drain", 0, queue_.size());
+  }
+
+  std::printf("  cycles %" PRIu64 " advances %" PRIu64 " repairs %" PRIu64 " slot1 %" PRIu64
+              " clears %" PRIu64 " handed %" PRIu64 " discards %" PRIu64 " drops %" PRIu64
+              " resets %" PRIu64 "\n",
+              cycle_, stat_adv_, stat_repair_, stat_slot1_, stat_clear_, stat_taken_,
+              stat_discard_, drops_, stat_resets_);
+  dut_->final();
+  return errors_ == 0 ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string scenario = "hist_basic";
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strcmp(argv[i], "--scenario") && i + 1 < argc) {
+      scenario = argv[++i];
+    } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
+      seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (!std::strcmp(argv[i], "--list")) {
+      for (const Knobs& knobs : kScenarios) {
+        std::printf("%s\n", knobs.name);
+      }
+      return 0;
+    }
+  }
+  for (const Knobs& knobs : kScenarios) {
+    if (scenario == knobs.name) {
+      std::printf("%s seed %" PRIu64 " ftq %d\n", knobs.name, seed, kFtqEntries);
+      Bench bench(knobs, seed);
+      int result = bench.run();
+      std::printf("%s %s\n", result == 0 ? "PASS" : "FAIL", knobs.name);
+      return result;
+    }
+  }
+  std::printf("FAIL unknown scenario %s\n", scenario.c_str());
+  return 1;
+}

@@ -1,0 +1,348 @@
+module gm_ghm_hist (
+    clk,
+    rst_n,
+    gm_iag_adv_p0,
+    gm_iag_valid_p0,
+    gm_ghm_path_bits_p0,
+    gm_iag_ftq_idx_p0,
+    gm_iag_hist_cnt_p0,
+    gm_iag_hist_bits_p0,
+    gm_iag_rdr_valid,
+    gm_iag_rdr_kind,
+    gm_iag_rdr_ftq_idx,
+    gm_iag_rdr_slot,
+    gm_iag_rdr_hist_cnt,
+    gm_iag_rdr_hist_bits,
+    gm_ghm_clear,
+    gm_ghm_fold,
+    gm_ghm_path,
+    gm_ghm_obs_hist,
+    gm_ghm_obs_count
+);
+
+  `include "gm_defs.vh"
+
+  parameter integer FTQ_ENTRIES = 32;
+  parameter integer FTQ_IDX_W = 5;
+
+  localparam integer OBS_W = 64;
+  localparam integer COUNT_W = 32;
+
+  input clk;
+  input rst_n;
+  input gm_iag_adv_p0;
+  input gm_iag_valid_p0;
+  input [1:0] gm_ghm_path_bits_p0;
+  input [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
+  input [1:0] gm_iag_hist_cnt_p0;
+  input [1:0] gm_iag_hist_bits_p0;
+  input gm_iag_rdr_valid;
+  input [GM_RDR_W-1:0] gm_iag_rdr_kind;
+  input [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx;
+  input gm_iag_rdr_slot;
+  input [1:0] gm_iag_rdr_hist_cnt;
+  input [1:0] gm_iag_rdr_hist_bits;
+  input gm_ghm_clear;
+  output [GM_FOLDS_W-1:0] gm_ghm_fold;
+  output [GM_PATH_W-1:0] gm_ghm_path;
+  output [OBS_W-1:0] gm_ghm_obs_hist;
+  output [COUNT_W-1:0] gm_ghm_obs_count;
+
+  // history lengths of the tagged tables, shortest first
+  localparam integer LENGTH_BASE = 8;
+  localparam integer HEAD_W = $clog2(GM_GHIST_W);
+  localparam integer WORD_W = 4;
+  localparam integer WORD_IDX_W = HEAD_W - 2;
+
+  // checkpoint row {obs, count, head, path after the block, folds before the block}
+  localparam integer ROW_FOLD_LSB = 0;
+  localparam integer ROW_PATH_LSB = ROW_FOLD_LSB + GM_FOLDS_W;
+  localparam integer ROW_HEAD_LSB = ROW_PATH_LSB + GM_PATH_W;
+  localparam integer ROW_COUNT_LSB = ROW_HEAD_LSB + HEAD_W;
+  localparam integer ROW_OBS_LSB = ROW_COUNT_LSB + COUNT_W;
+  localparam integer ROW_USED = ROW_OBS_LSB + OBS_W;
+
+  // small arrays stay in flops, larger ones fill whole 64x256 macros
+  localparam integer CKPT_FLOPS = (FTQ_ENTRIES * ROW_USED <= 4096) ? 1 : 0;
+  localparam integer ROW_W = (CKPT_FLOPS != 0) ? ROW_USED : ((ROW_USED + 255) / 256) * 256;
+  localparam integer CKPT_DEPTH = (CKPT_FLOPS != 0) ? FTQ_ENTRIES : ((FTQ_ENTRIES + 63) / 64) * 64;
+  localparam integer CKPT_ADDR_W = (CKPT_DEPTH > 1) ? $clog2(CKPT_DEPTH) : 1;
+
+  // history state
+  reg [GM_GHIST_W-1:0] gm_ghm_buf_q;
+  reg [HEAD_W-1:0] gm_ghm_head_q;
+  reg [GM_FOLDS_W-1:0] gm_ghm_fold_q;
+  reg [GM_PATH_W-1:0] gm_ghm_path_q;
+  reg [OBS_W-1:0] gm_ghm_obs_q;
+  reg [COUNT_W-1:0] gm_ghm_count_q;
+
+  // bits each entry inserted, kept to rebuild the slot-1 checkpoint
+  reg [2*FTQ_ENTRIES-1:0] gm_ghm_rec_cnt_q;
+  reg [2*FTQ_ENTRIES-1:0] gm_ghm_rec_bits_q;
+
+  // repair waiting for its checkpoint row
+  reg gm_ghm_fix_q;
+  reg [1:0] gm_ghm_fix_cnt_q;
+  reg [2:0] gm_ghm_fix_bits_q;
+
+  wire gm_ghm_repair;
+  wire gm_ghm_adv;
+  wire gm_ghm_rdr_slot1;
+  wire [1:0] gm_ghm_old_cnt;
+  wire gm_ghm_old_bit0;
+  wire gm_ghm_prefix;
+  wire [1:0] gm_ghm_fix_cnt;
+  wire [2:0] gm_ghm_fix_bits;
+  wire [1:0] gm_ghm_new_cnt;
+  wire [GM_PATH_W-1:0] gm_ghm_path_next;
+
+  // redirect decode
+  assign gm_ghm_repair = gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH) && !gm_ghm_clear;
+  assign gm_ghm_adv = gm_iag_adv_p0 && gm_iag_valid_p0 && !gm_ghm_repair && !gm_ghm_fix_q &&
+      !gm_ghm_clear;
+  assign gm_ghm_rdr_slot1 = gm_iag_rdr_slot && (gm_iag_rdr_kind != GM_RDR_SERIAL);
+
+  // Slot 1 executed, so slot 0 was not taken and the recorded bits beyond slot 1's own count
+  // belong to slot 0. The checkpoint of (m,1) is the slot-0 row advanced by that bit.
+  assign gm_ghm_old_cnt = gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2];
+  assign gm_ghm_old_bit0 = gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx];
+  assign gm_ghm_prefix = gm_ghm_rdr_slot1 && (gm_ghm_old_cnt > gm_iag_rdr_hist_cnt);
+  assign gm_ghm_fix_cnt = {1'b0, gm_ghm_prefix} + gm_iag_rdr_hist_cnt;
+  assign gm_ghm_fix_bits = gm_ghm_prefix ? {gm_iag_rdr_hist_bits, gm_ghm_old_bit0} :
+      {1'b0, gm_iag_rdr_hist_bits};
+  assign gm_ghm_new_cnt = (gm_ghm_fix_cnt == 2'd3) ? 2'd2 : gm_ghm_fix_cnt;
+
+  // path history
+  assign gm_ghm_path_next = {gm_ghm_path_q[GM_PATH_W-3:0], gm_ghm_path_bits_p0};
+
+  // checkpoint ram
+  wire gm_ghm_ckpt_ce;
+  wire [CKPT_ADDR_W-1:0] gm_ghm_ckpt_addr;
+  wire [ROW_W-1:0] gm_ghm_ckpt_wdata;
+  wire [ROW_W-1:0] gm_ghm_ckpt_rdata;
+  wire [FTQ_IDX_W-1:0] gm_ghm_ckpt_idx;
+
+  assign gm_ghm_ckpt_ce  = gm_ghm_repair || gm_ghm_adv;
+  assign gm_ghm_ckpt_idx = gm_ghm_repair ? gm_iag_rdr_ftq_idx : gm_iag_ftq_idx_p0;
+  generate
+    if (ROW_W > ROW_USED) begin : g_row_pad
+      wire gm_ghm_unused_pad;
+      assign gm_ghm_ckpt_wdata = {
+        {(ROW_W - ROW_USED) {1'b0}},
+        gm_ghm_obs_q,
+        gm_ghm_count_q,
+        gm_ghm_head_q,
+        gm_ghm_path_next,
+        gm_ghm_fold_q
+      };
+      assign gm_ghm_unused_pad = &{1'b0, gm_ghm_ckpt_rdata[ROW_W-1:ROW_USED]};
+    end else begin : g_row
+      assign gm_ghm_ckpt_wdata = {
+        gm_ghm_obs_q, gm_ghm_count_q, gm_ghm_head_q, gm_ghm_path_next, gm_ghm_fold_q
+      };
+    end
+
+    if (CKPT_ADDR_W > FTQ_IDX_W) begin : g_addr_pad
+      assign gm_ghm_ckpt_addr = {{(CKPT_ADDR_W - FTQ_IDX_W) {1'b0}}, gm_ghm_ckpt_idx};
+    end else begin : g_addr
+      assign gm_ghm_ckpt_addr = gm_ghm_ckpt_idx;
+    end
+  endgenerate
+
+  gm_ram_sp #(
+      .DEPTH (CKPT_DEPTH),
+      .WIDTH (ROW_W),
+      .ADDR_W(CKPT_ADDR_W)
+  ) u_ckpt (
+      .clk  (clk),
+      .ce   (gm_ghm_ckpt_ce),
+      .we   (!gm_ghm_repair),
+      .addr (gm_ghm_ckpt_addr),
+      .wdata(gm_ghm_ckpt_wdata),
+      .rdata(gm_ghm_ckpt_rdata)
+  );
+
+  // insertion base: live state, or the checkpoint row the cycle after a repair
+  wire [HEAD_W-1:0] gm_ghm_base_head;
+  wire [GM_FOLDS_W-1:0] gm_ghm_base_fold;
+  wire [OBS_W-1:0] gm_ghm_base_obs;
+  wire [COUNT_W-1:0] gm_ghm_base_count;
+  wire [1:0] gm_ghm_ins_cnt;
+  wire [2:0] gm_ghm_ins_bits;
+
+  assign gm_ghm_base_head = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_HEAD_LSB+:HEAD_W] : gm_ghm_head_q;
+  assign gm_ghm_base_fold = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_FOLD_LSB+:GM_FOLDS_W] :
+      gm_ghm_fold_q;
+  assign gm_ghm_base_obs = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_OBS_LSB+:OBS_W] : gm_ghm_obs_q;
+  assign gm_ghm_base_count = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_COUNT_LSB+:COUNT_W] :
+      gm_ghm_count_q;
+  assign gm_ghm_ins_cnt = gm_ghm_fix_q ? gm_ghm_fix_cnt_q : gm_iag_hist_cnt_p0;
+  assign gm_ghm_ins_bits = gm_ghm_fix_q ? gm_ghm_fix_bits_q : {1'b0, gm_iag_hist_bits_p0};
+
+  // folded histories
+  wire [GM_FOLDS_W-1:0] gm_ghm_fold_next;
+
+  genvar table_id;
+  generate
+    for (table_id = 0; table_id < GM_TAGE_TABLES; table_id = table_id + 1) begin : g_table
+      localparam integer LENGTH = LENGTH_BASE << (2 * table_id);
+      localparam integer FOLD_LSB = table_id * GM_FOLD_W;
+      wire [2:0] gm_ghm_out_bits;
+
+      // bits leaving the window, oldest first
+      if (LENGTH <= OBS_W) begin : g_out_obs
+        assign gm_ghm_out_bits = {
+          gm_ghm_base_obs[LENGTH-3], gm_ghm_base_obs[LENGTH-2], gm_ghm_base_obs[LENGTH-1]
+        };
+      end else begin : g_out_buf
+        localparam [WORD_IDX_W-1:0] WORD_BACK = LENGTH[WORD_IDX_W+1:2];
+        wire [WORD_IDX_W-1:0] gm_ghm_word;
+        wire [WORD_IDX_W-1:0] gm_ghm_word_next;
+        wire [  2*WORD_W-1:0] gm_ghm_window;
+
+        assign gm_ghm_word = gm_ghm_base_head[HEAD_W-1:2] - WORD_BACK;
+        assign gm_ghm_word_next = gm_ghm_word + 1'b1;
+        assign gm_ghm_window = {
+          gm_ghm_buf_q[{gm_ghm_word_next, 2'b00}+:WORD_W],
+          gm_ghm_buf_q[{gm_ghm_word, 2'b00}+:WORD_W]
+        };
+        assign gm_ghm_out_bits = gm_ghm_window[{1'b0, gm_ghm_base_head[1:0]}+:3];
+      end
+
+      gm_ghm_fold #(
+          .LENGTH(LENGTH),
+          .WIDTH (GM_FOLD_IDX_W)
+      ) u_fold_idx (
+          .gm_ghm_fold_base(gm_ghm_base_fold[FOLD_LSB+:GM_FOLD_IDX_W]),
+          .gm_ghm_ins_cnt  (gm_ghm_ins_cnt),
+          .gm_ghm_ins_bits (gm_ghm_ins_bits),
+          .gm_ghm_out_bits (gm_ghm_out_bits),
+          .gm_ghm_fold_next(gm_ghm_fold_next[FOLD_LSB+:GM_FOLD_IDX_W])
+      );
+
+      gm_ghm_fold #(
+          .LENGTH(LENGTH),
+          .WIDTH (GM_FOLD_TAG1_W)
+      ) u_fold_tag1 (
+          .gm_ghm_fold_base(gm_ghm_base_fold[FOLD_LSB+GM_FOLD_IDX_W+:GM_FOLD_TAG1_W]),
+          .gm_ghm_ins_cnt  (gm_ghm_ins_cnt),
+          .gm_ghm_ins_bits (gm_ghm_ins_bits),
+          .gm_ghm_out_bits (gm_ghm_out_bits),
+          .gm_ghm_fold_next(gm_ghm_fold_next[FOLD_LSB+GM_FOLD_IDX_W+:GM_FOLD_TAG1_W])
+      );
+
+      gm_ghm_fold #(
+          .LENGTH(LENGTH),
+          .WIDTH (GM_FOLD_TAG2_W)
+      ) u_fold_tag2 (
+          .gm_ghm_fold_base(gm_ghm_base_fold[FOLD_LSB+GM_FOLD_IDX_W+GM_FOLD_TAG1_W+:GM_FOLD_TAG2_W]),
+          .gm_ghm_ins_cnt(gm_ghm_ins_cnt),
+          .gm_ghm_ins_bits(gm_ghm_ins_bits),
+          .gm_ghm_out_bits(gm_ghm_out_bits),
+          .gm_ghm_fold_next(gm_ghm_fold_next[FOLD_LSB+GM_FOLD_IDX_W+GM_FOLD_TAG1_W+:GM_FOLD_TAG2_W])
+      );
+    end
+  endgenerate
+
+  // buffer writes at head, head+1, head+2
+  wire [GM_GHIST_W-1:0] gm_ghm_at_head;
+  wire [GM_GHIST_W-1:0] gm_ghm_wr0;
+  wire [GM_GHIST_W-1:0] gm_ghm_wr1;
+  wire [GM_GHIST_W-1:0] gm_ghm_wr2;
+  wire [GM_GHIST_W-1:0] gm_ghm_buf_next;
+
+  assign gm_ghm_at_head = {{(GM_GHIST_W - 1) {1'b0}}, 1'b1} << gm_ghm_base_head;
+  assign gm_ghm_wr0 = gm_ghm_at_head & {GM_GHIST_W{gm_ghm_ins_cnt != 2'd0}};
+  assign gm_ghm_wr1 = {gm_ghm_at_head[GM_GHIST_W-2:0], gm_ghm_at_head[GM_GHIST_W-1]} &
+      {GM_GHIST_W{gm_ghm_ins_cnt[1]}};
+  assign gm_ghm_wr2 = {gm_ghm_at_head[GM_GHIST_W-3:0], gm_ghm_at_head[GM_GHIST_W-1:GM_GHIST_W-2]} &
+      {GM_GHIST_W{gm_ghm_ins_cnt == 2'd3}};
+  assign gm_ghm_buf_next = (gm_ghm_buf_q & ~(gm_ghm_wr0 | gm_ghm_wr1 | gm_ghm_wr2)) |
+      (gm_ghm_wr0 & {GM_GHIST_W{gm_ghm_ins_bits[0]}}) |
+      (gm_ghm_wr1 & {GM_GHIST_W{gm_ghm_ins_bits[1]}}) |
+      (gm_ghm_wr2 & {GM_GHIST_W{gm_ghm_ins_bits[2]}});
+
+  // head, newest bits and count
+  reg  [  OBS_W-1:0] gm_ghm_obs_next;
+  wire [ HEAD_W-1:0] gm_ghm_head_next;
+  wire [  COUNT_W:0] gm_ghm_count_sum;
+  wire [COUNT_W-1:0] gm_ghm_count_next;
+
+  always @(*) begin
+    case (gm_ghm_ins_cnt)
+      2'd0: gm_ghm_obs_next = gm_ghm_base_obs;
+      2'd1: gm_ghm_obs_next = {gm_ghm_base_obs[OBS_W-2:0], gm_ghm_ins_bits[0]};
+      2'd2: gm_ghm_obs_next = {gm_ghm_base_obs[OBS_W-3:0], gm_ghm_ins_bits[0], gm_ghm_ins_bits[1]};
+      default:
+      gm_ghm_obs_next = {
+        gm_ghm_base_obs[OBS_W-4:0], gm_ghm_ins_bits[0], gm_ghm_ins_bits[1], gm_ghm_ins_bits[2]
+      };
+    endcase
+  end
+
+  assign gm_ghm_head_next = gm_ghm_base_head + {{(HEAD_W - 2) {1'b0}}, gm_ghm_ins_cnt};
+  assign gm_ghm_count_sum = {1'b0, gm_ghm_base_count} + {{(COUNT_W - 1) {1'b0}}, gm_ghm_ins_cnt};
+  assign gm_ghm_count_next = gm_ghm_count_sum[COUNT_W] ? {COUNT_W{1'b1}} :
+      gm_ghm_count_sum[COUNT_W-1:0];
+
+  // state update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ghm_buf_q   <= {GM_GHIST_W{1'b0}};
+      gm_ghm_head_q  <= {HEAD_W{1'b0}};
+      gm_ghm_fold_q  <= {GM_FOLDS_W{1'b0}};
+      gm_ghm_path_q  <= {GM_PATH_W{1'b0}};
+      gm_ghm_obs_q   <= {OBS_W{1'b0}};
+      gm_ghm_count_q <= {COUNT_W{1'b0}};
+    end else if (gm_ghm_clear) begin
+      gm_ghm_buf_q   <= {GM_GHIST_W{1'b0}};
+      gm_ghm_head_q  <= {HEAD_W{1'b0}};
+      gm_ghm_fold_q  <= {GM_FOLDS_W{1'b0}};
+      gm_ghm_path_q  <= {GM_PATH_W{1'b0}};
+      gm_ghm_obs_q   <= {OBS_W{1'b0}};
+      gm_ghm_count_q <= {COUNT_W{1'b0}};
+    end else if (gm_ghm_fix_q || gm_ghm_adv) begin
+      gm_ghm_buf_q <= gm_ghm_buf_next;
+      gm_ghm_head_q <= gm_ghm_head_next;
+      gm_ghm_fold_q <= gm_ghm_fold_next;
+      gm_ghm_path_q <= gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_PATH_LSB+:GM_PATH_W] : gm_ghm_path_next;
+      gm_ghm_obs_q <= gm_ghm_obs_next;
+      gm_ghm_count_q <= gm_ghm_count_next;
+    end
+  end
+
+  // repair pending
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ghm_fix_q <= 1'b0;
+      gm_ghm_fix_cnt_q <= 2'd0;
+      gm_ghm_fix_bits_q <= 3'd0;
+    end else begin
+      gm_ghm_fix_q <= gm_ghm_repair;
+      if (gm_ghm_repair) begin
+        gm_ghm_fix_cnt_q  <= gm_ghm_fix_cnt;
+        gm_ghm_fix_bits_q <= gm_ghm_fix_bits;
+      end
+    end
+  end
+
+  // per-entry recorded bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ghm_rec_cnt_q  <= {(2 * FTQ_ENTRIES) {1'b0}};
+      gm_ghm_rec_bits_q <= {(2 * FTQ_ENTRIES) {1'b0}};
+    end else if (gm_ghm_repair) begin
+      gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2]  <= gm_ghm_new_cnt;
+      gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx+:2] <= gm_ghm_fix_bits[1:0];
+    end else if (gm_ghm_adv) begin
+      gm_ghm_rec_cnt_q[2*gm_iag_ftq_idx_p0+:2]  <= gm_iag_hist_cnt_p0;
+      gm_ghm_rec_bits_q[2*gm_iag_ftq_idx_p0+:2] <= gm_iag_hist_bits_p0;
+    end
+  end
+
+  assign gm_ghm_fold = gm_ghm_fold_q;
+  assign gm_ghm_path = gm_ghm_path_q;
+  assign gm_ghm_obs_hist = gm_ghm_obs_q;
+  assign gm_ghm_obs_count = gm_ghm_count_q;
+
+endmodule
