@@ -184,22 +184,25 @@ struct Knobs {
   double policy;
   double reset;
   bool slow_phases;
+  bool flush_full;  // flushes and a policy change against a full queue, every 200 cycles
 };
 
 const Knobs kScenarios[] = {
-    {"hist_basic", 20000, 0.8, 0.0, 0.0, 0.0, 0.3, 0.3, {0.9, 0.9, 0.9, 0.9}, 0.0, 0.0, 0.0, false},
+    {"hist_basic", 20000, 0.8, 0.0, 0.0, 0.0, 0.3, 0.3, {0.9, 0.9, 0.9, 0.9}, 0.0, 0.0, 0.0, false, false},
     {"hist_redirect", 30000, 0.75, 0.08, 0.3, 0.0, 0.4, 0.4, {0.8, 0.7, 0.9, 0.6}, 0.0, 0.0, 0.0,
-     false},
+     false, false},
     {"hist_clear", 30000, 0.7, 0.06, 0.2, 0.004, 0.4, 0.4, {0.8, 0.7, 0.9, 0.6}, 0.0, 0.0, 0.0,
-     false},
+     false, false},
     {"queue_flow", 30000, 0.6, 0.03, 0.1, 0.0, 0.4, 0.3, {0.95, 0.9, 0.95, 0.85}, 0.0, 0.0, 0.0,
-     false},
+     false, false},
     {"queue_full", 30000, 0.6, 0.03, 0.1, 0.0, 0.9, 0.8, {0.2, 0.1, 0.3, 0.05}, 0.0, 0.0, 0.0,
-     true},
+     true, false},
     {"queue_flush", 30000, 0.6, 0.03, 0.1, 0.001, 0.8, 0.6, {0.3, 0.2, 0.4, 0.1}, 0.01, 0.005,
-     0.0, true},
+     0.0, true, false},
+    {"queue_flush_full", 20000, 0.6, 0.03, 0.1, 0.0, 0.0, 0.0, {0.0, 0.0, 0.0, 0.0}, 0.0, 0.0,
+     0.0, false, true},
     {"mixed_reset", 40000, 0.7, 0.05, 0.2, 0.002, 0.7, 0.6, {0.4, 0.3, 0.5, 0.2}, 0.005, 0.002,
-     0.0004, true},
+     0.0004, true, false},
 };
 
 class Bench {
@@ -574,6 +577,20 @@ int Bench::run() {
     if (!draining && rng_.chance(knobs_.policy)) {
       policy_ ^= 1;
     }
+    int phase = static_cast<int>(cycle_ % 200);
+    if (knobs_.flush_full && !draining) {
+      if (phase == 40) {
+        flush |= (1u << kFlBtb) | (1u << kFlDip);
+      } else if (phase == 51) {
+        policy_ ^= 1;
+      } else if (phase == 61) {
+        flush |= 1u << kFlIjp;
+      } else if (phase == 45) {
+        flush |= 1u << kFlTage;
+      } else if (phase == 100) {
+        flush |= 1u << kFlBtb;
+      }
+    }
     dut_->gm_cfg_policy = policy_;
     dut_->gm_cfg_flush = flush;
     bool policy_change = policy_ != policy_prev_;
@@ -585,6 +602,9 @@ int Bench::run() {
     unsigned lanes = 0;
     if (rng_.chance(enqueue)) {
       lanes = rng_.chance(knobs_.both_lanes) ? 3u : (rng_.chance(0.8) ? 1u : 2u);
+    }
+    if (knobs_.flush_full && !draining && phase < 90) {
+      lanes = 3u;
     }
     std::vector<uint32_t> lane_data[2];
     VlWide<(2 * kTrW + 31) / 32>& port = dut_->gm_ftq_trn_rec;
@@ -609,6 +629,9 @@ int Bench::run() {
     bool ready_now[kTables];
     for (int t = 0; t < kTables; ++t) {
       ready_now[t] = rng_.chance(ready[t]);
+      if (knobs_.flush_full && !draining) {
+        ready_now[t] = phase >= 95 + 10 * t;
+      }
     }
     dut_->gm_cbp_trn_ready = ready_now[0];
     dut_->gm_btb_trn_ready = ready_now[1];

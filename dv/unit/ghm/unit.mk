@@ -4,7 +4,7 @@ GM_ROOT ?= $(CURDIR)
 UNIT_GHM_DIR := $(GM_ROOT)/build/unit-ghm
 UNIT_GHM_FTQ := 32 8 64
 UNIT_GHM_SEEDS := 1 2
-UNIT_GHM_SCENARIOS := hist_basic hist_redirect hist_clear queue_flow queue_full queue_flush mixed_reset
+UNIT_GHM_SCENARIOS := hist_basic hist_redirect hist_clear queue_flow queue_full queue_flush queue_flush_full mixed_reset
 UNIT_GHM_SOURCES := \
   $(GM_ROOT)/rtl/common/gm_ram_sp.v \
   $(GM_ROOT)/rtl/common/gm_ram_sp_flops.v \
