@@ -89,13 +89,17 @@ struct Pending {
 class Bench {
  public:
   explicit Bench(const TestSpec& spec)
-      : spec_(spec), rng_(spec.seed), dut_(new Vgm_cbp_unit_top), model_(true) {}
+      : spec_(spec), rng_(spec.seed), context_(new VerilatedContext), model_(true) {
+    context_->fatalOnError(false);
+    dut_.reset(new Vgm_cbp_unit_top(context_.get()));
+  }
 
   bool run();
 
  private:
   TestSpec spec_;
   std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vgm_cbp_unit_top> dut_;
   gm::CbpModel model_;
   std::vector<Block> prog_;
@@ -216,6 +220,13 @@ void Bench::tick(gm::CbpInputs& in) {
   dut_->clk = 0;
   dut_->eval();
   ++cycle_;
+
+  // a failed assertion counts as a mismatch of this test
+  if (context_->gotError()) {
+    context_->gotError(false);
+    context_->gotFinish(false);
+    ++errors_;
+  }
 }
 
 bool Bench::run() {
