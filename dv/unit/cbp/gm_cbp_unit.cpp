@@ -68,6 +68,7 @@ struct TestSpec {
   bool toggle_config;
   int behaviours;
   double max_late_stall;
+  bool successors = false;
 };
 
 struct Position {
@@ -116,6 +117,8 @@ class Bench {
   long branches_ = 0;
   long late_mispredicts_ = 0;
   long late_branches_ = 0;
+  long watch_branches_ = 0;
+  long watch_mispredicts_ = 0;
   long restores_ = 0;
   long colds_ = 0;
   long stalls_ = 0;
@@ -126,6 +129,7 @@ class Bench {
   int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
 
   void build_program();
+  void build_successors();
   bool outcome(Branch& b);
   std::array<gm::CbpFold, gm::kTables> folds() const;
   void tick(gm::CbpInputs& in);
@@ -134,6 +138,10 @@ class Bench {
 
 void Bench::build_program() {
   prog_.resize(spec_.blocks);
+  if (spec_.successors) {
+    build_successors();
+    return;
+  }
   for (auto& b : prog_) {
     uint64_t base = 0x80000000ull + (uint64_t(pick(1 << 16)) << 6);
     b.pc = base + 2 * pick(16);
@@ -157,6 +165,37 @@ void Bench::build_program() {
     prog_[i].fall = (i + 1) % spec_.blocks;
     prog_[i].target0 = pick(spec_.blocks);
     prog_[i].target1 = pick(spec_.blocks);
+  }
+}
+
+// a random branch in A leads to P or Q, whose own branches always and never go
+void Bench::build_successors() {
+  for (auto& b : prog_) {
+    b = Block{};
+    b.pc = 0x80000000ull + (uint64_t(pick(1 << 16)) << 6);
+  }
+  while (gm::CbpModel::cur_bit(prog_[1].pc) == gm::CbpModel::cur_bit(prog_[2].pc)) {
+    prog_[2].pc += 8;
+  }
+  const uint32_t cond0 = (1u << 7) | (kTypeCond << 4);
+  const uint32_t jump1 = ((1u << 7) | (kTypeJump << 4) | 3) << 8;
+  for (int i = 0; i < 3; ++i) {
+    prog_[i].cond0 = true;
+    prog_[i].dinfo = cond0 | (15u << 16);
+  }
+  prog_[0].br[0].kind = kRandom;
+  prog_[0].target0 = 1;
+  prog_[0].fall = 2;
+  prog_[1].br[0].kind = kAlways;
+  prog_[2].br[0].kind = kNever;
+  prog_[1].target0 = prog_[1].fall = 3;
+  prog_[2].target0 = prog_[2].fall = 3;
+  for (int i = 3; i < spec_.blocks; ++i) {
+    prog_[i].slot1 = true;
+    prog_[i].type1 = kTypeJump;
+    prog_[i].dinfo = jump1 | (15u << 16);
+    prog_[i].target1 = i + 1 < spec_.blocks ? i + 1 : 0;
+    prog_[i].fall = prog_[i].target1;
   }
 }
 
@@ -398,6 +437,10 @@ bool Bench::run() {
           ++branches_;
           bool wrong = ((pred >> s) & 1) != ((rtaken >> s) & 1);
           if (wrong) ++mispredicts_;
+          if (spec_.successors && (cur_ == 1 || cur_ == 2) && c >= spec_.cycles / 2) {
+            ++watch_branches_;
+            if (wrong) ++watch_mispredicts_;
+          }
           if (c >= spec_.cycles / 2) {
             ++late_branches_;
             if (wrong) ++late_mispredicts_;
@@ -471,6 +514,12 @@ bool Bench::run() {
               "mismatches\n",
               spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, stalls_,
               trained_, drops, errors_);
+  if (spec_.successors) {
+    double watch = watch_branches_ ? double(watch_mispredicts_) / watch_branches_ : 1.0;
+    std::printf("  %s: successor branches %ld, mispredict %.3f\n", spec_.name.c_str(),
+                watch_branches_, watch);
+    if (watch > 0.02) return false;
+  }
   double late_stall = double(late_stalls_) / (spec_.cycles - spec_.cycles / 2);
   if (late_stall > spec_.max_late_stall) {
     std::printf("  %s: stall fraction %.3f in the second half, limit %.3f\n", spec_.name.c_str(),
@@ -485,6 +534,7 @@ bool Bench::run() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   const std::vector<TestSpec> tests = {
+      {"successors", 9, 20000, 8, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 1, 1.0, true},
       {"trained", 7, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 2, 0.01},
       {"periodic", 8, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0},
       {"steady", 1, 30000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 6, 1.0},
