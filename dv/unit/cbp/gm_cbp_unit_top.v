@@ -34,7 +34,7 @@ module gm_cbp_unit_top (
     gm_unit_fold_w
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   input clk;
   input rst_n;

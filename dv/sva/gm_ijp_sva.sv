@@ -1,0 +1,65 @@
+module gm_ijp_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic gm_iag_adv_p0,
+    input logic gm_iag_restore_p0,
+    input logic gm_ijp_cold,
+    input logic gm_ijp_en,
+    input logic gm_ijp_stall_p0,
+    input logic gm_ijp_valid_p0,
+    input logic [2:0] gm_ijp_valid_q,
+    input logic gm_ijp_steal_q,
+    input logic gm_ijp_miss_q,
+    input logic gm_ghm_trn_urgent,
+    input logic gm_ijp_trn_go,
+    input logic gm_ijp_pred_read,
+    input logic gm_ijp_flush,
+    input logic [1:0] gm_ijp_state_q,
+    input logic gm_ijp_op_valid,
+    input logic gm_ijp_rv_p2,
+    input logic gm_ijp_row_ok_p2,
+    input logic [115:0] gm_ijp_ways_p2,
+    input logic [19:0] gm_ijp_meta_p0
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // environment
+  a_no_adv_on_stall :
+  assert property (gm_ijp_stall_p0 |-> !gm_iag_adv_p0);
+  a_no_adv_on_restore :
+  assert property (gm_iag_restore_p0 |-> !gm_iag_adv_p0);
+
+  // outputs
+  a_valid_needs_stage :
+  assert property (gm_ijp_valid_p0 |-> gm_ijp_valid_q[2]);
+  a_meta_valid :
+  assert property (gm_ijp_meta_p0[0] == gm_ijp_valid_q[2]);
+  a_cold_clears :
+  assert property (gm_ijp_cold |=> gm_ijp_valid_q == 3'b000);
+  a_stall_source :
+  assert property (gm_ijp_stall_p0 |-> gm_ijp_steal_q || gm_ijp_miss_q);
+  a_steal_only_urgent :
+  assert property (gm_ijp_steal_q |-> $past(gm_ghm_trn_urgent));
+
+  // lookups hit only valid rows of the current owner
+  a_hit_row :
+  assert property ((gm_ijp_ways_p2[0] || gm_ijp_ways_p2[58]) |-> gm_ijp_en && gm_ijp_rv_p2);
+  a_row_ok :
+  assert property (gm_ijp_row_ok_p2 |-> gm_ijp_en && gm_ijp_rv_p2);
+
+  // port and training engine
+  a_port_shared_only_on_steal :
+  assert property (gm_ijp_trn_go && gm_ijp_pred_read |-> gm_ijp_steal_q && !gm_iag_restore_p0);
+  a_no_go_on_flush :
+  assert property (gm_ijp_trn_go |-> !gm_ijp_flush && gm_ijp_state_q inside {2'd1, 2'd3});
+  a_dispatch_idle :
+  assert property (gm_ijp_op_valid |-> gm_ijp_state_q == 2'd0);
+  c_write :
+  cover property (gm_ijp_trn_go && gm_ijp_state_q == 2'd3);
+
+endmodule
+
+bind gm_ijp gm_ijp_sva u_sva (.*);
