@@ -52,7 +52,7 @@ module gm_cbp_train (
   reg [GM_CBP_AGE_W-1:0] gm_cbp_age_q;
   wire gm_cbp_dispatch;
 
-  assign gm_cbp_trn_ready = !gm_cbp_rec_valid_q || gm_cbp_dispatch;
+  assign gm_cbp_trn_ready = rst_n && (!gm_cbp_rec_valid_q || gm_cbp_dispatch);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -147,7 +147,7 @@ module gm_ijp (
   reg [KEEP_W-1:0] gm_ijp_rec_q;
   wire gm_ijp_dispatch;
 
-  assign gm_ijp_trn_ready = !gm_ijp_rec_valid_q || gm_ijp_dispatch;
+  assign gm_ijp_trn_ready = rst_n && (!gm_ijp_rec_valid_q || gm_ijp_dispatch);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

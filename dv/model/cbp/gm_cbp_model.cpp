@@ -154,6 +154,7 @@ void CbpModel::reset() {
   rec_valid_ = false;
   rec_ = CbpRecord{};
   age_ = 0;
+  ++writes_;
 }
 
 CbpSnap CbpModel::snapshot() const { return st_; }
@@ -551,6 +552,7 @@ void CbpModel::step(const CbpInputs& in) {
     unsigned state = e.state;
     CbpOp op = e.op;
 
+    if (flush_tage || age || (state == kWrite && grant)) ++writes_;
     if (flush_tage) {
       e.buf_valid = false;
       row_valid_[t].assign(kRows, false);
@@ -617,6 +619,7 @@ void CbpModel::step(const CbpInputs& in) {
     unsigned state = e.state;
     CbpBimOp op = e.op;
 
+    if (flush_bim || (state == kWrite && grant)) ++writes_;
     if (flush_bim) {
       e.buf_valid = false;
       brow_valid_.assign(kBimRows, false);

@@ -184,6 +184,8 @@ class CbpModel {
   CbpOutputs eval(const CbpInputs& in) const;
   void step(const CbpInputs& in);
   CbpSnap snapshot() const;
+  // count of table and row-flag updates, to tell when a lookup could have seen other contents
+  uint64_t writes() const { return writes_; }
 
   // functional interface (either mode): prediction for one block, immediate training
   CbpMeta predict(uint64_t pc, const std::array<CbpFold, kTables>& fold, const uint64_t fly_pc[4],
@@ -231,6 +233,7 @@ class CbpModel {
   bool rec_valid_ = false;
   CbpRecord rec_;
   unsigned age_ = 0;
+  uint64_t writes_ = 0;
 
   bool dispatch(const CbpInputs& in, CbpDecoded* dec) const;
   CbpMeta meta_out(unsigned cur) const;

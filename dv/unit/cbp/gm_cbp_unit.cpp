@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -69,6 +70,7 @@ struct TestSpec {
   int behaviours;
   double max_late_stall;
   bool successors = false;
+  double reset = 0.0;
 };
 
 struct Position {
@@ -78,6 +80,13 @@ struct Position {
   gm::CbpSnap model_snap;
   std::deque<uint8_t> hist;
   bool have_snap = false;
+};
+
+struct Issued {
+  uint64_t pc = 0;
+  std::array<gm::CbpFold, gm::kTables> fold{};
+  uint64_t writes = 0;
+  long cold_count = 0;
 };
 
 struct Pending {
@@ -124,6 +133,9 @@ class Bench {
   long stalls_ = 0;
   long late_stalls_ = 0;
   long trained_ = 0;
+  long resets_ = 0;
+  long functional_checks_ = 0;
+  std::map<long, Issued> issued_;
 
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
   int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
@@ -133,7 +145,7 @@ class Bench {
   bool outcome(Branch& b);
   std::array<gm::CbpFold, gm::kTables> folds() const;
   void tick(gm::CbpInputs& in);
-  bool compare(const gm::CbpInputs& in);
+  bool compare(const gm::CbpInputs& in, bool settled);
 };
 
 void Bench::build_program() {
@@ -227,7 +239,7 @@ std::array<gm::CbpFold, gm::kTables> Bench::folds() const {
   return f;
 }
 
-bool Bench::compare(const gm::CbpInputs& in) {
+bool Bench::compare(const gm::CbpInputs& in, bool settled) {
   gm::CbpOutputs exp = model_.eval(in);
   bool ok = true;
   unsigned taken = dut_->gm_cbp_taken_p0;
@@ -249,6 +261,30 @@ bool Bench::compare(const gm::CbpInputs& in) {
                 exp.meta.t[2].hit, exp.meta.t[3].hit);
   }
   if (!ok) ++errors_;
+
+  // the pipelined lookup equals a direct lookup by B(k-4), its history and the in-flight pcs
+  if (settled && exp.meta.valid) {
+    bool have = true;
+    for (long q = pos_ - 4; q < pos_; ++q) have = have && issued_.count(q);
+    if (have) {
+      const Issued& base = issued_[pos_ - 4];
+      if (base.writes == model_.writes() && base.cold_count == colds_ + resets_) {
+        const uint64_t fly[4] = {issued_[pos_ - 3].pc, issued_[pos_ - 2].pc, issued_[pos_ - 1].pc,
+                                 in.pc};
+        gm::CbpMeta direct = model_.predict(base.pc, base.fold, fly, in.cfg);
+        ++functional_checks_;
+        if (direct.pack() != exp.meta.pack()) {
+          if (errors_ < 5) {
+            std::printf("  %s cycle %ld: direct lookup differs, prov %u/%u taken %u/%u\n",
+                        spec_.name.c_str(), cycle_, direct.prov, exp.meta.prov, direct.taken,
+                        exp.meta.taken);
+          }
+          ++errors_;
+          ok = false;
+        }
+      }
+    }
+  }
   return ok;
 }
 
@@ -294,6 +330,31 @@ bool Bench::run() {
   long drops = 0;
 
   for (int c = 0; c < spec_.cycles; ++c) {
+    // reset in mid-traffic: nothing may be accepted while it is held
+    if (redirect_phase == 0 && uniform() < spec_.reset) {
+      int hold_cycles = 1 + pick(3);
+      dut_->rst_n = 0;
+      dut_->gm_ghm_trn_cbp_valid = !queue_.empty();
+      for (int i = 0; i < hold_cycles; ++i) {
+        dut_->eval();
+        if (dut_->gm_cbp_trn_ready || dut_->gm_cbp_stall_p0 || dut_->gm_cbp_taken_p0) {
+          if (errors_ < 5) std::printf("  %s cycle %ld: outputs active in reset\n", spec_.name.c_str(), cycle_);
+          ++errors_;
+        }
+        dut_->clk = 1;
+        dut_->eval();
+        dut_->clk = 0;
+        dut_->eval();
+        ++cycle_;
+      }
+      dut_->rst_n = 1;
+      dut_->eval();
+      model_.reset();
+      window_.clear();
+      snap_taken = false;
+      ++resets_;
+    }
+
     gm::CbpInputs in;
     in.cfg = cfg_;
     in.valid = true;
@@ -322,7 +383,7 @@ bool Bench::run() {
       pending_.pop_front();
     }
 
-    // redirect sequence: r (request), r+1 (restore)
+    // redirect in r, restore in r+1
     bool restore_now = false;
     if (redirect_phase == 2) {
       restore_now = true;
@@ -390,7 +451,7 @@ bool Bench::run() {
     dut_->gm_iag_adv_p0 = 0;
     dut_->eval();
 
-    compare(in);
+    compare(in, redirect_phase == 0);
     bool stall = dut_->gm_cbp_stall_p0;
     if (stall) ++stalls_;
     if (stall && c >= spec_.cycles / 2) ++late_stalls_;
@@ -410,6 +471,12 @@ bool Bench::run() {
 
     // outcome of the block in the register
     if (adv) {
+      Issued& is = issued_[pos_];
+      is.pc = in.pc;
+      is.fold = in.fold;
+      is.writes = model_.writes();
+      is.cold_count = colds_ + resets_;
+      issued_.erase(issued_.begin(), issued_.lower_bound(pos_ - 16));
       Block& b = prog_[cur_];
       unsigned rvalid = 0, rtaken = 0;
       int next = b.fall;
@@ -475,8 +542,6 @@ bool Bench::run() {
     if (redirect_phase == 2) {
       redirect_phase = 0;
       snap_taken = false;
-    } else if (redirect_phase == 1) {
-      redirect_phase = 2;
     }
     if (start_restore) {
       int back = 1 + pick(std::min<int>(4, int(window_.size()) - 1));
@@ -489,7 +554,7 @@ bool Bench::run() {
       while (!window_.empty() && window_.back().index >= target.index) window_.pop_back();
       pos_ = target.index;
       cur_ = pick(spec_.blocks);
-      redirect_phase = 1;
+      redirect_phase = 2;
       ++restores_;
     }
     if (start_cold) {
@@ -510,10 +575,10 @@ bool Bench::run() {
   double rate = branches_ ? double(mispredicts_) / branches_ : 0;
   double late = late_branches_ ? double(late_mispredicts_) / late_branches_ : 0;
   std::printf("  %s: %ld cycles, %ld positions, %ld branches, mispredict %.3f (second half %.3f), "
-              "%ld restores, %ld cold, %ld stall cycles, %ld records trained, %ld dropped, %ld "
-              "mismatches\n",
-              spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, stalls_,
-              trained_, drops, errors_);
+              "%ld restores, %ld cold, %ld resets, %ld stall cycles, %ld records trained, %ld "
+              "dropped, %ld direct lookups, %ld mismatches\n",
+              spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, resets_,
+              stalls_, trained_, drops, functional_checks_, errors_);
   if (spec_.successors) {
     double watch = watch_branches_ ? double(watch_mispredicts_) / watch_branches_ : 1.0;
     std::printf("  %s: successor branches %ld, mispredict %.3f\n", spec_.name.c_str(),
@@ -543,6 +608,7 @@ int main(int argc, char** argv) {
       {"urgent", 4, 30000, 64, 0.0, 0.0, 0.01, 0.0, 2, 4, false, 6, 1.0},
       {"reconfig", 5, 30000, 40, 0.05, 0.02, 0.02, 0.002, 6, 30, true, 6, 1.0},
       {"mixed", 6, 60000, 96, 0.1, 0.02, 0.03, 0.001, 2, 40, true, 6, 1.0},
+      {"resets", 10, 30000, 40, 0.05, 0.01, 0.01, 0.001, 6, 30, false, 4, 1.0, false, 0.001},
   };
   int passed = 0, failed = 0;
   for (const TestSpec& t : tests) {
