@@ -95,7 +95,7 @@ module gm_cbp_table_sva (
   assert property (gm_cbp_trn_go && gm_cbp_pred_read && gm_cbp_pred_row[8] == gm_cbp_op_row[8]
                    |-> gm_cbp_steal_q && !gm_iag_restore_p0);
   a_write_in_write_state :
-  assert property ((|gm_cbp_bank_we) |-> gm_cbp_state_q == 2'd3 && !gm_cbp_flush_t);
+  assert property ((|gm_cbp_bank_we) |-> gm_cbp_state_q inside {2'd2, 2'd3} && !gm_cbp_flush_t);
   a_one_bank_written :
   assert property (gm_cbp_bank_we != 2'b11);
   c_write :
@@ -109,7 +109,7 @@ module gm_cbp_bim_sva (
     input logic gm_cbp_en,
     input logic gm_cbp_ok_p3,
     input logic gm_cbp_trn_go,
-    input logic gm_cbp_pred_read,
+    input logic gm_cbp_conflict,
     input logic gm_cbp_steal_q,
     input logic [1:0] gm_cbp_state_q,
     input logic gm_cbp_flush_t
@@ -122,9 +122,9 @@ module gm_cbp_bim_sva (
   a_ok_needs_enable :
   assert property (gm_cbp_ok_p3 |-> gm_cbp_en);
   a_port_shared_only_on_steal :
-  assert property (gm_cbp_trn_go && gm_cbp_pred_read |-> gm_cbp_steal_q);
+  assert property (gm_cbp_trn_go && gm_cbp_conflict |-> gm_cbp_steal_q);
   a_no_go_on_flush :
-  assert property (gm_cbp_trn_go |-> !gm_cbp_flush_t && gm_cbp_state_q inside {2'd1, 2'd3});
+  assert property (gm_cbp_trn_go |-> !gm_cbp_flush_t && gm_cbp_state_q != 2'd0);
 
 endmodule
 

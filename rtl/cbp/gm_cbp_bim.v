@@ -95,44 +95,63 @@ module gm_cbp_bim (
     end
   end
 
-  // row valid and row owner
-  reg [ROWS-1:0] gm_cbp_row_valid_q;
+  // each row is split over two banks by the upper pc column bit, each half with its own valid
+  localparam integer HALF_W = RAM_W / 2;
+
+  reg [2*ROWS-1:0] gm_cbp_half_valid_q;
   reg [GM_OWNER_W-1:0] gm_cbp_row_owner_q[0:ROWS-1];
 
   // prediction port use
   wire gm_cbp_pred_read;
   wire [ROW_W-1:0] gm_cbp_pred_row;
+  wire gm_cbp_pred_bank;
 
   assign gm_cbp_pred_read = gm_cbp_en && (gm_iag_restore_p0 ? gm_cbp_restore_s3_valid :
                                           (gm_iag_adv_p0 || gm_cbp_s3_valid));
   assign gm_cbp_pred_row = gm_iag_restore_p0 ? gm_cbp_restore_s3[ROW_W-1:0] :
                            gm_iag_adv_p0 ? gm_cbp_s3_next[ROW_W-1:0] : gm_cbp_s3_q[ROW_W-1:0];
+  assign gm_cbp_pred_bank = gm_iag_restore_p0 ? gm_cbp_restore_s3[ROW_W+1] :
+                            gm_iag_adv_p0 ? gm_cbp_s3_next[ROW_W+1] : gm_cbp_s3_q[ROW_W+1];
 
   // training engine
   reg [1:0] gm_cbp_state_q;
   reg [1:0] gm_cbp_state_next;
   reg [GM_CBP_BOP_W-1:0] gm_cbp_op_q;
-  reg [RAM_W-1:0] gm_cbp_buf_q;
-  reg [ROW_W-1:0] gm_cbp_buf_row_q;
+  reg [HALF_W-1:0] gm_cbp_buf_q;
+  reg [ROW_W:0] gm_cbp_buf_half_q;
   reg gm_cbp_buf_valid_q;
   reg gm_cbp_miss_q;
-  reg [RAM_W-1:0] gm_cbp_merged;
-  wire [RAM_W-1:0] gm_cbp_rdata;
+  reg [HALF_W-1:0] gm_cbp_merged;
+  wire [HALF_W-1:0] gm_cbp_rdata0;
+  wire [HALF_W-1:0] gm_cbp_rdata1;
   wire [ROW_W-1:0] gm_cbp_op_row;
+  wire gm_cbp_op_bank;
   wire [ROW_W-1:0] gm_cbp_new_row;
+  wire [ROW_W:0] gm_cbp_new_half;
   wire [GM_OWNER_W-1:0] gm_cbp_new_owner;
   wire gm_cbp_new_reset;
+  wire gm_cbp_foreign;
   wire gm_cbp_trn_port;
+  wire gm_cbp_writing;
+  wire [HALF_W-1:0] gm_cbp_rdata_op;
+  wire gm_cbp_conflict;
   wire gm_cbp_grant;
   wire gm_cbp_trn_go;
 
   assign gm_cbp_op_row = gm_cbp_op_q[GM_CBP_BOP_ROW_LSB+:ROW_W];
+  assign gm_cbp_op_bank = gm_cbp_op_q[GM_CBP_BOP_COL_LSB+5];
   assign gm_cbp_new_row = gm_cbp_op_t[GM_CBP_BOP_ROW_LSB+:ROW_W];
+  assign gm_cbp_new_half = {gm_cbp_new_row, gm_cbp_op_t[GM_CBP_BOP_COL_LSB+5]};
   assign gm_cbp_new_owner = gm_cbp_op_t[GM_CBP_BOP_OWNER_LSB+:GM_OWNER_W];
-  assign gm_cbp_new_reset = !gm_cbp_row_valid_q[gm_cbp_new_row] ||
+  assign gm_cbp_new_reset = !gm_cbp_half_valid_q[gm_cbp_new_half] ||
       (gm_cfg_part_en && gm_cbp_row_owner_q[gm_cbp_new_row] != gm_cbp_new_owner);
-  assign gm_cbp_trn_port = (gm_cbp_state_q == ST_READ) || (gm_cbp_state_q == ST_WRITE);
-  assign gm_cbp_grant = !gm_cbp_pred_read || (gm_cbp_steal_q && !gm_iag_restore_p0);
+  assign gm_cbp_foreign = gm_cfg_part_en &&
+      (gm_cbp_row_owner_q[gm_cbp_op_row] != gm_cbp_op_q[GM_CBP_BOP_OWNER_LSB+:GM_OWNER_W]);
+  assign gm_cbp_writing = (gm_cbp_state_q == ST_CAPTURE) || (gm_cbp_state_q == ST_WRITE);
+  assign gm_cbp_trn_port = (gm_cbp_state_q == ST_READ) || gm_cbp_writing;
+  assign gm_cbp_rdata_op = gm_cbp_op_bank ? gm_cbp_rdata1 : gm_cbp_rdata0;
+  assign gm_cbp_conflict = gm_cbp_pred_read && (gm_cbp_pred_bank == gm_cbp_op_bank);
+  assign gm_cbp_grant = !gm_cbp_conflict || (gm_cbp_steal_q && !gm_iag_restore_p0);
   assign gm_cbp_trn_go = gm_cbp_trn_port && gm_cbp_grant && !gm_cbp_flush_t;
   assign gm_cbp_op_ready_t = (gm_cbp_state_q == ST_IDLE);
 
@@ -141,7 +160,7 @@ module gm_cbp_bim (
     case (gm_cbp_state_q)
       ST_IDLE: begin
         if (gm_cbp_op_valid_t) begin
-          if (gm_cbp_new_reset || (gm_cbp_buf_valid_q && gm_cbp_buf_row_q == gm_cbp_new_row)) begin
+          if (gm_cbp_new_reset || (gm_cbp_buf_valid_q && gm_cbp_buf_half_q == gm_cbp_new_half)) begin
             gm_cbp_state_next = ST_WRITE;
           end else begin
             gm_cbp_state_next = ST_READ;
@@ -149,7 +168,7 @@ module gm_cbp_bim (
         end
       end
       ST_READ: if (gm_cbp_grant) gm_cbp_state_next = ST_CAPTURE;
-      ST_CAPTURE: gm_cbp_state_next = ST_WRITE;
+      ST_CAPTURE: gm_cbp_state_next = gm_cbp_grant ? ST_IDLE : ST_WRITE;
       default: if (gm_cbp_grant) gm_cbp_state_next = ST_IDLE;
     endcase
     if (gm_cbp_flush_t) begin
@@ -157,36 +176,41 @@ module gm_cbp_bim (
     end
   end
 
-  assign gm_cbp_wait_t = (gm_cbp_state_next == ST_READ) || (gm_cbp_state_next == ST_WRITE);
+  assign gm_cbp_wait_t = gm_cbp_trn_port && !gm_cbp_grant && !gm_cbp_flush_t;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_cbp_state_q <= ST_IDLE;
       gm_cbp_op_q <= {GM_CBP_BOP_W{1'b0}};
-      gm_cbp_buf_row_q <= {ROW_W{1'b0}};
+      gm_cbp_buf_half_q <= {(ROW_W + 1) {1'b0}};
       gm_cbp_buf_valid_q <= 1'b0;
       gm_cbp_miss_q <= 1'b0;
-      gm_cbp_row_valid_q <= {ROWS{1'b0}};
+      gm_cbp_half_valid_q <= {(2 * ROWS) {1'b0}};
     end else begin
       gm_cbp_state_q <= gm_cbp_state_next;
-      gm_cbp_miss_q  <= gm_cbp_trn_go && gm_cbp_pred_read;
+      gm_cbp_miss_q  <= gm_cbp_trn_go && gm_cbp_conflict;
       if (gm_cbp_flush_t) begin
-        gm_cbp_buf_valid_q <= 1'b0;
-        gm_cbp_row_valid_q <= {ROWS{1'b0}};
+        gm_cbp_buf_valid_q  <= 1'b0;
+        gm_cbp_half_valid_q <= {(2 * ROWS) {1'b0}};
       end else begin
         if (gm_cbp_state_q == ST_IDLE && gm_cbp_op_valid_t) begin
           gm_cbp_op_q <= gm_cbp_op_t;
           if (gm_cbp_new_reset) begin
-            gm_cbp_buf_row_q   <= gm_cbp_new_row;
+            gm_cbp_buf_half_q  <= gm_cbp_new_half;
             gm_cbp_buf_valid_q <= 1'b1;
           end
         end
         if (gm_cbp_state_q == ST_CAPTURE) begin
-          gm_cbp_buf_row_q   <= gm_cbp_op_row;
+          gm_cbp_buf_half_q  <= {gm_cbp_op_row, gm_cbp_op_bank};
           gm_cbp_buf_valid_q <= 1'b1;
         end
-        if (gm_cbp_state_q == ST_WRITE && gm_cbp_grant) begin
-          gm_cbp_row_valid_q[gm_cbp_op_row] <= 1'b1;
+
+        // a write from another owner takes the row, so the other half reads as reset
+        if (gm_cbp_writing && gm_cbp_grant) begin
+          gm_cbp_half_valid_q[{gm_cbp_op_row, gm_cbp_op_bank}] <= 1'b1;
+          if (gm_cbp_foreign) begin
+            gm_cbp_half_valid_q[{gm_cbp_op_row, !gm_cbp_op_bank}] <= 1'b0;
+          end
         end
       end
     end
@@ -194,32 +218,34 @@ module gm_cbp_bim (
 
   // owner and row buffer hold data only
   always @(posedge clk) begin
-    if (gm_cbp_trn_go && gm_cbp_state_q == ST_WRITE) begin
+    if (gm_cbp_trn_go && gm_cbp_writing) begin
       gm_cbp_row_owner_q[gm_cbp_op_row] <= gm_cbp_op_q[GM_CBP_BOP_OWNER_LSB+:GM_OWNER_W];
     end
     if (gm_cbp_state_q == ST_IDLE && gm_cbp_op_valid_t && gm_cbp_new_reset) begin
-      gm_cbp_buf_q <= {64{GM_CBP_BENT_INIT}};
-    end else if (gm_cbp_state_q == ST_CAPTURE) begin
-      gm_cbp_buf_q <= gm_cbp_rdata;
-    end else if (gm_cbp_state_q == ST_WRITE && gm_cbp_grant) begin
+      gm_cbp_buf_q <= {32{GM_CBP_BENT_INIT}};
+    end else if (gm_cbp_writing && gm_cbp_grant) begin
       gm_cbp_buf_q <= gm_cbp_merged;
+    end else if (gm_cbp_state_q == ST_CAPTURE) begin
+      gm_cbp_buf_q <= gm_cbp_rdata_op;
     end
   end
 
-  // counter update
-  wire [5:0] gm_cbp_op_col;
+  // counter update, straight from the macro in the cycle its read data arrives
+  wire [HALF_W-1:0] gm_cbp_base;
+  wire [4:0] gm_cbp_op_col;
   wire [1:0] gm_cbp_op_en;
   wire [1:0] gm_cbp_op_dir;
-  reg  [1:0] gm_cbp_ctr;
+  reg [1:0] gm_cbp_ctr;
 
-  assign gm_cbp_op_col = gm_cbp_op_q[GM_CBP_BOP_COL_LSB+:6];
+  assign gm_cbp_base   = (gm_cbp_state_q == ST_CAPTURE) ? gm_cbp_rdata_op : gm_cbp_buf_q;
+  assign gm_cbp_op_col = gm_cbp_op_q[GM_CBP_BOP_COL_LSB+:5];
   assign gm_cbp_op_en  = gm_cbp_op_q[GM_CBP_BOP_EN_LSB+:2];
   assign gm_cbp_op_dir = gm_cbp_op_q[GM_CBP_BOP_DIR_LSB+:2];
 
   always @(*) begin
-    gm_cbp_merged = gm_cbp_buf_q;
+    gm_cbp_merged = gm_cbp_base;
     for (i = 0; i < 2; i = i + 1) begin
-      gm_cbp_ctr = gm_cbp_buf_q[gm_cbp_op_col*ENT_W+i*2+:2];
+      gm_cbp_ctr = gm_cbp_base[gm_cbp_op_col*ENT_W+i*2+:2];
       if (gm_cbp_op_en[i]) begin
         if (gm_cbp_op_dir[i] && gm_cbp_ctr != 2'd3) gm_cbp_ctr = gm_cbp_ctr + 2'd1;
         if (!gm_cbp_op_dir[i] && gm_cbp_ctr != 2'd0) gm_cbp_ctr = gm_cbp_ctr - 2'd1;
@@ -228,32 +254,49 @@ module gm_cbp_bim (
     end
   end
 
-  gm_ram_sp #(
-      .DEPTH(ROWS),
-      .WIDTH(RAM_W)
-  ) u_ram (
-      .clk  (clk),
-      .ce   (gm_cbp_trn_go || gm_cbp_pred_read),
-      .we   (gm_cbp_trn_go && gm_cbp_state_q == ST_WRITE),
-      .addr (gm_cbp_trn_go ? gm_cbp_op_row : gm_cbp_pred_row),
-      .wdata(gm_cbp_merged),
-      .rdata(gm_cbp_rdata)
-  );
+  // banks
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire gm_cbp_trn_here;
+      wire gm_cbp_pred_here;
+      wire [HALF_W-1:0] gm_cbp_rdata;
+      assign gm_cbp_trn_here  = gm_cbp_trn_go && (gm_cbp_op_bank == bank);
+      assign gm_cbp_pred_here = gm_cbp_pred_read && (gm_cbp_pred_bank == bank);
+
+      gm_ram_sp #(
+          .DEPTH(ROWS),
+          .WIDTH(HALF_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (gm_cbp_trn_here || gm_cbp_pred_here),
+          .we   (gm_cbp_trn_here && gm_cbp_writing),
+          .addr (gm_cbp_trn_here ? gm_cbp_op_row : gm_cbp_pred_row),
+          .wdata(gm_cbp_merged),
+          .rdata(gm_cbp_rdata)
+      );
+    end
+  endgenerate
+
+  assign gm_cbp_rdata0 = g_bank[0].gm_cbp_rdata;
+  assign gm_cbp_rdata1 = g_bank[1].gm_cbp_rdata;
 
   // k-3: eight entries by pc bits of B(k-4) and B(k-3)
   wire [ROW_W-1:0] gm_cbp_row_p3;
   wire [1:0] gm_cbp_colp_p3;
   wire gm_cbp_b3_p3;
   wire gm_cbp_ok_p3;
+  wire [HALF_W-1:0] gm_cbp_rdata_p3;
   wire [8*ENT_W-1:0] gm_cbp_ents_p3;
 
   assign gm_cbp_row_p3 = gm_cbp_s3_q[0+:ROW_W];
   assign gm_cbp_colp_p3 = gm_cbp_s3_q[ROW_W+:2];
   assign gm_cbp_b3_p3 = gm_iag_pc_p0[FLY3];
-  assign gm_cbp_ok_p3 = gm_cbp_en && gm_cbp_row_valid_q[gm_cbp_row_p3] &&
+  assign gm_cbp_rdata_p3 = gm_cbp_colp_p3[1] ? gm_cbp_rdata1 : gm_cbp_rdata0;
+  assign gm_cbp_ok_p3 = gm_cbp_en && gm_cbp_half_valid_q[{gm_cbp_row_p3, gm_cbp_colp_p3[1]}] &&
       (!gm_cfg_part_en || gm_cbp_row_owner_q[gm_cbp_row_p3] == gm_cfg_owner);
   assign gm_cbp_ents_p3 = gm_cbp_ok_p3 ?
-      gm_cbp_rdata[{gm_cbp_colp_p3, gm_cbp_b3_p3}*8*ENT_W+:8*ENT_W] : {8{GM_CBP_BENT_INIT}};
+      gm_cbp_rdata_p3[{gm_cbp_colp_p3[0], gm_cbp_b3_p3}*8*ENT_W+:8*ENT_W] : {8{GM_CBP_BENT_INIT}};
   assign gm_cbp_s2_next = {
     gm_cbp_ents_p3, gm_cbp_ok_p3, gm_cbp_b3_p3, gm_cbp_colp_p3, gm_cbp_row_p3
   };

@@ -140,6 +140,8 @@ module gm_cbp_table (
   reg gm_cbp_buf_valid_q;
   reg gm_cbp_miss_q;
   wire gm_cbp_trn_port;
+  wire gm_cbp_writing;
+  wire [RAM_W-1:0] gm_cbp_rdata_op;
   wire gm_cbp_conflict;
   wire gm_cbp_grant;
   wire [ROW_W-1:0] gm_cbp_op_row;
@@ -151,7 +153,9 @@ module gm_cbp_table (
 
   assign gm_cbp_op_row = gm_cbp_op_q[GM_CBP_OP_ROW_LSB+:ROW_W];
   assign gm_cbp_new_row = gm_cbp_op_t[GM_CBP_OP_ROW_LSB+:ROW_W];
-  assign gm_cbp_trn_port = (gm_cbp_state_q == ST_READ) || (gm_cbp_state_q == ST_WRITE);
+  assign gm_cbp_writing = (gm_cbp_state_q == ST_CAPTURE) || (gm_cbp_state_q == ST_WRITE);
+  assign gm_cbp_trn_port = (gm_cbp_state_q == ST_READ) || gm_cbp_writing;
+  assign gm_cbp_rdata_op = gm_cbp_op_row[ROW_W-1] ? gm_cbp_rdata1 : gm_cbp_rdata0;
   assign gm_cbp_conflict = gm_cbp_pred_read && (gm_cbp_pred_row[ROW_W-1] == gm_cbp_op_row[ROW_W-1]);
   assign gm_cbp_grant = !gm_cbp_conflict || (gm_cbp_steal_q && !gm_iag_restore_p0);
   assign gm_cbp_op_ready_t = (gm_cbp_state_q == ST_IDLE);
@@ -170,7 +174,7 @@ module gm_cbp_table (
         end
       end
       ST_READ: if (gm_cbp_grant) gm_cbp_state_next = ST_CAPTURE;
-      ST_CAPTURE: gm_cbp_state_next = ST_WRITE;
+      ST_CAPTURE: gm_cbp_state_next = gm_cbp_grant ? ST_IDLE : ST_WRITE;
       default: if (gm_cbp_grant) gm_cbp_state_next = ST_IDLE;
     endcase
     if (gm_cbp_flush_t) begin
@@ -178,7 +182,7 @@ module gm_cbp_table (
     end
   end
 
-  assign gm_cbp_wait_t = (gm_cbp_state_next == ST_READ) || (gm_cbp_state_next == ST_WRITE);
+  assign gm_cbp_wait_t = gm_cbp_trn_port && !gm_cbp_grant && !gm_cbp_flush_t;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,13 +211,13 @@ module gm_cbp_table (
           gm_cbp_buf_row_q   <= gm_cbp_op_row;
           gm_cbp_buf_valid_q <= 1'b1;
         end
-        if (gm_cbp_state_q == ST_WRITE && gm_cbp_grant) begin
+        if (gm_cbp_writing && gm_cbp_grant) begin
           gm_cbp_row_valid_q[gm_cbp_op_row] <= 1'b1;
         end
       end
       if (gm_cbp_age_t) begin
         gm_cbp_row_uvalid_q <= {ROWS{1'b0}};
-      end else if (!gm_cbp_flush_t && gm_cbp_state_q == ST_WRITE && gm_cbp_grant) begin
+      end else if (!gm_cbp_flush_t && gm_cbp_writing && gm_cbp_grant) begin
         gm_cbp_row_uvalid_q[gm_cbp_op_row] <= 1'b1;
       end
     end
@@ -223,15 +227,16 @@ module gm_cbp_table (
   always @(posedge clk) begin
     if (gm_cbp_state_q == ST_IDLE && gm_cbp_op_valid_t && !gm_cbp_row_valid_q[gm_cbp_new_row]) begin
       gm_cbp_buf_q <= {RAM_W{1'b0}};
-    end else if (gm_cbp_state_q == ST_CAPTURE) begin
-      gm_cbp_buf_q <= gm_cbp_op_row[ROW_W-1] ? gm_cbp_rdata1 : gm_cbp_rdata0;
-    end else if (gm_cbp_state_q == ST_WRITE && gm_cbp_grant) begin
+    end else if (gm_cbp_writing && gm_cbp_grant) begin
       gm_cbp_buf_q <= gm_cbp_merged;
+    end else if (gm_cbp_state_q == ST_CAPTURE) begin
+      gm_cbp_buf_q <= gm_cbp_rdata_op;
     end
   end
 
+  // the row is merged straight from the macro in the cycle its read data arrives
   gm_cbp_merge u_merge (
-      .gm_cbp_row_t   (gm_cbp_buf_q),
+      .gm_cbp_row_t   (gm_cbp_state_q == ST_CAPTURE ? gm_cbp_rdata_op : gm_cbp_buf_q),
       .gm_cbp_op_t    (gm_cbp_op_q[GM_CBP_OP_W-1:GM_CBP_OP_COL_LSB]),
       .gm_cbp_uvalid_t(gm_cbp_row_uvalid_q[gm_cbp_op_row]),
       .gm_cfg_part_en (gm_cfg_part_en),
@@ -255,7 +260,7 @@ module gm_cbp_table (
       assign gm_cbp_trn_here = gm_cbp_trn_go && (gm_cbp_op_row[ROW_W-1] == bank);
       assign gm_cbp_pred_here = gm_cbp_pred_read && (gm_cbp_pred_row[ROW_W-1] == bank);
       assign gm_cbp_bank_ce[bank] = gm_cbp_trn_here || gm_cbp_pred_here;
-      assign gm_cbp_bank_we[bank] = gm_cbp_trn_here && (gm_cbp_state_q == ST_WRITE);
+      assign gm_cbp_bank_we[bank] = gm_cbp_trn_here && gm_cbp_writing;
     end
   endgenerate
 

@@ -145,7 +145,7 @@ void CbpModel::reset() {
   CbpBimRow init;
   init.fill(kBimInit);
   bim_.assign(kBimRows, init);
-  brow_valid_.assign(kBimRows, false);
+  bhalf_valid_.assign(2 * kBimRows, false);
   brow_owner_.assign(kBimRows, 0);
   beng_ = BimEngine{};
   st_ = CbpSnap{};
@@ -303,7 +303,8 @@ CbpMeta CbpModel::predict(uint64_t pc, const std::array<CbpFold, kTables>& fold,
   unsigned brow = bim_row(pc);
   unsigned bcol = (bim_colp(pc) << 4) | (bit(fly_pc[0], kFly[0][0]) << 3) |
                   (bit(fly_pc[1], kFly[0][1]) << 2) | (bit(fly_pc[2], kFly[0][2]) << 1) | cur;
-  bool bok = bim_en && brow_valid_[brow] && (!cfg.part_en || brow_owner_[brow] == cfg.owner);
+  bool bok = bim_en && bhalf_valid_[brow * 2 + (bcol >> 5)] &&
+             (!cfg.part_en || brow_owner_[brow] == cfg.owner);
   unsigned bctr = bok ? bim_[brow][bcol] : kBimInit;
   CbpPick p = choose(cand, b1, bctr, bok);
   for (int t = 0; t < kTables; ++t) {
@@ -340,16 +341,20 @@ void CbpModel::train_now(const CbpRecord& rec, const CbpConfig& cfg) {
   }
   if (d.bneed) {
     const CbpBimOp& op = d.bop;
-    CbpBimRow base = bim_[op.row];
-    if (!brow_valid_[op.row] || (cfg.part_en && brow_owner_[op.row] != op.owner)) base.fill(kBimInit);
+    unsigned bank = op.col >> 5;
+    bool foreign = cfg.part_en && brow_owner_[op.row] != op.owner;
+    CbpBimRow& row = bim_[op.row];
+    if (!bhalf_valid_[op.row * 2 + bank] || foreign) {
+      for (int i = 0; i < kBimCols / 2; ++i) row[bank * 32 + i] = kBimInit;
+    }
     for (int s = 0; s < 2; ++s) {
       if (!((op.en >> s) & 1)) continue;
-      unsigned c = (base[op.col] >> (2 * s)) & 3;
+      unsigned c = (row[op.col] >> (2 * s)) & 3;
       c = step2(c, (op.dir >> s) & 1);
-      base[op.col] = (base[op.col] & ~(3u << (2 * s))) | (c << (2 * s));
+      row[op.col] = (row[op.col] & ~(3u << (2 * s))) | (c << (2 * s));
     }
-    bim_[op.row] = base;
-    brow_valid_[op.row] = true;
+    bhalf_valid_[op.row * 2 + bank] = true;
+    if (foreign) bhalf_valid_[op.row * 2 + (bank ^ 1)] = false;
     brow_owner_[op.row] = op.owner;
   }
   if (d.alloc && !d.found) {
@@ -478,7 +483,8 @@ void CbpModel::step(const CbpInputs& in) {
     n.s3_colp = bim_colp(pc);
 
     unsigned b3 = bit(pc, kFly[0][0]);
-    bool ok = bim_en && brow_valid_[s.s3_row] && (!cfg.part_en || brow_owner_[s.s3_row] == cfg.owner);
+    bool ok = bim_en && bhalf_valid_[s.s3_row * 2 + (s.s3_colp >> 1)] &&
+              (!cfg.part_en || brow_owner_[s.s3_row] == cfg.owner);
     for (int i = 0; i < 8; ++i) n.s2_ent[i] = ok ? bim_[s.s3_row][(s.s3_colp * 2 + b3) * 8 + i] : kBimInit;
     n.s2_ok = ok;
     n.s2_b3 = b3;
@@ -521,7 +527,8 @@ void CbpModel::step(const CbpInputs& in) {
     const CbpOp& nop = dec.op[t];
     bool pred_read = tage_en && (in.restore ? (restore_valid & 1) : (in.adv || s3_valid));
     unsigned pred_row = in.restore ? in.restore_snap.t[t].s3_row : (in.adv ? nx.t[t].s3_row : st_.t[t].s3_row);
-    bool trn_port = e.state == kRead || e.state == kWrite;
+    bool writing = e.state == kCapture || e.state == kWrite;
+    bool trn_port = e.state == kRead || writing;
     bool conflict = pred_read && ((pred_row >> 8) & 1) == ((e.op.row >> 8) & 1);
     bool grant = !conflict || (steal_q_ && !in.restore);
     unsigned next = e.state;
@@ -535,24 +542,25 @@ void CbpModel::step(const CbpInputs& in) {
         if (grant) next = kCapture;
         break;
       case kCapture:
-        next = kWrite;
+        next = grant ? kIdle : kWrite;
         break;
       default:
         if (grant) next = kIdle;
     }
     if (flush_tage) next = kIdle;
-    any_wait = any_wait || next == kRead || next == kWrite;
+    any_wait = any_wait || (trn_port && !grant && !flush_tage);
     bool trn_go = trn_port && grant && !flush_tage;
-    CbpRow merged = merge(e.buf, e.op, row_uvalid_[t][e.op.row], cfg.part_en);
+    const CbpRow& base = e.state == kCapture ? tab_[t][e.op.row] : e.buf;
+    CbpRow merged = merge(base, e.op, row_uvalid_[t][e.op.row], cfg.part_en);
     CbpRow new_buf = e.buf;
     if (e.state == kIdle && op_valid && !row_valid_[t][nop.row]) new_buf = CbpRow{};
+    else if (writing && grant) new_buf = merged;
     else if (e.state == kCapture) new_buf = tab_[t][e.op.row];
-    else if (e.state == kWrite && grant) new_buf = merged;
     bool miss = trn_port && conflict && grant && !flush_tage;
     unsigned state = e.state;
     CbpOp op = e.op;
 
-    if (flush_tage || age || (state == kWrite && grant)) ++writes_;
+    if (flush_tage || age || (writing && grant)) ++writes_;
     if (flush_tage) {
       e.buf_valid = false;
       row_valid_[t].assign(kRows, false);
@@ -568,11 +576,11 @@ void CbpModel::step(const CbpInputs& in) {
         e.buf_row = op.row;
         e.buf_valid = true;
       }
-      if (state == kWrite && grant) row_valid_[t][op.row] = true;
+      if (writing && grant) row_valid_[t][op.row] = true;
     }
     if (age) row_uvalid_[t].assign(kRows, false);
-    else if (!flush_tage && state == kWrite && grant) row_uvalid_[t][op.row] = true;
-    if (trn_go && state == kWrite) tab_[t][op.row] = merged;
+    else if (!flush_tage && writing && grant) row_uvalid_[t][op.row] = true;
+    if (trn_go && writing) tab_[t][op.row] = merged;
     e.buf = new_buf;
     e.state = next;
     e.miss = miss;
@@ -583,63 +591,83 @@ void CbpModel::step(const CbpInputs& in) {
     BimEngine& e = beng_;
     bool op_valid = disp && dec.bneed;
     const CbpBimOp& nop = dec.bop;
+    unsigned new_half = nop.row * 2 + (nop.col >> 5);
+    unsigned op_bank = e.op.col >> 5;
+    unsigned op_half = e.op.row * 2 + op_bank;
     bool pred_read = bim_en && (in.restore ? (restore_valid & 1) : (in.adv || s3_valid));
-    bool new_reset = !brow_valid_[nop.row] || (cfg.part_en && brow_owner_[nop.row] != nop.owner);
-    bool trn_port = e.state == kRead || e.state == kWrite;
-    bool grant = !pred_read || (steal_q_ && !in.restore);
+    unsigned pred_bank = in.restore ? (in.restore_snap.b.s3_colp >> 1)
+                                    : (in.adv ? (nx.b.s3_colp >> 1) : (st_.b.s3_colp >> 1));
+    bool new_reset = !bhalf_valid_[new_half] || (cfg.part_en && brow_owner_[nop.row] != nop.owner);
+    bool foreign = cfg.part_en && brow_owner_[e.op.row] != e.op.owner;
+    bool writing = e.state == kCapture || e.state == kWrite;
+    bool trn_port = e.state == kRead || writing;
+    bool conflict = pred_read && pred_bank == op_bank;
+    bool grant = !conflict || (steal_q_ && !in.restore);
     bool trn_go = trn_port && grant && !flush_bim;
     unsigned next = e.state;
     switch (e.state) {
       case kIdle:
-        if (op_valid) next = (new_reset || (e.buf_valid && e.buf_row == nop.row)) ? kWrite : kRead;
+        if (op_valid) next = (new_reset || (e.buf_valid && e.buf_half == new_half)) ? kWrite : kRead;
         break;
       case kRead:
         if (grant) next = kCapture;
         break;
       case kCapture:
-        next = kWrite;
+        next = grant ? kIdle : kWrite;
         break;
       default:
         if (grant) next = kIdle;
     }
     if (flush_bim) next = kIdle;
-    any_wait = any_wait || next == kRead || next == kWrite;
-    CbpBimRow merged = e.buf;
+    any_wait = any_wait || (trn_port && !grant && !flush_bim);
+    CbpBimHalf base = e.buf;
+    if (e.state == kCapture) {
+      for (int i = 0; i < kBimCols / 2; ++i) base[i] = bim_[e.op.row][op_bank * 32 + i];
+    }
+    CbpBimHalf merged = base;
+    unsigned col = e.op.col & 31;
     for (int s = 0; s < 2; ++s) {
       if (!((e.op.en >> s) & 1)) continue;
-      unsigned c = (e.buf[e.op.col] >> (2 * s)) & 3;
+      unsigned c = (base[col] >> (2 * s)) & 3;
       c = step2(c, (e.op.dir >> s) & 1);
-      merged[e.op.col] = (merged[e.op.col] & ~(3u << (2 * s))) | (c << (2 * s));
+      merged[col] = (merged[col] & ~(3u << (2 * s))) | (c << (2 * s));
     }
-    CbpBimRow new_buf = e.buf;
-    if (e.state == kIdle && op_valid && new_reset) new_buf.fill(kBimInit);
-    else if (e.state == kCapture) new_buf = bim_[e.op.row];
-    else if (e.state == kWrite && grant) new_buf = merged;
-    bool miss = trn_go && pred_read;
+    CbpBimHalf new_buf = e.buf;
+    if (e.state == kIdle && op_valid && new_reset) {
+      new_buf.fill(kBimInit);
+    } else if (writing && grant) {
+      new_buf = merged;
+    } else if (e.state == kCapture) {
+      new_buf = base;
+    }
+    bool miss = trn_go && conflict;
     unsigned state = e.state;
     CbpBimOp op = e.op;
 
-    if (flush_bim || (state == kWrite && grant)) ++writes_;
+    if (flush_bim || (writing && grant)) ++writes_;
     if (flush_bim) {
       e.buf_valid = false;
-      brow_valid_.assign(kBimRows, false);
+      bhalf_valid_.assign(2 * kBimRows, false);
     } else {
       if (state == kIdle && op_valid) {
         e.op = nop;
         if (new_reset) {
-          e.buf_row = nop.row;
+          e.buf_half = new_half;
           e.buf_valid = true;
         }
       }
       if (state == kCapture) {
-        e.buf_row = op.row;
+        e.buf_half = op_half;
         e.buf_valid = true;
       }
-      if (state == kWrite && grant) brow_valid_[op.row] = true;
+      if (writing && grant) {
+        bhalf_valid_[op_half] = true;
+        if (foreign) bhalf_valid_[op_half ^ 1] = false;
+      }
     }
-    if (trn_go && state == kWrite) {
+    if (trn_go && writing) {
       brow_owner_[op.row] = op.owner;
-      bim_[op.row] = merged;
+      for (int i = 0; i < kBimCols / 2; ++i) bim_[op.row][op_bank * 32 + i] = merged[i];
     }
     e.buf = new_buf;
     e.state = next;

@@ -154,6 +154,7 @@ struct CbpEntry {
 
 using CbpRow = std::array<CbpEntry, kCols>;
 using CbpBimRow = std::array<unsigned, kBimCols>;
+using CbpBimHalf = std::array<unsigned, kBimCols / 2>;
 
 // one training operation of a tagged table
 struct CbpOp {
@@ -211,8 +212,8 @@ class CbpModel {
   struct BimEngine {
     unsigned state = 0;
     CbpBimOp op;
-    CbpBimRow buf{};
-    unsigned buf_row = 0;
+    CbpBimHalf buf{};
+    unsigned buf_half = 0;
     bool buf_valid = false;
     bool miss = false;
   };
@@ -222,7 +223,7 @@ class CbpModel {
   std::vector<bool> row_valid_[kTables];
   std::vector<bool> row_uvalid_[kTables];
   std::vector<CbpBimRow> bim_;
-  std::vector<bool> brow_valid_;
+  std::vector<bool> bhalf_valid_;
   std::vector<unsigned> brow_owner_;
 
   CbpSnap st_;
