@@ -54,11 +54,11 @@ module gm_ijp_sva (
   a_port_shared_only_on_steal :
   assert property (gm_ijp_trn_go && gm_ijp_pred_read |-> gm_ijp_steal_q && !gm_iag_restore_p0);
   a_no_go_on_flush :
-  assert property (gm_ijp_trn_go |-> !gm_ijp_flush && gm_ijp_state_q inside {2'd1, 2'd3});
+  assert property (gm_ijp_trn_go |-> !gm_ijp_flush && gm_ijp_state_q != 2'd0);
   a_dispatch_idle :
   assert property (gm_ijp_op_valid |-> gm_ijp_state_q == 2'd0);
   c_write :
-  cover property (gm_ijp_trn_go && gm_ijp_state_q == 2'd3);
+  cover property (gm_ijp_trn_go && gm_ijp_state_q inside {2'd2, 2'd3});
 
 endmodule
 

@@ -225,6 +225,7 @@ module gm_ijp (
   wire gm_ijp_new_reset;
   wire gm_ijp_op_valid;
   wire gm_ijp_trn_port;
+  wire gm_ijp_writing;
   wire gm_ijp_grant;
   wire gm_ijp_trn_go;
   wire gm_ijp_wait;
@@ -235,7 +236,8 @@ module gm_ijp (
   assign gm_ijp_dispatch = gm_ijp_rec_valid_q && !gm_ijp_flush &&
                            (!gm_ijp_need_t || gm_ijp_state_q == ST_IDLE);
   assign gm_ijp_op_valid = gm_ijp_dispatch && gm_ijp_need_t;
-  assign gm_ijp_trn_port = (gm_ijp_state_q == ST_READ) || (gm_ijp_state_q == ST_WRITE);
+  assign gm_ijp_writing = (gm_ijp_state_q == ST_CAPTURE) || (gm_ijp_state_q == ST_WRITE);
+  assign gm_ijp_trn_port = (gm_ijp_state_q == ST_READ) || gm_ijp_writing;
   assign gm_ijp_grant = !gm_ijp_pred_read || (gm_ijp_steal_q && !gm_iag_restore_p0);
   assign gm_ijp_trn_go = gm_ijp_trn_port && gm_ijp_grant && !gm_ijp_flush;
 
@@ -252,7 +254,7 @@ module gm_ijp (
         end
       end
       ST_READ: if (gm_ijp_grant) gm_ijp_state_next = ST_CAPTURE;
-      ST_CAPTURE: gm_ijp_state_next = ST_WRITE;
+      ST_CAPTURE: gm_ijp_state_next = gm_ijp_grant ? ST_IDLE : ST_WRITE;
       default: if (gm_ijp_grant) gm_ijp_state_next = ST_IDLE;
     endcase
     if (gm_ijp_flush) begin
@@ -260,7 +262,7 @@ module gm_ijp (
     end
   end
 
-  assign gm_ijp_wait = (gm_ijp_state_next == ST_READ) || (gm_ijp_state_next == ST_WRITE);
+  assign gm_ijp_wait = gm_ijp_trn_port && !gm_ijp_grant && !gm_ijp_flush;
   assign gm_ijp_stall_p0 = gm_ijp_steal_q || gm_ijp_miss_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -299,7 +301,7 @@ module gm_ijp (
           gm_ijp_buf_row_q   <= gm_ijp_op_row_q;
           gm_ijp_buf_valid_q <= 1'b1;
         end
-        if (gm_ijp_state_q == ST_WRITE && gm_ijp_grant) begin
+        if (gm_ijp_writing && gm_ijp_grant) begin
           gm_ijp_row_valid_q[gm_ijp_op_row_q] <= 1'b1;
         end
       end
@@ -308,27 +310,31 @@ module gm_ijp (
 
   // row owner and row buffer hold data only
   always @(posedge clk) begin
-    if (gm_ijp_trn_go && gm_ijp_state_q == ST_WRITE) begin
+    if (gm_ijp_trn_go && gm_ijp_writing) begin
       gm_ijp_row_owner_q[gm_ijp_op_row_q] <= gm_ijp_op_owner_q;
     end
     if (gm_ijp_op_valid && gm_ijp_new_reset) begin
       gm_ijp_buf_q <= {RAM_W{1'b0}};
+    end else if (gm_ijp_writing && gm_ijp_grant) begin
+      gm_ijp_buf_q <= gm_ijp_merged;
     end else if (gm_ijp_state_q == ST_CAPTURE) begin
       gm_ijp_buf_q <= gm_ijp_rdata;
-    end else if (gm_ijp_state_q == ST_WRITE && gm_ijp_grant) begin
-      gm_ijp_buf_q <= gm_ijp_merged;
     end
   end
 
-  // entry update: confirm, weaken, or replace a weak entry
+  // entry update, straight from the macro in the cycle its read data arrives
+  wire [RAM_W-1:0] gm_ijp_base;
   reg [GM_IJP_ENT_W-1:0] gm_ijp_ent;
   reg [1:0] gm_ijp_conf;
   reg gm_ijp_mine;
 
+  assign gm_ijp_base = (gm_ijp_state_q == ST_CAPTURE) ? gm_ijp_rdata : gm_ijp_buf_q;
+
+  // confirm, weaken, or replace a weak entry
   always @(*) begin
-    gm_ijp_merged = gm_ijp_buf_q;
+    gm_ijp_merged = gm_ijp_base;
     for (col = 0; col < GM_IJP_COLS; col = col + 1) begin
-      gm_ijp_ent  = gm_ijp_buf_q[col*GM_IJP_ENT_W+:GM_IJP_ENT_W];
+      gm_ijp_ent  = gm_ijp_base[col*GM_IJP_ENT_W+:GM_IJP_ENT_W];
       gm_ijp_conf = gm_ijp_ent[GM_IJP_ENT_CONF_LSB+:2];
       gm_ijp_mine = gm_ijp_ent[GM_IJP_ENT_VALID_BIT];
       if (col[1:0] == gm_ijp_op_col_q) begin
@@ -354,7 +360,7 @@ module gm_ijp (
   ) u_ram (
       .clk  (clk),
       .ce   (gm_ijp_trn_go || gm_ijp_pred_read),
-      .we   (gm_ijp_trn_go && gm_ijp_state_q == ST_WRITE),
+      .we   (gm_ijp_trn_go && gm_ijp_writing),
       .addr (gm_ijp_trn_go ? gm_ijp_op_row_q : gm_ijp_pred_row),
       .wdata(gm_ijp_merged),
       .rdata(gm_ijp_rdata)
