@@ -154,6 +154,7 @@ struct CbpEntry {
 
 using CbpRow = std::array<CbpEntry, kCols>;
 using CbpBimRow = std::array<unsigned, kBimCols>;
+using CbpBimHalf = std::array<unsigned, kBimCols / 2>;
 
 // one training operation of a tagged table
 struct CbpOp {
@@ -184,6 +185,8 @@ class CbpModel {
   CbpOutputs eval(const CbpInputs& in) const;
   void step(const CbpInputs& in);
   CbpSnap snapshot() const;
+  // count of table and row-flag updates, to tell when a lookup could have seen other contents
+  uint64_t writes() const { return writes_; }
 
   // functional interface (either mode): prediction for one block, immediate training
   CbpMeta predict(uint64_t pc, const std::array<CbpFold, kTables>& fold, const uint64_t fly_pc[4],
@@ -209,8 +212,8 @@ class CbpModel {
   struct BimEngine {
     unsigned state = 0;
     CbpBimOp op;
-    CbpBimRow buf{};
-    unsigned buf_row = 0;
+    CbpBimHalf buf{};
+    unsigned buf_half = 0;
     bool buf_valid = false;
     bool miss = false;
   };
@@ -220,7 +223,7 @@ class CbpModel {
   std::vector<bool> row_valid_[kTables];
   std::vector<bool> row_uvalid_[kTables];
   std::vector<CbpBimRow> bim_;
-  std::vector<bool> brow_valid_;
+  std::vector<bool> bhalf_valid_;
   std::vector<unsigned> brow_owner_;
 
   CbpSnap st_;
@@ -231,6 +234,7 @@ class CbpModel {
   bool rec_valid_ = false;
   CbpRecord rec_;
   unsigned age_ = 0;
+  uint64_t writes_ = 0;
 
   bool dispatch(const CbpInputs& in, CbpDecoded* dec) const;
   CbpMeta meta_out(unsigned cur) const;

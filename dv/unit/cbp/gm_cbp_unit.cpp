@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -68,6 +69,8 @@ struct TestSpec {
   bool toggle_config;
   int behaviours;
   double max_late_stall;
+  bool successors = false;
+  double reset = 0.0;
 };
 
 struct Position {
@@ -77,6 +80,13 @@ struct Position {
   gm::CbpSnap model_snap;
   std::deque<uint8_t> hist;
   bool have_snap = false;
+};
+
+struct Issued {
+  uint64_t pc = 0;
+  std::array<gm::CbpFold, gm::kTables> fold{};
+  uint64_t writes = 0;
+  long cold_count = 0;
 };
 
 struct Pending {
@@ -89,13 +99,17 @@ struct Pending {
 class Bench {
  public:
   explicit Bench(const TestSpec& spec)
-      : spec_(spec), rng_(spec.seed), dut_(new Vgm_cbp_unit_top), model_(true) {}
+      : spec_(spec), rng_(spec.seed), context_(new VerilatedContext), model_(true) {
+    context_->fatalOnError(false);
+    dut_.reset(new Vgm_cbp_unit_top(context_.get()));
+  }
 
   bool run();
 
  private:
   TestSpec spec_;
   std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vgm_cbp_unit_top> dut_;
   gm::CbpModel model_;
   std::vector<Block> prog_;
@@ -112,24 +126,34 @@ class Bench {
   long branches_ = 0;
   long late_mispredicts_ = 0;
   long late_branches_ = 0;
+  long watch_branches_ = 0;
+  long watch_mispredicts_ = 0;
   long restores_ = 0;
   long colds_ = 0;
   long stalls_ = 0;
   long late_stalls_ = 0;
   long trained_ = 0;
+  long resets_ = 0;
+  long functional_checks_ = 0;
+  std::map<long, Issued> issued_;
 
   double uniform() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
   int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
 
   void build_program();
+  void build_successors();
   bool outcome(Branch& b);
   std::array<gm::CbpFold, gm::kTables> folds() const;
   void tick(gm::CbpInputs& in);
-  bool compare(const gm::CbpInputs& in);
+  bool compare(const gm::CbpInputs& in, bool settled);
 };
 
 void Bench::build_program() {
   prog_.resize(spec_.blocks);
+  if (spec_.successors) {
+    build_successors();
+    return;
+  }
   for (auto& b : prog_) {
     uint64_t base = 0x80000000ull + (uint64_t(pick(1 << 16)) << 6);
     b.pc = base + 2 * pick(16);
@@ -153,6 +177,37 @@ void Bench::build_program() {
     prog_[i].fall = (i + 1) % spec_.blocks;
     prog_[i].target0 = pick(spec_.blocks);
     prog_[i].target1 = pick(spec_.blocks);
+  }
+}
+
+// a random branch in A leads to P or Q, whose own branches always and never go
+void Bench::build_successors() {
+  for (auto& b : prog_) {
+    b = Block{};
+    b.pc = 0x80000000ull + (uint64_t(pick(1 << 16)) << 6);
+  }
+  while (gm::CbpModel::cur_bit(prog_[1].pc) == gm::CbpModel::cur_bit(prog_[2].pc)) {
+    prog_[2].pc += 8;
+  }
+  const uint32_t cond0 = (1u << 7) | (kTypeCond << 4);
+  const uint32_t jump1 = ((1u << 7) | (kTypeJump << 4) | 3) << 8;
+  for (int i = 0; i < 3; ++i) {
+    prog_[i].cond0 = true;
+    prog_[i].dinfo = cond0 | (15u << 16);
+  }
+  prog_[0].br[0].kind = kRandom;
+  prog_[0].target0 = 1;
+  prog_[0].fall = 2;
+  prog_[1].br[0].kind = kAlways;
+  prog_[2].br[0].kind = kNever;
+  prog_[1].target0 = prog_[1].fall = 3;
+  prog_[2].target0 = prog_[2].fall = 3;
+  for (int i = 3; i < spec_.blocks; ++i) {
+    prog_[i].slot1 = true;
+    prog_[i].type1 = kTypeJump;
+    prog_[i].dinfo = jump1 | (15u << 16);
+    prog_[i].target1 = i + 1 < spec_.blocks ? i + 1 : 0;
+    prog_[i].fall = prog_[i].target1;
   }
 }
 
@@ -184,7 +239,7 @@ std::array<gm::CbpFold, gm::kTables> Bench::folds() const {
   return f;
 }
 
-bool Bench::compare(const gm::CbpInputs& in) {
+bool Bench::compare(const gm::CbpInputs& in, bool settled) {
   gm::CbpOutputs exp = model_.eval(in);
   bool ok = true;
   unsigned taken = dut_->gm_cbp_taken_p0;
@@ -206,6 +261,30 @@ bool Bench::compare(const gm::CbpInputs& in) {
                 exp.meta.t[2].hit, exp.meta.t[3].hit);
   }
   if (!ok) ++errors_;
+
+  // the pipelined lookup equals a direct lookup by B(k-4), its history and the in-flight pcs
+  if (settled && exp.meta.valid) {
+    bool have = true;
+    for (long q = pos_ - 4; q < pos_; ++q) have = have && issued_.count(q);
+    if (have) {
+      const Issued& base = issued_[pos_ - 4];
+      if (base.writes == model_.writes() && base.cold_count == colds_ + resets_) {
+        const uint64_t fly[4] = {issued_[pos_ - 3].pc, issued_[pos_ - 2].pc, issued_[pos_ - 1].pc,
+                                 in.pc};
+        gm::CbpMeta direct = model_.predict(base.pc, base.fold, fly, in.cfg);
+        ++functional_checks_;
+        if (direct.pack() != exp.meta.pack()) {
+          if (errors_ < 5) {
+            std::printf("  %s cycle %ld: direct lookup differs, prov %u/%u taken %u/%u\n",
+                        spec_.name.c_str(), cycle_, direct.prov, exp.meta.prov, direct.taken,
+                        exp.meta.taken);
+          }
+          ++errors_;
+          ok = false;
+        }
+      }
+    }
+  }
   return ok;
 }
 
@@ -216,6 +295,13 @@ void Bench::tick(gm::CbpInputs& in) {
   dut_->clk = 0;
   dut_->eval();
   ++cycle_;
+
+  // a failed assertion counts as a mismatch of this test
+  if (context_->gotError()) {
+    context_->gotError(false);
+    context_->gotFinish(false);
+    ++errors_;
+  }
 }
 
 bool Bench::run() {
@@ -244,6 +330,31 @@ bool Bench::run() {
   long drops = 0;
 
   for (int c = 0; c < spec_.cycles; ++c) {
+    // reset in mid-traffic: nothing may be accepted while it is held
+    if (redirect_phase == 0 && uniform() < spec_.reset) {
+      int hold_cycles = 1 + pick(3);
+      dut_->rst_n = 0;
+      dut_->gm_ghm_trn_cbp_valid = !queue_.empty();
+      for (int i = 0; i < hold_cycles; ++i) {
+        dut_->eval();
+        if (dut_->gm_cbp_trn_ready || dut_->gm_cbp_stall_p0 || dut_->gm_cbp_taken_p0) {
+          if (errors_ < 5) std::printf("  %s cycle %ld: outputs active in reset\n", spec_.name.c_str(), cycle_);
+          ++errors_;
+        }
+        dut_->clk = 1;
+        dut_->eval();
+        dut_->clk = 0;
+        dut_->eval();
+        ++cycle_;
+      }
+      dut_->rst_n = 1;
+      dut_->eval();
+      model_.reset();
+      window_.clear();
+      snap_taken = false;
+      ++resets_;
+    }
+
     gm::CbpInputs in;
     in.cfg = cfg_;
     in.valid = true;
@@ -272,7 +383,7 @@ bool Bench::run() {
       pending_.pop_front();
     }
 
-    // redirect sequence: r (request), r+1 (restore)
+    // redirect in r, restore in r+1
     bool restore_now = false;
     if (redirect_phase == 2) {
       restore_now = true;
@@ -340,7 +451,7 @@ bool Bench::run() {
     dut_->gm_iag_adv_p0 = 0;
     dut_->eval();
 
-    compare(in);
+    compare(in, redirect_phase == 0);
     bool stall = dut_->gm_cbp_stall_p0;
     if (stall) ++stalls_;
     if (stall && c >= spec_.cycles / 2) ++late_stalls_;
@@ -360,6 +471,12 @@ bool Bench::run() {
 
     // outcome of the block in the register
     if (adv) {
+      Issued& is = issued_[pos_];
+      is.pc = in.pc;
+      is.fold = in.fold;
+      is.writes = model_.writes();
+      is.cold_count = colds_ + resets_;
+      issued_.erase(issued_.begin(), issued_.lower_bound(pos_ - 16));
       Block& b = prog_[cur_];
       unsigned rvalid = 0, rtaken = 0;
       int next = b.fall;
@@ -387,6 +504,10 @@ bool Bench::run() {
           ++branches_;
           bool wrong = ((pred >> s) & 1) != ((rtaken >> s) & 1);
           if (wrong) ++mispredicts_;
+          if (spec_.successors && (cur_ == 1 || cur_ == 2) && c >= spec_.cycles / 2) {
+            ++watch_branches_;
+            if (wrong) ++watch_mispredicts_;
+          }
           if (c >= spec_.cycles / 2) {
             ++late_branches_;
             if (wrong) ++late_mispredicts_;
@@ -421,8 +542,6 @@ bool Bench::run() {
     if (redirect_phase == 2) {
       redirect_phase = 0;
       snap_taken = false;
-    } else if (redirect_phase == 1) {
-      redirect_phase = 2;
     }
     if (start_restore) {
       int back = 1 + pick(std::min<int>(4, int(window_.size()) - 1));
@@ -435,7 +554,7 @@ bool Bench::run() {
       while (!window_.empty() && window_.back().index >= target.index) window_.pop_back();
       pos_ = target.index;
       cur_ = pick(spec_.blocks);
-      redirect_phase = 1;
+      redirect_phase = 2;
       ++restores_;
     }
     if (start_cold) {
@@ -456,10 +575,16 @@ bool Bench::run() {
   double rate = branches_ ? double(mispredicts_) / branches_ : 0;
   double late = late_branches_ ? double(late_mispredicts_) / late_branches_ : 0;
   std::printf("  %s: %ld cycles, %ld positions, %ld branches, mispredict %.3f (second half %.3f), "
-              "%ld restores, %ld cold, %ld stall cycles, %ld records trained, %ld dropped, %ld "
-              "mismatches\n",
-              spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, stalls_,
-              trained_, drops, errors_);
+              "%ld restores, %ld cold, %ld resets, %ld stall cycles, %ld records trained, %ld "
+              "dropped, %ld direct lookups, %ld mismatches\n",
+              spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, resets_,
+              stalls_, trained_, drops, functional_checks_, errors_);
+  if (spec_.successors) {
+    double watch = watch_branches_ ? double(watch_mispredicts_) / watch_branches_ : 1.0;
+    std::printf("  %s: successor branches %ld, mispredict %.3f\n", spec_.name.c_str(),
+                watch_branches_, watch);
+    if (watch > 0.02) return false;
+  }
   double late_stall = double(late_stalls_) / (spec_.cycles - spec_.cycles / 2);
   if (late_stall > spec_.max_late_stall) {
     std::printf("  %s: stall fraction %.3f in the second half, limit %.3f\n", spec_.name.c_str(),
@@ -474,6 +599,7 @@ bool Bench::run() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   const std::vector<TestSpec> tests = {
+      {"successors", 9, 20000, 8, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 1, 1.0, true},
       {"trained", 7, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 2, 0.01},
       {"periodic", 8, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0},
       {"steady", 1, 30000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 6, 1.0},
@@ -482,6 +608,7 @@ int main(int argc, char** argv) {
       {"urgent", 4, 30000, 64, 0.0, 0.0, 0.01, 0.0, 2, 4, false, 6, 1.0},
       {"reconfig", 5, 30000, 40, 0.05, 0.02, 0.02, 0.002, 6, 30, true, 6, 1.0},
       {"mixed", 6, 60000, 96, 0.1, 0.02, 0.03, 0.001, 2, 40, true, 6, 1.0},
+      {"resets", 10, 30000, 40, 0.05, 0.01, 0.01, 0.001, 6, 30, false, 4, 1.0, false, 0.001},
   };
   int passed = 0, failed = 0;
   for (const TestSpec& t : tests) {
