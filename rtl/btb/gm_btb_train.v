@@ -225,7 +225,8 @@ module gm_btb_train (
   wire [ROW_W-1:0] gm_btb_op_row1;
 
   assign gm_btb_in_b = gm_btb_phase_t_q || !gm_btb_do_a;
-  assign gm_btb_active = gm_btb_rec_vld_t_q && (gm_btb_in_b ? gm_btb_do_b : gm_btb_do_a);
+  assign gm_btb_active = gm_btb_en && !gm_btb_flush && gm_btb_rec_vld_t_q &&
+      (gm_btb_in_b ? gm_btb_do_b : gm_btb_do_a);
   assign gm_btb_need = gm_btb_in_b ? {gm_btb_p_way, !gm_btb_p_way} :
       !gm_btb_c_found ? 2'b11 : {gm_btb_c_hitway, !gm_btb_c_hitway};
   assign gm_btb_op_row0 = gm_btb_in_b ? gm_btb_p_row : gm_btb_c_row0;
@@ -251,7 +252,7 @@ module gm_btb_train (
 
   assign gm_btb_steal = gm_ghm_trn_urgent && !gm_btb_restore;
   assign gm_btb_wr_bank = gm_btb_w_row_t_q[0];
-  assign gm_btb_wr_go = gm_btb_w_vld_t_q && (gm_btb_steal ||
+  assign gm_btb_wr_go = gm_btb_en && !gm_btb_flush && gm_btb_w_vld_t_q && (gm_btb_steal ||
       !(gm_btb_pred_read[gm_btb_w_way_t_q] && (gm_btb_pred_bank[gm_btb_w_way_t_q] == gm_btb_wr_bank)));
   assign gm_btb_rd_go[0] = gm_btb_active && gm_btb_need[0] && !gm_btb_issued_t_q[0] &&
       !gm_btb_have_t_q[0] &&

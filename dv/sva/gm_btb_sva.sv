@@ -1,0 +1,81 @@
+module gm_btb_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic gm_btb_en,
+    input logic gm_btb_cold,
+    input logic gm_ghm_trn_urgent,
+    input logic gm_ghm_trn_btb_valid,
+    input logic gm_btb_trn_ready,
+    input logic gm_btb_stall_p0,
+    input logic [1:0] gm_btb_hit_p0,
+    input logic gm_btb_out_vld_p0_q,
+    input logic [1:0] gm_btb_stole,
+    input logic [1:0] gm_btb_trn_rd_go,
+    input logic gm_btb_trn_wr_go,
+    input logic gm_btb_trn_wr_way,
+    input logic gm_btb_trn_wr_bank,
+    input logic gm_btb_trn_rd_bank0,
+    input logic gm_btb_trn_rd_bank1,
+    input logic [1:0] gm_btb_pred_read
+);
+
+  // the prediction side is held only after a training access took its port
+  a_stall_needs_steal :
+  assert property (@(posedge clk) disable iff (!rst_n) gm_btb_stall_p0 |-> $past(|gm_btb_stole));
+
+  a_steal_needs_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n) (|gm_btb_stole) |-> gm_ghm_trn_urgent);
+
+  // lookups
+  a_hit_needs_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|gm_btb_hit_p0) |-> (gm_btb_en && gm_btb_out_vld_p0_q));
+
+  a_cold_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(gm_btb_cold) |-> gm_btb_hit_p0 == 2'b00);
+
+  // training
+  a_no_train_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gm_btb_en |-> (gm_btb_trn_rd_go == 2'b00 && !gm_btb_trn_wr_go));
+
+  a_ready_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !gm_btb_en |-> gm_btb_trn_ready);
+
+  a_steal_is_a_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|gm_btb_stole) |-> ((gm_btb_stole & ~gm_btb_pred_read) == 2'b00));
+
+  // the training read and write of one cycle use different banks
+  a_read_write_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gm_btb_trn_wr_go && gm_btb_trn_rd_go[gm_btb_trn_wr_way]) |->
+      (gm_btb_trn_wr_bank != (gm_btb_trn_wr_way ? gm_btb_trn_rd_bank1 : gm_btb_trn_rd_bank0)));
+
+  c_steal : cover property (@(posedge clk) disable iff (!rst_n) |gm_btb_stole);
+  c_write : cover property (@(posedge clk) disable iff (!rst_n) gm_btb_trn_wr_go);
+  c_take : cover property (@(posedge clk) disable iff (!rst_n)
+      gm_ghm_trn_btb_valid && gm_btb_trn_ready);
+
+endmodule
+
+bind gm_btb gm_btb_sva u_gm_btb_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gm_btb_en(gm_btb_en),
+    .gm_btb_cold(gm_btb_cold),
+    .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
+    .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
+    .gm_btb_trn_ready(gm_btb_trn_ready),
+    .gm_btb_stall_p0(gm_btb_stall_p0),
+    .gm_btb_hit_p0(gm_btb_hit_p0),
+    .gm_btb_out_vld_p0_q(gm_btb_out_vld_p0_q),
+    .gm_btb_stole(gm_btb_stole),
+    .gm_btb_trn_rd_go(gm_btb_trn_rd_go),
+    .gm_btb_trn_wr_go(gm_btb_trn_wr_go),
+    .gm_btb_trn_wr_way(gm_btb_trn_wr_way),
+    .gm_btb_trn_wr_bank(gm_btb_trn_wr_row[0]),
+    .gm_btb_trn_rd_bank0(gm_btb_trn_rd_row0[0]),
+    .gm_btb_trn_rd_bank1(gm_btb_trn_rd_row1[0]),
+    .gm_btb_pred_read(gm_btb_pred_read)
+);
