@@ -11,8 +11,14 @@ UNIT_ICACHE_SRC := \
 	-f $(GM_ROOT)/rtl/icache/gm_icache.f \
 	-f $(GM_ROOT)/rtl/macros.f \
 	$(GM_ROOT)/dv/sva/gm_icache_sva.sv
-UNIT_ICACHE_DEPS := $(wildcard $(GM_ROOT)/rtl/icache/*.v $(GM_ROOT)/dv/unit/icache/*.cpp) \
+UNIT_ICACHE_DEPS := $(wildcard $(GM_ROOT)/rtl/icache/*.v) $(GM_ROOT)/dv/unit/icache/tb_icache.cpp \
 	$(GM_ROOT)/dv/sva/gm_icache_sva.sv
+UNIT_ITLB_SRC := \
+	+incdir+$(GM_ROOT)/rtl/include \
+	-f $(GM_ROOT)/rtl/itlb/gm_itlb.f \
+	$(GM_ROOT)/dv/sva/gm_itlb_sva.sv
+UNIT_ITLB_DEPS := $(wildcard $(GM_ROOT)/rtl/itlb/*.v) $(GM_ROOT)/dv/unit/icache/tb_itlb.cpp \
+	$(GM_ROOT)/dv/sva/gm_itlb_sva.sv
 
 .PHONY: unit-icache
 
@@ -23,15 +29,25 @@ $(UNIT_ICACHE_DIR)/ways%/Vgm_icache: $(UNIT_ICACHE_DEPS)
 	  -CFLAGS -O1 $(UNIT_ICACHE_SRC) $(GM_ROOT)/dv/unit/icache/tb_icache.cpp >$(@D)/build.log 2>&1 \
 	  || { tail -20 $(@D)/build.log; exit 1; }
 
-unit-icache: $(foreach w,$(UNIT_ICACHE_WAYS),$(UNIT_ICACHE_DIR)/ways$(w)/Vgm_icache)
+$(UNIT_ICACHE_DIR)/itlb/Vgm_itlb: $(UNIT_ITLB_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATE) --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module gm_itlb -Mdir $(@D) -o Vgm_itlb \
+	  -CFLAGS -O1 $(UNIT_ITLB_SRC) $(GM_ROOT)/dv/unit/icache/tb_itlb.cpp >$(@D)/build.log 2>&1 \
+	  || { tail -20 $(@D)/build.log; exit 1; }
+
+UNIT_ICACHE_RUNS := $(foreach w,$(UNIT_ICACHE_WAYS),ways$(w)/Vgm_icache) itlb/Vgm_itlb
+
+unit-icache: $(addprefix $(UNIT_ICACHE_DIR)/,$(UNIT_ICACHE_RUNS))
 	@passed=0; failed=0; \
-	for w in $(UNIT_ICACHE_WAYS); do \
-	  echo "IC_WAYS=$$w"; \
-	  $(UNIT_ICACHE_DIR)/ways$$w/Vgm_icache +seed=$(UNIT_ICACHE_SEED) >$(UNIT_ICACHE_DIR)/ways$$w/run.log 2>&1; \
-	  grep -v '^unit-icache:' $(UNIT_ICACHE_DIR)/ways$$w/run.log; \
-	  p=$$(grep -c '^PASS' $(UNIT_ICACHE_DIR)/ways$$w/run.log); \
-	  f=$$(grep -c '^FAIL' $(UNIT_ICACHE_DIR)/ways$$w/run.log); \
-	  grep -q '^unit-icache:' $(UNIT_ICACHE_DIR)/ways$$w/run.log || f=$$((f + 1)); \
+	for run in $(UNIT_ICACHE_RUNS); do \
+	  dir=$(UNIT_ICACHE_DIR)/$$(dirname $$run); \
+	  echo "$$(dirname $$run)"; \
+	  $(UNIT_ICACHE_DIR)/$$run +seed=$(UNIT_ICACHE_SEED) >$$dir/run.log 2>&1; \
+	  grep -v '^unit-i[a-z]*:' $$dir/run.log; \
+	  p=$$(grep -c '^PASS' $$dir/run.log); \
+	  f=$$(grep -c '^FAIL' $$dir/run.log); \
+	  grep -q '^unit-i[a-z]*:' $$dir/run.log || f=$$((f + 1)); \
 	  passed=$$((passed + p)); failed=$$((failed + f)); \
 	done; \
 	echo "unit-icache: $$passed passed, $$failed failed"; \

@@ -1,0 +1,80 @@
+module gm_itlb_sva #(
+    parameter int ENTRIES = 48
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic gm_icache_tlb_req_f0,
+    input logic gm_itlb_hit_f0,
+    input logic gm_itlb_miss_f0,
+    input logic [1:0] gm_itlb_exc_f0,
+    input logic gm_icache_pf_tlb_req,
+    input logic gm_itlb_translate,
+    input logic [ENTRIES-1:0] gm_itlb_match_lk,
+    input logic [ENTRIES-1:0] gm_itlb_pf_match_lk,
+    input logic gm_itlb_walk_start,
+    input logic gm_itlb_walk_busy_q,
+    input logic gm_itlb_walk_req_q,
+    input logic gm_ifu_ptw_req_valid,
+    input logic gm_ifu_ptw_req_ready,
+    input logic [35:0] gm_ifu_ptw_req_vpn,
+    input logic [15:0] gm_ifu_ptw_req_asid,
+    input logic [1:0] gm_ifu_ptw_req_mode,
+    input logic gm_ifu_ptw_resp_valid,
+    input logic gm_itlb_install
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  a_no_walk_in_reset : assert property (!rst_n |-> !gm_ifu_ptw_req_valid);
+
+  // one walk at a time
+  a_one_walk : assert property (disable iff (!rst_n) gm_itlb_walk_start |-> !gm_itlb_walk_busy_q);
+  a_req_owned : assert property (disable iff (!rst_n) gm_ifu_ptw_req_valid |-> gm_itlb_walk_busy_q);
+  a_req_stable : assert property (disable iff (!rst_n)
+      gm_ifu_ptw_req_valid && !gm_ifu_ptw_req_ready |=>
+      gm_ifu_ptw_req_valid && $stable(gm_ifu_ptw_req_vpn) && $stable(gm_ifu_ptw_req_asid) &&
+      $stable(gm_ifu_ptw_req_mode));
+  a_resp_expected : assert property (disable iff (!rst_n)
+      gm_ifu_ptw_resp_valid |-> gm_itlb_walk_busy_q && !gm_itlb_walk_req_q);
+  a_install_from_walk : assert property (disable iff (!rst_n)
+      gm_itlb_install |-> gm_ifu_ptw_resp_valid);
+
+  // one answer per lookup
+  a_one_answer : assert property (disable iff (!rst_n)
+      $onehot0({gm_itlb_hit_f0, gm_itlb_miss_f0, gm_itlb_exc_f0 != 2'd0}));
+  a_answer_needs_request : assert property (disable iff (!rst_n)
+      !gm_icache_tlb_req_f0 |-> !gm_itlb_hit_f0 && !gm_itlb_miss_f0 && gm_itlb_exc_f0 == 2'd0);
+
+  // never two entries for one page
+  a_unique_f0 : assert property (disable iff (!rst_n)
+      gm_icache_tlb_req_f0 && gm_itlb_translate |-> $onehot0(gm_itlb_match_lk));
+  a_unique_pf : assert property (disable iff (!rst_n)
+      gm_icache_pf_tlb_req && gm_itlb_translate |-> $onehot0(gm_itlb_pf_match_lk));
+
+endmodule
+
+bind gm_itlb gm_itlb_sva #(
+    .ENTRIES(ENTRIES)
+) u_gm_itlb_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gm_icache_tlb_req_f0(gm_icache_tlb_req_f0),
+    .gm_itlb_hit_f0(gm_itlb_hit_f0),
+    .gm_itlb_miss_f0(gm_itlb_miss_f0),
+    .gm_itlb_exc_f0(gm_itlb_exc_f0),
+    .gm_icache_pf_tlb_req(gm_icache_pf_tlb_req),
+    .gm_itlb_translate(gm_itlb_translate),
+    .gm_itlb_match_lk(gm_itlb_match_lk),
+    .gm_itlb_pf_match_lk(gm_itlb_pf_match_lk),
+    .gm_itlb_walk_start(gm_itlb_walk_start),
+    .gm_itlb_walk_busy_q(gm_itlb_walk_busy_q),
+    .gm_itlb_walk_req_q(gm_itlb_walk_req_q),
+    .gm_ifu_ptw_req_valid(gm_ifu_ptw_req_valid),
+    .gm_ifu_ptw_req_ready(gm_ifu_ptw_req_ready),
+    .gm_ifu_ptw_req_vpn(gm_ifu_ptw_req_vpn),
+    .gm_ifu_ptw_req_asid(gm_ifu_ptw_req_asid),
+    .gm_ifu_ptw_req_mode(gm_ifu_ptw_req_mode),
+    .gm_ifu_ptw_resp_valid(gm_ifu_ptw_resp_valid),
+    .gm_itlb_install(gm_itlb_install)
+);
