@@ -272,8 +272,9 @@ module gm_align (
   wire gm_align_fault_join = gm_align_sin & (gm_align_h_off == {GM_HW_OFF_W{1'b0}});
   wire [GM_VA_W-1:0] gm_align_fault_addr = gm_align_h_pc +
       {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_h_off, 1'b0};
+  wire [GM_VA_W-1:0] gm_align_fault_at = gm_align_fault_join ? gm_align_h_pc : gm_align_fault_addr;
   wire [GM_XLEN-1:0] gm_align_tval = gm_align_p_fault ? gm_iag_bad_pc :
-      {{(GM_XLEN - GM_VA_W) {1'b0}}, gm_align_fault_addr};
+      {{(GM_XLEN - GM_VA_W) {1'b0}}, gm_align_fault_at};
   wire [3:0] gm_align_cause = (gm_align_h_exc == GM_EXC_PAGE) ? GM_CAUSE_PAGE : GM_CAUSE_ACCESS;
 
   // head actions
@@ -431,8 +432,7 @@ module gm_align (
       .gm_align_idx(gm_align_h_idx),
       .gm_align_exc(gm_align_h_fault),
       .gm_align_cause(gm_align_cause),
-      .gm_align_tval         (gm_align_fault_join ? {{(GM_XLEN - GM_VA_W) {1'b0}}, gm_align_h_pc} :
-                                                    gm_align_tval),
+      .gm_align_tval(gm_align_tval),
       .gm_align_pc_raw(gm_align_p_fault),
       .gm_cfg_mode(gm_cfg_mode),
       .gm_ifu_dec_valid(gm_ifu_dec_valid),
