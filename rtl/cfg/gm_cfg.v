@@ -129,6 +129,7 @@ module gm_cfg (
   localparam integer CTRL_POLICY = 8;
   localparam integer CTRL_PART_EN = 9;
   localparam [CTRL_W-1:0] CTRL_RESET = 10'h07F;
+  localparam [CTRL_W-1:0] CTRL_FIELDS = 10'h37F;
   localparam [31:0] ID_VALUE = 32'h474D_4946;
 
   // satp MODE values
@@ -287,7 +288,8 @@ module gm_cfg (
       gm_cfg_flush_q <= {GM_FL_W{1'b0}};
     end else begin
       if (gm_cfg_wr_ctrl) begin
-        gm_cfg_ctrl_q <= (gm_cfg_ctrl_q & ~gm_cfg_bytes[CTRL_W-1:0]) | gm_cfg_wmask[CTRL_W-1:0];
+        gm_cfg_ctrl_q <= ((gm_cfg_ctrl_q & ~gm_cfg_bytes[CTRL_W-1:0]) |
+            gm_cfg_wmask[CTRL_W-1:0]) & CTRL_FIELDS;
       end
       if (gm_cfg_wr_ctx) begin
         gm_cfg_ctx_q <= (gm_cfg_ctx_q & ~gm_cfg_bytes[GM_CTX_W-1:0]) | gm_cfg_wmask[GM_CTX_W-1:0];
