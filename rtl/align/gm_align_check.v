@@ -96,27 +96,35 @@ module gm_align_check (
   // last halfword before the limit
   wire [GM_HW_OFF_W-1:0] gm_align_lim = gm_align_pc[5] ? (4'd15 - gm_align_pc[4:1]) : 4'd15;
   assign gm_align_so = gm_align_start[gm_align_lim] & !gm_align_rvc[gm_align_lim];
-  assign gm_align_so_hw = gm_align_data[16*gm_align_lim+:16];
+  assign gm_align_so_hw = gm_align_data[{gm_align_lim, 4'd0}+:16];
   assign gm_align_lim_end = gm_align_lim;
 
   // first and second control transfer
   wire [GM_BLK_HW-1:0] gm_align_ctm2 = gm_align_ctm & (gm_align_ctm - 1'b1);
   reg [GM_HW_OFF_W-1:0] gm_align_first;
   reg [GM_HW_OFF_W-1:0] gm_align_second;
+  reg [GM_TYPE_W-1:0] gm_align_type1;
+  reg [GM_TYPE_W-1:0] gm_align_type2;
   integer p;
   always @(*) begin
     gm_align_first  = {GM_HW_OFF_W{1'b0}};
     gm_align_second = {GM_HW_OFF_W{1'b0}};
+    gm_align_type1  = GM_TYPE_COND;
+    gm_align_type2  = GM_TYPE_COND;
     for (p = GM_BLK_HW - 1; p >= 0; p = p - 1) begin
-      if (gm_align_ctm[p]) gm_align_first = p[GM_HW_OFF_W-1:0];
-      if (gm_align_ctm2[p]) gm_align_second = p[GM_HW_OFF_W-1:0];
+      if (gm_align_ctm[p]) begin
+        gm_align_first = p[GM_HW_OFF_W-1:0];
+        gm_align_type1 = gm_align_ett[GM_TYPE_W*p+:GM_TYPE_W];
+      end
+      if (gm_align_ctm2[p]) begin
+        gm_align_second = p[GM_HW_OFF_W-1:0];
+        gm_align_type2  = gm_align_ett[GM_TYPE_W*p+:GM_TYPE_W];
+      end
     end
   end
 
   wire gm_align_any = |gm_align_ctm;
   wire gm_align_any2 = |gm_align_ctm2;
-  wire [GM_TYPE_W-1:0] gm_align_type1 = gm_align_ett[GM_TYPE_W*gm_align_first+:GM_TYPE_W];
-  wire [GM_TYPE_W-1:0] gm_align_type2 = gm_align_ett[GM_TYPE_W*gm_align_second+:GM_TYPE_W];
   wire gm_align_bypass = (gm_align_policy == GM_POLICY_BYPASS1) & gm_align_any &
       (gm_align_type1 == GM_TYPE_COND);
 
@@ -184,13 +192,13 @@ module gm_align_check (
   wire [GM_VA_W-1:0] gm_align_sum1;
 
   gm_align_target u_target0 (
-      .gm_align_word  (gm_align_words[32*gm_align_off0+:32]),
+      .gm_align_word  (gm_align_words[{gm_align_off0, 5'd0}+:32]),
       .gm_align_pc    (gm_align_ipc0),
       .gm_align_target(gm_align_sum0)
   );
 
   gm_align_target u_target1 (
-      .gm_align_word  (gm_align_words[32*gm_align_off1+:32]),
+      .gm_align_word  (gm_align_words[{gm_align_off1, 5'd0}+:32]),
       .gm_align_pc    (gm_align_ipc1),
       .gm_align_target(gm_align_sum1)
   );

@@ -231,18 +231,24 @@ module gm_align_ibuf (
   reg [DEPTH-1:0] gm_align_wen;
   reg [DEPTH*E_W-1:0] gm_align_wdata;
   reg [PTR_W-1:0] gm_align_slot_rank;
-  integer k;
+  integer slot;
+  integer rank;
+  integer entry;
   always @(*) begin
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      gm_align_slot_rank = k[PTR_W-1:0] - gm_align_tail_q;
-      gm_align_wen[k] = gm_align_go & ({1'b0, gm_align_slot_rank} < {1'b0, gm_align_s3_count_q});
-      gm_align_wdata[E_W*k+:E_W] = gm_align_packed[E_W*gm_align_slot_rank[3:0]+:E_W];
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      gm_align_slot_rank = slot[PTR_W-1:0] - gm_align_tail_q;
+      gm_align_wen[slot] = gm_align_go & ({1'b0, gm_align_slot_rank} < {1'b0, gm_align_s3_count_q});
+      gm_align_wdata[E_W*slot+:E_W] = {E_W{1'b0}};
+      for (rank = 0; rank < GM_BLK_HW; rank = rank + 1) begin
+        if (gm_align_slot_rank[3:0] == rank[3:0])
+          gm_align_wdata[E_W*slot+:E_W] = gm_align_packed[E_W*rank+:E_W];
+      end
     end
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      if (gm_align_wen[k]) gm_align_buf_q[k] <= gm_align_wdata[E_W*k+:E_W];
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (gm_align_wen[entry]) gm_align_buf_q[entry] <= gm_align_wdata[E_W*entry+:E_W];
     end
     if (gm_align_go) gm_align_blk_q[gm_align_btail_q] <= gm_align_s3_block_q;
   end
@@ -251,27 +257,28 @@ module gm_align_ibuf (
   reg [7:0] gm_align_lane_valid;
   reg [LANES*E_W-1:0] gm_align_lane;
   reg [LANES*B_W-1:0] gm_align_lane_blk;
-  integer l;
+  integer lane;
   always @(*) begin
-    for (l = 0; l < LANES; l = l + 1) begin
-      gm_align_lane_valid[l] = gm_align_count_q > l[PTR_W:0];
-      gm_align_lane[E_W*l+:E_W] = gm_align_buf_q[gm_align_head_q+l[PTR_W-1:0]];
-      gm_align_lane_blk[B_W*l+:B_W] = gm_align_blk_q[gm_align_lane[E_W*l+E_BLK+:BLK_W]];
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      gm_align_lane_valid[lane] = gm_align_count_q > lane[PTR_W:0];
+      gm_align_lane[E_W*lane+:E_W] = gm_align_buf_q[gm_align_head_q+lane[PTR_W-1:0]];
+      gm_align_lane_blk[B_W*lane+:B_W] = gm_align_blk_q[gm_align_lane[E_W*lane+E_BLK+:BLK_W]];
     end
   end
 
   wire [LANES-1:0] gm_align_lane_take = gm_ifu_dec_ready ? gm_align_lane_valid : {LANES{1'b0}};
 
   // retire whole blocks as their last instruction leaves
-  reg  [  PTR_W:0] gm_align_taken;
-  reg  [  BLK_W:0] gm_align_blocks_done;
+  reg [PTR_W:0] gm_align_taken;
+  reg [BLK_W:0] gm_align_blocks_done;
+  integer retire_lane;
   always @(*) begin
     gm_align_taken = {(PTR_W + 1) {1'b0}};
     gm_align_blocks_done = {(BLK_W + 1) {1'b0}};
-    for (l = 0; l < LANES; l = l + 1) begin
-      gm_align_taken = gm_align_taken + {{PTR_W{1'b0}}, gm_align_lane_take[l]};
+    for (retire_lane = 0; retire_lane < LANES; retire_lane = retire_lane + 1) begin
+      gm_align_taken = gm_align_taken + {{PTR_W{1'b0}}, gm_align_lane_take[retire_lane]};
       gm_align_blocks_done = gm_align_blocks_done +
-          {{BLK_W{1'b0}}, gm_align_lane_take[l] & gm_align_lane[E_W*l+E_LAST]};
+          {{BLK_W{1'b0}}, gm_align_lane_take[retire_lane] & gm_align_lane[E_W*retire_lane+E_LAST]};
     end
   end
 
@@ -331,29 +338,30 @@ module gm_align_ibuf (
   reg [B_W-1:0] gm_align_blk;
   reg [GM_VA_W-1:0] gm_align_pc56;
   reg [GM_VA_W-1:0] gm_align_seq56;
+  integer out_lane;
   always @(*) begin
     gm_align_out_cause = 4'd0;
     gm_align_out_tval  = {GM_XLEN{1'b0}};
-    for (l = 0; l < LANES; l = l + 1) begin
-      gm_align_ent = gm_align_lane[E_W*l+:E_W];
-      gm_align_blk = gm_align_lane_blk[B_W*l+:B_W];
+    for (out_lane = 0; out_lane < LANES; out_lane = out_lane + 1) begin
+      gm_align_ent = gm_align_lane[E_W*out_lane+:E_W];
+      gm_align_blk = gm_align_lane_blk[B_W*out_lane+:B_W];
       gm_align_pc56 = gm_align_blk[B_START+:GM_VA_W] +
           {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_ent[E_OFF+:GM_HW_OFF_W], 1'b0} -
-          (gm_align_ent[E_RVC] ? 0 : 2);
-      gm_align_seq56 = gm_align_pc56 + (gm_align_ent[E_RVC] ? 2 : 4);
-      gm_align_out_pc[GM_XLEN*l+:GM_XLEN] = gm_align_blk[B_RAW] ?
+          (gm_align_ent[E_RVC] ? 56'd0 : 56'd2);
+      gm_align_seq56 = gm_align_pc56 + (gm_align_ent[E_RVC] ? 56'd2 : 56'd4);
+      gm_align_out_pc[GM_XLEN*out_lane+:GM_XLEN] = gm_align_blk[B_RAW] ?
           gm_align_blk[B_TVAL+:GM_XLEN] : extend(gm_align_pc56, gm_cfg_mode);
-      gm_align_out_target[GM_XLEN*l+:GM_XLEN] = gm_align_ent[E_TAKEN] ?
+      gm_align_out_target[GM_XLEN*out_lane+:GM_XLEN] = gm_align_ent[E_TAKEN] ?
           extend(gm_align_blk[B_NEXT+:GM_VA_W], gm_cfg_mode) : extend(gm_align_seq56, gm_cfg_mode);
-      gm_align_out_instr[32*l+:32] = gm_align_ent[E_WORD+:32];
-      gm_align_out_rvc[l] = gm_align_ent[E_RVC];
-      gm_align_out_idx[FTQ_IDX_W*l+:FTQ_IDX_W] = gm_align_blk[B_IDX+:FTQ_IDX_W];
-      gm_align_out_off[GM_HW_OFF_W*l+:GM_HW_OFF_W] = gm_align_ent[E_OFF+:GM_HW_OFF_W];
-      gm_align_out_slotv[l] = gm_align_lane_valid[l] & gm_align_ent[E_SLOTV];
-      gm_align_out_slot[l] = gm_align_ent[E_SLOT];
-      gm_align_out_taken[l] = gm_align_lane_valid[l] & gm_align_ent[E_TAKEN];
-      gm_align_out_exc[l] = gm_align_lane_valid[l] & gm_align_ent[E_EXC];
-      if (gm_align_out_exc[l]) begin
+      gm_align_out_instr[32*out_lane+:32] = gm_align_ent[E_WORD+:32];
+      gm_align_out_rvc[out_lane] = gm_align_ent[E_RVC];
+      gm_align_out_idx[FTQ_IDX_W*out_lane+:FTQ_IDX_W] = gm_align_blk[B_IDX+:FTQ_IDX_W];
+      gm_align_out_off[GM_HW_OFF_W*out_lane+:GM_HW_OFF_W] = gm_align_ent[E_OFF+:GM_HW_OFF_W];
+      gm_align_out_slotv[out_lane] = gm_align_lane_valid[out_lane] & gm_align_ent[E_SLOTV];
+      gm_align_out_slot[out_lane] = gm_align_ent[E_SLOT];
+      gm_align_out_taken[out_lane] = gm_align_lane_valid[out_lane] & gm_align_ent[E_TAKEN];
+      gm_align_out_exc[out_lane] = gm_align_lane_valid[out_lane] & gm_align_ent[E_EXC];
+      if (gm_align_out_exc[out_lane]) begin
         gm_align_out_cause = gm_align_blk[B_CAUSE+:4];
         gm_align_out_tval = gm_align_blk[B_RAW] ? gm_align_blk[B_TVAL+:GM_XLEN] :
             extend(gm_align_blk[B_TVAL+:GM_VA_W], gm_cfg_mode);
