@@ -266,7 +266,10 @@ module gm_align_ibuf (
     end
   end
 
-  wire [LANES-1:0] gm_align_lane_take = gm_ifu_dec_ready ? gm_align_lane_valid : {LANES{1'b0}};
+  // the port lanes are registered and refilled whenever decode takes them or none is valid
+  reg [7:0] gm_align_dec_valid_q;
+  wire gm_align_refill = !(|gm_align_dec_valid_q) | gm_ifu_dec_ready;
+  wire [LANES-1:0] gm_align_lane_take = gm_align_refill ? gm_align_lane_valid : {LANES{1'b0}};
 
   // retire whole blocks as their last instruction leaves
   reg [PTR_W:0] gm_align_taken;
@@ -369,18 +372,60 @@ module gm_align_ibuf (
     end
   end
 
-  assign gm_ifu_dec_valid = gm_align_lane_valid;
-  assign gm_ifu_dec_pc = gm_align_out_pc;
-  assign gm_ifu_dec_instr = gm_align_out_instr;
-  assign gm_ifu_dec_rvc = gm_align_out_rvc;
-  assign gm_ifu_dec_ftq_idx = gm_align_out_idx;
-  assign gm_ifu_dec_offset = gm_align_out_off;
-  assign gm_ifu_dec_slot_valid = gm_align_out_slotv;
-  assign gm_ifu_dec_slot = gm_align_out_slot;
-  assign gm_ifu_dec_pred_taken = gm_align_out_taken;
-  assign gm_ifu_dec_pred_target = gm_align_out_target;
-  assign gm_ifu_dec_exc = gm_align_out_exc;
-  assign gm_ifu_dec_exc_cause = gm_align_out_cause;
-  assign gm_ifu_dec_exc_tval = gm_align_out_tval;
+  reg [8*GM_XLEN-1:0] gm_align_dec_pc_q;
+  reg [8*GM_XLEN-1:0] gm_align_dec_target_q;
+  reg [8*32-1:0] gm_align_dec_instr_q;
+  reg [7:0] gm_align_dec_rvc_q;
+  reg [8*FTQ_IDX_W-1:0] gm_align_dec_idx_q;
+  reg [8*GM_HW_OFF_W-1:0] gm_align_dec_off_q;
+  reg [7:0] gm_align_dec_slotv_q;
+  reg [7:0] gm_align_dec_slot_q;
+  reg [7:0] gm_align_dec_taken_q;
+  reg [7:0] gm_align_dec_exc_q;
+  reg [3:0] gm_align_dec_cause_q;
+  reg [GM_XLEN-1:0] gm_align_dec_tval_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_dec_valid_q <= 8'd0;
+      gm_align_dec_exc_q   <= 8'd0;
+    end else if (gm_align_flush) begin
+      gm_align_dec_valid_q <= 8'd0;
+      gm_align_dec_exc_q   <= 8'd0;
+    end else if (gm_align_refill) begin
+      gm_align_dec_valid_q <= gm_align_lane_valid;
+      gm_align_dec_exc_q   <= gm_align_out_exc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gm_align_refill) begin
+      gm_align_dec_pc_q <= gm_align_out_pc;
+      gm_align_dec_target_q <= gm_align_out_target;
+      gm_align_dec_instr_q <= gm_align_out_instr;
+      gm_align_dec_rvc_q <= gm_align_out_rvc;
+      gm_align_dec_idx_q <= gm_align_out_idx;
+      gm_align_dec_off_q <= gm_align_out_off;
+      gm_align_dec_slotv_q <= gm_align_out_slotv;
+      gm_align_dec_slot_q <= gm_align_out_slot;
+      gm_align_dec_taken_q <= gm_align_out_taken;
+      gm_align_dec_cause_q <= gm_align_out_cause;
+      gm_align_dec_tval_q <= gm_align_out_tval;
+    end
+  end
+
+  assign gm_ifu_dec_valid = gm_align_dec_valid_q;
+  assign gm_ifu_dec_pc = gm_align_dec_pc_q;
+  assign gm_ifu_dec_instr = gm_align_dec_instr_q;
+  assign gm_ifu_dec_rvc = gm_align_dec_rvc_q;
+  assign gm_ifu_dec_ftq_idx = gm_align_dec_idx_q;
+  assign gm_ifu_dec_offset = gm_align_dec_off_q;
+  assign gm_ifu_dec_slot_valid = gm_align_dec_slotv_q;
+  assign gm_ifu_dec_slot = gm_align_dec_slot_q;
+  assign gm_ifu_dec_pred_taken = gm_align_dec_taken_q;
+  assign gm_ifu_dec_pred_target = gm_align_dec_target_q;
+  assign gm_ifu_dec_exc = gm_align_dec_exc_q;
+  assign gm_ifu_dec_exc_cause = gm_align_dec_cause_q;
+  assign gm_ifu_dec_exc_tval = gm_align_dec_tval_q;
 
 endmodule

@@ -375,6 +375,12 @@ class Bench {
   uint64_t straddles_ = 0;
   uint64_t refetches_ = 0;
   uint64_t faults_ = 0;
+  uint64_t straddle_faults_ = 0;
+  uint64_t straddle_slots_ = 0;
+  uint64_t straddle_refetches_ = 0;
+
+ public:
+  std::string stats;
 };
 
 void Bench::predecode(Block& b) {
@@ -483,6 +489,7 @@ void Bench::push_expect(const Block& b, int from) {
   if (b.fault) {
     Expect e{};
     bool join = b.sin && from == 0;
+    if (join) ++straddle_faults_;
     uint64_t pc = join ? b.start - 2 : b.start + 2 * from;
     e.pc = b.bad ? b.bad_pc : extend(pc, mode_);
     e.tval = b.bad ? b.bad_pc : extend(join ? b.start : pc, mode_);
@@ -628,6 +635,8 @@ bool Bench::check_pd() {
   f.shw = dut_->gm_align_pd_straddle_hw;
   delivered_seq_ = std::max(delivered_seq_, b.seq);
   if (b.sin) ++straddles_;
+  if (b.sin && ((b.d.s0.valid && b.d.s0.off == 0) || (b.d.s1.valid && b.d.s1.off == 0)))
+    ++straddle_slots_;
   return true;
 }
 
@@ -816,6 +825,7 @@ bool Bench::run(int cycles) {
           foff_ = off;
           for (auto it = blocks_.upper_bound(seq); it != blocks_.end();) it = blocks_.erase(it);
           ++refetches_;
+          if (off == 0 && blocks_[seq].sin) ++straddle_refetches_;
         } else {
           if (kind == kSerial) {
             mode_ = static_cast<int>(rng_() % 3);
@@ -859,10 +869,15 @@ bool Bench::run(int cycles) {
     if (++idle_ > 3000) return fail("no progress");
   }
   if (insts_ < static_cast<uint64_t>(cycles) / 4) return fail("too few instructions", insts_);
-  printf("  %llu instructions, %llu misfetches, %llu straddles, %llu refetches, %llu faults\n",
-         (unsigned long long)insts_, (unsigned long long)misfetches_,
-         (unsigned long long)straddles_, (unsigned long long)refetches_,
-         (unsigned long long)faults_);
+  char buf[256];
+  snprintf(buf, sizeof buf,
+           "%llu instructions, %llu misfetches, %llu straddles (%llu in a slot, %llu faulting), "
+           "%llu refetches (%llu into a straddle), %llu faults",
+           (unsigned long long)insts_, (unsigned long long)misfetches_,
+           (unsigned long long)straddles_, (unsigned long long)straddle_slots_,
+           (unsigned long long)straddle_faults_, (unsigned long long)refetches_,
+           (unsigned long long)straddle_refetches_, (unsigned long long)faults_);
+  stats = buf;
   return true;
 }
 
@@ -890,7 +905,7 @@ int main(int argc, char** argv) {
   for (const Run& r : runs) {
     Bench bench(r.seed, r.policy_bias, r.redirect_rate, r.stall_rate);
     bool ok = bench.run(r.cycles);
-    printf("%s: %s%s%s\n", r.name, ok ? "pass" : "FAIL", ok ? "" : ": ", bench.error.c_str());
+    printf("%s: %s: %s\n", r.name, ok ? "pass" : "FAIL", ok ? bench.stats.c_str() : bench.error.c_str());
     (ok ? passed : failed)++;
   }
   printf("unit-align: %d passed, %d failed\n", passed, failed);
