@@ -35,6 +35,7 @@ elab-%:
 # tests
 -include dv/unit/*/unit.mk
 -include dv/dv.mk
+-include dv/smoke/smoke.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk)))
 
