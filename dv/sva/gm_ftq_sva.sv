@@ -8,6 +8,8 @@ module gm_ftq_sva #(
     input logic gm_iag_adv_p0,
     input logic gm_ftq_room_p0,
     input logic gm_iag_ftq_wr_p0,
+    input logic gm_iag_valid_p0,
+    input logic [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0,
     input logic [FTQ_IDX_W-1:0] gm_iag_ftq_wr_idx_p0,
     input logic gm_ftq_wr_fresh,
     input logic gm_iag_rdr_valid,
@@ -112,9 +114,25 @@ module gm_ftq_sva #(
   a_adv_room :
   assert property (@(posedge clk) disable iff (!rst_n) gm_iag_adv_p0 |-> gm_ftq_room_p0);
 
+  // a block that waits in the final-selection register rewrites its own entry in every cycle
+  logic held_q;
+  logic [FTQ_IDX_W-1:0] held_idx_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      held_idx_q <= '0;
+    end else begin
+      held_q <= gm_iag_valid_p0 && !gm_iag_adv_p0 && !gm_iag_rdr_valid;
+      held_idx_q <= gm_iag_ftq_idx_p0;
+    end
+  end
+
+  wire rewrite_held = held_q && gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == held_idx_q)
+      && (gm_iag_ftq_wr_idx_p0 == gm_iag_ftq_idx_p0);
+
   a_fresh_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gm_iag_ftq_wr_p0 && gm_ftq_wr_fresh |-> !gm_ftq_ent_valid[gm_iag_ftq_wr_idx_p0]);
+      gm_iag_ftq_wr_p0 && gm_ftq_wr_fresh && !rewrite_held |-> !gm_ftq_ent_valid[gm_iag_ftq_wr_idx_p0]);
 
   a_used_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(gm_ftq_used) <= FTQ_ENTRIES);
@@ -210,6 +228,8 @@ bind gm_ftq gm_ftq_sva #(
     .gm_iag_adv_p0(gm_iag_adv_p0),
     .gm_ftq_room_p0(gm_ftq_room_p0),
     .gm_iag_ftq_wr_p0(gm_iag_ftq_wr_p0),
+    .gm_iag_valid_p0(gm_iag_valid_p0),
+    .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
     .gm_iag_ftq_wr_idx_p0(gm_iag_ftq_wr_idx_p0),
     .gm_ftq_wr_fresh(gm_ftq_wr_fresh),
     .gm_iag_rdr_valid(gm_iag_rdr_valid),
