@@ -64,9 +64,10 @@ module gm_iag_sva #(
 
   always_comb begin
     used_d = in_use;
-    // a waiting block rewrites its own record every cycle; it is in use once it advances
-    if (gm_iag_ftq_wr_p0 && !(gm_iag_valid_p0 && !gm_iag_adv_p0 &&
-                              gm_iag_ftq_wr_idx_p0 == gm_iag_ftq_idx_p0))
+    // a waiting block rewrites its own record every cycle and is in use once it advances, but a
+    // redirect rewrite of that same block makes its record final
+    if (gm_iag_ftq_wr_p0 && (gm_iag_rdr_restart || !(gm_iag_valid_p0 && !gm_iag_adv_p0 &&
+                              gm_iag_ftq_wr_idx_p0 == gm_iag_ftq_idx_p0)))
       used_d[gm_iag_ftq_wr_idx_p0] = 1'b1;
     if (gm_iag_rdr_restart) begin
       for (int i = 0; i < FTQ_ENTRIES; i++) begin

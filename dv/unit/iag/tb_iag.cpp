@@ -336,6 +336,7 @@ class Bench {
   u64 reset_pc;
 
   Bench(u64 s, const char *n, int rate) : rng(s), rdr_rate(rate), name(n) {
+    Verilated::threadContextp()->time(0);
     top = new Vtb_iag_top;
     memset(written, 0, sizeof(written));
     memset(pdi_valid, 0, sizeof(pdi_valid));
@@ -898,10 +899,13 @@ class Bench {
     }
     check("restore", top->restore, e.restore);
     if (e.restore && top->restore) {
-      check("restore.cbp", top->rs_cbp, e.rs[0]);
-      check("restore.btb", top->rs_btb, e.rs[1]);
-      check("restore.ijp", top->rs_ijp, e.rs[2]);
-      check("restore.dip", top->rs_dip, e.rs[3]);
+      int width[4] = {top->snap_w_cbp, top->snap_w_btb, top->snap_w_ijp, top->snap_w_dip};
+      u64 mask[4];
+      for (int t = 0; t < 4; t++) mask[t] = width[t] >= 64 ? ~0ULL : ((1ULL << width[t]) - 1);
+      check("restore.cbp", top->rs_cbp, e.rs[0] & mask[0]);
+      check("restore.btb", top->rs_btb, e.rs[1] & mask[1]);
+      check("restore.ijp", top->rs_ijp, e.rs[2] & mask[2]);
+      check("restore.dip", top->rs_dip, e.rs[3] & mask[3]);
       check("restore.whole", top->rs_whole, 1);
     }
   }
@@ -1022,8 +1026,10 @@ class Bench {
   void tick() {
     top->clk = 0;
     top->eval();
+    Verilated::timeInc(1);
     top->clk = 1;
     top->eval();
+    Verilated::timeInc(1);
   }
 
   // ---- one run ----

@@ -145,6 +145,10 @@ module tb_iag_top (
     output logic [63:0] rs_ijp,
     output logic [63:0] rs_dip,
     output logic        rs_whole,
+    output logic [15:0] snap_w_cbp,
+    output logic [15:0] snap_w_btb,
+    output logic [15:0] snap_w_ijp,
+    output logic [15:0] snap_w_dip,
     output logic [ 7:0] rd_idx
 );
 
@@ -356,10 +360,15 @@ module tb_iag_top (
       rd_meta
   ) >> 4));
 
-  assign rs_cbp = restore_cbp[63:0];
-  assign rs_btb = restore_btb[63:0];
-  assign rs_ijp = restore_ijp[63:0];
-  assign rs_dip = restore_dip[63:0];
+  // a snapshot narrower than 64 bits comes back zero-extended
+  assign rs_cbp = 64'(restore_cbp);
+  assign rs_btb = 64'(restore_btb);
+  assign rs_ijp = 64'(restore_ijp);
+  assign rs_dip = 64'(restore_dip);
+  assign snap_w_cbp = 16'(GM_CBP_SNAP_W);
+  assign snap_w_btb = 16'(GM_BTB_SNAP_W);
+  assign snap_w_ijp = 16'(GM_IJP_SNAP_W);
+  assign snap_w_dip = 16'(GM_DIP_SNAP_W);
   assign rs_whole = (restore_cbp == GM_CBP_SNAP_W'(fill(
       rs_cbp
   ))) && (restore_btb == GM_BTB_SNAP_W'(fill(
