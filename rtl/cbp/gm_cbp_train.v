@@ -149,11 +149,9 @@ module gm_cbp_train (
     input [1:0] trn;
     input [1:0] out;
     input [5:0] ctr;
-    integer k;
     begin
-      for (k = 0; k < 2; k = k + 1) begin
-        ctr3_moves[k] = trn[k] && (out[k] ? (ctr[k*3+:3] != 3'd7) : (ctr[k*3+:3] != 3'd0));
-      end
+      ctr3_moves = {trn[1] && (out[1] ? (ctr[5:3] != 3'd7) : (ctr[5:3] != 3'd0)),
+                    trn[0] && (out[0] ? (ctr[2:0] != 3'd7) : (ctr[2:0] != 3'd0))};
     end
   endfunction
 
