@@ -26,7 +26,7 @@ lint-verilator-%:
 # slang's default and extra warnings; its pedantic set flags every index product in
 # Verilog-2005 part-selects as a type mismatch, so it is not used
 lint-slang-%:
-	slang -f $(RTL_F) -f $(MACROS_F) --top $(TOP) $(PARAMS_$*) -Wextra --error-limit 0
+	slang -f $(RTL_F) -f $(MACROS_F) --top $(TOP) $(PARAMS_$*) -Wextra -Werror --error-limit 0
 
 # elaboration check of each shipped build
 elab: $(addprefix elab-,$(BUILDS))
