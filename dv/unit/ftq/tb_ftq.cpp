@@ -129,7 +129,6 @@ class Bench {
   std::deque<int> order;
   int head = 0;
   int alloc = 0;
-  int fidx = 0;
   int fcount = 0;
   int foff = 0;
   int epoch = 0;
@@ -259,7 +258,7 @@ class Bench {
     dut->rst_n = 1;
     for (auto& entry : ent) entry = Entry();
     order.clear();
-    head = alloc = fidx = fcount = foff = 0;
+    head = alloc = fcount = foff = 0;
     epoch = 0;
     pending_commit.clear();
     pending_resolves.clear();
@@ -568,7 +567,6 @@ class Bench {
     if (fire) {
       if (fetch.fault) ++fault_fetches;
       ent[fetch.idx].fetched = true;
-      fidx = wrap(fidx + 1);
       ++fcount;
       foff = 0;
       ++fires;
@@ -651,7 +649,6 @@ class Bench {
       pf_issued.clear();
       pf_last_valid = false;
       if (stim.rdr_kind == kRdrRefetch) {
-        fidx = stim.fetch_idx;
         fcount = position(stim.fetch_idx);
       } else {
         while (used() > rdr_pos + 1) order.pop_back();
@@ -665,7 +662,6 @@ class Bench {
           entry.written = true;
           entry.rec = rewrite;
         }
-        fidx = stim.fetch_idx;
         fcount = ser_commit ? 0 : rdr_pos + (stim.fetch_idx == stim.rdr_m ? 0 : 1);
         alloc = wrap(stim.rdr_m + 1);
         reg_valid = false;
