@@ -484,12 +484,19 @@ module gm_ftq (
       gm_ftq_c_res_tgt[(lane*2+1)*GM_VA_W+:GM_VA_W] =
           gm_ftq_ent_res_tgt1[gm_ftq_cmt_idx_q[lane*FTQ_IDX_W+:FTQ_IDX_W]*GM_VA_W+:GM_VA_W];
       for (rlane = 0; rlane < 2; rlane = rlane + 1) begin
-        if (gm_ftq_res_valid_q[rlane] && (gm_ftq_res_idx_q[rlane*FTQ_IDX_W+:FTQ_IDX_W]
+        if (gm_ftq_res_valid_q[rlane] && !gm_ftq_res_slot_q[rlane]
+            && (gm_ftq_res_idx_q[rlane*FTQ_IDX_W+:FTQ_IDX_W]
             == gm_ftq_cmt_idx_q[lane*FTQ_IDX_W+:FTQ_IDX_W])) begin
-          gm_ftq_c_res_valid[lane*2+gm_ftq_res_slot_q[rlane]] = 1'b1;
-          gm_ftq_c_res_tk[lane*2+gm_ftq_res_slot_q[rlane]] = gm_ftq_res_taken_q[rlane];
-          gm_ftq_c_res_tgt[(lane*2+gm_ftq_res_slot_q[rlane])*GM_VA_W+:GM_VA_W] =
-              gm_ftq_res_target_q[rlane*GM_VA_W+:GM_VA_W];
+          gm_ftq_c_res_valid[lane*2] = 1'b1;
+          gm_ftq_c_res_tk[lane*2] = gm_ftq_res_taken_q[rlane];
+          gm_ftq_c_res_tgt[(lane*2)*GM_VA_W+:GM_VA_W] = gm_ftq_res_target_q[rlane*GM_VA_W+:GM_VA_W];
+        end
+        if (gm_ftq_res_valid_q[rlane] && gm_ftq_res_slot_q[rlane]
+            && (gm_ftq_res_idx_q[rlane*FTQ_IDX_W+:FTQ_IDX_W]
+            == gm_ftq_cmt_idx_q[lane*FTQ_IDX_W+:FTQ_IDX_W])) begin
+          gm_ftq_c_res_valid[lane*2+1] = 1'b1;
+          gm_ftq_c_res_tk[lane*2+1] = gm_ftq_res_taken_q[rlane];
+          gm_ftq_c_res_tgt[(lane*2+1)*GM_VA_W+:GM_VA_W] = gm_ftq_res_target_q[rlane*GM_VA_W+:GM_VA_W];
         end
       end
     end
