@@ -319,6 +319,63 @@ bool test_reset_mid_traffic(Bench& bench, uint32_t) {
   return bench.errors == 0;
 }
 
+// Calls and returns against the architectural stack. Every wrong path pops at most the top
+// entry, which is the slot a restore repairs, so every return must be predicted exactly.
+bool test_architectural(Bench& bench, uint32_t seed) {
+  std::mt19937 rng(seed);
+  std::vector<uint64_t> stack;
+  const int limit = RAS_N - 4;
+  int idx = 0;
+  int returns = 0;
+  for (int step = 0; step < 20000; ++step) {
+    int depth = int(stack.size());
+    int op = kOpNone;
+    int roll = rng() % 10;
+    if (roll < 4 && depth < limit) {
+      op = kOpPush;
+    } else if (roll < 8 && depth > 0) {
+      op = kOpPop;
+    } else if (roll < 9 && depth > 0 && depth < limit) {
+      op = kOpPopPush;
+    }
+    uint64_t link = (uint64_t(rng()) << 12 | rng()) & kVaMask & ~1ull;
+
+    // a return reads the top left by the blocks before it
+    if (op == kOpPop || op == kOpPopPush) {
+      ++returns;
+      bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == stack.back(), "return target",
+                   bench.dut->gm_ras_top_p0, stack.back());
+    }
+
+    int m = idx;
+    if (rng() % 4 == 0) {
+      // wrong path from block m, then a redirect with the right operation
+      int relative = 0;
+      for (int wrong = 0; wrong < 1 + int(rng() % 4); ++wrong) {
+        int wrong_op = rng() % 4;
+        if ((wrong_op == kOpPop || wrong_op == kOpPopPush) && relative < 0) wrong_op = kOpPush;
+        if (wrong_op == kOpPush && relative > 2) wrong_op = kOpNone;
+        if (wrong_op == kOpPopPush && relative < 1) wrong_op = kOpNone;
+        if (wrong_op == kOpPush) ++relative;
+        if (wrong_op == kOpPop) --relative;
+        bench.advance(idx, wrong_op, (uint64_t(rng()) << 8) & kVaMask);
+        idx = (idx + 1) % FTQ_N;
+      }
+      bench.redirect(rng() % 2 ? kRdrMispred : kRdrMisfetch, m, op, link, idx);
+      idx = (m + 1) % FTQ_N;
+    } else {
+      bench.advance(idx, op, link);
+      idx = (idx + 1) % FTQ_N;
+    }
+
+    if (op == kOpPush) stack.push_back(link);
+    if (op == kOpPop) stack.pop_back();
+    if (op == kOpPopPush) stack.back() = link;
+  }
+  bench.expect(returns > 1000, "returns checked", returns, 1000);
+  return bench.errors == 0;
+}
+
 bool test_random(Bench& bench, uint32_t seed) {
   std::mt19937 rng(seed);
   auto chance = [&](int percent) { return int(rng() % 100) < percent; };
@@ -374,6 +431,7 @@ int main(int argc, char** argv) {
       {"overflow_wrap", test_overflow_wrap, 0}, {"underflow", test_underflow, 0},
       {"repair", test_repair, 0},               {"flush_disable", test_flush_disable, 0},
       {"reset_mid_traffic", test_reset_mid_traffic, 0},
+      {"architectural_1", test_architectural, 7}, {"architectural_2", test_architectural, 8},
       {"random_1", test_random, 1},             {"random_2", test_random, 2},
       {"random_3", test_random, 3},
   };
