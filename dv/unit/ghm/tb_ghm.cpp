@@ -2,13 +2,17 @@
 // list and computes every fold from it directly, and keeps the training queue as a list of
 // records with one pending flag per table.
 
+#include <cctype>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <fstream>
+#include <map>
 #include <memory>
 #include <random>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -20,15 +24,126 @@ namespace {
 
 using Root = Vgm_ghm___024root;
 
-// shared definitions
-constexpr int kTrW = Root::gm_ghm__DOT__GM_TR_W;
-constexpr int kFoldIdxW = Root::gm_ghm__DOT__GM_FOLD_IDX_W;
-constexpr int kFoldTag1W = Root::gm_ghm__DOT__GM_FOLD_TAG1_W;
-constexpr int kFoldTag2W = Root::gm_ghm__DOT__GM_FOLD_TAG2_W;
-constexpr int kFoldW = kFoldIdxW + kFoldTag1W + kFoldTag2W;
-constexpr int kPathW = Root::gm_ghm__DOT__GM_PATH_W;
-constexpr int kFtqEntries = Root::gm_ghm__DOT__FTQ_ENTRIES;
-constexpr int kTrWords = (kTrW + 31) / 32;
+#ifndef GM_FTQ_ENTRIES
+#define GM_FTQ_ENTRIES 32
+#endif
+
+// shared definitions, evaluated from the include files at start-up
+int kTrW = 0;
+int kFoldIdxW = 0;
+int kFoldTag1W = 0;
+int kFoldTag2W = 0;
+int kFoldW = 0;
+int kPathW = 0;
+int kFtqEntries = GM_FTQ_ENTRIES;
+int kTrWords = 0;
+
+// integer localparams of the include files: sums and products of numbers and earlier names
+class Defs {
+ public:
+  bool load(const std::string& folder, const std::string& file) {
+    std::ifstream in(folder + "/" + file);
+    if (!in) {
+      std::printf("cannot read %s/%s\n", folder.c_str(), file.c_str());
+      return false;
+    }
+    std::string line;
+    while (std::getline(in, line)) {
+      size_t include = line.find("`include \"");
+      if (include != std::string::npos) {
+        size_t start = include + 10;
+        std::string name = line.substr(start, line.find('"', start) - start);
+        if (!load(folder, name)) {
+          return false;
+        }
+        continue;
+      }
+      std::istringstream words(line);
+      std::string keyword, type, name, equals;
+      if (!(words >> keyword >> type >> name >> equals) || keyword != "localparam" ||
+          type != "integer" || equals != "=") {
+        continue;
+      }
+      std::string expr;
+      std::getline(words, expr, ';');
+      text_ = expr;
+      pos_ = 0;
+      values_[name] = sum();
+    }
+    return true;
+  }
+
+  long get(const std::string& name) const {
+    auto it = values_.find(name);
+    if (it == values_.end()) {
+      std::printf("missing definition %s\n", name.c_str());
+      std::exit(1);
+    }
+    return it->second;
+  }
+
+ private:
+  void skip() {
+    while (pos_ < text_.size() && std::isspace(static_cast<unsigned char>(text_[pos_]))) {
+      ++pos_;
+    }
+  }
+
+  long atom() {
+    skip();
+    size_t start = pos_;
+    while (pos_ < text_.size() &&
+           (std::isalnum(static_cast<unsigned char>(text_[pos_])) || text_[pos_] == '_')) {
+      ++pos_;
+    }
+    std::string word = text_.substr(start, pos_ - start);
+    if (!word.empty() && std::isdigit(static_cast<unsigned char>(word[0]))) {
+      return std::stol(word);
+    }
+    return get(word);
+  }
+
+  long product() {
+    long value = atom();
+    skip();
+    while (pos_ < text_.size() && text_[pos_] == '*') {
+      ++pos_;
+      value *= atom();
+      skip();
+    }
+    return value;
+  }
+
+  long sum() {
+    long value = product();
+    skip();
+    while (pos_ < text_.size() && text_[pos_] == '+') {
+      ++pos_;
+      value += product();
+      skip();
+    }
+    return value;
+  }
+
+  std::map<std::string, long> values_;
+  std::string text_;
+  size_t pos_ = 0;
+};
+
+bool load_definitions(const std::string& folder) {
+  Defs defs;
+  if (!defs.load(folder, "gm_defs.vh")) {
+    return false;
+  }
+  kTrW = static_cast<int>(defs.get("GM_TR_W"));
+  kFoldIdxW = static_cast<int>(defs.get("GM_FOLD_IDX_W"));
+  kFoldTag1W = static_cast<int>(defs.get("GM_FOLD_TAG1_W"));
+  kFoldTag2W = static_cast<int>(defs.get("GM_FOLD_TAG2_W"));
+  kFoldW = kFoldIdxW + kFoldTag1W + kFoldTag2W;
+  kPathW = static_cast<int>(defs.get("GM_PATH_W"));
+  kTrWords = (kTrW + 31) / 32;
+  return true;
+}
 constexpr int kTables = 4;
 constexpr int kQueueDepth = 16;
 constexpr int kHistLength[4] = {8, 32, 128, 512};
@@ -607,7 +722,7 @@ int Bench::run() {
       lanes = 3u;
     }
     std::vector<uint32_t> lane_data[2];
-    VlWide<(2 * kTrW + 31) / 32>& port = dut_->gm_ftq_trn_rec;
+    auto& port = dut_->gm_ftq_trn_rec;
     for (int w = 0; w < (2 * kTrW + 31) / 32; ++w) {
       port[w] = static_cast<uint32_t>(rng_.bits());
     }
@@ -752,10 +867,13 @@ int Bench::run() {
 
 int main(int argc, char** argv) {
   std::string scenario = "hist_basic";
+  std::string defs = "rtl/include";
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--scenario") && i + 1 < argc) {
       scenario = argv[++i];
+    } else if (!std::strcmp(argv[i], "--defs") && i + 1 < argc) {
+      defs = argv[++i];
     } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
       seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (!std::strcmp(argv[i], "--list")) {
@@ -765,10 +883,14 @@ int main(int argc, char** argv) {
       return 0;
     }
   }
+  if (!load_definitions(defs)) {
+    std::printf("FAIL %s: no shared definitions\n", scenario.c_str());
+    return 1;
+  }
   for (const Knobs& knobs : kScenarios) {
     if (scenario == knobs.name) {
-      std::printf("%s seed %" PRIu64 " ftq %d\n", knobs.name, seed, kFtqEntries);
       Bench bench(knobs, seed);
+      std::printf("%s seed %" PRIu64 " ftq %d\n", knobs.name, seed, kFtqEntries);
       int result = bench.run();
       std::printf("%s %s\n", result == 0 ? "PASS" : "FAIL", knobs.name);
       return result;

@@ -23,7 +23,8 @@ unit-ghm:
 	  case $$ftq in 8) idx=3;; 16) idx=4;; 32) idx=5;; 64) idx=6;; esac; \
 	  dir=$(UNIT_GHM_DIR)/ftq$$ftq; \
 	  if ! GM_ROOT=$(GM_ROOT) $(VERILATE) $(UNIT_GHM_FLAGS) -GFTQ_ENTRIES=$$ftq -GFTQ_IDX_W=$$idx \
-	      --Mdir $$dir -o Vtb_ghm $(UNIT_GHM_SOURCES) > $$dir.build.log 2>&1; then \
+	      -CFLAGS -DGM_FTQ_ENTRIES=$$ftq --Mdir $$dir -o Vtb_ghm $(UNIT_GHM_SOURCES) \
+	      > $$dir.build.log 2>&1; then \
 	    echo "unit-ghm: build for FTQ $$ftq failed, see $$dir.build.log"; \
 	    for s in $(UNIT_GHM_SCENARIOS); do for seed in $(UNIT_GHM_SEEDS); do failed=$$((failed+1)); done; done; \
 	    continue; \
@@ -31,7 +32,7 @@ unit-ghm:
 	  for s in $(UNIT_GHM_SCENARIOS); do \
 	    for seed in $(UNIT_GHM_SEEDS); do \
 	      log=$$dir/$$s.$$seed.log; \
-	      if $$dir/Vtb_ghm --scenario $$s --seed $$seed > $$log 2>&1 && grep -q "^PASS $$s" $$log; then \
+	      if $$dir/Vtb_ghm --defs $(GM_ROOT)/rtl/include --scenario $$s --seed $$seed > $$log 2>&1 && grep -q "^PASS $$s" $$log; then \
 	        passed=$$((passed+1)); echo "PASS ftq$$ftq $$s seed $$seed"; \
 	      else \
 	        failed=$$((failed+1)); echo "FAIL ftq$$ftq $$s seed $$seed"; tail -n 12 $$log; \
