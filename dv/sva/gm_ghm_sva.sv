@@ -20,7 +20,6 @@ module gm_ghm_sva (
   localparam logic [1:0] RDR_REFETCH = 2'd2;
 
   logic repair_in;
-  logic fix_q;
   assign repair_in = gm_iag_rdr_valid && (gm_iag_rdr_kind != RDR_REFETCH);
 
   // redirect and advance protocol
@@ -33,12 +32,9 @@ module gm_ghm_sva (
   a_adv_valid :
   assert property (@(posedge clk) disable iff (!rst_n) gm_iag_adv_p0 |-> gm_iag_valid_p0);
 
-  // the corrected history lands at the end of r+1, so no block may advance in r or r+1
+  // the block selected in a redirect cycle is replaced, so it never advances
   a_no_adv_in_repair :
   assert property (@(posedge clk) disable iff (!rst_n) repair_in |-> !gm_iag_adv_p0);
-
-  a_no_adv_after_repair :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_q |-> !gm_iag_adv_p0);
 
   a_no_adv_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_clear |-> !gm_iag_adv_p0);
@@ -48,12 +44,10 @@ module gm_ghm_sva (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
-      fix_q <= 1'b0;
     end else begin
-      fix_q <= repair_in && !gm_ghm_clear;
       if (gm_ghm_clear) begin
         written_q <= '0;
-      end else if (gm_iag_adv_p0 && gm_iag_valid_p0 && !repair_in && !fix_q) begin
+      end else if (gm_iag_adv_p0 && gm_iag_valid_p0 && !repair_in) begin
         written_q[gm_iag_ftq_idx_p0[5:0]] <= 1'b1;
       end
     end
@@ -97,10 +91,9 @@ module gm_ghm_sva (
       hist_q   <= '0;
       expect_q <= '0;
     end else begin
-      step_q <= (gm_iag_adv_p0 && (repair_in || fix_q)) || fix_q || gm_ghm_clear ||
-          gm_ghm_obs_count[31];
-      count_q <= gm_ghm_obs_count;
-      hist_q <= gm_ghm_obs_hist;
+      step_q   <= repair_in || gm_ghm_clear || gm_ghm_obs_count[31];
+      count_q  <= gm_ghm_obs_count;
+      hist_q   <= gm_ghm_obs_hist;
       expect_q <= gm_ghm_obs_count + (gm_iag_adv_p0 ? 32'(gm_iag_hist_cnt_p0) : 32'd0);
     end
   end
@@ -122,35 +115,21 @@ module gm_ghm_hist_sva (
     input logic rst_n,
     input logic [9:0] gm_ghm_head_q,
     input logic [31:0] gm_ghm_count_q,
-    input logic gm_ghm_fix_q,
     input logic gm_ghm_repair,
     input logic gm_ghm_adv,
-    input logic gm_ghm_ckpt_ce
+    input logic [1:0] gm_ghm_ins_cnt
 );
-
-  logic repair_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      repair_q <= 1'b0;
-    end else begin
-      repair_q <= gm_ghm_repair;
-    end
-  end
-
-  // the checkpoint row is applied exactly in the cycle after the repair read
-  a_fix_after_repair :
-  assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_fix_q == repair_q);
 
   a_head_tracks_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !gm_ghm_count_q[31] |-> gm_ghm_head_q == gm_ghm_count_q[9:0]);
 
-  // one port: a repair read and a checkpoint write never meet
-  a_ckpt_port :
+  // a repair and an advance never share the insertion path
+  a_one_update :
   assert property (@(posedge clk) disable iff (!rst_n) !(gm_ghm_repair && gm_ghm_adv));
 
-  a_ckpt_read :
-  assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_repair |-> gm_ghm_ckpt_ce);
+  a_advance_two_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_adv |-> gm_ghm_ins_cnt <= 2'd2);
 
 endmodule
 
@@ -298,10 +277,9 @@ bind gm_ghm_hist gm_ghm_hist_sva u_gm_ghm_hist_sva (
     .rst_n(rst_n),
     .gm_ghm_head_q(gm_ghm_head_q),
     .gm_ghm_count_q(gm_ghm_count_q),
-    .gm_ghm_fix_q(gm_ghm_fix_q),
     .gm_ghm_repair(gm_ghm_repair),
     .gm_ghm_adv(gm_ghm_adv),
-    .gm_ghm_ckpt_ce(gm_ghm_ckpt_ce)
+    .gm_ghm_ins_cnt(gm_ghm_ins_cnt)
 );
 
 bind gm_ghm_trnq gm_ghm_trnq_sva u_gm_ghm_trnq_sva (

@@ -54,20 +54,6 @@ module gm_ghm_hist (
   localparam integer WORD_W = 4;
   localparam integer WORD_IDX_W = HEAD_W - 2;
 
-  // checkpoint row {obs, count, head, path after the block, folds before the block}
-  localparam integer ROW_FOLD_LSB = 0;
-  localparam integer ROW_PATH_LSB = ROW_FOLD_LSB + GM_FOLDS_W;
-  localparam integer ROW_HEAD_LSB = ROW_PATH_LSB + GM_PATH_W;
-  localparam integer ROW_COUNT_LSB = ROW_HEAD_LSB + HEAD_W;
-  localparam integer ROW_OBS_LSB = ROW_COUNT_LSB + COUNT_W;
-  localparam integer ROW_USED = ROW_OBS_LSB + OBS_W;
-
-  // small arrays stay in flops, larger ones fill whole 64x256 macros
-  localparam integer CKPT_FLOPS = (FTQ_ENTRIES * ROW_USED <= 4096) ? 1 : 0;
-  localparam integer ROW_W = (CKPT_FLOPS != 0) ? ROW_USED : ((ROW_USED + 255) / 256) * 256;
-  localparam integer CKPT_DEPTH = (CKPT_FLOPS != 0) ? FTQ_ENTRIES : ((FTQ_ENTRIES + 63) / 64) * 64;
-  localparam integer CKPT_ADDR_W = (CKPT_DEPTH > 1) ? $clog2(CKPT_DEPTH) : 1;
-
   // history state
   reg [GM_GHIST_W-1:0] gm_ghm_buf_q;
   reg [HEAD_W-1:0] gm_ghm_head_q;
@@ -79,11 +65,6 @@ module gm_ghm_hist (
   // bits each entry inserted, kept to rebuild the slot-1 checkpoint
   reg [2*FTQ_ENTRIES-1:0] gm_ghm_rec_cnt_q;
   reg [2*FTQ_ENTRIES-1:0] gm_ghm_rec_bits_q;
-
-  // repair waiting for its checkpoint row
-  reg gm_ghm_fix_q;
-  reg [1:0] gm_ghm_fix_cnt_q;
-  reg [2:0] gm_ghm_fix_bits_q;
 
   wire gm_ghm_repair;
   wire gm_ghm_adv;
@@ -98,12 +79,11 @@ module gm_ghm_hist (
 
   // redirect decode
   assign gm_ghm_repair = gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH) && !gm_ghm_clear;
-  assign gm_ghm_adv = gm_iag_adv_p0 && gm_iag_valid_p0 && !gm_ghm_repair && !gm_ghm_fix_q &&
-      !gm_ghm_clear;
+  assign gm_ghm_adv = gm_iag_adv_p0 && gm_iag_valid_p0 && !gm_ghm_repair && !gm_ghm_clear;
   assign gm_ghm_rdr_slot1 = gm_iag_rdr_slot && (gm_iag_rdr_kind != GM_RDR_SERIAL);
 
   // Slot 1 executed, so slot 0 was not taken and the recorded bits beyond slot 1's own count
-  // belong to slot 0. The checkpoint of (m,1) is the slot-0 row advanced by that bit.
+  // belong to slot 0. The checkpoint of (m,1) is the slot-0 checkpoint advanced by that bit.
   assign gm_ghm_old_cnt = gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2];
   assign gm_ghm_old_bit0 = gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx];
   assign gm_ghm_prefix = gm_ghm_rdr_slot1 && (gm_ghm_old_cnt > gm_iag_rdr_hist_cnt);
@@ -115,54 +95,54 @@ module gm_ghm_hist (
   // path history
   assign gm_ghm_path_next = {gm_ghm_path_q[GM_PATH_W-3:0], gm_ghm_path_bits_p0};
 
-  // checkpoint ram
-  wire gm_ghm_ckpt_ce;
-  wire [CKPT_ADDR_W-1:0] gm_ghm_ckpt_addr;
-  wire [ROW_W-1:0] gm_ghm_ckpt_wdata;
-  wire [ROW_W-1:0] gm_ghm_ckpt_rdata;
-  wire [FTQ_IDX_W-1:0] gm_ghm_ckpt_idx;
+  // Checkpoints hold only head, count and path, in flops. The folds and newest bits of a
+  // checkpoint are rebuilt from the buffer, whose bits before the checkpoint head are still
+  // intact, so a repair completes in the redirect cycle.
+  wire [HEAD_W-1:0] gm_ghm_ck_head;
+  wire [COUNT_W-1:0] gm_ghm_ck_count;
+  wire [GM_PATH_W-1:0] gm_ghm_ck_path;
+  wire [HEAD_W-1:0] gm_ghm_ck_heads[0:FTQ_ENTRIES-1];
+  wire [COUNT_W-1:0] gm_ghm_ck_counts[0:FTQ_ENTRIES-1];
+  wire [GM_PATH_W-1:0] gm_ghm_ck_paths[0:FTQ_ENTRIES-1];
 
-  assign gm_ghm_ckpt_ce  = gm_ghm_repair || gm_ghm_adv;
-  assign gm_ghm_ckpt_idx = gm_ghm_repair ? gm_iag_rdr_ftq_idx : gm_iag_ftq_idx_p0;
+  genvar entry;
   generate
-    if (ROW_W > ROW_USED) begin : g_row_pad
-      wire gm_ghm_unused_pad;
-      assign gm_ghm_ckpt_wdata = {
-        {(ROW_W - ROW_USED) {1'b0}},
-        gm_ghm_obs_q,
-        gm_ghm_count_q,
-        gm_ghm_head_q,
-        gm_ghm_path_next,
-        gm_ghm_fold_q
-      };
-      assign gm_ghm_unused_pad = &{1'b0, gm_ghm_ckpt_rdata[ROW_W-1:ROW_USED]};
-    end else begin : g_row
-      assign gm_ghm_ckpt_wdata = {
-        gm_ghm_obs_q, gm_ghm_count_q, gm_ghm_head_q, gm_ghm_path_next, gm_ghm_fold_q
-      };
-    end
+    for (entry = 0; entry < FTQ_ENTRIES; entry = entry + 1) begin : g_entry
+      reg [HEAD_W-1:0] gm_ghm_ck_head_q;
+      reg [COUNT_W-1:0] gm_ghm_ck_count_q;
+      reg [GM_PATH_W-1:0] gm_ghm_ck_path_q;
 
-    if (CKPT_ADDR_W > FTQ_IDX_W) begin : g_addr_pad
-      assign gm_ghm_ckpt_addr = {{(CKPT_ADDR_W - FTQ_IDX_W) {1'b0}}, gm_ghm_ckpt_idx};
-    end else begin : g_addr
-      assign gm_ghm_ckpt_addr = gm_ghm_ckpt_idx;
+      always @(posedge clk) begin
+        if (gm_ghm_adv && (gm_iag_ftq_idx_p0 == entry)) begin
+          gm_ghm_ck_head_q  <= gm_ghm_head_q;
+          gm_ghm_ck_count_q <= gm_ghm_count_q;
+          gm_ghm_ck_path_q  <= gm_ghm_path_next;
+        end
+      end
+
+      assign gm_ghm_ck_heads[entry]  = gm_ghm_ck_head_q;
+      assign gm_ghm_ck_counts[entry] = gm_ghm_ck_count_q;
+      assign gm_ghm_ck_paths[entry]  = gm_ghm_ck_path_q;
     end
   endgenerate
 
-  gm_ram_sp #(
-      .DEPTH (CKPT_DEPTH),
-      .WIDTH (ROW_W),
-      .ADDR_W(CKPT_ADDR_W)
-  ) u_ckpt (
-      .clk  (clk),
-      .ce   (gm_ghm_ckpt_ce),
-      .we   (!gm_ghm_repair),
-      .addr (gm_ghm_ckpt_addr),
-      .wdata(gm_ghm_ckpt_wdata),
-      .rdata(gm_ghm_ckpt_rdata)
+  assign gm_ghm_ck_head  = gm_ghm_ck_heads[gm_iag_rdr_ftq_idx];
+  assign gm_ghm_ck_count = gm_ghm_ck_counts[gm_iag_rdr_ftq_idx];
+  assign gm_ghm_ck_path  = gm_ghm_ck_paths[gm_iag_rdr_ftq_idx];
+
+  wire [GM_FOLDS_W-1:0] gm_ghm_ck_fold;
+  wire [OBS_W-1:0] gm_ghm_ck_obs;
+  wire [3*GM_TAGE_TABLES-1:0] gm_ghm_ck_out_bits;
+
+  gm_ghm_recover u_recover (
+      .gm_ghm_buf     (gm_ghm_buf_q),
+      .gm_ghm_head    (gm_ghm_ck_head),
+      .gm_ghm_fold    (gm_ghm_ck_fold),
+      .gm_ghm_newest  (gm_ghm_ck_obs),
+      .gm_ghm_out_bits(gm_ghm_ck_out_bits)
   );
 
-  // insertion base: live state, or the checkpoint row the cycle after a repair
+  // insertion base: live state, or the rebuilt checkpoint on a repair
   wire [HEAD_W-1:0] gm_ghm_base_head;
   wire [GM_FOLDS_W-1:0] gm_ghm_base_fold;
   wire [OBS_W-1:0] gm_ghm_base_obs;
@@ -170,14 +150,12 @@ module gm_ghm_hist (
   wire [1:0] gm_ghm_ins_cnt;
   wire [2:0] gm_ghm_ins_bits;
 
-  assign gm_ghm_base_head = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_HEAD_LSB+:HEAD_W] : gm_ghm_head_q;
-  assign gm_ghm_base_fold = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_FOLD_LSB+:GM_FOLDS_W] :
-      gm_ghm_fold_q;
-  assign gm_ghm_base_obs = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_OBS_LSB+:OBS_W] : gm_ghm_obs_q;
-  assign gm_ghm_base_count = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_COUNT_LSB+:COUNT_W] :
-      gm_ghm_count_q;
-  assign gm_ghm_ins_cnt = gm_ghm_fix_q ? gm_ghm_fix_cnt_q : gm_iag_hist_cnt_p0;
-  assign gm_ghm_ins_bits = gm_ghm_fix_q ? gm_ghm_fix_bits_q : {1'b0, gm_iag_hist_bits_p0};
+  assign gm_ghm_base_head = gm_ghm_repair ? gm_ghm_ck_head : gm_ghm_head_q;
+  assign gm_ghm_base_fold = gm_ghm_repair ? gm_ghm_ck_fold : gm_ghm_fold_q;
+  assign gm_ghm_base_obs = gm_ghm_repair ? gm_ghm_ck_obs : gm_ghm_obs_q;
+  assign gm_ghm_base_count = gm_ghm_repair ? gm_ghm_ck_count : gm_ghm_count_q;
+  assign gm_ghm_ins_cnt = gm_ghm_repair ? gm_ghm_fix_cnt : gm_iag_hist_cnt_p0;
+  assign gm_ghm_ins_bits = gm_ghm_repair ? gm_ghm_fix_bits : {1'b0, gm_iag_hist_bits_p0};
 
   // folded histories
   wire [GM_FOLDS_W-1:0] gm_ghm_fold_next;
@@ -189,10 +167,12 @@ module gm_ghm_hist (
       localparam integer FOLD_LSB = table_id * GM_FOLD_W;
       wire [2:0] gm_ghm_out_bits;
 
+      wire [2:0] gm_ghm_live_out;
+
       // bits leaving the window, oldest first
       if (LENGTH <= OBS_W) begin : g_out_obs
-        assign gm_ghm_out_bits = {
-          gm_ghm_base_obs[LENGTH-3], gm_ghm_base_obs[LENGTH-2], gm_ghm_base_obs[LENGTH-1]
+        assign gm_ghm_live_out = {
+          gm_ghm_obs_q[LENGTH-3], gm_ghm_obs_q[LENGTH-2], gm_ghm_obs_q[LENGTH-1]
         };
       end else begin : g_out_buf
         localparam [WORD_IDX_W-1:0] WORD_BACK = LENGTH[WORD_IDX_W+1:2];
@@ -200,14 +180,16 @@ module gm_ghm_hist (
         wire [WORD_IDX_W-1:0] gm_ghm_word_next;
         wire [  2*WORD_W-1:0] gm_ghm_window;
 
-        assign gm_ghm_word = gm_ghm_base_head[HEAD_W-1:2] - WORD_BACK;
+        assign gm_ghm_word = gm_ghm_head_q[HEAD_W-1:2] - WORD_BACK;
         assign gm_ghm_word_next = gm_ghm_word + 1'b1;
         assign gm_ghm_window = {
           gm_ghm_buf_q[{gm_ghm_word_next, 2'b00}+:WORD_W],
           gm_ghm_buf_q[{gm_ghm_word, 2'b00}+:WORD_W]
         };
-        assign gm_ghm_out_bits = gm_ghm_window[{1'b0, gm_ghm_base_head[1:0]}+:3];
+        assign gm_ghm_live_out = gm_ghm_window[{1'b0, gm_ghm_head_q[1:0]}+:3];
       end
+
+      assign gm_ghm_out_bits = gm_ghm_repair ? gm_ghm_ck_out_bits[3*table_id+:3] : gm_ghm_live_out;
 
       gm_ghm_fold #(
           .LENGTH(LENGTH),
@@ -301,28 +283,13 @@ module gm_ghm_hist (
       gm_ghm_path_q  <= {GM_PATH_W{1'b0}};
       gm_ghm_obs_q   <= {OBS_W{1'b0}};
       gm_ghm_count_q <= {COUNT_W{1'b0}};
-    end else if (gm_ghm_fix_q || gm_ghm_adv) begin
-      gm_ghm_buf_q <= gm_ghm_buf_next;
-      gm_ghm_head_q <= gm_ghm_head_next;
-      gm_ghm_fold_q <= gm_ghm_fold_next;
-      gm_ghm_path_q <= gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_PATH_LSB+:GM_PATH_W] : gm_ghm_path_next;
-      gm_ghm_obs_q <= gm_ghm_obs_next;
+    end else if (gm_ghm_repair || gm_ghm_adv) begin
+      gm_ghm_buf_q   <= gm_ghm_buf_next;
+      gm_ghm_head_q  <= gm_ghm_head_next;
+      gm_ghm_fold_q  <= gm_ghm_fold_next;
+      gm_ghm_path_q  <= gm_ghm_repair ? gm_ghm_ck_path : gm_ghm_path_next;
+      gm_ghm_obs_q   <= gm_ghm_obs_next;
       gm_ghm_count_q <= gm_ghm_count_next;
-    end
-  end
-
-  // repair pending
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_ghm_fix_q <= 1'b0;
-      gm_ghm_fix_cnt_q <= 2'd0;
-      gm_ghm_fix_bits_q <= 3'd0;
-    end else begin
-      gm_ghm_fix_q <= gm_ghm_repair;
-      if (gm_ghm_repair) begin
-        gm_ghm_fix_cnt_q  <= gm_ghm_fix_cnt;
-        gm_ghm_fix_bits_q <= gm_ghm_fix_bits;
-      end
     end
   end
 

@@ -354,8 +354,6 @@ class Bench {
   std::vector<Entry> entries_;
   std::deque<int> live_;
   int alloc_ = 0;
-  bool fix_pending_ = false;
-  History fix_result_;
   int hold_ = 0;
 
   // queue side
@@ -405,7 +403,6 @@ void Bench::drive_idle() {
 void Bench::reset_model() {
   hist_.clear();
   live_.clear();
-  fix_pending_ = false;
   hold_ = 0;
   queue_.clear();
   drops_ = 0;
@@ -535,7 +532,7 @@ int Bench::run() {
   // the run ends once the queue has drained and every drop has been pulsed
   uint64_t limit = knobs_.cycles + 70000;
   while (cycle_ < knobs_.cycles ||
-         (cycle_ < limit && (!queue_.empty() || pulses_ != drops_ || fix_pending_))) {
+         (cycle_ < limit && (!queue_.empty() || pulses_ != drops_))) {
     bool draining = cycle_ >= drain_from;
 
     // slow and fast phases for the tables
@@ -660,8 +657,8 @@ int Bench::run() {
       live_.clear();
     }
 
-    // a block may advance outside the repair window
-    if (!repair && !clear && hold_ == 0 && rng_.chance(knobs_.adv)) {
+    // a block may advance in any cycle but a repair or a clear
+    if (!repair && !clear && rng_.chance(knobs_.adv)) {
       advance = true;
       advance_block = random_block(rng_, rng_.bits() & 0x00fffffffffffffeull);
       std::vector<int> bits = block_bits(advance_block);
@@ -770,16 +767,10 @@ int Bench::run() {
     // history model at the edge
     if (clear) {
       hist_.clear();
-      fix_pending_ = false;
       ++stat_clear_;
     } else {
-      if (fix_pending_) {
-        hist_ = fix_result_;
-        fix_pending_ = false;
-      }
       if (repair) {
-        fix_pending_ = true;
-        fix_result_ = repair_result;
+        hist_ = repair_result;
       }
       if (advance) {
         Entry& entry = entries_[alloc_];
