@@ -331,6 +331,7 @@ class Bench {
   }
 
   int run();
+  void write_coverage(const std::string& file);
 
  private:
   void drive_idle();
@@ -495,6 +496,14 @@ void Bench::check_queue(const bool discard[kTables]) {
       fail(what, front->id, get_field(rec[t], 0, 32));
     }
   }
+}
+
+void Bench::write_coverage(const std::string& file) {
+#if VM_COVERAGE
+  context_->coveragep()->write(file.c_str());
+#else
+  (void)file;
+#endif
 }
 
 int Bench::pick_slot_for_mispredict(const Block& block) {
@@ -859,10 +868,13 @@ int Bench::run() {
 int main(int argc, char** argv) {
   std::string scenario = "hist_basic";
   std::string defs = "rtl/include";
+  std::string coverage;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--scenario") && i + 1 < argc) {
       scenario = argv[++i];
+    } else if (!std::strcmp(argv[i], "--coverage") && i + 1 < argc) {
+      coverage = argv[++i];
     } else if (!std::strcmp(argv[i], "--defs") && i + 1 < argc) {
       defs = argv[++i];
     } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
@@ -883,6 +895,9 @@ int main(int argc, char** argv) {
       Bench bench(knobs, seed);
       std::printf("%s seed %" PRIu64 " ftq %d\n", knobs.name, seed, kFtqEntries);
       int result = bench.run();
+      if (!coverage.empty()) {
+        bench.write_coverage(coverage);
+      }
       std::printf("%s %s\n", result == 0 ? "PASS" : "FAIL", knobs.name);
       return result;
     }
