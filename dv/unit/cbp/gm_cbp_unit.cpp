@@ -101,6 +101,8 @@ class Bench {
   explicit Bench(const TestSpec& spec)
       : spec_(spec), rng_(spec.seed), context_(new VerilatedContext), model_(true) {
     context_->fatalOnError(false);
+    context_->randReset(2);
+    context_->randSeed(int(spec.seed));
     dut_.reset(new Vgm_cbp_unit_top(context_.get()));
   }
 
@@ -308,8 +310,17 @@ bool Bench::run() {
   build_program();
   const int tr_w = 0;
   (void)tr_w;
+  // reset from a random state, with a few clocks while it is held
   dut_->clk = 0;
+  dut_->rst_n = 1;
+  dut_->eval();
   dut_->rst_n = 0;
+  for (int i = 0; i < 3; ++i) {
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+  }
   dut_->eval();
   dut_->rst_n = 1;
   dut_->eval();
