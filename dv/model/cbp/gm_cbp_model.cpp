@@ -1,5 +1,7 @@
 #include "gm_cbp_model.h"
 
+#include <algorithm>
+
 namespace gm {
 
 namespace {
@@ -82,6 +84,21 @@ CbpPick choose(const std::array<CbpCand, kTables>& c, const std::array<bool, kTa
 }
 
 }  // namespace
+
+std::array<CbpFold, kTables> cbp_fold_history(const std::deque<uint8_t>& newest_first) {
+  static constexpr int kLength[kTables] = {8, 32, 128, 512};
+  std::array<CbpFold, kTables> f{};
+  for (int t = 0; t < kTables; ++t) {
+    int n = std::min<int>(kLength[t], int(newest_first.size()));
+    for (int i = 0; i < n; ++i) {
+      if (!newest_first[i]) continue;
+      f[t].idx ^= 1u << (i % kFoldIdxW);
+      f[t].tag1 ^= 1u << (i % kFoldTag1W);
+      f[t].tag2 ^= 1u << (i % kFoldTag2W);
+    }
+  }
+  return f;
+}
 
 std::array<uint32_t, kMetaWords> CbpMeta::pack() const {
   std::array<uint32_t, kMetaWords> w{};

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <vector>
 
 namespace gm {
@@ -173,6 +174,9 @@ struct CbpDecoded {
   bool alloc = false;
   bool found = false;
 };
+
+// folds of a global history (newest outcome first) for the tables of 8, 32, 128 and 512 outcomes
+std::array<CbpFold, kTables> cbp_fold_history(const std::deque<uint8_t>& newest_first);
 
 class CbpModel {
  public:

@@ -14,7 +14,6 @@
 
 namespace {
 
-constexpr int kHistLen[gm::kTables] = {8, 32, 128, 512};
 constexpr unsigned kTypeCond = 0;
 constexpr unsigned kTypeJump = 1;
 constexpr unsigned kRdrMispred = 1;
@@ -93,13 +92,14 @@ struct Pending {
   long position;
   long commit_at;
   gm::CbpRecord rec;
+  gm::CbpRecord plain_rec;
   std::vector<uint32_t> meta_bits;
 };
 
 class Bench {
  public:
   explicit Bench(const TestSpec& spec)
-      : spec_(spec), rng_(spec.seed), context_(new VerilatedContext), model_(true) {
+      : spec_(spec), rng_(spec.seed), context_(new VerilatedContext), model_(true), plain_(false) {
     context_->fatalOnError(false);
     context_->randReset(2);
     context_->randSeed(int(spec.seed));
@@ -114,6 +114,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vgm_cbp_unit_top> dut_;
   gm::CbpModel model_;
+  gm::CbpModel plain_;
   std::vector<Block> prog_;
   std::deque<uint8_t> hist_;
   std::deque<Position> window_;
@@ -127,6 +128,8 @@ class Bench {
   long mispredicts_ = 0;
   long branches_ = 0;
   long late_mispredicts_ = 0;
+  long plain_mispredicts_ = 0;
+  long late_plain_mispredicts_ = 0;
   long late_branches_ = 0;
   long watch_branches_ = 0;
   long watch_mispredicts_ = 0;
@@ -227,19 +230,7 @@ bool Bench::outcome(Branch& b) {
   return t;
 }
 
-std::array<gm::CbpFold, gm::kTables> Bench::folds() const {
-  std::array<gm::CbpFold, gm::kTables> f{};
-  for (int t = 0; t < gm::kTables; ++t) {
-    int n = std::min<int>(kHistLen[t], int(hist_.size()));
-    for (int i = 0; i < n; ++i) {
-      if (!hist_[i]) continue;
-      f[t].idx ^= 1u << (i % gm::kFoldIdxW);
-      f[t].tag1 ^= 1u << (i % gm::kFoldTag1W);
-      f[t].tag2 ^= 1u << (i % gm::kFoldTag2W);
-    }
-  }
-  return f;
-}
+std::array<gm::CbpFold, gm::kTables> Bench::folds() const { return gm::cbp_fold_history(hist_); }
 
 bool Bench::compare(const gm::CbpInputs& in, bool settled) {
   gm::CbpOutputs exp = model_.eval(in);
@@ -389,6 +380,7 @@ bool Bench::run() {
 
     // commits into the training queue
     while (!pending_.empty() && pending_.front().commit_at <= cycle_) {
+      plain_.train_now(pending_.front().plain_rec, cfg_);
       if (queue_.size() < 16) queue_.push_back(pending_.front());
       else ++drops;
       pending_.pop_front();
@@ -509,12 +501,16 @@ bool Bench::run() {
       }
       unsigned pred = dut_->gm_cbp_taken_p0;
       bool meta_valid = dut_->gm_cbp_meta_p0[0] & 1;
+      gm::CbpMeta plain = plain_.predict_plain(in.pc, in.fold, cfg_);
       for (int s = 0; s < 2; ++s) {
         bool is_cond = s == 0 ? b.cond0 : (b.slot1 && b.type1 == kTypeCond);
         if (is_cond && ((rvalid >> s) & 1) && meta_valid) {
           ++branches_;
           bool wrong = ((pred >> s) & 1) != ((rtaken >> s) & 1);
+          bool plain_wrong = ((plain.taken >> s) & 1) != ((rtaken >> s) & 1);
           if (wrong) ++mispredicts_;
+          if (plain_wrong) ++plain_mispredicts_;
+          if (plain_wrong && c >= spec_.cycles / 2) ++late_plain_mispredicts_;
           if (spec_.successors && (cur_ == 1 || cur_ == 2) && c >= spec_.cycles / 2) {
             ++watch_branches_;
             if (wrong) ++watch_mispredicts_;
@@ -536,6 +532,8 @@ bool Bench::run() {
       p.rec.rtaken = rtaken;
       p.meta_bits.assign(dut_->gm_cbp_meta_p0.data(), dut_->gm_cbp_meta_p0.data() + gm::kMetaWords);
       p.rec.meta = gm::CbpMeta::unpack(p.meta_bits.data());
+      p.plain_rec = p.rec;
+      p.plain_rec.meta = plain;
       pending_.push_back(p);
       for (unsigned i = 0; i < nbits; ++i) {
         hist_.push_front((bitsin >> i) & 1);
@@ -585,6 +583,7 @@ bool Bench::run() {
 
   double rate = branches_ ? double(mispredicts_) / branches_ : 0;
   double late = late_branches_ ? double(late_mispredicts_) / late_branches_ : 0;
+  double plain_late = late_branches_ ? double(late_plain_mispredicts_) / late_branches_ : 0;
   std::printf("  %s: %ld cycles, %ld positions, %ld branches, mispredict %.3f (second half %.3f), "
               "%ld restores, %ld cold, %ld resets, %ld stall cycles, %ld records trained, %ld "
               "dropped, %ld direct lookups, %ld mismatches\n",
@@ -595,6 +594,12 @@ bool Bench::run() {
     std::printf("  %s: successor branches %ld, mispredict %.3f\n", spec_.name.c_str(),
                 watch_branches_, watch);
     if (watch > 0.02) return false;
+  }
+  // the reference sees no flush, reset or configuration change, so it is only shown without them
+  if (spec_.cold == 0.0 && spec_.reset == 0.0 && !spec_.toggle_config) {
+    std::printf("  %s: model without ahead indexing, mispredict %.3f (second half %.3f)\n",
+                spec_.name.c_str(), branches_ ? double(plain_mispredicts_) / branches_ : 0.0,
+                plain_late);
   }
   double late_stall = double(late_stalls_) / (spec_.cycles - spec_.cycles / 2);
   if (late_stall > spec_.max_late_stall) {
