@@ -16,7 +16,7 @@ module gm_cbp_sva (
     input logic [3:0] gm_cbp_op_ready_t,
     input logic gm_cbp_bop_valid_t,
     input logic gm_cbp_bop_ready_t,
-    input logic [147:0] gm_cbp_meta_p0
+    input logic [143:0] gm_cbp_meta_p0
 );
 
   default clocking @(posedge clk);
@@ -62,7 +62,7 @@ module gm_cbp_table_sva (
     input logic gm_cfg_part_en,
     input logic [5:0] gm_cfg_owner,
     input logic gm_cbp_rv_p3,
-    input logic [39:0] gm_cbp_cands_p3,
+    input logic [47:0] gm_cbp_cands_p3,
     input logic [255:0] gm_cbp_rdata_p3,
     input logic gm_cbp_half_p3,
     input logic [1:0] gm_cbp_state_q,
@@ -83,7 +83,7 @@ module gm_cbp_table_sva (
   // lookups hit only valid rows and entries of the current owner
   for (genvar i = 0; i < 4; i++) begin : g_col
     wire [31:0] entry = gm_cbp_rdata_p3[(gm_cbp_half_p3*4+i)*32+:32];
-    wire hit = gm_cbp_cands_p3[i*10] || gm_cbp_cands_p3[i*10+1];
+    wire hit = |gm_cbp_cands_p3[i*12+:4];
     a_hit_valid_row :
     assert property (hit |-> gm_cbp_en && gm_cbp_rv_p3 && entry[20]);
     a_hit_owner :

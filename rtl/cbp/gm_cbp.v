@@ -135,8 +135,7 @@ module gm_cbp (
   assign gm_cbp_stall_p0 = gm_cbp_steal_q || (|gm_cbp_miss_q);
 
   // tagged tables
-  wire [GM_CBP_TABLES*9-1:0] gm_cbp_tc0_p1;
-  wire [GM_CBP_TABLES*9-1:0] gm_cbp_tc1_p1;
+  wire [GM_CBP_TABLES*GM_CBP_CANDS*9-1:0] gm_cbp_tcands_p1;
   wire [GM_CBP_TABLES*GM_CBP_PT_W-1:0] gm_cbp_tcommon_p1;
 
   genvar table_i;
@@ -158,8 +157,7 @@ module gm_cbp (
           .gm_cbp_restore_s3_valid(gm_cbp_restore_valid[0]),
           .gm_cbp_restore_snap    (gm_iag_restore_cbp[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
           .gm_cbp_snap(gm_cbp_snap_p0[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
-          .gm_cbp_cand0_p1(gm_cbp_tc0_p1[table_i*9+:9]),
-          .gm_cbp_cand1_p1(gm_cbp_tc1_p1[table_i*9+:9]),
+          .gm_cbp_cands_p1(gm_cbp_tcands_p1[table_i*GM_CBP_CANDS*9+:GM_CBP_CANDS*9]),
           .gm_cbp_common_p1(gm_cbp_tcommon_p1[table_i*GM_CBP_PT_W+:GM_CBP_PT_W]),
           .gm_cbp_op_valid_t(gm_cbp_op_valid_t[table_i]),
           .gm_cbp_op_t(gm_cbp_ops_t[table_i*GM_CBP_OP_W+:GM_CBP_OP_W]),
@@ -203,23 +201,25 @@ module gm_cbp (
       .gm_cbp_miss_q          (gm_cbp_miss_q[GM_CBP_TABLES])
   );
 
-  // k-1: provider and alternate for both candidates
-  wire [GM_CBP_PC_W-1:0] gm_cbp_pick0_p1;
-  wire [GM_CBP_PC_W-1:0] gm_cbp_pick1_p1;
+  // k-1: provider and alternate for the four candidates
+  wire [GM_CBP_CANDS*GM_CBP_PC_W-1:0] gm_cbp_picks_p1;
 
-  gm_cbp_choose u_choose0 (
-      .gm_cbp_tc_p1  (gm_cbp_tc0_p1),
-      .gm_cbp_bc_p1  (gm_cbp_bc0_p1),
-      .gm_cbp_bok_p1 (gm_cbp_bcommon_p1[13]),
-      .gm_cbp_pick_p1(gm_cbp_pick0_p1)
-  );
-
-  gm_cbp_choose u_choose1 (
-      .gm_cbp_tc_p1  (gm_cbp_tc1_p1),
-      .gm_cbp_bc_p1  (gm_cbp_bc1_p1),
-      .gm_cbp_bok_p1 (gm_cbp_bcommon_p1[13]),
-      .gm_cbp_pick_p1(gm_cbp_pick1_p1)
-  );
+  genvar cand;
+  genvar gather;
+  generate
+    for (cand = 0; cand < GM_CBP_CANDS; cand = cand + 1) begin : g_cand
+      wire [GM_CBP_TABLES*9-1:0] gm_cbp_tc_p1;
+      for (gather = 0; gather < GM_CBP_TABLES; gather = gather + 1) begin : g_gather
+        assign gm_cbp_tc_p1[gather*9+:9] = gm_cbp_tcands_p1[(gather*GM_CBP_CANDS+cand)*9+:9];
+      end
+      gm_cbp_choose u_choose (
+          .gm_cbp_tc_p1  (gm_cbp_tc_p1),
+          .gm_cbp_bc_p1  ((cand % 2 == 1) ? gm_cbp_bc1_p1 : gm_cbp_bc0_p1),
+          .gm_cbp_bok_p1 (gm_cbp_bcommon_p1[13]),
+          .gm_cbp_pick_p1(gm_cbp_picks_p1[cand*GM_CBP_PC_W+:GM_CBP_PC_W])
+      );
+    end
+  endgenerate
 
   // last stage register
   reg [GM_CBP_S0_W-1:0] gm_cbp_s0_q;
@@ -230,27 +230,28 @@ module gm_cbp (
     end else if (gm_iag_restore_p0) begin
       gm_cbp_s0_q <= gm_iag_restore_cbp[GM_CBP_SNAP_S0_LSB+:GM_CBP_S0_W];
     end else if (gm_iag_adv_p0) begin
-      gm_cbp_s0_q <= {gm_cbp_pick1_p1, gm_cbp_pick0_p1, gm_cbp_bcommon_p1, gm_cbp_tcommon_p1};
+      gm_cbp_s0_q <= {gm_cbp_picks_p1, gm_cbp_bcommon_p1, gm_cbp_tcommon_p1};
     end
   end
 
   assign gm_cbp_snap_p0[GM_CBP_SNAP_S0_LSB+:GM_CBP_S0_W] = gm_cbp_s0_q;
   assign gm_cbp_snap_p0[GM_CBP_SNAP_V_LSB+:4] = gm_cbp_valid_q;
 
-  // cycle k: candidate by the bit of B(k)
+  // cycle k: candidate by two bits of B(k)
   localparam integer S0_B_LSB = GM_CBP_TABLES * GM_CBP_PT_W;
-  localparam integer S0_C0_LSB = S0_B_LSB + 14;
-  localparam integer S0_C1_LSB = S0_C0_LSB + GM_CBP_PC_W;
+  localparam integer S0_C_LSB = S0_B_LSB + 14;
 
-  wire gm_cbp_cur_p0;
+  wire gm_cbp_cur0_p0;
+  wire gm_cbp_cur1_p0;
   wire [GM_CBP_PC_W-1:0] gm_cbp_pick_p0;
   wire [13:0] gm_cbp_bcommon_p0;
   reg [GM_CBP_META_W-1:0] gm_cbp_meta;
   reg [GM_CBP_PT_W-1:0] gm_cbp_pt;
 
-  assign gm_cbp_cur_p0 = gm_iag_pc_p0[GM_CBP_CUR_BIT_A] ^ gm_iag_pc_p0[GM_CBP_CUR_BIT_B];
-  assign gm_cbp_pick_p0 = gm_cbp_cur_p0 ? gm_cbp_s0_q[S0_C1_LSB+:GM_CBP_PC_W] :
-                          gm_cbp_s0_q[S0_C0_LSB+:GM_CBP_PC_W];
+  assign gm_cbp_cur0_p0 = gm_iag_pc_p0[GM_CBP_CUR0_BIT_A] ^ gm_iag_pc_p0[GM_CBP_CUR0_BIT_B];
+  assign gm_cbp_cur1_p0 = gm_iag_pc_p0[GM_CBP_CUR1_BIT_A] ^ gm_iag_pc_p0[GM_CBP_CUR1_BIT_B];
+  assign gm_cbp_pick_p0 =
+      gm_cbp_s0_q[S0_C_LSB+{gm_cbp_cur1_p0, gm_cbp_cur0_p0}*GM_CBP_PC_W+:GM_CBP_PC_W];
   assign gm_cbp_bcommon_p0 = gm_cbp_s0_q[S0_B_LSB+:14];
   assign gm_cbp_taken_p0 = gm_cbp_valid_q[3] ? gm_cbp_pick_p0[GM_CBP_PC_TAKEN_LSB+:2] : 2'b00;
 
@@ -262,12 +263,11 @@ module gm_cbp (
       gm_cbp_pt = gm_cbp_s0_q[t*GM_CBP_PT_W+:GM_CBP_PT_W];
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_ROW_LSB+:GM_CBP_ROW_W] = gm_cbp_pt[8:0];
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_COL_LSB+:3] = {
-        gm_cbp_pt[10], gm_cbp_pt[11], gm_cbp_pt[9] ^ gm_cbp_cur_p0
+        gm_cbp_pt[10], gm_cbp_pt[11], gm_cbp_pt[9] ^ gm_cbp_cur0_p0
       };
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_TAG_LSB+:GM_CBP_TAG_W] =
-          gm_cbp_pt[12+:GM_CBP_TAG_W];
-      gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_HIT_BIT] =
-          gm_cbp_pick_p0[GM_CBP_PC_HIT_LSB+t];
+          gm_cbp_pt[12+:GM_CBP_TAG_W] ^
+          ({{(GM_CBP_TAG_W - 1) {1'b0}}, gm_cbp_cur1_p0} << GM_CBP_TAGY_POS[t*4+:4]);
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_U_LSB+:2] =
           gm_cbp_pick_p0[GM_CBP_PC_U_LSB+t*2+:2];
     end
@@ -277,7 +277,7 @@ module gm_cbp (
       gm_cbp_bcommon_p0[10],
       gm_cbp_bcommon_p0[11],
       gm_cbp_bcommon_p0[12],
-      gm_cbp_cur_p0
+      gm_cbp_cur0_p0
     };
     gm_cbp_meta[GM_CBP_META_BOK_BIT] = gm_cbp_bcommon_p0[13];
     gm_cbp_meta[GM_CBP_META_BCTR_LSB+:4] = gm_cbp_pick_p0[GM_CBP_PC_BCTR_LSB+:4];

@@ -58,14 +58,7 @@ module gm_cbp_choose (
                            (gm_cbp_pu == 2'd0 && gm_cbp_weak[1]) ? gm_cbp_apred[1] : gm_cbp_pctr[5];
 
   assign gm_cbp_pick_p1 = {
-    gm_cbp_taken,
-    gm_cbp_actr,
-    gm_cbp_pctr,
-    gm_cbp_alt,
-    gm_cbp_prov,
-    gm_cbp_bc_p1,
-    gm_cbp_u,
-    gm_cbp_hit
+    gm_cbp_taken, gm_cbp_actr, gm_cbp_pctr, gm_cbp_alt, gm_cbp_prov, gm_cbp_bc_p1, gm_cbp_u
   };
 
 endmodule

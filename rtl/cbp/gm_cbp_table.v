@@ -12,8 +12,7 @@ module gm_cbp_table (
     gm_cbp_restore_s3_valid,
     gm_cbp_restore_snap,
     gm_cbp_snap,
-    gm_cbp_cand0_p1,
-    gm_cbp_cand1_p1,
+    gm_cbp_cands_p1,
     gm_cbp_common_p1,
     gm_cbp_op_valid_t,
     gm_cbp_op_t,
@@ -34,6 +33,8 @@ module gm_cbp_table (
   localparam integer FLY2 = {28'd0, FLY[7:4]};
   localparam integer FLY1 = {28'd0, FLY[11:8]};
   localparam integer TAGX = {28'd0, GM_CBP_TAGX_POS[TABLE*4+:4]};
+  localparam integer TAGY = {28'd0, GM_CBP_TAGY_POS[TABLE*4+:4]};
+  localparam [GM_CBP_TAG_W-1:0] TAG_REST = ~((12'd1 << TAGX) | (12'd1 << TAGY));
   localparam integer ROW_W = GM_CBP_ROW_W;
   localparam integer BANK_W = GM_CBP_ROW_W - 1;
   localparam integer TAG_W = GM_CBP_TAG_W;
@@ -60,8 +61,7 @@ module gm_cbp_table (
   input gm_cbp_restore_s3_valid;
   input [GM_CBP_TSNAP_W-1:0] gm_cbp_restore_snap;
   output [GM_CBP_TSNAP_W-1:0] gm_cbp_snap;
-  output [CAND_W-2:0] gm_cbp_cand0_p1;
-  output [CAND_W-2:0] gm_cbp_cand1_p1;
+  output reg [GM_CBP_CANDS*9-1:0] gm_cbp_cands_p1;
   output [GM_CBP_PT_W-1:0] gm_cbp_common_p1;
   input gm_cbp_op_valid_t;
   input [GM_CBP_OP_W-1:0] gm_cbp_op_t;
@@ -303,7 +303,9 @@ module gm_cbp_table (
   wire gm_cbp_uv_p3;
   reg [4*CAND_W-1:0] gm_cbp_cands_p3;
   reg [GM_CBP_ENT_W-1:0] gm_cbp_ent_p3;
+  reg [TAG_W-1:0] gm_cbp_diff_p3;
   reg gm_cbp_ok_p3;
+  reg gm_cbp_rest_p3;
 
   assign gm_cbp_row_p3 = gm_cbp_s3_q[0+:ROW_W];
   assign gm_cbp_tag_p3 = gm_cbp_s3_q[ROW_W+:TAG_W];
@@ -318,12 +320,14 @@ module gm_cbp_table (
       gm_cbp_ent_p3 = gm_cbp_rdata_p3[(gm_cbp_half_p3*4+i)*GM_CBP_ENT_W+:GM_CBP_ENT_W];
       gm_cbp_ok_p3 = gm_cbp_en && gm_cbp_rv_p3 && gm_cbp_ent_p3[GM_CBP_ENT_VALID_BIT] &&
           (!gm_cfg_part_en || gm_cbp_ent_p3[GM_CBP_ENT_OWNER_LSB+:GM_OWNER_W] == gm_cfg_owner);
-      gm_cbp_cands_p3[i*CAND_W+0] = gm_cbp_ok_p3 &&
-          (gm_cbp_ent_p3[GM_CBP_ENT_TAG_LSB+:TAG_W] == gm_cbp_tag_p3);
-      gm_cbp_cands_p3[i*CAND_W+1] = gm_cbp_ok_p3 &&
-          (gm_cbp_ent_p3[GM_CBP_ENT_TAG_LSB+:TAG_W] == (gm_cbp_tag_p3 ^ (12'd1 << TAGX)));
-      gm_cbp_cands_p3[i*CAND_W+2+:6] = gm_cbp_ent_p3[GM_CBP_ENT_CTR0_LSB+:6];
-      gm_cbp_cands_p3[i*CAND_W+8+:2] = (gm_cbp_ok_p3 && gm_cbp_uv_p3) ?
+      gm_cbp_diff_p3 = gm_cbp_ent_p3[GM_CBP_ENT_TAG_LSB+:TAG_W] ^ gm_cbp_tag_p3;
+      gm_cbp_rest_p3 = gm_cbp_ok_p3 && ((gm_cbp_diff_p3 & TAG_REST) == {TAG_W{1'b0}});
+      gm_cbp_cands_p3[i*CAND_W+0] = gm_cbp_rest_p3 && !gm_cbp_diff_p3[TAGY] && !gm_cbp_diff_p3[TAGX];
+      gm_cbp_cands_p3[i*CAND_W+1] = gm_cbp_rest_p3 && !gm_cbp_diff_p3[TAGY] && gm_cbp_diff_p3[TAGX];
+      gm_cbp_cands_p3[i*CAND_W+2] = gm_cbp_rest_p3 && gm_cbp_diff_p3[TAGY] && !gm_cbp_diff_p3[TAGX];
+      gm_cbp_cands_p3[i*CAND_W+3] = gm_cbp_rest_p3 && gm_cbp_diff_p3[TAGY] && gm_cbp_diff_p3[TAGX];
+      gm_cbp_cands_p3[i*CAND_W+4+:6] = gm_cbp_ent_p3[GM_CBP_ENT_CTR0_LSB+:6];
+      gm_cbp_cands_p3[i*CAND_W+10+:2] = (gm_cbp_ok_p3 && gm_cbp_uv_p3) ?
           gm_cbp_ent_p3[GM_CBP_ENT_U_LSB+:2] : 2'd0;
     end
   end
@@ -346,19 +350,24 @@ module gm_cbp_table (
     gm_cbp_s2_q[0+:21]
   };
 
-  // k-1: B(k-1) into the tag, both candidates for B(k)
+  // k-1: B(k-1) and cur1 pick the hit, cur0 the column, four candidates for B(k)
   wire gm_cbp_b1_p1;
   wire gm_cbp_colx0_p1;
-  wire [CAND_W-1:0] gm_cbp_e0_p1;
-  wire [CAND_W-1:0] gm_cbp_e1_p1;
   wire [TAG_W-1:0] gm_cbp_tag_eff_p1;
+  reg [CAND_W-1:0] gm_cbp_e_p1;
+  integer c;
 
   assign gm_cbp_b1_p1 = gm_iag_pc_p0[FLY1];
   assign gm_cbp_colx0_p1 = gm_cbp_s1_q[21];
-  assign gm_cbp_e0_p1 = gm_cbp_colx0_p1 ? gm_cbp_s1_q[24+CAND_W+:CAND_W] : gm_cbp_s1_q[24+:CAND_W];
-  assign gm_cbp_e1_p1 = gm_cbp_colx0_p1 ? gm_cbp_s1_q[24+:CAND_W] : gm_cbp_s1_q[24+CAND_W+:CAND_W];
-  assign gm_cbp_cand0_p1 = {gm_cbp_e0_p1[9:2], gm_cbp_b1_p1 ? gm_cbp_e0_p1[1] : gm_cbp_e0_p1[0]};
-  assign gm_cbp_cand1_p1 = {gm_cbp_e1_p1[9:2], gm_cbp_b1_p1 ? gm_cbp_e1_p1[1] : gm_cbp_e1_p1[0]};
+
+  always @(*) begin
+    for (c = 0; c < GM_CBP_CANDS; c = c + 1) begin
+      gm_cbp_e_p1 = (c[0] ^ gm_cbp_colx0_p1) ? gm_cbp_s1_q[24+CAND_W+:CAND_W] :
+                    gm_cbp_s1_q[24+:CAND_W];
+      gm_cbp_cands_p1[c*9+:9] = {gm_cbp_e_p1[11:4], gm_cbp_e_p1[{2'b00, c[1], gm_cbp_b1_p1}]};
+    end
+  end
+
   assign gm_cbp_tag_eff_p1 = gm_cbp_s1_q[ROW_W+:TAG_W] ^ ({{(TAG_W-1){1'b0}}, gm_cbp_b1_p1} << TAGX);
   assign gm_cbp_common_p1 = {
     gm_cbp_tag_eff_p1, gm_cbp_s1_q[23], gm_cbp_s1_q[22], gm_cbp_colx0_p1, gm_cbp_s1_q[0+:ROW_W]

@@ -199,11 +199,11 @@ module gm_cbp_train (
   // tagged table operations
   reg [GM_CBP_TABLES-1:0] gm_cbp_op_need_t;
   reg [GM_CBP_OP_W-1:0] gm_cbp_op;
-  reg [GM_CBP_MT_HIT_BIT-1:0] gm_cbp_mt;
+  reg [GM_CBP_MT_U_LSB-1:0] gm_cbp_mt;
 
   always @(*) begin
     for (t = 0; t < GM_CBP_TABLES; t = t + 1) begin
-      gm_cbp_mt = gm_cbp_meta_t[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+:GM_CBP_MT_HIT_BIT];
+      gm_cbp_mt = gm_cbp_meta_t[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+:GM_CBP_MT_U_LSB];
       gm_cbp_op = {GM_CBP_OP_W{1'b0}};
       gm_cbp_op[GM_CBP_OP_ROW_LSB+:GM_CBP_ROW_W] = gm_cbp_mt[GM_CBP_MT_ROW_LSB+:GM_CBP_ROW_W];
       gm_cbp_op[GM_CBP_OP_COL_LSB+:3] = gm_cbp_mt[GM_CBP_MT_COL_LSB+:3];

@@ -24,8 +24,9 @@ localparam integer GM_CBP_ENT_OWNER_LSB = 21;
 localparam integer GM_CBP_BENT_W = 4;
 localparam [3:0] GM_CBP_BENT_INIT = 4'b0101;
 
-// entry as carried through the ahead stages {u, ctr1, ctr0, hit1, hit0}
-localparam integer GM_CBP_CAND_W = 10;
+// entry as carried through the ahead stages {u, ctr1, ctr0, hit[3:0]}, hit indexed by the
+// second bit of B(k) and the bit of B(k-1), {cur1, b1}
+localparam integer GM_CBP_CAND_W = 12;
 
 // in-flight bit positions of B(k-3), B(k-2), B(k-1) per structure, {k-1, k-2, k-3} in 4-bit fields
 localparam [11:0] GM_CBP_FLY_BIM = {4'd5, 4'd3, 4'd1};
@@ -34,19 +35,22 @@ localparam [11:0] GM_CBP_FLY_T1 = {4'd2, 4'd5, 4'd3};
 localparam [11:0] GM_CBP_FLY_T2 = {4'd3, 4'd1, 4'd4};
 localparam [11:0] GM_CBP_FLY_T3 = {4'd4, 4'd2, 4'd5};
 localparam [47:0] GM_CBP_FLY_TABLES = {GM_CBP_FLY_T3, GM_CBP_FLY_T2, GM_CBP_FLY_T1, GM_CBP_FLY_T0};
-// the bit of B(k) itself is shared by all structures: pc[3] ^ pc[6]
-localparam integer GM_CBP_CUR_BIT_A = 3;
-localparam integer GM_CBP_CUR_BIT_B = 6;
-// tag bit that takes the bit of B(k-1), per table
+// two bits of B(k) itself pick one of four candidates, shared by all structures:
+// cur0 = pc[3] ^ pc[6] is a column bit, cur1 = pc[2] ^ pc[5] a tag bit
+localparam integer GM_CBP_CUR0_BIT_A = 3;
+localparam integer GM_CBP_CUR0_BIT_B = 6;
+localparam integer GM_CBP_CUR1_BIT_A = 2;
+localparam integer GM_CBP_CUR1_BIT_B = 5;
+// tag bits that take the bit of B(k-1) and cur1, per table
 localparam [15:0] GM_CBP_TAGX_POS = {4'd9, 4'd6, 4'd3, 4'd0};
+localparam [15:0] GM_CBP_TAGY_POS = {4'd10, 4'd7, 4'd4, 4'd1};
 
-// metadata: valid, per table {u, hit, tag, col, row}, bimodal, provider data, predictions
-localparam integer GM_CBP_MT_W = 27;
+// metadata: valid, per table {u, tag, col, row}, bimodal, provider data, predictions
+localparam integer GM_CBP_MT_W = 26;
 localparam integer GM_CBP_MT_ROW_LSB = 0;
 localparam integer GM_CBP_MT_COL_LSB = 9;
 localparam integer GM_CBP_MT_TAG_LSB = 12;
-localparam integer GM_CBP_MT_HIT_BIT = 24;
-localparam integer GM_CBP_MT_U_LSB = 25;
+localparam integer GM_CBP_MT_U_LSB = 24;
 localparam integer GM_CBP_META_VALID_BIT = 0;
 localparam integer GM_CBP_META_T_LSB = 1;
 localparam integer GM_CBP_META_BROW_LSB = GM_CBP_META_T_LSB + GM_CBP_TABLES * GM_CBP_MT_W;
@@ -60,16 +64,16 @@ localparam integer GM_CBP_META_ACTR_LSB = GM_CBP_META_PCTR_LSB + 6;
 localparam integer GM_CBP_META_TAKEN_LSB = GM_CBP_META_ACTR_LSB + 6;
 localparam integer GM_CBP_META_W = GM_CBP_META_TAKEN_LSB + 2;
 
-// per-candidate part of the last stage {taken, actr, pctr, alt, prov, bctr, u[4], hit[4]}
-localparam integer GM_CBP_PC_HIT_LSB = 0;
-localparam integer GM_CBP_PC_U_LSB = 4;
-localparam integer GM_CBP_PC_BCTR_LSB = 12;
-localparam integer GM_CBP_PC_PROV_LSB = 16;
-localparam integer GM_CBP_PC_ALT_LSB = 19;
-localparam integer GM_CBP_PC_PCTR_LSB = 22;
-localparam integer GM_CBP_PC_ACTR_LSB = 28;
-localparam integer GM_CBP_PC_TAKEN_LSB = 34;
-localparam integer GM_CBP_PC_W = 36;
+// per-candidate part of the last stage {taken, actr, pctr, alt, prov, bctr, u[4]}
+localparam integer GM_CBP_CANDS = 4;
+localparam integer GM_CBP_PC_U_LSB = 0;
+localparam integer GM_CBP_PC_BCTR_LSB = 8;
+localparam integer GM_CBP_PC_PROV_LSB = 12;
+localparam integer GM_CBP_PC_ALT_LSB = 15;
+localparam integer GM_CBP_PC_PCTR_LSB = 18;
+localparam integer GM_CBP_PC_ACTR_LSB = 24;
+localparam integer GM_CBP_PC_TAKEN_LSB = 30;
+localparam integer GM_CBP_PC_W = 32;
 
 // per-table common part of the last stage {tag, col[1], col[2], column hash bit 0, row}
 localparam integer GM_CBP_PT_W = 24;
@@ -83,7 +87,7 @@ localparam integer GM_CBP_BS3_W = 10;
 localparam integer GM_CBP_BS2_W = 12 + 8 * GM_CBP_BENT_W;
 localparam integer GM_CBP_BS1_W = 13 + 4 * GM_CBP_BENT_W;
 localparam integer GM_CBP_BSNAP_W = GM_CBP_BS3_W + GM_CBP_BS2_W + GM_CBP_BS1_W;
-localparam integer GM_CBP_S0_W = GM_CBP_TABLES * GM_CBP_PT_W + 14 + 2 * GM_CBP_PC_W;
+localparam integer GM_CBP_S0_W = GM_CBP_TABLES * GM_CBP_PT_W + 14 + GM_CBP_CANDS * GM_CBP_PC_W;
 
 // checkpoint {valid s0..s3, s0, bimodal, tables}
 localparam integer GM_CBP_SNAP_T_LSB = 0;

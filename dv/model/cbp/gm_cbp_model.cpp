@@ -14,6 +14,7 @@ constexpr unsigned kBimInit = 0x5;
 constexpr unsigned kTagMask = 0xfff;
 constexpr unsigned kFly[5][3] = {{1, 3, 5}, {2, 4, 1}, {3, 5, 2}, {4, 1, 3}, {5, 2, 4}};
 constexpr unsigned kTagX[kTables] = {0, 3, 6, 9};
+constexpr unsigned kTagY[kTables] = {1, 4, 7, 10};
 
 unsigned bits(uint64_t v, int hi, int lo) {
   return static_cast<unsigned>((v >> lo) & ((1ull << (hi - lo + 1)) - 1));
@@ -52,15 +53,12 @@ TableIndex table_index(uint64_t pc, const CbpFold& f) {
 unsigned bim_row(uint64_t pc) { return bits(pc, 8, 1) ^ bits(pc, 16, 9); }
 unsigned bim_colp(uint64_t pc) { return bits(pc, 18, 17); }
 
-CbpPick choose(const std::array<CbpCand, kTables>& c, const std::array<bool, kTables>& b1,
-               unsigned bctr, bool bok) {
+CbpPick choose(const std::array<CbpCand, kTables>& c, unsigned hits, unsigned bctr, bool bok) {
   CbpPick p;
   unsigned pu = 0;
   for (int t = 0; t < kTables; ++t) {
-    bool hit = b1[t] ? c[t].hit1 : c[t].hit0;
-    p.hit |= unsigned(hit) << t;
     p.u |= c[t].u << (2 * t);
-    if (hit) {
+    if ((hits >> t) & 1) {
       p.alt = p.prov;
       p.actr = p.pctr;
       p.prov = t + 1;
@@ -81,6 +79,16 @@ CbpPick choose(const std::array<CbpCand, kTables>& c, const std::array<bool, kTa
     p.taken |= v << s;
   }
   return p;
+}
+
+// hits of one stored tag against the four tag variants {cur1, b1}
+unsigned tag_hits(unsigned stored, unsigned tag, int t, bool ok) {
+  unsigned h = 0;
+  for (unsigned v = 0; v < 4; ++v) {
+    unsigned want = tag ^ ((v & 1) << kTagX[t]) ^ (((v >> 1) & 1) << kTagY[t]);
+    if (ok && stored == want) h |= 1u << v;
+  }
+  return h;
 }
 
 }  // namespace
@@ -104,22 +112,21 @@ std::array<uint32_t, kMetaWords> CbpMeta::pack() const {
   std::array<uint32_t, kMetaWords> w{};
   put(w, 0, 1, valid);
   for (int t = 0; t < kTables; ++t) {
-    int b = 1 + 27 * t;
+    int b = 1 + 26 * t;
     put(w, b + 0, 9, this->t[t].row);
     put(w, b + 9, 3, this->t[t].col);
     put(w, b + 12, 12, this->t[t].tag);
-    put(w, b + 24, 1, this->t[t].hit);
-    put(w, b + 25, 2, this->t[t].u);
+    put(w, b + 24, 2, this->t[t].u);
   }
-  put(w, 109, 8, brow);
-  put(w, 117, 6, bcol);
-  put(w, 123, 1, bok);
-  put(w, 124, 4, bctr);
-  put(w, 128, 3, prov);
-  put(w, 131, 3, alt);
-  put(w, 134, 6, pctr);
-  put(w, 140, 6, actr);
-  put(w, 146, 2, taken);
+  put(w, 105, 8, brow);
+  put(w, 113, 6, bcol);
+  put(w, 119, 1, bok);
+  put(w, 120, 4, bctr);
+  put(w, 124, 3, prov);
+  put(w, 127, 3, alt);
+  put(w, 130, 6, pctr);
+  put(w, 136, 6, actr);
+  put(w, 142, 2, taken);
   return w;
 }
 
@@ -127,22 +134,21 @@ CbpMeta CbpMeta::unpack(const uint32_t* w) {
   CbpMeta m;
   m.valid = get(w, 0, 1);
   for (int t = 0; t < kTables; ++t) {
-    int b = 1 + 27 * t;
+    int b = 1 + 26 * t;
     m.t[t].row = get(w, b + 0, 9);
     m.t[t].col = get(w, b + 9, 3);
     m.t[t].tag = get(w, b + 12, 12);
-    m.t[t].hit = get(w, b + 24, 1);
-    m.t[t].u = get(w, b + 25, 2);
+    m.t[t].u = get(w, b + 24, 2);
   }
-  m.brow = get(w, 109, 8);
-  m.bcol = get(w, 117, 6);
-  m.bok = get(w, 123, 1);
-  m.bctr = get(w, 124, 4);
-  m.prov = get(w, 128, 3);
-  m.alt = get(w, 131, 3);
-  m.pctr = get(w, 134, 6);
-  m.actr = get(w, 140, 6);
-  m.taken = get(w, 146, 2);
+  m.brow = get(w, 105, 8);
+  m.bcol = get(w, 113, 6);
+  m.bok = get(w, 119, 1);
+  m.bctr = get(w, 120, 4);
+  m.prov = get(w, 124, 3);
+  m.alt = get(w, 127, 3);
+  m.pctr = get(w, 130, 6);
+  m.actr = get(w, 136, 6);
+  m.taken = get(w, 142, 2);
   return m;
 }
 
@@ -151,6 +157,8 @@ CbpModel::CbpModel(bool ahead) : ahead_(ahead) { reset(); }
 unsigned CbpModel::fly_pos(int structure, int stage) { return kFly[structure][stage]; }
 
 unsigned CbpModel::cur_bit(uint64_t pc) { return bit(pc, 3) ^ bit(pc, 6); }
+
+unsigned CbpModel::cur1_bit(uint64_t pc) { return bit(pc, 2) ^ bit(pc, 5); }
 
 void CbpModel::reset() {
   for (int t = 0; t < kTables; ++t) {
@@ -294,40 +302,38 @@ CbpMeta CbpModel::predict(uint64_t pc, const std::array<CbpFold, kTables>& fold,
                           const uint64_t fly_pc[4], const CbpConfig& cfg) const {
   bool tage_en = (cfg.enable >> kEnTage) & 1;
   bool bim_en = (cfg.enable >> kEnBim) & 1;
-  unsigned cur = cur_bit(fly_pc[3]);
+  unsigned cur0 = cur_bit(fly_pc[3]);
+  unsigned cur1 = cur1_bit(fly_pc[3]);
   CbpMeta m;
   m.valid = true;
   std::array<CbpCand, kTables> cand{};
-  std::array<bool, kTables> b1{};
+  unsigned hits = 0;
   for (int t = 0; t < kTables; ++t) {
     TableIndex x = table_index(pc, fold[t]);
     unsigned c3 = bit(fly_pc[0], kFly[t + 1][0]) ^ (x.colx >> 2);
     unsigned c2 = bit(fly_pc[1], kFly[t + 1][1]) ^ ((x.colx >> 1) & 1);
-    unsigned c0 = cur ^ (x.colx & 1);
-    b1[t] = bit(fly_pc[2], kFly[t + 1][2]);
+    unsigned c0 = cur0 ^ (x.colx & 1);
+    unsigned b1 = bit(fly_pc[2], kFly[t + 1][2]);
     unsigned col = (c3 << 2) | (c2 << 1) | c0;
     const CbpEntry& e = tab_[t][x.row][col];
     bool ok = tage_en && row_valid_[t][x.row] && e.valid && (!cfg.part_en || e.owner == cfg.owner);
-    cand[t].hit0 = ok && e.tag == x.tag;
-    cand[t].hit1 = ok && e.tag == (x.tag ^ (1u << kTagX[t]));
+    unsigned h = tag_hits(e.tag, x.tag, t, ok);
+    hits |= ((h >> ((cur1 << 1) | b1)) & 1) << t;
     cand[t].ctr0 = e.ctr0;
     cand[t].ctr1 = e.ctr1;
     cand[t].u = (ok && row_uvalid_[t][x.row]) ? e.u : 0;
     m.t[t].row = x.row;
     m.t[t].col = col;
-    m.t[t].tag = x.tag ^ (b1[t] << kTagX[t]);
+    m.t[t].tag = x.tag ^ (b1 << kTagX[t]) ^ (cur1 << kTagY[t]);
   }
   unsigned brow = bim_row(pc);
   unsigned bcol = (bim_colp(pc) << 4) | (bit(fly_pc[0], kFly[0][0]) << 3) |
-                  (bit(fly_pc[1], kFly[0][1]) << 2) | (bit(fly_pc[2], kFly[0][2]) << 1) | cur;
+                  (bit(fly_pc[1], kFly[0][1]) << 2) | (bit(fly_pc[2], kFly[0][2]) << 1) | cur0;
   bool bok = bim_en && bhalf_valid_[brow * 2 + (bcol >> 5)] &&
              (!cfg.part_en || brow_owner_[brow] == cfg.owner);
   unsigned bctr = bok ? bim_[brow][bcol] : kBimInit;
-  CbpPick p = choose(cand, b1, bctr, bok);
-  for (int t = 0; t < kTables; ++t) {
-    m.t[t].hit = (p.hit >> t) & 1;
-    m.t[t].u = (p.u >> (2 * t)) & 3;
-  }
+  CbpPick p = choose(cand, hits, bctr, bok);
+  for (int t = 0; t < kTables; ++t) m.t[t].u = (p.u >> (2 * t)) & 3;
   m.brow = brow;
   m.bcol = bcol;
   m.bok = bok;
@@ -397,20 +403,19 @@ bool CbpModel::dispatch(const CbpInputs& in, CbpDecoded* dec) const {
   return true;
 }
 
-CbpMeta CbpModel::meta_out(unsigned cur) const {
+CbpMeta CbpModel::meta_out(unsigned cur0, unsigned cur1) const {
   CbpMeta m;
   const CbpLast& s0 = st_.s0;
-  const CbpPick& p = s0.pick[cur];
+  const CbpPick& p = s0.pick[cur1 * 2 + cur0];
   m.valid = true;
   for (int t = 0; t < kTables; ++t) {
     m.t[t].row = s0.t[t].row;
-    m.t[t].col = (s0.t[t].c3 << 2) | (s0.t[t].c2 << 1) | (s0.t[t].colx0 ^ cur);
-    m.t[t].tag = s0.t[t].tag;
-    m.t[t].hit = (p.hit >> t) & 1;
+    m.t[t].col = (s0.t[t].c3 << 2) | (s0.t[t].c2 << 1) | (s0.t[t].colx0 ^ cur0);
+    m.t[t].tag = s0.t[t].tag ^ (cur1 << kTagY[t]);
     m.t[t].u = (p.u >> (2 * t)) & 3;
   }
   m.brow = s0.brow;
-  m.bcol = (s0.bcolp << 4) | (s0.bb3 << 3) | (s0.bb2 << 2) | (s0.bb1 << 1) | cur;
+  m.bcol = (s0.bcolp << 4) | (s0.bb3 << 3) | (s0.bb2 << 2) | (s0.bb1 << 1) | cur0;
   m.bok = s0.bok;
   m.bctr = p.bctr;
   m.prov = p.prov;
@@ -423,10 +428,11 @@ CbpMeta CbpModel::meta_out(unsigned cur) const {
 
 CbpOutputs CbpModel::eval(const CbpInputs& in) const {
   CbpOutputs o;
-  unsigned cur = cur_bit(in.pc);
+  unsigned cur0 = cur_bit(in.pc);
+  unsigned cur1 = cur1_bit(in.pc);
   bool v0 = (st_.valid >> 3) & 1;
-  o.taken = v0 ? st_.s0.pick[cur].taken : 0;
-  if (v0) o.meta = meta_out(cur);
+  o.taken = v0 ? st_.s0.pick[cur1 * 2 + cur0].taken : 0;
+  if (v0) o.meta = meta_out(cur0, cur1);
   o.stall = steal_q_ || beng_.miss;
   for (int t = 0; t < kTables; ++t) o.stall = o.stall || eng_[t].miss;
   CbpDecoded dec;
@@ -447,8 +453,8 @@ void CbpModel::step(const CbpInputs& in) {
   CbpSnap nx = st_;
 
   // ahead stages
-  std::array<CbpCand, kTables> cand[2];
-  std::array<bool, kTables> b1{};
+  std::array<CbpCand, kTables> cand[kCands];
+  unsigned hits[kCands] = {};
   for (int t = 0; t < kTables; ++t) {
     const CbpTableStages& s = st_.t[t];
     CbpTableStages& n = nx.t[t];
@@ -464,8 +470,7 @@ void CbpModel::step(const CbpInputs& in) {
       const CbpEntry& e = tab_[t][s.s3_row][half * 4 + i];
       bool ok = tage_en && rv && e.valid && (!cfg.part_en || e.owner == cfg.owner);
       CbpCand& c = n.s2_cand[i];
-      c.hit0 = ok && e.tag == s.s3_tag;
-      c.hit1 = ok && e.tag == (s.s3_tag ^ (1u << kTagX[t]));
+      c.hit = tag_hits(e.tag, s.s3_tag, t, ok);
       c.ctr0 = e.ctr0;
       c.ctr1 = e.ctr1;
       c.u = (ok && uv) ? e.u : 0;
@@ -484,14 +489,17 @@ void CbpModel::step(const CbpInputs& in) {
     n.s1_tag = s.s2_tag;
     n.s1_row = s.s2_row;
 
-    b1[t] = bit(pc, kFly[t + 1][2]);
-    for (int c = 0; c < 2; ++c) cand[c][t] = s.s1_cand[c ^ s.s1_colx0];
+    unsigned b1 = bit(pc, kFly[t + 1][2]);
+    for (int c = 0; c < kCands; ++c) {
+      cand[c][t] = s.s1_cand[(c & 1) ^ s.s1_colx0];
+      hits[c] |= ((cand[c][t].hit >> (((c >> 1) << 1) | b1)) & 1) << t;
+    }
     CbpLast::Common& cm = nx.s0.t[t];
     cm.row = s.s1_row;
     cm.colx0 = s.s1_colx0;
     cm.c3 = s.s1_c3;
     cm.c2 = s.s1_c2;
-    cm.tag = s.s1_tag ^ (unsigned(b1[t]) << kTagX[t]);
+    cm.tag = s.s1_tag ^ (b1 << kTagX[t]);
   }
   {
     const CbpBimStages& s = st_.b;
@@ -523,8 +531,8 @@ void CbpModel::step(const CbpInputs& in) {
     nx.s0.bb2 = s.s1_b2;
     nx.s0.bb1 = bb1;
     nx.s0.bok = s.s1_ok;
-    for (int c = 0; c < 2; ++c) {
-      nx.s0.pick[c] = choose(cand[c], b1, s.s1_ent[bb1 * 2 + c], s.s1_ok);
+    for (int c = 0; c < kCands; ++c) {
+      nx.s0.pick[c] = choose(cand[c], hits[c], s.s1_ent[bb1 * 2 + (c & 1)], s.s1_ok);
     }
   }
 

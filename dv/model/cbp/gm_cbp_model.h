@@ -17,7 +17,8 @@ constexpr int kBimCols = 64;
 constexpr int kFoldIdxW = 10;
 constexpr int kFoldTag1W = 12;
 constexpr int kFoldTag2W = 11;
-constexpr int kMetaW = 148;
+constexpr int kMetaW = 144;
+constexpr int kCands = 4;
 constexpr int kMetaWords = (kMetaW + 31) / 32;
 constexpr int kEnBim = 0;
 constexpr int kEnTage = 1;
@@ -36,7 +37,6 @@ struct CbpMetaTable {
   unsigned row = 0;
   unsigned col = 0;
   unsigned tag = 0;
-  bool hit = false;
   unsigned u = 0;
 };
 
@@ -73,9 +73,9 @@ struct CbpConfig {
 };
 
 // stage registers
+// hit is indexed by {cur1, bit of B(k-1)}
 struct CbpCand {
-  bool hit0 = false;
-  bool hit1 = false;
+  unsigned hit = 0;
   unsigned ctr0 = 0;
   unsigned ctr1 = 0;
   unsigned u = 0;
@@ -98,7 +98,6 @@ struct CbpBimStages {
 };
 
 struct CbpPick {
-  unsigned hit = 0;
   unsigned u = 0;
   unsigned bctr = 0;
   unsigned prov = 0;
@@ -114,7 +113,7 @@ struct CbpLast {
   };
   std::array<Common, kTables> t{};
   unsigned brow = 0, bcolp = 0, bb3 = 0, bb2 = 0, bb1 = 0, bok = 0;
-  std::array<CbpPick, 2> pick{};
+  std::array<CbpPick, kCands> pick{};
 };
 
 struct CbpSnap {
@@ -201,6 +200,7 @@ class CbpModel {
 
   static unsigned fly_pos(int structure, int stage);
   static unsigned cur_bit(uint64_t pc);
+  static unsigned cur1_bit(uint64_t pc);
   static CbpDecoded decode(const CbpRecord& rec, const CbpConfig& cfg);
   static CbpRow merge(const CbpRow& row, const CbpOp& op, bool uvalid, bool part_en);
 
@@ -241,7 +241,7 @@ class CbpModel {
   uint64_t writes_ = 0;
 
   bool dispatch(const CbpInputs& in, CbpDecoded* dec) const;
-  CbpMeta meta_out(unsigned cur) const;
+  CbpMeta meta_out(unsigned cur0, unsigned cur1) const;
 };
 
 }  // namespace gm

@@ -246,12 +246,10 @@ bool Bench::compare(const gm::CbpInputs& in, bool settled) {
   if (!ok && errors_ < 5) {
     gm::CbpMeta got = gm::CbpMeta::unpack(&dut_->gm_cbp_meta_p0[0]);
     std::printf("  %s cycle %ld: taken %u/%u stall %d/%d ready %d/%d meta prov %u/%u alt %u/%u "
-                "pctr %o/%o bctr %x/%x hit %d%d%d%d/%d%d%d%d\n",
+                "pctr %o/%o bctr %x/%x\n",
                 spec_.name.c_str(), cycle_, taken, exp.taken, dut_->gm_cbp_stall_p0, exp.stall,
                 dut_->gm_cbp_trn_ready, exp.trn_ready, got.prov, exp.meta.prov, got.alt,
-                exp.meta.alt, got.pctr, exp.meta.pctr, got.bctr, exp.meta.bctr, got.t[0].hit,
-                got.t[1].hit, got.t[2].hit, got.t[3].hit, exp.meta.t[0].hit, exp.meta.t[1].hit,
-                exp.meta.t[2].hit, exp.meta.t[3].hit);
+                exp.meta.alt, got.pctr, exp.meta.pctr, got.bctr, exp.meta.bctr);
   }
   if (!ok) ++errors_;
 
@@ -369,7 +367,8 @@ bool Bench::run() {
       Position p;
       p.index = pos_;
       p.block = cur_;
-      p.rtl_snap.assign(dut_->gm_cbp_snap_p0.data(), dut_->gm_cbp_snap_p0.data() + 25);
+      p.rtl_snap.assign(dut_->gm_cbp_snap_p0.data(),
+                        dut_->gm_cbp_snap_p0.data() + (dut_->gm_unit_snap_w + 31) / 32);
       p.model_snap = model_.snapshot();
       p.hist = hist_;
       p.have_snap = true;
