@@ -383,6 +383,7 @@ void CbpModel::train_now(const CbpRecord& rec, const CbpConfig& cfg) {
   if (d.alloc && !d.found) {
     if (age_ == 254) {
       age_ = 0;
+      ++agings_;
       for (int t = 0; t < kTables; ++t) row_uvalid_[t].assign(kRows, false);
     } else {
       ++age_;
@@ -706,8 +707,12 @@ void CbpModel::step(const CbpInputs& in) {
     rec_valid_ = in.trn_valid;
     if (in.trn_valid) rec_ = in.rec;
   }
-  if (age) age_ = 0;
-  else if (fail) ++age_;
+  if (age) {
+    age_ = 0;
+    ++agings_;
+  } else if (fail) {
+    ++age_;
+  }
   else if (disp && dec.alloc && age_ != 0) --age_;
   steal_q_ = in.urgent && any_wait;
 

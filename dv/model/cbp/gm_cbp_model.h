@@ -190,6 +190,7 @@ class CbpModel {
   CbpSnap snapshot() const;
   // count of table and row-flag updates, to tell when a lookup could have seen other contents
   uint64_t writes() const { return writes_; }
+  uint64_t agings() const { return agings_; }
 
   // functional interface (either mode): prediction for one block, immediate training
   CbpMeta predict(uint64_t pc, const std::array<CbpFold, kTables>& fold, const uint64_t fly_pc[4],
@@ -239,6 +240,7 @@ class CbpModel {
   CbpRecord rec_;
   unsigned age_ = 0;
   uint64_t writes_ = 0;
+  uint64_t agings_ = 0;
 
   bool dispatch(const CbpInputs& in, CbpDecoded* dec) const;
   CbpMeta meta_out(unsigned cur0, unsigned cur1) const;

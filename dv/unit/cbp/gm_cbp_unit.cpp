@@ -70,6 +70,7 @@ struct TestSpec {
   double max_late_stall;
   bool successors = false;
   double reset = 0.0;
+  double forge = 0.0;
 };
 
 struct Position {
@@ -531,6 +532,17 @@ bool Bench::run() {
       p.rec.rtaken = rtaken;
       p.meta_bits.assign(dut_->gm_cbp_meta_p0.data(), dut_->gm_cbp_meta_p0.data() + gm::kMetaWords);
       p.rec.meta = gm::CbpMeta::unpack(p.meta_bits.data());
+
+      // a forged record claims a bimodal miss with every longer entry useful, so allocation
+      // fails, useful counters are decremented and aging comes due
+      if (p.rec.meta.valid && uniform() < spec_.forge) {
+        p.rec.meta.prov = 0;
+        p.rec.meta.alt = 0;
+        p.rec.meta.taken = ~rtaken & 3;
+        for (auto& t : p.rec.meta.t) t.u = 1;
+        auto words = p.rec.meta.pack();
+        p.meta_bits.assign(words.begin(), words.end());
+      }
       p.plain_rec = p.rec;
       p.plain_rec.meta = plain;
       pending_.push_back(p);
@@ -588,6 +600,11 @@ bool Bench::run() {
               "dropped, %ld direct lookups, %ld mismatches\n",
               spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, resets_,
               stalls_, trained_, drops, functional_checks_, errors_);
+  if (spec_.forge > 0.0) {
+    std::printf("  %s: %lu useful agings\n", spec_.name.c_str(),
+                static_cast<unsigned long>(model_.agings()));
+    if (model_.agings() == 0) return false;
+  }
   if (spec_.successors) {
     double watch = watch_branches_ ? double(watch_mispredicts_) / watch_branches_ : 1.0;
     std::printf("  %s: successor branches %ld, mispredict %.3f\n", spec_.name.c_str(),
@@ -623,6 +640,7 @@ int main(int argc, char** argv) {
       {"urgent", 4, 30000, 64, 0.0, 0.0, 0.01, 0.0, 2, 4, false, 6, 1.0},
       {"reconfig", 5, 30000, 40, 0.05, 0.02, 0.02, 0.002, 6, 30, true, 6, 1.0},
       {"mixed", 6, 60000, 96, 0.1, 0.02, 0.03, 0.001, 2, 40, true, 6, 1.0},
+      {"aging", 11, 40000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0, false, 0.0, 0.3},
       {"resets", 10, 30000, 40, 0.05, 0.01, 0.01, 0.001, 6, 30, false, 4, 1.0, false, 0.001},
   };
   int passed = 0, failed = 0;
