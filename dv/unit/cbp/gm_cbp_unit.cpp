@@ -578,6 +578,12 @@ bool Bench::run() {
       ++restores_;
     }
     if (start_cold) {
+      // a restore right after a cold restart must bring nothing back
+      if (!window_.empty() && uniform() < 0.5) {
+        restore_bits = window_.back().rtl_snap;
+        restore_snap = window_.back().model_snap;
+        redirect_phase = 2;
+      }
       pending_.clear();
       queue_.clear();
       window_.clear();
