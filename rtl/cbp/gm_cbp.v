@@ -73,7 +73,7 @@ module gm_cbp (
   reg gm_cbp_cold_q;
   wire [3:0] gm_cbp_restore_valid;
 
-  // a restore right after a cold restart would bring back predictions made under the old mode
+  // ignore a restore right after a cold restart, because it would bring back the old mode's data
   assign gm_cbp_restore_valid = gm_cbp_cold_q ? 4'b0000 : gm_iag_restore_cbp[GM_CBP_SNAP_V_LSB+:4];
 
   always @(posedge clk or negedge rst_n) begin

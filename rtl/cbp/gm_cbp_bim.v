@@ -95,7 +95,8 @@ module gm_cbp_bim (
     end
   end
 
-  // each row is split over two banks by the upper pc column bit, each half with its own valid
+  // split each row over two banks by the upper pc column bit, so training finds a free bank
+  // in most cycles, and keep a valid per half
   localparam integer HALF_W = RAM_W / 2;
 
   reg [2*ROWS-1:0] gm_cbp_half_valid_q;
@@ -205,7 +206,7 @@ module gm_cbp_bim (
           gm_cbp_buf_valid_q <= 1'b1;
         end
 
-        // a write from another owner takes the row, so the other half reads as reset
+        // a write from another owner takes the row, so invalidate the other half
         if (gm_cbp_writing && gm_cbp_grant) begin
           gm_cbp_half_valid_q[{gm_cbp_op_row, gm_cbp_op_bank}] <= 1'b1;
           if (gm_cbp_foreign) begin
@@ -230,7 +231,7 @@ module gm_cbp_bim (
     end
   end
 
-  // counter update, straight from the macro in the cycle its read data arrives
+  // counter update, merged straight from the macro in the cycle its data returns
   wire [HALF_W-1:0] gm_cbp_base;
   wire [4:0] gm_cbp_op_col;
   wire [1:0] gm_cbp_op_en;

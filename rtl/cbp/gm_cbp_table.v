@@ -234,7 +234,7 @@ module gm_cbp_table (
     end
   end
 
-  // the row is merged straight from the macro in the cycle its read data arrives
+  // merge straight from the macro in the cycle its data returns, to save a cycle per update
   gm_cbp_merge u_merge (
       .gm_cbp_row_t   (gm_cbp_state_q == ST_CAPTURE ? gm_cbp_rdata_op : gm_cbp_buf_q),
       .gm_cbp_op_t    (gm_cbp_op_q[GM_CBP_OP_W-1:GM_CBP_OP_COL_LSB]),

@@ -97,7 +97,7 @@ module gm_ijp (
   wire [2:0] gm_ijp_restore_valid;
   wire [GM_IJP_S2_W-1:0] gm_ijp_restore_s2;
 
-  // a restore right after a cold restart would bring back targets read under the old mode
+  // ignore a restore right after a cold restart, because it would bring back the old mode's targets
   assign gm_ijp_restore_valid = gm_ijp_cold_q ? 3'b000 : gm_iag_restore_ijp[GM_IJP_SNAP_V_LSB+:3];
   assign gm_ijp_restore_s2 = gm_iag_restore_ijp[GM_IJP_SNAP_S2_LSB+:GM_IJP_S2_W];
   assign gm_ijp_snap_p0 = {gm_ijp_valid_q, gm_ijp_s0_q, gm_ijp_s1_q, gm_ijp_s2_q};
@@ -322,7 +322,7 @@ module gm_ijp (
     end
   end
 
-  // entry update, straight from the macro in the cycle its read data arrives
+  // merge straight from the macro in the cycle its data returns, to save a cycle per update
   wire [RAM_W-1:0] gm_ijp_base;
   reg [GM_IJP_ENT_W-1:0] gm_ijp_ent;
   reg [1:0] gm_ijp_conf;
