@@ -298,8 +298,6 @@ void Bench::tick(gm::CbpInputs& in) {
 
 bool Bench::run() {
   build_program();
-  const int tr_w = 0;
-  (void)tr_w;
   // reset from a random state, with a few clocks while it is held
   dut_->clk = 0;
   dut_->rst_n = 1;
