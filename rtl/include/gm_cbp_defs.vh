@@ -2,13 +2,9 @@
 localparam integer GM_CBP_TABLES = 4;
 localparam integer GM_CBP_ROW_W = 9;
 localparam integer GM_CBP_BANK_ROWS = 256;
-localparam integer GM_CBP_COL_W = 3;
 localparam integer GM_CBP_TAG_W = 12;
-localparam integer GM_CBP_CTR_W = 3;
-localparam integer GM_CBP_U_W = 2;
 localparam integer GM_CBP_BIM_ROW_W = 8;
 localparam integer GM_CBP_BIM_COL_W = 6;
-localparam integer GM_CBP_BIM_CTR_W = 2;
 localparam integer GM_CBP_AGE_W = 8;
 
 // tagged entry in a 32-bit column {pad, owner, valid, useful, ctr1, ctr0, tag}
