@@ -63,10 +63,14 @@ module gm_cbp_bim (
 
   integer i;
 
-  // index
+  // index; the bank bit mixes in a low pc bit so that the blocks of one loop spread over both banks
   wire [GM_CBP_BS3_W-1:0] gm_cbp_s3_next;
 
-  assign gm_cbp_s3_next = {gm_iag_pc_p0[18:17], gm_iag_pc_p0[8:1] ^ gm_iag_pc_p0[16:9]};
+  assign gm_cbp_s3_next = {
+    gm_iag_pc_p0[18] ^ gm_iag_pc_p0[2],
+    gm_iag_pc_p0[17] ^ gm_iag_pc_p0[4],
+    gm_iag_pc_p0[8:1] ^ gm_iag_pc_p0[16:9]
+  };
 
   // stage registers
   reg  [GM_CBP_BS3_W-1:0] gm_cbp_s3_q;

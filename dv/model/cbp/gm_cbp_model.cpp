@@ -51,7 +51,9 @@ TableIndex table_index(uint64_t pc, const CbpFold& f) {
 }
 
 unsigned bim_row(uint64_t pc) { return bits(pc, 8, 1) ^ bits(pc, 16, 9); }
-unsigned bim_colp(uint64_t pc) { return bits(pc, 18, 17); }
+unsigned bim_colp(uint64_t pc) {
+  return ((bit(pc, 18) ^ bit(pc, 2)) << 1) | (bit(pc, 17) ^ bit(pc, 4));
+}
 
 CbpPick choose(const std::array<CbpCand, kTables>& c, unsigned hits, unsigned bctr, bool bok) {
   CbpPick p;

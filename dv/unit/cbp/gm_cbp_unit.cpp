@@ -71,6 +71,7 @@ struct TestSpec {
   bool successors = false;
   double reset = 0.0;
   double forge = 0.0;
+  bool compact = false;
 };
 
 struct Position {
@@ -161,7 +162,7 @@ void Bench::build_program() {
     return;
   }
   for (auto& b : prog_) {
-    uint64_t base = 0x80000000ull + (uint64_t(pick(1 << 16)) << 6);
+    uint64_t base = 0x80000000ull + (uint64_t(pick(spec_.compact ? 64 : 1 << 16)) << 6);
     b.pc = base + 2 * pick(16);
     unsigned room = 15 - ((b.pc >> 1) & 15) + 1;
     b.cond0 = uniform() < 0.6;
@@ -636,6 +637,8 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   const std::vector<TestSpec> tests = {
       {"successors", 9, 20000, 8, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 1, 1.0, true},
+      {"loop", 12, 30000, 40, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 2, 0.01, false, 0.0, 0.0, true},
+      {"loop_periodic", 13, 30000, 40, 0.05, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0, false, 0.0, 0.0, true},
       {"trained", 7, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 2, 0.01},
       {"periodic", 8, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0},
       {"steady", 1, 30000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 6, 1.0},
