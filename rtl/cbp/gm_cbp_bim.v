@@ -63,10 +63,14 @@ module gm_cbp_bim (
 
   integer i;
 
-  // index
+  // index; the bank bit mixes in a low pc bit so that the blocks of one loop spread over both banks
   wire [GM_CBP_BS3_W-1:0] gm_cbp_s3_next;
 
-  assign gm_cbp_s3_next = {gm_iag_pc_p0[18:17], gm_iag_pc_p0[8:1] ^ gm_iag_pc_p0[16:9]};
+  assign gm_cbp_s3_next = {
+    gm_iag_pc_p0[18] ^ gm_iag_pc_p0[2],
+    gm_iag_pc_p0[17] ^ gm_iag_pc_p0[4],
+    gm_iag_pc_p0[8:1] ^ gm_iag_pc_p0[16:9]
+  };
 
   // stage registers
   reg  [GM_CBP_BS3_W-1:0] gm_cbp_s3_q;
@@ -95,7 +99,8 @@ module gm_cbp_bim (
     end
   end
 
-  // each row is split over two banks by the upper pc column bit, each half with its own valid
+  // split each row over two banks by the upper pc column bit, so training finds a free bank
+  // in most cycles, and keep a valid per half
   localparam integer HALF_W = RAM_W / 2;
 
   reg [2*ROWS-1:0] gm_cbp_half_valid_q;
@@ -205,7 +210,7 @@ module gm_cbp_bim (
           gm_cbp_buf_valid_q <= 1'b1;
         end
 
-        // a write from another owner takes the row, so the other half reads as reset
+        // a write from another owner takes the row, so invalidate the other half
         if (gm_cbp_writing && gm_cbp_grant) begin
           gm_cbp_half_valid_q[{gm_cbp_op_row, gm_cbp_op_bank}] <= 1'b1;
           if (gm_cbp_foreign) begin
@@ -230,7 +235,7 @@ module gm_cbp_bim (
     end
   end
 
-  // counter update, straight from the macro in the cycle its read data arrives
+  // counter update, merged straight from the macro in the cycle its data returns
   wire [HALF_W-1:0] gm_cbp_base;
   wire [4:0] gm_cbp_op_col;
   wire [1:0] gm_cbp_op_en;
