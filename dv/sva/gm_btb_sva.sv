@@ -32,7 +32,9 @@ module gm_btb_sva (
       (|gm_btb_hit_p0) |-> (gm_btb_en && gm_btb_out_vld_p0_q));
 
   a_cold_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(gm_btb_cold) |-> gm_btb_hit_p0 == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      gm_btb_cold
+  ) |-> gm_btb_hit_p0 == 2'b00);
 
   // training
   a_no_train_disabled :
@@ -52,10 +54,12 @@ module gm_btb_sva (
       (gm_btb_trn_wr_go && gm_btb_trn_rd_go[gm_btb_trn_wr_way]) |->
       (gm_btb_trn_wr_bank != (gm_btb_trn_wr_way ? gm_btb_trn_rd_bank1 : gm_btb_trn_rd_bank0)));
 
-  c_steal : cover property (@(posedge clk) disable iff (!rst_n) |gm_btb_stole);
-  c_write : cover property (@(posedge clk) disable iff (!rst_n) gm_btb_trn_wr_go);
-  c_take : cover property (@(posedge clk) disable iff (!rst_n)
-      gm_ghm_trn_btb_valid && gm_btb_trn_ready);
+  c_steal :
+  cover property (@(posedge clk) disable iff (!rst_n) |gm_btb_stole);
+  c_write :
+  cover property (@(posedge clk) disable iff (!rst_n) gm_btb_trn_wr_go);
+  c_take :
+  cover property (@(posedge clk) disable iff (!rst_n) gm_ghm_trn_btb_valid && gm_btb_trn_ready);
 
 endmodule
 

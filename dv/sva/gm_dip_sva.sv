@@ -31,8 +31,9 @@ module gm_dip_sva (
       ((gm_dip_rd_go || gm_dip_wr_go) && gm_dip_pred_read) |-> gm_ghm_trn_urgent);
 
   a_stall_needs_steal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gm_dip_stall_p0 |-> $past((gm_dip_rd_go || gm_dip_wr_go) && gm_dip_pred_read));
+  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_stall_p0 |-> $past(
+      (gm_dip_rd_go || gm_dip_wr_go) && gm_dip_pred_read
+  ));
 
   // lookups
   a_two_needs_lookup :
@@ -40,12 +41,12 @@ module gm_dip_sva (
       gm_dip_two_valid_p0 |-> (gm_dip_en && gm_dip_out_look_p0_q));
 
   a_cold_clears :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(gm_dip_cold) |-> !gm_dip_two_valid_p0 && !gm_dip_ret_valid_p0);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      gm_dip_cold
+  ) |-> !gm_dip_two_valid_p0 && !gm_dip_ret_valid_p0);
 
   a_ret_needs_enable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gm_dip_ret_valid_p0 |-> $past(gm_dip_en));
+  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 |-> $past(gm_dip_en));
 
   // training update
   a_merge_one_cycle :
@@ -60,9 +61,10 @@ module gm_dip_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       gm_dip_en |-> (gm_dip_trn_ready == (gm_dip_pend_t_q == PEND_IDLE)));
 
-  c_write : cover property (@(posedge clk) disable iff (!rst_n) gm_dip_wr_go);
-  c_take : cover property (@(posedge clk) disable iff (!rst_n)
-      gm_ghm_trn_dip_valid && gm_dip_trn_ready);
+  c_write :
+  cover property (@(posedge clk) disable iff (!rst_n) gm_dip_wr_go);
+  c_take :
+  cover property (@(posedge clk) disable iff (!rst_n) gm_ghm_trn_dip_valid && gm_dip_trn_ready);
 
 endmodule
 

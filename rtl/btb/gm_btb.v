@@ -77,7 +77,9 @@ module gm_btb (
 
   assign gm_btb_en = gm_cfg_enable[GM_EN_BTB];
   assign gm_btb_flush = gm_cfg_flush[GM_FL_BTB];
-  assign gm_btb_cold = gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind != GM_RDR_REFETCH);
+  // a flush also empties the stages, whose entries passed the row-valid check before it
+  assign gm_btb_cold = (gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind != GM_RDR_REFETCH)) ||
+      gm_btb_flush;
 
   // a restore right after a cold restart would bring back state read under the old mode
   assign gm_btb_restore = gm_iag_restore_p0 && !gm_btb_cold_q;

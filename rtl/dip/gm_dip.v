@@ -82,7 +82,9 @@ module gm_dip (
 
   assign gm_dip_en = gm_cfg_enable[GM_EN_DIP];
   assign gm_dip_flush = gm_cfg_flush[GM_FL_DIP];
-  assign gm_dip_cold = gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind != GM_RDR_REFETCH);
+  // a flush also empties the stages, whose entries passed the row-valid check before it
+  assign gm_dip_cold = (gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind != GM_RDR_REFETCH)) ||
+      gm_dip_flush;
   assign gm_dip_adv = gm_iag_adv_p0 && gm_iag_valid_p0;
 
   // a restore right after a cold restart would bring back state read under the old mode

@@ -1,6 +1,6 @@
 module tb_btb;
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer BTB_ENTRIES = 4096;
   parameter integer SEED = 1;
@@ -102,21 +102,21 @@ module tb_btb;
       blk_tgt1[i] = '0;
       case (kind)
         0: begin
-          blk_di[i] = {1'b0, 4'(endo), 8'd0, 8'd0};
+          blk_di[i]   = {1'b0, 4'(endo), 8'd0, 8'd0};
           blk_exit[i] = GM_EXIT_FALL;
         end
         1: begin
-          blk_di[i] = {1'b0, 4'(endo), 8'd0, slot(GM_TYPE_COND, 4'(endo / 2))};
+          blk_di[i]   = {1'b0, 4'(endo), 8'd0, slot(GM_TYPE_COND, 4'(endo / 2))};
           blk_exit[i] = GM_EXIT_FALL;
           blk_tgt0[i] = new_start(i + 7);
         end
         2: begin
-          blk_di[i] = {1'b0, 4'(endo), slot(GM_TYPE_JUMP, 4'(endo)), 8'd0};
+          blk_di[i]   = {1'b0, 4'(endo), slot(GM_TYPE_JUMP, 4'(endo)), 8'd0};
           blk_exit[i] = GM_EXIT_SLOT1;
           blk_tgt1[i] = (i == N - 1) ? blk_pc[0] : new_start(i + 1);
         end
         default: begin
-          blk_di[i] = {1'b0, 4'(endo), slot(GM_TYPE_JUMP, 4'(endo)), slot(GM_TYPE_COND, 4'(0))};
+          blk_di[i]   = {1'b0, 4'(endo), slot(GM_TYPE_JUMP, 4'(endo)), slot(GM_TYPE_COND, 4'(0))};
           blk_exit[i] = GM_EXIT_SLOT0;
           blk_tgt0[i] = (i == N - 1) ? blk_pc[0] : new_start(i + 1);
           blk_tgt1[i] = new_start(i + 5);
@@ -152,17 +152,24 @@ module tb_btb;
   int writes = 0;
   int stalls = 0;
   int unsafe_stalls = 0;
-    bit urgent_on = 0;
+  bit urgent_on = 0;
   bit last_urgent = 0;
   bit train_on = 1;
 
-    always @(posedge clk) begin
+  always @(posedge clk) begin
     if ($test$plusargs("trace") && dut.gm_btb_trn_wr_go)
       $display("t=%0t write way %0d row %h", $time, dut.gm_btb_trn_wr_way, dut.gm_btb_trn_wr_row);
     if ($test$plusargs("trace") && dut.u_train.gm_btb_merge)
-      $display("t=%0t merge pc %h phase %0d way %0d alloc %0d write %0d need %b", $time,
-               dut.u_train.gm_btb_c_pc, dut.u_train.gm_btb_in_b, dut.u_train.gm_btb_m_way,
-               dut.u_train.gm_btb_m_alloc, dut.u_train.gm_btb_m_write, dut.u_train.gm_btb_need);
+      $display(
+          "t=%0t merge pc %h phase %0d way %0d alloc %0d write %0d need %b",
+          $time,
+          dut.u_train.gm_btb_c_pc,
+          dut.u_train.gm_btb_in_b,
+          dut.u_train.gm_btb_m_way,
+          dut.u_train.gm_btb_m_alloc,
+          dut.u_train.gm_btb_m_write,
+          dut.u_train.gm_btb_need
+      );
     if (dut.gm_btb_trn_wr_go) writes <= writes + 1;
     if (stall) stalls <= stalls + 1;
   end
@@ -216,7 +223,7 @@ module tb_btb;
       r[GM_TR_PREV_FTDI_LSB+:GM_DINFO_W] = last_rec[GM_TR_FTDI_LSB+:GM_DINFO_W];
       r[GM_TR_PREV_FTDIV_BIT] = last_rec[GM_TR_FTDIV_BIT];
     end
-    last_rec = r;
+    last_rec   = r;
     last_valid = 1'b1;
     if (train_on) queue.push_back(r);
   endtask
@@ -230,29 +237,47 @@ module tb_btb;
     if (!needs_entry(i)) return;
     checks++;
     if (h == 2'b00) begin
-            fail($sformatf("block %0d pc %h: no hit, meta %h", i, blk_pc[i], meta));
+      fail($sformatf("block %0d pc %h: no hit, meta %h", i, blk_pc[i], meta));
       return;
     end
     if (e[GM_BTBE_DINFO_LSB+:GM_DINFO_W] != blk_di[i])
-      fail($sformatf("block %0d: dinfo %h expected %h", i, e[GM_BTBE_DINFO_LSB+:GM_DINFO_W],
-                     blk_di[i]));
-    if (blk_di[i][GM_SLOT_VALID_BIT] &&
-        e[GM_BTBE_TGT0_LSB+:GM_BTBT_W] != encode(blk_tgt0[i], blk_pc[i]))
-      fail($sformatf("block %0d: target 0 %h expected %h", i, e[GM_BTBE_TGT0_LSB+:GM_BTBT_W],
-                     encode(blk_tgt0[i], blk_pc[i])));
-    if (blk_di[i][GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] &&
-        e[GM_BTBE_TGT1_LSB+:GM_BTBT_W] != encode(blk_tgt1[i], blk_pc[i]))
-      fail($sformatf("block %0d: target 1 %h expected %h", i, e[GM_BTBE_TGT1_LSB+:GM_BTBT_W],
-                     encode(blk_tgt1[i], blk_pc[i])));
+      fail($sformatf(
+           "block %0d: dinfo %h expected %h", i, e[GM_BTBE_DINFO_LSB+:GM_DINFO_W], blk_di[i]));
+    if (blk_di[i][GM_SLOT_VALID_BIT] && e[GM_BTBE_TGT0_LSB+:GM_BTBT_W] != encode(
+            blk_tgt0[i], blk_pc[i]
+        ))
+      fail($sformatf(
+           "block %0d: target 0 %h expected %h",
+           i,
+           e[GM_BTBE_TGT0_LSB+:GM_BTBT_W],
+           encode(
+               blk_tgt0[i], blk_pc[i]
+           )
+           ));
+    if (blk_di[i][GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] && e[GM_BTBE_TGT1_LSB+:GM_BTBT_W] != encode(
+            blk_tgt1[i], blk_pc[i]
+        ))
+      fail($sformatf(
+           "block %0d: target 1 %h expected %h",
+           i,
+           e[GM_BTBE_TGT1_LSB+:GM_BTBT_W],
+           encode(
+               blk_tgt1[i], blk_pc[i]
+           )
+           ));
     if (prev_entry_ok && needs_entry(p)) begin
       if (blk_exit[p] == GM_EXIT_FALL &&
           (!prev_entry[GM_BTBE_FTDI_VALID_BIT] ||
            prev_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W] != blk_di[i]))
-        fail($sformatf("block %0d: successor dinfo %h expected %h", p,
-                       prev_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W], blk_di[i]));
+        fail($sformatf(
+             "block %0d: successor dinfo %h expected %h",
+             p,
+             prev_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W],
+             blk_di[i]
+             ));
       if (!h[prev_entry[GM_BTBE_WAYS_LSB+blk_exit[p]]])
-        fail($sformatf("block %0d: way bit of exit %0d points to a way that misses", p,
-                       blk_exit[p]));
+        fail($sformatf("block %0d: way bit of exit %0d points to a way that misses", p, blk_exit[p]
+             ));
     end
   endtask
 
@@ -266,7 +291,7 @@ module tb_btb;
   int compared = 0;
 
   // one clock: drive at the falling edge, sample, decide
-    task automatic step(input bit allow_adv);
+  task automatic step(input bit allow_adv);
     int i;
     logic [1:0] h;
     logic [GM_BTBE_W-1:0] e;
@@ -280,9 +305,9 @@ module tb_btb;
     trn_valid = queue.size() > 0 && $urandom_range(0, 4) != 0;
     trn_rec = (queue.size() > 0) ? queue[0] : '0;
     #1;
-    go = allow_adv && !stall && ($urandom_range(0, 9) != 0);
+    go  = allow_adv && !stall && ($urandom_range(0, 9) != 0);
     adv = go;
-        if (stall && !last_urgent) unsafe_stalls++;
+    if (stall && !last_urgent) unsafe_stalls++;
     last_urgent = urgent;
     #1;
     if (trn_valid && trn_ready) void'(queue.pop_front());
@@ -297,13 +322,13 @@ module tb_btb;
         fail($sformatf("position %0d differs after restore", pos));
     end
     if (record_on) begin
-      seen_hit[pos] = h;
+      seen_hit[pos]  = h;
       seen_way0[pos] = way0;
       seen_way1[pos] = way1;
       seen_meta[pos] = meta;
     end
     if (check_on) check_position(i, h, e);
-        make_record(i, h, e, meta);
+    make_record(i, h, e, meta);
     prev_entry = e;
     prev_entry_ok = h != 2'b00;
     model_path = {model_path[GM_PATH_W-3:0], pc[5:4] ^ pc[2:1]};
@@ -314,7 +339,7 @@ module tb_btb;
     int target;
     target = pos + laps * N;
     while (pos < target) begin
-            check_on = chk;
+      check_on = chk;
       step(1);
     end
     check_on = 0;
@@ -333,20 +358,22 @@ module tb_btb;
       step(1);
       guard++;
     end
-        if (guard == 4000) begin
+    if (guard == 4000) begin
       fail("training did not drain");
-      $display("  rec %0d phase %0d active %0d need %b issued %b have %b wvld %0d wrow %h wway %0d predbank %b predread %b rdgo %b oprow %h %h do_a %0d do_b %0d",
-               dut.u_train.gm_btb_rec_vld_t_q, dut.u_train.gm_btb_in_b, dut.u_train.gm_btb_active,
-               dut.u_train.gm_btb_need, dut.u_train.gm_btb_issued_t_q, dut.u_train.gm_btb_have_t_q,
-               dut.u_train.gm_btb_w_vld_t_q, dut.u_train.gm_btb_w_row_t_q, dut.u_train.gm_btb_w_way_t_q,
-               dut.gm_btb_pred_bank, dut.gm_btb_pred_read, dut.u_train.gm_btb_rd_go,
-               dut.u_train.gm_btb_op_row0, dut.u_train.gm_btb_op_row1, dut.u_train.gm_btb_do_a, dut.u_train.gm_btb_do_b);
+      $display(
+          "  rec %0d phase %0d active %0d need %b issued %b have %b wvld %0d wrow %h wway %0d predbank %b predread %b rdgo %b oprow %h %h do_a %0d do_b %0d",
+          dut.u_train.gm_btb_rec_vld_t_q, dut.u_train.gm_btb_in_b, dut.u_train.gm_btb_active,
+          dut.u_train.gm_btb_need, dut.u_train.gm_btb_issued_t_q, dut.u_train.gm_btb_have_t_q,
+          dut.u_train.gm_btb_w_vld_t_q, dut.u_train.gm_btb_w_row_t_q, dut.u_train.gm_btb_w_way_t_q,
+          dut.gm_btb_pred_bank, dut.gm_btb_pred_read, dut.u_train.gm_btb_rd_go,
+          dut.u_train.gm_btb_op_row0, dut.u_train.gm_btb_op_row1, dut.u_train.gm_btb_do_a,
+          dut.u_train.gm_btb_do_b);
     end
     train_on = keep;
   endtask
 
   // redirect to position x; cold clears the pipeline, otherwise the checkpoint is restored
-    task automatic redirect(input int x, input bit cold, input logic [GM_BTB_SNAP_W-1:0] saved,
+  task automatic redirect(input int x, input bit cold, input logic [GM_BTB_SNAP_W-1:0] saved,
                           input logic [GM_PATH_W-1:0] saved_path, input bit do_flush = 0);
     @(negedge clk);
     adv = 1'b0;
@@ -357,7 +384,7 @@ module tb_btb;
     rdr_valid = 1'b1;
     rdr_kind = cold ? GM_RDR_SERIAL : GM_RDR_MISPRED;
     rdr_cold = cold;
-    pc = blk_pc[x % N];
+    pc = blk_pc[x%N];
     @(negedge clk);
     rdr_valid = 1'b0;
     rdr_cold = 1'b0;
@@ -381,7 +408,7 @@ module tb_btb;
     cold_hits = 0;
     while (pos < first + count) begin
       @(negedge clk);
-      pc = blk_pc[pos % N];
+      pc   = blk_pc[pos%N];
       path = model_path;
       #1;
       adv = 1'b1;
@@ -461,9 +488,9 @@ module tb_btb;
     e0 = errors;
     train_on = 0;
     while (pos % N != 3) step(1);
-        @(negedge clk);
+    @(negedge clk);
     adv = 1'b0;
-    pc = blk_pc[pos % N];
+    pc = blk_pc[pos%N];
     trn_valid = 1'b0;
     #1;
     saved_snap = snap;
@@ -489,7 +516,7 @@ module tb_btb;
     // flush forgets everything, training brings it back
     e0 = errors;
     train_on = 1;
-        redirect(pos, 1, '0, model_path, 1);
+    redirect(pos, 1, '0, model_path, 1);
     queue.delete();
     expect_cold_misses(3);
     cold_hits = 0;
@@ -507,7 +534,7 @@ module tb_btb;
     // training under urgent steals: predictions still right, stalls allowed
     e0 = errors;
     urgent_on = 1;
-        redirect(pos, 1, '0, model_path, 1);
+    redirect(pos, 1, '0, model_path, 1);
     queue.delete();
     run_laps(WARM + 2, 0);
     urgent_on = 0;
@@ -522,7 +549,7 @@ module tb_btb;
     owner = 6'h15;
     redirect(pos, 1, '0, model_path);
     queue.delete();
-        expect_cold_misses(3);
+    expect_cold_misses(3);
     cold_hits = 0;
     for (int k = 0; k < N; k++) begin
       step(1);
