@@ -3,6 +3,7 @@ module gm_btb_sva (
     input logic rst_n,
     input logic gm_btb_en,
     input logic gm_btb_cold,
+    input logic gm_iag_restore_p0,
     input logic gm_ghm_trn_urgent,
     input logic gm_ghm_trn_btb_valid,
     input logic gm_btb_trn_ready,
@@ -36,6 +37,14 @@ module gm_btb_sva (
       gm_btb_cold
   ) |-> gm_btb_hit_p0 == 2'b00);
 
+  // a checkpoint offered right after a cold restart was taken under the old mode
+  a_no_restore_after_cold :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      gm_btb_cold, 2
+  ) && $past(
+      gm_iag_restore_p0
+  )) |-> !gm_btb_out_vld_p0_q);
+
   // training
   a_no_train_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -68,6 +77,7 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .rst_n(rst_n),
     .gm_btb_en(gm_btb_en),
     .gm_btb_cold(gm_btb_cold),
+    .gm_iag_restore_p0(gm_iag_restore_p0),
     .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
     .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
     .gm_btb_trn_ready(gm_btb_trn_ready),

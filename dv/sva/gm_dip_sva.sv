@@ -3,6 +3,7 @@ module gm_dip_sva (
     input logic rst_n,
     input logic gm_dip_en,
     input logic gm_dip_cold,
+    input logic gm_iag_restore_p0,
     input logic gm_ghm_trn_urgent,
     input logic gm_dip_restore,
     input logic gm_ghm_trn_dip_valid,
@@ -45,6 +46,14 @@ module gm_dip_sva (
       gm_dip_cold
   ) |-> !gm_dip_two_valid_p0 && !gm_dip_ret_valid_p0);
 
+  // a checkpoint offered right after a cold restart was taken under the old mode
+  a_no_restore_after_cold :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      gm_dip_cold, 2
+  ) && $past(
+      gm_iag_restore_p0
+  )) |-> !gm_dip_out_look_p0_q);
+
   a_ret_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 |-> $past(gm_dip_en));
 
@@ -73,6 +82,7 @@ bind gm_dip gm_dip_sva u_gm_dip_sva (
     .rst_n(rst_n),
     .gm_dip_en(gm_dip_en),
     .gm_dip_cold(gm_dip_cold),
+    .gm_iag_restore_p0(gm_iag_restore_p0),
     .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
     .gm_dip_restore(gm_dip_restore),
     .gm_ghm_trn_dip_valid(gm_ghm_trn_dip_valid),

@@ -213,6 +213,8 @@ module gm_btb_train (
   assign gm_btb_do_b = gm_btb_p_has && (gm_btb_want_ftdi || gm_btb_want_way);
 
   // way that holds the block's own entry
+  reg  gm_btb_a_done_t_q;
+  reg  gm_btb_a_way_t_q;
   wire gm_btb_c_way;
 
   assign gm_btb_c_way = gm_btb_a_done_t_q ? gm_btb_a_way_t_q : gm_btb_c_hitway;
@@ -361,8 +363,6 @@ module gm_btb_train (
   reg [E_W-1:0] gm_btb_m_upd;
   reg [RB-1:0] gm_btb_m_row;
   reg gm_btb_rr_t_q;
-  reg gm_btb_a_done_t_q;
-  reg gm_btb_a_way_t_q;
   reg [1:0] gm_btb_m_col;
   reg [2:0] gm_btb_m_ways;
 

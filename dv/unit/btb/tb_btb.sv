@@ -374,7 +374,8 @@ module tb_btb;
 
   // redirect to position x; cold clears the pipeline, otherwise the checkpoint is restored
   task automatic redirect(input int x, input bit cold, input logic [GM_BTB_SNAP_W-1:0] saved,
-                          input logic [GM_PATH_W-1:0] saved_path, input bit do_flush = 0);
+                          input logic [GM_PATH_W-1:0] saved_path, input bit do_flush = 0,
+                          input bit force_restore = 0);
     @(negedge clk);
     adv = 1'b0;
     trn_valid = 1'b0;
@@ -389,7 +390,7 @@ module tb_btb;
     rdr_valid = 1'b0;
     rdr_cold = 1'b0;
     flush = '0;
-    restore = !cold;
+    restore = !cold || force_restore;
     restore_btb = saved;
     pos = x;
     model_path = saved_path;
@@ -506,9 +507,10 @@ module tb_btb;
     if (compared < 2 * N) fail($sformatf("only %0d positions compared", compared));
     result("restore repeats the predictions of the checkpointed positions", e0);
 
-    // cold restart: three positions without prediction, then hits again
+    // cold restart: three positions without prediction, then hits again; a checkpoint offered
+    // right after it was taken under the old mode and must not come back
     e0 = errors;
-    redirect(pos, 1, '0, model_path);
+    redirect(pos, 1, saved_snap, model_path, 0, 1);
     expect_cold_misses(3);
     run_laps(2, 1);
     result("cold restart misses three positions and recovers", e0);

@@ -205,7 +205,7 @@ module tb_dip;
   endtask
 
   task automatic redirect(input int x, input bit cold, input logic [GM_DIP_SNAP_W-1:0] saved,
-                          input bit do_flush = 0);
+                          input bit do_flush = 0, input bit force_restore = 0);
     @(negedge clk);
     adv = 1'b0;
     trn_valid = 1'b0;
@@ -220,7 +220,7 @@ module tb_dip;
     rdr_valid = 1'b0;
     rdr_cold = 1'b0;
     flush = '0;
-    restore = !cold;
+    restore = !cold || force_restore;
     restore_dip = saved;
     pos = x;
     @(negedge clk);
@@ -380,7 +380,7 @@ module tb_dip;
     e0 = errors;
     part_en = 1;
     owner = 6'h21;
-    redirect(pos, 1, '0);
+    redirect(pos, 1, saved_snap, 0, 1);
     queue.delete();
     train_on = 0;
     hits = 0;
