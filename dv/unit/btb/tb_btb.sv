@@ -433,6 +433,7 @@ module tb_btb;
     end
   endtask
 
+    int seed;
   int e0;
   int m;
   int w0;
@@ -440,7 +441,9 @@ module tb_btb;
   logic [GM_PATH_W-1:0] saved_path;
 
   initial begin
-    void'($urandom(SEED));
+        seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     build_program();
     adv = 0;
     valid = 0;

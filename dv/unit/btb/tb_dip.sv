@@ -72,11 +72,31 @@ module tb_dip;
   logic [GM_VA_W-1:0] ret_pc[RETS];
   logic [GM_DINFO_W-1:0] ret_di[RETS];
 
+  function automatic logic [GM_DIP_TWO_IDX_W-1:0] two_index(input logic [GM_VA_W-1:0] a);
+    return a[1+:GM_DIP_TWO_IDX_W] ^ a[GM_DIP_TWO_IDX_HI_LSB+:GM_DIP_TWO_IDX_W] ^
+        a[GM_DIP_TWO_IDX_TOP_LSB+:GM_DIP_TWO_IDX_W];
+  endfunction
+
+  // positions that share a two-ahead slot would evict each other, so the loop avoids them
+  function automatic bit slots_clash();
+    for (int i = 0; i < N; i++)
+    for (int j = i + 1; j < N; j++)
+    if (two_index(
+            blk_pc[(i+N-2)%N]
+        ) == two_index(
+            blk_pc[(j+N-2)%N]
+        ) && blk_pc[(i+N-1)%N][GM_DIP_FLIGHT_BIT] == blk_pc[(j+N-1)%N][GM_DIP_FLIGHT_BIT])
+      return 1;
+    return 0;
+  endfunction
+
   task automatic build();
-    for (int i = 0; i < N; i++) begin
-      blk_pc[i] = 56'h0000_0000_0800_0000 + 56'($urandom_range(0, 1 << 20) * 2);
-      blk_di[i] = 21'($urandom());
-    end
+    do begin
+      for (int i = 0; i < N; i++) begin
+        blk_pc[i] = 56'h0000_0000_0800_0000 + 56'($urandom_range(0, 1 << 20) * 2);
+        blk_di[i] = 21'($urandom());
+      end
+    end while (slots_clash());
     for (int i = 0; i < RETS; i++) begin
       ret_pc[i] = 56'h0000_0000_1000_0000 + 56'($urandom_range(0, 1 << 22) * 2);
       ret_di[i] = 21'($urandom());
@@ -274,6 +294,7 @@ module tb_dip;
     end
   endtask
 
+    int seed;
   int e0;
   int w0;
   int m;
@@ -283,7 +304,9 @@ module tb_dip;
   logic [GM_DIP_SNAP_W-1:0] saved_snap;
 
   initial begin
-    void'($urandom(SEED));
+        seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     build();
     adv = 0;
     valid = 0;
