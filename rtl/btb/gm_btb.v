@@ -265,8 +265,8 @@ module gm_btb (
       wire gm_btb_own0;
       wire gm_btb_own1;
 
-      assign gm_btb_e0 = gm_btb_row0_p2[(2*gm_btb_flight0+i)*E_W+:E_W];
-      assign gm_btb_e1 = gm_btb_row1_p2[(2*gm_btb_flight1+i)*E_W+:E_W];
+      assign gm_btb_e0 = gm_btb_flight0 ? gm_btb_row0_p2[(2+i)*E_W+:E_W] : gm_btb_row0_p2[i*E_W+:E_W];
+      assign gm_btb_e1 = gm_btb_flight1 ? gm_btb_row1_p2[(2+i)*E_W+:E_W] : gm_btb_row1_p2[i*E_W+:E_W];
       assign gm_btb_own0 = !gm_cfg_part_en ||
           (gm_btb_e0[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == gm_cfg_owner);
       assign gm_btb_own1 = !gm_cfg_part_en ||
@@ -284,8 +284,8 @@ module gm_btb (
   wire [P_W-1:0] gm_btb_sel0_p1;
   wire [P_W-1:0] gm_btb_sel1_p1;
 
-  assign gm_btb_sel0_p1 = gm_btb_mid0_p1_q[gm_btb_flight0*P_W+:P_W];
-  assign gm_btb_sel1_p1 = gm_btb_mid1_p1_q[gm_btb_flight1*P_W+:P_W];
+  assign gm_btb_sel0_p1 = gm_btb_flight0 ? gm_btb_mid0_p1_q[P_W+:P_W] : gm_btb_mid0_p1_q[0+:P_W];
+  assign gm_btb_sel1_p1 = gm_btb_flight1 ? gm_btb_mid1_p1_q[P_W+:P_W] : gm_btb_mid1_p1_q[0+:P_W];
 
   // stage registers
   always @(posedge clk or negedge rst_n) begin

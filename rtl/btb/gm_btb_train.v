@@ -305,10 +305,20 @@ module gm_btb_train (
   // entries of a row that was never written since the flush are invalid
   assign gm_btb_rowm0 = gm_btb_rvb0 ? gm_btb_base0 : (gm_btb_base0 & ~gm_btb_vmask);
   assign gm_btb_rowm1 = gm_btb_rvb1 ? gm_btb_base1 : (gm_btb_base1 & ~gm_btb_vmask);
-  assign gm_btb_col0 = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col0;
-  assign gm_btb_col1 = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col1;
-  assign gm_btb_e0 = gm_btb_rowm0[gm_btb_col0*E_W+:E_W];
-  assign gm_btb_e1 = gm_btb_rowm1[gm_btb_col1*E_W+:E_W];
+  assign gm_btb_col0  = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col0;
+  assign gm_btb_col1  = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col1;
+  wire [E_W-1:0] gm_btb_cols0[0:GM_BTB_COLS-1];
+  wire [E_W-1:0] gm_btb_cols1[0:GM_BTB_COLS-1];
+
+  generate
+    for (c = 0; c < GM_BTB_COLS; c = c + 1) begin : g_cols
+      assign gm_btb_cols0[c] = gm_btb_rowm0[c*E_W+:E_W];
+      assign gm_btb_cols1[c] = gm_btb_rowm1[c*E_W+:E_W];
+    end
+  endgenerate
+
+  assign gm_btb_e0 = gm_btb_cols0[gm_btb_col0];
+  assign gm_btb_e1 = gm_btb_cols1[gm_btb_col1];
 
   // entry matches
   wire gm_btb_v0;
@@ -365,6 +375,8 @@ module gm_btb_train (
   reg gm_btb_rr_t_q;
   reg [1:0] gm_btb_m_col;
   reg [2:0] gm_btb_m_ways;
+  integer col;
+
 
   // way bit of the exit that reached this block
   always @* begin
@@ -430,7 +442,11 @@ module gm_btb_train (
     end
 
     gm_btb_m_row = gm_btb_m_way ? gm_btb_rowm1 : gm_btb_rowm0;
-    gm_btb_m_row[gm_btb_m_col*E_W+:E_W] = gm_btb_m_new;
+    for (col = 0; col < GM_BTB_COLS; col = col + 1) begin
+      if (gm_btb_m_col == col[1:0]) begin
+        gm_btb_m_row[col*E_W+:E_W] = gm_btb_m_new;
+      end
+    end
   end
 
   wire gm_btb_merge;

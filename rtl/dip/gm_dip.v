@@ -136,7 +136,7 @@ module gm_dip (
   wire gm_dip_hit_p1;
   wire [GM_DINFO_W-1:0] gm_dip_dinfo_p1;
 
-  assign gm_dip_e_p1 = gm_dip_rdata[gm_iag_pc_p0[GM_DIP_FLIGHT_BIT]*T_W+:T_W];
+  assign gm_dip_e_p1 = gm_iag_pc_p0[GM_DIP_FLIGHT_BIT] ? gm_dip_rdata[T_W+:T_W] : gm_dip_rdata[0+:T_W];
   assign gm_dip_e_hit_p1 = gm_dip_e_p1[GM_DIP_T_VALID_BIT] && gm_dip_rowv_q[gm_dip_rd_idx_p1_q] &&
       (gm_dip_e_p1[GM_DIP_T_TAG_LSB+:TW] == gm_dip_tag_p1) &&
       (!gm_cfg_part_en || (gm_dip_e_p1[GM_DIP_T_OWNER_LSB+:GM_OWNER_W] == gm_cfg_owner));
@@ -301,7 +301,11 @@ module gm_dip (
 
   always @* begin
     gm_dip_merged = gm_dip_rowm;
-    gm_dip_merged[gm_dip_pend_col_t_q*T_W+:T_W] = gm_dip_pend_e_t_q;
+    if (gm_dip_pend_col_t_q) begin
+      gm_dip_merged[T_W+:T_W] = gm_dip_pend_e_t_q;
+    end else begin
+      gm_dip_merged[0+:T_W] = gm_dip_pend_e_t_q;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
