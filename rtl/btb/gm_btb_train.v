@@ -205,11 +205,20 @@ module gm_btb_train (
   wire gm_btb_want_ftdi;
   wire gm_btb_want_way;
   wire gm_btb_do_b;
+  wire gm_btb_p_exit_way;
+  wire gm_btb_p_exit_ok;
+
+  assign gm_btb_p_exit_ok = (gm_btb_p_exit == GM_EXIT_FALL) || (gm_btb_p_exit == GM_EXIT_SLOT0) ||
+      (gm_btb_p_exit == GM_EXIT_SLOT1);
+  assign gm_btb_p_exit_way = (gm_btb_p_exit == GM_EXIT_SLOT1) ? gm_btb_p_ways[GM_BTBE_WAY_SLOT1] :
+      (gm_btb_p_exit == GM_EXIT_SLOT0) ? gm_btb_p_ways[GM_BTBE_WAY_SLOT0] :
+      gm_btb_p_ways[GM_BTBE_WAY_FALL];
+
 
   assign gm_btb_want_ftdi = gm_btb_p_valid && (gm_btb_p_exit == GM_EXIT_FALL) && gm_btb_c_pdiv &&
       !(gm_btb_p_ftdiv && (gm_btb_p_ftdi == gm_btb_c_pdi));
-  assign gm_btb_want_way = gm_btb_p_valid && gm_btb_need_entry && (gm_btb_p_exit != 2'd3) &&
-      (gm_btb_do_a || (gm_btb_p_ways[gm_btb_p_exit] != gm_btb_c_hitway));
+  assign gm_btb_want_way = gm_btb_p_valid && gm_btb_need_entry && gm_btb_p_exit_ok &&
+      (gm_btb_do_a || (gm_btb_p_exit_way != gm_btb_c_hitway));
   assign gm_btb_do_b = gm_btb_p_has && (gm_btb_want_ftdi || gm_btb_want_way);
 
   // way that holds the block's own entry
