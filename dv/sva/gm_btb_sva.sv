@@ -14,6 +14,7 @@ module gm_btb_sva (
     input logic [1:0] gm_btb_trn_rd_go,
     input logic gm_btb_trn_wr_go,
     input logic gm_btb_trn_wr_way,
+    input logic gm_btb_trn_w_vld,
     input logic gm_btb_trn_wr_bank,
     input logic gm_btb_trn_rd_bank0,
     input logic gm_btb_trn_rd_bank1,
@@ -57,10 +58,10 @@ module gm_btb_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (|gm_btb_stole) |-> ((gm_btb_stole & ~gm_btb_pred_read) == 2'b00));
 
-  // the training read and write of one cycle use different banks
-  a_read_write_banks :
+  // a read never passes a pending write of its bank, so it returns the merged row
+  a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gm_btb_trn_wr_go && gm_btb_trn_rd_go[gm_btb_trn_wr_way]) |->
+      (gm_btb_trn_w_vld && gm_btb_trn_rd_go[gm_btb_trn_wr_way]) |->
       (gm_btb_trn_wr_bank != (gm_btb_trn_wr_way ? gm_btb_trn_rd_bank1 : gm_btb_trn_rd_bank0)));
 
   c_steal :
@@ -88,6 +89,7 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .gm_btb_trn_rd_go(gm_btb_trn_rd_go),
     .gm_btb_trn_wr_go(gm_btb_trn_wr_go),
     .gm_btb_trn_wr_way(gm_btb_trn_wr_way),
+    .gm_btb_trn_w_vld(u_train.gm_btb_w_vld_t_q),
     .gm_btb_trn_wr_bank(gm_btb_trn_wr_row[0]),
     .gm_btb_trn_rd_bank0(gm_btb_trn_rd_row0[0]),
     .gm_btb_trn_rd_bank1(gm_btb_trn_rd_row1[0]),

@@ -254,12 +254,15 @@ module gm_btb_train (
   reg [ROW_W-1:0] gm_btb_w_row_t_q;
   reg [RB-1:0] gm_btb_w_data_t_q;
 
-  // port schedule: prediction first, then the pending write, then reads
+  // port schedule: prediction first, then the pending write, then reads. A read waits while
+  // the write register holds its bank, so a record that follows another on the same row reads
+  // the merged row back and needs no bypass around the RAM.
   wire gm_btb_steal;
   wire gm_btb_wr_bank;
   wire gm_btb_wr_go;
   wire [1:0] gm_btb_rd_go;
-  wire [1:0] gm_btb_fwd;
+
+
 
   assign gm_btb_steal = gm_ghm_trn_urgent && !gm_btb_restore;
   assign gm_btb_wr_bank = gm_btb_w_row_t_q[0];
@@ -268,11 +271,11 @@ module gm_btb_train (
   assign gm_btb_rd_go[0] = gm_btb_active && gm_btb_need[0] && !gm_btb_issued_t_q[0] &&
       !gm_btb_have_t_q[0] &&
       (gm_btb_steal || !(gm_btb_pred_read[0] && (gm_btb_pred_bank[0] == gm_btb_op_row0[0]))) &&
-      !(gm_btb_wr_go && !gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_op_row0[0]));
+            !(gm_btb_w_vld_t_q && !gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_op_row0[0]));
   assign gm_btb_rd_go[1] = gm_btb_active && gm_btb_need[1] && !gm_btb_issued_t_q[1] &&
       !gm_btb_have_t_q[1] &&
       (gm_btb_steal || !(gm_btb_pred_read[1] && (gm_btb_pred_bank[1] == gm_btb_op_row1[0]))) &&
-      !(gm_btb_wr_go && gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_op_row1[0]));
+            !(gm_btb_w_vld_t_q && gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_op_row1[0]));
   assign gm_btb_stole[0] = gm_btb_pred_read[0] &&
       ((gm_btb_rd_go[0] && (gm_btb_op_row0[0] == gm_btb_pred_bank[0])) ||
        (gm_btb_wr_go && !gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_pred_bank[0])));
@@ -280,15 +283,7 @@ module gm_btb_train (
       ((gm_btb_rd_go[1] && (gm_btb_op_row1[0] == gm_btb_pred_bank[1])) ||
        (gm_btb_wr_go && gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_pred_bank[1])));
 
-  // the pending write is newer than any read of its row still in a buffer
-  assign gm_btb_fwd[0] = gm_btb_wr_go && !gm_btb_w_way_t_q && (gm_btb_w_row_t_q == gm_btb_op_row0);
-  assign gm_btb_fwd[1] = gm_btb_wr_go && gm_btb_w_way_t_q && (gm_btb_w_row_t_q == gm_btb_op_row1);
-
   // merge inputs
-  wire [RB-1:0] gm_btb_base0;
-  wire [RB-1:0] gm_btb_base1;
-  wire gm_btb_rvb0;
-  wire gm_btb_rvb1;
   wire [RB-1:0] gm_btb_vmask;
   wire [RB-1:0] gm_btb_rowm0;
   wire [RB-1:0] gm_btb_rowm1;
@@ -296,11 +291,6 @@ module gm_btb_train (
   wire [1:0] gm_btb_col1;
   wire [E_W-1:0] gm_btb_e0;
   wire [E_W-1:0] gm_btb_e1;
-
-  assign gm_btb_base0 = gm_btb_fwd[0] ? gm_btb_w_data_t_q : gm_btb_buf0_t_q;
-  assign gm_btb_base1 = gm_btb_fwd[1] ? gm_btb_w_data_t_q : gm_btb_buf1_t_q;
-  assign gm_btb_rvb0  = gm_btb_fwd[0] || gm_btb_rv_t_q[0];
-  assign gm_btb_rvb1  = gm_btb_fwd[1] || gm_btb_rv_t_q[1];
 
   genvar c;
   generate
@@ -312,8 +302,8 @@ module gm_btb_train (
   endgenerate
 
   // entries of a row that was never written since the flush are invalid
-  assign gm_btb_rowm0 = gm_btb_rvb0 ? gm_btb_base0 : (gm_btb_base0 & ~gm_btb_vmask);
-  assign gm_btb_rowm1 = gm_btb_rvb1 ? gm_btb_base1 : (gm_btb_base1 & ~gm_btb_vmask);
+  assign gm_btb_rowm0 = gm_btb_rv_t_q[0] ? gm_btb_buf0_t_q : (gm_btb_buf0_t_q & ~gm_btb_vmask);
+  assign gm_btb_rowm1 = gm_btb_rv_t_q[1] ? gm_btb_buf1_t_q : (gm_btb_buf1_t_q & ~gm_btb_vmask);
   assign gm_btb_col0  = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col0;
   assign gm_btb_col1  = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col1;
   wire [E_W-1:0] gm_btb_cols0[0:GM_BTB_COLS-1];
@@ -464,8 +454,10 @@ module gm_btb_train (
   wire gm_btb_done;
   wire gm_btb_accept;
 
+  // a merge waits for an empty write register, which keeps the late advance away from the
+  // merged row
   assign gm_btb_merge = gm_btb_active && ((gm_btb_have_t_q & gm_btb_need) == gm_btb_need) &&
-      (!gm_btb_w_vld_t_q || gm_btb_wr_go);
+      !gm_btb_w_vld_t_q;
   assign gm_btb_m_write = gm_btb_m_new != gm_btb_m_old;
   assign gm_btb_skip_done = gm_btb_rec_vld_t_q && gm_btb_in_b && !gm_btb_do_b;
   assign gm_btb_done = gm_btb_skip_done || (gm_btb_merge && (gm_btb_in_b || !gm_btb_do_b));
@@ -581,17 +573,11 @@ module gm_btb_train (
       gm_btb_rec_t_q <= gm_ghm_trn_btb_rec;
     end
 
-    if (gm_btb_fwd[0] && (gm_btb_issued_t_q[0] || gm_btb_have_t_q[0])) begin
-      gm_btb_buf0_t_q  <= gm_btb_w_data_t_q;
-      gm_btb_rv_t_q[0] <= 1'b1;
-    end else if (gm_btb_issued_t_q[0]) begin
+    if (gm_btb_issued_t_q[0]) begin
       gm_btb_buf0_t_q  <= gm_btb_op_row0[0] ? gm_btb_rdata[RB+:RB] : gm_btb_rdata[0+:RB];
       gm_btb_rv_t_q[0] <= gm_btb_rowv0[gm_btb_op_row0];
     end
-    if (gm_btb_fwd[1] && (gm_btb_issued_t_q[1] || gm_btb_have_t_q[1])) begin
-      gm_btb_buf1_t_q  <= gm_btb_w_data_t_q;
-      gm_btb_rv_t_q[1] <= 1'b1;
-    end else if (gm_btb_issued_t_q[1]) begin
+    if (gm_btb_issued_t_q[1]) begin
       gm_btb_buf1_t_q  <= gm_btb_op_row1[0] ? gm_btb_rdata[3*RB+:RB] : gm_btb_rdata[2*RB+:RB];
       gm_btb_rv_t_q[1] <= gm_btb_rowv1[gm_btb_op_row1];
     end

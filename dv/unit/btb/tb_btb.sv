@@ -127,6 +127,19 @@ module tb_btb;
     end
   endtask
 
+  // one block that jumps to itself: every record updates the row of the one before it
+  task automatic build_self_loop();
+    logic [GM_VA_W-1:0] start;
+    start = new_start(0);
+    for (int i = 0; i < N; i++) begin
+      blk_pc[i]   = start;
+      blk_di[i]   = {1'b0, 4'd7, slot(GM_TYPE_JUMP, 4'd7), slot(GM_TYPE_COND, 4'd2)};
+      blk_exit[i] = GM_EXIT_SLOT1;
+      blk_tgt0[i] = start + 56'h40;
+      blk_tgt1[i] = start;
+    end
+  endtask
+
   function automatic bit needs_entry(input int i);
     int p;
     p = (i + N - 1) % N;
@@ -143,7 +156,7 @@ module tb_btb;
     return {region, target[20:1]};
   endfunction
 
-  // commit queue standing in for the training queue
+  // training queue of 16 records: a full queue drops, more than half full is urgent
   logic [GM_TR_W-1:0] queue[$];
   logic [GM_TR_W-1:0] last_rec;
   logic last_valid;
@@ -225,7 +238,7 @@ module tb_btb;
     end
     last_rec   = r;
     last_valid = 1'b1;
-    if (train_on) queue.push_back(r);
+    if (train_on && queue.size() < 16) queue.push_back(r);
   endtask
 
   // expected content of the entry that serves block i, from the program alone
@@ -301,8 +314,8 @@ module tb_btb;
     pc = blk_pc[i];
     valid = 1'b1;
     path = model_path;
-    urgent = urgent_on && ($urandom_range(0, 3) == 0);
-    trn_valid = queue.size() > 0 && $urandom_range(0, 4) != 0;
+    urgent = queue.size() > 8 || (urgent_on && ($urandom_range(0, 3) == 0));
+    trn_valid = queue.size() > 0;
     trn_rec = (queue.size() > 0) ? queue[0] : '0;
     #1;
     go  = allow_adv && !stall && ($urandom_range(0, 9) != 0);
@@ -349,27 +362,18 @@ module tb_btb;
   // keep a bank busy for as long as it holds, so the loop keeps moving here
   task automatic drain();
     int guard;
-    bit keep;
-    keep = train_on;
-    train_on = 0;
+    int quiet;
+    int writes_before;
     guard = 0;
-    while ((queue.size() > 0 || dut.u_train.gm_btb_rec_vld_t_q || dut.u_train.gm_btb_w_vld_t_q) &&
-           guard < 4000) begin
+    quiet = 0;
+    while (quiet < 2 * N && guard < 4000) begin
+      writes_before = writes;
       step(1);
+      if (writes == writes_before && !dut.u_train.gm_btb_w_vld_t_q) quiet++;
+      else quiet = 0;
       guard++;
     end
-    if (guard == 4000) begin
-      fail("training did not drain");
-      $display(
-          "  rec %0d phase %0d active %0d need %b issued %b have %b wvld %0d wrow %h wway %0d predbank %b predread %b rdgo %b oprow %h %h do_a %0d do_b %0d",
-          dut.u_train.gm_btb_rec_vld_t_q, dut.u_train.gm_btb_in_b, dut.u_train.gm_btb_active,
-          dut.u_train.gm_btb_need, dut.u_train.gm_btb_issued_t_q, dut.u_train.gm_btb_have_t_q,
-          dut.u_train.gm_btb_w_vld_t_q, dut.u_train.gm_btb_w_row_t_q, dut.u_train.gm_btb_w_way_t_q,
-          dut.gm_btb_pred_bank, dut.gm_btb_pred_read, dut.u_train.gm_btb_rd_go,
-          dut.u_train.gm_btb_op_row0, dut.u_train.gm_btb_op_row1, dut.u_train.gm_btb_do_a,
-          dut.u_train.gm_btb_do_b);
-    end
-    train_on = keep;
+    if (guard == 4000) fail("training did not settle");
   endtask
 
   // redirect to position x; cold clears the pipeline, otherwise the checkpoint is restored
@@ -433,7 +437,7 @@ module tb_btb;
     end
   endtask
 
-    int seed;
+  int seed;
   int e0;
   int m;
   int w0;
@@ -441,7 +445,7 @@ module tb_btb;
   logic [GM_PATH_W-1:0] saved_path;
 
   initial begin
-        seed = SEED;
+    seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     build_program();
@@ -566,6 +570,20 @@ module tb_btb;
     drain();
     run_laps(2, 1);
     result("owner partitioning isolates and relearns", e0);
+
+    // a block that jumps to itself trains its own entry as block and as predecessor
+    e0 = errors;
+    part_en = 0;
+    owner = 6'h3;
+    build_self_loop();
+    redirect(pos, 1, '0, model_path, 1);
+    queue.delete();
+    run_laps(WARM, 0);
+    drain();
+    run_laps(2, 0);
+    drain();
+    run_laps(2, 1);
+    result("one-block loop merges rows between records", e0);
 
     // disabled: no hits, no training
     e0 = errors;
