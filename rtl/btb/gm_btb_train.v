@@ -214,7 +214,6 @@ module gm_btb_train (
       (gm_btb_p_exit == GM_EXIT_SLOT0) ? gm_btb_p_ways[GM_BTBE_WAY_SLOT0] :
       gm_btb_p_ways[GM_BTBE_WAY_FALL];
 
-
   assign gm_btb_want_ftdi = gm_btb_p_valid && (gm_btb_p_exit == GM_EXIT_FALL) && gm_btb_c_pdiv &&
       !(gm_btb_p_ftdiv && (gm_btb_p_ftdi == gm_btb_c_pdi));
   assign gm_btb_want_way = gm_btb_p_valid && gm_btb_need_entry && gm_btb_p_exit_ok &&
@@ -261,8 +260,6 @@ module gm_btb_train (
   wire gm_btb_wr_bank;
   wire gm_btb_wr_go;
   wire [1:0] gm_btb_rd_go;
-
-
 
   assign gm_btb_steal = gm_ghm_trn_urgent && !gm_btb_restore;
   assign gm_btb_wr_bank = gm_btb_w_row_t_q[0];
@@ -375,7 +372,6 @@ module gm_btb_train (
   reg [1:0] gm_btb_m_col;
   reg [2:0] gm_btb_m_ways;
   integer col;
-
 
   // way bit of the exit that reached this block
   always @* begin

@@ -59,7 +59,6 @@ module gm_dip (
   input gm_ghm_trn_urgent;
   output gm_dip_trn_ready;
 
-
   localparam integer IW = GM_DIP_TWO_IDX_W;
   localparam integer TW = GM_DIP_TWO_TAG_W;
   localparam integer T_W = GM_DIP_T_W;
@@ -70,7 +69,6 @@ module gm_dip (
   localparam [1:0] PEND_READ = 2'd1;
   localparam [1:0] PEND_MERGE = 2'd2;
   localparam [1:0] PEND_WRITE = 2'd3;
-
 
   // control
   wire gm_dip_en;
@@ -156,7 +154,6 @@ module gm_dip (
   reg gm_dip_pend_col_t_q;
   reg [T_W-1:0] gm_dip_pend_e_t_q;
   reg [GM_DIP_TWO_BITS-1:0] gm_dip_pend_row_t_q;
-
 
   assign gm_dip_next_vld = gm_dip_en && !gm_dip_cold &&
       (gm_dip_restore ? gm_dip_snap_rd_vld : (gm_dip_adv || gm_dip_rd_vld_p1_q));

@@ -294,7 +294,7 @@ module tb_dip;
     end
   endtask
 
-    int seed;
+  int seed;
   int e0;
   int w0;
   int m;
@@ -304,7 +304,7 @@ module tb_dip;
   logic [GM_DIP_SNAP_W-1:0] saved_snap;
 
   initial begin
-        seed = SEED;
+    seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     build();
