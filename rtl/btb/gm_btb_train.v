@@ -76,10 +76,12 @@ module gm_btb_train (
   wire gm_btb_c_ftdiv;
   wire [GM_BTB_META_W-1:0] gm_btb_c_meta;
   wire gm_btb_p_valid;
-  wire [GM_VA_W-1:0] gm_btb_p_pc;
+
   wire [GM_EXIT_W-1:0] gm_btb_p_exit;
   wire [2:0] gm_btb_p_rec_ways;
   wire [GM_BTB_META_W-1:0] gm_btb_p_meta;
+  wire [GM_VA_W-1:0] gm_btb_in_p_pc;
+
   wire [GM_DINFO_W-1:0] gm_btb_p_rec_ftdi;
   wire gm_btb_p_rec_ftdiv;
 
@@ -98,10 +100,11 @@ module gm_btb_train (
   assign gm_btb_c_ftdiv = gm_btb_rec_t_q[GM_TR_FTDIV_BIT];
   assign gm_btb_c_meta = gm_btb_rec_t_q[GM_TR_BTBM_LSB+:GM_BTB_META_W];
   assign gm_btb_p_valid = gm_btb_rec_t_q[GM_TR_PREVV_BIT];
-  assign gm_btb_p_pc = gm_btb_rec_t_q[GM_TR_PREV_PC_LSB+:GM_VA_W];
+
   assign gm_btb_p_exit = gm_btb_rec_t_q[GM_TR_PREV_EXIT_LSB+:GM_EXIT_W];
   assign gm_btb_p_rec_ways = gm_btb_rec_t_q[GM_TR_PREV_WAYS_LSB+:3];
   assign gm_btb_p_meta = gm_btb_rec_t_q[GM_TR_PREV_BTBM_LSB+:GM_BTB_META_W];
+  assign gm_btb_in_p_pc = gm_ghm_trn_btb_rec[GM_TR_PREV_PC_LSB+:GM_VA_W];
   assign gm_btb_p_rec_ftdi = gm_btb_rec_t_q[GM_TR_PREV_FTDI_LSB+:GM_DINFO_W];
   assign gm_btb_p_rec_ftdiv = gm_btb_rec_t_q[GM_TR_PREV_FTDIV_BIT];
 
@@ -129,8 +132,8 @@ module gm_btb_train (
   assign gm_btb_c_hitway = !gm_btb_c_hit[0];
   assign gm_btb_c_tag = gm_btb_c_pc[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
       gm_btb_c_pc[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
-  assign gm_btb_p_tag = gm_btb_p_pc[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
-      gm_btb_p_pc[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
+  assign gm_btb_p_tag = gm_btb_rec_t_q[GM_TR_PREV_PC_LSB+GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
+      gm_btb_rec_t_q[GM_TR_PREV_PC_LSB+GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
 
   // slots of the predecoded block
   wire [GM_SLOT_W-1:0] gm_btb_s0;
@@ -174,7 +177,9 @@ module gm_btb_train (
   reg gm_btb_pst_ftdiv_t_q;
   reg [2:0] gm_btb_pst_ways_t_q;
 
+  reg gm_btb_pst_match_t_q;
   wire gm_btb_pst_match;
+
   wire gm_btb_p_meta_found;
   wire gm_btb_p_meta_way;
   wire gm_btb_p_has;
@@ -185,7 +190,7 @@ module gm_btb_train (
   wire gm_btb_p_ftdiv;
   wire [2:0] gm_btb_p_ways;
 
-  assign gm_btb_pst_match = gm_btb_pst_vld_t_q && (gm_btb_pst_pc_t_q == gm_btb_p_pc);
+  assign gm_btb_pst_match = gm_btb_pst_match_t_q;
   assign gm_btb_p_meta_found = gm_btb_p_meta[GM_BTB_M_LOOK_BIT] &&
       (gm_btb_p_meta[GM_BTB_M_HIT_LSB+:2] != 2'b00);
   assign gm_btb_p_meta_way = !gm_btb_p_meta[GM_BTB_M_HIT_LSB];
@@ -463,6 +468,13 @@ module gm_btb_train (
   assign gm_btb_trn_ready = !gm_btb_en || !gm_btb_rec_vld_t_q || gm_btb_skip_done;
   assign gm_btb_accept = gm_ghm_trn_btb_valid && gm_btb_trn_ready && gm_btb_en && !gm_btb_flush;
 
+  // the predecessor check is made as a record is taken, against the state its predecessor
+  // leaves, to keep the address compare out of the merge path
+  wire gm_btb_in_match;
+
+  assign gm_btb_in_match = gm_btb_skip_done ? (gm_btb_c_pc == gm_btb_in_p_pc) :
+      (gm_btb_pst_vld_t_q && (gm_btb_pst_pc_t_q == gm_btb_in_p_pc));
+
   // state of the block's own entry once its record is done
   reg gm_btb_a_ftdiv_t_q;
   reg [GM_DINFO_W-1:0] gm_btb_a_ftdi_t_q;
@@ -516,6 +528,7 @@ module gm_btb_train (
       gm_btb_rr_t_q <= 1'b0;
       gm_btb_w_vld_t_q <= 1'b0;
       gm_btb_pst_vld_t_q <= 1'b0;
+      gm_btb_pst_match_t_q <= 1'b0;
     end else if (gm_btb_flush || !gm_btb_en) begin
       gm_btb_rec_vld_t_q <= 1'b0;
       gm_btb_phase_t_q <= 1'b0;
@@ -524,6 +537,7 @@ module gm_btb_train (
       gm_btb_a_done_t_q <= 1'b0;
       gm_btb_w_vld_t_q <= 1'b0;
       gm_btb_pst_vld_t_q <= 1'b0;
+      gm_btb_pst_match_t_q <= 1'b0;
     end else begin
       gm_btb_issued_t_q <= gm_btb_rd_go;
       if (gm_btb_merge) begin
@@ -552,9 +566,10 @@ module gm_btb_train (
       end
 
       if (gm_btb_accept) begin
+        gm_btb_pst_match_t_q <= gm_btb_in_match;
         gm_btb_rec_vld_t_q <= 1'b1;
-        gm_btb_phase_t_q   <= 1'b0;
-        gm_btb_a_done_t_q  <= 1'b0;
+        gm_btb_phase_t_q <= 1'b0;
+        gm_btb_a_done_t_q <= 1'b0;
       end else if (gm_btb_done) begin
         gm_btb_rec_vld_t_q <= 1'b0;
         gm_btb_phase_t_q   <= 1'b0;
