@@ -217,8 +217,8 @@ module gm_btb (
         wire gm_btb_ce;
         wire [BANK_W-1:0] gm_btb_addr;
 
-        assign gm_btb_pred_sel = gm_btb_pred_read[w] && (gm_btb_pred_bank[w] == b) &&
-            !gm_btb_stole[w];
+        // a stolen cycle selects the bank anyway, so the steal only steers the address
+        assign gm_btb_pred_sel = gm_btb_pred_read[w] && (gm_btb_pred_bank[w] == b);
         assign gm_btb_rd_sel = gm_btb_trn_rd_go[w] && (gm_btb_trn_rd_row[w][0] == b);
         assign gm_btb_wr_sel = gm_btb_trn_wr_go && (gm_btb_trn_wr_way == w) &&
             (gm_btb_trn_wr_row[0] == b);

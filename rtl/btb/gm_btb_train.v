@@ -63,14 +63,12 @@ module gm_btb_train (
 
   wire [GM_VA_W-1:0] gm_btb_c_pc;
   wire [GM_DINFO_W-1:0] gm_btb_c_pdi;
-  wire gm_btb_c_pdiv;
-  wire [GM_EXIT_W-1:0] gm_btb_c_pexit;
-  wire [GM_EXIT_W-1:0] gm_btb_c_rexit;
-  wire gm_btb_c_misp;
+
+
   wire [GM_VA_W-1:1] gm_btb_c_tgt0;
   wire [GM_VA_W-1:1] gm_btb_c_tgt1;
   wire [GM_OWNER_W-1:0] gm_btb_c_owner;
-  wire [GM_REACH_W-1:0] gm_btb_c_reach;
+
   wire [2:0] gm_btb_c_ways;
   wire [GM_DINFO_W-1:0] gm_btb_c_ftdi;
   wire gm_btb_c_ftdiv;
@@ -87,14 +85,12 @@ module gm_btb_train (
 
   assign gm_btb_c_pc = gm_btb_rec_t_q[GM_TR_PC_LSB+:GM_VA_W];
   assign gm_btb_c_pdi = gm_btb_rec_t_q[GM_TR_PDI_LSB+:GM_DINFO_W];
-  assign gm_btb_c_pdiv = gm_btb_rec_t_q[GM_TR_PDIV_BIT];
-  assign gm_btb_c_pexit = gm_btb_rec_t_q[GM_TR_PEXIT_LSB+:GM_EXIT_W];
-  assign gm_btb_c_rexit = gm_btb_rec_t_q[GM_TR_REXIT_LSB+:GM_EXIT_W];
-  assign gm_btb_c_misp = gm_btb_rec_t_q[GM_TR_MISP_BIT];
+
+
   assign gm_btb_c_tgt0 = gm_btb_rec_t_q[GM_TR_TGT0_LSB+1+:GM_VA_W-1];
   assign gm_btb_c_tgt1 = gm_btb_rec_t_q[GM_TR_TGT1_LSB+1+:GM_VA_W-1];
   assign gm_btb_c_owner = gm_btb_rec_t_q[GM_TR_OWNER_LSB+:GM_OWNER_W];
-  assign gm_btb_c_reach = gm_btb_rec_t_q[GM_TR_REACH_LSB+:GM_REACH_W];
+
   assign gm_btb_c_ways = gm_btb_rec_t_q[GM_TR_WAYS_LSB+:3];
   assign gm_btb_c_ftdi = gm_btb_rec_t_q[GM_TR_FTDI_LSB+:GM_DINFO_W];
   assign gm_btb_c_ftdiv = gm_btb_rec_t_q[GM_TR_FTDIV_BIT];
@@ -113,9 +109,11 @@ module gm_btb_train (
   wire [ROW_W-1:0] gm_btb_c_row1;
   wire [1:0] gm_btb_c_col0;
   wire [1:0] gm_btb_c_col1;
+  wire gm_btb_c_pdiv;
   wire gm_btb_c_look;
+
   wire [1:0] gm_btb_c_hit;
-  wire [GM_DINFO_W-1:0] gm_btb_c_mdinfo;
+
   wire gm_btb_c_found;
   wire gm_btb_c_hitway;
   wire [GM_BTB_TAG_W-1:0] gm_btb_c_tag;
@@ -125,9 +123,10 @@ module gm_btb_train (
   assign gm_btb_c_row1 = gm_btb_c_meta[GM_BTB_M_ROW1_LSB+:ROW_W];
   assign gm_btb_c_col0 = gm_btb_c_meta[GM_BTB_M_COL0_LSB+:2];
   assign gm_btb_c_col1 = gm_btb_c_meta[GM_BTB_M_COL1_LSB+:2];
+  assign gm_btb_c_pdiv = gm_btb_rec_t_q[GM_TR_PDIV_BIT];
   assign gm_btb_c_look = gm_btb_c_meta[GM_BTB_M_LOOK_BIT];
   assign gm_btb_c_hit = gm_btb_c_meta[GM_BTB_M_HIT_LSB+:2];
-  assign gm_btb_c_mdinfo = gm_btb_c_meta[GM_BTB_M_DINFO_LSB+:GM_DINFO_W];
+
   assign gm_btb_c_found = gm_btb_c_look && (gm_btb_c_hit != 2'b00);
   assign gm_btb_c_hitway = !gm_btb_c_hit[0];
   assign gm_btb_c_tag = gm_btb_c_pc[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
@@ -135,36 +134,53 @@ module gm_btb_train (
   assign gm_btb_p_tag = gm_btb_rec_t_q[GM_TR_PREV_PC_LSB+GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
       gm_btb_rec_t_q[GM_TR_PREV_PC_LSB+GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
 
-  // slots of the predecoded block
-  wire [GM_SLOT_W-1:0] gm_btb_s0;
-  wire [GM_SLOT_W-1:0] gm_btb_s1;
-  wire [GM_TYPE_W-1:0] gm_btb_s0_type;
-  wire [GM_TYPE_W-1:0] gm_btb_s1_type;
-  wire gm_btb_s0_direct;
-  wire gm_btb_s1_direct;
-  wire gm_btb_has_cti;
-  wire gm_btb_need_entry;
-  wire gm_btb_tgt_check;
-  wire gm_btb_do_a;
+  // own-entry decision, made as a record is taken
+  wire [GM_DINFO_W-1:0] gm_btb_in_pdi;
+  wire [GM_BTB_META_W-1:0] gm_btb_in_meta;
+  wire [GM_EXIT_W-1:0] gm_btb_in_rexit;
+  wire [GM_EXIT_W-1:0] gm_btb_in_pexit;
+  wire [GM_SLOT_W-1:0] gm_btb_in_s0;
+  wire [GM_SLOT_W-1:0] gm_btb_in_s1;
+  wire [GM_TYPE_W-1:0] gm_btb_in_s0_type;
+  wire [GM_TYPE_W-1:0] gm_btb_in_s1_type;
+  wire gm_btb_in_s0_direct;
+  wire gm_btb_in_s1_direct;
+  wire gm_btb_in_found;
+  wire gm_btb_in_need;
+  wire gm_btb_in_tgt_check;
+  wire gm_btb_in_do_a;
 
-  assign gm_btb_s0 = gm_btb_c_pdi[GM_DI_SLOT0_LSB+:GM_SLOT_W];
-  assign gm_btb_s1 = gm_btb_c_pdi[GM_DI_SLOT1_LSB+:GM_SLOT_W];
-  assign gm_btb_s0_type = gm_btb_s0[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
-  assign gm_btb_s1_type = gm_btb_s1[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
-  assign gm_btb_s0_direct = gm_btb_s0[GM_SLOT_VALID_BIT] && ((gm_btb_s0_type == GM_TYPE_COND) ||
-      (gm_btb_s0_type == GM_TYPE_JUMP) || (gm_btb_s0_type == GM_TYPE_CALL));
-  assign gm_btb_s1_direct = gm_btb_s1[GM_SLOT_VALID_BIT] && ((gm_btb_s1_type == GM_TYPE_COND) ||
-      (gm_btb_s1_type == GM_TYPE_JUMP) || (gm_btb_s1_type == GM_TYPE_CALL));
-  assign gm_btb_has_cti = gm_btb_s0[GM_SLOT_VALID_BIT] || gm_btb_s1[GM_SLOT_VALID_BIT];
-  assign gm_btb_need_entry = gm_btb_c_pdiv && gm_btb_c_look &&
-      (gm_btb_has_cti || (gm_btb_c_reach == GM_REACH_TAKEN));
+  assign gm_btb_in_pdi = gm_ghm_trn_btb_rec[GM_TR_PDI_LSB+:GM_DINFO_W];
+  assign gm_btb_in_meta = gm_ghm_trn_btb_rec[GM_TR_BTBM_LSB+:GM_BTB_META_W];
+  assign gm_btb_in_rexit = gm_ghm_trn_btb_rec[GM_TR_REXIT_LSB+:GM_EXIT_W];
+  assign gm_btb_in_pexit = gm_ghm_trn_btb_rec[GM_TR_PEXIT_LSB+:GM_EXIT_W];
+  assign gm_btb_in_s0 = gm_btb_in_pdi[GM_DI_SLOT0_LSB+:GM_SLOT_W];
+  assign gm_btb_in_s1 = gm_btb_in_pdi[GM_DI_SLOT1_LSB+:GM_SLOT_W];
+  assign gm_btb_in_s0_type = gm_btb_in_s0[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+  assign gm_btb_in_s1_type = gm_btb_in_s1[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+  assign gm_btb_in_s0_direct = gm_btb_in_s0[GM_SLOT_VALID_BIT] &&
+      ((gm_btb_in_s0_type == GM_TYPE_COND) || (gm_btb_in_s0_type == GM_TYPE_JUMP) ||
+       (gm_btb_in_s0_type == GM_TYPE_CALL));
+  assign gm_btb_in_s1_direct = gm_btb_in_s1[GM_SLOT_VALID_BIT] &&
+      ((gm_btb_in_s1_type == GM_TYPE_COND) || (gm_btb_in_s1_type == GM_TYPE_JUMP) ||
+       (gm_btb_in_s1_type == GM_TYPE_CALL));
+  assign gm_btb_in_found = gm_btb_in_meta[GM_BTB_M_LOOK_BIT] &&
+      (gm_btb_in_meta[GM_BTB_M_HIT_LSB+:2] != 2'b00);
+  assign gm_btb_in_need = gm_ghm_trn_btb_rec[GM_TR_PDIV_BIT] && gm_btb_in_meta[GM_BTB_M_LOOK_BIT] &&
+      (gm_btb_in_s0[GM_SLOT_VALID_BIT] || gm_btb_in_s1[GM_SLOT_VALID_BIT] ||
+       (gm_ghm_trn_btb_rec[GM_TR_REACH_LSB+:GM_REACH_W] == GM_REACH_TAKEN));
 
   // a taken direct slot whose outcome or exit was wrong may carry a stale target
-  assign gm_btb_tgt_check = (((gm_btb_c_rexit == GM_EXIT_SLOT0) && gm_btb_s0_direct) ||
-      ((gm_btb_c_rexit == GM_EXIT_SLOT1) && gm_btb_s1_direct)) &&
-      (gm_btb_c_misp || (gm_btb_c_pexit != gm_btb_c_rexit));
-  assign gm_btb_do_a = gm_btb_need_entry &&
-      !(gm_btb_c_found && (gm_btb_c_mdinfo == gm_btb_c_pdi) && !gm_btb_tgt_check);
+  assign gm_btb_in_tgt_check = (((gm_btb_in_rexit == GM_EXIT_SLOT0) && gm_btb_in_s0_direct) ||
+      ((gm_btb_in_rexit == GM_EXIT_SLOT1) && gm_btb_in_s1_direct)) &&
+      (gm_ghm_trn_btb_rec[GM_TR_MISP_BIT] || (gm_btb_in_pexit != gm_btb_in_rexit));
+  assign gm_btb_in_do_a = gm_btb_in_need && !(gm_btb_in_found && !gm_btb_in_tgt_check &&
+      (gm_btb_in_meta[GM_BTB_M_DINFO_LSB+:GM_DINFO_W] == gm_btb_in_pdi));
+
+  reg gm_btb_s0_direct_t_q;
+  reg gm_btb_s1_direct_t_q;
+  reg gm_btb_need_entry_t_q;
+  reg gm_btb_do_a_t_q;
 
   // predecessor entry, from the last trained record when it was the predecessor
   reg gm_btb_pst_vld_t_q;
@@ -221,8 +237,8 @@ module gm_btb_train (
 
   assign gm_btb_want_ftdi = gm_btb_p_valid && (gm_btb_p_exit == GM_EXIT_FALL) && gm_btb_c_pdiv &&
       !(gm_btb_p_ftdiv && (gm_btb_p_ftdi == gm_btb_c_pdi));
-  assign gm_btb_want_way = gm_btb_p_valid && gm_btb_need_entry && gm_btb_p_exit_ok &&
-      (gm_btb_do_a || (gm_btb_p_exit_way != gm_btb_c_hitway));
+  assign gm_btb_want_way = gm_btb_p_valid && gm_btb_need_entry_t_q && gm_btb_p_exit_ok &&
+      (gm_btb_do_a_t_q || (gm_btb_p_exit_way != gm_btb_c_hitway));
   assign gm_btb_do_b = gm_btb_p_has && (gm_btb_want_ftdi || gm_btb_want_way);
 
   // way that holds the block's own entry
@@ -239,9 +255,9 @@ module gm_btb_train (
   wire [ROW_W-1:0] gm_btb_op_row0;
   wire [ROW_W-1:0] gm_btb_op_row1;
 
-  assign gm_btb_in_b = gm_btb_phase_t_q || !gm_btb_do_a;
+  assign gm_btb_in_b = gm_btb_phase_t_q || !gm_btb_do_a_t_q;
   assign gm_btb_active = gm_btb_en && !gm_btb_flush && gm_btb_rec_vld_t_q &&
-      (gm_btb_in_b ? gm_btb_do_b : gm_btb_do_a);
+      (gm_btb_in_b ? gm_btb_do_b : gm_btb_do_a_t_q);
   assign gm_btb_need = gm_btb_in_b ? {gm_btb_p_way, !gm_btb_p_way} :
       !gm_btb_c_found ? 2'b11 : {gm_btb_c_hitway, !gm_btb_c_hitway};
   assign gm_btb_op_row0 = gm_btb_in_b ? gm_btb_p_row : gm_btb_c_row0;
@@ -257,6 +273,21 @@ module gm_btb_train (
   reg gm_btb_w_way_t_q;
   reg [ROW_W-1:0] gm_btb_w_row_t_q;
   reg [RB-1:0] gm_btb_w_data_t_q;
+  reg [E_W-1:0] gm_btb_w_old_t_q;
+  reg [1:0] gm_btb_w_col_t_q;
+  wire [E_W-1:0] gm_btb_w_cols[0:GM_BTB_COLS-1];
+  wire gm_btb_w_changed;
+
+  // a merged row that changes nothing leaves the write register without a write
+  genvar wc;
+  generate
+    for (wc = 0; wc < GM_BTB_COLS; wc = wc + 1) begin : g_w_cols
+      assign gm_btb_w_cols[wc] = gm_btb_w_data_t_q[wc*E_W+:E_W];
+    end
+  endgenerate
+
+  assign gm_btb_w_changed = gm_btb_w_cols[gm_btb_w_col_t_q] != gm_btb_w_old_t_q;
+
 
   // port schedule: prediction first, then the pending write, then reads. A read waits while
   // the write register holds its bank, so a record that follows another on the same row reads
@@ -268,7 +299,8 @@ module gm_btb_train (
 
   assign gm_btb_steal = gm_ghm_trn_urgent && !gm_btb_restore;
   assign gm_btb_wr_bank = gm_btb_w_row_t_q[0];
-  assign gm_btb_wr_go = gm_btb_en && !gm_btb_flush && gm_btb_w_vld_t_q && (gm_btb_steal ||
+  assign gm_btb_wr_go = gm_btb_en && !gm_btb_flush && gm_btb_w_vld_t_q && gm_btb_w_changed &&
+      (gm_btb_steal ||
       !(gm_btb_pred_read[gm_btb_w_way_t_q] && (gm_btb_pred_bank[gm_btb_w_way_t_q] == gm_btb_wr_bank)));
   assign gm_btb_rd_go[0] = gm_btb_active && gm_btb_need[0] && !gm_btb_issued_t_q[0] &&
       !gm_btb_have_t_q[0] &&
@@ -425,10 +457,10 @@ module gm_btb_train (
 
     if (!gm_btb_in_b) begin
       gm_btb_m_new[GM_BTBE_DINFO_LSB+:GM_DINFO_W] = gm_btb_c_pdi;
-      if (gm_btb_s0_direct) begin
+      if (gm_btb_s0_direct_t_q) begin
         gm_btb_m_new[GM_BTBE_TGT0_LSB+:GM_BTBT_W] = gm_btb_t0_enc;
       end
-      if (gm_btb_s1_direct) begin
+      if (gm_btb_s1_direct_t_q) begin
         gm_btb_m_new[GM_BTBE_TGT1_LSB+:GM_BTBT_W] = gm_btb_t1_enc;
       end
     end else if (gm_btb_pm) begin
@@ -450,7 +482,7 @@ module gm_btb_train (
   end
 
   wire gm_btb_merge;
-  wire gm_btb_m_write;
+
   wire gm_btb_skip_done;
   wire gm_btb_done;
   wire gm_btb_accept;
@@ -459,7 +491,7 @@ module gm_btb_train (
   // merged row
   assign gm_btb_merge = gm_btb_active && ((gm_btb_have_t_q & gm_btb_need) == gm_btb_need) &&
       !gm_btb_w_vld_t_q;
-  assign gm_btb_m_write = gm_btb_m_new != gm_btb_m_old;
+
   assign gm_btb_skip_done = gm_btb_rec_vld_t_q && gm_btb_in_b && !gm_btb_do_b;
   assign gm_btb_done = gm_btb_skip_done || (gm_btb_merge && (gm_btb_in_b || !gm_btb_do_b));
 
@@ -488,7 +520,7 @@ module gm_btb_train (
   reg [2:0] gm_btb_n_ways;
 
   always @* begin
-    gm_btb_n_has   = gm_btb_need_entry || gm_btb_c_found;
+    gm_btb_n_has   = gm_btb_need_entry_t_q || gm_btb_c_found;
     gm_btb_n_way   = gm_btb_c_hitway;
     gm_btb_n_ftdiv = gm_btb_c_ftdiv;
     gm_btb_n_ftdi  = gm_btb_c_ftdi;
@@ -528,6 +560,10 @@ module gm_btb_train (
       gm_btb_rr_t_q <= 1'b0;
       gm_btb_w_vld_t_q <= 1'b0;
       gm_btb_pst_vld_t_q <= 1'b0;
+      gm_btb_s0_direct_t_q <= 1'b0;
+      gm_btb_s1_direct_t_q <= 1'b0;
+      gm_btb_need_entry_t_q <= 1'b0;
+      gm_btb_do_a_t_q <= 1'b0;
       gm_btb_pst_match_t_q <= 1'b0;
     end else if (gm_btb_flush || !gm_btb_en) begin
       gm_btb_rec_vld_t_q <= 1'b0;
@@ -555,9 +591,9 @@ module gm_btb_train (
         end
       end
 
-      if (gm_btb_merge && gm_btb_m_write) begin
+      if (gm_btb_merge) begin
         gm_btb_w_vld_t_q <= 1'b1;
-      end else if (gm_btb_wr_go) begin
+      end else if (gm_btb_wr_go || !gm_btb_w_changed) begin
         gm_btb_w_vld_t_q <= 1'b0;
       end
 
@@ -567,6 +603,10 @@ module gm_btb_train (
 
       if (gm_btb_accept) begin
         gm_btb_pst_match_t_q <= gm_btb_in_match;
+        gm_btb_s0_direct_t_q <= gm_btb_in_s0_direct;
+        gm_btb_s1_direct_t_q <= gm_btb_in_s1_direct;
+        gm_btb_need_entry_t_q <= gm_btb_in_need;
+        gm_btb_do_a_t_q <= gm_btb_in_do_a;
         gm_btb_rec_vld_t_q <= 1'b1;
         gm_btb_phase_t_q <= 1'b0;
         gm_btb_a_done_t_q <= 1'b0;
@@ -593,10 +633,12 @@ module gm_btb_train (
       gm_btb_rv_t_q[1] <= gm_btb_rowv1[gm_btb_op_row1];
     end
 
-    if (gm_btb_merge && gm_btb_m_write) begin
+    if (gm_btb_merge) begin
       gm_btb_w_way_t_q  <= gm_btb_m_way;
       gm_btb_w_row_t_q  <= gm_btb_m_way ? gm_btb_op_row1 : gm_btb_op_row0;
       gm_btb_w_data_t_q <= gm_btb_m_row;
+      gm_btb_w_old_t_q  <= gm_btb_m_old;
+      gm_btb_w_col_t_q  <= gm_btb_m_col;
     end
 
     if (gm_btb_merge && !gm_btb_in_b) begin

@@ -180,7 +180,7 @@ module tb_btb;
           dut.u_train.gm_btb_in_b,
           dut.u_train.gm_btb_m_way,
           dut.u_train.gm_btb_m_alloc,
-          dut.u_train.gm_btb_m_write,
+          (dut.u_train.gm_btb_m_new != dut.u_train.gm_btb_m_old),
           dut.u_train.gm_btb_need
       );
     if (dut.gm_btb_trn_wr_go) writes <= writes + 1;
