@@ -77,7 +77,9 @@ module gm_btb (
 
   assign gm_btb_en = gm_cfg_enable[GM_EN_BTB];
   assign gm_btb_flush = gm_cfg_flush[GM_FL_BTB];
-  assign gm_btb_cold = gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind != GM_RDR_REFETCH);
+  // a flush also empties the stages, whose entries passed the row-valid check before it
+  assign gm_btb_cold = (gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind != GM_RDR_REFETCH)) ||
+      gm_btb_flush;
 
   // a restore right after a cold restart would bring back state read under the old mode
   assign gm_btb_restore = gm_iag_restore_p0 && !gm_btb_cold_q;
@@ -215,8 +217,8 @@ module gm_btb (
         wire gm_btb_ce;
         wire [BANK_W-1:0] gm_btb_addr;
 
-        assign gm_btb_pred_sel = gm_btb_pred_read[w] && (gm_btb_pred_bank[w] == b) &&
-            !gm_btb_stole[w];
+        // a stolen cycle selects the bank anyway, so the steal only steers the address
+        assign gm_btb_pred_sel = gm_btb_pred_read[w] && (gm_btb_pred_bank[w] == b);
         assign gm_btb_rd_sel = gm_btb_trn_rd_go[w] && (gm_btb_trn_rd_row[w][0] == b);
         assign gm_btb_wr_sel = gm_btb_trn_wr_go && (gm_btb_trn_wr_way == w) &&
             (gm_btb_trn_wr_row[0] == b);
@@ -263,8 +265,8 @@ module gm_btb (
       wire gm_btb_own0;
       wire gm_btb_own1;
 
-      assign gm_btb_e0 = gm_btb_row0_p2[(2*gm_btb_flight0+i)*E_W+:E_W];
-      assign gm_btb_e1 = gm_btb_row1_p2[(2*gm_btb_flight1+i)*E_W+:E_W];
+      assign gm_btb_e0 = gm_btb_flight0 ? gm_btb_row0_p2[(2+i)*E_W+:E_W] : gm_btb_row0_p2[i*E_W+:E_W];
+      assign gm_btb_e1 = gm_btb_flight1 ? gm_btb_row1_p2[(2+i)*E_W+:E_W] : gm_btb_row1_p2[i*E_W+:E_W];
       assign gm_btb_own0 = !gm_cfg_part_en ||
           (gm_btb_e0[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == gm_cfg_owner);
       assign gm_btb_own1 = !gm_cfg_part_en ||
@@ -282,8 +284,8 @@ module gm_btb (
   wire [P_W-1:0] gm_btb_sel0_p1;
   wire [P_W-1:0] gm_btb_sel1_p1;
 
-  assign gm_btb_sel0_p1 = gm_btb_mid0_p1_q[gm_btb_flight0*P_W+:P_W];
-  assign gm_btb_sel1_p1 = gm_btb_mid1_p1_q[gm_btb_flight1*P_W+:P_W];
+  assign gm_btb_sel0_p1 = gm_btb_flight0 ? gm_btb_mid0_p1_q[P_W+:P_W] : gm_btb_mid0_p1_q[0+:P_W];
+  assign gm_btb_sel1_p1 = gm_btb_flight1 ? gm_btb_mid1_p1_q[P_W+:P_W] : gm_btb_mid1_p1_q[0+:P_W];
 
   // stage registers
   always @(posedge clk or negedge rst_n) begin

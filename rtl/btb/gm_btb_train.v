@@ -63,45 +63,44 @@ module gm_btb_train (
 
   wire [GM_VA_W-1:0] gm_btb_c_pc;
   wire [GM_DINFO_W-1:0] gm_btb_c_pdi;
-  wire gm_btb_c_pdiv;
-  wire [GM_EXIT_W-1:0] gm_btb_c_pexit;
-  wire [GM_EXIT_W-1:0] gm_btb_c_rexit;
-  wire gm_btb_c_misp;
+
+
   wire [GM_VA_W-1:1] gm_btb_c_tgt0;
   wire [GM_VA_W-1:1] gm_btb_c_tgt1;
   wire [GM_OWNER_W-1:0] gm_btb_c_owner;
-  wire [GM_REACH_W-1:0] gm_btb_c_reach;
+
   wire [2:0] gm_btb_c_ways;
   wire [GM_DINFO_W-1:0] gm_btb_c_ftdi;
   wire gm_btb_c_ftdiv;
   wire [GM_BTB_META_W-1:0] gm_btb_c_meta;
   wire gm_btb_p_valid;
-  wire [GM_VA_W-1:0] gm_btb_p_pc;
+
   wire [GM_EXIT_W-1:0] gm_btb_p_exit;
   wire [2:0] gm_btb_p_rec_ways;
   wire [GM_BTB_META_W-1:0] gm_btb_p_meta;
+  wire [GM_VA_W-1:0] gm_btb_in_p_pc;
+
   wire [GM_DINFO_W-1:0] gm_btb_p_rec_ftdi;
   wire gm_btb_p_rec_ftdiv;
 
   assign gm_btb_c_pc = gm_btb_rec_t_q[GM_TR_PC_LSB+:GM_VA_W];
   assign gm_btb_c_pdi = gm_btb_rec_t_q[GM_TR_PDI_LSB+:GM_DINFO_W];
-  assign gm_btb_c_pdiv = gm_btb_rec_t_q[GM_TR_PDIV_BIT];
-  assign gm_btb_c_pexit = gm_btb_rec_t_q[GM_TR_PEXIT_LSB+:GM_EXIT_W];
-  assign gm_btb_c_rexit = gm_btb_rec_t_q[GM_TR_REXIT_LSB+:GM_EXIT_W];
-  assign gm_btb_c_misp = gm_btb_rec_t_q[GM_TR_MISP_BIT];
+
+
   assign gm_btb_c_tgt0 = gm_btb_rec_t_q[GM_TR_TGT0_LSB+1+:GM_VA_W-1];
   assign gm_btb_c_tgt1 = gm_btb_rec_t_q[GM_TR_TGT1_LSB+1+:GM_VA_W-1];
   assign gm_btb_c_owner = gm_btb_rec_t_q[GM_TR_OWNER_LSB+:GM_OWNER_W];
-  assign gm_btb_c_reach = gm_btb_rec_t_q[GM_TR_REACH_LSB+:GM_REACH_W];
+
   assign gm_btb_c_ways = gm_btb_rec_t_q[GM_TR_WAYS_LSB+:3];
   assign gm_btb_c_ftdi = gm_btb_rec_t_q[GM_TR_FTDI_LSB+:GM_DINFO_W];
   assign gm_btb_c_ftdiv = gm_btb_rec_t_q[GM_TR_FTDIV_BIT];
   assign gm_btb_c_meta = gm_btb_rec_t_q[GM_TR_BTBM_LSB+:GM_BTB_META_W];
   assign gm_btb_p_valid = gm_btb_rec_t_q[GM_TR_PREVV_BIT];
-  assign gm_btb_p_pc = gm_btb_rec_t_q[GM_TR_PREV_PC_LSB+:GM_VA_W];
+
   assign gm_btb_p_exit = gm_btb_rec_t_q[GM_TR_PREV_EXIT_LSB+:GM_EXIT_W];
   assign gm_btb_p_rec_ways = gm_btb_rec_t_q[GM_TR_PREV_WAYS_LSB+:3];
   assign gm_btb_p_meta = gm_btb_rec_t_q[GM_TR_PREV_BTBM_LSB+:GM_BTB_META_W];
+  assign gm_btb_in_p_pc = gm_ghm_trn_btb_rec[GM_TR_PREV_PC_LSB+:GM_VA_W];
   assign gm_btb_p_rec_ftdi = gm_btb_rec_t_q[GM_TR_PREV_FTDI_LSB+:GM_DINFO_W];
   assign gm_btb_p_rec_ftdiv = gm_btb_rec_t_q[GM_TR_PREV_FTDIV_BIT];
 
@@ -110,9 +109,11 @@ module gm_btb_train (
   wire [ROW_W-1:0] gm_btb_c_row1;
   wire [1:0] gm_btb_c_col0;
   wire [1:0] gm_btb_c_col1;
+  wire gm_btb_c_pdiv;
   wire gm_btb_c_look;
+
   wire [1:0] gm_btb_c_hit;
-  wire [GM_DINFO_W-1:0] gm_btb_c_mdinfo;
+
   wire gm_btb_c_found;
   wire gm_btb_c_hitway;
   wire [GM_BTB_TAG_W-1:0] gm_btb_c_tag;
@@ -122,46 +123,64 @@ module gm_btb_train (
   assign gm_btb_c_row1 = gm_btb_c_meta[GM_BTB_M_ROW1_LSB+:ROW_W];
   assign gm_btb_c_col0 = gm_btb_c_meta[GM_BTB_M_COL0_LSB+:2];
   assign gm_btb_c_col1 = gm_btb_c_meta[GM_BTB_M_COL1_LSB+:2];
+  assign gm_btb_c_pdiv = gm_btb_rec_t_q[GM_TR_PDIV_BIT];
   assign gm_btb_c_look = gm_btb_c_meta[GM_BTB_M_LOOK_BIT];
   assign gm_btb_c_hit = gm_btb_c_meta[GM_BTB_M_HIT_LSB+:2];
-  assign gm_btb_c_mdinfo = gm_btb_c_meta[GM_BTB_M_DINFO_LSB+:GM_DINFO_W];
+
   assign gm_btb_c_found = gm_btb_c_look && (gm_btb_c_hit != 2'b00);
   assign gm_btb_c_hitway = !gm_btb_c_hit[0];
   assign gm_btb_c_tag = gm_btb_c_pc[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
       gm_btb_c_pc[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
-  assign gm_btb_p_tag = gm_btb_p_pc[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
-      gm_btb_p_pc[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
+  assign gm_btb_p_tag = gm_btb_rec_t_q[GM_TR_PREV_PC_LSB+GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
+      gm_btb_rec_t_q[GM_TR_PREV_PC_LSB+GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
 
-  // slots of the predecoded block
-  wire [GM_SLOT_W-1:0] gm_btb_s0;
-  wire [GM_SLOT_W-1:0] gm_btb_s1;
-  wire [GM_TYPE_W-1:0] gm_btb_s0_type;
-  wire [GM_TYPE_W-1:0] gm_btb_s1_type;
-  wire gm_btb_s0_direct;
-  wire gm_btb_s1_direct;
-  wire gm_btb_has_cti;
-  wire gm_btb_need_entry;
-  wire gm_btb_tgt_check;
-  wire gm_btb_do_a;
+  // own-entry decision, made as a record is taken
+  wire [GM_DINFO_W-1:0] gm_btb_in_pdi;
+  wire [GM_BTB_META_W-1:0] gm_btb_in_meta;
+  wire [GM_EXIT_W-1:0] gm_btb_in_rexit;
+  wire [GM_EXIT_W-1:0] gm_btb_in_pexit;
+  wire [GM_SLOT_W-1:0] gm_btb_in_s0;
+  wire [GM_SLOT_W-1:0] gm_btb_in_s1;
+  wire [GM_TYPE_W-1:0] gm_btb_in_s0_type;
+  wire [GM_TYPE_W-1:0] gm_btb_in_s1_type;
+  wire gm_btb_in_s0_direct;
+  wire gm_btb_in_s1_direct;
+  wire gm_btb_in_found;
+  wire gm_btb_in_need;
+  wire gm_btb_in_tgt_check;
+  wire gm_btb_in_do_a;
 
-  assign gm_btb_s0 = gm_btb_c_pdi[GM_DI_SLOT0_LSB+:GM_SLOT_W];
-  assign gm_btb_s1 = gm_btb_c_pdi[GM_DI_SLOT1_LSB+:GM_SLOT_W];
-  assign gm_btb_s0_type = gm_btb_s0[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
-  assign gm_btb_s1_type = gm_btb_s1[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
-  assign gm_btb_s0_direct = gm_btb_s0[GM_SLOT_VALID_BIT] && ((gm_btb_s0_type == GM_TYPE_COND) ||
-      (gm_btb_s0_type == GM_TYPE_JUMP) || (gm_btb_s0_type == GM_TYPE_CALL));
-  assign gm_btb_s1_direct = gm_btb_s1[GM_SLOT_VALID_BIT] && ((gm_btb_s1_type == GM_TYPE_COND) ||
-      (gm_btb_s1_type == GM_TYPE_JUMP) || (gm_btb_s1_type == GM_TYPE_CALL));
-  assign gm_btb_has_cti = gm_btb_s0[GM_SLOT_VALID_BIT] || gm_btb_s1[GM_SLOT_VALID_BIT];
-  assign gm_btb_need_entry = gm_btb_c_pdiv && gm_btb_c_look &&
-      (gm_btb_has_cti || (gm_btb_c_reach == GM_REACH_TAKEN));
+  assign gm_btb_in_pdi = gm_ghm_trn_btb_rec[GM_TR_PDI_LSB+:GM_DINFO_W];
+  assign gm_btb_in_meta = gm_ghm_trn_btb_rec[GM_TR_BTBM_LSB+:GM_BTB_META_W];
+  assign gm_btb_in_rexit = gm_ghm_trn_btb_rec[GM_TR_REXIT_LSB+:GM_EXIT_W];
+  assign gm_btb_in_pexit = gm_ghm_trn_btb_rec[GM_TR_PEXIT_LSB+:GM_EXIT_W];
+  assign gm_btb_in_s0 = gm_btb_in_pdi[GM_DI_SLOT0_LSB+:GM_SLOT_W];
+  assign gm_btb_in_s1 = gm_btb_in_pdi[GM_DI_SLOT1_LSB+:GM_SLOT_W];
+  assign gm_btb_in_s0_type = gm_btb_in_s0[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+  assign gm_btb_in_s1_type = gm_btb_in_s1[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+  assign gm_btb_in_s0_direct = gm_btb_in_s0[GM_SLOT_VALID_BIT] &&
+      ((gm_btb_in_s0_type == GM_TYPE_COND) || (gm_btb_in_s0_type == GM_TYPE_JUMP) ||
+       (gm_btb_in_s0_type == GM_TYPE_CALL));
+  assign gm_btb_in_s1_direct = gm_btb_in_s1[GM_SLOT_VALID_BIT] &&
+      ((gm_btb_in_s1_type == GM_TYPE_COND) || (gm_btb_in_s1_type == GM_TYPE_JUMP) ||
+       (gm_btb_in_s1_type == GM_TYPE_CALL));
+  assign gm_btb_in_found = gm_btb_in_meta[GM_BTB_M_LOOK_BIT] &&
+      (gm_btb_in_meta[GM_BTB_M_HIT_LSB+:2] != 2'b00);
+  assign gm_btb_in_need = gm_ghm_trn_btb_rec[GM_TR_PDIV_BIT] && gm_btb_in_meta[GM_BTB_M_LOOK_BIT] &&
+      (gm_btb_in_s0[GM_SLOT_VALID_BIT] || gm_btb_in_s1[GM_SLOT_VALID_BIT] ||
+       (gm_ghm_trn_btb_rec[GM_TR_REACH_LSB+:GM_REACH_W] == GM_REACH_TAKEN));
 
   // a taken direct slot whose outcome or exit was wrong may carry a stale target
-  assign gm_btb_tgt_check = (((gm_btb_c_rexit == GM_EXIT_SLOT0) && gm_btb_s0_direct) ||
-      ((gm_btb_c_rexit == GM_EXIT_SLOT1) && gm_btb_s1_direct)) &&
-      (gm_btb_c_misp || (gm_btb_c_pexit != gm_btb_c_rexit));
-  assign gm_btb_do_a = gm_btb_need_entry &&
-      !(gm_btb_c_found && (gm_btb_c_mdinfo == gm_btb_c_pdi) && !gm_btb_tgt_check);
+  assign gm_btb_in_tgt_check = (((gm_btb_in_rexit == GM_EXIT_SLOT0) && gm_btb_in_s0_direct) ||
+      ((gm_btb_in_rexit == GM_EXIT_SLOT1) && gm_btb_in_s1_direct)) &&
+      (gm_ghm_trn_btb_rec[GM_TR_MISP_BIT] || (gm_btb_in_pexit != gm_btb_in_rexit));
+  assign gm_btb_in_do_a = gm_btb_in_need && !(gm_btb_in_found && !gm_btb_in_tgt_check &&
+      (gm_btb_in_meta[GM_BTB_M_DINFO_LSB+:GM_DINFO_W] == gm_btb_in_pdi));
+
+  reg gm_btb_s0_direct_t_q;
+  reg gm_btb_s1_direct_t_q;
+  reg gm_btb_need_entry_t_q;
+  reg gm_btb_do_a_t_q;
 
   // predecessor entry, from the last trained record when it was the predecessor
   reg gm_btb_pst_vld_t_q;
@@ -174,7 +193,9 @@ module gm_btb_train (
   reg gm_btb_pst_ftdiv_t_q;
   reg [2:0] gm_btb_pst_ways_t_q;
 
+  reg gm_btb_pst_match_t_q;
   wire gm_btb_pst_match;
+
   wire gm_btb_p_meta_found;
   wire gm_btb_p_meta_way;
   wire gm_btb_p_has;
@@ -185,7 +206,7 @@ module gm_btb_train (
   wire gm_btb_p_ftdiv;
   wire [2:0] gm_btb_p_ways;
 
-  assign gm_btb_pst_match = gm_btb_pst_vld_t_q && (gm_btb_pst_pc_t_q == gm_btb_p_pc);
+  assign gm_btb_pst_match = gm_btb_pst_match_t_q;
   assign gm_btb_p_meta_found = gm_btb_p_meta[GM_BTB_M_LOOK_BIT] &&
       (gm_btb_p_meta[GM_BTB_M_HIT_LSB+:2] != 2'b00);
   assign gm_btb_p_meta_way = !gm_btb_p_meta[GM_BTB_M_HIT_LSB];
@@ -205,14 +226,24 @@ module gm_btb_train (
   wire gm_btb_want_ftdi;
   wire gm_btb_want_way;
   wire gm_btb_do_b;
+  wire gm_btb_p_exit_way;
+  wire gm_btb_p_exit_ok;
+
+  assign gm_btb_p_exit_ok = (gm_btb_p_exit == GM_EXIT_FALL) || (gm_btb_p_exit == GM_EXIT_SLOT0) ||
+      (gm_btb_p_exit == GM_EXIT_SLOT1);
+  assign gm_btb_p_exit_way = (gm_btb_p_exit == GM_EXIT_SLOT1) ? gm_btb_p_ways[GM_BTBE_WAY_SLOT1] :
+      (gm_btb_p_exit == GM_EXIT_SLOT0) ? gm_btb_p_ways[GM_BTBE_WAY_SLOT0] :
+      gm_btb_p_ways[GM_BTBE_WAY_FALL];
 
   assign gm_btb_want_ftdi = gm_btb_p_valid && (gm_btb_p_exit == GM_EXIT_FALL) && gm_btb_c_pdiv &&
       !(gm_btb_p_ftdiv && (gm_btb_p_ftdi == gm_btb_c_pdi));
-  assign gm_btb_want_way = gm_btb_p_valid && gm_btb_need_entry && (gm_btb_p_exit != 2'd3) &&
-      (gm_btb_do_a || (gm_btb_p_ways[gm_btb_p_exit] != gm_btb_c_hitway));
+  assign gm_btb_want_way = gm_btb_p_valid && gm_btb_need_entry_t_q && gm_btb_p_exit_ok &&
+      (gm_btb_do_a_t_q || (gm_btb_p_exit_way != gm_btb_c_hitway));
   assign gm_btb_do_b = gm_btb_p_has && (gm_btb_want_ftdi || gm_btb_want_way);
 
   // way that holds the block's own entry
+  reg  gm_btb_a_done_t_q;
+  reg  gm_btb_a_way_t_q;
   wire gm_btb_c_way;
 
   assign gm_btb_c_way = gm_btb_a_done_t_q ? gm_btb_a_way_t_q : gm_btb_c_hitway;
@@ -224,9 +255,9 @@ module gm_btb_train (
   wire [ROW_W-1:0] gm_btb_op_row0;
   wire [ROW_W-1:0] gm_btb_op_row1;
 
-  assign gm_btb_in_b = gm_btb_phase_t_q || !gm_btb_do_a;
+  assign gm_btb_in_b = gm_btb_phase_t_q || !gm_btb_do_a_t_q;
   assign gm_btb_active = gm_btb_en && !gm_btb_flush && gm_btb_rec_vld_t_q &&
-      (gm_btb_in_b ? gm_btb_do_b : gm_btb_do_a);
+      (gm_btb_in_b ? gm_btb_do_b : gm_btb_do_a_t_q);
   assign gm_btb_need = gm_btb_in_b ? {gm_btb_p_way, !gm_btb_p_way} :
       !gm_btb_c_found ? 2'b11 : {gm_btb_c_hitway, !gm_btb_c_hitway};
   assign gm_btb_op_row0 = gm_btb_in_b ? gm_btb_p_row : gm_btb_c_row0;
@@ -242,26 +273,43 @@ module gm_btb_train (
   reg gm_btb_w_way_t_q;
   reg [ROW_W-1:0] gm_btb_w_row_t_q;
   reg [RB-1:0] gm_btb_w_data_t_q;
+  reg [E_W-1:0] gm_btb_w_old_t_q;
+  reg [1:0] gm_btb_w_col_t_q;
+  wire [E_W-1:0] gm_btb_w_cols[0:GM_BTB_COLS-1];
+  wire gm_btb_w_changed;
 
-  // port schedule: prediction first, then the pending write, then reads
+  // a merged row that changes nothing leaves the write register without a write
+  genvar wc;
+  generate
+    for (wc = 0; wc < GM_BTB_COLS; wc = wc + 1) begin : g_w_cols
+      assign gm_btb_w_cols[wc] = gm_btb_w_data_t_q[wc*E_W+:E_W];
+    end
+  endgenerate
+
+  assign gm_btb_w_changed = gm_btb_w_cols[gm_btb_w_col_t_q] != gm_btb_w_old_t_q;
+
+
+  // port schedule: prediction first, then the pending write, then reads. A read waits while
+  // the write register holds its bank, so a record that follows another on the same row reads
+  // the merged row back and needs no bypass around the RAM.
   wire gm_btb_steal;
   wire gm_btb_wr_bank;
   wire gm_btb_wr_go;
   wire [1:0] gm_btb_rd_go;
-  wire [1:0] gm_btb_fwd;
 
   assign gm_btb_steal = gm_ghm_trn_urgent && !gm_btb_restore;
   assign gm_btb_wr_bank = gm_btb_w_row_t_q[0];
-  assign gm_btb_wr_go = gm_btb_en && !gm_btb_flush && gm_btb_w_vld_t_q && (gm_btb_steal ||
+  assign gm_btb_wr_go = gm_btb_en && !gm_btb_flush && gm_btb_w_vld_t_q && gm_btb_w_changed &&
+      (gm_btb_steal ||
       !(gm_btb_pred_read[gm_btb_w_way_t_q] && (gm_btb_pred_bank[gm_btb_w_way_t_q] == gm_btb_wr_bank)));
   assign gm_btb_rd_go[0] = gm_btb_active && gm_btb_need[0] && !gm_btb_issued_t_q[0] &&
       !gm_btb_have_t_q[0] &&
       (gm_btb_steal || !(gm_btb_pred_read[0] && (gm_btb_pred_bank[0] == gm_btb_op_row0[0]))) &&
-      !(gm_btb_wr_go && !gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_op_row0[0]));
+            !(gm_btb_w_vld_t_q && !gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_op_row0[0]));
   assign gm_btb_rd_go[1] = gm_btb_active && gm_btb_need[1] && !gm_btb_issued_t_q[1] &&
       !gm_btb_have_t_q[1] &&
       (gm_btb_steal || !(gm_btb_pred_read[1] && (gm_btb_pred_bank[1] == gm_btb_op_row1[0]))) &&
-      !(gm_btb_wr_go && gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_op_row1[0]));
+            !(gm_btb_w_vld_t_q && gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_op_row1[0]));
   assign gm_btb_stole[0] = gm_btb_pred_read[0] &&
       ((gm_btb_rd_go[0] && (gm_btb_op_row0[0] == gm_btb_pred_bank[0])) ||
        (gm_btb_wr_go && !gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_pred_bank[0])));
@@ -269,15 +317,7 @@ module gm_btb_train (
       ((gm_btb_rd_go[1] && (gm_btb_op_row1[0] == gm_btb_pred_bank[1])) ||
        (gm_btb_wr_go && gm_btb_w_way_t_q && (gm_btb_wr_bank == gm_btb_pred_bank[1])));
 
-  // the pending write is newer than any read of its row still in a buffer
-  assign gm_btb_fwd[0] = gm_btb_wr_go && !gm_btb_w_way_t_q && (gm_btb_w_row_t_q == gm_btb_op_row0);
-  assign gm_btb_fwd[1] = gm_btb_wr_go && gm_btb_w_way_t_q && (gm_btb_w_row_t_q == gm_btb_op_row1);
-
   // merge inputs
-  wire [RB-1:0] gm_btb_base0;
-  wire [RB-1:0] gm_btb_base1;
-  wire gm_btb_rvb0;
-  wire gm_btb_rvb1;
   wire [RB-1:0] gm_btb_vmask;
   wire [RB-1:0] gm_btb_rowm0;
   wire [RB-1:0] gm_btb_rowm1;
@@ -285,11 +325,6 @@ module gm_btb_train (
   wire [1:0] gm_btb_col1;
   wire [E_W-1:0] gm_btb_e0;
   wire [E_W-1:0] gm_btb_e1;
-
-  assign gm_btb_base0 = gm_btb_fwd[0] ? gm_btb_w_data_t_q : gm_btb_buf0_t_q;
-  assign gm_btb_base1 = gm_btb_fwd[1] ? gm_btb_w_data_t_q : gm_btb_buf1_t_q;
-  assign gm_btb_rvb0  = gm_btb_fwd[0] || gm_btb_rv_t_q[0];
-  assign gm_btb_rvb1  = gm_btb_fwd[1] || gm_btb_rv_t_q[1];
 
   genvar c;
   generate
@@ -301,12 +336,22 @@ module gm_btb_train (
   endgenerate
 
   // entries of a row that was never written since the flush are invalid
-  assign gm_btb_rowm0 = gm_btb_rvb0 ? gm_btb_base0 : (gm_btb_base0 & ~gm_btb_vmask);
-  assign gm_btb_rowm1 = gm_btb_rvb1 ? gm_btb_base1 : (gm_btb_base1 & ~gm_btb_vmask);
-  assign gm_btb_col0 = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col0;
-  assign gm_btb_col1 = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col1;
-  assign gm_btb_e0 = gm_btb_rowm0[gm_btb_col0*E_W+:E_W];
-  assign gm_btb_e1 = gm_btb_rowm1[gm_btb_col1*E_W+:E_W];
+  assign gm_btb_rowm0 = gm_btb_rv_t_q[0] ? gm_btb_buf0_t_q : (gm_btb_buf0_t_q & ~gm_btb_vmask);
+  assign gm_btb_rowm1 = gm_btb_rv_t_q[1] ? gm_btb_buf1_t_q : (gm_btb_buf1_t_q & ~gm_btb_vmask);
+  assign gm_btb_col0  = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col0;
+  assign gm_btb_col1  = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col1;
+  wire [E_W-1:0] gm_btb_cols0[0:GM_BTB_COLS-1];
+  wire [E_W-1:0] gm_btb_cols1[0:GM_BTB_COLS-1];
+
+  generate
+    for (c = 0; c < GM_BTB_COLS; c = c + 1) begin : g_cols
+      assign gm_btb_cols0[c] = gm_btb_rowm0[c*E_W+:E_W];
+      assign gm_btb_cols1[c] = gm_btb_rowm1[c*E_W+:E_W];
+    end
+  endgenerate
+
+  assign gm_btb_e0 = gm_btb_cols0[gm_btb_col0];
+  assign gm_btb_e1 = gm_btb_cols1[gm_btb_col1];
 
   // entry matches
   wire gm_btb_v0;
@@ -361,10 +406,9 @@ module gm_btb_train (
   reg [E_W-1:0] gm_btb_m_upd;
   reg [RB-1:0] gm_btb_m_row;
   reg gm_btb_rr_t_q;
-  reg gm_btb_a_done_t_q;
-  reg gm_btb_a_way_t_q;
   reg [1:0] gm_btb_m_col;
   reg [2:0] gm_btb_m_ways;
+  integer col;
 
   // way bit of the exit that reached this block
   always @* begin
@@ -413,10 +457,10 @@ module gm_btb_train (
 
     if (!gm_btb_in_b) begin
       gm_btb_m_new[GM_BTBE_DINFO_LSB+:GM_DINFO_W] = gm_btb_c_pdi;
-      if (gm_btb_s0_direct) begin
+      if (gm_btb_s0_direct_t_q) begin
         gm_btb_m_new[GM_BTBE_TGT0_LSB+:GM_BTBT_W] = gm_btb_t0_enc;
       end
-      if (gm_btb_s1_direct) begin
+      if (gm_btb_s1_direct_t_q) begin
         gm_btb_m_new[GM_BTBE_TGT1_LSB+:GM_BTBT_W] = gm_btb_t1_enc;
       end
     end else if (gm_btb_pm) begin
@@ -430,18 +474,24 @@ module gm_btb_train (
     end
 
     gm_btb_m_row = gm_btb_m_way ? gm_btb_rowm1 : gm_btb_rowm0;
-    gm_btb_m_row[gm_btb_m_col*E_W+:E_W] = gm_btb_m_new;
+    for (col = 0; col < GM_BTB_COLS; col = col + 1) begin
+      if (gm_btb_m_col == col[1:0]) begin
+        gm_btb_m_row[col*E_W+:E_W] = gm_btb_m_new;
+      end
+    end
   end
 
   wire gm_btb_merge;
-  wire gm_btb_m_write;
+
   wire gm_btb_skip_done;
   wire gm_btb_done;
   wire gm_btb_accept;
 
+  // a merge waits for an empty write register, which keeps the late advance away from the
+  // merged row
   assign gm_btb_merge = gm_btb_active && ((gm_btb_have_t_q & gm_btb_need) == gm_btb_need) &&
-      (!gm_btb_w_vld_t_q || gm_btb_wr_go);
-  assign gm_btb_m_write = gm_btb_m_new != gm_btb_m_old;
+      !gm_btb_w_vld_t_q;
+
   assign gm_btb_skip_done = gm_btb_rec_vld_t_q && gm_btb_in_b && !gm_btb_do_b;
   assign gm_btb_done = gm_btb_skip_done || (gm_btb_merge && (gm_btb_in_b || !gm_btb_do_b));
 
@@ -449,6 +499,13 @@ module gm_btb_train (
   // depends on the prediction side's advance
   assign gm_btb_trn_ready = !gm_btb_en || !gm_btb_rec_vld_t_q || gm_btb_skip_done;
   assign gm_btb_accept = gm_ghm_trn_btb_valid && gm_btb_trn_ready && gm_btb_en && !gm_btb_flush;
+
+  // the predecessor check is made as a record is taken, against the state its predecessor
+  // leaves, to keep the address compare out of the merge path
+  wire gm_btb_in_match;
+
+  assign gm_btb_in_match = gm_btb_skip_done ? (gm_btb_c_pc == gm_btb_in_p_pc) :
+      (gm_btb_pst_vld_t_q && (gm_btb_pst_pc_t_q == gm_btb_in_p_pc));
 
   // state of the block's own entry once its record is done
   reg gm_btb_a_ftdiv_t_q;
@@ -463,7 +520,7 @@ module gm_btb_train (
   reg [2:0] gm_btb_n_ways;
 
   always @* begin
-    gm_btb_n_has   = gm_btb_need_entry || gm_btb_c_found;
+    gm_btb_n_has   = gm_btb_need_entry_t_q || gm_btb_c_found;
     gm_btb_n_way   = gm_btb_c_hitway;
     gm_btb_n_ftdiv = gm_btb_c_ftdiv;
     gm_btb_n_ftdi  = gm_btb_c_ftdi;
@@ -503,6 +560,11 @@ module gm_btb_train (
       gm_btb_rr_t_q <= 1'b0;
       gm_btb_w_vld_t_q <= 1'b0;
       gm_btb_pst_vld_t_q <= 1'b0;
+      gm_btb_s0_direct_t_q <= 1'b0;
+      gm_btb_s1_direct_t_q <= 1'b0;
+      gm_btb_need_entry_t_q <= 1'b0;
+      gm_btb_do_a_t_q <= 1'b0;
+      gm_btb_pst_match_t_q <= 1'b0;
     end else if (gm_btb_flush || !gm_btb_en) begin
       gm_btb_rec_vld_t_q <= 1'b0;
       gm_btb_phase_t_q <= 1'b0;
@@ -511,6 +573,7 @@ module gm_btb_train (
       gm_btb_a_done_t_q <= 1'b0;
       gm_btb_w_vld_t_q <= 1'b0;
       gm_btb_pst_vld_t_q <= 1'b0;
+      gm_btb_pst_match_t_q <= 1'b0;
     end else begin
       gm_btb_issued_t_q <= gm_btb_rd_go;
       if (gm_btb_merge) begin
@@ -528,9 +591,9 @@ module gm_btb_train (
         end
       end
 
-      if (gm_btb_merge && gm_btb_m_write) begin
+      if (gm_btb_merge) begin
         gm_btb_w_vld_t_q <= 1'b1;
-      end else if (gm_btb_wr_go) begin
+      end else if (gm_btb_wr_go || !gm_btb_w_changed) begin
         gm_btb_w_vld_t_q <= 1'b0;
       end
 
@@ -539,9 +602,14 @@ module gm_btb_train (
       end
 
       if (gm_btb_accept) begin
+        gm_btb_pst_match_t_q <= gm_btb_in_match;
+        gm_btb_s0_direct_t_q <= gm_btb_in_s0_direct;
+        gm_btb_s1_direct_t_q <= gm_btb_in_s1_direct;
+        gm_btb_need_entry_t_q <= gm_btb_in_need;
+        gm_btb_do_a_t_q <= gm_btb_in_do_a;
         gm_btb_rec_vld_t_q <= 1'b1;
-        gm_btb_phase_t_q   <= 1'b0;
-        gm_btb_a_done_t_q  <= 1'b0;
+        gm_btb_phase_t_q <= 1'b0;
+        gm_btb_a_done_t_q <= 1'b0;
       end else if (gm_btb_done) begin
         gm_btb_rec_vld_t_q <= 1'b0;
         gm_btb_phase_t_q   <= 1'b0;
@@ -556,25 +624,21 @@ module gm_btb_train (
       gm_btb_rec_t_q <= gm_ghm_trn_btb_rec;
     end
 
-    if (gm_btb_fwd[0] && (gm_btb_issued_t_q[0] || gm_btb_have_t_q[0])) begin
-      gm_btb_buf0_t_q  <= gm_btb_w_data_t_q;
-      gm_btb_rv_t_q[0] <= 1'b1;
-    end else if (gm_btb_issued_t_q[0]) begin
+    if (gm_btb_issued_t_q[0]) begin
       gm_btb_buf0_t_q  <= gm_btb_op_row0[0] ? gm_btb_rdata[RB+:RB] : gm_btb_rdata[0+:RB];
       gm_btb_rv_t_q[0] <= gm_btb_rowv0[gm_btb_op_row0];
     end
-    if (gm_btb_fwd[1] && (gm_btb_issued_t_q[1] || gm_btb_have_t_q[1])) begin
-      gm_btb_buf1_t_q  <= gm_btb_w_data_t_q;
-      gm_btb_rv_t_q[1] <= 1'b1;
-    end else if (gm_btb_issued_t_q[1]) begin
+    if (gm_btb_issued_t_q[1]) begin
       gm_btb_buf1_t_q  <= gm_btb_op_row1[0] ? gm_btb_rdata[3*RB+:RB] : gm_btb_rdata[2*RB+:RB];
       gm_btb_rv_t_q[1] <= gm_btb_rowv1[gm_btb_op_row1];
     end
 
-    if (gm_btb_merge && gm_btb_m_write) begin
+    if (gm_btb_merge) begin
       gm_btb_w_way_t_q  <= gm_btb_m_way;
       gm_btb_w_row_t_q  <= gm_btb_m_way ? gm_btb_op_row1 : gm_btb_op_row0;
       gm_btb_w_data_t_q <= gm_btb_m_row;
+      gm_btb_w_old_t_q  <= gm_btb_m_old;
+      gm_btb_w_col_t_q  <= gm_btb_m_col;
     end
 
     if (gm_btb_merge && !gm_btb_in_b) begin

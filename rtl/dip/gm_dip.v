@@ -59,7 +59,6 @@ module gm_dip (
   input gm_ghm_trn_urgent;
   output gm_dip_trn_ready;
 
-
   localparam integer IW = GM_DIP_TWO_IDX_W;
   localparam integer TW = GM_DIP_TWO_TAG_W;
   localparam integer T_W = GM_DIP_T_W;
@@ -71,7 +70,6 @@ module gm_dip (
   localparam [1:0] PEND_MERGE = 2'd2;
   localparam [1:0] PEND_WRITE = 2'd3;
 
-
   // control
   wire gm_dip_en;
   wire gm_dip_flush;
@@ -82,7 +80,9 @@ module gm_dip (
 
   assign gm_dip_en = gm_cfg_enable[GM_EN_DIP];
   assign gm_dip_flush = gm_cfg_flush[GM_FL_DIP];
-  assign gm_dip_cold = gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind != GM_RDR_REFETCH);
+  // a flush also empties the stages, whose entries passed the row-valid check before it
+  assign gm_dip_cold = (gm_iag_rdr_valid && gm_iag_rdr_cold && (gm_iag_rdr_kind != GM_RDR_REFETCH)) ||
+      gm_dip_flush;
   assign gm_dip_adv = gm_iag_adv_p0 && gm_iag_valid_p0;
 
   // a restore right after a cold restart would bring back state read under the old mode
@@ -134,7 +134,7 @@ module gm_dip (
   wire gm_dip_hit_p1;
   wire [GM_DINFO_W-1:0] gm_dip_dinfo_p1;
 
-  assign gm_dip_e_p1 = gm_dip_rdata[gm_iag_pc_p0[GM_DIP_FLIGHT_BIT]*T_W+:T_W];
+  assign gm_dip_e_p1 = gm_iag_pc_p0[GM_DIP_FLIGHT_BIT] ? gm_dip_rdata[T_W+:T_W] : gm_dip_rdata[0+:T_W];
   assign gm_dip_e_hit_p1 = gm_dip_e_p1[GM_DIP_T_VALID_BIT] && gm_dip_rowv_q[gm_dip_rd_idx_p1_q] &&
       (gm_dip_e_p1[GM_DIP_T_TAG_LSB+:TW] == gm_dip_tag_p1) &&
       (!gm_cfg_part_en || (gm_dip_e_p1[GM_DIP_T_OWNER_LSB+:GM_OWNER_W] == gm_cfg_owner));
@@ -154,7 +154,6 @@ module gm_dip (
   reg gm_dip_pend_col_t_q;
   reg [T_W-1:0] gm_dip_pend_e_t_q;
   reg [GM_DIP_TWO_BITS-1:0] gm_dip_pend_row_t_q;
-
 
   assign gm_dip_next_vld = gm_dip_en && !gm_dip_cold &&
       (gm_dip_restore ? gm_dip_snap_rd_vld : (gm_dip_adv || gm_dip_rd_vld_p1_q));
@@ -299,7 +298,11 @@ module gm_dip (
 
   always @* begin
     gm_dip_merged = gm_dip_rowm;
-    gm_dip_merged[gm_dip_pend_col_t_q*T_W+:T_W] = gm_dip_pend_e_t_q;
+    if (gm_dip_pend_col_t_q) begin
+      gm_dip_merged[T_W+:T_W] = gm_dip_pend_e_t_q;
+    end else begin
+      gm_dip_merged[0+:T_W] = gm_dip_pend_e_t_q;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
