@@ -37,6 +37,9 @@ module gm_icache_sva #(
     input logic [IC_WAYS-1:0] gm_icache_way_hit_f1,
     input logic [7:0] gm_icache_set_f1,
     input logic gm_icache_alloc,
+    input logic gm_icache_tag_wr_q,
+    input logic [7:0] gm_icache_tag_wr_set_q,
+    input logic [WAY_W-1:0] gm_icache_tag_wr_way_q,
     input logic gm_icache_alloc_pf,
     input logic gm_icache_free_two,
     input logic gm_icache_free_any
@@ -85,10 +88,14 @@ module gm_icache_sva #(
   for (genvar i = 0; i < MSHRS; i++) begin : g_mshr
     a_no_hit_in_flight : assert property (disable iff (!rst_n)
         gm_icache_lookup_f1 && gm_icache_mshr_valid[i] && gm_icache_mshr_install[i] &&
-        !gm_icache_mshr_done[i] && gm_icache_mshr_set[i*8+:8] == gm_icache_set_f1 |->
+        !gm_icache_mshr_done[i] && gm_icache_mshr_set[i*8+:8] == gm_icache_set_f1 &&
+        !(gm_icache_tag_wr_q && gm_icache_tag_wr_set_q == gm_icache_mshr_set[i*8+:8] &&
+          gm_icache_tag_wr_way_q == gm_icache_mshr_way[i*WAY_W+:WAY_W]) |->
         !gm_icache_way_hit_f1[gm_icache_mshr_way[i*WAY_W+:WAY_W]]);
     a_victim_invalid : assert property (disable iff (!rst_n)
-        gm_icache_mshr_valid[i] && gm_icache_mshr_install[i] && !gm_icache_mshr_done[i] |->
+        gm_icache_mshr_valid[i] && gm_icache_mshr_install[i] && !gm_icache_mshr_done[i] &&
+        !(gm_icache_tag_wr_q && gm_icache_tag_wr_set_q == gm_icache_mshr_set[i*8+:8] &&
+          gm_icache_tag_wr_way_q == gm_icache_mshr_way[i*WAY_W+:WAY_W]) |->
         !gm_icache_line_valid_q[gm_icache_mshr_way[i*WAY_W+:WAY_W]*256 +
                                 gm_icache_mshr_set[i*8+:8]]);
     for (genvar j = i + 1; j < MSHRS; j++) begin : g_pair
@@ -145,6 +152,9 @@ bind gm_icache gm_icache_sva #(
     .gm_icache_way_hit_f1(gm_icache_way_hit_f1),
     .gm_icache_set_f1(gm_icache_set_f1),
     .gm_icache_alloc(gm_icache_alloc),
+    .gm_icache_tag_wr_q(gm_icache_tag_wr_q),
+    .gm_icache_tag_wr_set_q(gm_icache_tag_wr_set_q),
+    .gm_icache_tag_wr_way_q(gm_icache_tag_wr_way_q),
     .gm_icache_alloc_pf(gm_icache_alloc_pf),
     .gm_icache_free_two(gm_icache_free_two),
     .gm_icache_free_any(gm_icache_free_any)

@@ -54,7 +54,7 @@ module gm_icache (
     gm_ifu_r_last
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer FTQ_ENTRIES = 32;
   parameter integer FTQ_IDX_W = 5;
@@ -143,11 +143,13 @@ module gm_icache (
   wire gm_icache_alive;
 
   // the reset is released synchronously, so it can gate the handshakes directly
-  assign gm_icache_alive = rst_n;
+  assign gm_icache_alive   = rst_n;
   assign gm_icache_enabled = gm_cfg_enable[GM_EN_IC];
 
   // miss status registers and read master
   wire gm_icache_alloc;
+  wire gm_icache_alloc_load;
+  wire gm_icache_cand_f1;
   reg [PLINE_W-1:0] gm_icache_alloc_pline;
   reg gm_icache_alloc_crit;
   reg [7:0] gm_icache_alloc_set;
@@ -177,7 +179,7 @@ module gm_icache (
   wire [2:0] gm_icache_alloc_prot;
   wire [3:0] gm_icache_alloc_cache;
 
-  assign gm_icache_alloc_prot = {1'b1, 1'b0, gm_cfg_priv != GM_PRIV_U};
+  assign gm_icache_alloc_prot  = {1'b1, 1'b0, gm_cfg_priv != GM_PRIV_U};
   assign gm_icache_alloc_cache = gm_icache_alloc_install ? CACHE_FILL : CACHE_BYPASS;
 
   gm_icache_mshr #(
@@ -187,6 +189,7 @@ module gm_icache (
       .clk(clk),
       .rst_n(rst_n),
       .gm_icache_alloc(gm_icache_alloc),
+      .gm_icache_alloc_load(gm_icache_alloc_load),
       .gm_icache_alloc_pline(gm_icache_alloc_pline),
       .gm_icache_alloc_crit(gm_icache_alloc_crit),
       .gm_icache_alloc_set(gm_icache_alloc_set),
@@ -266,6 +269,7 @@ module gm_icache (
 
   // valid and not-recently-used bits per way and set
   reg [IC_WAYS*SETS-1:0] gm_icache_line_valid_q;
+  reg [IC_WAYS-1:0] gm_icache_valid_row_f1_q;
   reg [IC_WAYS*SETS-1:0] gm_icache_nru_q;
 
   // f0 request
@@ -274,6 +278,7 @@ module gm_icache (
   wire gm_icache_need_hi_f0;
   wire gm_icache_ram_ok_f0;
   wire gm_icache_leave_f1;
+  wire gm_icache_free_f1;
   wire gm_icache_ready_f0;
   wire gm_icache_fire_f0;
   wire gm_icache_read_f0;
@@ -288,19 +293,23 @@ module gm_icache (
   assign gm_icache_need_hi_f0 = gm_ftq_fetch_pc_f0[5] || (gm_ftq_fetch_pc_f0[4:1] != 4'd0);
 
   // a fill write or tag write takes the bank first
-  assign gm_icache_ram_ok_f0 = (gm_icache_exc_f0 != GM_EXC_NONE) ||
-      (!gm_icache_tag_wr_q &&
-       !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b0) && gm_icache_need_lo_f0) &&
-       !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b1) && gm_icache_need_hi_f0));
+  wire gm_icache_banks_f0;
 
-  assign gm_icache_ready_f0 = gm_icache_alive && !gm_iag_rdr_valid &&
-                              (!gm_icache_valid_f1_q || gm_icache_leave_f1) &&
+  assign gm_icache_banks_f0 = !gm_icache_tag_wr_q &&
+      !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b0) && gm_icache_need_lo_f0) &&
+      !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b1) && gm_icache_need_hi_f0);
+  assign gm_icache_ram_ok_f0 = (gm_icache_exc_f0 != GM_EXC_NONE) || gm_icache_banks_f0;
+
+  assign gm_icache_ready_f0 = gm_icache_alive && !gm_iag_rdr_valid && gm_icache_free_f1 &&
                               (gm_ftq_fetch_fault_f0 || !gm_itlb_miss_f0) &&
                               (gm_ftq_fetch_fault_f0 || gm_itlb_hit_f0 ||
                                (gm_itlb_exc_f0 != GM_EXC_NONE)) &&
                               gm_icache_ram_ok_f0;
   assign gm_icache_fire_f0 = gm_ftq_fetch_valid_f0 && gm_icache_ready_f0;
-  assign gm_icache_read_f0 = gm_icache_fire_f0 && (gm_icache_exc_f0 == GM_EXC_NONE);
+  // the rams are read before the translation is known; a read for a block that does not enter
+  // f1 is dropped there
+  assign gm_icache_read_f0 = gm_ftq_fetch_valid_f0 && gm_icache_alive && !gm_iag_rdr_valid &&
+                             gm_icache_free_f1 && gm_icache_banks_f0;
 
   assign gm_icache_fetch_ready_f0 = gm_icache_ready_f0;
   assign gm_icache_fetch_fire_f0 = gm_icache_fire_f0;
@@ -325,8 +334,14 @@ module gm_icache (
   wire gm_icache_pf_fire;
   wire gm_icache_pf_probe;
 
+  // a stage stuck on a miss keeps fetch from the rams without looking at any tag
+  wire gm_icache_stuck_f1;
+
+  assign gm_icache_stuck_f1 = gm_icache_valid_f1_q &&
+      (((gm_icache_state_f1_q == ST_WAIT) && !gm_icache_mshr_done[gm_icache_mshr_f1_q]) ||
+       (gm_icache_state_f1_q == ST_POISON));
   assign gm_icache_pf_idle = gm_icache_alive && !gm_iag_rdr_valid && !gm_icache_tag_wr_q &&
-                             !gm_icache_read_f0 && !gm_icache_reread_f1;
+                             !gm_icache_reread_f1 && (!gm_ftq_fetch_valid_f0 || gm_icache_stuck_f1);
   assign gm_icache_pf_ready = gm_icache_pf_idle;
   assign gm_icache_pf_fire = gm_ftq_pf_valid && gm_icache_pf_idle;
   assign gm_icache_pf_probe = gm_icache_pf_fire && gm_itlb_pf_hit && gm_icache_enabled &&
@@ -412,7 +427,7 @@ module gm_icache (
   always @(*) begin
     gm_icache_hit_line_f1 = {LINE_W{1'b0}};
     for (w = 0; w < IC_WAYS; w = w + 1) begin
-      gm_icache_valid_row_f1[w] = gm_icache_line_valid_q[w*SETS+{24'd0, gm_icache_set_f1}];
+      gm_icache_valid_row_f1[w] = gm_icache_valid_row_f1_q[w];
       gm_icache_nru_row_f1[w] = gm_icache_nru_q[w*SETS+{24'd0, gm_icache_set_f1}];
       gm_icache_way_hit_f1[w] = gm_icache_valid_row_f1[w] &&
           (gm_icache_tag_q[w*64+:TAG_W] == gm_icache_pline_f1_q[PLINE_W-1:6]);
@@ -497,6 +512,7 @@ module gm_icache (
 
   // f1 decisions
   wire gm_icache_out_free;
+  wire gm_icache_ok_f1;
   wire gm_icache_live_f1;
   wire gm_icache_lookup_f1;
   wire gm_icache_hit_f1;
@@ -509,24 +525,26 @@ module gm_icache (
   wire gm_icache_wait_done;
 
   assign gm_icache_out_free = !gm_icache_out_valid_q || gm_align_ready_f1;
-  assign gm_icache_live_f1 = gm_icache_valid_f1_q && !gm_iag_rdr_valid &&
-                             (gm_icache_epoch_f1_q == gm_iag_epoch);
-  assign gm_icache_lookup_f1 = gm_icache_live_f1 && (gm_icache_state_f1_q == ST_LOOKUP);
+  // a stale block is dropped on entry and the epoch moves only with a redirect, which clears the
+  // stage, so the redirect is kept off the allocation and data enables
+  assign gm_icache_ok_f1 = gm_icache_valid_f1_q;
+  assign gm_icache_live_f1 = gm_icache_ok_f1 && !gm_iag_rdr_valid;
+  assign gm_icache_lookup_f1 = gm_icache_ok_f1 && (gm_icache_state_f1_q == ST_LOOKUP);
   assign gm_icache_hit_f1 = gm_icache_enabled && (|gm_icache_way_hit_f1);
   assign gm_icache_wait_done = gm_icache_mshr_done[gm_icache_mshr_f1_q] &&
                                !gm_icache_mshr_poison[gm_icache_mshr_f1_q];
 
   assign gm_icache_deliver_hit = gm_icache_lookup_f1 && gm_icache_hit_f1 && gm_icache_out_free;
-  assign gm_icache_deliver_fill = gm_icache_live_f1 && (gm_icache_state_f1_q == ST_WAIT) &&
+  assign gm_icache_deliver_fill = gm_icache_ok_f1 && (gm_icache_state_f1_q == ST_WAIT) &&
                                   gm_icache_wait_done && gm_icache_out_free;
-  assign gm_icache_deliver_fault = gm_icache_live_f1 && (gm_icache_state_f1_q == ST_FAULT) &&
+  assign gm_icache_deliver_fault = gm_icache_ok_f1 && (gm_icache_state_f1_q == ST_FAULT) &&
                                    gm_icache_out_free;
   assign gm_icache_deliver = gm_icache_deliver_hit || gm_icache_deliver_fill ||
                              gm_icache_deliver_fault;
 
   assign gm_icache_alloc_f1 = gm_icache_lookup_f1 && !gm_icache_hit_f1 && gm_icache_free_any &&
       (!gm_icache_enabled || (!gm_icache_join_f1 && gm_icache_victim_ok_f1));
-  assign gm_icache_alloc_pf = gm_icache_pf_valid_q && !gm_iag_rdr_valid && gm_icache_enabled &&
+  assign gm_icache_alloc_pf = gm_icache_pf_valid_q && gm_icache_enabled &&
                               !gm_icache_alloc_f1 && !(|gm_icache_pf_way_hit) &&
                               !gm_icache_pf_inflight && gm_icache_free_two &&
                               gm_icache_victim_ok_pf;
@@ -534,8 +552,12 @@ module gm_icache (
 
   assign gm_icache_leave_f1 = gm_icache_deliver || !gm_icache_live_f1;
 
+  // the candidate is chosen from registered state, so only the flags wait for the decision
+  assign gm_icache_cand_f1 = gm_icache_valid_f1_q && (gm_icache_state_f1_q == ST_LOOKUP);
+  assign gm_icache_alloc_load = gm_icache_cand_f1 || gm_icache_pf_valid_q;
+
   always @(*) begin
-    if (gm_icache_alloc_f1) begin
+    if (gm_icache_cand_f1) begin
       gm_icache_alloc_pline = gm_icache_pline_f1_q;
       gm_icache_alloc_crit = gm_icache_pc_f1_q[5];
       gm_icache_alloc_set = gm_icache_set_f1;
@@ -560,7 +582,9 @@ module gm_icache (
     end
   endgenerate
 
-  // f1 state
+  // f1 state; the stage loads whenever it is free, so the request inputs only reach the valid bit
+  assign gm_icache_free_f1 = !gm_icache_valid_f1_q || gm_icache_leave_f1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_valid_f1_q <= 1'b0;
@@ -572,8 +596,8 @@ module gm_icache (
       gm_icache_exc_f1_q <= GM_EXC_NONE;
       gm_icache_pline_f1_q <= {PLINE_W{1'b0}};
       gm_icache_mshr_f1_q <= {GM_AXI_ID_W{1'b0}};
-    end else if (gm_icache_fire_f0) begin
-      gm_icache_valid_f1_q <= (gm_ftq_fetch_epoch_f0 == gm_iag_epoch);
+    end else if (gm_icache_free_f1) begin
+      gm_icache_valid_f1_q <= gm_icache_fire_f0 && (gm_ftq_fetch_epoch_f0 == gm_iag_epoch);
       gm_icache_state_f1_q <= (gm_icache_exc_f0 != GM_EXC_NONE) ? ST_FAULT : ST_LOOKUP;
       gm_icache_pc_f1_q <= gm_ftq_fetch_pc_f0;
       gm_icache_idx_f1_q <= gm_ftq_fetch_idx_f0;
@@ -581,14 +605,12 @@ module gm_icache (
       gm_icache_epoch_f1_q <= gm_ftq_fetch_epoch_f0;
       gm_icache_exc_f1_q <= gm_icache_exc_f0;
       gm_icache_pline_f1_q <= {gm_itlb_ppn_f0, gm_ftq_fetch_pc_f0[11:6]};
-    end else if (gm_icache_leave_f1) begin
-      gm_icache_valid_f1_q <= 1'b0;
     end else begin
       case (gm_icache_state_f1_q)
         ST_LOOKUP: begin
           if (gm_icache_alloc_f1) begin
             gm_icache_state_f1_q <= ST_WAIT;
-            gm_icache_mshr_f1_q <= gm_icache_free_idx;
+            gm_icache_mshr_f1_q  <= gm_icache_free_idx;
           end else if (!gm_icache_hit_f1 && gm_icache_enabled && gm_icache_join_f1) begin
             gm_icache_state_f1_q <= gm_icache_mshr_poison[gm_icache_join_idx_f1] ?
                                     ST_POISON : ST_WAIT;
@@ -686,17 +708,18 @@ module gm_icache (
     if (!rst_n) begin
       gm_icache_pf_valid_q <= 1'b0;
       gm_icache_pf_pline_q <= {PLINE_W{1'b0}};
-      gm_icache_pf_crit_q <= 1'b0;
+      gm_icache_pf_crit_q  <= 1'b0;
     end else begin
       gm_icache_pf_valid_q <= gm_icache_pf_probe;
       if (gm_icache_pf_probe) begin
         gm_icache_pf_pline_q <= {gm_itlb_pf_ppn, gm_ftq_pf_pc[11:6]};
-        gm_icache_pf_crit_q <= gm_ftq_pf_pc[5];
+        gm_icache_pf_crit_q  <= gm_ftq_pf_pc[5];
       end
     end
   end
 
-  // tag write
+  // tag write and victim clear one cycle after allocation. A hit on the victim in that cycle
+  // still reads the old line, because no fill data can arrive before the clear.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_tag_wr_q <= 1'b0;
@@ -705,47 +728,101 @@ module gm_icache (
       gm_icache_tag_wr_tag_q <= {TAG_W{1'b0}};
     end else begin
       gm_icache_tag_wr_q <= gm_icache_alloc && gm_icache_alloc_install;
-      if (gm_icache_alloc) begin
-        gm_icache_tag_wr_set_q <= gm_icache_alloc_set;
-        gm_icache_tag_wr_way_q <= gm_icache_alloc_way;
-        gm_icache_tag_wr_tag_q <= gm_icache_alloc_pline[PLINE_W-1:6];
-      end
+      gm_icache_tag_wr_set_q <= gm_icache_alloc_set;
+      gm_icache_tag_wr_way_q <= gm_icache_alloc_way;
+      gm_icache_tag_wr_tag_q <= gm_icache_alloc_pline[PLINE_W-1:6];
     end
   end
 
-  // valid bits: fence.i clears all, allocation clears the victim, a clean fill sets it
+  // valid bits: fence.i clears all, a new miss clears its victim, a clean fill sets it
+  reg [IC_WAYS*SETS-1:0] gm_icache_line_valid_d;
+
+  always @(*) begin
+    gm_icache_line_valid_d = gm_icache_line_valid_q;
+    if (gm_icache_tag_wr_q) begin
+      gm_icache_line_valid_d[gm_icache_tag_wr_way_q*SETS+{24'd0, gm_icache_tag_wr_set_q}] = 1'b0;
+    end
+    if (gm_icache_fill_install) begin
+      gm_icache_line_valid_d[gm_icache_fill_install_way*SETS+{24'd0, gm_icache_fill_install_set}] = 1'b1;
+    end
+    if (gm_cfg_fencei) begin
+      gm_icache_line_valid_d = {(IC_WAYS * SETS) {1'b0}};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_line_valid_q <= {(IC_WAYS * SETS) {1'b0}};
-    end else if (gm_cfg_fencei) begin
-      gm_icache_line_valid_q <= {(IC_WAYS * SETS) {1'b0}};
     end else begin
-      if (gm_icache_alloc && gm_icache_alloc_install) begin
-        gm_icache_line_valid_q[gm_icache_alloc_way*SETS+{24'd0, gm_icache_alloc_set}] <= 1'b0;
-      end
-      if (gm_icache_fill_install) begin
-        gm_icache_line_valid_q[gm_icache_fill_install_way*SETS+{24'd0, gm_icache_fill_install_set}] <= 1'b1;
-      end
+      gm_icache_line_valid_q <= gm_icache_line_valid_d;
     end
   end
 
-  // not-recently-used bits, touched by demand hits and demand allocations
-  wire gm_icache_nru_touch;
-  wire [IC_WAYS-1:0] gm_icache_nru_way;
+  // the valid row of the set held in f1 is kept in its own register to shorten the hit path
+  reg [IC_WAYS-1:0] gm_icache_valid_row_f0;
+  reg [IC_WAYS-1:0] gm_icache_valid_row_hold;
+
+  always @(*) begin
+    for (w = 0; w < IC_WAYS; w = w + 1) begin
+      gm_icache_valid_row_f0[w] = !gm_cfg_fencei &&
+          ((gm_icache_line_valid_q[w*SETS+{24'd0, gm_ftq_fetch_pc_f0[13:6]}] &&
+            !(gm_icache_tag_wr_q && (gm_icache_tag_wr_way_q == w[WAY_W-1:0]) &&
+              (gm_icache_tag_wr_set_q == gm_ftq_fetch_pc_f0[13:6]))) ||
+           (gm_icache_fill_install && (gm_icache_fill_install_way == w[WAY_W-1:0]) &&
+            (gm_icache_fill_install_set == gm_ftq_fetch_pc_f0[13:6])));
+      gm_icache_valid_row_hold[w] = !gm_cfg_fencei &&
+          ((gm_icache_valid_row_f1_q[w] &&
+            !(gm_icache_tag_wr_q && (gm_icache_tag_wr_way_q == w[WAY_W-1:0]) &&
+              (gm_icache_tag_wr_set_q == gm_icache_set_f1))) ||
+           (gm_icache_fill_install && (gm_icache_fill_install_way == w[WAY_W-1:0]) &&
+            (gm_icache_fill_install_set == gm_icache_set_f1)));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_icache_valid_row_f1_q <= {IC_WAYS{1'b0}};
+    end else begin
+      gm_icache_valid_row_f1_q <= gm_icache_free_f1 ? gm_icache_valid_row_f0 :
+                                                      gm_icache_valid_row_hold;
+    end
+  end
+
+  // not-recently-used bits, updated a cycle after a demand hit or demand allocation
+  reg gm_icache_nru_upd_q;
+  reg [7:0] gm_icache_nru_set_q;
+  reg [IC_WAYS-1:0] gm_icache_nru_way_q;
+  reg [IC_WAYS-1:0] gm_icache_nru_row;
   wire [IC_WAYS-1:0] gm_icache_nru_next;
 
-  assign gm_icache_nru_touch = gm_icache_deliver_hit || (gm_icache_alloc_f1 && gm_icache_enabled);
-  assign gm_icache_nru_way = gm_icache_deliver_hit ? gm_icache_way_hit_f1 :
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_icache_nru_upd_q <= 1'b0;
+      gm_icache_nru_set_q <= 8'd0;
+      gm_icache_nru_way_q <= {IC_WAYS{1'b0}};
+    end else begin
+      gm_icache_nru_upd_q <= gm_icache_deliver_hit || (gm_icache_alloc_f1 && gm_icache_enabled);
+      gm_icache_nru_set_q <= gm_icache_set_f1;
+      gm_icache_nru_way_q <= gm_icache_hit_f1 ? gm_icache_way_hit_f1 :
                              ({{(IC_WAYS - 1) {1'b0}}, 1'b1} << gm_icache_victim_f1);
-  assign gm_icache_nru_next = (&(gm_icache_nru_row_f1 | gm_icache_nru_way)) ?
-                              gm_icache_nru_way : (gm_icache_nru_row_f1 | gm_icache_nru_way);
+    end
+  end
+
+  always @(*) begin
+    for (w = 0; w < IC_WAYS; w = w + 1) begin
+      gm_icache_nru_row[w] = gm_icache_nru_q[w*SETS+{24'd0, gm_icache_nru_set_q}];
+    end
+  end
+
+  assign gm_icache_nru_next = (&(gm_icache_nru_row | gm_icache_nru_way_q)) ? gm_icache_nru_way_q :
+                              (gm_icache_nru_row | gm_icache_nru_way_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_nru_q <= {(IC_WAYS * SETS) {1'b0}};
-    end else if (gm_icache_nru_touch) begin
+    end else if (gm_icache_nru_upd_q) begin
       for (w = 0; w < IC_WAYS; w = w + 1) begin
-        gm_icache_nru_q[w*SETS+{24'd0, gm_icache_set_f1}] <= gm_icache_nru_next[w];
+        gm_icache_nru_q[w*SETS+{24'd0, gm_icache_nru_set_q}] <= gm_icache_nru_next[w];
       end
     end
   end

@@ -2,6 +2,7 @@ module gm_icache_mshr (
     clk,
     rst_n,
     gm_icache_alloc,
+    gm_icache_alloc_load,
     gm_icache_alloc_pline,
     gm_icache_alloc_crit,
     gm_icache_alloc_set,
@@ -48,7 +49,7 @@ module gm_icache_mshr (
     gm_ifu_r_last
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer WAY_W = 2;
   parameter integer MSHRS = 4;
@@ -59,6 +60,7 @@ module gm_icache_mshr (
   input clk;
   input rst_n;
   input gm_icache_alloc;
+  input gm_icache_alloc_load;
   input [PLINE_W-1:0] gm_icache_alloc_pline;
   input gm_icache_alloc_crit;
   input [7:0] gm_icache_alloc_set;
@@ -126,11 +128,11 @@ module gm_icache_mshr (
   integer i;
 
   always @(*) begin
-    gm_icache_free_idx = {GM_AXI_ID_W{1'b0}};
+    gm_icache_free_idx   = {GM_AXI_ID_W{1'b0}};
     gm_icache_free_count = 3'd0;
     for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       if (!gm_icache_mshr_valid_q[i]) begin
-        gm_icache_free_idx = i[GM_AXI_ID_W-1:0];
+        gm_icache_free_idx   = i[GM_AXI_ID_W-1:0];
         gm_icache_free_count = gm_icache_free_count + 3'd1;
       end
     end
@@ -204,11 +206,11 @@ module gm_icache_mshr (
 
   always @(*) begin
     gm_icache_ar_next = {GM_AXI_ID_W{1'b0}};
-    gm_icache_ar_any = 1'b0;
+    gm_icache_ar_any  = 1'b0;
     for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       if (gm_icache_mshr_pending_q[i]) begin
         gm_icache_ar_next = i[GM_AXI_ID_W-1:0];
-        gm_icache_ar_any = 1'b1;
+        gm_icache_ar_any  = 1'b1;
       end
     end
   end
@@ -246,18 +248,37 @@ module gm_icache_mshr (
   assign gm_ifu_ar_prot = gm_icache_ar_prot_q;
   assign gm_ifu_ar_cache = gm_icache_ar_cache_q;
 
-  // state per register
+  // request fields of a free register are loaded with every candidate
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gm_icache_mshr_valid_q <= {MSHRS{1'b0}};
       gm_icache_mshr_pline_q <= {(MSHRS * PLINE_W) {1'b0}};
       gm_icache_mshr_crit_q <= {MSHRS{1'b0}};
       gm_icache_mshr_set_q <= {(MSHRS * 8) {1'b0}};
       gm_icache_mshr_way_q <= {(MSHRS * WAY_W) {1'b0}};
       gm_icache_mshr_install_q <= {MSHRS{1'b0}};
-      gm_icache_mshr_poison_q <= {MSHRS{1'b0}};
       gm_icache_mshr_prot_q <= {(MSHRS * 3) {1'b0}};
       gm_icache_mshr_cache_q <= {(MSHRS * 4) {1'b0}};
+    end else begin
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        if (gm_icache_alloc_load && !gm_icache_mshr_valid_q[i] &&
+            (gm_icache_free_idx == i[GM_AXI_ID_W-1:0])) begin
+          gm_icache_mshr_pline_q[i*PLINE_W+:PLINE_W] <= gm_icache_alloc_pline;
+          gm_icache_mshr_crit_q[i] <= gm_icache_alloc_crit;
+          gm_icache_mshr_set_q[i*8+:8] <= gm_icache_alloc_set;
+          gm_icache_mshr_way_q[i*WAY_W+:WAY_W] <= gm_icache_alloc_way;
+          gm_icache_mshr_install_q[i] <= gm_icache_alloc_install;
+          gm_icache_mshr_prot_q[i*3+:3] <= gm_icache_alloc_prot;
+          gm_icache_mshr_cache_q[i*4+:4] <= gm_icache_alloc_cache;
+        end
+      end
+    end
+  end
+
+  // state flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_icache_mshr_valid_q <= {MSHRS{1'b0}};
+      gm_icache_mshr_poison_q <= {MSHRS{1'b0}};
       gm_icache_mshr_pending_q <= {MSHRS{1'b0}};
       gm_icache_mshr_beat_q <= {MSHRS{1'b0}};
       gm_icache_mshr_done_q <= {MSHRS{1'b0}};
@@ -266,14 +287,7 @@ module gm_icache_mshr (
       for (i = 0; i < MSHRS; i = i + 1) begin
         if (gm_icache_alloc && (gm_icache_free_idx == i[GM_AXI_ID_W-1:0])) begin
           gm_icache_mshr_valid_q[i] <= 1'b1;
-          gm_icache_mshr_pline_q[i*PLINE_W+:PLINE_W] <= gm_icache_alloc_pline;
-          gm_icache_mshr_crit_q[i] <= gm_icache_alloc_crit;
-          gm_icache_mshr_set_q[i*8+:8] <= gm_icache_alloc_set;
-          gm_icache_mshr_way_q[i*WAY_W+:WAY_W] <= gm_icache_alloc_way;
-          gm_icache_mshr_install_q[i] <= gm_icache_alloc_install;
           gm_icache_mshr_poison_q[i] <= gm_icache_fencei;
-          gm_icache_mshr_prot_q[i*3+:3] <= gm_icache_alloc_prot;
-          gm_icache_mshr_cache_q[i*4+:4] <= gm_icache_alloc_cache;
           gm_icache_mshr_pending_q[i] <= 1'b1;
           gm_icache_mshr_beat_q[i] <= 1'b0;
           gm_icache_mshr_done_q[i] <= 1'b0;
@@ -288,7 +302,7 @@ module gm_icache_mshr (
           if (gm_icache_beat && (gm_icache_r_id_q == i[GM_AXI_ID_W-1:0])) begin
             gm_icache_mshr_beat_q[i] <= 1'b1;
             gm_icache_mshr_done_q[i] <= gm_icache_beat_last;
-            gm_icache_mshr_err_q[i] <= gm_icache_mshr_err_q[i] | gm_icache_r_err_q;
+            gm_icache_mshr_err_q[i]  <= gm_icache_mshr_err_q[i] | gm_icache_r_err_q;
           end
           if (gm_icache_mshr_done_q[i] && !gm_icache_waiter[i]) begin
             gm_icache_mshr_valid_q[i] <= 1'b0;

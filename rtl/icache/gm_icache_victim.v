@@ -23,14 +23,14 @@ module gm_icache_victim (
   reg [WAY_W-1:0] gm_icache_first_free;
   integer w;
 
-  assign gm_icache_free = ~held;
+  assign gm_icache_free  = ~held;
   assign gm_icache_empty = gm_icache_free & ~valid_row;
-  assign gm_icache_old = gm_icache_free & ~nru_row;
+  assign gm_icache_old   = gm_icache_free & ~nru_row;
 
   always @(*) begin
     gm_icache_first_empty = {WAY_W{1'b0}};
-    gm_icache_first_old = {WAY_W{1'b0}};
-    gm_icache_first_free = {WAY_W{1'b0}};
+    gm_icache_first_old   = {WAY_W{1'b0}};
+    gm_icache_first_free  = {WAY_W{1'b0}};
     for (w = IC_WAYS - 1; w >= 0; w = w - 1) begin
       if (gm_icache_empty[w]) begin
         gm_icache_first_empty = w[WAY_W-1:0];

@@ -35,7 +35,7 @@ module gm_itlb (
     gm_ifu_ptw_resp_access_fault
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer FTQ_ENTRIES = 32;
   parameter integer FTQ_IDX_W = 5;
@@ -221,17 +221,17 @@ module gm_itlb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_itlb_walk_busy_q <= 1'b0;
-      gm_itlb_walk_req_q <= 1'b0;
+      gm_itlb_walk_req_q  <= 1'b0;
       gm_itlb_walk_drop_q <= 1'b0;
-      gm_itlb_walk_vpn_q <= {GM_VPN_W{1'b0}};
+      gm_itlb_walk_vpn_q  <= {GM_VPN_W{1'b0}};
       gm_itlb_walk_asid_q <= {GM_ASID_W{1'b0}};
       gm_itlb_walk_mode_q <= GM_MODE_BARE;
     end else begin
       if (gm_itlb_walk_start) begin
         gm_itlb_walk_busy_q <= 1'b1;
-        gm_itlb_walk_req_q <= 1'b1;
+        gm_itlb_walk_req_q  <= 1'b1;
         gm_itlb_walk_drop_q <= 1'b0;
-        gm_itlb_walk_vpn_q <= gm_icache_tlb_va_f0[47:12];
+        gm_itlb_walk_vpn_q  <= gm_icache_tlb_va_f0[47:12];
         gm_itlb_walk_asid_q <= gm_cfg_asid;
         gm_itlb_walk_mode_q <= gm_cfg_mode;
       end else begin
@@ -251,17 +251,17 @@ module gm_itlb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_itlb_fault_valid_q <= 1'b0;
-      gm_itlb_fault_vpn_q <= {GM_VPN_W{1'b0}};
-      gm_itlb_fault_asid_q <= {GM_ASID_W{1'b0}};
-      gm_itlb_fault_mode_q <= GM_MODE_BARE;
-      gm_itlb_fault_exc_q <= GM_EXC_NONE;
+      gm_itlb_fault_vpn_q   <= {GM_VPN_W{1'b0}};
+      gm_itlb_fault_asid_q  <= {GM_ASID_W{1'b0}};
+      gm_itlb_fault_mode_q  <= GM_MODE_BARE;
+      gm_itlb_fault_exc_q   <= GM_EXC_NONE;
     end else begin
       if (gm_itlb_resp_use && gm_itlb_resp_fault) begin
         gm_itlb_fault_valid_q <= 1'b1;
-        gm_itlb_fault_vpn_q <= gm_itlb_walk_vpn_q;
-        gm_itlb_fault_asid_q <= gm_itlb_walk_asid_q;
-        gm_itlb_fault_mode_q <= gm_itlb_walk_mode_q;
-        gm_itlb_fault_exc_q <= gm_ifu_ptw_resp_access_fault ? GM_EXC_ACCESS : GM_EXC_PAGE;
+        gm_itlb_fault_vpn_q   <= gm_itlb_walk_vpn_q;
+        gm_itlb_fault_asid_q  <= gm_itlb_walk_asid_q;
+        gm_itlb_fault_mode_q  <= gm_itlb_walk_mode_q;
+        gm_itlb_fault_exc_q   <= gm_ifu_ptw_resp_access_fault ? GM_EXC_ACCESS : GM_EXC_PAGE;
       end else if (gm_iag_rdr_valid || gm_cfg_sfence || gm_itlb_flush_all ||
                    gm_itlb_walk_start || (gm_cfg_mode != gm_itlb_fault_mode_q) ||
                    (gm_cfg_asid != gm_itlb_fault_asid_q)) begin
@@ -318,7 +318,7 @@ module gm_itlb (
   reg gm_itlb_fence_asid;
 
   always @(*) begin
-    gm_itlb_fence_hit = {ENTRIES{1'b0}};
+    gm_itlb_fence_hit  = {ENTRIES{1'b0}};
     gm_itlb_fence_addr = 1'b0;
     gm_itlb_fence_asid = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin

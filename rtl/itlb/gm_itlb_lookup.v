@@ -20,7 +20,7 @@ module gm_itlb_lookup (
     match
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer ENTRIES = 48;
 

@@ -184,7 +184,7 @@ class Bench {
   int epoch_ = 0;
   int mode_ = kModeSv39;
   int priv_ = kPrivS;
-  int prev_priv_ = kPrivS;
+  std::deque<std::pair<uint64_t, int>> priv_history_;
   bool enabled_ = true;
   bool in_reset_ = false;
   int reset_left_ = 0;
@@ -459,9 +459,12 @@ void Bench::check_and_update() {
     if (d->gm_ifu_ar_len != 1 || d->gm_ifu_ar_size != 5 || d->gm_ifu_ar_burst != 2) fail("AR burst shape");
     if (d->gm_ifu_ar_addr & 31) fail("AR address not 32-byte aligned");
     int prot = d->gm_ifu_ar_prot;
-    bool p0_now = priv_ != kPrivU;
-    bool p0_prev = prev_priv_ != kPrivU;
-    if ((prot & 6) != 4 || ((prot & 1) != p0_now && (prot & 1) != p0_prev)) fail("AR prot");
+    // the privilege of the fetch that missed, which may be a few redirects old
+    bool priv_seen = false;
+    for (const auto& pc : priv_history_) {
+      if (int(pc.second != kPrivU) == (prot & 1)) priv_seen = true;
+    }
+    if ((prot & 6) != 4 || !priv_seen) fail("AR prot");
     if (d->gm_ifu_ar_cache != 0xf && d->gm_ifu_ar_cache != 0x3) fail("AR cache attribute");
     if (ar_ready_) {
       int id = d->gm_ifu_ar_id;
@@ -531,7 +534,6 @@ void Bench::check_and_update() {
     fetch_valid_ = false;
     cur_pc_ = k_.warm_loop ? loop_[loop_pos_] : random_pc();
     cur_fault_ = uni() < k_.p_fault_block;
-    prev_priv_ = priv_;
     if (fence_) {
       fences_++;
       fence_gen_++;
@@ -545,6 +547,8 @@ void Bench::check_and_update() {
       mode_ = std::vector<int>{kModeBare, kModeSv39, kModeSv48}[irange(0, 2)];
       priv_ = std::vector<int>{kPrivU, kPrivS, kPrivM}[irange(0, 2)];
     }
+    priv_history_.push_back({cycle_, priv_});
+    while (priv_history_.size() > 1 && cycle_ - priv_history_[1].first > 400) priv_history_.pop_front();
   }
 }
 
@@ -571,6 +575,7 @@ bool Bench::run() {
     for (int l = 0; l < 64; l++) version_[(uint64_t(p) << 6) | l] = 0;
   }
 
+  priv_history_.push_back({0, priv_});
   d->clk = 0;
   d->rst_n = 0;
   in_reset_ = true;
