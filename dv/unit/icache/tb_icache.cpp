@@ -699,6 +699,16 @@ std::vector<Knobs> all_tests() {
   wide.p_prefetch = 0.8;
   t.push_back(wide);
 
+  Knobs idle = base;
+  idle.name = "prefetch_in_fetch_gaps";
+  idle.pages = 12;
+  idle.p_fetch_gap = 0.4;
+  idle.p_align_stall = 0.6;
+  idle.p_prefetch = 0.9;
+  idle.lat_min = 2;
+  idle.lat_max = 30;
+  t.push_back(idle);
+
   Knobs all = base;
   all.name = "everything";
   all.cycles = 40000;

@@ -2,7 +2,7 @@ VERILATE ?= verilator
 
 UNIT_ICACHE_DIR := $(BUILD)/unit-icache
 UNIT_ICACHE_WAYS := 2 4 8
-UNIT_ICACHE_SEED ?= 1
+UNIT_ICACHE_SEEDS ?= 1 2 3
 UNIT_ICACHE_SRC := \
 	+incdir+$(GM_ROOT)/rtl/include \
 	$(GM_ROOT)/rtl/common/gm_ram_sp.v \
@@ -41,14 +41,17 @@ UNIT_ICACHE_RUNS := $(foreach w,$(UNIT_ICACHE_WAYS),ways$(w)/Vgm_icache) itlb/Vg
 unit-icache: $(addprefix $(UNIT_ICACHE_DIR)/,$(UNIT_ICACHE_RUNS))
 	@passed=0; failed=0; \
 	for run in $(UNIT_ICACHE_RUNS); do \
-	  dir=$(UNIT_ICACHE_DIR)/$$(dirname $$run); \
-	  echo "$$(dirname $$run)"; \
-	  $(UNIT_ICACHE_DIR)/$$run +seed=$(UNIT_ICACHE_SEED) >$$dir/run.log 2>&1; \
-	  grep -v '^unit-i[a-z]*:' $$dir/run.log; \
-	  p=$$(grep -c '^PASS' $$dir/run.log); \
-	  f=$$(grep -c '^FAIL' $$dir/run.log); \
-	  grep -q '^unit-i[a-z]*:' $$dir/run.log || f=$$((f + 1)); \
-	  passed=$$((passed + p)); failed=$$((failed + f)); \
+	  for seed in $(UNIT_ICACHE_SEEDS); do \
+	    dir=$(UNIT_ICACHE_DIR)/$$(dirname $$run); \
+	    log=$$dir/run-$$seed.log; \
+	    echo "$$(dirname $$run) seed $$seed"; \
+	    $(UNIT_ICACHE_DIR)/$$run +seed=$$seed >$$log 2>&1; \
+	    grep -v '^unit-i[a-z]*:' $$log; \
+	    p=$$(grep -c '^PASS' $$log); \
+	    f=$$(grep -c '^FAIL' $$log); \
+	    grep -q '^unit-i[a-z]*:' $$log || f=$$((f + 1)); \
+	    passed=$$((passed + p)); failed=$$((failed + f)); \
+	  done; \
 	done; \
 	echo "unit-icache: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
