@@ -492,22 +492,22 @@ module gm_icache (
       .IC_WAYS(IC_WAYS),
       .WAY_W  (WAY_W)
   ) u_victim_f1 (
-      .valid_row(gm_icache_valid_row_f1),
-      .nru_row(gm_icache_nru_row_f1),
-      .held(gm_icache_held_f1),
-      .victim(gm_icache_victim_f1),
-      .victim_ok(gm_icache_victim_ok_f1)
+      .gm_icache_vc_valid_row(gm_icache_valid_row_f1),
+      .gm_icache_vc_nru_row(gm_icache_nru_row_f1),
+      .gm_icache_vc_held(gm_icache_held_f1),
+      .gm_icache_vc_victim(gm_icache_victim_f1),
+      .gm_icache_vc_victim_ok(gm_icache_victim_ok_f1)
   );
 
   gm_icache_victim #(
       .IC_WAYS(IC_WAYS),
       .WAY_W  (WAY_W)
   ) u_victim_pf (
-      .valid_row(gm_icache_valid_row_pf),
-      .nru_row(gm_icache_nru_row_pf),
-      .held(gm_icache_held_pf),
-      .victim(gm_icache_victim_pf),
-      .victim_ok(gm_icache_victim_ok_pf)
+      .gm_icache_vc_valid_row(gm_icache_valid_row_pf),
+      .gm_icache_vc_nru_row(gm_icache_nru_row_pf),
+      .gm_icache_vc_held(gm_icache_held_pf),
+      .gm_icache_vc_victim(gm_icache_victim_pf),
+      .gm_icache_vc_victim_ok(gm_icache_victim_ok_pf)
   );
 
   // f1 decisions

@@ -1,19 +1,19 @@
 module gm_icache_victim (
-    valid_row,
-    nru_row,
-    held,
-    victim,
-    victim_ok
+    gm_icache_vc_valid_row,
+    gm_icache_vc_nru_row,
+    gm_icache_vc_held,
+    gm_icache_vc_victim,
+    gm_icache_vc_victim_ok
 );
 
   parameter integer IC_WAYS = 4;
   parameter integer WAY_W = 2;
 
-  input [IC_WAYS-1:0] valid_row;
-  input [IC_WAYS-1:0] nru_row;
-  input [IC_WAYS-1:0] held;
-  output [WAY_W-1:0] victim;
-  output victim_ok;
+  input [IC_WAYS-1:0] gm_icache_vc_valid_row;
+  input [IC_WAYS-1:0] gm_icache_vc_nru_row;
+  input [IC_WAYS-1:0] gm_icache_vc_held;
+  output [WAY_W-1:0] gm_icache_vc_victim;
+  output gm_icache_vc_victim_ok;
 
   wire [IC_WAYS-1:0] gm_icache_free;
   wire [IC_WAYS-1:0] gm_icache_empty;
@@ -23,9 +23,9 @@ module gm_icache_victim (
   reg [WAY_W-1:0] gm_icache_first_free;
   integer w;
 
-  assign gm_icache_free  = ~held;
-  assign gm_icache_empty = gm_icache_free & ~valid_row;
-  assign gm_icache_old   = gm_icache_free & ~nru_row;
+  assign gm_icache_free  = ~gm_icache_vc_held;
+  assign gm_icache_empty = gm_icache_free & ~gm_icache_vc_valid_row;
+  assign gm_icache_old   = gm_icache_free & ~gm_icache_vc_nru_row;
 
   always @(*) begin
     gm_icache_first_empty = {WAY_W{1'b0}};
@@ -44,8 +44,8 @@ module gm_icache_victim (
     end
   end
 
-  assign victim = (|gm_icache_empty) ? gm_icache_first_empty :
+  assign gm_icache_vc_victim = (|gm_icache_empty) ? gm_icache_first_empty :
                   (|gm_icache_old) ? gm_icache_first_old : gm_icache_first_free;
-  assign victim_ok = |gm_icache_free;
+  assign gm_icache_vc_victim_ok = |gm_icache_free;
 
 endmodule

@@ -130,50 +130,50 @@ module gm_itlb (
   gm_itlb_lookup #(
       .ENTRIES(ENTRIES)
   ) u_lookup_f0 (
-      .va(gm_icache_tlb_va_f0[GM_VA_W-1:12]),
-      .translate(gm_itlb_translate),
-      .mode(gm_cfg_mode),
-      .priv(gm_cfg_priv),
-      .asid(gm_cfg_asid),
-      .entry_valid(gm_itlb_valid_q),
-      .entry_vpn(gm_itlb_vpn_q),
-      .entry_size(gm_itlb_size_q),
-      .entry_asid(gm_itlb_asid_q),
-      .entry_g(gm_itlb_g_q),
-      .entry_u(gm_itlb_u_q),
-      .entry_x(gm_itlb_x_q),
-      .entry_a(gm_itlb_a_q),
-      .entry_ppn(gm_itlb_ppn_q),
-      .hit(gm_itlb_hit_lk),
-      .miss(gm_itlb_miss_lk),
-      .ppn(gm_itlb_ppn_lk),
-      .exc(gm_itlb_exc_lk),
-      .match(gm_itlb_match_lk)
+      .gm_itlb_lk_va(gm_icache_tlb_va_f0[GM_VA_W-1:12]),
+      .gm_itlb_lk_translate(gm_itlb_translate),
+      .gm_itlb_lk_mode(gm_cfg_mode),
+      .gm_itlb_lk_priv(gm_cfg_priv),
+      .gm_itlb_lk_asid(gm_cfg_asid),
+      .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
+      .gm_itlb_lk_entry_vpn(gm_itlb_vpn_q),
+      .gm_itlb_lk_entry_size(gm_itlb_size_q),
+      .gm_itlb_lk_entry_asid(gm_itlb_asid_q),
+      .gm_itlb_lk_entry_g(gm_itlb_g_q),
+      .gm_itlb_lk_entry_u(gm_itlb_u_q),
+      .gm_itlb_lk_entry_x(gm_itlb_x_q),
+      .gm_itlb_lk_entry_a(gm_itlb_a_q),
+      .gm_itlb_lk_entry_ppn(gm_itlb_ppn_q),
+      .gm_itlb_lk_hit(gm_itlb_hit_lk),
+      .gm_itlb_lk_miss(gm_itlb_miss_lk),
+      .gm_itlb_lk_ppn(gm_itlb_ppn_lk),
+      .gm_itlb_lk_exc(gm_itlb_exc_lk),
+      .gm_itlb_lk_match(gm_itlb_match_lk)
   );
 
   // prefetch port
   gm_itlb_lookup #(
       .ENTRIES(ENTRIES)
   ) u_lookup_pf (
-      .va(gm_icache_pf_tlb_va[GM_VA_W-1:12]),
-      .translate(gm_itlb_translate),
-      .mode(gm_cfg_mode),
-      .priv(gm_cfg_priv),
-      .asid(gm_cfg_asid),
-      .entry_valid(gm_itlb_valid_q),
-      .entry_vpn(gm_itlb_vpn_q),
-      .entry_size(gm_itlb_size_q),
-      .entry_asid(gm_itlb_asid_q),
-      .entry_g(gm_itlb_g_q),
-      .entry_u(gm_itlb_u_q),
-      .entry_x(gm_itlb_x_q),
-      .entry_a(gm_itlb_a_q),
-      .entry_ppn(gm_itlb_ppn_q),
-      .hit(gm_itlb_pf_hit_lk),
-      .miss(gm_itlb_pf_miss_lk),
-      .ppn(gm_itlb_pf_ppn_lk),
-      .exc(gm_itlb_pf_exc_lk),
-      .match(gm_itlb_pf_match_lk)
+      .gm_itlb_lk_va(gm_icache_pf_tlb_va[GM_VA_W-1:12]),
+      .gm_itlb_lk_translate(gm_itlb_translate),
+      .gm_itlb_lk_mode(gm_cfg_mode),
+      .gm_itlb_lk_priv(gm_cfg_priv),
+      .gm_itlb_lk_asid(gm_cfg_asid),
+      .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
+      .gm_itlb_lk_entry_vpn(gm_itlb_vpn_q),
+      .gm_itlb_lk_entry_size(gm_itlb_size_q),
+      .gm_itlb_lk_entry_asid(gm_itlb_asid_q),
+      .gm_itlb_lk_entry_g(gm_itlb_g_q),
+      .gm_itlb_lk_entry_u(gm_itlb_u_q),
+      .gm_itlb_lk_entry_x(gm_itlb_x_q),
+      .gm_itlb_lk_entry_a(gm_itlb_a_q),
+      .gm_itlb_lk_entry_ppn(gm_itlb_ppn_q),
+      .gm_itlb_lk_hit(gm_itlb_pf_hit_lk),
+      .gm_itlb_lk_miss(gm_itlb_pf_miss_lk),
+      .gm_itlb_lk_ppn(gm_itlb_pf_ppn_lk),
+      .gm_itlb_lk_exc(gm_itlb_pf_exc_lk),
+      .gm_itlb_lk_match(gm_itlb_pf_match_lk)
   );
 
   // held walk fault
