@@ -306,8 +306,8 @@ module gm_icache (
                                (gm_itlb_exc_f0 != GM_EXC_NONE)) &&
                               gm_icache_ram_ok_f0;
   assign gm_icache_fire_f0 = gm_ftq_fetch_valid_f0 && gm_icache_ready_f0;
-  // the rams are read before the translation is known; a read for a block that does not enter
-  // f1 is dropped there
+  // the rams are read before the translation is known, and a read for a block that does not
+  // enter f1 is simply dropped
   assign gm_icache_read_f0 = gm_ftq_fetch_valid_f0 && gm_icache_alive && !gm_iag_rdr_valid &&
                              gm_icache_free_f1 && gm_icache_banks_f0;
 
@@ -582,7 +582,8 @@ module gm_icache (
     end
   endgenerate
 
-  // f1 state; the stage loads whenever it is free, so the request inputs only reach the valid bit
+  // f1 state
+  // the stage loads whenever it is free, which keeps the request inputs off the payload enables
   assign gm_icache_free_f1 = !gm_icache_valid_f1_q || gm_icache_leave_f1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -718,8 +719,9 @@ module gm_icache (
     end
   end
 
-  // tag write and victim clear one cycle after allocation. A hit on the victim in that cycle
-  // still reads the old line, because no fill data can arrive before the clear.
+  // tag write and victim clear one cycle after allocation
+  // a hit on the victim in that cycle still reads the old line, because no fill data can arrive
+  // before the clear
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_tag_wr_q <= 1'b0;

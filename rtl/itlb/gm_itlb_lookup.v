@@ -62,7 +62,7 @@ module gm_itlb_lookup (
 
   assign gm_itlb_va_vpn = gm_itlb_lk_va[47:12];
 
-  // canonical form per gm_itlb_lk_mode
+  // canonical form per mode
   assign gm_itlb_canonical = (gm_itlb_lk_mode == GM_MODE_SV48) ? (&gm_itlb_lk_va[55:47] || ~|gm_itlb_lk_va[55:47]) :
                                                       (&gm_itlb_lk_va[55:38] || ~|gm_itlb_lk_va[55:38]);
 
