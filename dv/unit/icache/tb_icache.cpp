@@ -11,6 +11,9 @@
 
 #include "Vgm_icache.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -50,6 +53,7 @@ struct Knobs {
   bool tlb_misses = true;
   bool warm_loop = false;
   double min_rate = 0.0;     // blocks per cycle required in the second half
+  int min_fence_on_miss = 0; // fence.i events that must meet a fill of the line being fetched
 };
 
 uint8_t mem_byte(uint64_t line, uint32_t version, int byte) {
@@ -68,6 +72,7 @@ struct Expected {
   int exc;
   uint64_t pline;  // physical line number (PA >> 6)
   bool enabled;
+  uint64_t accepted;
 };
 
 struct Burst {
@@ -212,7 +217,6 @@ class Bench {
 
   std::map<uint64_t, uint64_t> tlb_ready_;
   std::deque<Expected> expect_;
-  uint64_t last_delivery_ = 0;
 
   // memory and the L2 model
   std::map<uint64_t, uint32_t> version_;
@@ -239,6 +243,7 @@ class Bench {
   uint64_t fault_packets_ = 0;
   uint64_t redirects_ = 0;
   uint64_t fences_ = 0;
+  int fence_on_miss_ = 0;
 };
 
 void Bench::do_reset_inputs() {
@@ -368,6 +373,7 @@ void Bench::check_and_update() {
     e.off = cur_off_;
     e.epoch = epoch_;
     e.enabled = enabled_;
+    e.accepted = cycle_;
     TlbAnswer a = tlb(cur_pc_, false);
     if (cur_fault_) {
       e.exc = translate() ? kExcPage : kExcAccess;
@@ -389,7 +395,6 @@ void Bench::check_and_update() {
   // packet to alignment
   if (d->gm_icache_valid_f1 && align_ready_) {
     deliveries_++;
-    last_delivery_ = cycle_;
     if (expect_.empty()) {
       fail("packet with nothing outstanding");
     } else {
@@ -443,9 +448,9 @@ void Bench::check_and_update() {
       }
     }
   }
-  if (!expect_.empty() && cycle_ - last_delivery_ > 3000 && cycle_ > last_delivery_) {
-    fail("no delivery for 3000 cycles");
-    last_delivery_ = cycle_;
+  if (!expect_.empty() && cycle_ - expect_.front().accepted > 3000) {
+    fail("fetch not delivered within 3000 cycles");
+    expect_.front().accepted = cycle_;
   }
 
   // prefetch handshake
@@ -528,7 +533,6 @@ void Bench::check_and_update() {
   // redirect effects at the edge
   if (rdr_) {
     redirects_++;
-    expect_.clear();
     epoch_ = (epoch_ + 1) & 15;
     stopped_ = false;
     fetch_valid_ = false;
@@ -536,12 +540,19 @@ void Bench::check_and_update() {
     cur_fault_ = uni() < k_.p_fault_block;
     if (fence_) {
       fences_++;
+      for (const Burst& b : bursts_) {
+        if (b.fill && !expect_.empty() && b.pline == expect_.front().pline) {
+          fence_on_miss_++;
+          break;
+        }
+      }
       fence_gen_++;
       for (auto& kv : version_) {
         if (uni() < 0.5) kv.second++;
       }
       bypass_fills_.clear();
     }
+    expect_.clear();
     if (uni() < k_.p_toggle) enabled_ = !enabled_;
     if (uni() < k_.p_mode) {
       mode_ = std::vector<int>{kModeBare, kModeSv39, kModeSv48}[irange(0, 2)];
@@ -596,25 +607,29 @@ bool Bench::run() {
       d->rst_n = 1;
       d->eval();
       do_reset_inputs();
-      last_delivery_ = cycle_;
       fetch_valid_ = true;
     }
   }
 
   double rate = double(fires_late_) / double(k_.cycles - k_.cycles / 2);
   std::printf("  [%s] %llu fetches, %llu packets (%llu fault, %llu bus error), %llu bursts, "
-              "%llu redirects, %llu fence.i, late rate %.3f blocks/cycle\n",
+              "%llu redirects, %llu fence.i (%d on a pending fill), late rate %.3f blocks/cycle\n",
               k_.name.c_str(), (unsigned long long)fires_, (unsigned long long)deliveries_,
               (unsigned long long)fault_packets_, (unsigned long long)err_packets_,
               (unsigned long long)ar_count_, (unsigned long long)redirects_,
-              (unsigned long long)fences_, rate);
+              (unsigned long long)fences_, fence_on_miss_, rate);
   if (k_.min_rate > 0.0 && rate < k_.min_rate) {
     char m[64];
     std::snprintf(m, sizeof m, "%.3f < %.3f", rate, k_.min_rate);
     fail("fetch rate below target", m);
   }
   if (deliveries_ == 0) fail("no packet delivered");
+  if (fence_on_miss_ < k_.min_fence_on_miss) fail("fence.i never met a fill of the fetched line");
   d->final();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write(("coverage_" + k_.name + ".dat").c_str());
+  Verilated::threadContextp()->coveragep()->clear();
+#endif
   return errors_ == 0;
 }
 
@@ -664,6 +679,18 @@ std::vector<Knobs> all_tests() {
   fence.lat_min = 20;
   fence.lat_max = 120;
   t.push_back(fence);
+
+  Knobs same_line = base;
+  same_line.name = "fencei_same_line_pending";
+  same_line.pages = 1;
+  same_line.p_taken = 1.0;
+  same_line.p_redirect = 0.02;
+  same_line.p_fence = 1.0;
+  same_line.lat_min = 60;
+  same_line.lat_max = 200;
+  same_line.p_prefetch = 0.5;
+  same_line.min_fence_on_miss = 20;
+  t.push_back(same_line);
 
   Knobs err = base;
   err.name = "bus_errors";

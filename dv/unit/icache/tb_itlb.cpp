@@ -9,6 +9,9 @@
 
 #include "Vgm_itlb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -54,6 +57,7 @@ struct Knobs {
   double p_walk_ready = 0.7;
   int walk_lat_max = 30;
   bool big_pages_only = false;
+  int extra_pages = 0;
 };
 
 class Bench {
@@ -145,6 +149,7 @@ void Bench::build_tables() {
     add(0x200000ull * 5, 1, 1, 0x2000, ok);          // 2 MB
     add(0x200000ull * 6, 1, -1, 0x2200, ok | kPermG);
   }
+  for (int i = 0; i < k_.extra_pages; i++) add(0x100000ull + uint64_t(i) * 0x1000, 0, 1, 0x800 + i, ok);
   add(0x40000000ull * 3, 2, 1, 0x40000, ok);         // 1 GB
   add(0x8000000000ull, 3, 1, 0x8000000, ok);         // 512 GB, Sv48 only
 
@@ -387,6 +392,10 @@ bool Bench::run() {
               (unsigned long long)faults_, (unsigned long long)fences_);
   if (hits_ == 0 || walks_ == 0) fail("no traffic");
   d->final();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write(("coverage_" + k_.name + ".dat").c_str());
+  Verilated::threadContextp()->coveragep()->clear();
+#endif
   return errors_ == 0;
 }
 
@@ -416,6 +425,14 @@ int main(int argc, char** argv) {
   big.p_mode = 0.0;
   big.p_sfence = 0.8;
   tests.push_back(big);
+  Knobs full = base;
+  full.name = "itlb_replacement";
+  full.extra_pages = 96;
+  full.p_redirect = 0.005;
+  full.p_sfence = 0.5;
+  full.p_flush = 0.0;
+  full.p_mode = 0.0;
+  tests.push_back(full);
   Knobs slow = base;
   slow.name = "itlb_walk_drops";
   slow.walk_lat_max = 120;
