@@ -587,7 +587,10 @@ bool Bench::run() {
   }
 
   priv_history_.push_back({0, priv_});
+  // start from random state and assert the reset with an edge
   d->clk = 0;
+  d->rst_n = 1;
+  d->eval();
   d->rst_n = 0;
   in_reset_ = true;
   reset_left_ = 3;
@@ -755,10 +758,12 @@ std::vector<Knobs> all_tests() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::fatalOnError(false);
+  Verilated::randReset(2);
   uint32_t seed = 1;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = uint32_t(std::strtoul(argv[i] + 6, nullptr, 0));
   }
+  Verilated::threadContextp()->randSeed(int(seed));
   int passed = 0;
   int failed = 0;
   for (const Knobs& k : all_tests()) {

@@ -55,6 +55,7 @@ struct Knobs {
   double p_mode = 0.1;       // of redirects
   double p_remap = 0.5;      // page table change before an sfence
   double p_walk_ready = 0.7;
+  double p_reset = 0.0;
   int walk_lat_max = 30;
   bool big_pages_only = false;
   int extra_pages = 0;
@@ -221,6 +222,8 @@ bool Bench::run() {
   Vgm_itlb* d = dut_.get();
   build_tables();
   d->clk = 0;
+  d->rst_n = 1;
+  d->eval();
   d->rst_n = 0;
   d->eval();
   d->clk = 1;
@@ -231,6 +234,34 @@ bool Bench::run() {
   va_ = pick_va();
 
   while (cycle_ < k_.cycles) {
+    // reset in traffic: the page table changes under it, so a surviving entry would show
+    if (uni() < k_.p_reset) {
+      Leaf& l = leaves_[irange(0, int(leaves_.size()) - 1)];
+      Version v = l.versions.back();
+      v.ppn += 0x10000000ull;
+      l.versions.push_back(v);
+      for (Leaf& x : leaves_) {
+        for (size_t i = 0; i + 1 < x.versions.size(); i++) x.versions[i].alive = false;
+      }
+      d->rst_n = 0;
+      d->gm_ifu_ptw_resp_valid = 0;
+      d->eval();
+      if (d->gm_ifu_ptw_req_valid) fail("walk request in reset");
+      d->clk = 1;
+      d->eval();
+      d->clk = 0;
+      d->eval();
+      if (d->gm_ifu_ptw_req_valid) fail("walk request in reset");
+      d->rst_n = 1;
+      d->eval();
+      cycle_++;
+      walk_out_ = false;
+      walk_doomed_ = false;
+      pend_doomed_ = false;
+      fault_for_va_ = false;
+      miss_run_ = 0;
+    }
+
     // serializing events, always with a redirect
     bool rdr = uni() < k_.p_redirect;
     bool sf = false;
@@ -404,10 +435,12 @@ bool Bench::run() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::fatalOnError(false);
+  Verilated::randReset(2);
   uint32_t seed = 1;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = uint32_t(std::strtoul(argv[i] + 6, nullptr, 0));
   }
+  Verilated::threadContextp()->randSeed(int(seed));
   std::vector<Knobs> tests;
   Knobs base;
   base.name = "itlb_random";
@@ -433,6 +466,10 @@ int main(int argc, char** argv) {
   full.p_flush = 0.0;
   full.p_mode = 0.0;
   tests.push_back(full);
+  Knobs resets = base;
+  resets.name = "itlb_reset_in_traffic";
+  resets.p_reset = 0.003;
+  tests.push_back(resets);
   Knobs slow = base;
   slow.name = "itlb_walk_drops";
   slow.walk_lat_max = 120;

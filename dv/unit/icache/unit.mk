@@ -24,14 +24,14 @@ UNIT_ITLB_DEPS := $(wildcard $(GM_ROOT)/rtl/itlb/*.v) $(GM_ROOT)/dv/unit/icache/
 
 $(UNIT_ICACHE_DIR)/ways%/Vgm_icache: $(UNIT_ICACHE_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATE) --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATE) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module gm_icache -GIC_WAYS=$* -Mdir $(@D) -o Vgm_icache \
 	  -CFLAGS -O1 $(UNIT_ICACHE_SRC) $(GM_ROOT)/dv/unit/icache/tb_icache.cpp >$(@D)/build.log 2>&1 \
 	  || { tail -20 $(@D)/build.log; exit 1; }
 
 $(UNIT_ICACHE_DIR)/itlb/Vgm_itlb: $(UNIT_ITLB_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATE) --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATE) --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module gm_itlb -Mdir $(@D) -o Vgm_itlb \
 	  -CFLAGS -O1 $(UNIT_ITLB_SRC) $(GM_ROOT)/dv/unit/icache/tb_itlb.cpp >$(@D)/build.log 2>&1 \
 	  || { tail -20 $(@D)/build.log; exit 1; }
