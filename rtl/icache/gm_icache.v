@@ -114,7 +114,6 @@ module gm_icache (
   input [1:0] gm_ifu_r_resp;
   input gm_ifu_r_last;
 
-
   localparam integer SETS = 256;
   localparam integer MSHRS = 4;
   localparam integer WAY_W = (IC_WAYS > 4) ? 3 : (IC_WAYS > 2) ? 2 : 1;

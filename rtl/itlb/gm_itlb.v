@@ -75,7 +75,6 @@ module gm_itlb (
   input gm_ifu_ptw_resp_page_fault;
   input gm_ifu_ptw_resp_access_fault;
 
-
   localparam integer ENTRIES = 48;
   localparam integer FTQ_unused = FTQ_ENTRIES + FTQ_IDX_W;
   localparam integer LFSR_W = 6;
