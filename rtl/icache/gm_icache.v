@@ -343,8 +343,8 @@ module gm_icache (
                              !gm_icache_reread_f1 && (!gm_ftq_fetch_valid_f0 || gm_icache_stuck_f1);
   assign gm_icache_pf_ready = gm_icache_pf_idle;
   assign gm_icache_pf_fire = gm_ftq_pf_valid && gm_icache_pf_idle;
-  assign gm_icache_pf_probe = gm_icache_pf_fire && gm_itlb_pf_hit && gm_icache_enabled &&
-                              !gm_cfg_fencei;
+  // the tags are read before the translation is known, to keep the lookup off the ram enables
+  assign gm_icache_pf_probe = gm_icache_pf_fire && gm_icache_enabled && !gm_cfg_fencei;
   assign gm_icache_pf_tlb_req = gm_ftq_pf_valid;
   assign gm_icache_pf_tlb_va = gm_ftq_pf_pc;
 
@@ -710,7 +710,7 @@ module gm_icache (
       gm_icache_pf_pline_q <= {PLINE_W{1'b0}};
       gm_icache_pf_crit_q  <= 1'b0;
     end else begin
-      gm_icache_pf_valid_q <= gm_icache_pf_probe;
+      gm_icache_pf_valid_q <= gm_icache_pf_probe && gm_itlb_pf_hit;
       if (gm_icache_pf_probe) begin
         gm_icache_pf_pline_q <= {gm_itlb_pf_ppn, gm_ftq_pf_pc[11:6]};
         gm_icache_pf_crit_q  <= gm_ftq_pf_pc[5];
