@@ -352,7 +352,7 @@ module gm_itlb (
 
   // payload is qualified by the valid flops
   always @(posedge clk) begin
-    if (gm_itlb_install && !gm_itlb_flush_all && !gm_cfg_sfence) begin
+    if (gm_itlb_install) begin
       gm_itlb_vpn_q[gm_itlb_victim*GM_VPN_W+:GM_VPN_W] <= gm_itlb_walk_vpn_q;
       gm_itlb_size_q[gm_itlb_victim*2+:2] <= gm_itlb_new_size;
       gm_itlb_big_q[gm_itlb_victim] <= gm_itlb_new_big;
