@@ -194,6 +194,7 @@ module gm_icache (
       .gm_icache_alloc_set(gm_icache_alloc_set),
       .gm_icache_alloc_way(gm_icache_alloc_way),
       .gm_icache_alloc_install(gm_icache_alloc_install),
+      .gm_icache_alloc_demand(gm_icache_cand_f1),
       .gm_icache_alloc_prot(gm_icache_alloc_prot),
       .gm_icache_alloc_cache(gm_icache_alloc_cache),
       .gm_icache_fencei(gm_cfg_fencei),

@@ -8,6 +8,7 @@ module gm_icache_mshr (
     gm_icache_alloc_set,
     gm_icache_alloc_way,
     gm_icache_alloc_install,
+    gm_icache_alloc_demand,
     gm_icache_alloc_prot,
     gm_icache_alloc_cache,
     gm_icache_fencei,
@@ -66,6 +67,7 @@ module gm_icache_mshr (
   input [7:0] gm_icache_alloc_set;
   input [WAY_W-1:0] gm_icache_alloc_way;
   input gm_icache_alloc_install;
+  input gm_icache_alloc_demand;
   input [2:0] gm_icache_alloc_prot;
   input [3:0] gm_icache_alloc_cache;
   input gm_icache_fencei;
@@ -113,6 +115,7 @@ module gm_icache_mshr (
   reg [MSHRS*8-1:0] gm_icache_mshr_set_q;
   reg [MSHRS*WAY_W-1:0] gm_icache_mshr_way_q;
   reg [MSHRS-1:0] gm_icache_mshr_install_q;
+  reg [MSHRS-1:0] gm_icache_mshr_demand_q;
   reg [MSHRS-1:0] gm_icache_mshr_poison_q;
   reg [MSHRS*3-1:0] gm_icache_mshr_prot_q;
   reg [MSHRS*4-1:0] gm_icache_mshr_cache_q;
@@ -204,15 +207,30 @@ module gm_icache_mshr (
   reg gm_icache_ar_any;
   wire gm_icache_ar_load;
 
+  // demand misses go out ahead of prefetches
+  wire [MSHRS-1:0] gm_icache_ar_demand;
+  reg [GM_AXI_ID_W-1:0] gm_icache_ar_first;
+  reg [GM_AXI_ID_W-1:0] gm_icache_ar_first_demand;
+  reg gm_icache_ar_any_demand;
+
+  assign gm_icache_ar_demand = gm_icache_mshr_pending_q & gm_icache_mshr_demand_q;
+
   always @(*) begin
-    gm_icache_ar_next = {GM_AXI_ID_W{1'b0}};
-    gm_icache_ar_any  = 1'b0;
+    gm_icache_ar_first = {GM_AXI_ID_W{1'b0}};
+    gm_icache_ar_first_demand = {GM_AXI_ID_W{1'b0}};
+    gm_icache_ar_any = 1'b0;
+    gm_icache_ar_any_demand = 1'b0;
     for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       if (gm_icache_mshr_pending_q[i]) begin
-        gm_icache_ar_next = i[GM_AXI_ID_W-1:0];
-        gm_icache_ar_any  = 1'b1;
+        gm_icache_ar_first = i[GM_AXI_ID_W-1:0];
+        gm_icache_ar_any   = 1'b1;
+      end
+      if (gm_icache_ar_demand[i]) begin
+        gm_icache_ar_first_demand = i[GM_AXI_ID_W-1:0];
+        gm_icache_ar_any_demand   = 1'b1;
       end
     end
+    gm_icache_ar_next = gm_icache_ar_any_demand ? gm_icache_ar_first_demand : gm_icache_ar_first;
   end
 
   assign gm_icache_ar_load = gm_icache_ar_any && (!gm_icache_ar_valid_q || gm_ifu_ar_ready);
@@ -256,6 +274,7 @@ module gm_icache_mshr (
       gm_icache_mshr_set_q <= {(MSHRS * 8) {1'b0}};
       gm_icache_mshr_way_q <= {(MSHRS * WAY_W) {1'b0}};
       gm_icache_mshr_install_q <= {MSHRS{1'b0}};
+      gm_icache_mshr_demand_q <= {MSHRS{1'b0}};
       gm_icache_mshr_prot_q <= {(MSHRS * 3) {1'b0}};
       gm_icache_mshr_cache_q <= {(MSHRS * 4) {1'b0}};
     end else begin
@@ -267,6 +286,7 @@ module gm_icache_mshr (
           gm_icache_mshr_set_q[i*8+:8] <= gm_icache_alloc_set;
           gm_icache_mshr_way_q[i*WAY_W+:WAY_W] <= gm_icache_alloc_way;
           gm_icache_mshr_install_q[i] <= gm_icache_alloc_install;
+          gm_icache_mshr_demand_q[i] <= gm_icache_alloc_demand;
           gm_icache_mshr_prot_q[i*3+:3] <= gm_icache_alloc_prot;
           gm_icache_mshr_cache_q[i*4+:4] <= gm_icache_alloc_cache;
         end
