@@ -147,7 +147,7 @@ bind gm_icache gm_icache_sva #(
     .gm_icache_mshr_set(gm_icache_mshr_set),
     .gm_icache_mshr_way(gm_icache_mshr_way),
     .gm_icache_mshr_pline(gm_icache_mshr_pline),
-    .gm_icache_line_valid_q(gm_icache_line_valid_q),
+    .gm_icache_line_valid_q(u_lines.gm_icache_line_valid_q),
     .gm_icache_lookup_f1(gm_icache_lookup_f1),
     .gm_icache_way_hit_f1(gm_icache_way_hit_f1),
     .gm_icache_set_f1(gm_icache_set_f1),

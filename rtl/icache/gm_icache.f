@@ -1,3 +1,4 @@
 ${GM_ROOT}/rtl/icache/gm_icache_victim.v
+${GM_ROOT}/rtl/icache/gm_icache_lines.v
 ${GM_ROOT}/rtl/icache/gm_icache_mshr.v
 ${GM_ROOT}/rtl/icache/gm_icache.v

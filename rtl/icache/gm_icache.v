@@ -267,10 +267,11 @@ module gm_icache (
   reg [WAY_W-1:0] gm_icache_tag_wr_way_q;
   reg [TAG_W-1:0] gm_icache_tag_wr_tag_q;
 
-  // valid and not-recently-used bits per way and set
-  reg [IC_WAYS*SETS-1:0] gm_icache_line_valid_q;
-  reg [IC_WAYS-1:0] gm_icache_valid_row_f1_q;
-  reg [IC_WAYS*SETS-1:0] gm_icache_nru_q;
+  // valid and not-recently-used rows of the sets in use
+  wire [IC_WAYS-1:0] gm_icache_valid_row_f1;
+  wire [IC_WAYS-1:0] gm_icache_nru_row_f1;
+  wire [IC_WAYS-1:0] gm_icache_valid_row_pf;
+  wire [IC_WAYS-1:0] gm_icache_nru_row_pf;
 
   // f0 request
   wire [GM_EXC_W-1:0] gm_icache_exc_f0;
@@ -410,13 +411,9 @@ module gm_icache (
 
   // tag compare and way select
   reg [IC_WAYS-1:0] gm_icache_way_hit_f1;
-  reg [IC_WAYS-1:0] gm_icache_valid_row_f1;
-  reg [IC_WAYS-1:0] gm_icache_nru_row_f1;
   reg [IC_WAYS-1:0] gm_icache_held_f1;
   reg [LINE_W-1:0] gm_icache_hit_line_f1;
   reg [IC_WAYS-1:0] gm_icache_pf_way_hit;
-  reg [IC_WAYS-1:0] gm_icache_valid_row_pf;
-  reg [IC_WAYS-1:0] gm_icache_nru_row_pf;
   reg [IC_WAYS-1:0] gm_icache_held_pf;
   wire [7:0] gm_icache_pf_set;
   integer w;
@@ -427,15 +424,11 @@ module gm_icache (
   always @(*) begin
     gm_icache_hit_line_f1 = {LINE_W{1'b0}};
     for (w = 0; w < IC_WAYS; w = w + 1) begin
-      gm_icache_valid_row_f1[w] = gm_icache_valid_row_f1_q[w];
-      gm_icache_nru_row_f1[w] = gm_icache_nru_q[w*SETS+{24'd0, gm_icache_set_f1}];
       gm_icache_way_hit_f1[w] = gm_icache_valid_row_f1[w] &&
           (gm_icache_tag_q[w*64+:TAG_W] == gm_icache_pline_f1_q[PLINE_W-1:6]);
       if (gm_icache_way_hit_f1[w]) begin
         gm_icache_hit_line_f1 = gm_icache_hit_line_f1 | gm_icache_data_q[w*LINE_W+:LINE_W];
       end
-      gm_icache_valid_row_pf[w] = gm_icache_line_valid_q[w*SETS+{24'd0, gm_icache_pf_set}];
-      gm_icache_nru_row_pf[w] = gm_icache_nru_q[w*SETS+{24'd0, gm_icache_pf_set}];
       gm_icache_pf_way_hit[w] = gm_icache_valid_row_pf[w] &&
           (gm_icache_tag_q[w*64+:TAG_W] == gm_icache_pf_pline_q[PLINE_W-1:6]);
     end
@@ -736,98 +729,38 @@ module gm_icache (
     end
   end
 
-  // valid bits: fence.i clears all, a new miss clears its victim, a clean fill sets it
-  reg [IC_WAYS*SETS-1:0] gm_icache_line_valid_d;
+  // valid and not-recently-used bits
+  wire gm_icache_nru_touch;
+  wire [IC_WAYS-1:0] gm_icache_nru_way;
 
-  always @(*) begin
-    gm_icache_line_valid_d = gm_icache_line_valid_q;
-    if (gm_icache_tag_wr_q) begin
-      gm_icache_line_valid_d[gm_icache_tag_wr_way_q*SETS+{24'd0, gm_icache_tag_wr_set_q}] = 1'b0;
-    end
-    if (gm_icache_fill_install) begin
-      gm_icache_line_valid_d[gm_icache_fill_install_way*SETS+{24'd0, gm_icache_fill_install_set}] = 1'b1;
-    end
-    if (gm_cfg_fencei) begin
-      gm_icache_line_valid_d = {(IC_WAYS * SETS) {1'b0}};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_icache_line_valid_q <= {(IC_WAYS * SETS) {1'b0}};
-    end else begin
-      gm_icache_line_valid_q <= gm_icache_line_valid_d;
-    end
-  end
-
-  // the valid row of the set held in f1 is kept in its own register to shorten the hit path
-  reg [IC_WAYS-1:0] gm_icache_valid_row_f0;
-  reg [IC_WAYS-1:0] gm_icache_valid_row_hold;
-
-  always @(*) begin
-    for (w = 0; w < IC_WAYS; w = w + 1) begin
-      gm_icache_valid_row_f0[w] = !gm_cfg_fencei &&
-          ((gm_icache_line_valid_q[w*SETS+{24'd0, gm_ftq_fetch_pc_f0[13:6]}] &&
-            !(gm_icache_tag_wr_q && (gm_icache_tag_wr_way_q == w[WAY_W-1:0]) &&
-              (gm_icache_tag_wr_set_q == gm_ftq_fetch_pc_f0[13:6]))) ||
-           (gm_icache_fill_install && (gm_icache_fill_install_way == w[WAY_W-1:0]) &&
-            (gm_icache_fill_install_set == gm_ftq_fetch_pc_f0[13:6])));
-      gm_icache_valid_row_hold[w] = !gm_cfg_fencei &&
-          ((gm_icache_valid_row_f1_q[w] &&
-            !(gm_icache_tag_wr_q && (gm_icache_tag_wr_way_q == w[WAY_W-1:0]) &&
-              (gm_icache_tag_wr_set_q == gm_icache_set_f1))) ||
-           (gm_icache_fill_install && (gm_icache_fill_install_way == w[WAY_W-1:0]) &&
-            (gm_icache_fill_install_set == gm_icache_set_f1)));
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_icache_valid_row_f1_q <= {IC_WAYS{1'b0}};
-    end else begin
-      gm_icache_valid_row_f1_q <= gm_icache_free_f1 ? gm_icache_valid_row_f0 :
-                                                      gm_icache_valid_row_hold;
-    end
-  end
-
-  // not-recently-used bits, updated a cycle after a demand hit or demand allocation
-  reg gm_icache_nru_upd_q;
-  reg [7:0] gm_icache_nru_set_q;
-  reg [IC_WAYS-1:0] gm_icache_nru_way_q;
-  reg [IC_WAYS-1:0] gm_icache_nru_row;
-  wire [IC_WAYS-1:0] gm_icache_nru_next;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_icache_nru_upd_q <= 1'b0;
-      gm_icache_nru_set_q <= 8'd0;
-      gm_icache_nru_way_q <= {IC_WAYS{1'b0}};
-    end else begin
-      gm_icache_nru_upd_q <= gm_icache_deliver_hit || (gm_icache_alloc_f1 && gm_icache_enabled);
-      gm_icache_nru_set_q <= gm_icache_set_f1;
-      gm_icache_nru_way_q <= gm_icache_hit_f1 ? gm_icache_way_hit_f1 :
+  assign gm_icache_nru_touch = gm_icache_deliver_hit || (gm_icache_alloc_f1 && gm_icache_enabled);
+  assign gm_icache_nru_way = gm_icache_hit_f1 ? gm_icache_way_hit_f1 :
                              ({{(IC_WAYS - 1) {1'b0}}, 1'b1} << gm_icache_victim_f1);
-    end
-  end
 
-  always @(*) begin
-    for (w = 0; w < IC_WAYS; w = w + 1) begin
-      gm_icache_nru_row[w] = gm_icache_nru_q[w*SETS+{24'd0, gm_icache_nru_set_q}];
-    end
-  end
-
-  assign gm_icache_nru_next = (&(gm_icache_nru_row | gm_icache_nru_way_q)) ? gm_icache_nru_way_q :
-                              (gm_icache_nru_row | gm_icache_nru_way_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_icache_nru_q <= {(IC_WAYS * SETS) {1'b0}};
-    end else if (gm_icache_nru_upd_q) begin
-      for (w = 0; w < IC_WAYS; w = w + 1) begin
-        gm_icache_nru_q[w*SETS+{24'd0, gm_icache_nru_set_q}] <= gm_icache_nru_next[w];
-      end
-    end
-  end
+  gm_icache_lines #(
+      .IC_WAYS(IC_WAYS),
+      .WAY_W  (WAY_W)
+  ) u_lines (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_cfg_fencei(gm_cfg_fencei),
+      .gm_icache_tag_wr_q(gm_icache_tag_wr_q),
+      .gm_icache_tag_wr_set_q(gm_icache_tag_wr_set_q),
+      .gm_icache_tag_wr_way_q(gm_icache_tag_wr_way_q),
+      .gm_icache_fill_install(gm_icache_fill_install),
+      .gm_icache_fill_install_set(gm_icache_fill_install_set),
+      .gm_icache_fill_install_way(gm_icache_fill_install_way),
+      .gm_icache_free_f1(gm_icache_free_f1),
+      .gm_icache_set_f0(gm_ftq_fetch_pc_f0[13:6]),
+      .gm_icache_set_f1(gm_icache_set_f1),
+      .gm_icache_pf_set(gm_icache_pf_set),
+      .gm_icache_nru_touch(gm_icache_nru_touch),
+      .gm_icache_nru_way(gm_icache_nru_way),
+      .gm_icache_valid_row_f1(gm_icache_valid_row_f1),
+      .gm_icache_nru_row_f1(gm_icache_nru_row_f1),
+      .gm_icache_valid_row_pf(gm_icache_valid_row_pf),
+      .gm_icache_nru_row_pf(gm_icache_nru_row_pf)
+  );
 
   wire gm_icache_unused_ok;
 
