@@ -338,21 +338,37 @@ module gm_itlb (
   end
 
   // entry update
+  // every leaf response overwrites the victim's fields and the late drop decision only reaches
+  // its valid bit, so a dropped response costs the victim entry
+  wire gm_itlb_fill;
+  reg [ENTRIES-1:0] gm_itlb_valid_d;
+
+  assign gm_itlb_fill = gm_itlb_resp && !gm_itlb_resp_fault;
+
+  always @(*) begin
+    gm_itlb_valid_d = gm_itlb_valid_q;
+    if (gm_itlb_fill) begin
+      gm_itlb_valid_d[gm_itlb_victim] = gm_itlb_install;
+    end
+    if (gm_cfg_sfence) begin
+      gm_itlb_valid_d = gm_itlb_valid_d & ~gm_itlb_fence_hit;
+    end
+    if (gm_itlb_flush_all) begin
+      gm_itlb_valid_d = {ENTRIES{1'b0}};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_itlb_valid_q <= {ENTRIES{1'b0}};
-    end else if (gm_itlb_flush_all) begin
-      gm_itlb_valid_q <= {ENTRIES{1'b0}};
-    end else if (gm_cfg_sfence) begin
-      gm_itlb_valid_q <= gm_itlb_valid_q & ~gm_itlb_fence_hit;
-    end else if (gm_itlb_install) begin
-      gm_itlb_valid_q[gm_itlb_victim] <= 1'b1;
+    end else begin
+      gm_itlb_valid_q <= gm_itlb_valid_d;
     end
   end
 
   // payload is qualified by the valid flops
   always @(posedge clk) begin
-    if (gm_itlb_install) begin
+    if (gm_itlb_fill) begin
       gm_itlb_vpn_q[gm_itlb_victim*GM_VPN_W+:GM_VPN_W] <= gm_itlb_walk_vpn_q;
       gm_itlb_size_q[gm_itlb_victim*2+:2] <= gm_itlb_new_size;
       gm_itlb_big_q[gm_itlb_victim] <= gm_itlb_new_big;
