@@ -217,6 +217,7 @@ module gm_itlb (
   assign gm_ifu_ptw_req_asid = gm_itlb_walk_asid_q;
   assign gm_ifu_ptw_req_mode = gm_itlb_walk_mode_q;
 
+  // the request fields follow the fetch port while no walk is outstanding
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_itlb_walk_busy_q <= 1'b0;
@@ -225,23 +226,21 @@ module gm_itlb (
       gm_itlb_walk_vpn_q  <= {GM_VPN_W{1'b0}};
       gm_itlb_walk_asid_q <= {GM_ASID_W{1'b0}};
       gm_itlb_walk_mode_q <= GM_MODE_BARE;
+    end else if (!gm_itlb_walk_busy_q) begin
+      gm_itlb_walk_busy_q <= gm_itlb_walk_start;
+      gm_itlb_walk_req_q  <= gm_itlb_walk_start;
+      gm_itlb_walk_drop_q <= 1'b0;
+      gm_itlb_walk_vpn_q  <= gm_icache_tlb_va_f0[47:12];
+      gm_itlb_walk_asid_q <= gm_cfg_asid;
+      gm_itlb_walk_mode_q <= gm_cfg_mode;
     end else begin
-      if (gm_itlb_walk_start) begin
-        gm_itlb_walk_busy_q <= 1'b1;
-        gm_itlb_walk_req_q  <= 1'b1;
-        gm_itlb_walk_drop_q <= 1'b0;
-        gm_itlb_walk_vpn_q  <= gm_icache_tlb_va_f0[47:12];
-        gm_itlb_walk_asid_q <= gm_cfg_asid;
-        gm_itlb_walk_mode_q <= gm_cfg_mode;
-      end else begin
-        if (gm_itlb_walk_req_q && gm_ifu_ptw_req_ready) begin
-          gm_itlb_walk_req_q <= 1'b0;
-        end
-        if (gm_itlb_resp) begin
-          gm_itlb_walk_busy_q <= 1'b0;
-        end else if (gm_itlb_walk_busy_q && gm_itlb_kill) begin
-          gm_itlb_walk_drop_q <= 1'b1;
-        end
+      if (gm_itlb_walk_req_q && gm_ifu_ptw_req_ready) begin
+        gm_itlb_walk_req_q <= 1'b0;
+      end
+      if (gm_itlb_resp) begin
+        gm_itlb_walk_busy_q <= 1'b0;
+      end else if (gm_itlb_kill) begin
+        gm_itlb_walk_drop_q <= 1'b1;
       end
     end
   end
