@@ -54,7 +54,7 @@ module gm_icache (
     gm_ifu_r_last
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer FTQ_ENTRIES = 32;
   parameter integer FTQ_IDX_W = 5;
@@ -114,7 +114,6 @@ module gm_icache (
   input [1:0] gm_ifu_r_resp;
   input gm_ifu_r_last;
 
-
   localparam integer SETS = 256;
   localparam integer MSHRS = 4;
   localparam integer WAY_W = (IC_WAYS > 4) ? 3 : (IC_WAYS > 2) ? 2 : 1;
@@ -143,11 +142,13 @@ module gm_icache (
   wire gm_icache_alive;
 
   // the reset is released synchronously, so it can gate the handshakes directly
-  assign gm_icache_alive = rst_n;
+  assign gm_icache_alive   = rst_n;
   assign gm_icache_enabled = gm_cfg_enable[GM_EN_IC];
 
   // miss status registers and read master
   wire gm_icache_alloc;
+  wire gm_icache_alloc_load;
+  wire gm_icache_cand_f1;
   reg [PLINE_W-1:0] gm_icache_alloc_pline;
   reg gm_icache_alloc_crit;
   reg [7:0] gm_icache_alloc_set;
@@ -177,7 +178,7 @@ module gm_icache (
   wire [2:0] gm_icache_alloc_prot;
   wire [3:0] gm_icache_alloc_cache;
 
-  assign gm_icache_alloc_prot = {1'b1, 1'b0, gm_cfg_priv != GM_PRIV_U};
+  assign gm_icache_alloc_prot  = {1'b1, 1'b0, gm_cfg_priv != GM_PRIV_U};
   assign gm_icache_alloc_cache = gm_icache_alloc_install ? CACHE_FILL : CACHE_BYPASS;
 
   gm_icache_mshr #(
@@ -187,11 +188,13 @@ module gm_icache (
       .clk(clk),
       .rst_n(rst_n),
       .gm_icache_alloc(gm_icache_alloc),
+      .gm_icache_alloc_load(gm_icache_alloc_load),
       .gm_icache_alloc_pline(gm_icache_alloc_pline),
       .gm_icache_alloc_crit(gm_icache_alloc_crit),
       .gm_icache_alloc_set(gm_icache_alloc_set),
       .gm_icache_alloc_way(gm_icache_alloc_way),
       .gm_icache_alloc_install(gm_icache_alloc_install),
+      .gm_icache_alloc_demand(gm_icache_cand_f1),
       .gm_icache_alloc_prot(gm_icache_alloc_prot),
       .gm_icache_alloc_cache(gm_icache_alloc_cache),
       .gm_icache_fencei(gm_cfg_fencei),
@@ -264,9 +267,11 @@ module gm_icache (
   reg [WAY_W-1:0] gm_icache_tag_wr_way_q;
   reg [TAG_W-1:0] gm_icache_tag_wr_tag_q;
 
-  // valid and not-recently-used bits per way and set
-  reg [IC_WAYS*SETS-1:0] gm_icache_line_valid_q;
-  reg [IC_WAYS*SETS-1:0] gm_icache_nru_q;
+  // valid and not-recently-used rows of the sets in use
+  wire [IC_WAYS-1:0] gm_icache_valid_row_f1;
+  wire [IC_WAYS-1:0] gm_icache_nru_row_f1;
+  wire [IC_WAYS-1:0] gm_icache_valid_row_pf;
+  wire [IC_WAYS-1:0] gm_icache_nru_row_pf;
 
   // f0 request
   wire [GM_EXC_W-1:0] gm_icache_exc_f0;
@@ -274,6 +279,7 @@ module gm_icache (
   wire gm_icache_need_hi_f0;
   wire gm_icache_ram_ok_f0;
   wire gm_icache_leave_f1;
+  wire gm_icache_free_f1;
   wire gm_icache_ready_f0;
   wire gm_icache_fire_f0;
   wire gm_icache_read_f0;
@@ -288,19 +294,23 @@ module gm_icache (
   assign gm_icache_need_hi_f0 = gm_ftq_fetch_pc_f0[5] || (gm_ftq_fetch_pc_f0[4:1] != 4'd0);
 
   // a fill write or tag write takes the bank first
-  assign gm_icache_ram_ok_f0 = (gm_icache_exc_f0 != GM_EXC_NONE) ||
-      (!gm_icache_tag_wr_q &&
-       !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b0) && gm_icache_need_lo_f0) &&
-       !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b1) && gm_icache_need_hi_f0));
+  wire gm_icache_banks_f0;
 
-  assign gm_icache_ready_f0 = gm_icache_alive && !gm_iag_rdr_valid &&
-                              (!gm_icache_valid_f1_q || gm_icache_leave_f1) &&
+  assign gm_icache_banks_f0 = !gm_icache_tag_wr_q &&
+      !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b0) && gm_icache_need_lo_f0) &&
+      !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b1) && gm_icache_need_hi_f0);
+  assign gm_icache_ram_ok_f0 = (gm_icache_exc_f0 != GM_EXC_NONE) || gm_icache_banks_f0;
+
+  assign gm_icache_ready_f0 = gm_icache_alive && !gm_iag_rdr_valid && gm_icache_free_f1 &&
                               (gm_ftq_fetch_fault_f0 || !gm_itlb_miss_f0) &&
                               (gm_ftq_fetch_fault_f0 || gm_itlb_hit_f0 ||
                                (gm_itlb_exc_f0 != GM_EXC_NONE)) &&
                               gm_icache_ram_ok_f0;
   assign gm_icache_fire_f0 = gm_ftq_fetch_valid_f0 && gm_icache_ready_f0;
-  assign gm_icache_read_f0 = gm_icache_fire_f0 && (gm_icache_exc_f0 == GM_EXC_NONE);
+  // the rams are read before the translation is known, and a read for a block that does not
+  // enter f1 is simply dropped
+  assign gm_icache_read_f0 = gm_ftq_fetch_valid_f0 && gm_icache_alive && !gm_iag_rdr_valid &&
+                             gm_icache_free_f1 && gm_icache_banks_f0;
 
   assign gm_icache_fetch_ready_f0 = gm_icache_ready_f0;
   assign gm_icache_fetch_fire_f0 = gm_icache_fire_f0;
@@ -325,12 +335,18 @@ module gm_icache (
   wire gm_icache_pf_fire;
   wire gm_icache_pf_probe;
 
+  // a stage stuck on a miss keeps fetch from the rams without looking at any tag
+  wire gm_icache_stuck_f1;
+
+  assign gm_icache_stuck_f1 = gm_icache_valid_f1_q &&
+      (((gm_icache_state_f1_q == ST_WAIT) && !gm_icache_mshr_done[gm_icache_mshr_f1_q]) ||
+       (gm_icache_state_f1_q == ST_POISON));
   assign gm_icache_pf_idle = gm_icache_alive && !gm_iag_rdr_valid && !gm_icache_tag_wr_q &&
-                             !gm_icache_read_f0 && !gm_icache_reread_f1;
+                             !gm_icache_reread_f1 && (!gm_ftq_fetch_valid_f0 || gm_icache_stuck_f1);
   assign gm_icache_pf_ready = gm_icache_pf_idle;
   assign gm_icache_pf_fire = gm_ftq_pf_valid && gm_icache_pf_idle;
-  assign gm_icache_pf_probe = gm_icache_pf_fire && gm_itlb_pf_hit && gm_icache_enabled &&
-                              !gm_cfg_fencei;
+  // the tags are read before the translation is known, to keep the lookup off the ram enables
+  assign gm_icache_pf_probe = gm_icache_pf_fire && gm_icache_enabled && !gm_cfg_fencei;
   assign gm_icache_pf_tlb_req = gm_ftq_pf_valid;
   assign gm_icache_pf_tlb_va = gm_ftq_pf_pc;
 
@@ -395,13 +411,9 @@ module gm_icache (
 
   // tag compare and way select
   reg [IC_WAYS-1:0] gm_icache_way_hit_f1;
-  reg [IC_WAYS-1:0] gm_icache_valid_row_f1;
-  reg [IC_WAYS-1:0] gm_icache_nru_row_f1;
   reg [IC_WAYS-1:0] gm_icache_held_f1;
   reg [LINE_W-1:0] gm_icache_hit_line_f1;
   reg [IC_WAYS-1:0] gm_icache_pf_way_hit;
-  reg [IC_WAYS-1:0] gm_icache_valid_row_pf;
-  reg [IC_WAYS-1:0] gm_icache_nru_row_pf;
   reg [IC_WAYS-1:0] gm_icache_held_pf;
   wire [7:0] gm_icache_pf_set;
   integer w;
@@ -412,15 +424,11 @@ module gm_icache (
   always @(*) begin
     gm_icache_hit_line_f1 = {LINE_W{1'b0}};
     for (w = 0; w < IC_WAYS; w = w + 1) begin
-      gm_icache_valid_row_f1[w] = gm_icache_line_valid_q[w*SETS+{24'd0, gm_icache_set_f1}];
-      gm_icache_nru_row_f1[w] = gm_icache_nru_q[w*SETS+{24'd0, gm_icache_set_f1}];
       gm_icache_way_hit_f1[w] = gm_icache_valid_row_f1[w] &&
           (gm_icache_tag_q[w*64+:TAG_W] == gm_icache_pline_f1_q[PLINE_W-1:6]);
       if (gm_icache_way_hit_f1[w]) begin
         gm_icache_hit_line_f1 = gm_icache_hit_line_f1 | gm_icache_data_q[w*LINE_W+:LINE_W];
       end
-      gm_icache_valid_row_pf[w] = gm_icache_line_valid_q[w*SETS+{24'd0, gm_icache_pf_set}];
-      gm_icache_nru_row_pf[w] = gm_icache_nru_q[w*SETS+{24'd0, gm_icache_pf_set}];
       gm_icache_pf_way_hit[w] = gm_icache_valid_row_pf[w] &&
           (gm_icache_tag_q[w*64+:TAG_W] == gm_icache_pf_pline_q[PLINE_W-1:6]);
     end
@@ -477,26 +485,27 @@ module gm_icache (
       .IC_WAYS(IC_WAYS),
       .WAY_W  (WAY_W)
   ) u_victim_f1 (
-      .valid_row(gm_icache_valid_row_f1),
-      .nru_row(gm_icache_nru_row_f1),
-      .held(gm_icache_held_f1),
-      .victim(gm_icache_victim_f1),
-      .victim_ok(gm_icache_victim_ok_f1)
+      .gm_icache_vc_valid_row(gm_icache_valid_row_f1),
+      .gm_icache_vc_nru_row(gm_icache_nru_row_f1),
+      .gm_icache_vc_held(gm_icache_held_f1),
+      .gm_icache_vc_victim(gm_icache_victim_f1),
+      .gm_icache_vc_victim_ok(gm_icache_victim_ok_f1)
   );
 
   gm_icache_victim #(
       .IC_WAYS(IC_WAYS),
       .WAY_W  (WAY_W)
   ) u_victim_pf (
-      .valid_row(gm_icache_valid_row_pf),
-      .nru_row(gm_icache_nru_row_pf),
-      .held(gm_icache_held_pf),
-      .victim(gm_icache_victim_pf),
-      .victim_ok(gm_icache_victim_ok_pf)
+      .gm_icache_vc_valid_row(gm_icache_valid_row_pf),
+      .gm_icache_vc_nru_row(gm_icache_nru_row_pf),
+      .gm_icache_vc_held(gm_icache_held_pf),
+      .gm_icache_vc_victim(gm_icache_victim_pf),
+      .gm_icache_vc_victim_ok(gm_icache_victim_ok_pf)
   );
 
   // f1 decisions
   wire gm_icache_out_free;
+  wire gm_icache_ok_f1;
   wire gm_icache_live_f1;
   wire gm_icache_lookup_f1;
   wire gm_icache_hit_f1;
@@ -509,24 +518,26 @@ module gm_icache (
   wire gm_icache_wait_done;
 
   assign gm_icache_out_free = !gm_icache_out_valid_q || gm_align_ready_f1;
-  assign gm_icache_live_f1 = gm_icache_valid_f1_q && !gm_iag_rdr_valid &&
-                             (gm_icache_epoch_f1_q == gm_iag_epoch);
-  assign gm_icache_lookup_f1 = gm_icache_live_f1 && (gm_icache_state_f1_q == ST_LOOKUP);
+  // a stale block is dropped on entry and the epoch moves only with a redirect, which clears the
+  // stage, so the redirect is kept off the allocation and data enables
+  assign gm_icache_ok_f1 = gm_icache_valid_f1_q;
+  assign gm_icache_live_f1 = gm_icache_ok_f1 && !gm_iag_rdr_valid;
+  assign gm_icache_lookup_f1 = gm_icache_ok_f1 && (gm_icache_state_f1_q == ST_LOOKUP);
   assign gm_icache_hit_f1 = gm_icache_enabled && (|gm_icache_way_hit_f1);
   assign gm_icache_wait_done = gm_icache_mshr_done[gm_icache_mshr_f1_q] &&
                                !gm_icache_mshr_poison[gm_icache_mshr_f1_q];
 
   assign gm_icache_deliver_hit = gm_icache_lookup_f1 && gm_icache_hit_f1 && gm_icache_out_free;
-  assign gm_icache_deliver_fill = gm_icache_live_f1 && (gm_icache_state_f1_q == ST_WAIT) &&
+  assign gm_icache_deliver_fill = gm_icache_ok_f1 && (gm_icache_state_f1_q == ST_WAIT) &&
                                   gm_icache_wait_done && gm_icache_out_free;
-  assign gm_icache_deliver_fault = gm_icache_live_f1 && (gm_icache_state_f1_q == ST_FAULT) &&
+  assign gm_icache_deliver_fault = gm_icache_ok_f1 && (gm_icache_state_f1_q == ST_FAULT) &&
                                    gm_icache_out_free;
   assign gm_icache_deliver = gm_icache_deliver_hit || gm_icache_deliver_fill ||
                              gm_icache_deliver_fault;
 
   assign gm_icache_alloc_f1 = gm_icache_lookup_f1 && !gm_icache_hit_f1 && gm_icache_free_any &&
       (!gm_icache_enabled || (!gm_icache_join_f1 && gm_icache_victim_ok_f1));
-  assign gm_icache_alloc_pf = gm_icache_pf_valid_q && !gm_iag_rdr_valid && gm_icache_enabled &&
+  assign gm_icache_alloc_pf = gm_icache_pf_valid_q && gm_icache_enabled &&
                               !gm_icache_alloc_f1 && !(|gm_icache_pf_way_hit) &&
                               !gm_icache_pf_inflight && gm_icache_free_two &&
                               gm_icache_victim_ok_pf;
@@ -534,8 +545,12 @@ module gm_icache (
 
   assign gm_icache_leave_f1 = gm_icache_deliver || !gm_icache_live_f1;
 
+  // the candidate is chosen from registered state, so only the flags wait for the decision
+  assign gm_icache_cand_f1 = gm_icache_valid_f1_q && (gm_icache_state_f1_q == ST_LOOKUP);
+  assign gm_icache_alloc_load = gm_icache_cand_f1 || gm_icache_pf_valid_q;
+
   always @(*) begin
-    if (gm_icache_alloc_f1) begin
+    if (gm_icache_cand_f1) begin
       gm_icache_alloc_pline = gm_icache_pline_f1_q;
       gm_icache_alloc_crit = gm_icache_pc_f1_q[5];
       gm_icache_alloc_set = gm_icache_set_f1;
@@ -561,6 +576,9 @@ module gm_icache (
   endgenerate
 
   // f1 state
+  // the stage loads whenever it is free, which keeps the request inputs off the payload enables
+  assign gm_icache_free_f1 = !gm_icache_valid_f1_q || gm_icache_leave_f1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_valid_f1_q <= 1'b0;
@@ -572,8 +590,8 @@ module gm_icache (
       gm_icache_exc_f1_q <= GM_EXC_NONE;
       gm_icache_pline_f1_q <= {PLINE_W{1'b0}};
       gm_icache_mshr_f1_q <= {GM_AXI_ID_W{1'b0}};
-    end else if (gm_icache_fire_f0) begin
-      gm_icache_valid_f1_q <= (gm_ftq_fetch_epoch_f0 == gm_iag_epoch);
+    end else if (gm_icache_free_f1) begin
+      gm_icache_valid_f1_q <= gm_icache_fire_f0 && (gm_ftq_fetch_epoch_f0 == gm_iag_epoch);
       gm_icache_state_f1_q <= (gm_icache_exc_f0 != GM_EXC_NONE) ? ST_FAULT : ST_LOOKUP;
       gm_icache_pc_f1_q <= gm_ftq_fetch_pc_f0;
       gm_icache_idx_f1_q <= gm_ftq_fetch_idx_f0;
@@ -581,14 +599,12 @@ module gm_icache (
       gm_icache_epoch_f1_q <= gm_ftq_fetch_epoch_f0;
       gm_icache_exc_f1_q <= gm_icache_exc_f0;
       gm_icache_pline_f1_q <= {gm_itlb_ppn_f0, gm_ftq_fetch_pc_f0[11:6]};
-    end else if (gm_icache_leave_f1) begin
-      gm_icache_valid_f1_q <= 1'b0;
     end else begin
       case (gm_icache_state_f1_q)
         ST_LOOKUP: begin
           if (gm_icache_alloc_f1) begin
             gm_icache_state_f1_q <= ST_WAIT;
-            gm_icache_mshr_f1_q <= gm_icache_free_idx;
+            gm_icache_mshr_f1_q  <= gm_icache_free_idx;
           end else if (!gm_icache_hit_f1 && gm_icache_enabled && gm_icache_join_f1) begin
             gm_icache_state_f1_q <= gm_icache_mshr_poison[gm_icache_join_idx_f1] ?
                                     ST_POISON : ST_WAIT;
@@ -686,17 +702,19 @@ module gm_icache (
     if (!rst_n) begin
       gm_icache_pf_valid_q <= 1'b0;
       gm_icache_pf_pline_q <= {PLINE_W{1'b0}};
-      gm_icache_pf_crit_q <= 1'b0;
+      gm_icache_pf_crit_q  <= 1'b0;
     end else begin
-      gm_icache_pf_valid_q <= gm_icache_pf_probe;
+      gm_icache_pf_valid_q <= gm_icache_pf_probe && gm_itlb_pf_hit;
       if (gm_icache_pf_probe) begin
         gm_icache_pf_pline_q <= {gm_itlb_pf_ppn, gm_ftq_pf_pc[11:6]};
-        gm_icache_pf_crit_q <= gm_ftq_pf_pc[5];
+        gm_icache_pf_crit_q  <= gm_ftq_pf_pc[5];
       end
     end
   end
 
-  // tag write
+  // tag write and victim clear one cycle after allocation
+  // a hit on the victim in that cycle still reads the old line, because no fill data can arrive
+  // before the clear
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_tag_wr_q <= 1'b0;
@@ -705,50 +723,44 @@ module gm_icache (
       gm_icache_tag_wr_tag_q <= {TAG_W{1'b0}};
     end else begin
       gm_icache_tag_wr_q <= gm_icache_alloc && gm_icache_alloc_install;
-      if (gm_icache_alloc) begin
-        gm_icache_tag_wr_set_q <= gm_icache_alloc_set;
-        gm_icache_tag_wr_way_q <= gm_icache_alloc_way;
-        gm_icache_tag_wr_tag_q <= gm_icache_alloc_pline[PLINE_W-1:6];
-      end
+      gm_icache_tag_wr_set_q <= gm_icache_alloc_set;
+      gm_icache_tag_wr_way_q <= gm_icache_alloc_way;
+      gm_icache_tag_wr_tag_q <= gm_icache_alloc_pline[PLINE_W-1:6];
     end
   end
 
-  // valid bits: fence.i clears all, allocation clears the victim, a clean fill sets it
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_icache_line_valid_q <= {(IC_WAYS * SETS) {1'b0}};
-    end else if (gm_cfg_fencei) begin
-      gm_icache_line_valid_q <= {(IC_WAYS * SETS) {1'b0}};
-    end else begin
-      if (gm_icache_alloc && gm_icache_alloc_install) begin
-        gm_icache_line_valid_q[gm_icache_alloc_way*SETS+{24'd0, gm_icache_alloc_set}] <= 1'b0;
-      end
-      if (gm_icache_fill_install) begin
-        gm_icache_line_valid_q[gm_icache_fill_install_way*SETS+{24'd0, gm_icache_fill_install_set}] <= 1'b1;
-      end
-    end
-  end
-
-  // not-recently-used bits, touched by demand hits and demand allocations
+  // valid and not-recently-used bits
   wire gm_icache_nru_touch;
   wire [IC_WAYS-1:0] gm_icache_nru_way;
-  wire [IC_WAYS-1:0] gm_icache_nru_next;
 
   assign gm_icache_nru_touch = gm_icache_deliver_hit || (gm_icache_alloc_f1 && gm_icache_enabled);
-  assign gm_icache_nru_way = gm_icache_deliver_hit ? gm_icache_way_hit_f1 :
+  assign gm_icache_nru_way = gm_icache_hit_f1 ? gm_icache_way_hit_f1 :
                              ({{(IC_WAYS - 1) {1'b0}}, 1'b1} << gm_icache_victim_f1);
-  assign gm_icache_nru_next = (&(gm_icache_nru_row_f1 | gm_icache_nru_way)) ?
-                              gm_icache_nru_way : (gm_icache_nru_row_f1 | gm_icache_nru_way);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_icache_nru_q <= {(IC_WAYS * SETS) {1'b0}};
-    end else if (gm_icache_nru_touch) begin
-      for (w = 0; w < IC_WAYS; w = w + 1) begin
-        gm_icache_nru_q[w*SETS+{24'd0, gm_icache_set_f1}] <= gm_icache_nru_next[w];
-      end
-    end
-  end
+  gm_icache_lines #(
+      .IC_WAYS(IC_WAYS),
+      .WAY_W  (WAY_W)
+  ) u_lines (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_cfg_fencei(gm_cfg_fencei),
+      .gm_icache_tag_wr_q(gm_icache_tag_wr_q),
+      .gm_icache_tag_wr_set_q(gm_icache_tag_wr_set_q),
+      .gm_icache_tag_wr_way_q(gm_icache_tag_wr_way_q),
+      .gm_icache_fill_install(gm_icache_fill_install),
+      .gm_icache_fill_install_set(gm_icache_fill_install_set),
+      .gm_icache_fill_install_way(gm_icache_fill_install_way),
+      .gm_icache_free_f1(gm_icache_free_f1),
+      .gm_icache_set_f0(gm_ftq_fetch_pc_f0[13:6]),
+      .gm_icache_set_f1(gm_icache_set_f1),
+      .gm_icache_pf_set(gm_icache_pf_set),
+      .gm_icache_nru_touch(gm_icache_nru_touch),
+      .gm_icache_nru_way(gm_icache_nru_way),
+      .gm_icache_valid_row_f1(gm_icache_valid_row_f1),
+      .gm_icache_nru_row_f1(gm_icache_nru_row_f1),
+      .gm_icache_valid_row_pf(gm_icache_valid_row_pf),
+      .gm_icache_nru_row_pf(gm_icache_nru_row_pf)
+  );
 
   wire gm_icache_unused_ok;
 

@@ -35,7 +35,7 @@ module gm_itlb (
     gm_ifu_ptw_resp_access_fault
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer FTQ_ENTRIES = 32;
   parameter integer FTQ_IDX_W = 5;
@@ -74,7 +74,6 @@ module gm_itlb (
   input [GM_PERM_W-1:0] gm_ifu_ptw_resp_perm;
   input gm_ifu_ptw_resp_page_fault;
   input gm_ifu_ptw_resp_access_fault;
-
 
   localparam integer ENTRIES = 48;
   localparam integer FTQ_unused = FTQ_ENTRIES + FTQ_IDX_W;
@@ -130,50 +129,50 @@ module gm_itlb (
   gm_itlb_lookup #(
       .ENTRIES(ENTRIES)
   ) u_lookup_f0 (
-      .va(gm_icache_tlb_va_f0[GM_VA_W-1:12]),
-      .translate(gm_itlb_translate),
-      .mode(gm_cfg_mode),
-      .priv(gm_cfg_priv),
-      .asid(gm_cfg_asid),
-      .entry_valid(gm_itlb_valid_q),
-      .entry_vpn(gm_itlb_vpn_q),
-      .entry_size(gm_itlb_size_q),
-      .entry_asid(gm_itlb_asid_q),
-      .entry_g(gm_itlb_g_q),
-      .entry_u(gm_itlb_u_q),
-      .entry_x(gm_itlb_x_q),
-      .entry_a(gm_itlb_a_q),
-      .entry_ppn(gm_itlb_ppn_q),
-      .hit(gm_itlb_hit_lk),
-      .miss(gm_itlb_miss_lk),
-      .ppn(gm_itlb_ppn_lk),
-      .exc(gm_itlb_exc_lk),
-      .match(gm_itlb_match_lk)
+      .gm_itlb_lk_va(gm_icache_tlb_va_f0[GM_VA_W-1:12]),
+      .gm_itlb_lk_translate(gm_itlb_translate),
+      .gm_itlb_lk_mode(gm_cfg_mode),
+      .gm_itlb_lk_priv(gm_cfg_priv),
+      .gm_itlb_lk_asid(gm_cfg_asid),
+      .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
+      .gm_itlb_lk_entry_vpn(gm_itlb_vpn_q),
+      .gm_itlb_lk_entry_size(gm_itlb_size_q),
+      .gm_itlb_lk_entry_asid(gm_itlb_asid_q),
+      .gm_itlb_lk_entry_g(gm_itlb_g_q),
+      .gm_itlb_lk_entry_u(gm_itlb_u_q),
+      .gm_itlb_lk_entry_x(gm_itlb_x_q),
+      .gm_itlb_lk_entry_a(gm_itlb_a_q),
+      .gm_itlb_lk_entry_ppn(gm_itlb_ppn_q),
+      .gm_itlb_lk_hit(gm_itlb_hit_lk),
+      .gm_itlb_lk_miss(gm_itlb_miss_lk),
+      .gm_itlb_lk_ppn(gm_itlb_ppn_lk),
+      .gm_itlb_lk_exc(gm_itlb_exc_lk),
+      .gm_itlb_lk_match(gm_itlb_match_lk)
   );
 
   // prefetch port
   gm_itlb_lookup #(
       .ENTRIES(ENTRIES)
   ) u_lookup_pf (
-      .va(gm_icache_pf_tlb_va[GM_VA_W-1:12]),
-      .translate(gm_itlb_translate),
-      .mode(gm_cfg_mode),
-      .priv(gm_cfg_priv),
-      .asid(gm_cfg_asid),
-      .entry_valid(gm_itlb_valid_q),
-      .entry_vpn(gm_itlb_vpn_q),
-      .entry_size(gm_itlb_size_q),
-      .entry_asid(gm_itlb_asid_q),
-      .entry_g(gm_itlb_g_q),
-      .entry_u(gm_itlb_u_q),
-      .entry_x(gm_itlb_x_q),
-      .entry_a(gm_itlb_a_q),
-      .entry_ppn(gm_itlb_ppn_q),
-      .hit(gm_itlb_pf_hit_lk),
-      .miss(gm_itlb_pf_miss_lk),
-      .ppn(gm_itlb_pf_ppn_lk),
-      .exc(gm_itlb_pf_exc_lk),
-      .match(gm_itlb_pf_match_lk)
+      .gm_itlb_lk_va(gm_icache_pf_tlb_va[GM_VA_W-1:12]),
+      .gm_itlb_lk_translate(gm_itlb_translate),
+      .gm_itlb_lk_mode(gm_cfg_mode),
+      .gm_itlb_lk_priv(gm_cfg_priv),
+      .gm_itlb_lk_asid(gm_cfg_asid),
+      .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
+      .gm_itlb_lk_entry_vpn(gm_itlb_vpn_q),
+      .gm_itlb_lk_entry_size(gm_itlb_size_q),
+      .gm_itlb_lk_entry_asid(gm_itlb_asid_q),
+      .gm_itlb_lk_entry_g(gm_itlb_g_q),
+      .gm_itlb_lk_entry_u(gm_itlb_u_q),
+      .gm_itlb_lk_entry_x(gm_itlb_x_q),
+      .gm_itlb_lk_entry_a(gm_itlb_a_q),
+      .gm_itlb_lk_entry_ppn(gm_itlb_ppn_q),
+      .gm_itlb_lk_hit(gm_itlb_pf_hit_lk),
+      .gm_itlb_lk_miss(gm_itlb_pf_miss_lk),
+      .gm_itlb_lk_ppn(gm_itlb_pf_ppn_lk),
+      .gm_itlb_lk_exc(gm_itlb_pf_exc_lk),
+      .gm_itlb_lk_match(gm_itlb_pf_match_lk)
   );
 
   // held walk fault
@@ -218,31 +217,30 @@ module gm_itlb (
   assign gm_ifu_ptw_req_asid = gm_itlb_walk_asid_q;
   assign gm_ifu_ptw_req_mode = gm_itlb_walk_mode_q;
 
+  // the request fields follow the fetch port while no walk is outstanding
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_itlb_walk_busy_q <= 1'b0;
-      gm_itlb_walk_req_q <= 1'b0;
+      gm_itlb_walk_req_q  <= 1'b0;
       gm_itlb_walk_drop_q <= 1'b0;
-      gm_itlb_walk_vpn_q <= {GM_VPN_W{1'b0}};
+      gm_itlb_walk_vpn_q  <= {GM_VPN_W{1'b0}};
       gm_itlb_walk_asid_q <= {GM_ASID_W{1'b0}};
       gm_itlb_walk_mode_q <= GM_MODE_BARE;
+    end else if (!gm_itlb_walk_busy_q) begin
+      gm_itlb_walk_busy_q <= gm_itlb_walk_start;
+      gm_itlb_walk_req_q  <= gm_itlb_walk_start;
+      gm_itlb_walk_drop_q <= 1'b0;
+      gm_itlb_walk_vpn_q  <= gm_icache_tlb_va_f0[47:12];
+      gm_itlb_walk_asid_q <= gm_cfg_asid;
+      gm_itlb_walk_mode_q <= gm_cfg_mode;
     end else begin
-      if (gm_itlb_walk_start) begin
-        gm_itlb_walk_busy_q <= 1'b1;
-        gm_itlb_walk_req_q <= 1'b1;
-        gm_itlb_walk_drop_q <= 1'b0;
-        gm_itlb_walk_vpn_q <= gm_icache_tlb_va_f0[47:12];
-        gm_itlb_walk_asid_q <= gm_cfg_asid;
-        gm_itlb_walk_mode_q <= gm_cfg_mode;
-      end else begin
-        if (gm_itlb_walk_req_q && gm_ifu_ptw_req_ready) begin
-          gm_itlb_walk_req_q <= 1'b0;
-        end
-        if (gm_itlb_resp) begin
-          gm_itlb_walk_busy_q <= 1'b0;
-        end else if (gm_itlb_walk_busy_q && gm_itlb_kill) begin
-          gm_itlb_walk_drop_q <= 1'b1;
-        end
+      if (gm_itlb_walk_req_q && gm_ifu_ptw_req_ready) begin
+        gm_itlb_walk_req_q <= 1'b0;
+      end
+      if (gm_itlb_resp) begin
+        gm_itlb_walk_busy_q <= 1'b0;
+      end else if (gm_itlb_kill) begin
+        gm_itlb_walk_drop_q <= 1'b1;
       end
     end
   end
@@ -251,17 +249,17 @@ module gm_itlb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_itlb_fault_valid_q <= 1'b0;
-      gm_itlb_fault_vpn_q <= {GM_VPN_W{1'b0}};
-      gm_itlb_fault_asid_q <= {GM_ASID_W{1'b0}};
-      gm_itlb_fault_mode_q <= GM_MODE_BARE;
-      gm_itlb_fault_exc_q <= GM_EXC_NONE;
+      gm_itlb_fault_vpn_q   <= {GM_VPN_W{1'b0}};
+      gm_itlb_fault_asid_q  <= {GM_ASID_W{1'b0}};
+      gm_itlb_fault_mode_q  <= GM_MODE_BARE;
+      gm_itlb_fault_exc_q   <= GM_EXC_NONE;
     end else begin
       if (gm_itlb_resp_use && gm_itlb_resp_fault) begin
         gm_itlb_fault_valid_q <= 1'b1;
-        gm_itlb_fault_vpn_q <= gm_itlb_walk_vpn_q;
-        gm_itlb_fault_asid_q <= gm_itlb_walk_asid_q;
-        gm_itlb_fault_mode_q <= gm_itlb_walk_mode_q;
-        gm_itlb_fault_exc_q <= gm_ifu_ptw_resp_access_fault ? GM_EXC_ACCESS : GM_EXC_PAGE;
+        gm_itlb_fault_vpn_q   <= gm_itlb_walk_vpn_q;
+        gm_itlb_fault_asid_q  <= gm_itlb_walk_asid_q;
+        gm_itlb_fault_mode_q  <= gm_itlb_walk_mode_q;
+        gm_itlb_fault_exc_q   <= gm_ifu_ptw_resp_access_fault ? GM_EXC_ACCESS : GM_EXC_PAGE;
       end else if (gm_iag_rdr_valid || gm_cfg_sfence || gm_itlb_flush_all ||
                    gm_itlb_walk_start || (gm_cfg_mode != gm_itlb_fault_mode_q) ||
                    (gm_cfg_asid != gm_itlb_fault_asid_q)) begin
@@ -318,7 +316,7 @@ module gm_itlb (
   reg gm_itlb_fence_asid;
 
   always @(*) begin
-    gm_itlb_fence_hit = {ENTRIES{1'b0}};
+    gm_itlb_fence_hit  = {ENTRIES{1'b0}};
     gm_itlb_fence_addr = 1'b0;
     gm_itlb_fence_asid = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -339,21 +337,37 @@ module gm_itlb (
   end
 
   // entry update
+  // every leaf response overwrites the victim's fields and the late drop decision only reaches
+  // its valid bit, so a dropped response costs the victim entry
+  wire gm_itlb_fill;
+  reg [ENTRIES-1:0] gm_itlb_valid_d;
+
+  assign gm_itlb_fill = gm_itlb_resp && !gm_itlb_resp_fault;
+
+  always @(*) begin
+    gm_itlb_valid_d = gm_itlb_valid_q;
+    if (gm_itlb_fill) begin
+      gm_itlb_valid_d[gm_itlb_victim] = gm_itlb_install;
+    end
+    if (gm_cfg_sfence) begin
+      gm_itlb_valid_d = gm_itlb_valid_d & ~gm_itlb_fence_hit;
+    end
+    if (gm_itlb_flush_all) begin
+      gm_itlb_valid_d = {ENTRIES{1'b0}};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_itlb_valid_q <= {ENTRIES{1'b0}};
-    end else if (gm_itlb_flush_all) begin
-      gm_itlb_valid_q <= {ENTRIES{1'b0}};
-    end else if (gm_cfg_sfence) begin
-      gm_itlb_valid_q <= gm_itlb_valid_q & ~gm_itlb_fence_hit;
-    end else if (gm_itlb_install) begin
-      gm_itlb_valid_q[gm_itlb_victim] <= 1'b1;
+    end else begin
+      gm_itlb_valid_q <= gm_itlb_valid_d;
     end
   end
 
   // payload is qualified by the valid flops
   always @(posedge clk) begin
-    if (gm_itlb_install && !gm_itlb_flush_all && !gm_cfg_sfence) begin
+    if (gm_itlb_fill) begin
       gm_itlb_vpn_q[gm_itlb_victim*GM_VPN_W+:GM_VPN_W] <= gm_itlb_walk_vpn_q;
       gm_itlb_size_q[gm_itlb_victim*2+:2] <= gm_itlb_new_size;
       gm_itlb_big_q[gm_itlb_victim] <= gm_itlb_new_big;
