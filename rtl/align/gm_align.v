@@ -127,6 +127,9 @@ module gm_align (
   reg gm_align_hd_wait_q;
   reg gm_align_hd_post_q;
 
+  reg gm_align_guard_valid_q;
+  reg [FTQ_IDX_W-1:0] gm_align_guard_idx_q;
+
   reg gm_align_cy_valid_q;
   reg [GM_VA_W-1:0] gm_align_cy_pc_q;
   reg [15:0] gm_align_cy_hw_q;
@@ -254,6 +257,11 @@ module gm_align (
   wire [GM_HW_OFF_W-1:0] gm_align_exit_off = gm_align_exit0 ? gm_align_s0off : gm_align_s1off;
   wire [GM_HW_OFF_W-1:0] gm_align_last = gm_align_exit0 ? gm_align_s0off : gm_align_dend;
 
+  // A block corrected by a misfetch has been delivered to its corrected exit. If the restart
+  // sends the same entry again before the next one, nothing of it is delivered a second time.
+  wire gm_align_guard_hit = gm_align_guard_valid_q & (gm_align_h_idx == gm_align_guard_idx_q) &
+      !gm_align_h_fault;
+
   reg [GM_BLK_HW-1:0] gm_align_mask;
   reg [GM_BLK_HW-1:0] gm_align_fault_mask;
   reg [4:0] gm_align_count;
@@ -261,7 +269,8 @@ module gm_align (
   always @(*) begin
     gm_align_count = 5'd0;
     for (e = 0; e < GM_BLK_HW; e = e + 1) begin
-      gm_align_mask[e] = gm_align_endv[e] & (e[GM_HW_OFF_W-1:0] >= gm_align_h_off) &
+      gm_align_mask[e] = gm_align_endv[e] & !gm_align_guard_hit &
+          (e[GM_HW_OFF_W-1:0] >= gm_align_h_off) &
           (e[GM_HW_OFF_W-1:0] <= gm_align_last);
       gm_align_fault_mask[e] = e[GM_HW_OFF_W-1:0] == gm_align_h_off;
       gm_align_count = gm_align_count + {4'd0, gm_align_mask[e]};
@@ -280,9 +289,9 @@ module gm_align (
   // head actions
   wire gm_align_s3_ready;
   wire gm_align_act_ok = gm_align_hv & !gm_align_h_fault & !gm_align_hd_wait_q &
-      (gm_align_hd_post_q | gm_align_match);
+      (gm_align_hd_post_q | gm_align_guard_hit | gm_align_match);
   wire gm_align_act_mf = gm_align_hv & !gm_align_h_fault & !gm_align_hd_wait_q &
-      !gm_align_hd_post_q & !gm_align_match;
+      !gm_align_hd_post_q & !gm_align_guard_hit & !gm_align_match;
   wire gm_align_deliver = (gm_align_act_ok | (gm_align_hv & gm_align_h_fault)) &
       gm_align_s3_ready & !gm_iag_rdr_valid;
   wire gm_align_load = gm_align_deliver & (gm_align_h_fault | (gm_align_count != 5'd0));
@@ -356,6 +365,19 @@ module gm_align (
     end
   end
 
+  // misfetch guard
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_guard_valid_q <= 1'b0;
+      gm_align_guard_idx_q   <= {FTQ_IDX_W{1'b0}};
+    end else if (gm_align_flush) begin
+      gm_align_guard_valid_q <= 1'b0;
+    end else if (gm_align_deliver) begin
+      gm_align_guard_valid_q <= gm_align_hd_post_q | gm_align_guard_hit;
+      gm_align_guard_idx_q   <= gm_align_h_idx;
+    end
+  end
+
   // straddle carry
   wire [GM_VA_W-1:0] gm_align_limit = gm_align_h_pc[5] ?
       {gm_align_h_pc[GM_VA_W-1:6] + 1'b1, 6'd0} : {gm_align_h_pc[GM_VA_W-1:6], 1'b1, gm_align_h_pc[4:0]};
@@ -367,7 +389,7 @@ module gm_align (
       gm_align_cy_hw_q <= 16'd0;
     end else if (gm_align_flush) begin
       gm_align_cy_valid_q <= 1'b0;
-    end else if (gm_align_deliver) begin
+    end else if (gm_align_deliver && !gm_align_guard_hit) begin
       gm_align_cy_valid_q <= !gm_align_h_fault & gm_align_so & !gm_align_exit_valid &
           (gm_align_last == gm_align_lim_end);
       gm_align_cy_pc_q <= gm_align_limit;
@@ -386,7 +408,7 @@ module gm_align (
       gm_align_pd_sv_q <= 1'b0;
       gm_align_pd_shw_q <= 16'd0;
     end else begin
-      gm_align_pd_valid_q <= gm_align_deliver & !gm_align_h_fault;
+      gm_align_pd_valid_q <= gm_align_deliver & !gm_align_h_fault & !gm_align_guard_hit;
       if (gm_align_deliver) begin
         gm_align_pd_idx_q <= gm_align_h_idx;
         gm_align_pd_dinfo_q <= gm_align_dinfo;

@@ -359,6 +359,10 @@ class Bench {
   int junk_seq_ = 0;
   int stale_left_ = 0;
   bool mf_pending_ = false;
+  bool resend_ = false;
+  uint64_t resend_seq_ = 0;
+  int resend_off_ = 0;
+  uint64_t resends_ = 0;
   uint64_t mf_seq_ = 0;
   struct Ftq {
     Dinfo p;
@@ -719,7 +723,18 @@ bool Bench::run(int cycles) {
       d.gm_icache_exc_f1 = 0;
       present = true;
       junk = true;
-    } else if (!halted_ && !mf_pending_ && junk_left_ == 0 && fseq_ <= delivered_seq_ + 8 &&
+    } else if (resend_ && rng_() % 2) {
+      // the corrected block sent again by the restart must not be delivered twice
+      const Block& b = blocks_[resend_seq_];
+      set_window(b, false);
+      d.gm_icache_epoch_f1 = epoch_;
+      d.gm_icache_ftq_idx_f1 = static_cast<int>(b.seq % kFtqEntries);
+      d.gm_icache_offset_f1 = resend_off_;
+      d.gm_icache_exc_f1 = 0;
+      present = true;
+      junk = true;
+    } else if (!halted_ && !mf_pending_ && !resend_ && junk_left_ == 0 &&
+               fseq_ <= delivered_seq_ + 8 &&
                rng_() % 5) {
       if (!blocks_.count(fseq_)) {
         const Block& prev = blocks_[fseq_ - 1];
@@ -762,6 +777,9 @@ bool Bench::run(int cycles) {
     if (fire && !d.gm_iag_rdr_valid) {
       if (stale_left_ > 0 && junk) {
         --stale_left_;
+      } else if (resend_ && junk) {
+        resend_ = false;
+        ++resends_;
       } else if (junk) {
         --junk_left_;
         ++junk_seq_;
@@ -795,6 +813,7 @@ bool Bench::run(int cycles) {
         expect_.clear();
         // misfetched block not yet delivered is dropped with everything else
         mf_pending_ = false;
+        resend_ = false;
         junk_left_ = 0;
         halted_ = false;
         fault_seen_ = false;
@@ -848,6 +867,11 @@ bool Bench::run(int cycles) {
         junk_left_ = 0;
         restart_after(b);
         f.seq = b.seq;
+        if (rng_() % 3 == 0) {
+          resend_ = true;
+          resend_seq_ = b.seq;
+          resend_off_ = static_cast<int>(rng_() % 16);
+        }
         ++misfetches_;
       }
     }
@@ -872,11 +896,12 @@ bool Bench::run(int cycles) {
   char buf[256];
   snprintf(buf, sizeof buf,
            "%llu instructions, %llu misfetches, %llu straddles (%llu in a slot, %llu faulting), "
-           "%llu refetches (%llu into a straddle), %llu faults",
+           "%llu refetches (%llu into a straddle), %llu faults, %llu resends",
            (unsigned long long)insts_, (unsigned long long)misfetches_,
            (unsigned long long)straddles_, (unsigned long long)straddle_slots_,
            (unsigned long long)straddle_faults_, (unsigned long long)refetches_,
-           (unsigned long long)straddle_refetches_, (unsigned long long)faults_);
+           (unsigned long long)straddle_refetches_, (unsigned long long)faults_,
+           (unsigned long long)resends_);
   stats = buf;
   return true;
 }
