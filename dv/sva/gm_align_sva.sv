@@ -41,10 +41,19 @@ module gm_align_sva #(
       a_lane_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
           gm_ifu_dec_valid[l] && !gm_ifu_dec_ready && !backend_redirect |=>
-          gm_ifu_dec_valid[l] && $stable(gm_ifu_dec_pc[64*l+:64]) &&
-          $stable(gm_ifu_dec_instr[32*l+:32]) && $stable(gm_ifu_dec_offset[4*l+:4]) &&
-          $stable(gm_ifu_dec_ftq_idx[FTQ_IDX_W*l+:FTQ_IDX_W]) &&
-          $stable(gm_ifu_dec_pred_taken[l]) && $stable(gm_ifu_dec_exc[l]));
+          gm_ifu_dec_valid[l] && $stable(
+          gm_ifu_dec_pc[64*l+:64]
+      ) && $stable(
+          gm_ifu_dec_instr[32*l+:32]
+      ) && $stable(
+          gm_ifu_dec_offset[4*l+:4]
+      ) && $stable(
+          gm_ifu_dec_ftq_idx[FTQ_IDX_W*l+:FTQ_IDX_W]
+      ) && $stable(
+          gm_ifu_dec_pred_taken[l]
+      ) && $stable(
+          gm_ifu_dec_exc[l]
+      ));
 
       a_exc_valid :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -42,16 +42,19 @@ module gm_cfg_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       gm_ifu_psel && !gm_ifu_penable |=> gm_ifu_psel && gm_ifu_penable);
   a_apb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gm_ifu_psel && !gm_ifu_penable |=>
-      $stable(gm_ifu_paddr) && $stable(gm_ifu_pwrite) && $stable(gm_ifu_pwdata));
+  assert property (@(posedge clk) disable iff (!rst_n) gm_ifu_psel && !gm_ifu_penable |=> $stable(
+      gm_ifu_paddr
+  ) && $stable(
+      gm_ifu_pwrite
+  ) && $stable(
+      gm_ifu_pwdata
+  ));
   a_apb_enable :
   assert property (@(posedge clk) disable iff (!rst_n) gm_ifu_penable |-> gm_ifu_psel);
 
   // serializing request is the port registered once
   a_ser_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gm_cfg_ser_req == $past(gm_ifu_ser_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) gm_cfg_ser_req == $past(gm_ifu_ser_valid));
 
   // commands and flushes only with a serializing redirect
   a_flush_serial :
@@ -63,15 +66,13 @@ module gm_cfg_sva (
 
   // active state switches only at the end of a serializing redirect
   a_active_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !serial |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !serial |=> $stable(
       {gm_cfg_enable, gm_cfg_policy, gm_cfg_part_en, gm_cfg_owner, gm_cfg_mode, gm_cfg_asid}
   ));
 
   // a change of owner, policy or enables restarts cold
   a_cold_change :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      serial && gm_cfg_ser_req |=> !$changed(
+  assert property (@(posedge clk) disable iff (!rst_n) serial && gm_cfg_ser_req |=> !$changed(
       {gm_cfg_enable, gm_cfg_policy, gm_cfg_part_en, gm_cfg_owner}
   ) || $past(
       gm_cfg_ser_cold

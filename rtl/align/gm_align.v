@@ -193,7 +193,7 @@ module gm_align (
   wire [GM_EXC_W-1:0] gm_align_h_exc = gm_align_head[F_EXC+:GM_EXC_W];
   wire gm_align_h_fault = gm_align_h_exc != GM_EXC_NONE;
 
-  assign gm_align_ftq_rd_idx = gm_align_h_idx;
+  assign gm_align_ftq_rd_idx = gm_align_hv ? gm_align_h_idx : {FTQ_IDX_W{1'b0}};
 
   wire [GM_DINFO_W-1:0] gm_align_p_dinfo = gm_ftq_al_rec[GM_FR_DINFO_LSB+:GM_DINFO_W];
   wire [GM_EXIT_W-1:0] gm_align_p_exit = gm_ftq_al_rec[GM_FR_EXIT_LSB+:GM_EXIT_W];

@@ -23,7 +23,12 @@ constexpr int kFrExit = 336;
 constexpr int kFrNext = 338;
 constexpr int kFrFault = 400;
 
-constexpr int kFtqEntries = 32;
+#ifndef FTQ_ENTRIES
+#define FTQ_ENTRIES 32
+#endif
+constexpr int kFtqEntries = FTQ_ENTRIES;
+constexpr int kFtqIdxW = kFtqEntries <= 8 ? 3 : kFtqEntries <= 16 ? 4 : kFtqEntries <= 32 ? 5 : 6;
+constexpr uint64_t kFetchAhead = kFtqEntries - 4 < 8 ? kFtqEntries - 4 : 8;
 constexpr uint64_t kVaMask = (1ull << 56) - 1;
 
 enum Type { kCond = 0, kJump = 1, kCall = 2, kRet = 3, kIjmp = 4, kIcall = 5 };
@@ -593,7 +598,8 @@ bool Bench::check_lanes() {
     bool exc = (dut_->gm_ifu_dec_exc >> l) & 1;
     if (pc != e.pc) return fail("pc", pc, e.pc);
     if (exc != e.exc) return fail("exception flag", exc, e.exc);
-    int idx = static_cast<int>((dut_->gm_ifu_dec_ftq_idx >> (5 * l)) & 31);
+    int idx = static_cast<int>((static_cast<uint64_t>(dut_->gm_ifu_dec_ftq_idx) >> (kFtqIdxW * l)) &
+                               (kFtqEntries - 1));
     int off = static_cast<int>((dut_->gm_ifu_dec_offset >> (4 * l)) & 15);
     if (idx != e.idx) return fail("ftq index", idx, e.idx);
     if (off != e.off) return fail("offset", off, e.off);
@@ -734,7 +740,7 @@ bool Bench::run(int cycles) {
       present = true;
       junk = true;
     } else if (!halted_ && !mf_pending_ && !resend_ && junk_left_ == 0 &&
-               fseq_ <= delivered_seq_ + 8 &&
+               fseq_ <= delivered_seq_ + kFetchAhead &&
                rng_() % 5) {
       if (!blocks_.count(fseq_)) {
         const Block& prev = blocks_[fseq_ - 1];
@@ -930,7 +936,7 @@ int main(int argc, char** argv) {
   for (const Run& r : runs) {
     Bench bench(r.seed, r.policy_bias, r.redirect_rate, r.stall_rate);
     bool ok = bench.run(r.cycles);
-    printf("%s: %s: %s\n", r.name, ok ? "pass" : "FAIL", ok ? bench.stats.c_str() : bench.error.c_str());
+    printf("ftq %d, %s: %s: %s\n", kFtqEntries, r.name, ok ? "pass" : "FAIL", ok ? bench.stats.c_str() : bench.error.c_str());
     (ok ? passed : failed)++;
   }
   printf("unit-align: %d passed, %d failed\n", passed, failed);
