@@ -162,8 +162,8 @@ module gm_align (
   );
 
   // accept from the cache
-  // Packets of an old epoch, packets in a redirect cycle and packets after a fault are taken
-  // and dropped, so the cache never waits on them.
+  // packets of an old epoch, of a redirect cycle or after a fault are taken and dropped, so the
+  // cache never waits on them
   wire gm_align_ready = rst_n & (gm_align_cnt_q != 2'd2);
   wire gm_align_keep = gm_icache_valid_f1 & gm_align_ready & !gm_iag_rdr_valid &
       (gm_icache_epoch_f1 == gm_iag_epoch) & !gm_align_halt_q;
@@ -201,8 +201,8 @@ module gm_align (
   wire gm_align_p_fault = gm_ftq_al_rec[GM_FR_FAULT_BIT];
 
   // carried first half
-  // The straddle state is taken once and held with the block, because the entry's copy can be
-  // rewritten by a redirect while the block waits.
+  // the straddle state is taken once and held with the block, because the entry's copy can be
+  // rewritten by a redirect while the block waits
   wire gm_align_cy_match = gm_align_cy_valid_q & (gm_align_cy_pc_q == gm_align_h_pc);
   wire gm_align_sin = gm_align_hd_latched_q ? gm_align_hd_sin_q :
       (gm_align_cy_match | gm_ftq_al_straddle_valid);
@@ -257,8 +257,8 @@ module gm_align (
   wire [GM_HW_OFF_W-1:0] gm_align_exit_off = gm_align_exit0 ? gm_align_s0off : gm_align_s1off;
   wire [GM_HW_OFF_W-1:0] gm_align_last = gm_align_exit0 ? gm_align_s0off : gm_align_dend;
 
-  // A block corrected by a misfetch has been delivered to its corrected exit. If the restart
-  // sends the same entry again before the next one, nothing of it is delivered a second time.
+  // a block corrected by a misfetch is delivered to its corrected exit, so when the restart sends
+  // the same entry again before the next one, none of it is delivered
   wire gm_align_guard_hit = gm_align_guard_valid_q & (gm_align_h_idx == gm_align_guard_idx_q) &
       !gm_align_h_fault;
 

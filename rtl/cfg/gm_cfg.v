@@ -344,8 +344,8 @@ module gm_cfg (
   end
 
   // reconfiguration time
-  // The count starts when the commit arrives on the port and is kept only if the request is
-  // accepted, so a dropped commit leaves the last measurement in place.
+  // the count starts when the commit arrives on the port and is kept only if the request is
+  // accepted, so a dropped commit leaves the last measurement in place
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_cfg_run_q <= 32'd0;

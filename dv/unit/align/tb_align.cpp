@@ -1,6 +1,3 @@
-// Self-checking test of gm_align against a model of the decode port written from the
-// interface specification. The testbench plays the cache, the FTQ and final selection.
-
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>

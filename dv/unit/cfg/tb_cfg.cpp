@@ -1,6 +1,3 @@
-// Self-checking test of gm_cfg: a register and sequencer model written from the register map
-// and the serializing-commit rules, driven with random APB traffic, commits and events.
-
 #include <cstdint>
 #include <cstdio>
 #include <memory>
