@@ -15,11 +15,13 @@ HEADER = ("# deliberate test bugs: each row is applied to a copy of the RTL, nev
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"),
-    (">=", ">"), ("<=", "<"), (" < ", " <= "), (" > ", " >= "),
+    (">=", ">"), (" < ", " <= "), (" > ", " >= "),
     (" + ", " - "), (" - ", " + "), ("1'b1", "1'b0"), ("1'b0", "1'b1"),
     (" & ", " | "), (" | ", " & "), (" ^ ", " & "), ("~", ""), ("!", ""),
 ]
 CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|ptr|state|stall|adv|hit|flush|count|full|empty|poison|epoch")
+# the unit testbench that exercises each unit
+TESTS = {"itlb": "unit-icache", "dip": "unit-btb", "ijp": "test-top"}
 UNITS = ["iag", "ftq", "ghm", "ras", "cbp", "btb", "ijp", "dip", "icache", "itlb", "align", "cfg"]
 
 
@@ -36,7 +38,11 @@ def candidates():
                     code = text.split("//")[0]
                     if code.strip().startswith(("input", "output", "parameter", "localparam", "wire", "reg", "`")):
                         continue
-                    if any(old in code for old, _ in OPERATORS):
+                    # reset conditions and lines whose only operator is a non-blocking assignment make no useful fault
+                    if "rst_n" in code:
+                        continue
+                    code = re.sub(r"<=", "\x00", code, count=1) if re.match(r"^\s*[\w\[\]:+*.\s]+<=", code) else code
+                    if any(old in code for old, _ in OPERATORS if old != "<="):
                         kind = "control" if CONTROL.search(code) else "data"
                         rows.append((unit, path, number, kind))
     return rows
@@ -62,11 +68,15 @@ def draw(count):
         unit, path, number, kind = entry.split("\t")
         text = open(os.path.join(ROOT, path)).read().splitlines()[int(number) - 1]
         code = text.split("//")[0]
+        # the assignment arrow is masked so that only operators in the expression are changed
+        masked = re.sub(r"<=", "\x00", code, count=1) if re.match(r"^\s*[\w\[\]:+*.\s]+<=", code) else code
         for old, new in OPERATORS:
-            if old in code:
-                mutated = code.replace(old, new, 1)
+            if old in masked:
+                mutated = masked.replace(old, new, 1).replace("\x00", "<=")
                 break
-        test = "unit-" + unit if os.path.exists(os.path.join(ROOT, "dv", "unit", unit, "unit.mk")) else "test-top"
+        test = TESTS.get(unit, "unit-" + unit)
+        if not os.path.exists(os.path.join(ROOT, "dv", "unit", test[5:], "unit.mk")):
+            test = "test-top"
         rows.append("\t".join([f"m{len(rows) + 1:02d}", unit, path, number, kind,
                                code.strip(), mutated.strip(), test]))
     with open(TABLE, "w") as handle:
@@ -80,10 +90,15 @@ def run_one(row):
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(copy, path)
     text = open(target).read().splitlines(keepends=True)
-    line = text[int(number) - 1]
-    if old not in line:
-        return f"FAIL {ident} line {path}:{number} no longer holds the drawn text"
-    text[int(number) - 1] = line.replace(old, new, 1)
+    index = int(number) - 1
+    if index >= len(text) or text[index].split("//")[0].strip() != old:
+        # the line may have moved since the draw; take it where it now stands if it is unique
+        places = [i for i, t in enumerate(text) if t.split("//")[0].strip() == old]
+        if len(places) != 1:
+            return f"FAIL {ident} drawn line {path}:{number} is gone and the row must leave the table"
+        index = places[0]
+    line = text[index]
+    text[index] = line.replace(old, new, 1)
     open(target, "w").writelines(text)
     env = dict(os.environ, GM_ROOT=copy)
     try:
