@@ -115,6 +115,66 @@ The in-flight bit of an intermediate block is one bit of its start address, take
 ``gm_iag_pc_p0`` in the cycle that block is in the final-selection register. Every table and
 every BTB way uses its own bit positions.
 
+.. list-table:: In-flight bit positions (address bits)
+   :header-rows: 1
+
+   * - Structure
+     - B(k-3)
+     - B(k-2)
+     - B(k-1)
+     - B(k)
+   * - ``gm_cbp`` bimodal
+     - 1
+     - 3
+     - 5
+     - 3 xor 6, 2 xor 5
+   * - ``gm_cbp`` table 0 (8 outcomes)
+     - 2
+     - 4
+     - 1
+     - 3 xor 6, 2 xor 5
+   * - ``gm_cbp`` table 1 (32 outcomes)
+     - 3
+     - 5
+     - 2
+     - 3 xor 6, 2 xor 5
+   * - ``gm_cbp`` table 2 (128 outcomes)
+     - 4
+     - 1
+     - 3
+     - 3 xor 6, 2 xor 5
+   * - ``gm_cbp`` table 3 (512 outcomes)
+     - 5
+     - 2
+     - 4
+     - 3 xor 6, 2 xor 5
+   * - ``gm_btb`` way 0
+     -
+     - 4
+     - 4
+     -
+   * - ``gm_btb`` way 1
+     -
+     - 2
+     - 2
+     -
+   * - ``gm_ijp``
+     -
+     - 7
+     - 8
+     -
+   * - ``gm_dip`` two-ahead table
+     -
+     -
+     - 3
+     -
+
+In ``gm_cbp`` the bits of B(k-3) and B(k-2) choose columns, and the bit of B(k-1) enters the
+partial tag, so the tag compare can already be made in cycle k-3 against precomputed variants.
+Each table also keeps four candidates until cycle k, where two bits of B(k) itself pick one.
+This makes the prediction depend on the block it is for: two successors of one block, which
+share every earlier index bit, read different counters unless they agree on both bits.
+
 Decode information
 ------------------
 
@@ -180,7 +240,28 @@ checkpoint of the redirecting slot and the corrected outcomes are inserted. The 
 takes back the pointer and top saved for B(m) and applies B(m)'s corrected operation. When the
 correction leaves the rest of B(m) to fetch, the rest is fetched first under entry m.
 
-Each table exports its pipeline registers as a snapshot. In the cycle B(m+1) is in the
+Each table exports its pipeline registers as a snapshot.
+
+.. list-table:: Checkpoint row
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``gm_cbp``
+     - 901
+     - registered predictions and metadata, last-stage and middle-stage candidates, read address and tags
+   * - ``gm_btb``
+     - 687
+     - registered entries of both ways, last-stage columns, read rows
+   * - ``gm_ijp``
+     - 222
+     - registered target, last-stage columns, read row
+   * - ``gm_dip``
+     - 40
+     - registered two-ahead output, read index
+
+The row is 1,850 bits and is stored in eight 64x256 macros. In the cycle B(m+1) is in the
 final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
 RAM. On a redirect of entry m in cycle r, row m is read in r, the tables load it at the end of
 r+1, and X's successor is selected in r+2. A serializing commit that changes the owner, the
@@ -219,3 +300,31 @@ Every RAM is reached through ``gm_ram_sp`` (single port, no write mask) or ``gm_
 Arrays over 4,096 bits are tiled onto the ASAP7 fakeram macros by depth and width, and smaller
 ones are flops. Read data is valid in the cycle after the address edge and is not held.
 Contents are not reset, so every structure in RAM is qualified by reset flops.
+
+.. list-table:: Macros at the default sizes (counted in the netlist of ``make synth``)
+   :header-rows: 1
+
+   * - Structure
+     - Macros
+   * - cache data
+     - 8 x fakeram7_256x256 (way x bank)
+   * - cache tags
+     - 4 x fakeram_256x64
+   * - BTB
+     - 8 x fakeram7_256x256 (two ways, two banks, two wide)
+   * - ``gm_cbp`` tagged tables
+     - 8 x fakeram7_256x256 (two banks per table)
+   * - ``gm_cbp`` bimodal
+     - 2 x fakeram_256x128 (two banks, so training can use the one the lookup leaves free)
+   * - ``gm_ijp``
+     - 1 x fakeram7_256x256
+   * - ``gm_dip`` two-ahead table
+     - 1 x fakeram_256x128
+   * - checkpoint RAM
+     - 8 x fakeram7_64x256
+
+The history checkpoints of ``gm_ghm`` are not in RAM. Each FTQ entry keeps only the head
+pointer, bit count and path history after its block, in flops, and a repair rebuilds the folded
+histories from the 1024-bit history buffer in the redirect cycle. The bits older than a
+checkpoint's head are still in the buffer, because at most two bits per FTQ entry have entered
+since. This lets the corrected history be used in the cycle after the redirect.
