@@ -56,4 +56,4 @@ clean:
 
 # deliberate test bugs, applied to copies
 mutants:
-	python3 scripts/mutants.py run $(MUTANT_UNITS)
+	python3 scripts/mutants.py run $(MUTANT_TESTS)

@@ -67,20 +67,23 @@ for build in default min max; do
 done
 
 # the mutants of a unit run once its own tests pass
-mutant_units=""
+mutant_tests=""
 for target in $(make -s list-unit-tests); do
   check "$target" make "$target"
   if [ "$last_ok" -eq 1 ]; then
-    mutant_units="$mutant_units ${target#unit-}"
+    mutant_tests="$mutant_tests $target"
   fi
 done
 
 rm -f build/results/top.txt
 make test-top >build/ci/test-top.log 2>&1
 tally build/results/top.txt
+if [ -s build/results/top.txt ] && ! grep -q '^FAIL' build/results/top.txt; then
+  mutant_tests="$mutant_tests test-top"
+fi
 
 rm -f build/results/mutants.txt
-make mutants MUTANT_UNITS="$mutant_units" >build/ci/mutants.log 2>&1
+make mutants MUTANT_TESTS="$mutant_tests" >build/ci/mutants.log 2>&1
 grep '^SKIP' build/ci/mutants.log
 tally build/results/mutants.txt allow-empty
 

@@ -118,15 +118,15 @@ def run_one(row):
     return f"PASS {ident} killed by {test}"
 
 
-def run(units):
+def run(tests):
     results = os.path.join(ROOT, "build", "results")
     os.makedirs(os.path.join(ROOT, "build", "mutant"), exist_ok=True)
     os.makedirs(results, exist_ok=True)
     rows = [r for r in open(TABLE).read().splitlines()[2:] if r.strip()]
-    chosen = [r for r in rows if r.split("\t")[1] in units]
+    chosen = [r for r in rows if r.split("\t")[7] in tests]
     for row in rows:
         if row not in chosen:
-            print(f"SKIP {row.split(chr(9))[0]} unit {row.split(chr(9))[1]} has no passing tests of its own yet")
+            print(f"SKIP {row.split(chr(9))[0]} ({row.split(chr(9))[1]}): its test {row.split(chr(9))[7]} does not pass yet")
     workers = max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         lines = list(pool.map(run_one, chosen))
@@ -140,4 +140,4 @@ if __name__ == "__main__":
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         run(sys.argv[2:])
     else:
-        sys.exit("usage: mutants.py draw N | run [unit ...]")
+        sys.exit("usage: mutants.py draw N | run [passing test target ...]")
