@@ -1,0 +1,111 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases through it, and
+reviewed again later from the plan and the requirements alone. Each fault below was shown
+with a failing case. The plan was then fixed, and each row names the test or run that covers
+the case. Test names are those of ``dv/tests/plan.csv`` and the unit testbenches.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A 32-bit branch at line offset 62 or page offset 4094 fits in no legal block, so the block is cut before it, the next block still straddles, and the misfetch repeats forever.
+     - serious
+     - A straddling instruction belongs to the later block, at offset 0 with the straddle flag, and its PC is the later block's start minus 2.
+     - ``review01_straddle_transfer``, ``review01_straddle_page_fault``, ``straddle_lines_pages``
+   * - A misfetch restarted as a redirect of the previous block fetches the block again, so instructions delivered before the correction come twice, and the epoch drop discards older instructions still in the buffer.
+     - serious
+     - The whole block is checked before any of it is delivered, a misfetch is a redirect of the block's own entry, and redirects squash by position.
+     - ``review02_misfetch_full_buffer``
+   * - A misfetch on the oldest FTQ entry needs the row of the entry before it, which commit has already freed and a new block has reused (FTQ of 8, long L2 miss).
+     - serious
+     - A misfetch needs only its own entry's record and checkpoint row, which are still live.
+     - ``review03_misfetch_oldest_ftq8``
+   * - A redirect on the newest entry with the FTQ full leaves the corrected block without an entry, and its index aliases an uncommitted entry.
+     - serious
+     - One entry is kept in reserve for the block a redirect creates.
+     - ``review04_full_ftq_newest_redirect_ftq8``, ``review04_full_ftq_newest_redirect_ftq32``
+   * - A serializing commit and a same-cycle redirect are ordered two ways at once.
+     - serious
+     - The serializing commit names its entry and offset. The older request is applied and the younger is dropped, and a serializing restart takes history and stack from its own entry.
+     - ``review05_ser_older_redirect``, ``review05_ser_younger_redirect``
+   * - The return-decode table read with the stack top of two cycles before gives a return target the wrong dinfo after a return, and a warm call chain misfetches every iteration (about 0.55 blocks per cycle).
+     - serious
+     - The return-decode table is in flops and read in the cycle before with that cycle's stack top.
+     - ``review06_callret_consecutive``, ``review06_callret_bandwidth``
+   * - A fill writes half-lines into a victim way whose old tag is still valid, so a fetch hits new bytes under the old tag, and two MSHRs on one set and way mix interleaved beats.
+     - serious
+     - The victim's valid bit is cleared when the MSHR is allocated, and no two MSHRs hold the same set and way.
+     - ``review07_axi_interleave``, ``unit-icache``
+   * - A slot 0 branch predicted taken that resolves not taken, or a back-end flush in mid-block, restarts inside the block with no dinfo, which costs a second bubble and a later misfetch.
+     - serious
+     - The FTQ record holds every input of the successor's selection, a mispredict repeats that selection with the corrected outcome, the rest of the block is fetched first, and a replay is a refetch that rewinds the fetch side only.
+     - ``review08_restart_per_kind``
+   * - A block without control transfers never gets a BTB entry, so its predicted way always misses and every such block costs a bubble (0.6 blocks per cycle on an unrolled loop).
+     - serious
+     - The tag check matters only when the dinfo comes from the block's own entry or shows a control transfer, and a block reached by a taken exit always gets an entry.
+     - ``review09_unrolled_bandwidth``
+   * - The checkpoint row needs about 1,350 bits, but four 64x256 macros give 1,024.
+     - serious
+     - The row width is the sum of the tables' snapshot widths, and the RAM wrapper tiles it onto as many macros as it needs.
+     - ``make synth`` netlist: 8 fakeram7_64x256 for a 1,850-bit row
+   * - A flush or policy change clears the row-valid flops, and queued training records from before it write old entries back. Draining the queue instead takes about 32 port cycles.
+     - serious
+     - Each training record carries the flush generation of the structures it trains, and records older than a flush are discarded.
+     - ``review11_flush_policy_reconfig``, ``unit-ghm``
+   * - The fetch-source rule picks the block in the final-selection register again in the cycle after a redirect and fetches it twice in one epoch.
+     - minor
+     - That source is used only when the block's entry has not been fetched and no older entry waits.
+     - ``review12_fetch_once`` and the fetch-once checker in every top-level run
+   * - A block of 16 compressed instructions needs two decode cycles, so such a kernel cannot reach 0.97 blocks per cycle.
+     - minor
+     - The bandwidth target is measured on kernels of at most 8 instructions per block.
+     - ``bandwidth_taken_loop`` states its instructions per block
+   * - One single-port macro cannot serve both decode tables, which are read every cycle at different addresses.
+     - minor
+     - The return-decode table is in flops and the two-ahead table has its own RAM.
+     - ``make elab``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - With commit stalled and the FTQ full, the newest block mispredicts, the corrected block takes the reserve entry, and a misfetch on it needs another entry that is still uncommitted.
+     - serious
+     - When no entry is free, the corrected exit is stored in entry m and block generation waits until a commit frees an entry.
+     - ``second01_newest_redirect_twice_ftq8``, ``unit-iag``
+   * - A refetch that starts at a straddling instruction finds only its second half, because the first half was fetched with an older, already committed block.
+     - serious
+     - The first halfword of a straddling instruction is kept in the later block's FTQ entry and reloaded on such a refetch.
+     - ``second02_refetch_straddle``
+   * - The conditional prediction for a block depends neither on the block nor on its predecessor's exit, so two successors of a 50/50 branch share every counter.
+     - serious
+     - Each table keeps four candidates to the last cycle, where two bits of the block's own address pick one. Two successors that agree on both bits still share counters.
+     - ``unit-cbp`` (the two successors of a 50/50 branch mispredict 0.00 with the fix and 0.48 without it)
+   * - After a privilege change, the restart uses predictions that were read under the old owner and saved in the checkpoint row.
+     - serious
+     - A serializing commit that changes the owner, the policy, an enable or a flush restarts cold: the checkpoint is ignored and every ahead stage is invalidated.
+     - ``second04_owner_isolation``
+   * - ``sfence.vma`` by address removes only one piece of a 512 GB page held as several 1 GB entries.
+     - serious
+     - Entries from a 512 GB leaf are marked, and ``sfence.vma`` by address compares only address bits 47:39 for them.
+     - ``second05_sfence_512g``
+   * - A non-canonical target truncated to 56 bits becomes a valid address, and sign extension gives a Bare-mode physical address a wrong PC.
+     - serious
+     - A redirect target keeps its full 64 bits for the fault packet, and Bare mode zero-extends the PC.
+     - ``second06_non_canonical_pc``
