@@ -1,0 +1,83 @@
+DV_ROOT := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+BUILD ?= build
+DV_BUILD := $(BUILD)/dv
+VERILATE ?= verilator
+RISCV_CC ?= riscv64-unknown-elf-gcc
+QEMU ?= qemu-system-riscv64
+DV_CXX ?= g++
+DV_CXXFLAGS ?= -O2 -std=c++17 -Wall
+DV_JOBS ?= 2
+GM_ROOT ?= $(CURDIR)
+export GM_ROOT
+
+DV_CASES := $(DV_ROOT)/tests/cases
+DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolled bw_calls restart
+DV_C_PROGRAMS := calls rvc_dense
+DV_PROGRAMS := $(DV_ASM_PROGRAMS) $(DV_C_PROGRAMS)
+DV_ELFS := $(DV_PROGRAMS:%=$(DV_BUILD)/prog/%.elf)
+DV_TRACES := $(DV_PROGRAMS:%=$(DV_BUILD)/trace/%.trace)
+
+DV_TARGET_FLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -mno-relax -nostdlib -nostartfiles \
+  -Wl,--no-warn-rwx-segments -T $(DV_CASES)/gm_test.ld -I$(DV_CASES)
+DV_C_FLAGS := -O2 -ffreestanding -fno-inline
+
+DV_MODEL_SOURCES := $(addprefix $(DV_ROOT)/model/,gm_rv.cpp gm_image.cpp gm_trace.cpp gm_refmodel.cpp)
+DV_MODEL_HEADERS := $(wildcard $(DV_ROOT)/model/*.h)
+DV_TB_SOURCES := $(wildcard $(DV_ROOT)/tb/*.cpp)
+DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h)
+
+# simulator builds, one per parameter set
+DV_CONFIG_default :=
+DV_CONFIG_small := -GBTB_ENTRIES=1024 -GFTQ_ENTRIES=8 -GRAS_ENTRIES=8 -GIC_WAYS=2
+DV_CONFIG_large := -GBTB_ENTRIES=8192 -GFTQ_ENTRIES=64 -GRAS_ENTRIES=64 -GIC_WAYS=8
+DV_CONFIGS := default small large
+DV_VERILATE_FLAGS := --cc --exe --build --assert --vpi --public-flat-rw -Wno-fatal -Wno-lint -Wno-style \
+  --top-module gm_ifu -f $(GM_ROOT)/rtl/gm_ifu.f -j $(DV_JOBS) \
+  -CFLAGS "-O2 -std=c++17 -I$(abspath $(DV_ROOT))/model -I$(abspath $(DV_ROOT))/tb" $(DV_COVERAGE_FLAGS)
+
+.PHONY: dv-programs dv-traces dv-model dv-sim test-top test-model
+
+dv-programs: $(DV_ELFS)
+dv-traces: $(DV_TRACES)
+dv-model: $(DV_BUILD)/bin/gm_refmodel $(DV_BUILD)/bin/gm_trace_conv
+dv-sim: $(DV_CONFIGS:%=$(DV_BUILD)/sim_%/Vgm_ifu)
+
+$(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_test.ld $(DV_CASES)/vm_paging.S
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(DV_TARGET_FLAGS) $< -o $@
+
+$(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.c $(DV_CASES)/gm_crt.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_test.ld
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(DV_TARGET_FLAGS) $(DV_C_FLAGS) $(DV_CASES)/gm_crt.S $< -o $@
+
+# the execution log streams through the converter, so no large log is kept
+$(DV_BUILD)/trace/%.trace: $(DV_BUILD)/prog/%.elf $(DV_BUILD)/bin/gm_trace_conv
+	@mkdir -p $(@D)
+	set -o pipefail; timeout 120 $(QEMU) -M virt -m 2G -bios none -kernel $< -display none -serial none \
+	  -monitor none -accel tcg,one-insn-per-tb=on -d exec,nochain,cpu,in_asm,int -D /dev/stdout \
+	  | $(DV_BUILD)/bin/gm_trace_conv $< 0x80000000 > $@.partial
+	mv $@.partial $@
+
+$(DV_BUILD)/bin/gm_trace_conv: $(DV_ROOT)/model/gm_trace_conv.cpp $(DV_ROOT)/model/gm_image.cpp $(DV_ROOT)/model/gm_image.h
+	@mkdir -p $(@D)
+	$(DV_CXX) $(DV_CXXFLAGS) $(DV_ROOT)/model/gm_trace_conv.cpp $(DV_ROOT)/model/gm_image.cpp -o $@
+
+$(DV_BUILD)/bin/gm_refmodel: $(DV_MODEL_SOURCES) $(DV_ROOT)/model/gm_model_main.cpp $(DV_MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(DV_CXX) $(DV_CXXFLAGS) $(DV_MODEL_SOURCES) $(DV_ROOT)/model/gm_model_main.cpp -o $@
+
+define DV_SIM_RULE
+$(DV_BUILD)/sim_$(1)/Vgm_ifu: $(DV_TB_SOURCES) $(DV_TB_HEADERS) $(DV_MODEL_SOURCES) $(DV_MODEL_HEADERS) \
+    $(shell find $(GM_ROOT)/rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
+	@mkdir -p $(DV_BUILD)/sim_$(1)
+	$(VERILATE) $(DV_VERILATE_FLAGS) $(DV_CONFIG_$(1)) --Mdir $(DV_BUILD)/sim_$(1)/obj \
+	  -o $(abspath $(DV_BUILD))/sim_$(1)/Vgm_ifu \
+	  $(abspath $(DV_TB_SOURCES)) $(abspath $(DV_MODEL_SOURCES))
+endef
+$(foreach config,$(DV_CONFIGS),$(eval $(call DV_SIM_RULE,$(config))))
+
+test-model: dv-model dv-traces
+	bash $(DV_ROOT)/tb/run_top.sh --model-only $(DV_BUILD) $(DV_ROOT)/tests/cases/top_tests.list
+
+test-top: dv-model dv-traces dv-sim
+	bash $(DV_ROOT)/tb/run_top.sh $(DV_BUILD) $(DV_ROOT)/tests/cases/top_tests.list

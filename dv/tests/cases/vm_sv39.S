@@ -1,0 +1,1 @@
+#include "vm_paging.S"

@@ -1,0 +1,2 @@
+#define GM_SV48
+#include "vm_paging.S"
