@@ -58,9 +58,9 @@ $(DV_BUILD)/trace/%.trace: $(DV_BUILD)/prog/%.elf $(DV_BUILD)/bin/gm_trace_conv
 	  | $(DV_BUILD)/bin/gm_trace_conv $< 0x80000000 > $@.partial
 	mv $@.partial $@
 
-$(DV_BUILD)/bin/gm_trace_conv: $(DV_ROOT)/model/gm_trace_conv.cpp $(DV_ROOT)/model/gm_image.cpp $(DV_ROOT)/model/gm_image.h
+$(DV_BUILD)/bin/gm_trace_conv: $(DV_ROOT)/model/gm_trace_conv.cpp $(DV_ROOT)/model/gm_image.cpp $(DV_ROOT)/model/gm_trace.cpp $(DV_MODEL_HEADERS)
 	@mkdir -p $(@D)
-	$(DV_CXX) $(DV_CXXFLAGS) $(DV_ROOT)/model/gm_trace_conv.cpp $(DV_ROOT)/model/gm_image.cpp -o $@
+	$(DV_CXX) $(DV_CXXFLAGS) $(DV_ROOT)/model/gm_trace_conv.cpp $(DV_ROOT)/model/gm_image.cpp $(DV_ROOT)/model/gm_trace.cpp -o $@
 
 $(DV_BUILD)/bin/gm_refmodel: $(DV_MODEL_SOURCES) $(DV_ROOT)/model/gm_model_main.cpp $(DV_MODEL_HEADERS)
 	@mkdir -p $(@D)

@@ -9,7 +9,7 @@
 namespace gm {
 
 constexpr uint64_t kRamBase = 0x80000000ull;
-constexpr uint64_t kRamSize = 64ull << 20;
+constexpr uint64_t kRamSize = 2ull << 30;
 
 class Image {
  public:

@@ -6,6 +6,57 @@
 
 namespace gm {
 
+static int64_t sign_extend(uint64_t value, unsigned width) {
+  uint64_t sign = 1ull << (width - 1);
+  return static_cast<int64_t>((value ^ sign) - sign);
+}
+
+bool store_of(const Step &step, Store &store) {
+  if (step.trap) return false;
+  uint32_t bits = step.bits;
+  if ((bits & 3) == 3) {
+    if ((bits & 0x7f) != 0x23) return false;
+    unsigned funct3 = (bits >> 12) & 7;
+    if (funct3 > 3) return false;
+    int64_t offset = sign_extend(((bits >> 25) << 5) | ((bits >> 7) & 0x1f), 12);
+    store.address = step.rs1_value + offset;
+    store.size = 1u << funct3;
+    store.value = step.rs2_value;
+    return true;
+  }
+  unsigned quadrant = bits & 3;
+  unsigned funct3 = (bits >> 13) & 7;
+  if (quadrant == 0 && (funct3 == 6 || funct3 == 7)) {
+    uint64_t offset = funct3 == 6 ? (((bits >> 10) & 7) << 3) | (((bits >> 6) & 1) << 2) | (((bits >> 5) & 1) << 6)
+                                  : (((bits >> 10) & 7) << 3) | (((bits >> 5) & 3) << 6);
+    store.address = step.rs1_value + offset;
+    store.size = funct3 == 6 ? 4 : 8;
+    store.value = step.rs2_value;
+    return true;
+  }
+  if (quadrant == 2 && (funct3 == 6 || funct3 == 7)) {
+    uint64_t offset = funct3 == 6 ? (((bits >> 9) & 0xf) << 2) | (((bits >> 7) & 3) << 6)
+                                  : (((bits >> 10) & 7) << 3) | (((bits >> 7) & 7) << 6);
+    store.address = step.rs1_value + offset;
+    store.size = funct3 == 6 ? 4 : 8;
+    store.value = step.rs2_value;
+    return true;
+  }
+  return false;
+}
+
+void apply_store(Image &image, const Step &step, const Store &store) {
+  uint64_t physical = store.address;
+  if (step.mode.translated()) {
+    Walk leaf = walk(image, step.mode.satp, (store.address >> 12) & ((1ull << 36) - 1));
+    if (leaf.page_fault || leaf.access_fault) return;
+    uint64_t mask = (1ull << (12 + 9 * leaf.level)) - 1;
+    physical = ((leaf.ppn << 12) & ~mask) | (store.address & mask);
+  }
+  if (!image.in_ram(physical)) return;
+  for (unsigned byte = 0; byte < store.size; byte++) image.write8(physical + byte, uint8_t(store.value >> (8 * byte)));
+}
+
 bool read_trace(const std::string &path, std::vector<Step> &steps, std::string &error) {
   std::ifstream file(path);
   if (!file) {

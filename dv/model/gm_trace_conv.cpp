@@ -7,6 +7,7 @@
 #include <unordered_map>
 
 #include "gm_image.h"
+#include "gm_trace.h"
 
 struct Pending {
   bool valid = false;
@@ -14,9 +15,12 @@ struct Pending {
   unsigned priv = 3;
   uint64_t satp = 0;
   uint64_t regs[32] = {};
+  bool has_fresh = false;
+  uint32_t fresh = 0;
 };
 
-static std::unordered_map<uint64_t, uint32_t> code_bits;
+static std::unordered_map<uint64_t, uint32_t> fresh_bits;
+static std::unordered_map<uint64_t, uint32_t> physical_bits;
 static bool started = false;
 static uint64_t entry = 0;
 static uint64_t emitted = 0;
@@ -29,33 +33,53 @@ static void flush(Pending &pending) {
   pending.valid = false;
   if (!started && pending.pc == entry) started = true;
   if (!started) return;
-  // a page aliased at a second virtual address is not translated again, so read it from the image
-  uint32_t bits;
-  auto found = code_bits.find(pending.pc);
-  if (found != code_bits.end()) {
-    bits = found->second;
-  } else {
-    gm::Mode mode;
-    mode.priv = pending.priv;
-    mode.satp = pending.satp;
-    gm::Translation low = gm::translate(image, mode, pending.pc);
-    if (!low.ok) {
-      std::fprintf(stderr, "no instruction bits for pc %llx\n", (unsigned long long)pending.pc);
-      std::exit(1);
-    }
+  // A translation block is printed only when it is first built and is looked up by physical address, so
+  // instruction bits are kept by physical address and the image follows the program's stores.
+  gm::Mode mode;
+  mode.priv = pending.priv;
+  mode.satp = pending.satp;
+  gm::Translation low = gm::translate(image, mode, pending.pc);
+  uint32_t bits = 0;
+  if (pending.has_fresh) {
+    bits = pending.fresh;
+    if (low.ok) physical_bits[low.physical] = bits;
+  } else if (low.ok && physical_bits.count(low.physical)) {
+    bits = physical_bits[low.physical];
+  } else if (low.ok) {
     bits = image.read16(low.physical);
     if ((bits & 3) == 3) {
       gm::Translation high = gm::translate(image, mode, pending.pc + 2);
       if (!high.ok) std::exit(1);
       bits |= uint32_t(image.read16(high.physical)) << 16;
     }
+  } else {
+    std::fprintf(stderr, "no instruction bits for pc %llx\n", (unsigned long long)pending.pc);
+    std::exit(1);
   }
-  unsigned rs1 = (bits & 3) == 3 ? field(bits, 19, 15) : 0;
-  unsigned rs2 = (bits & 3) == 3 ? field(bits, 24, 20) : 0;
+  unsigned rs1 = field(bits, 19, 15);
+  unsigned rs2 = field(bits, 24, 20);
+  if ((bits & 3) != 3) {
+    unsigned funct3 = field(bits, 15, 13);
+    bool stack_relative = (bits & 3) == 2 && (funct3 == 6 || funct3 == 7);
+    rs1 = stack_relative ? 2 : 8 + field(bits, 9, 7);
+    rs2 = stack_relative ? field(bits, 6, 2) : 8 + field(bits, 4, 2);
+  }
   std::printf("I %llx %x %llx %x %llx %llx\n", (unsigned long long)pending.pc, pending.priv,
               (unsigned long long)pending.satp, bits, (unsigned long long)pending.regs[rs1],
               (unsigned long long)pending.regs[rs2]);
   emitted++;
+
+  gm::Step step;
+  step.pc = pending.pc;
+  step.mode = mode;
+  step.bits = bits;
+  step.rs1_value = pending.regs[rs1];
+  step.rs2_value = pending.regs[rs2];
+  gm::Store store;
+  if (gm::store_of(step, store)) {
+    gm::apply_store(image, step, store);
+    for (uint64_t byte = store.address & ~1ull; byte < store.address + store.size; byte += 2) physical_bits.erase(byte);
+  }
 }
 
 static unsigned priv_from_flags(uint32_t flags) {
@@ -88,10 +112,14 @@ int main(int argc, char **argv) {
       pending.valid = true;
       pending.pc = pc;
       pending.priv = priv_from_flags(unsigned(flags));
+      auto found = fresh_bits.find(pc);
+      pending.has_fresh = found != fresh_bits.end();
+      if (pending.has_fresh) pending.fresh = found->second;
+      fresh_bits.clear();
     } else if (std::strncmp(text, "0x", 2) == 0) {
       unsigned long long address;
       unsigned bits;
-      if (std::sscanf(text, "0x%llx: %x", &address, &bits) == 2) code_bits[address] = bits;
+      if (std::sscanf(text, "0x%llx: %x", &address, &bits) == 2) fresh_bits[address] = bits;
     } else if (std::strncmp(text, " satp ", 6) == 0) {
       pending.satp = std::strtoull(text + 6, nullptr, 16);
     } else if (std::strncmp(text, " x", 2) == 0 && std::strchr(text, '/')) {

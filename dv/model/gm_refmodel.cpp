@@ -1,0 +1,343 @@
+#include "gm_refmodel.h"
+
+#include <cstdio>
+
+namespace gm {
+
+static std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "%llx", (unsigned long long)value);
+  return text;
+}
+
+void StackState::reset(unsigned size) {
+  entries.assign(size, 0);
+  known.assign(size, false);
+  pointer = 0;
+}
+
+void StackState::push(uint64_t value) {
+  unsigned size = entries.size();
+  entries[pointer % size] = value;
+  known[pointer % size] = true;
+  pointer = (pointer + 1) % size;
+}
+
+void StackState::pop() {
+  unsigned size = entries.size();
+  pointer = (pointer + size - 1) % size;
+}
+
+bool StackState::top_known() const {
+  unsigned size = entries.size();
+  return known[(pointer + size - 1) % size];
+}
+
+uint64_t StackState::top() const {
+  unsigned size = entries.size();
+  return entries[(pointer + size - 1) % size];
+}
+
+std::vector<ArchBlock> partition(const std::vector<Step> &steps, bool no_bypass, std::string &error) {
+  std::vector<ArchBlock> blocks;
+  ArchBlock block;
+  bool open = false;
+  unsigned ctis = 0;
+
+  auto finish = [&](bool taken) {
+    if (!open) return;
+    block.taken_exit = taken;
+    blocks.push_back(block);
+    open = false;
+  };
+
+  for (size_t i = 0; i < steps.size(); i++) {
+    const Step &step = steps[i];
+    if (step.trap) {
+      finish(false);
+      continue;
+    }
+    Insn insn = decode(step.bits);
+    uint64_t next = step.pc + insn.length;
+    bool has_next = i + 1 < steps.size();
+    uint64_t actual = has_next ? steps[i + 1].pc : next;
+
+    uint64_t carried_start = 0;
+    if (open && step.pc + insn.length > block_limit(block.start)) {
+      carried_start = block_limit(block.start);
+      finish(false);
+    }
+    if (!open) {
+      block = ArchBlock();
+      block.first_step = i;
+      block.start = carried_start ? carried_start : step.pc;
+      if (!carried_start && step.pc + insn.length > block_limit(step.pc)) {
+        blocks.push_back(block);
+        block.start = block_limit(step.pc);
+      }
+      ctis = 0;
+      open = true;
+    }
+    uint64_t last_half = step.pc + insn.length - 2;
+    if (last_half < block.start || last_half >= block_limit(block.start)) {
+      error = "instruction at " + hex(step.pc) + " does not fit its block";
+      return blocks;
+    }
+    block.instructions++;
+
+    bool last = false;
+    bool taken = false;
+    if (is_cti(insn.cti)) {
+      ctis++;
+      taken = actual != next;
+      if (taken) last = true;
+      if (no_bypass || ctis == 2 || insn.cti != Cti::cond) last = true;
+    } else if (actual != next || insn.serializing) {
+      last = true;
+    }
+    if (next == block_limit(block.start)) last = true;
+    if (last) finish(taken);
+  }
+  finish(false);
+  return blocks;
+}
+
+FetchModel::FetchModel(const ModelConfig &config) : config_(config) { reset(0); }
+
+void FetchModel::reset(uint64_t reset_pc) {
+  blocks_.clear();
+  history_ = 0;
+  count_ = 0;
+  stack_.reset(config_.ras_entries);
+  expected_pc_ = reset_pc;
+  chain_known_ = true;
+  fault_pending_ = false;
+}
+
+FetchModel::Block *FetchModel::youngest(unsigned ftq_idx) {
+  for (auto block = blocks_.rbegin(); block != blocks_.rend(); ++block)
+    if (block->ftq_idx == ftq_idx) return &*block;
+  return nullptr;
+}
+
+const FetchModel::Block *FetchModel::youngest(unsigned ftq_idx, uint64_t min_sequence) const {
+  for (auto block = blocks_.rbegin(); block != blocks_.rend(); ++block)
+    if (block->ftq_idx == ftq_idx) return block->sequence >= min_sequence ? &*block : nullptr;
+  return nullptr;
+}
+
+void FetchModel::apply_block(const Block &block, uint64_t &history, uint64_t &count, StackState &stack) const {
+  for (const Entry &entry : block.entries) {
+    if (entry.cti == Cti::cond) {
+      history = (history << 1) | (entry.taken ? 1 : 0);
+      count++;
+    }
+    if (entry.taken && pushes(entry.cti)) stack.push(entry.pc + entry.length);
+    if (entry.taken && pops(entry.cti)) stack.pop();
+  }
+}
+
+void FetchModel::close_current() {
+  if (blocks_.empty() || blocks_.back().closed) return;
+  Block &block = blocks_.back();
+  block.closed = true;
+  apply_block(block, history_, count_, stack_);
+}
+
+void FetchModel::reopen(Block &block) {
+  history_ = block.history_before;
+  count_ = block.count_before;
+  stack_ = block.stack_before;
+  block.closed = false;
+  while (&blocks_.back() != &block) blocks_.pop_back();
+}
+
+std::string FetchModel::add_entry(Block &block, const Lane &lane, const Insn &insn) {
+  std::string where = " at pc " + hex(lane.pc) + " (ftq " + std::to_string(lane.ftq_idx) + ")";
+  if (block.ends) return "instruction after the block's exit" + where;
+  if (lane.exc) {
+    Entry entry;
+    entry.pc = lane.pc;
+    entry.length = 2;
+    block.entries.push_back(entry);
+    block.ends = true;
+    return "";
+  }
+  if (int(lane.offset) <= block.last_offset) return "offset not increasing within a block" + where;
+  block.last_offset = lane.offset;
+  if (lane.offset > 15 || block.start + 2 * lane.offset >= block_limit(block.start))
+    return "instruction beyond the block limit" + where;
+
+  Entry entry;
+  entry.pc = lane.pc;
+  entry.length = insn.length;
+  entry.cti = insn.cti;
+  entry.taken = lane.pred_taken;
+  block.entries.push_back(entry);
+
+  uint64_t next = lane.pc + insn.length;
+  if (!is_cti(insn.cti)) {
+    if (lane.slot_valid || lane.pred_taken) return "slot or prediction on a non-control instruction" + where;
+    if (lane.pred_target != next) return "predicted next pc " + hex(lane.pred_target) + " on a non-control instruction" + where;
+    return "";
+  }
+
+  block.ctis++;
+  unsigned slot = 1;
+  if (!config_.no_bypass && block.ctis == 1 && insn.cti == Cti::cond) slot = 0;
+  if (!lane.slot_valid || lane.slot != slot)
+    return std::string("control transfer (") + cti_name(insn.cti) + ") not in slot " + std::to_string(slot) + where;
+  if (slot == 1 || lane.pred_taken) block.ends = true;
+  if (!lane.pred_taken && lane.pred_target != next) return "not-taken prediction with target " + hex(lane.pred_target) + where;
+  return "";
+}
+
+std::string FetchModel::deliver(const Lane &lane) {
+  delivered_++;
+  std::string where = " at pc " + hex(lane.pc) + " (ftq " + std::to_string(lane.ftq_idx) + ")";
+  if (fault_pending_) return "delivery after a fault packet and before a redirect" + where;
+  if (chain_known_ && lane.pc != expected_pc_)
+    return "delivered pc " + hex(lane.pc) + " but the predicted path continues at " + hex(expected_pc_);
+
+  Insn insn = decode(lane.bits);
+  if (lane.exc) {
+    fault_pending_ = true;
+    insn = Insn();
+    insn.length = 2;
+  } else if (lane.rvc != (insn.length == 2)) {
+    return "compressed flag disagrees with the instruction bits" + where;
+  }
+  uint64_t start = lane.exc ? lane.pc : block_start_of(lane, insn.length);
+  if (lane.exc) {
+    close_current();
+    Block block;
+    block.sequence = ++sequence_;
+    block.ftq_idx = lane.ftq_idx;
+    block.start = start;
+    block.history_before = history_;
+    block.count_before = count_;
+    block.stack_before = stack_;
+    blocks_.push_back(block);
+    add_entry(blocks_.back(), lane, insn);
+    close_current();
+    return "";
+  }
+
+  Block *current = blocks_.empty() || blocks_.back().closed ? nullptr : &blocks_.back();
+  if (current && current->ftq_idx == lane.ftq_idx && current->corrected && start != current->start) {
+    current->start = start;
+    current->last_offset = -1;
+  } else if (!current || current->ftq_idx != lane.ftq_idx) {
+    if (current) {
+      const Entry &last = current->entries.back();
+      uint64_t limit = block_limit(current->start);
+      if (!current->ends && last.pc + last.length != limit && !(lane.pc == limit - 2 && start == limit))
+        return "block at " + hex(current->start) + " ended at " + hex(last.pc + last.length) + " before its limit " +
+               hex(limit) + " without an exit";
+      close_current();
+    }
+    Block block;
+    block.sequence = ++sequence_;
+    block.ftq_idx = lane.ftq_idx;
+    block.start = start;
+    block.history_before = history_;
+    block.count_before = count_;
+    block.stack_before = stack_;
+    blocks_.push_back(block);
+    while (blocks_.size() > 4 * 64 + 8) blocks_.pop_front();
+    current = &blocks_.back();
+  } else if (start != current->start) {
+    return "block start changed from " + hex(current->start) + " to " + hex(start) + where;
+  }
+
+  std::string error = add_entry(*current, lane, insn);
+  expected_pc_ = lane.pred_taken ? lane.pred_target : lane.pc + insn.length;
+  return error;
+}
+
+std::string FetchModel::redirect(const Redirect &event) {
+  fault_pending_ = false;
+  if (event.kind == Kind::misfetch) return "";
+
+  Block *block = youngest(event.ftq_idx);
+  if (!block) {
+    if (event.kind == Kind::serialize && blocks_.empty()) {
+      expected_pc_ = event.target;
+      return "";
+    }
+    return "redirect names ftq entry " + std::to_string(event.ftq_idx) + ", which delivered nothing";
+  }
+  reopen(*block);
+
+  size_t keep = 0;
+  while (keep < block->entries.size() && block->entries[keep].pc != event.pc) keep++;
+  bool found = keep < block->entries.size();
+  if (!found && event.kind != Kind::serialize)
+    return "redirect at pc " + hex(event.pc) + " not found in ftq entry " + std::to_string(event.ftq_idx);
+
+  std::vector<Entry> kept(block->entries.begin(), block->entries.begin() + keep);
+  if (found && event.kind != Kind::refetch) {
+    Entry point = block->entries[keep];
+    if (event.kind == Kind::mispredict) point.taken = event.taken;
+    kept.push_back(point);
+  }
+  block->entries = kept;
+  block->ctis = 0;
+  for (const Entry &entry : kept)
+    if (is_cti(entry.cti)) block->ctis++;
+  block->corrected = true;
+  block->ends = false;
+
+  switch (event.kind) {
+    case Kind::mispredict: {
+      const Entry &point = block->entries.back();
+      bool slot0 = !config_.no_bypass && block->ctis == 1 && point.cti == Cti::cond;
+      block->ends = event.taken || !slot0;
+      expected_pc_ = event.taken ? event.target : point.pc + point.length;
+      if (block->ends) close_current();
+      break;
+    }
+    case Kind::refetch:
+      expected_pc_ = event.pc;
+      break;
+    case Kind::serialize:
+      block->ends = true;
+      block->clears_history = event.clear_history;
+      block->clears_stack = event.clear_stack;
+      close_current();
+      if (event.clear_history) {
+        history_ = 0;
+        count_ = 0;
+      }
+      if (event.clear_stack) stack_.reset(config_.ras_entries);
+      expected_pc_ = event.target;
+      break;
+    default:
+      break;
+  }
+  block->last_offset = -1;
+  return "";
+}
+
+bool FetchModel::settled(unsigned ftq_idx, uint64_t min_sequence) const {
+  const Block *block = youngest(ftq_idx, min_sequence);
+  return block && (block->closed || block->ends);
+}
+
+Expected FetchModel::expected_after(unsigned ftq_idx, uint64_t min_sequence) const {
+  Expected expected;
+  const Block *block = youngest(ftq_idx, min_sequence);
+  if (!block) return expected;
+  expected.history = block->history_before;
+  expected.count = block->count_before;
+  expected.stack = block->stack_before;
+  apply_block(*block, expected.history, expected.count, expected.stack);
+  if (block->clears_history) {
+    expected.history = 0;
+    expected.count = 0;
+  }
+  if (block->clears_stack) expected.stack.reset(config_.ras_entries);
+  return expected;
+}
+
+}  // namespace gm

@@ -1,0 +1,140 @@
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "gm_image.h"
+#include "gm_rv.h"
+#include "gm_trace.h"
+
+namespace gm {
+
+struct ModelConfig {
+  unsigned ftq_entries = 32;
+  unsigned ras_entries = 32;
+  bool no_bypass = false;
+};
+
+struct Lane {
+  uint64_t pc = 0;
+  uint32_t bits = 0;
+  bool rvc = false;
+  unsigned ftq_idx = 0;
+  unsigned offset = 0;
+  bool slot_valid = false;
+  unsigned slot = 0;
+  bool pred_taken = false;
+  uint64_t pred_target = 0;
+  bool exc = false;
+  unsigned cause = 0;
+  uint64_t tval = 0;
+};
+
+struct StackState {
+  std::vector<uint64_t> entries;
+  std::vector<bool> known;
+  unsigned pointer = 0;
+
+  void reset(unsigned size);
+  void push(uint64_t value);
+  void pop();
+  bool top_known() const;
+  uint64_t top() const;
+};
+
+struct Expected {
+  uint64_t history = 0;
+  uint64_t count = 0;
+  StackState stack;
+};
+
+// line and size limit of a block that starts at the given address
+inline uint64_t block_limit(uint64_t start) {
+  uint64_t line_end = (start | 63) + 1;
+  return start + 32 < line_end ? start + 32 : line_end;
+}
+
+inline uint64_t block_start_of(const Lane &lane, unsigned length) { return lane.pc + length - 2 - 2 * lane.offset; }
+
+// Ideal partition of an architectural path into fetch blocks.
+struct ArchBlock {
+  size_t first_step = 0;
+  uint64_t start = 0;
+  unsigned instructions = 0;
+  bool taken_exit = false;
+};
+
+std::vector<ArchBlock> partition(const std::vector<Step> &steps, bool no_bypass, std::string &error);
+
+class FetchModel {
+ public:
+  explicit FetchModel(const ModelConfig &config);
+
+  void reset(uint64_t reset_pc);
+  std::string deliver(const Lane &lane);
+
+  enum class Kind { mispredict, refetch, serialize, misfetch };
+  struct Redirect {
+    Kind kind = Kind::mispredict;
+    unsigned ftq_idx = 0;
+    uint64_t pc = 0;
+    bool taken = false;
+    uint64_t target = 0;
+    bool clear_history = false;
+    bool clear_stack = false;
+  };
+  std::string redirect(const Redirect &event);
+
+  // true once block m of the last redirect is closed, so its expected state is final
+  bool settled(unsigned ftq_idx, uint64_t min_sequence = 0) const;
+  Expected expected_after(unsigned ftq_idx, uint64_t min_sequence = 0) const;
+  uint64_t sequence() const { return sequence_; }
+
+  uint64_t delivered() const { return delivered_; }
+
+ private:
+  struct Entry {
+    uint64_t pc = 0;
+    unsigned length = 0;
+    Cti cti = Cti::none;
+    bool taken = false;
+  };
+
+  struct Block {
+    uint64_t sequence = 0;
+    unsigned ftq_idx = 0;
+    uint64_t start = 0;
+    int last_offset = -1;
+    unsigned ctis = 0;
+    bool ends = false;
+    bool corrected = false;
+    bool closed = false;
+    bool clears_history = false;
+    bool clears_stack = false;
+    std::vector<Entry> entries;
+    uint64_t history_before = 0;
+    uint64_t count_before = 0;
+    StackState stack_before;
+  };
+
+  void close_current();
+  void apply_block(const Block &block, uint64_t &history, uint64_t &count, StackState &stack) const;
+  Block *youngest(unsigned ftq_idx);
+  const Block *youngest(unsigned ftq_idx, uint64_t min_sequence = 0) const;
+  void reopen(Block &block);
+  std::string add_entry(Block &block, const Lane &lane, const Insn &insn);
+
+  ModelConfig config_;
+  std::deque<Block> blocks_;
+  uint64_t history_ = 0;
+  uint64_t count_ = 0;
+  StackState stack_;
+  uint64_t expected_pc_ = 0;
+  bool chain_known_ = false;
+  bool fault_pending_ = false;
+  uint64_t delivered_ = 0;
+  uint64_t sequence_ = 0;
+};
+
+}  // namespace gm
