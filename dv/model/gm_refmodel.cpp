@@ -132,6 +132,7 @@ void FetchModel::apply_block(const Block &block, uint64_t &history, uint64_t &co
       history = (history << 1) | (entry.taken ? 1 : 0);
       count++;
     }
+    if (!config_.stack_enabled) continue;
     if (entry.taken && pushes(entry.cti)) stack.push(entry.pc + entry.length);
     if (entry.taken && pops(entry.cti)) stack.pop();
   }

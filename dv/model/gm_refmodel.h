@@ -14,6 +14,7 @@ struct ModelConfig {
   unsigned ftq_entries = 32;
   unsigned ras_entries = 32;
   bool no_bypass = false;
+  bool stack_enabled = true;
 };
 
 struct Lane {
@@ -72,6 +73,10 @@ class FetchModel {
   explicit FetchModel(const ModelConfig &config);
 
   void reset(uint64_t reset_pc);
+  void configure(bool no_bypass, bool stack_enabled) {
+    config_.no_bypass = no_bypass;
+    config_.stack_enabled = stack_enabled;
+  }
   std::string deliver(const Lane &lane);
 
   enum class Kind { mispredict, refetch, serialize, misfetch };

@@ -1,0 +1,190 @@
+#pragma once
+#include <cstdint>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "gm_image.h"
+
+namespace gm {
+
+struct Random {
+  std::mt19937_64 engine;
+  explicit Random(uint64_t seed) : engine(seed) {}
+  unsigned range(unsigned low, unsigned high) {
+    return low >= high ? low : low + unsigned(engine() % (uint64_t(high) - low + 1));
+  }
+  bool chance(unsigned per_mille) { return per_mille && engine() % 1000 < per_mille; }
+};
+
+struct Beat {
+  bool valid = false;
+  unsigned id = 0;
+  uint8_t data[32] = {};
+  unsigned resp = 0;
+  bool last = false;
+};
+
+class L2Model {
+ public:
+  unsigned latency_min = 4;
+  unsigned latency_max = 30;
+  unsigned ready_per_mille = 850;
+  unsigned beat_per_mille = 800;
+  std::map<uint64_t, unsigned> error_lines;
+  std::vector<std::string> errors;
+  uint64_t requests = 0;
+  uint64_t error_responses = 0;
+
+  L2Model(const Image &image, Random &random) : image_(image), random_(random) {}
+
+  void reset() {
+    bursts_.clear();
+    held_ = Beat();
+  }
+
+  bool ar_ready() {
+    ready_ = random_.chance(ready_per_mille);
+    return ready_;
+  }
+
+  void accept(uint64_t cycle, unsigned id, uint64_t address, unsigned len, unsigned size, unsigned burst, unsigned prot) {
+    requests++;
+    if (len != 1 || size != 5 || burst != 2) errors.push_back("AXI burst is not two 32-byte WRAP beats");
+    if (address & 31) errors.push_back("AXI address not 32-byte aligned");
+    if (!(prot & 4) || (prot & 2)) errors.push_back("AXI ARPROT does not mark an instruction access");
+    for (const Burst &burst_entry : bursts_)
+      if (burst_entry.id == id) errors.push_back("two outstanding AXI bursts share ID " + std::to_string(id));
+    Burst burst_entry;
+    burst_entry.id = id;
+    burst_entry.address = address;
+    burst_entry.due = cycle + random_.range(latency_min, latency_max);
+    uint64_t line = address & ~63ull;
+    auto found = error_lines.find(line);
+    if (!image_.in_ram(address)) {
+      burst_entry.resp = 3;
+    } else if (found != error_lines.end() && found->second > 0) {
+      found->second--;
+      burst_entry.resp = 2;
+      injected_.insert(line);
+    }
+    if (burst_entry.resp) error_responses++;
+    bursts_.push_back(burst_entry);
+  }
+
+  // the beat driven in this cycle; it stays until taken
+  const Beat &drive(uint64_t cycle) {
+    if (held_.valid) return held_;
+    std::vector<size_t> ready;
+    for (size_t i = 0; i < bursts_.size(); i++)
+      if (bursts_[i].due <= cycle) ready.push_back(i);
+    if (ready.empty() || !random_.chance(beat_per_mille)) return held_;
+    Burst &burst = bursts_[ready[random_.range(0, ready.size() - 1)]];
+    uint64_t address = burst.beats == 0 ? burst.address : burst.address ^ 32;
+    held_.valid = true;
+    held_.id = burst.id;
+    for (unsigned byte = 0; byte < 32; byte++) held_.data[byte] = image_.read8(address + byte);
+    held_.resp = burst.resp;
+    held_.last = burst.beats == 1;
+    return held_;
+  }
+
+  void taken() {
+    if (!held_.valid) return;
+    for (size_t i = 0; i < bursts_.size(); i++) {
+      if (bursts_[i].id != held_.id) continue;
+      if (++bursts_[i].beats == 2) bursts_.erase(bursts_.begin() + i);
+      break;
+    }
+    held_ = Beat();
+  }
+
+  bool injected(uint64_t line) const { return injected_.count(line) != 0; }
+  size_t outstanding() const { return bursts_.size(); }
+
+ private:
+  struct Burst {
+    unsigned id = 0;
+    uint64_t address = 0;
+    uint64_t due = 0;
+    unsigned beats = 0;
+    unsigned resp = 0;
+  };
+  const Image &image_;
+  Random &random_;
+  std::vector<Burst> bursts_;
+  std::set<uint64_t> injected_;
+  Beat held_;
+  bool ready_ = false;
+};
+
+struct WalkResponse {
+  bool valid = false;
+  uint64_t ppn = 0;
+  unsigned level = 0;
+  unsigned perm = 0;
+  bool page_fault = false;
+  bool access_fault = false;
+};
+
+class WalkerModel {
+ public:
+  unsigned latency_min = 3;
+  unsigned latency_max = 25;
+  unsigned ready_per_mille = 800;
+  unsigned faults_to_inject = 0;
+  std::vector<std::string> errors;
+  std::set<uint64_t> injected_pages;
+  uint64_t walks = 0;
+
+  WalkerModel(const Image &image, Random &random) : image_(image), random_(random) {}
+
+  void reset() { pending_ = false; }
+
+  bool req_ready() { return !pending_ && random_.chance(ready_per_mille); }
+
+  void accept(uint64_t cycle, uint64_t vpn, unsigned asid, unsigned mode, const Mode &in_effect) {
+    walks++;
+    if (pending_) errors.push_back("second walk requested while one is outstanding");
+    unsigned expected_mode = in_effect.satp_mode() == 9 ? 2 : 1;
+    if (mode != expected_mode || asid != in_effect.asid())
+      errors.push_back("walk request mode or ASID differs from the mode in effect");
+    pending_ = true;
+    vpn_ = vpn;
+    satp_ = in_effect.satp;
+    due_ = cycle + random_.range(latency_min, latency_max);
+  }
+
+  WalkResponse respond(uint64_t cycle) {
+    WalkResponse response;
+    if (!pending_ || cycle < due_) return response;
+    pending_ = false;
+    response.valid = true;
+    if (faults_to_inject && random_.chance(300)) {
+      faults_to_inject--;
+      response.page_fault = true;
+      injected_pages.insert(vpn_);
+      return response;
+    }
+    Walk leaf = walk(image_, satp_, vpn_);
+    response.page_fault = leaf.page_fault;
+    response.access_fault = leaf.access_fault;
+    response.ppn = leaf.ppn;
+    response.level = leaf.level;
+    uint64_t pte = leaf.pte;
+    response.perm = (((pte >> 5) & 1) << 3) | (((pte >> 4) & 1) << 2) | (((pte >> 3) & 1) << 1) | ((pte >> 6) & 1);
+    return response;
+  }
+
+ private:
+  const Image &image_;
+  Random &random_;
+  bool pending_ = false;
+  uint64_t vpn_ = 0;
+  uint64_t satp_ = 0;
+  uint64_t due_ = 0;
+};
+
+}  // namespace gm
