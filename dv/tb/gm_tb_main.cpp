@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -78,7 +79,9 @@ struct Options {
   bool first_cycle_access = false;
   std::string measure;
   double target = 0;
-  bool commit_hold = false;
+  unsigned commit_hold = 0;
+  bool fresh_owner = false;
+  bool verbose = false;
 };
 
 struct Record {
@@ -207,7 +210,7 @@ class Testbench {
   void on_path(const Lane &lane);
   void schedule_resolve(const Record &record, unsigned kind, bool taken, uint64_t target, const std::string &label);
   void start_serialize(const Record &record, Serialize ser);
-  void new_record(const Record &record);
+  void new_record(Record &record);
   void refetch_now();
   void observe_redirect();
   void observe_fetch();
@@ -217,6 +220,7 @@ class Testbench {
   }
   void check_memory(const Lane &lane);
   void report();
+  void note(const char *format, ...) __attribute__((format(printf, 2, 3)));
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -273,6 +277,11 @@ class Testbench {
   ApbAccess apb_current_;
   uint64_t reconfigs_ = 0;
   uint64_t drops_expected_ = 0;
+  unsigned fresh_context_ = 0;
+  bool fresh_block_check_ = false;
+  bool fresh_block_started_ = false;
+  unsigned fresh_block_idx_ = 0;
+  uint64_t fresh_checks_ = 0;
 
   // fetch observation
   bool fetch_epoch_known_ = false;
@@ -388,6 +397,7 @@ void Testbench::hard_reset(unsigned cycles) {
   dut_->gm_ifu_r_valid = 0;
   dut_->gm_ifu_ptw_resp_valid = 0;
   dut_->gm_ifu_dec_ready = 1;
+  dut_->gm_ifu_reset_pc = steps_.front().pc;
   for (unsigned i = 0; i < cycles; i++) {
     dut_->clk = 0;
     dut_->eval();
@@ -486,7 +496,12 @@ void Testbench::schedule_changes() {
     unsigned choice = random_.range(0, 3);
     if (choice == 0) ctrl ^= 1u << random_.range(0, 6);
     if (choice == 1 && options_.policy_changes) ctrl ^= kCtrlPolicy;
-    if (options_.partition) ctrl |= 1u << 9;
+    if (options_.partition || options_.fresh_owner) ctrl |= 1u << 9;
+    if (options_.fresh_owner) {
+      if (fresh_context_ >= 15) return;
+      choice = 2;
+      ctrl = ctrl_pending_ | (1u << 9);
+    }
     ApbAccess write;
     write.write = true;
     write.address = kRegCtrl;
@@ -495,7 +510,7 @@ void Testbench::schedule_changes() {
     ctrl_pending_ = ctrl;
     if (choice == 2) {
       write.address = kRegContext;
-      write.data = random_.range(0, 15);
+      write.data = options_.fresh_owner ? ++fresh_context_ : random_.range(0, 15);
       context_pending_ = write.data;
       apb_queue_.push_back(write);
     }
@@ -539,11 +554,14 @@ void Testbench::drive_apb() {
 
 void Testbench::drive_commit() {
   unsigned lane = 0;
+  if (options_.verbose && !blocks_.empty() && cycle_ % 500 == 0)
+    note("oldest block entry %u: %u instructions, complete %d, released %d, unresolved %u", blocks_.front().ftq_idx,
+         blocks_.front().count, blocks_.front().complete, blocks_.front().released, blocks_.front().unresolved);
   while (lane < 2 && !blocks_.empty()) {
     BackBlock &block = blocks_.front();
     if (block.released) break;
     if (!block.complete || block.unresolved || block.due > cycle_) break;
-    if (options_.commit_hold) break;
+    if (options_.commit_hold && cycle_ % 1500 < options_.commit_hold) break;
     set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
     set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.count);
     dut_->gm_ifu_cmt_valid |= 1u << lane;
@@ -591,6 +609,7 @@ void Testbench::drive_serialize() {
   dut_->gm_ifu_ser_sfence_addr = ser_.addr;
   dut_->gm_ifu_ser_sfence_asid = ser_.asid;
   ser_.presented = true;
+  note("serializing commit presented for entry %u", ser_.ftq_idx);
 
   request_ = Request();
   request_.active = true;
@@ -643,6 +662,8 @@ void Testbench::drive_resolve() {
       if (block.id == resolve.block && block.unresolved) block.unresolved--;
 
     if (resolve.kind != kResolved) {
+      note("%s presented for entry %u offset %u, target %llx", resolve.label.c_str(), resolve.ftq_idx, resolve.offset,
+           (unsigned long long)resolve.target);
       request_ = Request();
       request_.active = true;
       request_.kind = resolve.kind;
@@ -749,8 +770,7 @@ void Testbench::schedule_resolve(const Record &record, unsigned kind, bool taken
     if (block.id == record.block) block.unresolved++;
 }
 
-void Testbench::new_record(const Record &input) {
-  Record record = input;
+void Testbench::new_record(Record &record) {
   if (blocks_.empty() || blocks_.back().ftq_idx != record.ftq_idx || blocks_.back().complete ||
       blocks_.back().released) {
     if (!blocks_.empty()) {
@@ -779,6 +799,8 @@ void Testbench::start_serialize(const Record &record, Serialize ser) {
     if (block.id == record.block) block.released = true;
   ser_ = ser;
   discarding_ = true;
+  note("serializing instruction at %llx (entry %u offset %u), restart %llx", (unsigned long long)ser.pc, ser.ftq_idx,
+       ser.offset, (unsigned long long)ser.restart);
 }
 
 void Testbench::check_memory(const Lane &lane) {
@@ -805,10 +827,20 @@ void Testbench::check_memory(const Lane &lane) {
 }
 
 void Testbench::accept_lane(const Lane &lane) {
+  if (fresh_block_check_) {
+    if (fresh_block_started_ && lane.ftq_idx != fresh_block_idx_) {
+      fresh_block_check_ = false;
+      fresh_checks_++;
+    } else {
+      fresh_block_started_ = true;
+      fresh_block_idx_ = lane.ftq_idx;
+      if (lane.pred_taken)
+        fail("first block after a switch to an unused context predicts a taken exit at " + std::to_string(lane.pc));
+    }
+  }
   std::string error = model_->deliver(lane);
   if (!error.empty()) fail("reference model: " + error);
   check_memory(lane);
-  last_progress_ = cycle_;
 
   if (discarding_ || trace_done_) {
     wrong_path_++;
@@ -989,6 +1021,8 @@ void Testbench::observe_redirect() {
   restart_fetch_offset_ = unsigned(rdr_fetch_offset_.read());
 
   bool mine = request_.active && ftq_idx == request_.ftq_idx;
+  note("redirect of entry %u, kind %llu, fetch resumes at entry %u offset %u%s", ftq_idx,
+       (unsigned long long)kind_value, restart_fetch_idx_, restart_fetch_offset_, mine ? "" : " (internal)");
   FetchModel::Redirect event;
   event.ftq_idx = ftq_idx;
   HistoryCheck check;
@@ -1043,6 +1077,10 @@ void Testbench::observe_redirect() {
     event.clear_history = flush_history || owner_before != owner_after;
     event.clear_stack = flush_ras || owner_before != owner_after;
     model_->configure(ctrl_active_ & kCtrlPolicy, ctrl_active_ & kCtrlRasEnable);
+    if (options_.fresh_owner && owner_before != owner_after && (ctrl_active_ & (1u << 9)) && ser.synthetic) {
+      fresh_block_check_ = true;
+      fresh_block_started_ = false;
+    }
     arch_ = ser.resume_step;
     if (ser.synthetic) want_synthetic_ser_ = false;
     ser_ = Serialize();
@@ -1276,8 +1314,9 @@ int Testbench::run() {
   config.ras_entries = options_.ras_entries;
   model_.reset(new FetchModel(config));
 
+  // an edge on rst_n starts the asynchronous reset from the random initial state
   dut_->clk = 0;
-  dut_->rst_n = 0;
+  dut_->rst_n = 1;
   dut_->eval();
   probes_ready();
   hard_reset(5);
@@ -1301,7 +1340,7 @@ int Testbench::run() {
     sample_and_clock();
     if (trace_done_ && blocks_.empty() && !ser_.active) break;
     if (cycle_ - last_progress_ > options_.watchdog) {
-      fail("watchdog: no instruction delivered or committed for " + std::to_string(options_.watchdog) + " cycles (" +
+      fail("watchdog: nothing committed for " + std::to_string(options_.watchdog) + " cycles (" +
            std::to_string(committed_) + " of " + std::to_string(steps_.size()) + " trace steps committed)");
       break;
     }
@@ -1352,7 +1391,10 @@ void Testbench::report() {
   if (options_.measure != "reconfig" && reconfig_max_ > 24)
     fail("reconfiguration took " + std::to_string(reconfig_max_) + " cycles");
 
-  if (errors_.empty() && !target_met) fail(std::string("target missed: ") + figure);
+  if (errors_.empty() && !target_met) {
+    fail(std::string("target missed: ") + figure);
+    figure[0] = 0;
+  }
 
   std::string rdr_encoding;
   for (const auto &entry : rdr_kinds_) rdr_encoding += " " + std::to_string(entry.first) + "=" + entry.second;
@@ -1372,6 +1414,16 @@ void Testbench::report() {
   else
     std::printf("FAIL %s: %s%s%s%s\n", options_.name.c_str(), errors_.front().c_str(),
                 errors_.size() > 1 ? " (and more)" : "", figure[0] ? "; " : "", figure);
+}
+
+void Testbench::note(const char *format, ...) {
+  if (!options_.verbose) return;
+  std::fprintf(stderr, "%8llu ", (unsigned long long)cycle_);
+  va_list arguments;
+  va_start(arguments, format);
+  std::vfprintf(stderr, format, arguments);
+  va_end(arguments);
+  std::fputc('\n', stderr);
 }
 
 bool parse(int argc, char **argv, Options &options) {
@@ -1394,8 +1446,12 @@ bool parse(int argc, char **argv, Options &options) {
       options.refetch_straddle = true;
       continue;
     }
-    if (key == "--commit-hold") {
-      options.commit_hold = true;
+    if (key == "--verbose") {
+      options.verbose = true;
+      continue;
+    }
+    if (key == "--fresh-owner") {
+      options.fresh_owner = true;
       continue;
     }
     if (i + 1 >= argc) return false;

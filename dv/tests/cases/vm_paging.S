@@ -82,6 +82,10 @@ after_second_page_fault:
   li t0, VA_4K + 0x6000
   jr t0
 after_no_execute:
+  la s11, after_non_canonical
+  li t0, 0x0100000080000000
+  jr t0
+after_non_canonical:
 
   la s10, after_user
   li t0, VA_USER
