@@ -24,14 +24,14 @@ DV_C_FLAGS := -O2 -ffreestanding -fno-inline
 DV_MODEL_SOURCES := $(addprefix $(DV_ROOT)/model/,gm_rv.cpp gm_image.cpp gm_trace.cpp gm_refmodel.cpp)
 DV_MODEL_HEADERS := $(wildcard $(DV_ROOT)/model/*.h)
 DV_TB_SOURCES := $(wildcard $(DV_ROOT)/tb/*.cpp)
-DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h)
+DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h) $(DV_ROOT)/tb/gm_tb.vlt
 
 # simulator builds, one per parameter set
 DV_CONFIG_default :=
 DV_CONFIG_small := -GBTB_ENTRIES=1024 -GFTQ_ENTRIES=8 -GRAS_ENTRIES=8 -GIC_WAYS=2
 DV_CONFIG_large := -GBTB_ENTRIES=8192 -GFTQ_ENTRIES=64 -GRAS_ENTRIES=64 -GIC_WAYS=8
 DV_CONFIGS := default small large
-DV_VERILATE_FLAGS := --cc --exe --build --assert --vpi --public-flat-rw -Wno-fatal -Wno-lint -Wno-style \
+DV_VERILATE_FLAGS := --cc --exe --build --assert --vpi -Wno-fatal -Wno-lint -Wno-style $(DV_ROOT)/tb/gm_tb.vlt \
   --top-module gm_ifu -f $(GM_ROOT)/rtl/gm_ifu.f -f $(GM_ROOT)/rtl/macros.f -j $(DV_JOBS) \
   -CFLAGS "-O2 -std=c++17 -I$(abspath $(DV_ROOT))/model -I$(abspath $(DV_ROOT))/tb" $(DV_COVERAGE_FLAGS)
 

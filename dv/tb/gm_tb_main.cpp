@@ -835,9 +835,12 @@ void Testbench::accept_lane(const Lane &lane) {
       fresh_block_started_ = true;
       fresh_block_idx_ = lane.ftq_idx;
       if (lane.pred_taken)
-        fail("first block after a switch to an unused context predicts a taken exit at " + std::to_string(lane.pc));
+        fail("first block after a switch to an unused context predicts a taken exit");
     }
   }
+  note("lane pc %llx bits %08x entry %u offset %u slot %d/%u taken %d target %llx%s%s", (unsigned long long)lane.pc,
+       lane.bits, lane.ftq_idx, lane.offset, lane.slot_valid, lane.slot, lane.pred_taken,
+       (unsigned long long)lane.pred_target, lane.exc ? " fault" : "", discarding_ ? " (discarded)" : "");
   std::string error = model_->deliver(lane);
   if (!error.empty()) fail("reference model: " + error);
   check_memory(lane);
@@ -1001,6 +1004,14 @@ void Testbench::on_path(const Lane &lane) {
   if (insn.cti == Cti::cond || insn.cti == Cti::ijmp || insn.cti == Cti::icall || insn.cti == Cti::ret)
     schedule_resolve(record, kResolved, lane.pred_taken, lane.pred_taken ? lane.pred_target : 0, "");
   arch_++;
+
+  // the block is known to be whole when its exit or its limit has been delivered
+  uint64_t start = block_start_of(lane, insn.length);
+  bool last = lane.pred_taken || (lane.slot_valid && lane.slot == 1) || lane.pc + insn.length == block_limit(start);
+  if (last && !blocks_.empty() && blocks_.back().id == record.block) {
+    blocks_.back().complete = true;
+    blocks_.back().due = cycle_ + random_.range(0, options_.commit_delay);
+  }
 }
 
 void Testbench::observe_redirect() {
@@ -1159,6 +1170,7 @@ void Testbench::observe_fetch() {
   uint64_t epoch = fetch_epoch_probe_.read();
   uint64_t pc = fetch_pc_.read();
   char text[200];
+  note("fetch entry %u offset %u epoch %llu pc %llx", idx, offset, (unsigned long long)epoch, (unsigned long long)pc);
 
   if (first_fetch_) {
     if (pc != (steps_.front().pc & ((1ull << 56) - 1))) {
@@ -1360,7 +1372,14 @@ void Testbench::report() {
   if (options_.measure == "bandwidth") {
     uint64_t cycles = measure_end_cycle_ - measure_start_cycle_;
     double rate = cycles ? double(measure_end_fires_ - measure_start_fires_) / double(cycles) : 0;
-    std::snprintf(figure, sizeof figure, "%.3f blocks per cycle at the cache (target %.2f)", rate, options_.target);
+    std::string error;
+    std::vector<ArchBlock> blocks = partition(steps_, false, error);
+    uint64_t instructions = 0;
+    for (const Step &step : steps_) instructions += !step.trap;
+    double per_block = blocks.empty() ? 0 : double(instructions) / double(blocks.size());
+    std::snprintf(figure, sizeof figure,
+                  "%.3f blocks per cycle at the cache (target %.2f) on a kernel of %.2f instructions per block", rate,
+                  options_.target, per_block);
     target_met = rate >= options_.target;
   } else if (options_.measure == "restart") {
     std::map<std::string, std::pair<unsigned, unsigned>> kinds;

@@ -1,0 +1,7 @@
+`verilator_config
+public_flat_rd -module "gm_ifu" -var "gm_iag_rdr_*"
+public_flat_rd -module "gm_ifu" -var "gm_iag_epoch"
+public_flat_rd -module "gm_ifu" -var "gm_ftq_fetch_*"
+public_flat_rd -module "gm_ifu" -var "gm_icache_fetch_*"
+public_flat_rd -module "gm_ghm" -var "gm_ghm_obs_*"
+public_flat_rd -module "gm_ras" -var "gm_ras_obs_*"
