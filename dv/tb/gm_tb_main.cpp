@@ -81,6 +81,7 @@ struct Options {
   double target = 0;
   unsigned commit_hold = 0;
   bool fresh_owner = false;
+  std::string coverage_file = "coverage.dat";
   bool verbose = false;
 };
 
@@ -259,8 +260,6 @@ class Testbench {
   bool trace_done_ = false;
   Serialize ser_;
   Request request_;
-  Resolve pending_bogus_;
-  bool age_older_armed_ = false;
   uint64_t wrong_path_ = 0;
   uint64_t on_path_ = 0;
 
@@ -365,7 +364,6 @@ void Testbench::restart_program() {
   trace_done_ = false;
   ser_ = Serialize();
   request_ = Request();
-  age_older_armed_ = false;
   ctrl_pending_ = ctrl_active_ = kCtrlReset;
   context_pending_ = context_active_ = 0;
   flush_pending_ = 0;
@@ -675,12 +673,13 @@ void Testbench::drive_resolve() {
       request_.presented = cycle_;
       request_.label = resolve.label;
 
-      // age rule, older redirect in the same cycle: a serializing commit of a younger wrong-path instruction
-      if (age_older_armed_ && pending_bogus_.ftq_idx != resolve.ftq_idx && !dut_->gm_ifu_ser_valid) {
+      // age rule, older redirect in the same cycle: a serializing commit later in the same entry must be dropped
+      bool oldest = !blocks_.empty() && blocks_.front().id == resolve.block;
+      if ((options_.age_test & 1) && oldest && resolve.offset < 15 && !dut_->gm_ifu_ser_valid) {
         dut_->gm_ifu_ser_valid = 1;
-        dut_->gm_ifu_ser_ftq_idx = pending_bogus_.ftq_idx;
-        dut_->gm_ifu_ser_offset = pending_bogus_.offset;
-        dut_->gm_ifu_ser_pc = 0x80000000ull;
+        dut_->gm_ifu_ser_ftq_idx = resolve.ftq_idx;
+        dut_->gm_ifu_ser_offset = resolve.offset + 1;
+        dut_->gm_ifu_ser_pc = steps_.front().pc;
         dut_->gm_ifu_ser_priv = 0;
         dut_->gm_ifu_ser_satp_mode = 0;
         dut_->gm_ifu_ser_asid = 0;
@@ -688,12 +687,21 @@ void Testbench::drive_resolve() {
         dut_->gm_ifu_ser_sfence_addr_valid = 0;
         dut_->gm_ifu_ser_sfence_asid_valid = 0;
         drops_expected_++;
-        age_older_armed_ = false;
         ApbAccess read;
         read.address = kRegReconfigs;
         read.capture_reconfigs = true;
         read.what = "RECONFIGS after a dropped serializing commit";
         apb_queue_.push_back(read);
+      }
+
+      // a refetch of the same instruction in the same cycle yields to the mispredict
+      if ((options_.age_test & 4) && lane == 1 && resolve.kind == kMispredict) {
+        set_bits(dut_->gm_ifu_res_ftq_idx, idx_width_, idx_width_, resolve.ftq_idx);
+        set_bits(dut_->gm_ifu_res_offset, 4, 4, resolve.offset);
+        set_bits(dut_->gm_ifu_res_slot, 1, 1, resolve.slot);
+        set_bits(dut_->gm_ifu_res_kind, 2, 2, kRefetch);
+        dut_->gm_ifu_res_valid |= 2;
+        lane = 2;
       }
     }
     resolves_.erase(resolves_.begin() + i);
@@ -847,17 +855,6 @@ void Testbench::accept_lane(const Lane &lane) {
 
   if (discarding_ || trace_done_) {
     wrong_path_++;
-    if ((options_.age_test & 1) && request_.active == false && !lane.exc && !age_older_armed_ && discarding_ &&
-        !resolves_.empty()) {
-      for (const Resolve &resolve : resolves_) {
-        if (resolve.kind != kMispredict || resolve.ftq_idx == lane.ftq_idx) continue;
-        pending_bogus_ = Resolve();
-        pending_bogus_.ftq_idx = lane.ftq_idx;
-        pending_bogus_.offset = lane.offset;
-        age_older_armed_ = true;
-        break;
-      }
-    }
     return;
   }
   on_path(lane);
@@ -1362,6 +1359,9 @@ int Testbench::run() {
   for (const std::string &message : l2_->errors) fail("L2: " + message);
   for (const std::string &message : walker_->errors) fail("walker: " + message);
   report();
+#if VM_COVERAGE
+  context_->coveragep()->write(options_.coverage_file.c_str());
+#endif
   return errors_.empty() ? 0 : 1;
 }
 
