@@ -174,6 +174,9 @@ struct HistoryCheck {
 };
 
 struct ApbAccess {
+  enum Expect { fixed, active_ctrl, active_mode, flush_pending, reconf_cycles };
+  Expect expect_kind = fixed;
+  bool expect_error = false;
   bool write = false;
   unsigned address = 0;
   uint32_t data = 0;
@@ -301,6 +304,7 @@ class Testbench {
   uint64_t reconfig_restart_ = 0;
   uint64_t reconfig_max_ = 0;
   uint64_t reconfig_count_ = 0;
+  uint64_t last_reconfig_ = 0;
   uint64_t redirects_seen_ = 0;
   uint64_t misfetches_seen_ = 0;
   std::vector<HistoryCheck> history_checks_;
@@ -429,6 +433,13 @@ void Testbench::hard_reset(unsigned cycles) {
   params.expect_mask = 0x0f0f0f0f;
   params.what = "PARAMS";
   apb_queue_.push_back(params);
+  ApbAccess unlisted;
+  unlisted.address = 0x030;
+  unlisted.expect = 0;
+  unlisted.expect_mask = ~0u;
+  unlisted.expect_error = true;
+  unlisted.what = "unlisted offset 0x030";
+  apb_queue_.push_back(unlisted);
   ApbAccess mode;
   mode.address = kRegActiveMode;
   mode.expect = 3 << 4;
@@ -1091,6 +1102,24 @@ void Testbench::observe_redirect() {
     }
     arch_ = ser.resume_step;
     if (ser.synthetic) want_synthetic_ser_ = false;
+    if (options_.apb_changes) {
+      ApbAccess read;
+      read.expect_mask = ~0u;
+      read.address = kRegActiveCtrl;
+      read.expect_kind = ApbAccess::active_ctrl;
+      read.what = "ACTIVE_CTRL after a serializing commit";
+      apb_queue_.push_back(read);
+      read.address = kRegActiveMode;
+      read.expect_kind = ApbAccess::active_mode;
+      read.expect_mask = 0xff;
+      read.what = "ACTIVE_MODE after a serializing commit";
+      apb_queue_.push_back(read);
+      read.address = kRegFlush;
+      read.expect_kind = ApbAccess::flush_pending;
+      read.expect_mask = 0x1ff;
+      read.what = "FLUSH after a serializing commit";
+      apb_queue_.push_back(read);
+    }
     ser_ = Serialize();
     reconfig_open_ = true;
     reconfig_presented_ = request_.presented;
@@ -1103,6 +1132,9 @@ void Testbench::observe_redirect() {
     event.taken = request_.taken;
     event.target = request_.target;
     check.kind = request_.label;
+    restarts_.erase(std::remove_if(restarts_.begin(), restarts_.end(),
+                                   [](const RestartSample &old) { return old.fires.size() < 5; }),
+                    restarts_.end());
     RestartSample sample;
     sample.label = request_.label;
     sample.presented = request_.presented;
@@ -1201,6 +1233,16 @@ void Testbench::observe_fetch() {
     reconfig_max_ = std::max(reconfig_max_, taken);
     reconfig_count_++;
     reconfig_open_ = false;
+    last_reconfig_ = taken;
+    note("restart block of the serializing commit fetched after %llu cycles", (unsigned long long)taken);
+    if (options_.measure == "reconfig") {
+      ApbAccess read;
+      read.address = kRegReconfCycles;
+      read.expect_kind = ApbAccess::reconf_cycles;
+      read.expect_mask = ~0u;
+      read.what = "RECONF_CYCLES";
+      apb_queue_.push_back(read);
+    }
   }
 }
 
@@ -1274,7 +1316,25 @@ void Testbench::sample_and_clock() {
   if (apb_busy_) {
     if (apb_done) {
       apb_busy_ = false;
-      if (pslverr) fail("PSLVERR on register " + std::to_string(apb_current_.address));
+      if (pslverr != apb_current_.expect_error)
+        fail(std::string(pslverr ? "PSLVERR" : "no PSLVERR") + " on register " + std::to_string(apb_current_.address));
+      switch (apb_current_.expect_kind) {
+        case ApbAccess::active_ctrl:
+          apb_current_.expect = ctrl_active_;
+          break;
+        case ApbAccess::active_mode:
+          apb_current_.expect = context_active_ | (mode_.priv << 4) |
+                                ((mode_.satp_mode() == 9 ? 2 : mode_.satp_mode() == 8 ? 1 : 0) << 6);
+          break;
+        case ApbAccess::flush_pending:
+          apb_current_.expect = flush_pending_;
+          break;
+        case ApbAccess::reconf_cycles:
+          apb_current_.expect = uint32_t(last_reconfig_);
+          break;
+        default:
+          break;
+      }
       if (!apb_current_.write && apb_current_.expect_mask && ((prdata ^ apb_current_.expect) & apb_current_.expect_mask)) {
         char text[160];
         std::snprintf(text, sizeof text, "%s reads %08x, expected %08x", apb_current_.what.c_str(), prdata,
