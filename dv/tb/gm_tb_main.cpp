@@ -162,13 +162,37 @@ struct RestartSample {
   std::vector<uint64_t> fires;
 };
 
-struct HistoryCheck {
+struct Observation {
+  bool redirect = false;
+  uint64_t kind = 0;
   unsigned ftq_idx = 0;
-  uint64_t min_sequence = 0;
+  unsigned fetch_idx = 0;
+  unsigned fetch_offset = 0;
+  bool fire = false;
+  unsigned fire_idx = 0;
+  unsigned fire_offset = 0;
+  uint64_t fire_epoch = 0;
+  uint64_t fire_pc = 0;
   uint64_t history = 0;
   uint64_t count = 0;
   uint64_t pointer = 0;
   uint64_t top = 0;
+};
+
+struct ObservedState {
+  uint64_t history = 0;
+  uint64_t count = 0;
+  uint64_t pointer = 0;
+  uint64_t top = 0;
+};
+
+// The state is sampled in the two cycles after the redirect, because the specification does not fix the cycle in
+// which the repair becomes visible.
+struct HistoryCheck {
+  unsigned ftq_idx = 0;
+  uint64_t min_sequence = 0;
+  ObservedState samples[2];
+  unsigned sampled = 0;
   uint64_t cycle = 0;
   std::string kind;
 };
@@ -216,9 +240,11 @@ class Testbench {
   void start_serialize(const Record &record, Serialize ser);
   void new_record(Record &record);
   void refetch_now();
-  void observe_redirect();
-  void observe_fetch();
+  Observation observe();
+  void observe_redirect(const Observation &seen);
+  void observe_fetch(const Observation &seen);
   void check_history();
+  std::string compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected);
   bool history_observable() const {
     return history_.found() && history_count_.found() && ras_pointer_.found() && ras_top_.found();
   }
@@ -1022,22 +1048,52 @@ void Testbench::on_path(const Lane &lane) {
   }
 }
 
-void Testbench::observe_redirect() {
+Observation Testbench::observe() {
+  Observation seen;
+  seen.redirect = rdr_valid_.read();
+  seen.kind = rdr_kind_.read();
+  seen.ftq_idx = unsigned(rdr_ftq_idx_.read());
+  seen.fetch_idx = unsigned(rdr_fetch_idx_.read());
+  seen.fetch_offset = unsigned(rdr_fetch_offset_.read());
+  seen.fire = fire_.read();
+  seen.fire_idx = unsigned(fetch_idx_.read());
+  seen.fire_offset = unsigned(fetch_offset_.read());
+  seen.fire_epoch = fetch_epoch_probe_.read();
+  seen.fire_pc = fetch_pc_.read();
+  seen.history = history_.read();
+  seen.count = history_count_.read();
+  seen.pointer = ras_pointer_.read();
+  seen.top = ras_top_.read();
+  return seen;
+}
+
+void Testbench::observe_redirect(const Observation &seen) {
+  if (options_.verbose && history_observable())
+    note("history %llu bits %016llx, stack pointer %llu top %llx", (unsigned long long)seen.count,
+         (unsigned long long)seen.history, (unsigned long long)seen.pointer,
+         (unsigned long long)seen.top);
   if (history_sample_next_) {
-    history_pending_.history = history_.read();
-    history_pending_.count = history_count_.read();
-    history_pending_.pointer = ras_pointer_.read();
-    history_pending_.top = ras_top_.read();
+    ObservedState &state = history_pending_.samples[history_pending_.sampled++];
+    state.history = seen.history;
+    state.count = seen.count;
+    state.pointer = seen.pointer;
+    state.top = seen.top;
+    if (history_pending_.sampled == 2) {
+      history_checks_.push_back(history_pending_);
+      history_sample_next_ = false;
+    }
+  }
+  if (!seen.redirect) return;
+  if (history_sample_next_) {
     history_checks_.push_back(history_pending_);
     history_sample_next_ = false;
   }
-  if (!rdr_valid_.read()) return;
   redirects_seen_++;
-  unsigned ftq_idx = unsigned(rdr_ftq_idx_.read());
-  uint64_t kind_value = rdr_kind_.read();
+  unsigned ftq_idx = seen.ftq_idx;
+  uint64_t kind_value = seen.kind;
   expect_restart_fetch_ = true;
-  restart_fetch_idx_ = unsigned(rdr_fetch_idx_.read());
-  restart_fetch_offset_ = unsigned(rdr_fetch_offset_.read());
+  restart_fetch_idx_ = seen.fetch_idx;
+  restart_fetch_offset_ = seen.fetch_offset;
 
   bool mine = request_.active && ftq_idx == request_.ftq_idx;
   note("redirect of entry %u, kind %llu, fetch resumes at entry %u offset %u%s", ftq_idx,
@@ -1152,6 +1208,36 @@ void Testbench::observe_redirect() {
   discarding_ = false;
 }
 
+std::string Testbench::compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected) {
+  char text[300];
+  uint64_t bits = std::min<uint64_t>(64, std::min(expected.count, state.count));
+  uint64_t mask = bits >= 64 ? ~0ull : (1ull << bits) - 1;
+  bool counts_agree = std::min<uint64_t>(expected.count, 64) == std::min<uint64_t>(state.count, 64);
+  if (!counts_agree || ((expected.history ^ state.history) & mask)) {
+    std::snprintf(text, sizeof text,
+                  "history after %s redirect of entry %u (cycle %llu): %llu bits %016llx, model %llu bits %016llx",
+                  check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)state.count,
+                  (unsigned long long)state.history, (unsigned long long)expected.count,
+                  (unsigned long long)expected.history);
+    return text;
+  }
+  unsigned size = options_.ras_entries;
+  if (state.pointer % size != expected.stack.pointer % size) {
+    std::snprintf(text, sizeof text, "stack pointer after %s redirect of entry %u (cycle %llu) is %llu, model %u",
+                  check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)state.pointer,
+                  expected.stack.pointer);
+    return text;
+  }
+  uint64_t top_mask = (1ull << 56) - 1;
+  if (expected.stack.top_known() && ((state.top ^ expected.stack.top()) & top_mask)) {
+    std::snprintf(text, sizeof text, "stack top after %s redirect of entry %u (cycle %llu) is %llx, model %llx",
+                  check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)state.top,
+                  (unsigned long long)expected.stack.top());
+    return text;
+  }
+  return "";
+}
+
 void Testbench::check_history() {
   for (size_t i = 0; i < history_checks_.size();) {
     const HistoryCheck &check = history_checks_[i];
@@ -1160,44 +1246,24 @@ void Testbench::check_history() {
       continue;
     }
     Expected expected = model_->expected_after(check.ftq_idx, check.min_sequence);
-    uint64_t bits = std::min<uint64_t>(64, std::min(expected.count, check.count));
-    uint64_t mask = bits >= 64 ? ~0ull : (1ull << bits) - 1;
-    char text[300];
-    bool counts_agree = std::min<uint64_t>(expected.count, 64) == std::min<uint64_t>(check.count, 64);
-    if (!counts_agree || ((expected.history ^ check.history) & mask)) {
-      std::snprintf(text, sizeof text,
-                    "history after %s redirect of entry %u (cycle %llu): %llu bits %016llx, model %llu bits %016llx",
-                    check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)check.count,
-                    (unsigned long long)check.history, (unsigned long long)expected.count,
-                    (unsigned long long)expected.history);
-      fail(text);
+    std::string mismatch;
+    for (unsigned sample = 0; sample < check.sampled; sample++) {
+      mismatch = compare_state(check, check.samples[sample], expected);
+      if (mismatch.empty()) break;
     }
-    unsigned size = options_.ras_entries;
-    if (check.pointer % size != expected.stack.pointer % size) {
-      std::snprintf(text, sizeof text, "stack pointer after %s redirect of entry %u (cycle %llu) is %llu, model %u",
-                    check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle,
-                    (unsigned long long)check.pointer, expected.stack.pointer);
-      fail(text);
-    }
-    uint64_t top_mask = (1ull << 56) - 1;
-    if (expected.stack.top_known() && ((check.top ^ expected.stack.top()) & top_mask)) {
-      std::snprintf(text, sizeof text, "stack top after %s redirect of entry %u (cycle %llu) is %llx, model %llx",
-                    check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)check.top,
-                    (unsigned long long)expected.stack.top());
-      fail(text);
-    }
+    if (!mismatch.empty()) fail(mismatch);
     history_checked_++;
     history_checks_.erase(history_checks_.begin() + i);
   }
 }
 
-void Testbench::observe_fetch() {
-  if (!fire_.read()) return;
+void Testbench::observe_fetch(const Observation &seen) {
+  if (!seen.fire) return;
   fires_++;
-  unsigned idx = unsigned(fetch_idx_.read());
-  unsigned offset = unsigned(fetch_offset_.read());
-  uint64_t epoch = fetch_epoch_probe_.read();
-  uint64_t pc = fetch_pc_.read();
+  unsigned idx = seen.fire_idx;
+  unsigned offset = seen.fire_offset;
+  uint64_t epoch = seen.fire_epoch;
+  uint64_t pc = seen.fire_pc;
   char text[200];
   note("fetch entry %u offset %u epoch %llu pc %llx", idx, offset, (unsigned long long)epoch, (unsigned long long)pc);
 
@@ -1219,8 +1285,11 @@ void Testbench::observe_fetch() {
                     idx, offset, restart_fetch_idx_, restart_fetch_offset_);
       fail(text);
     }
+    expect_restart_fetch_ = false;
+  } else {
+    std::snprintf(text, sizeof text, "fetch epoch changed without a redirect (entry %u)", idx);
+    fail(text);
   }
-  expect_restart_fetch_ = false;
   fetch_epoch_known_ = true;
   fetch_epoch_ = epoch;
   last_fetch_idx_ = idx;
@@ -1300,10 +1369,7 @@ void Testbench::sample_and_clock() {
     apb_done = true;
   }
 
-  if (out_of_reset) {
-    observe_redirect();
-    observe_fetch();
-  }
+  Observation seen = observe();
 
   dut_->clk = 1;
   dut_->eval();
@@ -1313,6 +1379,12 @@ void Testbench::sample_and_clock() {
   if (r_fire) l2_->taken();
   if (ptw_fire) walker_->accept(cycle_, vpn, asid, walk_mode, mode_);
   for (unsigned lane = 0; lane < lane_count; lane++) accept_lane(lanes[lane]);
+
+  // lanes taken at this edge were presented before the redirect of this cycle took effect
+  if (out_of_reset) {
+    observe_redirect(seen);
+    observe_fetch(seen);
+  }
   if (apb_busy_) {
     if (apb_done) {
       apb_busy_ = false;
