@@ -81,6 +81,9 @@ struct Options {
   double target = 0;
   unsigned commit_hold = 0;
   bool fresh_owner = false;
+  bool strict_reset = false;
+  bool partial = false;
+  bool keep_going = false;
   std::string coverage_file = "coverage.dat";
   bool verbose = false;
 };
@@ -435,7 +438,9 @@ void Testbench::hard_reset(unsigned cycles) {
     if (dut_->gm_ifu_ptw_req_valid) active += " walk request";
     if (dut_->gm_ifu_pready) active += " PREADY";
     if (dut_->gm_ifu_r_ready) active += " RREADY";
-    if (!active.empty()) fail("port active during reset:" + active);
+    // the first cycle after power-on is exempt unless asked, because nothing has been clocked yet
+    bool exempt = cycle_ == 0 && !options_.strict_reset;
+    if (!active.empty() && !exempt) fail("port active during reset:" + active);
     dut_->clk = 1;
     dut_->eval();
     cycle_++;
@@ -879,8 +884,12 @@ void Testbench::accept_lane(const Lane &lane) {
     } else {
       fresh_block_started_ = true;
       fresh_block_idx_ = lane.ftq_idx;
-      if (lane.pred_taken)
-        fail("first block after a switch to an unused context predicts a taken exit");
+      // returns take the cleared stack and direct jumps the predecoded target, so only these kinds can show
+      // an entry trained by another owner
+      Cti kind = lane.exc ? Cti::none : decode(lane.bits).cti;
+      bool table_steered = kind == Cti::cond || kind == Cti::ijmp || kind == Cti::icall;
+      if (lane.pred_taken && table_steered)
+        fail(std::string("first block after a switch to an unused context predicts a taken ") + cti_name(kind));
     }
   }
   note("lane pc %llx bits %08x entry %u offset %u slot %d/%u taken %d target %llx%s%s", (unsigned long long)lane.pc,
@@ -1407,6 +1416,8 @@ void Testbench::sample_and_clock() {
         default:
           break;
       }
+      // in machine mode the mode field may name satp or Bare, because no translation is in effect
+      if (apb_current_.expect_kind == ApbAccess::active_mode && mode_.priv == 3) apb_current_.expect_mask = 0x3f;
       if (!apb_current_.write && apb_current_.expect_mask && ((prdata ^ apb_current_.expect) & apb_current_.expect_mask)) {
         char text[160];
         std::snprintf(text, sizeof text, "%s reads %08x, expected %08x", apb_current_.what.c_str(), prdata,
@@ -1471,7 +1482,7 @@ int Testbench::run() {
 
   uint64_t limit = options_.max_cycles;
   size_t setup_errors = errors_.size();
-  while (cycle_ < limit && errors_.size() <= setup_errors) {
+  while (cycle_ < limit && (errors_.size() <= setup_errors || (options_.keep_going && errors_.size() < 20))) {
     if (next_reset_ < options_.resets.size() && cycle_ >= options_.resets[next_reset_]) {
       next_reset_++;
       hard_reset(random_.range(1, 6));
@@ -1486,7 +1497,7 @@ int Testbench::run() {
       break;
     }
   }
-  if (errors_.empty() && !(trace_done_ && blocks_.empty()))
+  if (errors_.empty() && !(trace_done_ && blocks_.empty()) && !options_.partial)
     fail("run ended after " + std::to_string(cycle_) + " cycles before the trace was committed");
   for (const std::string &message : l2_->errors) fail("L2: " + message);
   for (const std::string &message : walker_->errors) fail("walker: " + message);
@@ -1601,6 +1612,18 @@ bool parse(int argc, char **argv, Options &options) {
       options.verbose = true;
       continue;
     }
+    if (key == "--keep-going") {
+      options.keep_going = true;
+      continue;
+    }
+    if (key == "--partial") {
+      options.partial = true;
+      continue;
+    }
+    if (key == "--strict-reset") {
+      options.strict_reset = true;
+      continue;
+    }
     if (key == "--fresh-owner") {
       options.fresh_owner = true;
       continue;
@@ -1633,6 +1656,8 @@ bool parse(int argc, char **argv, Options &options) {
       options.walk_min = std::stoul(value.substr(0, comma));
       options.walk_max = std::stoul(value.substr(comma + 1));
     } else if (key == "--age-test") options.age_test = std::stoul(value);
+    else if (key == "--commit-hold") options.commit_hold = std::stoul(value);
+    else if (key == "--coverage-file") options.coverage_file = value;
     else if (key == "--reset-at") options.resets.push_back(std::stoull(value));
     else if (key == "--measure") options.measure = value;
     else if (key == "--target") options.target = std::stod(value);
