@@ -22,7 +22,7 @@ static bool fail(const Options &options, const std::string &reason) {
   return false;
 }
 
-// Deliver the architectural path as a front end with perfect prediction would, block by block.
+// deliver the architectural path as a front end with perfect prediction would
 static std::string ideal_run(const Options &options, const std::vector<Step> &steps, const std::vector<ArchBlock> &blocks,
                              int corrupt_block, uint64_t &lanes) {
   FetchModel model(options.config);

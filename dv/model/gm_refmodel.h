@@ -58,7 +58,7 @@ inline uint64_t block_limit(uint64_t start) {
 
 inline uint64_t block_start_of(const Lane &lane, unsigned length) { return lane.pc + length - 2 - 2 * lane.offset; }
 
-// Ideal partition of an architectural path into fetch blocks.
+// ideal partition of an architectural path into fetch blocks
 struct ArchBlock {
   size_t first_step = 0;
   uint64_t start = 0;
@@ -91,7 +91,6 @@ class FetchModel {
   };
   std::string redirect(const Redirect &event);
 
-  // true once block m of the last redirect is closed, so its expected state is final
   bool settled(unsigned ftq_idx, uint64_t min_sequence = 0) const;
   Expected expected_after(unsigned ftq_idx, uint64_t min_sequence = 0) const;
   uint64_t sequence() const { return sequence_; }

@@ -33,8 +33,8 @@ static void flush(Pending &pending) {
   pending.valid = false;
   if (!started && pending.pc == entry) started = true;
   if (!started) return;
-  // A translation block is printed only when it is first built and is looked up by physical address, so
-  // instruction bits are kept by physical address and the image follows the program's stores.
+  // a translation block is printed only when it is first built and is looked up by physical address, so
+  // instruction bits are kept by physical address and the image follows the program's stores
   gm::Mode mode;
   mode.priv = pending.priv;
   mode.satp = pending.satp;

@@ -145,15 +145,25 @@ class WalkerModel {
 
   bool req_ready() { return !pending_ && random_.chance(ready_per_mille); }
 
-  void accept(uint64_t cycle, uint64_t vpn, unsigned asid, unsigned mode, const Mode &in_effect) {
+  // a request may still carry the mode that was replaced a few cycles earlier, so it is walked under that mode
+  void accept(uint64_t cycle, uint64_t vpn, unsigned asid, unsigned mode, const Mode &in_effect, const Mode &previous,
+              bool previous_recent) {
     walks++;
     if (pending_) errors.push_back("second walk requested while one is outstanding");
-    unsigned expected_mode = in_effect.satp_mode() == 9 ? 2 : 1;
-    if (mode != expected_mode || asid != in_effect.asid())
+    auto matches = [&](const Mode &candidate) {
+      unsigned expected_mode = candidate.satp_mode() == 9 ? 2 : 1;
+      return candidate.translated() && mode == expected_mode && asid == candidate.asid();
+    };
+    if (matches(in_effect)) {
+      satp_ = in_effect.satp;
+    } else if (previous_recent && matches(previous)) {
+      satp_ = previous.satp;
+    } else {
       errors.push_back("walk request mode or ASID differs from the mode in effect");
+      satp_ = in_effect.satp;
+    }
     pending_ = true;
     vpn_ = vpn;
-    satp_ = in_effect.satp;
     due_ = cycle + random_.range(latency_min, latency_max);
   }
 

@@ -45,7 +45,7 @@ inline void set_bits(VlWide<N> &target, unsigned low, unsigned width, uint64_t v
   }
 }
 
-// Internal wire read through VPI; a missing wire is reported, never guessed.
+// internal wire read through VPI, reported when missing
 class Probe {
  public:
   Probe() = default;
