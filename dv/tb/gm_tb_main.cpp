@@ -112,7 +112,6 @@ struct BackBlock {
 
 struct Resolve {
   uint64_t due = 0;
-  uint64_t order = 0;
   uint64_t block = 0;
   size_t step = 0;
   unsigned ftq_idx = 0;
@@ -286,7 +285,6 @@ class Testbench {
   std::deque<BackBlock> blocks_;
   std::vector<Resolve> resolves_;
   uint64_t next_block_id_ = 1;
-  uint64_t next_order_ = 1;
   size_t next_commit_step_ = 0;
   uint64_t committed_ = 0;
   uint64_t last_progress_ = 0;
@@ -674,7 +672,7 @@ void Testbench::drive_serialize() {
 
 void Testbench::drive_resolve() {
   if (dut_->gm_ifu_ser_valid) return;
-  std::sort(resolves_.begin(), resolves_.end(), [](const Resolve &a, const Resolve &b) { return a.order < b.order; });
+  std::sort(resolves_.begin(), resolves_.end(), [](const Resolve &a, const Resolve &b) { return a.step < b.step; });
   unsigned lane = 0;
   for (size_t i = 0; i < resolves_.size() && lane < 2;) {
     Resolve &resolve = resolves_[i];
@@ -762,7 +760,6 @@ void Testbench::refetch_now() {
 
   Resolve refetch;
   refetch.due = cycle_;
-  refetch.order = 0;
   refetch.block = point.block;
   refetch.step = point.step;
   refetch.ftq_idx = point.ftq_idx;
@@ -801,7 +798,6 @@ void Testbench::schedule_resolve(const Record &record, unsigned kind, bool taken
                                  const std::string &label) {
   Resolve resolve;
   resolve.due = cycle_ + random_.range(1, std::max(1u, options_.resolve_delay));
-  resolve.order = kind == kResolved ? next_order_++ : next_order_++;
   resolve.block = record.block;
   resolve.step = record.step;
   resolve.ftq_idx = record.ftq_idx;
@@ -947,13 +943,22 @@ void Testbench::on_path(const Lane &lane) {
   }
 
   if (lane.exc) {
-    Translation where = translate(image_, mode_, lane.pc);
-    bool axi = where.ok && l2_->injected(where.physical & ~63ull);
-    bool walk = walker_->injected_pages.count((lane.pc >> 12) & ((1ull << 36) - 1)) != 0;
+    bool axi = false;
+    bool walk = false;
+    for (uint64_t address : {lane.pc, lane.pc + 2}) {
+      Translation where = translate(image_, mode_, address);
+      axi = axi || (where.ok && l2_->injected(where.physical & ~63ull));
+      walk = walk || walker_->injected_pages.count((address >> 12) & ((1ull << 36) - 1)) != 0;
+    }
     if (lane.pc == step.pc && (axi || walk)) {
+      unsigned cause = axi ? 1 : 12;
+      if (lane.cause != cause || (axi && lane.tval != lane.pc)) {
+        std::snprintf(text, sizeof text, "injected %s fault at %llx delivered with cause %u tval %llx",
+                      axi ? "AXI" : "walk", (unsigned long long)lane.pc, lane.cause, (unsigned long long)lane.tval);
+        fail(text);
+      }
       Resolve refetch;
       refetch.due = cycle_ + 1;
-      refetch.order = next_order_++;
       refetch.step = arch_;
       refetch.ftq_idx = lane.ftq_idx;
       refetch.offset = lane.offset;

@@ -143,7 +143,7 @@ class WalkerModel {
 
   void reset() { pending_ = false; }
 
-  bool req_ready() { return !pending_ && random_.chance(ready_per_mille); }
+  bool req_ready() { return random_.chance(ready_per_mille); }
 
   // a request may still carry the mode that was replaced a few cycles earlier, so it is walked under that mode
   void accept(uint64_t cycle, uint64_t vpn, unsigned asid, unsigned mode, const Mode &in_effect, const Mode &previous,

@@ -37,7 +37,8 @@ while read -r name config program args; do
     command=("$build/bin/gm_refmodel" --name "$name" --elf "$elf" --trace "$trace" $args)
   else
     [ "$model_only" = 1 ] && continue
-    command=("$build/sim_$config/Vgm_ifu" --name "$name" --elf "$elf" --trace "$trace" ${config_args[$config]} $args)
+    command=("$build/sim_$config/Vgm_ifu" --name "$name" --elf "$elf" --trace "$trace" ${config_args[$config]} $args
+      --coverage-file "$build/log/$name.coverage.dat")
   fi
   if [ ! -x "${command[0]}" ]; then
     record "FAIL $name: ${command[0]} was not built"
