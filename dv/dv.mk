@@ -76,8 +76,11 @@ $(DV_BUILD)/sim_$(1)/Vgm_ifu: $(DV_TB_SOURCES) $(DV_TB_HEADERS) $(DV_MODEL_SOURC
 endef
 $(foreach config,$(DV_CONFIGS),$(eval $(call DV_SIM_RULE,$(config))))
 
-test-model: dv-model dv-traces
+# a prerequisite that does not build leaves its tests to fail in the runner, so the count is always printed
+test-model:
+	-$(MAKE) -k dv-model dv-traces
 	bash $(DV_ROOT)/tb/run_top.sh --model-only $(DV_BUILD) $(DV_ROOT)/tests/cases/top_tests.list
 
-test-top: dv-model dv-traces dv-sim
+test-top:
+	-$(MAKE) -k dv-model dv-traces dv-sim
 	bash $(DV_ROOT)/tb/run_top.sh $(DV_BUILD) $(DV_ROOT)/tests/cases/top_tests.list
