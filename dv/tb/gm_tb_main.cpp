@@ -251,6 +251,8 @@ class Testbench {
     return !options_.skip_history && history_.found() && history_count_.found() && ras_pointer_.found() && ras_top_.found();
   }
   void check_memory(const Lane &lane);
+  void remember_store(const Step &step, const Store &store);
+  bool seen_in_memory(uint64_t physical, uint16_t half) const;
   void report();
   void note(const char *format, ...) __attribute__((format(printf, 2, 3)));
 
@@ -260,6 +262,7 @@ class Testbench {
   Random random_;
   Image image_;
   Image original_;
+  std::map<uint64_t, std::vector<uint16_t>> written_;
   std::vector<Step> steps_;
   std::unique_ptr<L2Model> l2_;
   std::unique_ptr<WalkerModel> walker_;
@@ -407,6 +410,7 @@ void Testbench::restart_program() {
   walker_->reset();
   model_->reset(steps_.front().pc);
   model_->configure(false, true);
+  written_.clear();
   fetch_epoch_known_ = false;
   expect_restart_fetch_ = false;
   first_fetch_ = true;
@@ -845,22 +849,36 @@ void Testbench::start_serialize(const Record &record, Serialize ser) {
        ser.offset, (unsigned long long)ser.restart);
 }
 
+// a fetch may return any value a halfword held since the program started, because a store is not visible to
+// fetch before the next fence.i
+void Testbench::remember_store(const Step &step, const Store &store) {
+  Translation where = translate(image_, step.mode, store.address & ~1ull);
+  uint64_t physical = where.ok ? where.physical : store.address & ~1ull;
+  for (uint64_t half = physical; half < physical + store.size + 1; half += 2) {
+    std::vector<uint16_t> &values = written_[half];
+    if (values.size() < 64) values.push_back(image_.read16(half));
+  }
+}
+
+bool Testbench::seen_in_memory(uint64_t physical, uint16_t half) const {
+  if (image_.read16(physical) == half || original_.read16(physical) == half) return true;
+  auto found = written_.find(physical);
+  return found != written_.end() && std::find(found->second.begin(), found->second.end(), half) != found->second.end();
+}
+
 void Testbench::check_memory(const Lane &lane) {
   if (lane.exc || ser_.active) return;
   Translation low = translate(image_, mode_, lane.pc);
   if (!low.ok) return;
+  bool same = seen_in_memory(low.physical, uint16_t(lane.bits));
   uint32_t bits = image_.read16(low.physical);
   if (!lane.rvc) {
     Translation high = translate(image_, mode_, lane.pc + 2);
     if (!high.ok) return;
+    same = same && seen_in_memory(high.physical, uint16_t(lane.bits >> 16));
     bits |= uint32_t(image_.read16(high.physical)) << 16;
   }
-  uint32_t original = original_.read16(low.physical);
-  if (!lane.rvc) {
-    Translation high = translate(image_, mode_, lane.pc + 2);
-    original |= uint32_t(original_.read16(high.physical)) << 16;
-  }
-  if (bits != lane.bits && original != lane.bits) {
+  if (!same) {
     char text[160];
     std::snprintf(text, sizeof text, "delivered bits %08x at pc %llx differ from memory %08x", lane.bits,
                   (unsigned long long)lane.pc, bits);
@@ -984,7 +1002,10 @@ void Testbench::on_path(const Lane &lane) {
   new_record(record);
   Store store;
   bool traps_here = arch_ + 1 < steps_.size() && steps_[arch_ + 1].trap && steps_[arch_ + 1].pc == step.pc;
-  if (store_of(step, store) && !traps_here) apply_store(image_, step, store);
+  if (store_of(step, store) && !traps_here) {
+    remember_store(step, store);
+    apply_store(image_, step, store);
+  }
 
   Insn insn = decode(step.bits);
   if (traps_here) {
