@@ -1,0 +1,345 @@
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vgm_ifu.h"
+#include "gm_image.h"
+#include "gm_refmodel.h"
+#include "gm_rv.h"
+#include "gm_tb_memory.h"
+#include "gm_tb_signals.h"
+#include "gm_trace.h"
+
+namespace gm {
+
+enum ResolveKind { kResolved = 0, kMispredict = 1, kRefetch = 2 };
+enum SerCommand { kCommandNone = 0, kCommandFenceI = 1, kCommandSfence = 2 };
+
+constexpr unsigned kRegCtrl = 0x000;
+constexpr unsigned kRegContext = 0x004;
+constexpr unsigned kRegFlush = 0x008;
+constexpr unsigned kRegActiveCtrl = 0x00c;
+constexpr unsigned kRegActiveMode = 0x010;
+constexpr unsigned kRegStatus = 0x014;
+constexpr unsigned kRegReconfigs = 0x01c;
+constexpr unsigned kRegReconfCycles = 0x020;
+constexpr unsigned kRegParams = 0x028;
+constexpr unsigned kRegId = 0x02c;
+constexpr uint32_t kIdValue = 0x474d4946;
+constexpr uint32_t kCtrlReset = 0x7f;
+constexpr uint32_t kFlushRas = 1u << 4;
+constexpr uint32_t kFlushHistory = 1u << 8;
+constexpr uint32_t kCtrlRasEnable = 1u << 4;
+constexpr uint32_t kCtrlPolicy = 1u << 8;
+constexpr unsigned kLanes = 8;
+
+inline unsigned log2_of(unsigned value) {
+  unsigned bits = 0;
+  while ((1u << bits) < value) bits++;
+  return bits;
+}
+
+struct Options {
+  std::string name = "top";
+  std::string elf;
+  std::string trace;
+  uint64_t seed = 1;
+  unsigned ftq_entries = 32;
+  unsigned ras_entries = 32;
+  unsigned btb_entries = 4096;
+  unsigned cache_ways = 4;
+  uint64_t max_cycles = 2000000;
+  uint64_t watchdog = 4000;
+  unsigned stall = 0;
+  unsigned resolve_delay = 6;
+  unsigned commit_delay = 4;
+  unsigned refetch = 0;
+  bool refetch_straddle = false;
+  unsigned apb_changes = 0;
+  bool policy_changes = false;
+  bool partition = false;
+  unsigned axi_errors = 0;
+  unsigned walk_faults = 0;
+  unsigned l2_min = 4;
+  unsigned l2_max = 30;
+  unsigned walk_min = 3;
+  unsigned walk_max = 25;
+  unsigned age_test = 0;
+  std::vector<uint64_t> resets;
+  std::string measure;
+  double target = 0;
+  unsigned commit_hold = 0;
+  bool fresh_owner = false;
+  bool strict_reset = false;
+  bool partial = false;
+  bool keep_going = false;
+  bool skip_history = false;
+  std::string coverage_file = "coverage.dat";
+  bool verbose = false;
+};
+
+struct Record {
+  size_t step = 0;
+  uint64_t pc = 0;
+  unsigned ftq_idx = 0;
+  unsigned offset = 0;
+  bool slot_valid = false;
+  unsigned slot = 0;
+  bool straddle = false;
+  uint64_t block = 0;
+};
+
+struct BackBlock {
+  uint64_t id = 0;
+  unsigned ftq_idx = 0;
+  unsigned count = 0;
+  size_t first_step = 0;
+  bool complete = false;
+  bool released = false;
+  uint64_t due = 0;
+  unsigned unresolved = 0;
+};
+
+struct Resolve {
+  uint64_t due = 0;
+  uint64_t block = 0;
+  size_t step = 0;
+  unsigned ftq_idx = 0;
+  unsigned offset = 0;
+  unsigned slot = 0;
+  unsigned kind = kResolved;
+  bool taken = false;
+  uint64_t target = 0;
+  std::string label;
+  bool bogus = false;
+};
+
+struct Serialize {
+  bool active = false;
+  bool presented = false;
+  uint64_t block = 0;
+  unsigned ftq_idx = 0;
+  unsigned offset = 0;
+  uint64_t pc = 0;
+  uint64_t restart = 0;
+  Mode mode;
+  unsigned command = kCommandNone;
+  bool addr_valid = false;
+  bool asid_valid = false;
+  uint64_t addr = 0;
+  unsigned asid = 0;
+  size_t resume_step = 0;
+  uint64_t due = 0;
+  bool synthetic = false;
+  bool expect_drop = false;
+};
+
+struct Request {
+  bool active = false;
+  unsigned kind = kMispredict;
+  bool serialize = false;
+  unsigned ftq_idx = 0;
+  unsigned offset = 0;
+  uint64_t pc = 0;
+  bool taken = false;
+  uint64_t target = 0;
+  uint64_t presented = 0;
+  std::string label;
+  Serialize ser;
+};
+
+struct RestartSample {
+  std::string label;
+  uint64_t presented = 0;
+  std::vector<uint64_t> fires;
+};
+
+struct Observation {
+  bool redirect = false;
+  uint64_t kind = 0;
+  unsigned ftq_idx = 0;
+  unsigned fetch_idx = 0;
+  unsigned fetch_offset = 0;
+  bool fire = false;
+  unsigned fire_idx = 0;
+  unsigned fire_offset = 0;
+  uint64_t fire_epoch = 0;
+  uint64_t fire_pc = 0;
+  uint64_t history = 0;
+  uint64_t count = 0;
+  uint64_t pointer = 0;
+  uint64_t top = 0;
+};
+
+struct ObservedState {
+  uint64_t history = 0;
+  uint64_t count = 0;
+  uint64_t pointer = 0;
+  uint64_t top = 0;
+};
+
+// the state is sampled in the two cycles after the redirect, because the specification does not fix the cycle in
+// which the repair becomes visible
+struct HistoryCheck {
+  unsigned ftq_idx = 0;
+  uint64_t min_sequence = 0;
+  ObservedState samples[2];
+  unsigned sampled = 0;
+  uint64_t cycle = 0;
+  std::string kind;
+};
+
+struct ApbAccess {
+  enum Expect { fixed, active_ctrl, active_mode, flush_pending, reconf_cycles };
+  Expect expect_kind = fixed;
+  bool expect_error = false;
+  bool write = false;
+  unsigned address = 0;
+  uint32_t data = 0;
+  uint32_t expect = 0;
+  uint32_t expect_mask = 0;
+  std::string what;
+  bool capture_reconfigs = false;
+};
+
+class Testbench {
+ public:
+  explicit Testbench(const Options &options);
+  ~Testbench();
+  int run();
+
+ private:
+  void fail(const std::string &reason) {
+    if (errors_.size() < 20) errors_.push_back("cycle " + std::to_string(cycle_) + ": " + reason);
+  }
+  bool probes_ready();
+  void hard_reset(unsigned cycles);
+  void restart_program();
+
+  void drive();
+  void sample_and_clock();
+  void after_edge();
+
+  void drive_resolve();
+  void drive_commit();
+  void drive_serialize();
+  void drive_apb();
+  void schedule_changes();
+
+  void accept_lane(const Lane &lane);
+  void on_path(const Lane &lane);
+  void schedule_resolve(const Record &record, unsigned kind, bool taken, uint64_t target, const std::string &label);
+  void start_serialize(const Record &record, Serialize ser);
+  void new_record(Record &record);
+  void refetch_now();
+  Observation observe();
+  void observe_redirect(const Observation &seen);
+  void observe_fetch(const Observation &seen);
+  void check_history();
+  std::string compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected);
+  bool history_observable() const {
+    return !options_.skip_history && history_.found() && history_count_.found() && ras_pointer_.found() && ras_top_.found();
+  }
+  void check_memory(const Lane &lane);
+  void remember_store(const Step &step, const Store &store);
+  bool seen_in_memory(uint64_t physical, uint16_t half) const;
+  void report();
+  void note(const char *format, ...) __attribute__((format(printf, 2, 3)));
+
+  Options options_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vgm_ifu> dut_;
+  Random random_;
+  Image image_;
+  Image original_;
+  std::map<uint64_t, std::vector<uint16_t>> written_;
+  std::vector<Step> steps_;
+  std::unique_ptr<L2Model> l2_;
+  std::unique_ptr<WalkerModel> walker_;
+  std::unique_ptr<FetchModel> model_;
+  unsigned idx_width_ = 5;
+
+  Probe rdr_valid_, rdr_kind_, rdr_ftq_idx_, rdr_fetch_idx_, rdr_fetch_offset_;
+  Probe fire_, fetch_idx_, fetch_epoch_probe_, fetch_offset_, fetch_pc_;
+  Probe history_, history_count_, ras_pointer_, ras_top_;
+
+  uint64_t cycle_ = 0;
+  std::vector<std::string> errors_;
+  bool in_reset_ = true;
+  uint64_t reset_release_ = 0;
+  size_t next_reset_ = 0;
+
+  // architectural state of the back end
+  size_t arch_ = 0;
+  Mode mode_;
+  Mode previous_mode_;
+  uint64_t mode_changed_ = 0;
+  std::deque<Record> records_;
+  std::deque<BackBlock> blocks_;
+  std::vector<Resolve> resolves_;
+  uint64_t next_block_id_ = 1;
+  size_t next_commit_step_ = 0;
+  uint64_t committed_ = 0;
+  uint64_t last_progress_ = 0;
+  bool discarding_ = false;
+  bool trace_done_ = false;
+  Serialize ser_;
+  Request request_;
+  uint64_t wrong_path_ = 0;
+  uint64_t on_path_ = 0;
+
+  // configuration seen by software
+  uint32_t ctrl_pending_ = kCtrlReset;
+  uint32_t ctrl_active_ = kCtrlReset;
+  uint32_t context_pending_ = 0;
+  uint32_t context_active_ = 0;
+  uint32_t flush_pending_ = 0;
+  bool want_synthetic_ser_ = false;
+  std::deque<ApbAccess> apb_queue_;
+  bool apb_busy_ = false;
+  bool apb_access_phase_ = false;
+  ApbAccess apb_current_;
+  uint64_t reconfigs_ = 0;
+  unsigned fresh_context_ = 0;
+  bool fresh_block_check_ = false;
+  bool fresh_block_started_ = false;
+  unsigned fresh_block_idx_ = 0;
+  uint64_t fresh_checks_ = 0;
+
+  // fetch observation
+  bool fetch_epoch_known_ = false;
+  uint64_t fetch_epoch_ = 0;
+  unsigned last_fetch_idx_ = 0;
+  bool expect_restart_fetch_ = false;
+  unsigned restart_fetch_idx_ = 0;
+  unsigned restart_fetch_offset_ = 0;
+  bool first_fetch_ = true;
+  uint64_t fires_ = 0;
+  uint64_t measure_start_cycle_ = 0;
+  uint64_t measure_start_fires_ = 0;
+  uint64_t measure_end_cycle_ = 0;
+  uint64_t measure_end_fires_ = 0;
+  std::vector<RestartSample> restarts_;
+  bool reconfig_open_ = false;
+  uint64_t reconfig_presented_ = 0;
+  uint64_t reconfig_restart_ = 0;
+  uint64_t reconfig_max_ = 0;
+  uint64_t reconfig_count_ = 0;
+  uint64_t last_reconfig_ = 0;
+  uint64_t redirects_seen_ = 0;
+  uint64_t misfetches_seen_ = 0;
+  std::vector<HistoryCheck> history_checks_;
+  bool history_sample_next_ = false;
+  HistoryCheck history_pending_;
+  uint64_t history_checked_ = 0;
+  uint64_t history_dropped_ = 0;
+  std::map<uint64_t, std::string> rdr_kinds_;
+};
+
+bool parse(int argc, char **argv, Options &options);
+
+}  // namespace gm

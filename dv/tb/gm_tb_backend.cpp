@@ -1,0 +1,602 @@
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "gm_tb.h"
+
+namespace gm {
+
+void Testbench::drive() {
+  dut_->gm_ifu_reset_pc = steps_.front().pc;
+  dut_->gm_ifu_dec_ready = random_.chance(1000 - options_.stall) ? 1 : 0;
+  dut_->gm_ifu_ar_ready = l2_->ar_ready();
+  dut_->gm_ifu_ptw_req_ready = walker_->req_ready();
+
+  const Beat &beat = l2_->drive(cycle_);
+  dut_->gm_ifu_r_valid = beat.valid;
+  dut_->gm_ifu_r_id = beat.id;
+  dut_->gm_ifu_r_resp = beat.resp;
+  dut_->gm_ifu_r_last = beat.last;
+  for (unsigned byte = 0; byte < 32; byte++) set_bits(dut_->gm_ifu_r_data, 8 * byte, 8, beat.data[byte]);
+
+  WalkResponse walk = walker_->respond(cycle_);
+  dut_->gm_ifu_ptw_resp_valid = walk.valid;
+  dut_->gm_ifu_ptw_resp_ppn = walk.ppn;
+  dut_->gm_ifu_ptw_resp_level = walk.level;
+  dut_->gm_ifu_ptw_resp_perm = walk.perm;
+  dut_->gm_ifu_ptw_resp_page_fault = walk.page_fault;
+  dut_->gm_ifu_ptw_resp_access_fault = walk.access_fault;
+
+  dut_->gm_ifu_res_valid = 0;
+  dut_->gm_ifu_cmt_valid = 0;
+  dut_->gm_ifu_ser_valid = 0;
+  if (request_.active && cycle_ > request_.presented + 12) {
+    fail("redirect presented in cycle " + std::to_string(request_.presented) + " (" + request_.label + ", entry " +
+         std::to_string(request_.ftq_idx) + ") was not applied");
+    request_ = Request();
+  }
+  if (cycle_ >= reset_release_) {
+    drive_commit();
+    drive_serialize();
+    drive_resolve();
+    schedule_changes();
+  }
+  drive_apb();
+}
+
+void Testbench::schedule_changes() {
+  if (trace_done_ || discarding_ || ser_.active || request_.active) return;
+
+  if (options_.refetch && random_.chance(options_.refetch)) {
+    refetch_now();
+    return;
+  }
+
+  if (options_.apb_changes && !want_synthetic_ser_ && apb_queue_.empty() && random_.chance(options_.apb_changes)) {
+    uint32_t ctrl = ctrl_pending_;
+    unsigned choice = random_.range(0, 3);
+    if (choice == 0) ctrl ^= 1u << random_.range(0, 6);
+    if (choice == 1 && options_.policy_changes) ctrl ^= kCtrlPolicy;
+    if (options_.partition || options_.fresh_owner) ctrl |= 1u << 9;
+    if (options_.fresh_owner) {
+      if (fresh_context_ >= 15) return;
+      choice = 2;
+      ctrl = ctrl_pending_ | (1u << 9);
+    }
+    ApbAccess write;
+    write.write = true;
+    write.address = kRegCtrl;
+    write.data = ctrl;
+    apb_queue_.push_back(write);
+    ctrl_pending_ = ctrl;
+    if (choice == 2) {
+      write.address = kRegContext;
+      write.data = options_.fresh_owner ? ++fresh_context_ : random_.range(0, 15);
+      context_pending_ = write.data;
+      apb_queue_.push_back(write);
+    }
+    if (choice == 3) {
+      write.address = kRegFlush;
+      write.data = random_.range(1, 0x1ff);
+      flush_pending_ |= write.data;
+      apb_queue_.push_back(write);
+    }
+    ApbAccess status;
+    status.address = kRegStatus;
+    status.expect = 1;
+    status.expect_mask = (ctrl_pending_ != ctrl_active_ || context_pending_ != context_active_ || flush_pending_) ? 1 : 0;
+    status.what = "STATUS.CHANGE_PENDING after a pending write";
+    apb_queue_.push_back(status);
+    want_synthetic_ser_ = true;
+  }
+}
+
+void Testbench::drive_apb() {
+  if (cycle_ < reset_release_) return;
+  dut_->gm_ifu_pstrb = 0xf;
+  dut_->gm_ifu_pprot = 0;
+  if (!apb_busy_) {
+    if (apb_queue_.empty()) {
+      dut_->gm_ifu_psel = 0;
+      dut_->gm_ifu_penable = 0;
+      return;
+    }
+    apb_current_ = apb_queue_.front();
+    apb_queue_.pop_front();
+    apb_busy_ = true;
+    apb_access_phase_ = false;
+  }
+  dut_->gm_ifu_psel = 1;
+  dut_->gm_ifu_penable = apb_access_phase_;
+  dut_->gm_ifu_pwrite = apb_current_.write;
+  dut_->gm_ifu_paddr = apb_current_.address;
+  dut_->gm_ifu_pwdata = apb_current_.data;
+}
+
+void Testbench::drive_commit() {
+  unsigned lane = 0;
+  if (options_.verbose && !blocks_.empty() && cycle_ % 500 == 0)
+    note("oldest block entry %u: %u instructions, complete %d, released %d, unresolved %u", blocks_.front().ftq_idx,
+         blocks_.front().count, blocks_.front().complete, blocks_.front().released, blocks_.front().unresolved);
+  while (lane < 2 && !blocks_.empty()) {
+    BackBlock &block = blocks_.front();
+    if (block.released) break;
+    if (!block.complete || block.unresolved || block.due > cycle_) break;
+    if (options_.commit_hold && cycle_ % 1500 < options_.commit_hold) break;
+    set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
+    set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.count);
+    dut_->gm_ifu_cmt_valid |= 1u << lane;
+
+    for (const Record &record : records_) {
+      if (record.block != block.id) continue;
+      if (record.step != next_commit_step_) {
+        while (next_commit_step_ < steps_.size() && steps_[next_commit_step_].trap) next_commit_step_++;
+        if (record.step != next_commit_step_)
+          fail("committed step " + std::to_string(record.step) + " where the trace continues at step " +
+               std::to_string(next_commit_step_));
+      }
+      next_commit_step_ = record.step + 1;
+      committed_++;
+    }
+    while (!records_.empty() && records_.front().block == block.id) records_.pop_front();
+    blocks_.pop_front();
+    last_progress_ = cycle_;
+    lane++;
+  }
+}
+
+void Testbench::drive_serialize() {
+  if (!ser_.active || ser_.presented || ser_.due > cycle_) return;
+  for (const BackBlock &block : blocks_) {
+    if (block.id == ser_.block) break;
+    return;
+  }
+  for (const Resolve &resolve : resolves_)
+    if (resolve.block == ser_.block) return;
+
+  dut_->gm_ifu_ser_valid = 1;
+  dut_->gm_ifu_ser_ftq_idx = ser_.ftq_idx;
+  dut_->gm_ifu_ser_offset = ser_.offset;
+  dut_->gm_ifu_ser_pc = ser_.restart;
+  dut_->gm_ifu_ser_priv = ser_.mode.priv;
+  dut_->gm_ifu_ser_satp_mode = ser_.mode.satp_mode();
+  dut_->gm_ifu_ser_asid = ser_.mode.asid();
+  dut_->gm_ifu_ser_cmd = ser_.command;
+  dut_->gm_ifu_ser_sfence_addr_valid = ser_.addr_valid;
+  dut_->gm_ifu_ser_sfence_asid_valid = ser_.asid_valid;
+  dut_->gm_ifu_ser_sfence_addr = ser_.addr;
+  dut_->gm_ifu_ser_sfence_asid = ser_.asid;
+  ser_.presented = true;
+  note("serializing commit presented for entry %u", ser_.ftq_idx);
+
+  request_ = Request();
+  request_.active = true;
+  request_.serialize = true;
+  request_.ftq_idx = ser_.ftq_idx;
+  request_.offset = ser_.offset;
+  request_.pc = ser_.pc;
+  request_.target = ser_.restart;
+  request_.presented = cycle_;
+  request_.label = "serialize";
+  request_.ser = ser_;
+
+  // age rule, younger redirect in the same cycle: present a bogus mispredict that must be dropped
+  if ((options_.age_test & 2) && ser_.offset < 15) {
+    dut_->gm_ifu_res_valid = 1;
+    set_bits(dut_->gm_ifu_res_ftq_idx, 0, idx_width_, ser_.ftq_idx);
+    set_bits(dut_->gm_ifu_res_offset, 0, 4, std::min(15u, ser_.offset + 1));
+    set_bits(dut_->gm_ifu_res_slot, 0, 1, 1);
+    set_bits(dut_->gm_ifu_res_kind, 0, 2, kMispredict);
+    set_bits(dut_->gm_ifu_res_taken, 0, 1, 1);
+    set_bits(dut_->gm_ifu_res_target, 0, 64, 0x80000000ull);
+  }
+}
+
+void Testbench::drive_resolve() {
+  if (dut_->gm_ifu_ser_valid) return;
+  std::sort(resolves_.begin(), resolves_.end(), [](const Resolve &a, const Resolve &b) { return a.step < b.step; });
+  unsigned lane = 0;
+  for (size_t i = 0; i < resolves_.size() && lane < 2;) {
+    Resolve &resolve = resolves_[i];
+    if (resolve.due > cycle_) {
+      i++;
+      continue;
+    }
+    if (resolve.kind != kResolved && request_.active) {
+      i++;
+      continue;
+    }
+    set_bits(dut_->gm_ifu_res_ftq_idx, lane * idx_width_, idx_width_, resolve.ftq_idx);
+    set_bits(dut_->gm_ifu_res_offset, lane * 4, 4, resolve.offset);
+    set_bits(dut_->gm_ifu_res_slot, lane, 1, resolve.slot);
+    set_bits(dut_->gm_ifu_res_kind, lane * 2, 2, resolve.kind);
+    set_bits(dut_->gm_ifu_res_taken, lane, 1, resolve.taken);
+    set_bits(dut_->gm_ifu_res_target, lane * 64, 64, resolve.target);
+    dut_->gm_ifu_res_valid |= 1u << lane;
+    lane++;
+
+    for (BackBlock &block : blocks_)
+      if (block.id == resolve.block && block.unresolved) block.unresolved--;
+
+    if (resolve.kind != kResolved) {
+      note("%s presented for entry %u offset %u, target %llx", resolve.label.c_str(), resolve.ftq_idx, resolve.offset,
+           (unsigned long long)resolve.target);
+      request_ = Request();
+      request_.active = true;
+      request_.kind = resolve.kind;
+      request_.ftq_idx = resolve.ftq_idx;
+      request_.offset = resolve.offset;
+      request_.pc = steps_[resolve.step].pc;
+      request_.taken = resolve.taken;
+      request_.target = resolve.target;
+      request_.presented = cycle_;
+      request_.label = resolve.label;
+
+      // age rule, older redirect in the same cycle: a serializing commit later in the same entry must be dropped
+      bool oldest = !blocks_.empty() && blocks_.front().id == resolve.block;
+      if ((options_.age_test & 1) && oldest && resolve.offset < 15 && !dut_->gm_ifu_ser_valid) {
+        dut_->gm_ifu_ser_valid = 1;
+        dut_->gm_ifu_ser_ftq_idx = resolve.ftq_idx;
+        dut_->gm_ifu_ser_offset = resolve.offset + 1;
+        dut_->gm_ifu_ser_pc = steps_.front().pc;
+        dut_->gm_ifu_ser_priv = 0;
+        dut_->gm_ifu_ser_satp_mode = 0;
+        dut_->gm_ifu_ser_asid = 0;
+        dut_->gm_ifu_ser_cmd = kCommandFenceI;
+        dut_->gm_ifu_ser_sfence_addr_valid = 0;
+        dut_->gm_ifu_ser_sfence_asid_valid = 0;
+            ApbAccess read;
+        read.address = kRegReconfigs;
+        read.capture_reconfigs = true;
+        read.what = "RECONFIGS after a dropped serializing commit";
+        apb_queue_.push_back(read);
+      }
+
+      // a refetch of the same instruction in the same cycle yields to the mispredict
+      if ((options_.age_test & 4) && lane == 1 && resolve.kind == kMispredict) {
+        set_bits(dut_->gm_ifu_res_ftq_idx, idx_width_, idx_width_, resolve.ftq_idx);
+        set_bits(dut_->gm_ifu_res_offset, 4, 4, resolve.offset);
+        set_bits(dut_->gm_ifu_res_slot, 1, 1, resolve.slot);
+        set_bits(dut_->gm_ifu_res_kind, 2, 2, kRefetch);
+        dut_->gm_ifu_res_valid |= 2;
+        lane = 2;
+      }
+    }
+    resolves_.erase(resolves_.begin() + i);
+  }
+}
+
+void Testbench::refetch_now() {
+  std::vector<size_t> candidates;
+  for (size_t i = 0; i < records_.size(); i++) {
+    const Record &record = records_[i];
+    if (record.straddle && !options_.refetch_straddle) continue;
+    if (options_.refetch_straddle && !record.straddle) continue;
+    candidates.push_back(i);
+  }
+  if (candidates.empty()) return;
+  size_t index = candidates[random_.range(0, candidates.size() - 1)];
+  Record point = records_[index];
+  for (const Resolve &resolve : resolves_)
+    if (resolve.kind != kResolved) return;
+
+  Resolve refetch;
+  refetch.due = cycle_;
+  refetch.block = point.block;
+  refetch.step = point.step;
+  refetch.ftq_idx = point.ftq_idx;
+  refetch.offset = point.offset;
+  refetch.slot = point.slot;
+  refetch.kind = kRefetch;
+  refetch.label = point.straddle ? "refetch-straddle" : "refetch";
+
+  // drop what the refetch replays
+  uint64_t block_id = point.block;
+  std::vector<Resolve> kept;
+  for (const Resolve &resolve : resolves_) {
+    if (resolve.step >= point.step) continue;
+    kept.push_back(resolve);
+  }
+  resolves_ = kept;
+  while (records_.size() > index) records_.pop_back();
+  while (!blocks_.empty() && blocks_.back().id != block_id) blocks_.pop_back();
+  if (!blocks_.empty()) {
+    BackBlock &block = blocks_.back();
+    block.count = 0;
+    block.unresolved = 0;
+    block.complete = false;
+    for (const Record &record : records_)
+      if (record.block == block_id) block.count++;
+    for (const Resolve &resolve : resolves_)
+      if (resolve.block == block_id) block.unresolved++;
+    if (block.count == 0) blocks_.pop_back();
+  }
+  arch_ = point.step;
+  discarding_ = true;
+  resolves_.push_back(refetch);
+}
+
+void Testbench::schedule_resolve(const Record &record, unsigned kind, bool taken, uint64_t target,
+                                 const std::string &label) {
+  Resolve resolve;
+  resolve.due = cycle_ + random_.range(1, std::max(1u, options_.resolve_delay));
+  resolve.block = record.block;
+  resolve.step = record.step;
+  resolve.ftq_idx = record.ftq_idx;
+  resolve.offset = record.offset;
+  resolve.slot = record.slot;
+  resolve.kind = kind;
+  resolve.taken = taken;
+  resolve.target = target;
+  resolve.label = label;
+  resolves_.push_back(resolve);
+  for (BackBlock &block : blocks_)
+    if (block.id == record.block) block.unresolved++;
+}
+
+void Testbench::new_record(Record &record) {
+  if (blocks_.empty() || blocks_.back().ftq_idx != record.ftq_idx || blocks_.back().complete ||
+      blocks_.back().released) {
+    if (!blocks_.empty()) {
+      blocks_.back().complete = true;
+      blocks_.back().due = cycle_ + random_.range(0, options_.commit_delay);
+    }
+    BackBlock block;
+    block.id = next_block_id_++;
+    block.ftq_idx = record.ftq_idx;
+    block.first_step = record.step;
+    blocks_.push_back(block);
+  }
+  record.block = blocks_.back().id;
+  blocks_.back().count++;
+  records_.push_back(record);
+}
+
+void Testbench::start_serialize(const Record &record, Serialize ser) {
+  ser.active = true;
+  ser.block = record.block;
+  ser.ftq_idx = record.ftq_idx;
+  ser.offset = record.offset;
+  ser.pc = record.pc;
+  ser.due = cycle_ + random_.range(1, 4);
+  for (BackBlock &block : blocks_)
+    if (block.id == record.block) block.released = true;
+  ser_ = ser;
+  discarding_ = true;
+  note("serializing instruction at %llx (entry %u offset %u), restart %llx", (unsigned long long)ser.pc, ser.ftq_idx,
+       ser.offset, (unsigned long long)ser.restart);
+}
+
+// a fetch may return any value a halfword held since the program started, because a store is not visible to
+// fetch before the next fence.i
+void Testbench::remember_store(const Step &step, const Store &store) {
+  Translation where = translate(image_, step.mode, store.address & ~1ull);
+  uint64_t physical = where.ok ? where.physical : store.address & ~1ull;
+  for (uint64_t half = physical; half < physical + store.size + 1; half += 2) {
+    std::vector<uint16_t> &values = written_[half];
+    if (values.size() < 64) values.push_back(image_.read16(half));
+  }
+}
+
+bool Testbench::seen_in_memory(uint64_t physical, uint16_t half) const {
+  if (image_.read16(physical) == half || original_.read16(physical) == half) return true;
+  auto found = written_.find(physical);
+  return found != written_.end() && std::find(found->second.begin(), found->second.end(), half) != found->second.end();
+}
+
+void Testbench::check_memory(const Lane &lane) {
+  if (lane.exc || ser_.active) return;
+  Translation low = translate(image_, mode_, lane.pc);
+  if (!low.ok) return;
+  bool same = seen_in_memory(low.physical, uint16_t(lane.bits));
+  uint32_t bits = image_.read16(low.physical);
+  if (!lane.rvc) {
+    Translation high = translate(image_, mode_, lane.pc + 2);
+    if (!high.ok) return;
+    same = same && seen_in_memory(high.physical, uint16_t(lane.bits >> 16));
+    bits |= uint32_t(image_.read16(high.physical)) << 16;
+  }
+  if (!same) {
+    char text[160];
+    std::snprintf(text, sizeof text, "delivered bits %08x at pc %llx differ from memory %08x", lane.bits,
+                  (unsigned long long)lane.pc, bits);
+    fail(text);
+  }
+}
+
+void Testbench::accept_lane(const Lane &lane) {
+  if (fresh_block_check_) {
+    if (fresh_block_started_ && lane.ftq_idx != fresh_block_idx_) {
+      fresh_block_check_ = false;
+      fresh_checks_++;
+    } else {
+      fresh_block_started_ = true;
+      fresh_block_idx_ = lane.ftq_idx;
+      // returns take the cleared stack and direct jumps the predecoded target, so only these kinds can show
+      // an entry trained by another owner
+      Cti kind = lane.exc ? Cti::none : decode(lane.bits).cti;
+      bool table_steered = kind == Cti::cond || kind == Cti::ijmp || kind == Cti::icall;
+      if (lane.pred_taken && table_steered)
+        fail(std::string("first block after a switch to an unused context predicts a taken ") + cti_name(kind));
+    }
+  }
+  note("lane pc %llx bits %08x entry %u offset %u slot %d/%u taken %d target %llx%s%s", (unsigned long long)lane.pc,
+       lane.bits, lane.ftq_idx, lane.offset, lane.slot_valid, lane.slot, lane.pred_taken,
+       (unsigned long long)lane.pred_target, lane.exc ? " fault" : "", discarding_ ? " (discarded)" : "");
+  std::string error = model_->deliver(lane);
+  if (!error.empty()) fail("reference model: " + error);
+  check_memory(lane);
+
+  if (discarding_ || trace_done_) {
+    wrong_path_++;
+    return;
+  }
+  on_path(lane);
+}
+
+void Testbench::on_path(const Lane &lane) {
+  on_path_++;
+  char text[200];
+  if (arch_ >= steps_.size()) {
+    trace_done_ = true;
+    return;
+  }
+  const Step &step = steps_[arch_];
+  Record record;
+  record.step = arch_;
+  record.pc = lane.pc;
+  record.ftq_idx = lane.ftq_idx;
+  record.offset = lane.offset;
+  record.slot_valid = lane.slot_valid;
+  record.slot = lane.slot;
+  record.straddle = !lane.rvc && !lane.exc && lane.offset == 0;
+
+  if (step.trap) {
+    if (!lane.exc || lane.pc != step.pc) {
+      std::snprintf(text, sizeof text, "expected a fetch fault at %llx, got %s at %llx", (unsigned long long)step.pc,
+                    lane.exc ? "a fault" : "an instruction", (unsigned long long)lane.pc);
+      fail(text);
+      return;
+    }
+    unsigned cause = step.cause == 12 ? 12 : 1;
+    if (lane.cause != cause || lane.tval != step.tval) {
+      std::snprintf(text, sizeof text, "fault at %llx has cause %u tval %llx, expected cause %u tval %llx",
+                    (unsigned long long)lane.pc, lane.cause, (unsigned long long)lane.tval, cause,
+                    (unsigned long long)step.tval);
+      fail(text);
+    }
+    new_record(record);
+    if (arch_ + 1 >= steps_.size()) {
+      fail("trace ends at a fault");
+      return;
+    }
+    Serialize ser;
+    ser.restart = steps_[arch_ + 1].pc;
+    ser.mode = steps_[arch_ + 1].mode;
+    ser.resume_step = arch_ + 1;
+    start_serialize(record, ser);
+    return;
+  }
+
+  if (lane.exc) {
+    bool axi = false;
+    bool walk = false;
+    for (uint64_t address : {lane.pc, lane.pc + 2}) {
+      Translation where = translate(image_, mode_, address);
+      axi = axi || (where.ok && l2_->injected(where.physical & ~63ull));
+      walk = walk || walker_->injected_pages.count((address >> 12) & ((1ull << 36) - 1)) != 0;
+    }
+    if (lane.pc == step.pc && (axi || walk)) {
+      unsigned cause = axi ? 1 : 12;
+      if (lane.cause != cause || (axi && lane.tval != lane.pc)) {
+        std::snprintf(text, sizeof text, "injected %s fault at %llx delivered with cause %u tval %llx",
+                      axi ? "AXI" : "walk", (unsigned long long)lane.pc, lane.cause, (unsigned long long)lane.tval);
+        fail(text);
+      }
+      Resolve refetch;
+      refetch.due = cycle_ + 1;
+      refetch.step = arch_;
+      refetch.ftq_idx = lane.ftq_idx;
+      refetch.offset = lane.offset;
+      refetch.kind = kRefetch;
+      refetch.label = "refetch-after-fault";
+      resolves_.push_back(refetch);
+      discarding_ = true;
+      return;
+    }
+    std::snprintf(text, sizeof text, "unexpected fetch fault (cause %u) at %llx, trace continues at %llx", lane.cause,
+                  (unsigned long long)lane.pc, (unsigned long long)step.pc);
+    fail(text);
+    return;
+  }
+
+  if (lane.pc != step.pc || lane.bits != step.bits) {
+    std::snprintf(text, sizeof text, "delivered %08x at %llx where the trace executes %08x at %llx", lane.bits,
+                  (unsigned long long)lane.pc, step.bits, (unsigned long long)step.pc);
+    fail(text);
+    return;
+  }
+
+  new_record(record);
+  Store store;
+  bool traps_here = arch_ + 1 < steps_.size() && steps_[arch_ + 1].trap && steps_[arch_ + 1].pc == step.pc;
+  if (store_of(step, store) && !traps_here) {
+    remember_store(step, store);
+    apply_store(image_, step, store);
+  }
+
+  Insn insn = decode(step.bits);
+  if (traps_here) {
+    if (arch_ + 2 >= steps_.size()) {
+      trace_done_ = true;
+      return;
+    }
+    Serialize ser;
+    ser.restart = steps_[arch_ + 2].pc;
+    ser.mode = steps_[arch_ + 2].mode;
+    ser.resume_step = arch_ + 2;
+    start_serialize(record, ser);
+    return;
+  }
+  if (arch_ + 1 >= steps_.size()) {
+    arch_++;
+    trace_done_ = true;
+    if (!blocks_.empty()) {
+      blocks_.back().complete = true;
+      blocks_.back().due = cycle_;
+    }
+    return;
+  }
+  const Step &next = steps_[arch_ + 1];
+  if (insn.serializing || (want_synthetic_ser_ && !is_cti(insn.cti) && apb_queue_.empty() && !apb_busy_)) {
+    Serialize ser;
+    ser.restart = next.pc;
+    ser.mode = next.mode;
+    ser.resume_step = arch_ + 1;
+    if (insn.fence_i) ser.command = kCommandFenceI;
+    if (insn.sfence_vma) {
+      ser.command = kCommandSfence;
+      ser.addr_valid = insn.rs1 != 0;
+      ser.asid_valid = insn.rs2 != 0;
+      ser.addr = step.rs1_value;
+      ser.asid = unsigned(step.rs2_value & 0xffff);
+    }
+    ser.synthetic = !insn.serializing;
+    start_serialize(record, ser);
+    return;
+  }
+
+  uint64_t fallthrough = lane.pc + insn.length;
+  uint64_t predicted = lane.pred_taken ? lane.pred_target : fallthrough;
+  uint64_t actual = next.pc;
+  if (predicted != actual) {
+    if (!is_cti(insn.cti)) {
+      std::snprintf(text, sizeof text, "path leaves the trace at non-control instruction %llx (next %llx, predicted %llx)",
+                    (unsigned long long)lane.pc, (unsigned long long)actual, (unsigned long long)predicted);
+      fail(text);
+      return;
+    }
+    bool taken = actual != fallthrough;
+    std::string label = std::string("mispredict-") + cti_name(insn.cti) + "-slot" + std::to_string(lane.slot) +
+                        (taken ? "-taken" : "-nottaken");
+    schedule_resolve(record, kMispredict, taken, taken ? actual : 0, label);
+    discarding_ = true;
+    arch_++;
+    return;
+  }
+  if (insn.cti == Cti::cond || insn.cti == Cti::ijmp || insn.cti == Cti::icall || insn.cti == Cti::ret)
+    schedule_resolve(record, kResolved, lane.pred_taken, lane.pred_taken ? lane.pred_target : 0, "");
+  arch_++;
+
+  // the block is known to be whole when its exit or its limit has been delivered
+  uint64_t start = block_start_of(lane, insn.length);
+  bool last = lane.pred_taken || (lane.slot_valid && lane.slot == 1) || lane.pc + insn.length == block_limit(start);
+  if (last && !blocks_.empty() && blocks_.back().id == record.block) {
+    blocks_.back().complete = true;
+    blocks_.back().due = cycle_ + random_.range(0, options_.commit_delay);
+  }
+}
+
+}  // namespace gm

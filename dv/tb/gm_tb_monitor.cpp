@@ -1,0 +1,282 @@
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "gm_tb.h"
+
+namespace gm {
+
+Observation Testbench::observe() {
+  Observation seen;
+  seen.redirect = rdr_valid_.read();
+  seen.kind = rdr_kind_.read();
+  seen.ftq_idx = unsigned(rdr_ftq_idx_.read());
+  seen.fetch_idx = unsigned(rdr_fetch_idx_.read());
+  seen.fetch_offset = unsigned(rdr_fetch_offset_.read());
+  seen.fire = fire_.read();
+  seen.fire_idx = unsigned(fetch_idx_.read());
+  seen.fire_offset = unsigned(fetch_offset_.read());
+  seen.fire_epoch = fetch_epoch_probe_.read();
+  seen.fire_pc = fetch_pc_.read();
+  seen.history = history_.read();
+  seen.count = history_count_.read();
+  seen.pointer = ras_pointer_.read();
+  seen.top = ras_top_.read();
+  return seen;
+}
+
+void Testbench::observe_redirect(const Observation &seen) {
+  if (options_.verbose && history_observable())
+    note("history %llu bits %016llx, stack pointer %llu top %llx", (unsigned long long)seen.count,
+         (unsigned long long)seen.history, (unsigned long long)seen.pointer,
+         (unsigned long long)seen.top);
+  if (history_sample_next_) {
+    ObservedState &state = history_pending_.samples[history_pending_.sampled++];
+    state.history = seen.history;
+    state.count = seen.count;
+    state.pointer = seen.pointer;
+    state.top = seen.top;
+    if (history_pending_.sampled == 2) {
+      history_checks_.push_back(history_pending_);
+      history_sample_next_ = false;
+    }
+  }
+  if (!seen.redirect) return;
+  if (history_sample_next_) {
+    history_checks_.push_back(history_pending_);
+    history_sample_next_ = false;
+  }
+  redirects_seen_++;
+  unsigned ftq_idx = seen.ftq_idx;
+  uint64_t kind_value = seen.kind;
+  expect_restart_fetch_ = true;
+  restart_fetch_idx_ = seen.fetch_idx;
+  restart_fetch_offset_ = seen.fetch_offset;
+
+  bool mine = request_.active && ftq_idx == request_.ftq_idx;
+  note("redirect of entry %u, kind %llu, fetch resumes at entry %u offset %u%s", ftq_idx,
+       (unsigned long long)kind_value, restart_fetch_idx_, restart_fetch_offset_, mine ? "" : " (internal)");
+  FetchModel::Redirect event;
+  event.ftq_idx = ftq_idx;
+  HistoryCheck check;
+  check.ftq_idx = ftq_idx;
+  check.cycle = cycle_;
+
+  if (!mine) {
+    misfetches_seen_++;
+    rdr_kinds_[kind_value] = "misfetch";
+    event.kind = FetchModel::Kind::misfetch;
+    std::string error = model_->redirect(event);
+    if (!error.empty()) fail("reference model: " + error);
+    check.kind = "misfetch";
+    uint64_t sequence = model_->sequence();
+    check.min_sequence = sequence + 2 > options_.ftq_entries ? sequence + 2 - options_.ftq_entries : 0;
+    history_pending_ = check;
+    history_sample_next_ = history_observable();
+    return;
+  }
+
+  if (request_.serialize) {
+    rdr_kinds_[kind_value] = "serialize";
+    const Serialize &ser = request_.ser;
+    uint32_t owner_before = (mode_.priv << 4) | context_active_;
+    bool flush_history = flush_pending_ & kFlushHistory;
+    bool flush_ras = flush_pending_ & kFlushRas;
+    ctrl_active_ = ctrl_pending_;
+    context_active_ = context_pending_;
+    flush_pending_ = 0;
+    uint32_t owner_after = (ser.mode.priv << 4) | context_active_;
+    if (!(mode_ == ser.mode)) {
+      previous_mode_ = mode_;
+      mode_changed_ = cycle_;
+    }
+    mode_ = ser.mode;
+    reconfigs_++;
+    if (!blocks_.empty() && blocks_.front().id == ser.block) {
+      for (const Record &record : records_) {
+        if (record.block != ser.block) break;
+        while (next_commit_step_ < record.step && steps_[next_commit_step_].trap) next_commit_step_++;
+        if (record.step != next_commit_step_)
+          fail("serializing commit retires step " + std::to_string(record.step) + " where the trace continues at step " +
+               std::to_string(next_commit_step_));
+        next_commit_step_ = record.step + 1;
+        committed_++;
+      }
+      while (!records_.empty() && records_.front().block == ser.block) records_.pop_front();
+      blocks_.pop_front();
+      last_progress_ = cycle_;
+    } else {
+      fail("serializing commit applied while older blocks are uncommitted");
+    }
+    event.kind = FetchModel::Kind::serialize;
+    event.pc = ser.pc;
+    event.target = ser.restart;
+    event.clear_history = flush_history || owner_before != owner_after;
+    event.clear_stack = flush_ras || owner_before != owner_after;
+    model_->configure(ctrl_active_ & kCtrlPolicy, ctrl_active_ & kCtrlRasEnable);
+    if (options_.fresh_owner && owner_before != owner_after && (ctrl_active_ & (1u << 9)) && ser.synthetic) {
+      fresh_block_check_ = true;
+      fresh_block_started_ = false;
+    }
+    arch_ = ser.resume_step;
+    if (ser.synthetic) want_synthetic_ser_ = false;
+    if (options_.apb_changes) {
+      ApbAccess read;
+      read.expect_mask = ~0u;
+      read.address = kRegActiveCtrl;
+      read.expect_kind = ApbAccess::active_ctrl;
+      read.what = "ACTIVE_CTRL after a serializing commit";
+      apb_queue_.push_back(read);
+      read.address = kRegActiveMode;
+      read.expect_kind = ApbAccess::active_mode;
+      read.expect_mask = 0xff;
+      read.what = "ACTIVE_MODE after a serializing commit";
+      apb_queue_.push_back(read);
+      read.address = kRegFlush;
+      read.expect_kind = ApbAccess::flush_pending;
+      read.expect_mask = 0x1ff;
+      read.what = "FLUSH after a serializing commit";
+      apb_queue_.push_back(read);
+    }
+    ser_ = Serialize();
+    reconfig_open_ = true;
+    reconfig_presented_ = request_.presented;
+    reconfig_restart_ = ser.restart & ((1ull << 56) - 1);
+    check.kind = "serialize";
+  } else {
+    rdr_kinds_[kind_value] = request_.kind == kRefetch ? "refetch" : "mispredict";
+    event.kind = request_.kind == kRefetch ? FetchModel::Kind::refetch : FetchModel::Kind::mispredict;
+    event.pc = request_.pc;
+    event.taken = request_.taken;
+    event.target = request_.target;
+    check.kind = request_.label;
+    restarts_.erase(std::remove_if(restarts_.begin(), restarts_.end(),
+                                   [](const RestartSample &old) { return old.fires.size() < 5; }),
+                    restarts_.end());
+    RestartSample sample;
+    sample.label = request_.label;
+    sample.presented = request_.presented;
+    restarts_.push_back(sample);
+  }
+  std::string error = model_->redirect(event);
+  if (!error.empty()) fail("reference model: " + error);
+  if (event.kind != FetchModel::Kind::refetch && history_observable()) {
+    history_pending_ = check;
+    history_sample_next_ = true;
+  }
+  history_dropped_ += history_checks_.size();
+  history_checks_.clear();
+  request_ = Request();
+  discarding_ = false;
+}
+
+std::string Testbench::compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected) {
+  char text[300];
+  uint64_t bits = std::min<uint64_t>(64, std::min(expected.count, state.count));
+  uint64_t mask = bits >= 64 ? ~0ull : (1ull << bits) - 1;
+  bool counts_agree = std::min<uint64_t>(expected.count, 64) == std::min<uint64_t>(state.count, 64);
+  if (!counts_agree || ((expected.history ^ state.history) & mask)) {
+    std::snprintf(text, sizeof text,
+                  "history after %s redirect of entry %u (cycle %llu): %llu bits %016llx, model %llu bits %016llx",
+                  check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)state.count,
+                  (unsigned long long)state.history, (unsigned long long)expected.count,
+                  (unsigned long long)expected.history);
+    return text;
+  }
+  unsigned size = options_.ras_entries;
+  if (state.pointer % size != expected.stack.pointer % size) {
+    std::snprintf(text, sizeof text, "stack pointer after %s redirect of entry %u (cycle %llu) is %llu, model %u",
+                  check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)state.pointer,
+                  expected.stack.pointer);
+    return text;
+  }
+  uint64_t top_mask = (1ull << 56) - 1;
+  if (expected.stack.top_known() && ((state.top ^ expected.stack.top()) & top_mask)) {
+    std::snprintf(text, sizeof text, "stack top after %s redirect of entry %u (cycle %llu) is %llx, model %llx",
+                  check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)state.top,
+                  (unsigned long long)expected.stack.top());
+    return text;
+  }
+  return "";
+}
+
+void Testbench::check_history() {
+  for (size_t i = 0; i < history_checks_.size();) {
+    const HistoryCheck &check = history_checks_[i];
+    if (!model_->settled(check.ftq_idx, check.min_sequence)) {
+      i++;
+      continue;
+    }
+    Expected expected = model_->expected_after(check.ftq_idx, check.min_sequence);
+    std::string mismatch;
+    for (unsigned sample = 0; sample < check.sampled; sample++) {
+      mismatch = compare_state(check, check.samples[sample], expected);
+      if (mismatch.empty()) break;
+    }
+    if (!mismatch.empty()) fail(mismatch);
+    history_checked_++;
+    history_checks_.erase(history_checks_.begin() + i);
+  }
+}
+
+void Testbench::observe_fetch(const Observation &seen) {
+  if (!seen.fire) return;
+  fires_++;
+  unsigned idx = seen.fire_idx;
+  unsigned offset = seen.fire_offset;
+  uint64_t epoch = seen.fire_epoch;
+  uint64_t pc = seen.fire_pc;
+  char text[200];
+  note("fetch entry %u offset %u epoch %llu pc %llx", idx, offset, (unsigned long long)epoch, (unsigned long long)pc);
+
+  if (first_fetch_) {
+    if (pc != (steps_.front().pc & ((1ull << 56) - 1))) {
+      std::snprintf(text, sizeof text, "first fetch after reset at %llx, reset pc %llx", (unsigned long long)pc,
+                    (unsigned long long)steps_.front().pc);
+      fail(text);
+    }
+    first_fetch_ = false;
+  } else if (fetch_epoch_known_ && epoch == fetch_epoch_) {
+    if (idx != (last_fetch_idx_ + 1) % options_.ftq_entries) {
+      std::snprintf(text, sizeof text, "FTQ entry %u fetched after entry %u in one epoch", idx, last_fetch_idx_);
+      fail(text);
+    }
+  } else if (expect_restart_fetch_) {
+    if (idx != restart_fetch_idx_ || offset != restart_fetch_offset_) {
+      std::snprintf(text, sizeof text, "first fetch of a new epoch from entry %u offset %u, redirect named %u offset %u",
+                    idx, offset, restart_fetch_idx_, restart_fetch_offset_);
+      fail(text);
+    }
+    expect_restart_fetch_ = false;
+  } else {
+    std::snprintf(text, sizeof text, "fetch epoch changed without a redirect (entry %u)", idx);
+    fail(text);
+  }
+  fetch_epoch_known_ = true;
+  fetch_epoch_ = epoch;
+  last_fetch_idx_ = idx;
+
+  for (RestartSample &sample : restarts_)
+    if (sample.fires.size() < 5 && sample.presented < cycle_) sample.fires.push_back(cycle_);
+
+  if (reconfig_open_ && pc == reconfig_restart_) {
+    uint64_t taken = cycle_ - reconfig_presented_;
+    reconfig_max_ = std::max(reconfig_max_, taken);
+    reconfig_count_++;
+    reconfig_open_ = false;
+    last_reconfig_ = taken;
+    note("restart block of the serializing commit fetched after %llu cycles", (unsigned long long)taken);
+    if (options_.measure == "reconfig") {
+      ApbAccess read;
+      read.address = kRegReconfCycles;
+      read.expect_kind = ApbAccess::reconf_cycles;
+      read.expect_mask = ~0u;
+      read.what = "RECONF_CYCLES";
+      apb_queue_.push_back(read);
+    }
+  }
+}
+
+}  // namespace gm
