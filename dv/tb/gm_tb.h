@@ -278,6 +278,7 @@ class Testbench {
   Mode mode_;
   Mode previous_mode_;
   uint64_t mode_changed_ = 0;
+  bool stack_unspecified_ = false;
   std::deque<Record> records_;
   std::deque<BackBlock> blocks_;
   std::vector<Resolve> resolves_;

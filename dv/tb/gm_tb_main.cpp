@@ -75,6 +75,7 @@ void Testbench::restart_program() {
   model_->reset(steps_.front().pc);
   model_->configure(false, true);
   written_.clear();
+  stack_unspecified_ = false;
   fetch_epoch_known_ = false;
   expect_restart_fetch_ = false;
   first_fetch_ = true;

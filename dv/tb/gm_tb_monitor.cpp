@@ -116,6 +116,7 @@ void Testbench::observe_redirect(const Observation &seen) {
     event.clear_history = flush_history || owner_before != owner_after;
     event.clear_stack = flush_ras || owner_before != owner_after;
     model_->configure(ctrl_active_ & kCtrlPolicy, ctrl_active_ & kCtrlRasEnable);
+    if (!(ctrl_active_ & kCtrlRasEnable)) stack_unspecified_ = true;
     if (options_.fresh_owner && owner_before != owner_after && (ctrl_active_ & (1u << 9)) && ser.synthetic) {
       fresh_block_check_ = true;
       fresh_block_started_ = false;
@@ -186,6 +187,8 @@ std::string Testbench::compare_state(const HistoryCheck &check, const ObservedSt
     return text;
   }
   unsigned size = options_.ras_entries;
+  // the pointer of a disabled stack is not specified, so the stack is not compared after it has been disabled
+  if (stack_unspecified_) return "";
   if (state.pointer % size != expected.stack.pointer % size) {
     std::snprintf(text, sizeof text, "stack pointer after %s redirect of entry %u (cycle %llu) is %llu, model %u",
                   check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)state.pointer,
