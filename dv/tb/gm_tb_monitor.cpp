@@ -71,8 +71,8 @@ void Testbench::observe_redirect(const Observation &seen) {
     std::string error = model_->redirect(event);
     if (!error.empty()) fail("reference model: " + error);
     check.kind = "misfetch";
-    uint64_t sequence = model_->sequence();
-    check.min_sequence = sequence + 2 > options_.ftq_entries ? sequence + 2 - options_.ftq_entries : 0;
+    // the misfetched block is checked whole before any of it is delivered, so it is younger than every block so far
+    check.min_sequence = model_->sequence() + 1;
     history_pending_ = check;
     history_sample_next_ = history_observable();
     return;
