@@ -33,7 +33,7 @@ DV_CONFIG_large := -GBTB_ENTRIES=8192 -GFTQ_ENTRIES=64 -GRAS_ENTRIES=64 -GIC_WAY
 DV_CONFIGS := default small large
 DV_VERILATE_FLAGS := --cc --exe --build --assert --vpi -Wno-fatal -Wno-lint -Wno-style $(DV_ROOT)/tb/gm_tb.vlt \
   --top-module gm_ifu -f $(GM_ROOT)/rtl/gm_ifu.f -f $(GM_ROOT)/rtl/macros.f -j $(DV_JOBS) \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath $(DV_ROOT))/model -I$(abspath $(DV_ROOT))/tb" $(DV_COVERAGE_FLAGS)
+  -CFLAGS "-std=c++17 -I$(abspath $(DV_ROOT))/model -I$(abspath $(DV_ROOT))/tb" $(DV_COVERAGE_FLAGS)
 
 .PHONY: dv-programs dv-traces dv-model dv-sim test-top test-model
 
