@@ -31,8 +31,10 @@ DV_CONFIG_default :=
 DV_CONFIG_small := -GBTB_ENTRIES=1024 -GFTQ_ENTRIES=8 -GRAS_ENTRIES=8 -GIC_WAYS=2
 DV_CONFIG_large := -GBTB_ENTRIES=8192 -GFTQ_ENTRIES=64 -GRAS_ENTRIES=64 -GIC_WAYS=8
 DV_CONFIGS := default small large
-DV_VERILATE_FLAGS := --cc --exe --build --assert --vpi -Wno-fatal -Wno-lint -Wno-style $(DV_ROOT)/tb/gm_tb.vlt \
-  --top-module gm_ifu -f $(GM_ROOT)/rtl/gm_ifu.f -f $(GM_ROOT)/rtl/macros.f -j $(DV_JOBS) \
+DV_CHECKERS = $(wildcard $(GM_ROOT)/dv/sva/*.sv)
+DV_VERILATE_FLAGS = --cc --exe --build --assert --vpi --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT $(DV_ROOT)/tb/gm_tb.vlt \
+  --top-module gm_ifu -f $(GM_ROOT)/rtl/gm_ifu.f -f $(GM_ROOT)/rtl/macros.f $(DV_CHECKERS) -j $(DV_JOBS) \
   -CFLAGS "-std=c++17 -I$(abspath $(DV_ROOT))/model -I$(abspath $(DV_ROOT))/tb" $(DV_COVERAGE_FLAGS)
 
 .PHONY: dv-programs dv-traces dv-model dv-sim test-top test-model
@@ -68,7 +70,7 @@ $(DV_BUILD)/bin/gm_refmodel: $(DV_MODEL_SOURCES) $(DV_ROOT)/model/gm_model_main.
 
 define DV_SIM_RULE
 $(DV_BUILD)/sim_$(1)/Vgm_ifu: $(DV_TB_SOURCES) $(DV_TB_HEADERS) $(DV_MODEL_SOURCES) $(DV_MODEL_HEADERS) \
-    $(shell find $(GM_ROOT)/rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
+    $(shell find $(GM_ROOT)/rtl $(GM_ROOT)/dv/sva -name '*.v' -o -name '*.vh' -o -name '*.f' -o -name '*.sv' 2>/dev/null)
 	@mkdir -p $(DV_BUILD)/sim_$(1)
 	$(VERILATE) $(DV_VERILATE_FLAGS) $(DV_CONFIG_$(1)) --Mdir $(DV_BUILD)/sim_$(1)/obj \
 	  -o $(abspath $(DV_BUILD))/sim_$(1)/Vgm_ifu \
@@ -83,4 +85,4 @@ test-model:
 
 test-top:
 	-$(MAKE) -k dv-model dv-traces dv-sim
-	bash $(DV_ROOT)/tb/run_top.sh $(DV_BUILD) $(DV_ROOT)/tests/cases/top_tests.list
+	bash $(DV_ROOT)/tb/run_top.sh $(DV_BUILD) $(DV_ROOT)/tests/cases/top_tests.list $(BUILD)/results/top.txt

@@ -35,6 +35,7 @@ constexpr uint32_t kFlushRas = 1u << 4;
 constexpr uint32_t kFlushHistory = 1u << 8;
 constexpr uint32_t kCtrlRasEnable = 1u << 4;
 constexpr uint32_t kCtrlPolicy = 1u << 8;
+constexpr uint32_t kCtrlCacheEnable = 1u << 6;
 constexpr unsigned kLanes = 8;
 
 inline unsigned log2_of(unsigned value) {
@@ -74,10 +75,11 @@ struct Options {
   double target = 0;
   unsigned commit_hold = 0;
   bool fresh_owner = false;
-  bool strict_reset = false;
   bool partial = false;
   bool keep_going = false;
   bool skip_history = false;
+  bool zero_init = false;
+  bool assertions_off = false;
   std::string coverage_file = "coverage.dat";
   bool verbose = false;
 };
@@ -279,6 +281,7 @@ class Testbench {
   Mode previous_mode_;
   uint64_t mode_changed_ = 0;
   bool stack_unspecified_ = false;
+  uint64_t cache_enable_changed_ = 0;
   std::deque<Record> records_;
   std::deque<BackBlock> blocks_;
   std::vector<Resolve> resolves_;

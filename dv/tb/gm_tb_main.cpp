@@ -12,7 +12,9 @@ namespace gm {
 
 Testbench::Testbench(const Options &options)
     : options_(options), context_(new VerilatedContext), random_(options.seed) {
-  context_->randReset(2);
+  context_->randReset(options.zero_init ? 0 : 2);
+  context_->fatalOnError(false);
+  if (options.assertions_off) context_->assertOn(false);
   context_->randSeed(int(options.seed));
   dut_.reset(new Vgm_ifu(context_.get(), "TOP"));
   idx_width_ = 0;
@@ -95,22 +97,26 @@ void Testbench::hard_reset(unsigned cycles) {
   dut_->gm_ifu_ser_valid = 0;
   dut_->gm_ifu_r_valid = 0;
   dut_->gm_ifu_ptw_resp_valid = 0;
-  dut_->gm_ifu_dec_ready = 1;
+  dut_->gm_ifu_dec_ready = 0;
+  dut_->gm_ifu_ar_ready = 0;
+  dut_->gm_ifu_ptw_req_ready = 0;
   dut_->gm_ifu_reset_pc = steps_.front().pc;
   for (unsigned i = 0; i < cycles; i++) {
     dut_->clk = 0;
     dut_->eval();
+    context_->timeInc(1);
     std::string active;
     if (dut_->gm_ifu_dec_valid) active += " decode valid";
     if (dut_->gm_ifu_ar_valid) active += " ARVALID";
     if (dut_->gm_ifu_ptw_req_valid) active += " walk request";
     if (dut_->gm_ifu_pready) active += " PREADY";
     if (dut_->gm_ifu_r_ready) active += " RREADY";
-    // the first cycle after power-on is exempt unless asked, because nothing has been clocked yet
-    bool exempt = cycle_ == 0 && !options_.strict_reset;
-    if (!active.empty() && !exempt) fail("port active during reset:" + active);
+    // before the first edge after power-on nothing has been reset yet
+    if (!active.empty() && cycle_ != 0) fail("port active during reset:" + active);
     dut_->clk = 1;
     dut_->eval();
+    context_->timeInc(1);
+    if (context_->gotError() || context_->gotFinish()) fail("an assertion failed during reset (message above)");
     cycle_++;
   }
   dut_->rst_n = 1;
@@ -156,6 +162,7 @@ void Testbench::hard_reset(unsigned cycles) {
 void Testbench::sample_and_clock() {
   dut_->clk = 0;
   dut_->eval();
+  context_->timeInc(1);
 
   bool out_of_reset = cycle_ >= reset_release_;
   if (in_reset_ && out_of_reset) in_reset_ = false;
@@ -193,6 +200,13 @@ void Testbench::sample_and_clock() {
   uint64_t ar_addr = dut_->gm_ifu_ar_addr;
   unsigned ar_id = dut_->gm_ifu_ar_id, ar_len = dut_->gm_ifu_ar_len, ar_size = dut_->gm_ifu_ar_size;
   unsigned ar_burst = dut_->gm_ifu_ar_burst, ar_prot = dut_->gm_ifu_ar_prot;
+  if (ar_fire) {
+    // a fill requested around a change of IC_EN may carry either attribute
+    unsigned expected = (ctrl_active_ & kCtrlCacheEnable) ? 0xf : 0x3;
+    bool settled = cycle_ > cache_enable_changed_ + 64;
+    if (dut_->gm_ifu_ar_cache != expected && (settled || (dut_->gm_ifu_ar_cache != 0xf && dut_->gm_ifu_ar_cache != 0x3)))
+      fail("ARCACHE " + std::to_string(dut_->gm_ifu_ar_cache) + " where IC_EN gives " + std::to_string(expected));
+  }
   bool r_fire = dut_->gm_ifu_r_valid && dut_->gm_ifu_r_ready;
   if (out_of_reset && dut_->gm_ifu_r_valid && !dut_->gm_ifu_r_ready) fail("RREADY low outside reset");
   bool ptw_fire = out_of_reset && dut_->gm_ifu_ptw_req_valid && dut_->gm_ifu_ptw_req_ready;
@@ -211,6 +225,7 @@ void Testbench::sample_and_clock() {
 
   dut_->clk = 1;
   dut_->eval();
+  context_->timeInc(1);
 
   // transfers at this edge
   if (ar_fire) l2_->accept(cycle_, ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_prot);
@@ -295,7 +310,7 @@ int Testbench::run() {
   config.ras_entries = options_.ras_entries;
   model_.reset(new FetchModel(config));
 
-  // an edge on rst_n starts the asynchronous reset from the random initial state
+  // a falling reset edge before the first clock clears every flop before it is sampled
   dut_->clk = 0;
   dut_->rst_n = 1;
   dut_->eval();
@@ -319,6 +334,10 @@ int Testbench::run() {
     }
     drive();
     sample_and_clock();
+    if (context_->gotError() || context_->gotFinish()) {
+      fail("an assertion failed or the simulation stopped (message above)");
+      break;
+    }
     if (trace_done_ && blocks_.empty() && !ser_.active) break;
     if (cycle_ - last_progress_ > options_.watchdog) {
       fail("watchdog: nothing committed for " + std::to_string(options_.watchdog) + " cycles (" +
@@ -435,6 +454,14 @@ bool parse(int argc, char **argv, Options &options) {
       options.verbose = true;
       continue;
     }
+    if (key == "--assertions-off") {
+      options.assertions_off = true;
+      continue;
+    }
+    if (key == "--zero-init") {
+      options.zero_init = true;
+      continue;
+    }
     if (key == "--skip-history") {
       options.skip_history = true;
       continue;
@@ -445,10 +472,6 @@ bool parse(int argc, char **argv, Options &options) {
     }
     if (key == "--partial") {
       options.partial = true;
-      continue;
-    }
-    if (key == "--strict-reset") {
-      options.strict_reset = true;
       continue;
     }
     if (key == "--fresh-owner") {

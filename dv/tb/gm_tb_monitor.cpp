@@ -84,6 +84,7 @@ void Testbench::observe_redirect(const Observation &seen) {
     uint32_t owner_before = (mode_.priv << 4) | context_active_;
     bool flush_history = flush_pending_ & kFlushHistory;
     bool flush_ras = flush_pending_ & kFlushRas;
+    if ((ctrl_active_ ^ ctrl_pending_) & kCtrlCacheEnable) cache_enable_changed_ = cycle_;
     ctrl_active_ = ctrl_pending_;
     context_active_ = context_pending_;
     flush_pending_ = 0;

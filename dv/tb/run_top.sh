@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# usage: run_top.sh [--model-only] BUILD_DIR TEST_LIST
 set -u
 model_only=0
 if [ "${1:-}" = "--model-only" ]; then
@@ -8,6 +7,11 @@ if [ "${1:-}" = "--model-only" ]; then
 fi
 build=$1
 list=$2
+results=${3:-}
+if [ -n "$results" ]; then
+  mkdir -p "$(dirname "$results")"
+  : >"$results"
+fi
 timeout_seconds=${DV_TEST_TIMEOUT:-600}
 mkdir -p "$build/log"
 passed=0
@@ -22,6 +26,11 @@ declare -A config_args=(
 record() {
   local line=$1
   echo "$line"
+  if [ -n "$results" ]; then
+    local verdict=${line%% *}
+    local rest=${line#* }
+    echo "$verdict ${rest/: / }" >>"$results"
+  fi
   case "$line" in
     PASS*) passed=$((passed + 1)) ;;
     *) failed=$((failed + 1)) ;;
