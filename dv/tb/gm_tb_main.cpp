@@ -310,9 +310,12 @@ int Testbench::run() {
   config.ras_entries = options_.ras_entries;
   model_.reset(new FetchModel(config));
 
-  // a falling reset edge before the first clock clears every flop before it is sampled
+  // a falling reset edge before the first clock clears every flop before it is sampled; the first evaluation
+  // only settles the random initial state, so the edge comes after it
   dut_->clk = 0;
   dut_->rst_n = 1;
+  dut_->eval();
+  context_->timeInc(1);
   dut_->eval();
   probes_ready();
   hard_reset(5);
