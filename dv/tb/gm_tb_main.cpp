@@ -379,19 +379,28 @@ void Testbench::report() {
     std::map<std::string, std::pair<unsigned, unsigned>> kinds;
     unsigned total = 0;
     unsigned met = 0;
+    uint64_t delay = 0;
+    uint64_t bubbles = 0;
     for (const RestartSample &sample : restarts_) {
       if (sample.fires.size() < 5) continue;
       bool next_cycle = sample.fires[0] == sample.presented + 1;
-      bool bubbles = sample.fires[4] - sample.fires[0] <= 5;
+      bool few_bubbles = sample.fires[4] - sample.fires[0] <= 5;
       auto &entry = kinds[sample.label];
       entry.first++;
       total++;
-      if (next_cycle && bubbles) {
+      delay += sample.fires[0] - sample.presented;
+      bubbles += sample.fires[4] - sample.fires[0] - 4;
+      if (next_cycle && few_bubbles) {
         entry.second++;
         met++;
       }
     }
-    std::string text = std::to_string(met) + " of " + std::to_string(total) + " redirects met the restart target";
+    char averages[120] = "";
+    if (total)
+      std::snprintf(averages, sizeof averages, " (corrected block after %.2f cycles, %.2f bubbles in five blocks)",
+                    double(delay) / total, double(bubbles) / total);
+    std::string text = std::to_string(met) + " of " + std::to_string(total) + " redirects met the restart target" +
+                       averages;
     for (const auto &entry : kinds)
       text += ", " + entry.first + " " + std::to_string(entry.second.second) + "/" + std::to_string(entry.second.first);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
