@@ -99,7 +99,6 @@ struct BackBlock {
   uint64_t id = 0;
   unsigned ftq_idx = 0;
   unsigned count = 0;
-  size_t first_step = 0;
   bool complete = false;
   bool released = false;
   uint64_t due = 0;
@@ -117,7 +116,6 @@ struct Resolve {
   bool taken = false;
   uint64_t target = 0;
   std::string label;
-  bool bogus = false;
 };
 
 struct Serialize {
@@ -137,7 +135,6 @@ struct Serialize {
   size_t resume_step = 0;
   uint64_t due = 0;
   bool synthetic = false;
-  bool expect_drop = false;
 };
 
 struct Request {
@@ -312,7 +309,6 @@ class Testbench {
   bool fresh_block_check_ = false;
   bool fresh_block_started_ = false;
   unsigned fresh_block_idx_ = 0;
-  uint64_t fresh_checks_ = 0;
 
   // fetch observation
   bool fetch_epoch_known_ = false;

@@ -346,7 +346,6 @@ void Testbench::new_record(Record &record) {
     BackBlock block;
     block.id = next_block_id_++;
     block.ftq_idx = record.ftq_idx;
-    block.first_step = record.step;
     blocks_.push_back(block);
   }
   record.block = blocks_.back().id;
@@ -410,7 +409,6 @@ void Testbench::accept_lane(const Lane &lane) {
   if (fresh_block_check_) {
     if (fresh_block_started_ && lane.ftq_idx != fresh_block_idx_) {
       fresh_block_check_ = false;
-      fresh_checks_++;
     } else {
       fresh_block_started_ = true;
       fresh_block_idx_ = lane.ftq_idx;
