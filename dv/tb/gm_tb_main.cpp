@@ -1,0 +1,541 @@
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "gm_tb.h"
+#include "verilated.h"
+#include "verilated_vpi.h"
+
+namespace gm {
+
+Testbench::Testbench(const Options &options)
+    : options_(options), context_(new VerilatedContext), random_(options.seed) {
+  context_->randReset(options.zero_init ? 0 : 2);
+  context_->fatalOnError(false);
+  if (options.assertions_off) context_->assertOn(false);
+  context_->randSeed(int(options.seed));
+  dut_.reset(new Vgm_ifu(context_.get(), "TOP"));
+  idx_width_ = 0;
+  while ((1u << idx_width_) < options.ftq_entries) idx_width_++;
+}
+
+Testbench::~Testbench() { dut_->final(); }
+
+bool Testbench::probes_ready() {
+  const std::string top = "TOP.gm_ifu.";
+  rdr_valid_ = Probe(top + "gm_iag_rdr_valid");
+  rdr_kind_ = Probe(top + "gm_iag_rdr_kind");
+  rdr_ftq_idx_ = Probe(top + "gm_iag_rdr_ftq_idx");
+  rdr_fetch_idx_ = Probe(top + "gm_iag_rdr_fetch_idx");
+  rdr_fetch_offset_ = Probe(top + "gm_iag_rdr_fetch_offset");
+  fire_ = Probe(top + "gm_icache_fetch_fire_f0");
+  fetch_idx_ = Probe(top + "gm_ftq_fetch_idx_f0");
+  fetch_epoch_probe_ = Probe(top + "gm_ftq_fetch_epoch_f0");
+  fetch_offset_ = Probe(top + "gm_ftq_fetch_offset_f0");
+  fetch_pc_ = Probe(top + "gm_icache_fetch_pc_f0");
+  history_ = Probe(top + "u_ghm.gm_ghm_obs_hist");
+  history_count_ = Probe(top + "u_ghm.gm_ghm_obs_count");
+  ras_pointer_ = Probe(top + "u_ras.gm_ras_obs_ptr");
+  ras_top_ = Probe(top + "u_ras.gm_ras_obs_top");
+  bool ready = true;
+  for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
+                             &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
+                             &ras_pointer_, &ras_top_}) {
+    if (!probe->found()) {
+      fail("observation point " + probe->path() + " is missing");
+      ready = false;
+    }
+  }
+  return ready;
+}
+
+void Testbench::restart_program() {
+  std::string error;
+  image_ = Image();
+  if (!image_.load_elf(options_.elf, error)) fail(error);
+  arch_ = 0;
+  mode_ = Mode();
+  records_.clear();
+  blocks_.clear();
+  resolves_.clear();
+  next_commit_step_ = 0;
+  discarding_ = false;
+  trace_done_ = false;
+  ser_ = Serialize();
+  request_ = Request();
+  ctrl_pending_ = ctrl_active_ = kCtrlReset;
+  context_pending_ = context_active_ = 0;
+  flush_pending_ = 0;
+  want_synthetic_ser_ = false;
+  apb_queue_.clear();
+  apb_busy_ = false;
+  apb_access_phase_ = false;
+  l2_->reset();
+  walker_->reset();
+  model_->reset(steps_.front().pc);
+  model_->configure(false, true);
+  written_.clear();
+  stack_unspecified_ = false;
+  fetch_epoch_known_ = false;
+  expect_restart_fetch_ = false;
+  first_fetch_ = true;
+  reconfig_open_ = false;
+  history_checks_.clear();
+  history_sample_next_ = false;
+  reconfigs_ = 0;
+}
+
+void Testbench::hard_reset(unsigned cycles) {
+  in_reset_ = true;
+  dut_->rst_n = 0;
+  dut_->gm_ifu_psel = 0;
+  dut_->gm_ifu_penable = 0;
+  dut_->gm_ifu_res_valid = 0;
+  dut_->gm_ifu_cmt_valid = 0;
+  dut_->gm_ifu_ser_valid = 0;
+  dut_->gm_ifu_r_valid = 0;
+  dut_->gm_ifu_ptw_resp_valid = 0;
+  dut_->gm_ifu_dec_ready = 0;
+  dut_->gm_ifu_ar_ready = 0;
+  dut_->gm_ifu_ptw_req_ready = 0;
+  dut_->gm_ifu_reset_pc = steps_.front().pc;
+  for (unsigned i = 0; i < cycles; i++) {
+    dut_->clk = 0;
+    dut_->eval();
+    context_->timeInc(1);
+    std::string active;
+    if (dut_->gm_ifu_dec_valid) active += " decode valid";
+    if (dut_->gm_ifu_ar_valid) active += " ARVALID";
+    if (dut_->gm_ifu_ptw_req_valid) active += " walk request";
+    if (dut_->gm_ifu_pready) active += " PREADY";
+    if (dut_->gm_ifu_r_ready) active += " RREADY";
+    // before the first edge after power-on nothing has been reset yet
+    if (!active.empty() && cycle_ != 0) fail("port active during reset:" + active);
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    if (context_->gotError() || context_->gotFinish()) fail("an assertion failed during reset (message above)");
+    cycle_++;
+  }
+  dut_->rst_n = 1;
+  restart_program();
+  reset_release_ = cycle_ + 2;
+  last_progress_ = cycle_;
+
+  // the first access after reset reads the ID register
+  ApbAccess read;
+  read.address = kRegId;
+  read.expect = kIdValue;
+  read.expect_mask = ~0u;
+  read.what = "ID in the first cycle after reset";
+  apb_queue_.push_back(read);
+  ApbAccess params;
+  params.address = kRegParams;
+  params.expect = log2_of(options_.btb_entries) | (log2_of(options_.ftq_entries) << 8) |
+                  (log2_of(options_.ras_entries) << 16) | (options_.cache_ways << 24);
+  params.expect_mask = 0x0f0f0f0f;
+  params.what = "PARAMS";
+  apb_queue_.push_back(params);
+  ApbAccess unlisted;
+  unlisted.address = 0x030;
+  unlisted.expect = 0;
+  unlisted.expect_mask = ~0u;
+  unlisted.expect_error = true;
+  unlisted.what = "unlisted offset 0x030";
+  apb_queue_.push_back(unlisted);
+  ApbAccess mode;
+  mode.address = kRegActiveMode;
+  mode.expect = 3 << 4;
+  mode.expect_mask = 0xff;
+  mode.what = "ACTIVE_MODE after reset";
+  apb_queue_.push_back(mode);
+  ApbAccess active;
+  active.address = kRegActiveCtrl;
+  active.expect = kCtrlReset;
+  active.expect_mask = ~0u;
+  active.what = "ACTIVE_CTRL after reset";
+  apb_queue_.push_back(active);
+}
+
+void Testbench::sample_and_clock() {
+  dut_->clk = 0;
+  dut_->eval();
+  context_->timeInc(1);
+
+  bool out_of_reset = cycle_ >= reset_release_;
+  if (in_reset_ && out_of_reset) in_reset_ = false;
+
+  Lane lanes[kLanes];
+  unsigned lane_count = 0;
+  uint8_t valid = dut_->gm_ifu_dec_valid;
+  if (!out_of_reset && (valid || dut_->gm_ifu_ar_valid || dut_->gm_ifu_ptw_req_valid || dut_->gm_ifu_pready))
+    fail("port active before reset has been released");
+  bool dec_fire = out_of_reset && valid && dut_->gm_ifu_dec_ready;
+  if (dec_fire) {
+    if (valid & (valid + 1)) fail("decode valid lanes are not filled from lane 0");
+    for (unsigned lane = 0; lane < kLanes && ((valid >> lane) & 1); lane++) {
+      Lane &out = lanes[lane_count++];
+      out.pc = get_bits(dut_->gm_ifu_dec_pc, 64 * lane, 64);
+      out.bits = uint32_t(get_bits(dut_->gm_ifu_dec_instr, 32 * lane, 32));
+      out.rvc = (dut_->gm_ifu_dec_rvc >> lane) & 1;
+      out.ftq_idx = unsigned(get_bits(dut_->gm_ifu_dec_ftq_idx, idx_width_ * lane, idx_width_));
+      out.offset = unsigned(get_bits(dut_->gm_ifu_dec_offset, 4 * lane, 4));
+      out.slot_valid = (dut_->gm_ifu_dec_slot_valid >> lane) & 1;
+      out.slot = (dut_->gm_ifu_dec_slot >> lane) & 1;
+      out.pred_taken = (dut_->gm_ifu_dec_pred_taken >> lane) & 1;
+      out.pred_target = get_bits(dut_->gm_ifu_dec_pred_target, 64 * lane, 64);
+      out.exc = (dut_->gm_ifu_dec_exc >> lane) & 1;
+      if (out.exc) {
+        out.cause = dut_->gm_ifu_dec_exc_cause;
+        out.tval = dut_->gm_ifu_dec_exc_tval;
+        if ((valid >> (lane + 1)) & 1) fail("fault lane is not the last valid lane");
+      }
+      if (out.rvc && (out.bits >> 16)) fail("compressed instruction with upper bits set");
+    }
+  }
+
+  bool ar_fire = out_of_reset && dut_->gm_ifu_ar_valid && dut_->gm_ifu_ar_ready;
+  uint64_t ar_addr = dut_->gm_ifu_ar_addr;
+  unsigned ar_id = dut_->gm_ifu_ar_id, ar_len = dut_->gm_ifu_ar_len, ar_size = dut_->gm_ifu_ar_size;
+  unsigned ar_burst = dut_->gm_ifu_ar_burst, ar_prot = dut_->gm_ifu_ar_prot;
+  if (ar_fire) {
+    // a fill requested around a change of IC_EN may carry either attribute
+    unsigned expected = (ctrl_active_ & kCtrlCacheEnable) ? 0xf : 0x3;
+    bool settled = cycle_ > cache_enable_changed_ + 64;
+    if (dut_->gm_ifu_ar_cache != expected && (settled || (dut_->gm_ifu_ar_cache != 0xf && dut_->gm_ifu_ar_cache != 0x3)))
+      fail("ARCACHE " + std::to_string(dut_->gm_ifu_ar_cache) + " where IC_EN gives " + std::to_string(expected));
+  }
+  bool r_fire = dut_->gm_ifu_r_valid && dut_->gm_ifu_r_ready;
+  if (out_of_reset && dut_->gm_ifu_r_valid && !dut_->gm_ifu_r_ready) fail("RREADY low outside reset");
+  bool ptw_fire = out_of_reset && dut_->gm_ifu_ptw_req_valid && dut_->gm_ifu_ptw_req_ready;
+  uint64_t vpn = dut_->gm_ifu_ptw_req_vpn;
+  unsigned asid = dut_->gm_ifu_ptw_req_asid, walk_mode = dut_->gm_ifu_ptw_req_mode;
+
+  bool apb_done = false;
+  uint32_t prdata = dut_->gm_ifu_prdata;
+  bool pslverr = dut_->gm_ifu_pslverr;
+  if (out_of_reset && dut_->gm_ifu_psel && !dut_->gm_ifu_pready) fail("PREADY low outside reset");
+  if (apb_busy_ && apb_access_phase_ && dut_->gm_ifu_pready) {
+    apb_done = true;
+  }
+
+  Observation seen = observe();
+
+  dut_->clk = 1;
+  dut_->eval();
+  context_->timeInc(1);
+
+  // transfers at this edge
+  if (ar_fire) l2_->accept(cycle_, ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_prot);
+  if (r_fire) l2_->taken();
+  if (ptw_fire) walker_->accept(cycle_, vpn, asid, walk_mode, mode_, previous_mode_, cycle_ < mode_changed_ + 8);
+  for (unsigned lane = 0; lane < lane_count; lane++) accept_lane(lanes[lane]);
+
+  // lanes taken at this edge were presented before the redirect of this cycle took effect
+  if (out_of_reset) {
+    observe_redirect(seen);
+    observe_fetch(seen);
+  }
+  if (apb_busy_) {
+    if (apb_done) {
+      apb_busy_ = false;
+      if (pslverr != apb_current_.expect_error)
+        fail(std::string(pslverr ? "PSLVERR" : "no PSLVERR") + " on register " + std::to_string(apb_current_.address));
+      switch (apb_current_.expect_kind) {
+        case ApbAccess::active_ctrl:
+          apb_current_.expect = ctrl_active_;
+          break;
+        case ApbAccess::active_mode:
+          apb_current_.expect = context_active_ | (mode_.priv << 4) |
+                                ((mode_.satp_mode() == 9 ? 2 : mode_.satp_mode() == 8 ? 1 : 0) << 6);
+          break;
+        case ApbAccess::flush_pending:
+          apb_current_.expect = flush_pending_;
+          break;
+        case ApbAccess::reconf_cycles:
+          apb_current_.expect = uint32_t(last_reconfig_);
+          break;
+        default:
+          break;
+      }
+      // in machine mode the mode field may name satp or Bare, because no translation is in effect
+      if (apb_current_.expect_kind == ApbAccess::active_mode && mode_.priv == 3) apb_current_.expect_mask = 0x3f;
+      if (!apb_current_.write && apb_current_.expect_mask && ((prdata ^ apb_current_.expect) & apb_current_.expect_mask)) {
+        char text[160];
+        std::snprintf(text, sizeof text, "%s reads %08x, expected %08x", apb_current_.what.c_str(), prdata,
+                      apb_current_.expect);
+        fail(text);
+      }
+      if (apb_current_.capture_reconfigs && prdata != reconfigs_)
+        fail("RECONFIGS reads " + std::to_string(prdata) + " after a dropped serializing commit, expected " +
+             std::to_string(reconfigs_));
+    } else {
+      apb_access_phase_ = true;
+    }
+  }
+  check_history();
+
+  if (!measure_start_cycle_ && arch_ > steps_.size() / 2) {
+    measure_start_cycle_ = cycle_;
+    measure_start_fires_ = fires_;
+  }
+  if (!measure_end_cycle_ && arch_ > steps_.size() * 9 / 10) {
+    measure_end_cycle_ = cycle_;
+    measure_end_fires_ = fires_;
+  }
+  cycle_++;
+}
+
+int Testbench::run() {
+  std::string error;
+  if (!read_trace(options_.trace, steps_, error)) {
+    std::printf("FAIL %s: %s\n", options_.name.c_str(), error.c_str());
+    return 1;
+  }
+  if (!image_.load_elf(options_.elf, error) || !original_.load_elf(options_.elf, error)) {
+    std::printf("FAIL %s: %s\n", options_.name.c_str(), error.c_str());
+    return 1;
+  }
+  l2_.reset(new L2Model(image_, random_));
+  l2_->latency_min = options_.l2_min;
+  l2_->latency_max = options_.l2_max;
+  walker_.reset(new WalkerModel(image_, random_));
+  walker_->latency_min = options_.walk_min;
+  walker_->latency_max = options_.walk_max;
+  walker_->faults_to_inject = options_.walk_faults;
+  ModelConfig config;
+  config.ftq_entries = options_.ftq_entries;
+  config.ras_entries = options_.ras_entries;
+  model_.reset(new FetchModel(config));
+
+  // a falling reset edge before the first clock clears every flop before it is sampled; the first evaluation
+  // only settles the random initial state, so the edge comes after it
+  dut_->clk = 0;
+  dut_->rst_n = 1;
+  dut_->eval();
+  context_->timeInc(1);
+  dut_->eval();
+  probes_ready();
+  hard_reset(5);
+
+  // error lines are chosen among the lines the program executes
+  for (unsigned i = 0; i < options_.axi_errors && !steps_.empty(); i++) {
+    const Step &step = steps_[random_.range(0, steps_.size() - 1)];
+    Translation where = translate(image_, step.mode, step.pc);
+    if (where.ok) l2_->error_lines[where.physical & ~63ull] = 1;
+  }
+
+  uint64_t limit = options_.max_cycles;
+  size_t setup_errors = errors_.size();
+  while (cycle_ < limit && (errors_.size() <= setup_errors || (options_.keep_going && errors_.size() < 20))) {
+    if (next_reset_ < options_.resets.size() && cycle_ >= options_.resets[next_reset_]) {
+      next_reset_++;
+      hard_reset(random_.range(1, 6));
+      continue;
+    }
+    drive();
+    sample_and_clock();
+    if (context_->gotError() || context_->gotFinish()) {
+      fail("an assertion failed or the simulation stopped (message above)");
+      break;
+    }
+    if (trace_done_ && blocks_.empty() && !ser_.active) break;
+    if (cycle_ - last_progress_ > options_.watchdog) {
+      fail("watchdog: nothing committed for " + std::to_string(options_.watchdog) + " cycles (" +
+           std::to_string(committed_) + " of " + std::to_string(steps_.size()) + " trace steps committed)");
+      break;
+    }
+  }
+  if (errors_.empty() && !(trace_done_ && blocks_.empty()) && !options_.partial)
+    fail("run ended after " + std::to_string(cycle_) + " cycles before the trace was committed");
+  for (const std::string &message : l2_->errors) fail("L2: " + message);
+  for (const std::string &message : walker_->errors) fail("walker: " + message);
+  report();
+#if VM_COVERAGE
+  context_->coveragep()->write(options_.coverage_file.c_str());
+#endif
+  return errors_.empty() ? 0 : 1;
+}
+
+void Testbench::report() {
+  char figure[400] = "";
+  bool target_met = true;
+
+  if (options_.measure == "bandwidth") {
+    uint64_t cycles = measure_end_cycle_ - measure_start_cycle_;
+    double rate = cycles ? double(measure_end_fires_ - measure_start_fires_) / double(cycles) : 0;
+    std::string error;
+    std::vector<ArchBlock> blocks = partition(steps_, false, error);
+    uint64_t instructions = 0;
+    for (const Step &step : steps_) instructions += !step.trap;
+    double per_block = blocks.empty() ? 0 : double(instructions) / double(blocks.size());
+    std::snprintf(figure, sizeof figure,
+                  "%.3f blocks per cycle at the cache (target %.2f) on a kernel of %.2f instructions per block", rate,
+                  options_.target, per_block);
+    target_met = rate >= options_.target;
+  } else if (options_.measure == "restart") {
+    std::map<std::string, std::pair<unsigned, unsigned>> kinds;
+    unsigned total = 0;
+    unsigned met = 0;
+    uint64_t delay = 0;
+    uint64_t bubbles = 0;
+    for (const RestartSample &sample : restarts_) {
+      if (sample.fires.size() < 5) continue;
+      bool next_cycle = sample.fires[0] == sample.presented + 1;
+      bool few_bubbles = sample.fires[4] - sample.fires[0] <= 5;
+      auto &entry = kinds[sample.label];
+      entry.first++;
+      total++;
+      delay += sample.fires[0] - sample.presented;
+      bubbles += sample.fires[4] - sample.fires[0] - 4;
+      if (next_cycle && few_bubbles) {
+        entry.second++;
+        met++;
+      }
+    }
+    char averages[120] = "";
+    if (total)
+      std::snprintf(averages, sizeof averages, " (corrected block after %.2f cycles, %.2f bubbles in five blocks)",
+                    double(delay) / total, double(bubbles) / total);
+    std::string text = std::to_string(met) + " of " + std::to_string(total) + " redirects met the restart target" +
+                       averages;
+    for (const auto &entry : kinds)
+      text += ", " + entry.first + " " + std::to_string(entry.second.second) + "/" + std::to_string(entry.second.first);
+    std::snprintf(figure, sizeof figure, "%s", text.c_str());
+    target_met = total > 0 && met == total;
+  } else if (options_.measure == "reconfig") {
+    std::snprintf(figure, sizeof figure, "longest reconfiguration %llu cycles over %llu serializing commits (target 24)",
+                  (unsigned long long)reconfig_max_, (unsigned long long)reconfig_count_);
+    target_met = reconfig_count_ > 0 && reconfig_max_ <= 24;
+  }
+
+  if (errors_.empty() && !target_met) {
+    fail(std::string("target missed: ") + figure);
+    figure[0] = 0;
+  }
+
+  std::string rdr_encoding;
+  for (const auto &entry : rdr_kinds_) rdr_encoding += " " + std::to_string(entry.first) + "=" + entry.second;
+  std::fprintf(stderr,
+               "%s: %llu cycles, %llu committed, %llu on path, %llu wrong path, %llu fetches, %llu redirects "
+               "(%llu internal), %llu history checks (%llu dropped), %llu L2 bursts, %llu walks, redirect kinds:%s\n",
+               options_.name.c_str(), (unsigned long long)cycle_, (unsigned long long)committed_,
+               (unsigned long long)on_path_, (unsigned long long)wrong_path_, (unsigned long long)fires_,
+               (unsigned long long)redirects_seen_, (unsigned long long)misfetches_seen_,
+               (unsigned long long)history_checked_, (unsigned long long)history_dropped_,
+               (unsigned long long)l2_->requests, (unsigned long long)walker_->walks, rdr_encoding.c_str());
+  for (size_t i = 1; i < errors_.size(); i++) std::fprintf(stderr, "  %s\n", errors_[i].c_str());
+  std::fflush(stderr);
+
+  if (errors_.empty())
+    std::printf("PASS %s%s%s\n", options_.name.c_str(), figure[0] ? ": " : "", figure);
+  else
+    std::printf("FAIL %s: %s%s%s%s\n", options_.name.c_str(), errors_.front().c_str(),
+                errors_.size() > 1 ? " (and more)" : "", figure[0] ? "; " : "", figure);
+}
+
+void Testbench::note(const char *format, ...) {
+  if (!options_.verbose) return;
+  std::fprintf(stderr, "%8llu ", (unsigned long long)cycle_);
+  va_list arguments;
+  va_start(arguments, format);
+  std::vfprintf(stderr, format, arguments);
+  va_end(arguments);
+  std::fputc('\n', stderr);
+}
+
+bool parse(int argc, char **argv, Options &options) {
+  for (int i = 1; i < argc; i++) {
+    std::string key = argv[i];
+    if (key.rfind("+", 0) == 0) continue;
+    if (key == "--policy-changes") {
+      options.policy_changes = true;
+      continue;
+    }
+    if (key == "--partition") {
+      options.partition = true;
+      continue;
+    }
+    if (key == "--refetch-straddle") {
+      options.refetch_straddle = true;
+      continue;
+    }
+    if (key == "--verbose") {
+      options.verbose = true;
+      continue;
+    }
+    if (key == "--assertions-off") {
+      options.assertions_off = true;
+      continue;
+    }
+    if (key == "--zero-init") {
+      options.zero_init = true;
+      continue;
+    }
+    if (key == "--skip-history") {
+      options.skip_history = true;
+      continue;
+    }
+    if (key == "--keep-going") {
+      options.keep_going = true;
+      continue;
+    }
+    if (key == "--partial") {
+      options.partial = true;
+      continue;
+    }
+    if (key == "--fresh-owner") {
+      options.fresh_owner = true;
+      continue;
+    }
+    if (i + 1 >= argc) return false;
+    std::string value = argv[++i];
+    if (key == "--name") options.name = value;
+    else if (key == "--elf") options.elf = value;
+    else if (key == "--trace") options.trace = value;
+    else if (key == "--seed") options.seed = std::stoull(value);
+    else if (key == "--ftq") options.ftq_entries = std::stoul(value);
+    else if (key == "--ras") options.ras_entries = std::stoul(value);
+    else if (key == "--btb") options.btb_entries = std::stoul(value);
+    else if (key == "--ways") options.cache_ways = std::stoul(value);
+    else if (key == "--max-cycles") options.max_cycles = std::stoull(value);
+    else if (key == "--watchdog") options.watchdog = std::stoull(value);
+    else if (key == "--stall") options.stall = std::stoul(value);
+    else if (key == "--resolve-delay") options.resolve_delay = std::stoul(value);
+    else if (key == "--commit-delay") options.commit_delay = std::stoul(value);
+    else if (key == "--refetch") options.refetch = std::stoul(value);
+    else if (key == "--apb-changes") options.apb_changes = std::stoul(value);
+    else if (key == "--axi-errors") options.axi_errors = std::stoul(value);
+    else if (key == "--walk-faults") options.walk_faults = std::stoul(value);
+    else if (key == "--l2-latency") {
+      size_t comma = value.find(',');
+      options.l2_min = std::stoul(value.substr(0, comma));
+      options.l2_max = std::stoul(value.substr(comma + 1));
+    } else if (key == "--walk-latency") {
+      size_t comma = value.find(',');
+      options.walk_min = std::stoul(value.substr(0, comma));
+      options.walk_max = std::stoul(value.substr(comma + 1));
+    } else if (key == "--age-test") options.age_test = std::stoul(value);
+    else if (key == "--commit-hold") options.commit_hold = std::stoul(value);
+    else if (key == "--coverage-file") options.coverage_file = value;
+    else if (key == "--reset-at") options.resets.push_back(std::stoull(value));
+    else if (key == "--measure") options.measure = value;
+    else if (key == "--target") options.target = std::stod(value);
+    else return false;
+  }
+  return !options.elf.empty() && !options.trace.empty();
+}
+
+}  // namespace gm
+
+int main(int argc, char **argv) {
+  gm::Options options;
+  if (!gm::parse(argc, argv, options)) {
+    std::printf("FAIL %s: bad arguments\n", options.name.c_str());
+    return 2;
+  }
+  gm::Testbench testbench(options);
+  return testbench.run();
+}
