@@ -55,13 +55,16 @@ module gm_ghm_sva (
         written_q <= '0;
       end else if (gm_iag_adv_p0 && gm_iag_valid_p0 && !repair_in && !fix_q) begin
         written_q[gm_iag_ftq_idx_p0[5:0]] <= 1'b1;
+      end else if (repair_in && gm_iag_valid_p0 && gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx) begin
+        written_q[gm_iag_ftq_idx_p0[5:0]] <= 1'b1;
       end
     end
   end
 
   a_ckpt_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      repair_in && !gm_ghm_clear |-> written_q[gm_iag_rdr_ftq_idx[5:0]]);
+      repair_in && !gm_ghm_clear |-> written_q[gm_iag_rdr_ftq_idx[5:0]]
+      || (gm_iag_valid_p0 && gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx));
 
   a_ftq_idx_range :
   assert property (@(posedge clk) disable iff (!rst_n)

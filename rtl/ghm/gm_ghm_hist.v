@@ -82,10 +82,13 @@ module gm_ghm_hist (
 
   // repair waiting for its checkpoint row
   reg gm_ghm_fix_q;
+  reg gm_ghm_fix_live_q;
+  reg [GM_PATH_W-1:0] gm_ghm_live_path_q;
   reg [1:0] gm_ghm_fix_cnt_q;
   reg [2:0] gm_ghm_fix_bits_q;
 
   wire gm_ghm_repair;
+  wire gm_ghm_live;
   wire gm_ghm_adv;
   wire gm_ghm_rdr_slot1;
   wire [1:0] gm_ghm_old_cnt;
@@ -102,10 +105,16 @@ module gm_ghm_hist (
       !gm_ghm_clear;
   assign gm_ghm_rdr_slot1 = gm_iag_rdr_slot && (gm_iag_rdr_kind != GM_RDR_SERIAL);
 
+  // A block still in the final-selection register has no checkpoint row yet. The live state is
+  // the state before it, and its recorded bits are those of its selection in this cycle. Its row
+  // is written in the repair cycle, because a later redirect may name it again.
+  assign gm_ghm_live = gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
+
   // Slot 1 executed, so slot 0 was not taken and the recorded bits beyond slot 1's own count
   // belong to slot 0. The checkpoint of (m,1) is the slot-0 row advanced by that bit.
-  assign gm_ghm_old_cnt = gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2];
-  assign gm_ghm_old_bit0 = gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx];
+  assign gm_ghm_old_cnt = gm_ghm_live ? gm_iag_hist_cnt_p0 : gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2];
+  assign gm_ghm_old_bit0 = gm_ghm_live ? gm_iag_hist_bits_p0[0] :
+      gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx];
   assign gm_ghm_prefix = gm_ghm_rdr_slot1 && (gm_ghm_old_cnt > gm_iag_rdr_hist_cnt);
   assign gm_ghm_fix_cnt = {1'b0, gm_ghm_prefix} + gm_iag_rdr_hist_cnt;
   assign gm_ghm_fix_bits = gm_ghm_prefix ? {gm_iag_rdr_hist_bits, gm_ghm_old_bit0} :
@@ -156,7 +165,7 @@ module gm_ghm_hist (
   ) u_ckpt (
       .clk  (clk),
       .ce   (gm_ghm_ckpt_ce),
-      .we   (!gm_ghm_repair),
+      .we   (!gm_ghm_repair || gm_ghm_live),
       .addr (gm_ghm_ckpt_addr),
       .wdata(gm_ghm_ckpt_wdata),
       .rdata(gm_ghm_ckpt_rdata)
@@ -170,11 +179,13 @@ module gm_ghm_hist (
   wire [1:0] gm_ghm_ins_cnt;
   wire [2:0] gm_ghm_ins_bits;
 
-  assign gm_ghm_base_head = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_HEAD_LSB+:HEAD_W] : gm_ghm_head_q;
-  assign gm_ghm_base_fold = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_FOLD_LSB+:GM_FOLDS_W] :
+  wire gm_ghm_from_row;
+  assign gm_ghm_from_row = gm_ghm_fix_q && !gm_ghm_fix_live_q;
+  assign gm_ghm_base_head = gm_ghm_from_row ? gm_ghm_ckpt_rdata[ROW_HEAD_LSB+:HEAD_W] : gm_ghm_head_q;
+  assign gm_ghm_base_fold = gm_ghm_from_row ? gm_ghm_ckpt_rdata[ROW_FOLD_LSB+:GM_FOLDS_W] :
       gm_ghm_fold_q;
-  assign gm_ghm_base_obs = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_OBS_LSB+:OBS_W] : gm_ghm_obs_q;
-  assign gm_ghm_base_count = gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_COUNT_LSB+:COUNT_W] :
+  assign gm_ghm_base_obs = gm_ghm_from_row ? gm_ghm_ckpt_rdata[ROW_OBS_LSB+:OBS_W] : gm_ghm_obs_q;
+  assign gm_ghm_base_count = gm_ghm_from_row ? gm_ghm_ckpt_rdata[ROW_COUNT_LSB+:COUNT_W] :
       gm_ghm_count_q;
   assign gm_ghm_ins_cnt = gm_ghm_fix_q ? gm_ghm_fix_cnt_q : gm_iag_hist_cnt_p0;
   assign gm_ghm_ins_bits = gm_ghm_fix_q ? gm_ghm_fix_bits_q : {1'b0, gm_iag_hist_bits_p0};
@@ -305,7 +316,8 @@ module gm_ghm_hist (
       gm_ghm_buf_q <= gm_ghm_buf_next;
       gm_ghm_head_q <= gm_ghm_head_next;
       gm_ghm_fold_q <= gm_ghm_fold_next;
-      gm_ghm_path_q <= gm_ghm_fix_q ? gm_ghm_ckpt_rdata[ROW_PATH_LSB+:GM_PATH_W] : gm_ghm_path_next;
+      gm_ghm_path_q <= !gm_ghm_fix_q ? gm_ghm_path_next : gm_ghm_fix_live_q ? gm_ghm_live_path_q :
+          gm_ghm_ckpt_rdata[ROW_PATH_LSB+:GM_PATH_W];
       gm_ghm_obs_q <= gm_ghm_obs_next;
       gm_ghm_count_q <= gm_ghm_count_next;
     end
@@ -315,13 +327,17 @@ module gm_ghm_hist (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_ghm_fix_q <= 1'b0;
+      gm_ghm_fix_live_q <= 1'b0;
+      gm_ghm_live_path_q <= {GM_PATH_W{1'b0}};
       gm_ghm_fix_cnt_q <= 2'd0;
       gm_ghm_fix_bits_q <= 3'd0;
     end else begin
       gm_ghm_fix_q <= gm_ghm_repair;
+      gm_ghm_fix_live_q <= gm_ghm_repair && gm_ghm_live;
       if (gm_ghm_repair) begin
         gm_ghm_fix_cnt_q  <= gm_ghm_fix_cnt;
         gm_ghm_fix_bits_q <= gm_ghm_fix_bits;
+        gm_ghm_live_path_q <= gm_ghm_path_next;
       end
     end
   end
