@@ -92,7 +92,8 @@ module gm_ras (
 
   // restore source
   // A block still in the final-selection register has saved no checkpoint yet, and the live state is
-  // exactly its state before its own operation.
+  // exactly its state before its own operation. That state is saved as its checkpoint in the same
+  // cycle, because a later redirect may name the block again.
   assign gm_ras_live = gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
   assign gm_ras_ckpt_rd = gm_ras_ckpt[gm_iag_rdr_ftq_idx*RAS_CKPT_W+:RAS_CKPT_W];
 
@@ -194,7 +195,7 @@ module gm_ras (
       reg [RAS_CKPT_W-1:0] state_q;
 
       always @(posedge clk) begin
-        if (gm_iag_adv_p0 && (gm_iag_ftq_idx_p0 == gi)) begin
+        if ((gm_iag_adv_p0 || (gm_ras_restore && gm_ras_live)) && (gm_iag_ftq_idx_p0 == gi)) begin
           state_q <= {gm_ras_top_q, gm_ras_count_q, gm_ras_ptr_q};
         end
       end
