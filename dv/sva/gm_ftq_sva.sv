@@ -162,17 +162,20 @@ module gm_ftq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       gm_ftq_fetch_valid_f0 |-> gm_ftq_fdist_q < gm_ftq_used);
 
+  // in a redirect cycle the occupancy already excludes the squashed entries, so the fetch
+  // distance is checked only outside it, and a squashed request may be withdrawn
   a_fetch_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) gm_ftq_fdist_q <= gm_ftq_used);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gm_iag_rdr_valid |-> gm_ftq_fdist_q <= gm_ftq_used);
 
   a_fetch_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       gm_ftq_fetch_valid_f0 && !gm_icache_fetch_ready_f0 && !gm_iag_rdr_valid
-      |=> gm_ftq_fetch_valid_f0 && $stable(
+      |=> gm_iag_rdr_valid || (gm_ftq_fetch_valid_f0 && $stable(
       gm_ftq_fetch_idx_f0
   ) && $stable(
       gm_ftq_fetch_pc_f0
-  ));
+  )));
 
   // commit: in order from the head, only written and fetched blocks
   a_commit_head :
