@@ -730,10 +730,29 @@ struct Bench {
     }
   }
 
+  bool debug = false;
+
+  void show() {
+    auto* root = top->rootp;
+    printf("%5llu iag v%d i%d pc%llx alloc %d adv%d | ftq head %d used %d fdist %d ev %08x | fetch v%d i%d pc%llx rdy%d"
+           " | rdr v%d k%d m%d f%d/%d | dec %02x\n",
+           (unsigned long long)cycle, root->gm_ifu__DOT__gm_iag_valid_p0, root->gm_ifu__DOT__gm_iag_ftq_idx_p0,
+           (unsigned long long)root->gm_ifu__DOT__gm_iag_pc_p0, root->gm_ifu__DOT__gm_iag_alloc_idx,
+           root->gm_ifu__DOT__gm_iag_adv_p0, root->gm_ifu__DOT__gm_ftq_head_idx,
+           root->gm_ifu__DOT__u_ftq__DOT__gm_ftq_used, root->gm_ifu__DOT__u_ftq__DOT__gm_ftq_fdist_q,
+           (unsigned)root->gm_ifu__DOT__u_ftq__DOT__gm_ftq_ent_valid, root->gm_ifu__DOT__gm_ftq_fetch_valid_f0,
+           root->gm_ifu__DOT__gm_ftq_fetch_idx_f0, (unsigned long long)root->gm_ifu__DOT__gm_ftq_fetch_pc_f0,
+           root->gm_ifu__DOT__gm_icache_fetch_ready_f0, root->gm_ifu__DOT__gm_iag_rdr_valid,
+           root->gm_ifu__DOT__gm_iag_rdr_kind, root->gm_ifu__DOT__gm_iag_rdr_ftq_idx,
+           root->gm_ifu__DOT__gm_iag_rdr_fetch_idx, root->gm_ifu__DOT__gm_iag_rdr_fetch_offset,
+           top->gm_ifu_dec_valid);
+  }
+
   // handshakes of this cycle
   void observe() {
     char msg[200];
     auto* root = top->rootp;
+    if (debug) show();
 
     if (top->gm_ifu_dec_ready) {
       int lanes = top->gm_ifu_dec_valid;
@@ -877,6 +896,7 @@ int main(int argc, char** argv) {
       bench.trace->open("smoke.fst");
     }
 #endif
+    bench.debug = context->commandArgsPlusMatch("debug")[0];
     ok = bench.run(100000);
     bench.report();
   }
