@@ -16,6 +16,16 @@ public_flat_rd -module "gm_ifu" -var "gm_iag_valid_p0"
 public_flat_rd -module "gm_ifu" -var "gm_iag_pc_p0"
 public_flat_rd -module "gm_ifu" -var "gm_iag_rdr_fetch_idx"
 public_flat_rd -module "gm_ifu" -var "gm_iag_rdr_fetch_offset"
-public_flat_rd -module "gm_ftq" -var "gm_ftq_fdist_q"
-public_flat_rd -module "gm_ftq" -var "gm_ftq_used"
-public_flat_rd -module "gm_ftq" -var "gm_ftq_ent_valid"
+public_flat_rd -module "gm_ifu" -var "gm_cbp_stall_p0"
+public_flat_rd -module "gm_ifu" -var "gm_btb_stall_p0"
+public_flat_rd -module "gm_ifu" -var "gm_ijp_stall_p0"
+public_flat_rd -module "gm_ifu" -var "gm_dip_stall_p0"
+public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_urgent"
+public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_cbp_valid"
+public_flat_rd -module "gm_ifu" -var "gm_cbp_trn_ready"
+public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_btb_valid"
+public_flat_rd -module "gm_ifu" -var "gm_btb_trn_ready"
+public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_ijp_valid"
+public_flat_rd -module "gm_ifu" -var "gm_ijp_trn_ready"
+public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_dip_valid"
+public_flat_rd -module "gm_ifu" -var "gm_dip_trn_ready"

@@ -345,7 +345,7 @@ static void prog_straight(Program& p) {
 static void prog_loop(Program& p) {
   Asm& a = p.image;
   a.addi(10, 0, 0);
-  a.addi(11, 0, 200);
+  a.addi(11, 0, 600);
   a.c_li(12, 0);
   a.align(64);
   a.label("loop");
@@ -355,7 +355,7 @@ static void prog_loop(Program& p) {
   a.bne(11, 0, "loop");
   emit_halt(p);
   p.check_reg = 12;
-  p.check_value = 200 * 201 / 2;
+  p.check_value = 600 * 601 / 2;
   p.loop_label = "loop";
 }
 
@@ -733,19 +733,21 @@ struct Bench {
   bool debug = false;
 
   void show() {
-    auto* root = top->rootp;
-    printf("%5llu iag v%d i%d pc%llx alloc %d adv%d | ftq head %d used %d fdist %d ev %08x | fetch v%d i%d pc%llx rdy%d"
-           " | rdr v%d k%d m%d f%d/%d | dec %02x\n",
-           (unsigned long long)cycle, root->gm_ifu__DOT__gm_iag_valid_p0, root->gm_ifu__DOT__gm_iag_ftq_idx_p0,
-           (unsigned long long)root->gm_ifu__DOT__gm_iag_pc_p0, root->gm_ifu__DOT__gm_iag_alloc_idx,
-           root->gm_ifu__DOT__gm_iag_adv_p0, root->gm_ifu__DOT__gm_ftq_head_idx,
-           root->gm_ifu__DOT__u_ftq__DOT__gm_ftq_used, root->gm_ifu__DOT__u_ftq__DOT__gm_ftq_fdist_q,
-           (unsigned)root->gm_ifu__DOT__u_ftq__DOT__gm_ftq_ent_valid, root->gm_ifu__DOT__gm_ftq_fetch_valid_f0,
-           root->gm_ifu__DOT__gm_ftq_fetch_idx_f0, (unsigned long long)root->gm_ifu__DOT__gm_ftq_fetch_pc_f0,
-           root->gm_ifu__DOT__gm_icache_fetch_ready_f0, root->gm_ifu__DOT__gm_iag_rdr_valid,
-           root->gm_ifu__DOT__gm_iag_rdr_kind, root->gm_ifu__DOT__gm_iag_rdr_ftq_idx,
-           root->gm_ifu__DOT__gm_iag_rdr_fetch_idx, root->gm_ifu__DOT__gm_iag_rdr_fetch_offset,
-           top->gm_ifu_dec_valid);
+#define TOP_WIRE(name) (unsigned long long)(top->rootp->gm_ifu__DOT__##name)
+    printf("%5llu iag v%llu i%llu pc%llx alloc %llu adv%llu | head %llu | fetch v%llu i%llu pc%llx rdy%llu"
+           " | rdr v%llu k%llu m%llu f%llu/%llu | dec %02x | stall %llu%llu%llu%llu urgent %llu"
+           " | trn %llu%llu %llu%llu %llu%llu %llu%llu\n",
+           (unsigned long long)cycle, TOP_WIRE(gm_iag_valid_p0), TOP_WIRE(gm_iag_ftq_idx_p0),
+           TOP_WIRE(gm_iag_pc_p0), TOP_WIRE(gm_iag_alloc_idx), TOP_WIRE(gm_iag_adv_p0), TOP_WIRE(gm_ftq_head_idx),
+           TOP_WIRE(gm_ftq_fetch_valid_f0), TOP_WIRE(gm_ftq_fetch_idx_f0), TOP_WIRE(gm_ftq_fetch_pc_f0),
+           TOP_WIRE(gm_icache_fetch_ready_f0), TOP_WIRE(gm_iag_rdr_valid), TOP_WIRE(gm_iag_rdr_kind),
+           TOP_WIRE(gm_iag_rdr_ftq_idx), TOP_WIRE(gm_iag_rdr_fetch_idx), TOP_WIRE(gm_iag_rdr_fetch_offset),
+           top->gm_ifu_dec_valid, TOP_WIRE(gm_cbp_stall_p0), TOP_WIRE(gm_btb_stall_p0), TOP_WIRE(gm_ijp_stall_p0),
+           TOP_WIRE(gm_dip_stall_p0), TOP_WIRE(gm_ghm_trn_urgent), TOP_WIRE(gm_ghm_trn_cbp_valid),
+           TOP_WIRE(gm_cbp_trn_ready), TOP_WIRE(gm_ghm_trn_btb_valid), TOP_WIRE(gm_btb_trn_ready),
+           TOP_WIRE(gm_ghm_trn_ijp_valid), TOP_WIRE(gm_ijp_trn_ready), TOP_WIRE(gm_ghm_trn_dip_valid),
+           TOP_WIRE(gm_dip_trn_ready));
+#undef TOP_WIRE
   }
 
   // handshakes of this cycle
@@ -856,10 +858,15 @@ struct Bench {
            (unsigned long long)committed_instr, (unsigned long long)committed_blocks);
     printf("  fetches %llu, mispredicts %llu, misfetches %llu, walks %llu\n", (unsigned long long)fetches,
            (unsigned long long)mispredicts, (unsigned long long)misfetches, (unsigned long long)walks);
-    if (loop_cycles.size() > 150) {
-      u64 first = loop_cycles[50], last = loop_cycles[150];
-      printf("  loop: 100 iterations delivered in %llu cycles, %.3f blocks per cycle\n",
-             (unsigned long long)(last - first), 100.0 / (double)(last - first));
+    // the window skips the first half, so training of the first iterations has drained
+    if (loop_cycles.size() > 550) {
+      u64 first = loop_cycles[300], last = loop_cycles[550];
+      u64 fired = 0;
+      for (u64 c : fetch_cycles)
+        if (c >= first && c < last) fired++;
+      printf("  loop: 250 iterations delivered in %llu cycles, %.3f blocks per cycle, %.3f fetches per cycle\n",
+             (unsigned long long)(last - first), 250.0 / (double)(last - first),
+             (double)fired / (double)(last - first));
     }
   }
 };
