@@ -2,13 +2,17 @@
 // list and computes every fold from it directly, and keeps the training queue as a list of
 // records with one pending flag per table.
 
+#include <cctype>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <fstream>
+#include <map>
 #include <memory>
 #include <random>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -20,15 +24,126 @@ namespace {
 
 using Root = Vgm_ghm___024root;
 
-// shared definitions
-constexpr int kTrW = Root::gm_ghm__DOT__GM_TR_W;
-constexpr int kFoldIdxW = Root::gm_ghm__DOT__GM_FOLD_IDX_W;
-constexpr int kFoldTag1W = Root::gm_ghm__DOT__GM_FOLD_TAG1_W;
-constexpr int kFoldTag2W = Root::gm_ghm__DOT__GM_FOLD_TAG2_W;
-constexpr int kFoldW = kFoldIdxW + kFoldTag1W + kFoldTag2W;
-constexpr int kPathW = Root::gm_ghm__DOT__GM_PATH_W;
-constexpr int kFtqEntries = Root::gm_ghm__DOT__FTQ_ENTRIES;
-constexpr int kTrWords = (kTrW + 31) / 32;
+#ifndef GM_FTQ_ENTRIES
+#define GM_FTQ_ENTRIES 32
+#endif
+
+// shared definitions, evaluated from the include files at start-up
+int kTrW = 0;
+int kFoldIdxW = 0;
+int kFoldTag1W = 0;
+int kFoldTag2W = 0;
+int kFoldW = 0;
+int kPathW = 0;
+int kFtqEntries = GM_FTQ_ENTRIES;
+int kTrWords = 0;
+
+// integer localparams of the include files: sums and products of numbers and earlier names
+class Defs {
+ public:
+  bool load(const std::string& folder, const std::string& file) {
+    std::ifstream in(folder + "/" + file);
+    if (!in) {
+      std::printf("cannot read %s/%s\n", folder.c_str(), file.c_str());
+      return false;
+    }
+    std::string line;
+    while (std::getline(in, line)) {
+      size_t include = line.find("`include \"");
+      if (include != std::string::npos) {
+        size_t start = include + 10;
+        std::string name = line.substr(start, line.find('"', start) - start);
+        if (!load(folder, name)) {
+          return false;
+        }
+        continue;
+      }
+      std::istringstream words(line);
+      std::string keyword, type, name, equals;
+      if (!(words >> keyword >> type >> name >> equals) || keyword != "localparam" ||
+          type != "integer" || equals != "=") {
+        continue;
+      }
+      std::string expr;
+      std::getline(words, expr, ';');
+      text_ = expr;
+      pos_ = 0;
+      values_[name] = sum();
+    }
+    return true;
+  }
+
+  long get(const std::string& name) const {
+    auto it = values_.find(name);
+    if (it == values_.end()) {
+      std::printf("missing definition %s\n", name.c_str());
+      std::exit(1);
+    }
+    return it->second;
+  }
+
+ private:
+  void skip() {
+    while (pos_ < text_.size() && std::isspace(static_cast<unsigned char>(text_[pos_]))) {
+      ++pos_;
+    }
+  }
+
+  long atom() {
+    skip();
+    size_t start = pos_;
+    while (pos_ < text_.size() &&
+           (std::isalnum(static_cast<unsigned char>(text_[pos_])) || text_[pos_] == '_')) {
+      ++pos_;
+    }
+    std::string word = text_.substr(start, pos_ - start);
+    if (!word.empty() && std::isdigit(static_cast<unsigned char>(word[0]))) {
+      return std::stol(word);
+    }
+    return get(word);
+  }
+
+  long product() {
+    long value = atom();
+    skip();
+    while (pos_ < text_.size() && text_[pos_] == '*') {
+      ++pos_;
+      value *= atom();
+      skip();
+    }
+    return value;
+  }
+
+  long sum() {
+    long value = product();
+    skip();
+    while (pos_ < text_.size() && text_[pos_] == '+') {
+      ++pos_;
+      value += product();
+      skip();
+    }
+    return value;
+  }
+
+  std::map<std::string, long> values_;
+  std::string text_;
+  size_t pos_ = 0;
+};
+
+bool load_definitions(const std::string& folder) {
+  Defs defs;
+  if (!defs.load(folder, "gm_defs.vh")) {
+    return false;
+  }
+  kTrW = static_cast<int>(defs.get("GM_TR_W"));
+  kFoldIdxW = static_cast<int>(defs.get("GM_FOLD_IDX_W"));
+  kFoldTag1W = static_cast<int>(defs.get("GM_FOLD_TAG1_W"));
+  kFoldTag2W = static_cast<int>(defs.get("GM_FOLD_TAG2_W"));
+  kFoldW = kFoldIdxW + kFoldTag1W + kFoldTag2W;
+  kPathW = static_cast<int>(defs.get("GM_PATH_W"));
+  kTrWords = (kTrW + 31) / 32;
+  return true;
+}
 constexpr int kTables = 4;
 constexpr int kQueueDepth = 16;
 constexpr int kHistLength[4] = {8, 32, 128, 512};
@@ -216,6 +331,7 @@ class Bench {
   }
 
   int run();
+  void write_coverage(const std::string& file);
 
  private:
   void drive_idle();
@@ -239,8 +355,6 @@ class Bench {
   std::vector<Entry> entries_;
   std::deque<int> live_;
   int alloc_ = 0;
-  bool fix_pending_ = false;
-  History fix_result_;
   int hold_ = 0;
 
   // queue side
@@ -290,7 +404,6 @@ void Bench::drive_idle() {
 void Bench::reset_model() {
   hist_.clear();
   live_.clear();
-  fix_pending_ = false;
   hold_ = 0;
   queue_.clear();
   drops_ = 0;
@@ -385,6 +498,14 @@ void Bench::check_queue(const bool discard[kTables]) {
   }
 }
 
+void Bench::write_coverage(const std::string& file) {
+#if VM_COVERAGE
+  context_->coveragep()->write(file.c_str());
+#else
+  (void)file;
+#endif
+}
+
 int Bench::pick_slot_for_mispredict(const Block& block) {
   bool slot0 = block.slot0;
   bool slot1 = block.slot1 != kSlotNone && (!block.slot0 || !block.taken0);
@@ -420,7 +541,7 @@ int Bench::run() {
   // the run ends once the queue has drained and every drop has been pulsed
   uint64_t limit = knobs_.cycles + 70000;
   while (cycle_ < knobs_.cycles ||
-         (cycle_ < limit && (!queue_.empty() || pulses_ != drops_ || fix_pending_))) {
+         (cycle_ < limit && (!queue_.empty() || pulses_ != drops_))) {
     bool draining = cycle_ >= drain_from;
 
     // slow and fast phases for the tables
@@ -545,8 +666,8 @@ int Bench::run() {
       live_.clear();
     }
 
-    // a block may advance outside the repair window
-    if (!repair && !clear && hold_ == 0 && rng_.chance(knobs_.adv)) {
+    // a block may advance in any cycle but a repair or a clear
+    if (!repair && !clear && rng_.chance(knobs_.adv)) {
       advance = true;
       advance_block = random_block(rng_, rng_.bits() & 0x00fffffffffffffeull);
       std::vector<int> bits = block_bits(advance_block);
@@ -607,7 +728,7 @@ int Bench::run() {
       lanes = 3u;
     }
     std::vector<uint32_t> lane_data[2];
-    VlWide<(2 * kTrW + 31) / 32>& port = dut_->gm_ftq_trn_rec;
+    auto& port = dut_->gm_ftq_trn_rec;
     for (int w = 0; w < (2 * kTrW + 31) / 32; ++w) {
       port[w] = static_cast<uint32_t>(rng_.bits());
     }
@@ -655,16 +776,10 @@ int Bench::run() {
     // history model at the edge
     if (clear) {
       hist_.clear();
-      fix_pending_ = false;
       ++stat_clear_;
     } else {
-      if (fix_pending_) {
-        hist_ = fix_result_;
-        fix_pending_ = false;
-      }
       if (repair) {
-        fix_pending_ = true;
-        fix_result_ = repair_result;
+        hist_ = repair_result;
       }
       if (advance) {
         Entry& entry = entries_[alloc_];
@@ -752,10 +867,16 @@ int Bench::run() {
 
 int main(int argc, char** argv) {
   std::string scenario = "hist_basic";
+  std::string defs = "rtl/include";
+  std::string coverage;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--scenario") && i + 1 < argc) {
       scenario = argv[++i];
+    } else if (!std::strcmp(argv[i], "--coverage") && i + 1 < argc) {
+      coverage = argv[++i];
+    } else if (!std::strcmp(argv[i], "--defs") && i + 1 < argc) {
+      defs = argv[++i];
     } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
       seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (!std::strcmp(argv[i], "--list")) {
@@ -765,11 +886,18 @@ int main(int argc, char** argv) {
       return 0;
     }
   }
+  if (!load_definitions(defs)) {
+    std::printf("FAIL %s: no shared definitions\n", scenario.c_str());
+    return 1;
+  }
   for (const Knobs& knobs : kScenarios) {
     if (scenario == knobs.name) {
-      std::printf("%s seed %" PRIu64 " ftq %d\n", knobs.name, seed, kFtqEntries);
       Bench bench(knobs, seed);
+      std::printf("%s seed %" PRIu64 " ftq %d\n", knobs.name, seed, kFtqEntries);
       int result = bench.run();
+      if (!coverage.empty()) {
+        bench.write_coverage(coverage);
+      }
       std::printf("%s %s\n", result == 0 ? "PASS" : "FAIL", knobs.name);
       return result;
     }
