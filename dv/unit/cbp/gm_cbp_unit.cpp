@@ -14,7 +14,6 @@
 
 namespace {
 
-constexpr int kHistLen[gm::kTables] = {8, 32, 128, 512};
 constexpr unsigned kTypeCond = 0;
 constexpr unsigned kTypeJump = 1;
 constexpr unsigned kRdrMispred = 1;
@@ -71,6 +70,8 @@ struct TestSpec {
   double max_late_stall;
   bool successors = false;
   double reset = 0.0;
+  double forge = 0.0;
+  bool compact = false;
 };
 
 struct Position {
@@ -93,14 +94,17 @@ struct Pending {
   long position;
   long commit_at;
   gm::CbpRecord rec;
+  gm::CbpRecord plain_rec;
   std::vector<uint32_t> meta_bits;
 };
 
 class Bench {
  public:
   explicit Bench(const TestSpec& spec)
-      : spec_(spec), rng_(spec.seed), context_(new VerilatedContext), model_(true) {
+      : spec_(spec), rng_(spec.seed), context_(new VerilatedContext), model_(true), plain_(false) {
     context_->fatalOnError(false);
+    context_->randReset(2);
+    context_->randSeed(int(spec.seed));
     dut_.reset(new Vgm_cbp_unit_top(context_.get()));
   }
 
@@ -112,6 +116,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vgm_cbp_unit_top> dut_;
   gm::CbpModel model_;
+  gm::CbpModel plain_;
   std::vector<Block> prog_;
   std::deque<uint8_t> hist_;
   std::deque<Position> window_;
@@ -125,6 +130,8 @@ class Bench {
   long mispredicts_ = 0;
   long branches_ = 0;
   long late_mispredicts_ = 0;
+  long plain_mispredicts_ = 0;
+  long late_plain_mispredicts_ = 0;
   long late_branches_ = 0;
   long watch_branches_ = 0;
   long watch_mispredicts_ = 0;
@@ -155,7 +162,7 @@ void Bench::build_program() {
     return;
   }
   for (auto& b : prog_) {
-    uint64_t base = 0x80000000ull + (uint64_t(pick(1 << 16)) << 6);
+    uint64_t base = 0x80000000ull + (uint64_t(pick(spec_.compact ? 64 : 1 << 16)) << 6);
     b.pc = base + 2 * pick(16);
     unsigned room = 15 - ((b.pc >> 1) & 15) + 1;
     b.cond0 = uniform() < 0.6;
@@ -225,19 +232,7 @@ bool Bench::outcome(Branch& b) {
   return t;
 }
 
-std::array<gm::CbpFold, gm::kTables> Bench::folds() const {
-  std::array<gm::CbpFold, gm::kTables> f{};
-  for (int t = 0; t < gm::kTables; ++t) {
-    int n = std::min<int>(kHistLen[t], int(hist_.size()));
-    for (int i = 0; i < n; ++i) {
-      if (!hist_[i]) continue;
-      f[t].idx ^= 1u << (i % gm::kFoldIdxW);
-      f[t].tag1 ^= 1u << (i % gm::kFoldTag1W);
-      f[t].tag2 ^= 1u << (i % gm::kFoldTag2W);
-    }
-  }
-  return f;
-}
+std::array<gm::CbpFold, gm::kTables> Bench::folds() const { return gm::cbp_fold_history(hist_); }
 
 bool Bench::compare(const gm::CbpInputs& in, bool settled) {
   gm::CbpOutputs exp = model_.eval(in);
@@ -253,12 +248,10 @@ bool Bench::compare(const gm::CbpInputs& in, bool settled) {
   if (!ok && errors_ < 5) {
     gm::CbpMeta got = gm::CbpMeta::unpack(&dut_->gm_cbp_meta_p0[0]);
     std::printf("  %s cycle %ld: taken %u/%u stall %d/%d ready %d/%d meta prov %u/%u alt %u/%u "
-                "pctr %o/%o bctr %x/%x hit %d%d%d%d/%d%d%d%d\n",
+                "pctr %o/%o bctr %x/%x\n",
                 spec_.name.c_str(), cycle_, taken, exp.taken, dut_->gm_cbp_stall_p0, exp.stall,
                 dut_->gm_cbp_trn_ready, exp.trn_ready, got.prov, exp.meta.prov, got.alt,
-                exp.meta.alt, got.pctr, exp.meta.pctr, got.bctr, exp.meta.bctr, got.t[0].hit,
-                got.t[1].hit, got.t[2].hit, got.t[3].hit, exp.meta.t[0].hit, exp.meta.t[1].hit,
-                exp.meta.t[2].hit, exp.meta.t[3].hit);
+                exp.meta.alt, got.pctr, exp.meta.pctr, got.bctr, exp.meta.bctr);
   }
   if (!ok) ++errors_;
 
@@ -306,10 +299,17 @@ void Bench::tick(gm::CbpInputs& in) {
 
 bool Bench::run() {
   build_program();
-  const int tr_w = 0;
-  (void)tr_w;
+  // reset from a random state, with a few clocks while it is held
   dut_->clk = 0;
+  dut_->rst_n = 1;
+  dut_->eval();
   dut_->rst_n = 0;
+  for (int i = 0; i < 3; ++i) {
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+  }
   dut_->eval();
   dut_->rst_n = 1;
   dut_->eval();
@@ -367,7 +367,8 @@ bool Bench::run() {
       Position p;
       p.index = pos_;
       p.block = cur_;
-      p.rtl_snap.assign(dut_->gm_cbp_snap_p0.data(), dut_->gm_cbp_snap_p0.data() + 25);
+      p.rtl_snap.assign(dut_->gm_cbp_snap_p0.data(),
+                        dut_->gm_cbp_snap_p0.data() + (dut_->gm_unit_snap_w + 31) / 32);
       p.model_snap = model_.snapshot();
       p.hist = hist_;
       p.have_snap = true;
@@ -378,6 +379,7 @@ bool Bench::run() {
 
     // commits into the training queue
     while (!pending_.empty() && pending_.front().commit_at <= cycle_) {
+      plain_.train_now(pending_.front().plain_rec, cfg_);
       if (queue_.size() < 16) queue_.push_back(pending_.front());
       else ++drops;
       pending_.pop_front();
@@ -498,12 +500,16 @@ bool Bench::run() {
       }
       unsigned pred = dut_->gm_cbp_taken_p0;
       bool meta_valid = dut_->gm_cbp_meta_p0[0] & 1;
+      gm::CbpMeta plain = plain_.predict_plain(in.pc, in.fold, cfg_);
       for (int s = 0; s < 2; ++s) {
         bool is_cond = s == 0 ? b.cond0 : (b.slot1 && b.type1 == kTypeCond);
         if (is_cond && ((rvalid >> s) & 1) && meta_valid) {
           ++branches_;
           bool wrong = ((pred >> s) & 1) != ((rtaken >> s) & 1);
+          bool plain_wrong = ((plain.taken >> s) & 1) != ((rtaken >> s) & 1);
           if (wrong) ++mispredicts_;
+          if (plain_wrong) ++plain_mispredicts_;
+          if (plain_wrong && c >= spec_.cycles / 2) ++late_plain_mispredicts_;
           if (spec_.successors && (cur_ == 1 || cur_ == 2) && c >= spec_.cycles / 2) {
             ++watch_branches_;
             if (wrong) ++watch_mispredicts_;
@@ -525,6 +531,19 @@ bool Bench::run() {
       p.rec.rtaken = rtaken;
       p.meta_bits.assign(dut_->gm_cbp_meta_p0.data(), dut_->gm_cbp_meta_p0.data() + gm::kMetaWords);
       p.rec.meta = gm::CbpMeta::unpack(p.meta_bits.data());
+
+      // a forged record claims a bimodal miss with every longer entry useful, so allocation
+      // fails, useful counters are decremented and aging comes due
+      if (p.rec.meta.valid && uniform() < spec_.forge) {
+        p.rec.meta.prov = 0;
+        p.rec.meta.alt = 0;
+        p.rec.meta.taken = ~rtaken & 3;
+        for (auto& t : p.rec.meta.t) t.u = 1;
+        auto words = p.rec.meta.pack();
+        p.meta_bits.assign(words.begin(), words.end());
+      }
+      p.plain_rec = p.rec;
+      p.plain_rec.meta = plain;
       pending_.push_back(p);
       for (unsigned i = 0; i < nbits; ++i) {
         hist_.push_front((bitsin >> i) & 1);
@@ -558,6 +577,12 @@ bool Bench::run() {
       ++restores_;
     }
     if (start_cold) {
+      // a restore right after a cold restart must bring nothing back
+      if (!window_.empty() && uniform() < 0.5) {
+        restore_bits = window_.back().rtl_snap;
+        restore_snap = window_.back().model_snap;
+        redirect_phase = 2;
+      }
       pending_.clear();
       queue_.clear();
       window_.clear();
@@ -574,16 +599,28 @@ bool Bench::run() {
 
   double rate = branches_ ? double(mispredicts_) / branches_ : 0;
   double late = late_branches_ ? double(late_mispredicts_) / late_branches_ : 0;
+  double plain_late = late_branches_ ? double(late_plain_mispredicts_) / late_branches_ : 0;
   std::printf("  %s: %ld cycles, %ld positions, %ld branches, mispredict %.3f (second half %.3f), "
               "%ld restores, %ld cold, %ld resets, %ld stall cycles, %ld records trained, %ld "
               "dropped, %ld direct lookups, %ld mismatches\n",
               spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, resets_,
               stalls_, trained_, drops, functional_checks_, errors_);
+  if (spec_.forge > 0.0) {
+    std::printf("  %s: %lu useful agings\n", spec_.name.c_str(),
+                static_cast<unsigned long>(model_.agings()));
+    if (model_.agings() == 0) return false;
+  }
   if (spec_.successors) {
     double watch = watch_branches_ ? double(watch_mispredicts_) / watch_branches_ : 1.0;
     std::printf("  %s: successor branches %ld, mispredict %.3f\n", spec_.name.c_str(),
                 watch_branches_, watch);
     if (watch > 0.02) return false;
+  }
+  // the reference sees no flush, reset or configuration change, so it is only shown without them
+  if (spec_.cold == 0.0 && spec_.reset == 0.0 && !spec_.toggle_config) {
+    std::printf("  %s: model without ahead indexing, mispredict %.3f (second half %.3f)\n",
+                spec_.name.c_str(), branches_ ? double(plain_mispredicts_) / branches_ : 0.0,
+                plain_late);
   }
   double late_stall = double(late_stalls_) / (spec_.cycles - spec_.cycles / 2);
   if (late_stall > spec_.max_late_stall) {
@@ -600,6 +637,8 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   const std::vector<TestSpec> tests = {
       {"successors", 9, 20000, 8, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 1, 1.0, true},
+      {"loop", 12, 30000, 40, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 2, 0.01, false, 0.0, 0.0, true},
+      {"loop_periodic", 13, 30000, 40, 0.05, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0, false, 0.0, 0.0, true},
       {"trained", 7, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 2, 0.01},
       {"periodic", 8, 30000, 48, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0},
       {"steady", 1, 30000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 6, 1.0},
@@ -608,6 +647,7 @@ int main(int argc, char** argv) {
       {"urgent", 4, 30000, 64, 0.0, 0.0, 0.01, 0.0, 2, 4, false, 6, 1.0},
       {"reconfig", 5, 30000, 40, 0.05, 0.02, 0.02, 0.002, 6, 30, true, 6, 1.0},
       {"mixed", 6, 60000, 96, 0.1, 0.02, 0.03, 0.001, 2, 40, true, 6, 1.0},
+      {"aging", 11, 40000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0, false, 0.0, 0.3},
       {"resets", 10, 30000, 40, 0.05, 0.01, 0.01, 0.001, 6, 30, false, 4, 1.0, false, 0.001},
   };
   int passed = 0, failed = 0;
