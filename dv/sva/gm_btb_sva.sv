@@ -3,6 +3,7 @@ module gm_btb_sva (
     input logic rst_n,
     input logic gm_btb_en,
     input logic gm_btb_cold,
+    input logic gm_iag_restore_p0,
     input logic gm_ghm_trn_urgent,
     input logic gm_ghm_trn_btb_valid,
     input logic gm_btb_trn_ready,
@@ -13,6 +14,7 @@ module gm_btb_sva (
     input logic [1:0] gm_btb_trn_rd_go,
     input logic gm_btb_trn_wr_go,
     input logic gm_btb_trn_wr_way,
+    input logic gm_btb_trn_w_vld,
     input logic gm_btb_trn_wr_bank,
     input logic gm_btb_trn_rd_bank0,
     input logic gm_btb_trn_rd_bank1,
@@ -32,7 +34,17 @@ module gm_btb_sva (
       (|gm_btb_hit_p0) |-> (gm_btb_en && gm_btb_out_vld_p0_q));
 
   a_cold_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(gm_btb_cold) |-> gm_btb_hit_p0 == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      gm_btb_cold
+  ) |-> gm_btb_hit_p0 == 2'b00);
+
+  // a checkpoint offered right after a cold restart was taken under the old mode
+  a_no_restore_after_cold :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      gm_btb_cold, 2
+  ) && $past(
+      gm_iag_restore_p0
+  )) |-> !gm_btb_out_vld_p0_q);
 
   // training
   a_no_train_disabled :
@@ -46,16 +58,18 @@ module gm_btb_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (|gm_btb_stole) |-> ((gm_btb_stole & ~gm_btb_pred_read) == 2'b00));
 
-  // the training read and write of one cycle use different banks
-  a_read_write_banks :
+  // a read never passes a pending write of its bank, so it returns the merged row
+  a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gm_btb_trn_wr_go && gm_btb_trn_rd_go[gm_btb_trn_wr_way]) |->
+      (gm_btb_trn_w_vld && gm_btb_trn_rd_go[gm_btb_trn_wr_way]) |->
       (gm_btb_trn_wr_bank != (gm_btb_trn_wr_way ? gm_btb_trn_rd_bank1 : gm_btb_trn_rd_bank0)));
 
-  c_steal : cover property (@(posedge clk) disable iff (!rst_n) |gm_btb_stole);
-  c_write : cover property (@(posedge clk) disable iff (!rst_n) gm_btb_trn_wr_go);
-  c_take : cover property (@(posedge clk) disable iff (!rst_n)
-      gm_ghm_trn_btb_valid && gm_btb_trn_ready);
+  c_steal :
+  cover property (@(posedge clk) disable iff (!rst_n) |gm_btb_stole);
+  c_write :
+  cover property (@(posedge clk) disable iff (!rst_n) gm_btb_trn_wr_go);
+  c_take :
+  cover property (@(posedge clk) disable iff (!rst_n) gm_ghm_trn_btb_valid && gm_btb_trn_ready);
 
 endmodule
 
@@ -64,6 +78,7 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .rst_n(rst_n),
     .gm_btb_en(gm_btb_en),
     .gm_btb_cold(gm_btb_cold),
+    .gm_iag_restore_p0(gm_iag_restore_p0),
     .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
     .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
     .gm_btb_trn_ready(gm_btb_trn_ready),
@@ -74,6 +89,7 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .gm_btb_trn_rd_go(gm_btb_trn_rd_go),
     .gm_btb_trn_wr_go(gm_btb_trn_wr_go),
     .gm_btb_trn_wr_way(gm_btb_trn_wr_way),
+    .gm_btb_trn_w_vld(u_train.gm_btb_w_vld_t_q),
     .gm_btb_trn_wr_bank(gm_btb_trn_wr_row[0]),
     .gm_btb_trn_rd_bank0(gm_btb_trn_rd_row0[0]),
     .gm_btb_trn_rd_bank1(gm_btb_trn_rd_row1[0]),
