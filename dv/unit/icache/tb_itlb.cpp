@@ -9,6 +9,9 @@
 
 #include "Vgm_itlb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -52,8 +55,10 @@ struct Knobs {
   double p_mode = 0.1;       // of redirects
   double p_remap = 0.5;      // page table change before an sfence
   double p_walk_ready = 0.7;
+  double p_reset = 0.0;
   int walk_lat_max = 30;
   bool big_pages_only = false;
+  int extra_pages = 0;
 };
 
 class Bench {
@@ -145,6 +150,7 @@ void Bench::build_tables() {
     add(0x200000ull * 5, 1, 1, 0x2000, ok);          // 2 MB
     add(0x200000ull * 6, 1, -1, 0x2200, ok | kPermG);
   }
+  for (int i = 0; i < k_.extra_pages; i++) add(0x100000ull + uint64_t(i) * 0x1000, 0, 1, 0x800 + i, ok);
   add(0x40000000ull * 3, 2, 1, 0x40000, ok);         // 1 GB
   add(0x8000000000ull, 3, 1, 0x8000000, ok);         // 512 GB, Sv48 only
 
@@ -216,6 +222,8 @@ bool Bench::run() {
   Vgm_itlb* d = dut_.get();
   build_tables();
   d->clk = 0;
+  d->rst_n = 1;
+  d->eval();
   d->rst_n = 0;
   d->eval();
   d->clk = 1;
@@ -226,6 +234,34 @@ bool Bench::run() {
   va_ = pick_va();
 
   while (cycle_ < k_.cycles) {
+    // reset in traffic: the page table changes under it, so a surviving entry would show
+    if (uni() < k_.p_reset) {
+      Leaf& l = leaves_[irange(0, int(leaves_.size()) - 1)];
+      Version v = l.versions.back();
+      v.ppn += 0x10000000ull;
+      l.versions.push_back(v);
+      for (Leaf& x : leaves_) {
+        for (size_t i = 0; i + 1 < x.versions.size(); i++) x.versions[i].alive = false;
+      }
+      d->rst_n = 0;
+      d->gm_ifu_ptw_resp_valid = 0;
+      d->eval();
+      if (d->gm_ifu_ptw_req_valid) fail("walk request in reset");
+      d->clk = 1;
+      d->eval();
+      d->clk = 0;
+      d->eval();
+      if (d->gm_ifu_ptw_req_valid) fail("walk request in reset");
+      d->rst_n = 1;
+      d->eval();
+      cycle_++;
+      walk_out_ = false;
+      walk_doomed_ = false;
+      pend_doomed_ = false;
+      fault_for_va_ = false;
+      miss_run_ = 0;
+    }
+
     // serializing events, always with a redirect
     bool rdr = uni() < k_.p_redirect;
     bool sf = false;
@@ -387,6 +423,10 @@ bool Bench::run() {
               (unsigned long long)faults_, (unsigned long long)fences_);
   if (hits_ == 0 || walks_ == 0) fail("no traffic");
   d->final();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write(("coverage_" + k_.name + ".dat").c_str());
+  Verilated::threadContextp()->coveragep()->clear();
+#endif
   return errors_ == 0;
 }
 
@@ -395,10 +435,12 @@ bool Bench::run() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::fatalOnError(false);
+  Verilated::randReset(2);
   uint32_t seed = 1;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = uint32_t(std::strtoul(argv[i] + 6, nullptr, 0));
   }
+  Verilated::threadContextp()->randSeed(int(seed));
   std::vector<Knobs> tests;
   Knobs base;
   base.name = "itlb_random";
@@ -416,6 +458,18 @@ int main(int argc, char** argv) {
   big.p_mode = 0.0;
   big.p_sfence = 0.8;
   tests.push_back(big);
+  Knobs full = base;
+  full.name = "itlb_replacement";
+  full.extra_pages = 96;
+  full.p_redirect = 0.005;
+  full.p_sfence = 0.5;
+  full.p_flush = 0.0;
+  full.p_mode = 0.0;
+  tests.push_back(full);
+  Knobs resets = base;
+  resets.name = "itlb_reset_in_traffic";
+  resets.p_reset = 0.003;
+  tests.push_back(resets);
   Knobs slow = base;
   slow.name = "itlb_walk_drops";
   slow.walk_lat_max = 120;
