@@ -1,6 +1,3 @@
-// Self-checking test of gm_align against a model of the decode port written from the
-// interface specification. The testbench plays the cache, the FTQ and final selection.
-
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -23,7 +20,12 @@ constexpr int kFrExit = 336;
 constexpr int kFrNext = 338;
 constexpr int kFrFault = 400;
 
-constexpr int kFtqEntries = 32;
+#ifndef FTQ_ENTRIES
+#define FTQ_ENTRIES 32
+#endif
+constexpr int kFtqEntries = FTQ_ENTRIES;
+constexpr int kFtqIdxW = kFtqEntries <= 8 ? 3 : kFtqEntries <= 16 ? 4 : kFtqEntries <= 32 ? 5 : 6;
+constexpr uint64_t kFetchAhead = kFtqEntries - 4 < 8 ? kFtqEntries - 4 : 8;
 constexpr uint64_t kVaMask = (1ull << 56) - 1;
 
 enum Type { kCond = 0, kJump = 1, kCall = 2, kRet = 3, kIjmp = 4, kIcall = 5 };
@@ -359,6 +361,10 @@ class Bench {
   int junk_seq_ = 0;
   int stale_left_ = 0;
   bool mf_pending_ = false;
+  bool resend_ = false;
+  uint64_t resend_seq_ = 0;
+  int resend_off_ = 0;
+  uint64_t resends_ = 0;
   uint64_t mf_seq_ = 0;
   struct Ftq {
     Dinfo p;
@@ -589,7 +595,8 @@ bool Bench::check_lanes() {
     bool exc = (dut_->gm_ifu_dec_exc >> l) & 1;
     if (pc != e.pc) return fail("pc", pc, e.pc);
     if (exc != e.exc) return fail("exception flag", exc, e.exc);
-    int idx = static_cast<int>((dut_->gm_ifu_dec_ftq_idx >> (5 * l)) & 31);
+    int idx = static_cast<int>((static_cast<uint64_t>(dut_->gm_ifu_dec_ftq_idx) >> (kFtqIdxW * l)) &
+                               (kFtqEntries - 1));
     int off = static_cast<int>((dut_->gm_ifu_dec_offset >> (4 * l)) & 15);
     if (idx != e.idx) return fail("ftq index", idx, e.idx);
     if (off != e.off) return fail("offset", off, e.off);
@@ -719,7 +726,18 @@ bool Bench::run(int cycles) {
       d.gm_icache_exc_f1 = 0;
       present = true;
       junk = true;
-    } else if (!halted_ && !mf_pending_ && junk_left_ == 0 && fseq_ <= delivered_seq_ + 8 &&
+    } else if (resend_ && rng_() % 2) {
+      // the corrected block sent again by the restart must not be delivered twice
+      const Block& b = blocks_[resend_seq_];
+      set_window(b, false);
+      d.gm_icache_epoch_f1 = epoch_;
+      d.gm_icache_ftq_idx_f1 = static_cast<int>(b.seq % kFtqEntries);
+      d.gm_icache_offset_f1 = resend_off_;
+      d.gm_icache_exc_f1 = 0;
+      present = true;
+      junk = true;
+    } else if (!halted_ && !mf_pending_ && !resend_ && junk_left_ == 0 &&
+               fseq_ <= delivered_seq_ + kFetchAhead &&
                rng_() % 5) {
       if (!blocks_.count(fseq_)) {
         const Block& prev = blocks_[fseq_ - 1];
@@ -762,6 +780,9 @@ bool Bench::run(int cycles) {
     if (fire && !d.gm_iag_rdr_valid) {
       if (stale_left_ > 0 && junk) {
         --stale_left_;
+      } else if (resend_ && junk) {
+        resend_ = false;
+        ++resends_;
       } else if (junk) {
         --junk_left_;
         ++junk_seq_;
@@ -795,6 +816,7 @@ bool Bench::run(int cycles) {
         expect_.clear();
         // misfetched block not yet delivered is dropped with everything else
         mf_pending_ = false;
+        resend_ = false;
         junk_left_ = 0;
         halted_ = false;
         fault_seen_ = false;
@@ -848,6 +870,11 @@ bool Bench::run(int cycles) {
         junk_left_ = 0;
         restart_after(b);
         f.seq = b.seq;
+        if (rng_() % 3 == 0) {
+          resend_ = true;
+          resend_seq_ = b.seq;
+          resend_off_ = static_cast<int>(rng_() % 16);
+        }
         ++misfetches_;
       }
     }
@@ -872,11 +899,12 @@ bool Bench::run(int cycles) {
   char buf[256];
   snprintf(buf, sizeof buf,
            "%llu instructions, %llu misfetches, %llu straddles (%llu in a slot, %llu faulting), "
-           "%llu refetches (%llu into a straddle), %llu faults",
+           "%llu refetches (%llu into a straddle), %llu faults, %llu resends",
            (unsigned long long)insts_, (unsigned long long)misfetches_,
            (unsigned long long)straddles_, (unsigned long long)straddle_slots_,
            (unsigned long long)straddle_faults_, (unsigned long long)refetches_,
-           (unsigned long long)straddle_refetches_, (unsigned long long)faults_);
+           (unsigned long long)straddle_refetches_, (unsigned long long)faults_,
+           (unsigned long long)resends_);
   stats = buf;
   return true;
 }
@@ -905,7 +933,7 @@ int main(int argc, char** argv) {
   for (const Run& r : runs) {
     Bench bench(r.seed, r.policy_bias, r.redirect_rate, r.stall_rate);
     bool ok = bench.run(r.cycles);
-    printf("%s: %s: %s\n", r.name, ok ? "pass" : "FAIL", ok ? bench.stats.c_str() : bench.error.c_str());
+    printf("ftq %d, %s: %s: %s\n", kFtqEntries, r.name, ok ? "pass" : "FAIL", ok ? bench.stats.c_str() : bench.error.c_str());
     (ok ? passed : failed)++;
   }
   printf("unit-align: %d passed, %d failed\n", passed, failed);
