@@ -95,6 +95,9 @@ struct Asm {
   void align(int bytes_to) {
     while (pc() % bytes_to) c_nop();
   }
+  void pad_to_line_offset(int offset) {
+    while (pc() % 64 != (u64)offset) c_nop();
+  }
   void put16(u32 h) {
     bytes.push_back(h & 0xff);
     bytes.push_back((h >> 8) & 0xff);
@@ -415,6 +418,47 @@ static void prog_table(Program& p, u64 table) {
   p.check_value = 12 * 15;
 }
 
+// control transfers straddling line ends, compressed branches, and calls through jal and c.jalr
+static void prog_mixed(Program& p, u64 helper) {
+  Asm& a = p.image;
+  a.lui(13, (u32)((helper + 0x800) >> 12) & 0xfffff);
+  a.addi(13, 13, (int)(helper & 0xfff) - ((helper & 0x800) ? 0x1000 : 0));
+  a.c_li(10, 0);
+  a.addi(11, 0, 100);
+  a.c_li(9, 0);
+  a.align(64);
+  a.label("loop");
+  a.c_addi(10, 1);
+  a.c_bnez(9, "odd");
+  a.c_li(9, 1);
+  a.c_j("join");
+  a.label("odd");
+  a.c_li(9, 0);
+  a.label("join");
+  a.pad_to_line_offset(62);
+  a.bne(9, 0, "far");
+  a.c_addi(10, 2);
+  a.label("far");
+  a.jal(1, "func");
+  a.c_jalr(13);
+  a.c_addi(11, -1);
+  a.c_beqz(11, "out");
+  a.pad_to_line_offset(62);
+  a.jal(0, "loop");
+  a.label("out");
+  a.jal(0, "halt");
+  a.label("func");
+  a.c_addi(10, 3);
+  a.c_jr(1);
+  a.align(4);
+  a.label("helper");
+  a.c_addi(10, 5);
+  a.c_jr(1);
+  emit_halt(p);
+  p.check_reg = 10;
+  p.check_value = 100 * 9 + 50 * 2;
+}
+
 static bool build_program(const std::string& name, Program& p) {
   p.name = name;
   if (name == "straight")
@@ -428,6 +472,10 @@ static bool build_program(const std::string& name, Program& p) {
     Program probe;
     prog_table(probe, 0);
     prog_table(p, probe.image.labels["table"]);
+  } else if (name == "mixed") {
+    Program probe;
+    prog_mixed(probe, 0);
+    prog_mixed(p, probe.image.labels["helper"]);
   } else {
     printf("unknown program %s\n", name.c_str());
     return false;
@@ -559,7 +607,13 @@ struct Bench {
     top->gm_ifu_ptw_resp_valid = 0;
     top->gm_ifu_dec_ready = 0;
     top->eval();
-    for (int i = 0; i < 5; i++) tick();
+
+    // Internal resets that start low see no falling edge, so their flops clear only at the first
+    // clock edge. Checkers wait for that edge.
+    context->assertOn(false);
+    tick();
+    context->assertOn(true);
+    for (int i = 0; i < 4; i++) tick();
     top->rst_n = 1;
     top->eval();
   }
