@@ -906,21 +906,46 @@ struct Bench {
     return errors == 0;
   }
 
+  u32 apb_read(u32 address) {
+    top->gm_ifu_psel = 1;
+    top->gm_ifu_penable = 0;
+    top->gm_ifu_pwrite = 0;
+    top->gm_ifu_paddr = address;
+    top->gm_ifu_pstrb = 0;
+    top->gm_ifu_pprot = 0;
+    tick();
+    top->gm_ifu_penable = 1;
+    top->eval();
+    for (int wait = 0; wait < 4 && !top->gm_ifu_pready; wait++) tick();
+    u32 data = top->gm_ifu_prdata;
+    tick();
+    top->gm_ifu_psel = 0;
+    top->gm_ifu_penable = 0;
+    return data;
+  }
+
+  void loop_rate(const char* what, int from, int to) {
+    u64 first = loop_cycles[from], last = loop_cycles[to];
+    u64 fired = 0;
+    for (u64 c : fetch_cycles)
+      if (c >= first && c < last) fired++;
+    printf("  loop %s: iterations %d to %d delivered in %llu cycles, %.3f blocks per cycle, %.3f fetches per cycle\n",
+           what, from, to, (unsigned long long)(last - first), (double)(to - from) / (double)(last - first),
+           (double)fired / (double)(last - first));
+  }
+
   void report() {
+    u32 drops = apb_read(0x018), misfetch_count = apb_read(0x024);
+    printf("  registers: TRAIN_DROPS %u, MISFETCHES %u\n", drops, misfetch_count);
     printf("  cycles %llu, delivered %llu, discarded %llu, committed %llu instructions in %llu blocks\n",
            (unsigned long long)cycle, (unsigned long long)delivered, (unsigned long long)discarded,
            (unsigned long long)committed_instr, (unsigned long long)committed_blocks);
     printf("  fetches %llu, mispredicts %llu, misfetches %llu, walks %llu\n", (unsigned long long)fetches,
            (unsigned long long)mispredicts, (unsigned long long)misfetches, (unsigned long long)walks);
-    // the window skips the first half, so training of the first iterations has drained
+    // the warm window starts after training of the first iterations has drained
     if (loop_cycles.size() > 550) {
-      u64 first = loop_cycles[300], last = loop_cycles[550];
-      u64 fired = 0;
-      for (u64 c : fetch_cycles)
-        if (c >= first && c < last) fired++;
-      printf("  loop: 250 iterations delivered in %llu cycles, %.3f blocks per cycle, %.3f fetches per cycle\n",
-             (unsigned long long)(last - first), 250.0 / (double)(last - first),
-             (double)fired / (double)(last - first));
+      loop_rate("early", 50, 150);
+      loop_rate("warm", 300, 550);
     }
   }
 };
