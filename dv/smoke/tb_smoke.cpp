@@ -544,6 +544,7 @@ struct Bench {
   u64 before_halt = 0;
   bool halted = false;
   std::vector<u64> loop_cycles;
+  std::vector<u64> restart_cycles;
   std::vector<u64> fetch_cycles;
 
   Bench(VerilatedContext* c, Program& p, bool random, u64 seed)
@@ -826,6 +827,7 @@ struct Bench {
       int kind = root->gm_ifu__DOT__gm_iag_rdr_kind;
       int idx = root->gm_ifu__DOT__gm_iag_rdr_ftq_idx;
       if (kind == RDR_MISFETCH) misfetches++;
+      if (kind == RDR_MISPRED) restart_cycles.push_back(cycle);
       if (waiting && kind == RDR_MISPRED && idx == wait_idx && !wait_seen) wait_seen = true;
     }
 
@@ -934,7 +936,29 @@ struct Bench {
            (double)fired / (double)(last - first));
   }
 
+  // corrected block at the cache in r+1, then at most one bubble in the first five blocks
+  void restart_rate() {
+    int on_time = 0, measured = 0;
+    for (u64 r : restart_cycles) {
+      if (r + 6 > cycle) continue;
+      bool later_redirect = false;
+      for (u64 other : restart_cycles)
+        if (other > r && other <= r + 6) later_redirect = true;
+      if (later_redirect) continue;
+      bool first = false;
+      int fired = 0;
+      for (u64 c : fetch_cycles) {
+        if (c == r + 1) first = true;
+        if (c >= r + 1 && c <= r + 6) fired++;
+      }
+      measured++;
+      if (first && fired >= 5) on_time++;
+    }
+    if (measured) printf("  restart: %d of %d mispredict restarts on target\n", on_time, measured);
+  }
+
   void report() {
+    restart_rate();
     u32 drops = apb_read(0x018), misfetch_count = apb_read(0x024);
     printf("  registers: TRAIN_DROPS %u, MISFETCHES %u\n", drops, misfetch_count);
     printf("  cycles %llu, delivered %llu, discarded %llu, committed %llu instructions in %llu blocks\n",
