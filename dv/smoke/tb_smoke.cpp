@@ -459,6 +459,32 @@ static void prog_mixed(Program& p, u64 helper) {
   p.check_value = 100 * 9 + 50 * 2;
 }
 
+// a call chain ten deep, deeper than the smallest return stack, with the links kept in registers
+static void prog_nest(Program& p) {
+  Asm& a = p.image;
+  const int depth = 10;
+  a.c_li(10, 0);
+  a.addi(11, 0, 30);
+  a.label("again");
+  a.jal(1, "f0");
+  a.c_addi(11, -1);
+  a.bne(11, 0, "again");
+  a.jal(0, "halt");
+  for (int level = 0; level < depth; level++) {
+    a.label("f" + std::to_string(level));
+    a.c_addi(10, 1);
+    if (level + 1 < depth) {
+      a.c_mv(18 + level, 1);
+      a.jal(1, "f" + std::to_string(level + 1));
+      a.c_mv(1, 18 + level);
+    }
+    a.c_jr(1);
+  }
+  emit_halt(p);
+  p.check_reg = 10;
+  p.check_value = 30 * depth;
+}
+
 static bool build_program(const std::string& name, Program& p) {
   p.name = name;
   if (name == "straight")
@@ -467,6 +493,8 @@ static bool build_program(const std::string& name, Program& p) {
     prog_loop(p);
   else if (name == "call")
     prog_call(p);
+  else if (name == "nest")
+    prog_nest(p);
   else if (name == "table") {
     // the first pass places the table, the second loads its address
     Program probe;
