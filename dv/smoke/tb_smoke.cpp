@@ -735,14 +735,25 @@ struct Bench {
     u64 pred_target = get_bits(top->gm_ifu_dec_pred_target, 64 * lane, 64);
     bool exc = get_bits(top->gm_ifu_dec_exc, lane, 1);
 
-    if (waiting) {
-      discarded++;
-      return;
-    }
     if (exc) {
       snprintf(msg, sizeof msg, "fetch exception at pc %llx cause %d", (unsigned long long)pc,
                (int)top->gm_ifu_dec_exc_cause);
       fail(msg);
+      return;
+    }
+
+    // bits against memory, on the wrong path too
+    u32 lo = mem(pc) | mem(pc + 1) << 8;
+    u32 word = lo | (u32)(mem(pc + 2) | mem(pc + 3) << 8) << 16;
+    bool want_rvc = (lo & 3) != 3;
+    if (rvc != want_rvc || instr != (want_rvc ? lo : word)) {
+      snprintf(msg, sizeof msg, "pc %llx: delivered %08x rvc %d, memory %08x", (unsigned long long)pc, instr,
+               rvc, want_rvc ? lo : word);
+      fail(msg);
+    }
+
+    if (waiting) {
+      discarded++;
       return;
     }
     if (pc != hart.pc) {
@@ -751,16 +762,6 @@ struct Bench {
       fail(msg);
       waiting = true;
       return;
-    }
-
-    // bits against memory
-    u32 lo = mem(pc) | mem(pc + 1) << 8;
-    u32 word = lo | (u32)(mem(pc + 2) | mem(pc + 3) << 8) << 16;
-    bool want_rvc = (lo & 3) != 3;
-    if (rvc != want_rvc || instr != (want_rvc ? lo : word)) {
-      snprintf(msg, sizeof msg, "pc %llx: delivered %08x rvc %d, memory %08x", (unsigned long long)pc, instr,
-               rvc, want_rvc ? lo : word);
-      fail(msg);
     }
 
     Hart::Step s = hart.step();
