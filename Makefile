@@ -46,7 +46,7 @@ unit: $(UNIT_TESTS)
 list-unit-tests:
 	@echo $(UNIT_TESTS)
 
-test: unit test-top
+test: unit smoke test-top
 
 ci:
 	./scripts/ci.sh

@@ -75,6 +75,8 @@ for target in $(make -s list-unit-tests); do
   fi
 done
 
+check smoke make smoke
+
 rm -f build/results/top.txt
 make test-top >build/ci/test-top.log 2>&1
 tally build/results/top.txt
