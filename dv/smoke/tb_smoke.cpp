@@ -95,6 +95,9 @@ struct Asm {
   void align(int bytes_to) {
     while (pc() % bytes_to) c_nop();
   }
+  void pad_to_line_offset(int offset) {
+    while (pc() % 64 != (u64)offset) c_nop();
+  }
   void put16(u32 h) {
     bytes.push_back(h & 0xff);
     bytes.push_back((h >> 8) & 0xff);
@@ -345,7 +348,7 @@ static void prog_straight(Program& p) {
 static void prog_loop(Program& p) {
   Asm& a = p.image;
   a.addi(10, 0, 0);
-  a.addi(11, 0, 200);
+  a.addi(11, 0, 600);
   a.c_li(12, 0);
   a.align(64);
   a.label("loop");
@@ -355,7 +358,7 @@ static void prog_loop(Program& p) {
   a.bne(11, 0, "loop");
   emit_halt(p);
   p.check_reg = 12;
-  p.check_value = 200 * 201 / 2;
+  p.check_value = 600 * 601 / 2;
   p.loop_label = "loop";
 }
 
@@ -415,6 +418,73 @@ static void prog_table(Program& p, u64 table) {
   p.check_value = 12 * 15;
 }
 
+// control transfers straddling line ends, compressed branches, and calls through jal and c.jalr
+static void prog_mixed(Program& p, u64 helper) {
+  Asm& a = p.image;
+  a.lui(13, (u32)((helper + 0x800) >> 12) & 0xfffff);
+  a.addi(13, 13, (int)(helper & 0xfff) - ((helper & 0x800) ? 0x1000 : 0));
+  a.c_li(10, 0);
+  a.addi(11, 0, 100);
+  a.c_li(9, 0);
+  a.align(64);
+  a.label("loop");
+  a.c_addi(10, 1);
+  a.c_bnez(9, "odd");
+  a.c_li(9, 1);
+  a.c_j("join");
+  a.label("odd");
+  a.c_li(9, 0);
+  a.label("join");
+  a.pad_to_line_offset(62);
+  a.bne(9, 0, "far");
+  a.c_addi(10, 2);
+  a.label("far");
+  a.jal(1, "func");
+  a.c_jalr(13);
+  a.c_addi(11, -1);
+  a.c_beqz(11, "out");
+  a.pad_to_line_offset(62);
+  a.jal(0, "loop");
+  a.label("out");
+  a.jal(0, "halt");
+  a.label("func");
+  a.c_addi(10, 3);
+  a.c_jr(1);
+  a.align(4);
+  a.label("helper");
+  a.c_addi(10, 5);
+  a.c_jr(1);
+  emit_halt(p);
+  p.check_reg = 10;
+  p.check_value = 100 * 9 + 50 * 2;
+}
+
+// a call chain ten deep, deeper than the smallest return stack, with the links kept in registers
+static void prog_nest(Program& p) {
+  Asm& a = p.image;
+  const int depth = 10;
+  a.c_li(10, 0);
+  a.addi(11, 0, 30);
+  a.label("again");
+  a.jal(1, "f0");
+  a.c_addi(11, -1);
+  a.bne(11, 0, "again");
+  a.jal(0, "halt");
+  for (int level = 0; level < depth; level++) {
+    a.label("f" + std::to_string(level));
+    a.c_addi(10, 1);
+    if (level + 1 < depth) {
+      a.c_mv(18 + level, 1);
+      a.jal(1, "f" + std::to_string(level + 1));
+      a.c_mv(1, 18 + level);
+    }
+    a.c_jr(1);
+  }
+  emit_halt(p);
+  p.check_reg = 10;
+  p.check_value = 30 * depth;
+}
+
 static bool build_program(const std::string& name, Program& p) {
   p.name = name;
   if (name == "straight")
@@ -423,11 +493,17 @@ static bool build_program(const std::string& name, Program& p) {
     prog_loop(p);
   else if (name == "call")
     prog_call(p);
+  else if (name == "nest")
+    prog_nest(p);
   else if (name == "table") {
     // the first pass places the table, the second loads its address
     Program probe;
     prog_table(probe, 0);
     prog_table(p, probe.image.labels["table"]);
+  } else if (name == "mixed") {
+    Program probe;
+    prog_mixed(probe, 0);
+    prog_mixed(p, probe.image.labels["helper"]);
   } else {
     printf("unknown program %s\n", name.c_str());
     return false;
@@ -496,6 +572,7 @@ struct Bench {
   u64 before_halt = 0;
   bool halted = false;
   std::vector<u64> loop_cycles;
+  std::vector<u64> restart_cycles;
   std::vector<u64> fetch_cycles;
 
   Bench(VerilatedContext* c, Program& p, bool random, u64 seed)
@@ -559,7 +636,13 @@ struct Bench {
     top->gm_ifu_ptw_resp_valid = 0;
     top->gm_ifu_dec_ready = 0;
     top->eval();
-    for (int i = 0; i < 5; i++) tick();
+
+    // Internal resets that start low see no falling edge, so their flops clear only at the first
+    // clock edge. Checkers wait for that edge.
+    context->assertOn(false);
+    tick();
+    context->assertOn(true);
+    for (int i = 0; i < 4; i++) tick();
     top->rst_n = 1;
     top->eval();
   }
@@ -652,14 +735,25 @@ struct Bench {
     u64 pred_target = get_bits(top->gm_ifu_dec_pred_target, 64 * lane, 64);
     bool exc = get_bits(top->gm_ifu_dec_exc, lane, 1);
 
-    if (waiting) {
-      discarded++;
-      return;
-    }
     if (exc) {
       snprintf(msg, sizeof msg, "fetch exception at pc %llx cause %d", (unsigned long long)pc,
                (int)top->gm_ifu_dec_exc_cause);
       fail(msg);
+      return;
+    }
+
+    // bits against memory, on the wrong path too
+    u32 lo = mem(pc) | mem(pc + 1) << 8;
+    u32 word = lo | (u32)(mem(pc + 2) | mem(pc + 3) << 8) << 16;
+    bool want_rvc = (lo & 3) != 3;
+    if (rvc != want_rvc || instr != (want_rvc ? lo : word)) {
+      snprintf(msg, sizeof msg, "pc %llx: delivered %08x rvc %d, memory %08x", (unsigned long long)pc, instr,
+               rvc, want_rvc ? lo : word);
+      fail(msg);
+    }
+
+    if (waiting) {
+      discarded++;
       return;
     }
     if (pc != hart.pc) {
@@ -668,16 +762,6 @@ struct Bench {
       fail(msg);
       waiting = true;
       return;
-    }
-
-    // bits against memory
-    u32 lo = mem(pc) | mem(pc + 1) << 8;
-    u32 word = lo | (u32)(mem(pc + 2) | mem(pc + 3) << 8) << 16;
-    bool want_rvc = (lo & 3) != 3;
-    if (rvc != want_rvc || instr != (want_rvc ? lo : word)) {
-      snprintf(msg, sizeof msg, "pc %llx: delivered %08x rvc %d, memory %08x", (unsigned long long)pc, instr,
-               rvc, want_rvc ? lo : word);
-      fail(msg);
     }
 
     Hart::Step s = hart.step();
@@ -730,10 +814,31 @@ struct Bench {
     }
   }
 
+  bool debug = false;
+
+  void show() {
+#define TOP_WIRE(name) (unsigned long long)(top->rootp->gm_ifu__DOT__##name)
+    printf("%5llu iag v%llu i%llu pc%llx alloc %llu adv%llu | head %llu | fetch v%llu i%llu pc%llx rdy%llu"
+           " | rdr v%llu k%llu m%llu f%llu/%llu | dec %02x | stall %llu%llu%llu%llu urgent %llu"
+           " | trn %llu%llu %llu%llu %llu%llu %llu%llu\n",
+           (unsigned long long)cycle, TOP_WIRE(gm_iag_valid_p0), TOP_WIRE(gm_iag_ftq_idx_p0),
+           TOP_WIRE(gm_iag_pc_p0), TOP_WIRE(gm_iag_alloc_idx), TOP_WIRE(gm_iag_adv_p0), TOP_WIRE(gm_ftq_head_idx),
+           TOP_WIRE(gm_ftq_fetch_valid_f0), TOP_WIRE(gm_ftq_fetch_idx_f0), TOP_WIRE(gm_ftq_fetch_pc_f0),
+           TOP_WIRE(gm_icache_fetch_ready_f0), TOP_WIRE(gm_iag_rdr_valid), TOP_WIRE(gm_iag_rdr_kind),
+           TOP_WIRE(gm_iag_rdr_ftq_idx), TOP_WIRE(gm_iag_rdr_fetch_idx), TOP_WIRE(gm_iag_rdr_fetch_offset),
+           top->gm_ifu_dec_valid, TOP_WIRE(gm_cbp_stall_p0), TOP_WIRE(gm_btb_stall_p0), TOP_WIRE(gm_ijp_stall_p0),
+           TOP_WIRE(gm_dip_stall_p0), TOP_WIRE(gm_ghm_trn_urgent), TOP_WIRE(gm_ghm_trn_cbp_valid),
+           TOP_WIRE(gm_cbp_trn_ready), TOP_WIRE(gm_ghm_trn_btb_valid), TOP_WIRE(gm_btb_trn_ready),
+           TOP_WIRE(gm_ghm_trn_ijp_valid), TOP_WIRE(gm_ijp_trn_ready), TOP_WIRE(gm_ghm_trn_dip_valid),
+           TOP_WIRE(gm_dip_trn_ready));
+#undef TOP_WIRE
+  }
+
   // handshakes of this cycle
   void observe() {
     char msg[200];
     auto* root = top->rootp;
+    if (debug) show();
 
     if (top->gm_ifu_dec_ready) {
       int lanes = top->gm_ifu_dec_valid;
@@ -751,6 +856,7 @@ struct Bench {
       int kind = root->gm_ifu__DOT__gm_iag_rdr_kind;
       int idx = root->gm_ifu__DOT__gm_iag_rdr_ftq_idx;
       if (kind == RDR_MISFETCH) misfetches++;
+      if (kind == RDR_MISPRED) restart_cycles.push_back(cycle);
       if (waiting && kind == RDR_MISPRED && idx == wait_idx && !wait_seen) wait_seen = true;
     }
 
@@ -831,16 +937,68 @@ struct Bench {
     return errors == 0;
   }
 
+  u32 apb_read(u32 address) {
+    top->gm_ifu_psel = 1;
+    top->gm_ifu_penable = 0;
+    top->gm_ifu_pwrite = 0;
+    top->gm_ifu_paddr = address;
+    top->gm_ifu_pstrb = 0;
+    top->gm_ifu_pprot = 0;
+    tick();
+    top->gm_ifu_penable = 1;
+    top->eval();
+    for (int wait = 0; wait < 4 && !top->gm_ifu_pready; wait++) tick();
+    u32 data = top->gm_ifu_prdata;
+    tick();
+    top->gm_ifu_psel = 0;
+    top->gm_ifu_penable = 0;
+    return data;
+  }
+
+  void loop_rate(const char* what, int from, int to) {
+    u64 first = loop_cycles[from], last = loop_cycles[to];
+    u64 fired = 0;
+    for (u64 c : fetch_cycles)
+      if (c >= first && c < last) fired++;
+    printf("  loop %s: iterations %d to %d delivered in %llu cycles, %.3f blocks per cycle, %.3f fetches per cycle\n",
+           what, from, to, (unsigned long long)(last - first), (double)(to - from) / (double)(last - first),
+           (double)fired / (double)(last - first));
+  }
+
+  // corrected block at the cache in r+1, then at most one bubble in the first five blocks
+  void restart_rate() {
+    int on_time = 0, measured = 0;
+    for (u64 r : restart_cycles) {
+      if (r + 6 > cycle) continue;
+      bool later_redirect = false;
+      for (u64 other : restart_cycles)
+        if (other > r && other <= r + 6) later_redirect = true;
+      if (later_redirect) continue;
+      bool first = false;
+      int fired = 0;
+      for (u64 c : fetch_cycles) {
+        if (c == r + 1) first = true;
+        if (c >= r + 1 && c <= r + 6) fired++;
+      }
+      measured++;
+      if (first && fired >= 5) on_time++;
+    }
+    if (measured) printf("  restart: %d of %d mispredict restarts on target\n", on_time, measured);
+  }
+
   void report() {
+    restart_rate();
+    u32 drops = apb_read(0x018), misfetch_count = apb_read(0x024);
+    printf("  registers: TRAIN_DROPS %u, MISFETCHES %u\n", drops, misfetch_count);
     printf("  cycles %llu, delivered %llu, discarded %llu, committed %llu instructions in %llu blocks\n",
            (unsigned long long)cycle, (unsigned long long)delivered, (unsigned long long)discarded,
            (unsigned long long)committed_instr, (unsigned long long)committed_blocks);
     printf("  fetches %llu, mispredicts %llu, misfetches %llu, walks %llu\n", (unsigned long long)fetches,
            (unsigned long long)mispredicts, (unsigned long long)misfetches, (unsigned long long)walks);
-    if (loop_cycles.size() > 150) {
-      u64 first = loop_cycles[50], last = loop_cycles[150];
-      printf("  loop: 100 iterations delivered in %llu cycles, %.3f blocks per cycle\n",
-             (unsigned long long)(last - first), 100.0 / (double)(last - first));
+    // the warm window starts after training of the first iterations has drained
+    if (loop_cycles.size() > 550) {
+      loop_rate("early", 50, 150);
+      loop_rate("warm", 300, 550);
     }
   }
 };
@@ -877,6 +1035,7 @@ int main(int argc, char** argv) {
       bench.trace->open("smoke.fst");
     }
 #endif
+    bench.debug = context->commandArgsPlusMatch("debug")[0];
     ok = bench.run(100000);
     bench.report();
   }

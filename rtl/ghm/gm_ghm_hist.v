@@ -82,10 +82,17 @@ module gm_ghm_hist (
   assign gm_ghm_adv = gm_iag_adv_p0 && gm_iag_valid_p0 && !gm_ghm_repair && !gm_ghm_clear;
   assign gm_ghm_rdr_slot1 = gm_iag_rdr_slot && (gm_iag_rdr_kind != GM_RDR_SERIAL);
 
+  // A block still in the final-selection register has no checkpoint yet. The live state is the
+  // state before it, and its recorded bits are those of its selection in this cycle. Its
+  // checkpoint is taken in the repair cycle, because a later redirect may name it again.
+  wire gm_ghm_live;
+  assign gm_ghm_live = gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
+
   // Slot 1 executed, so slot 0 was not taken and the recorded bits beyond slot 1's own count
   // belong to slot 0. The checkpoint of (m,1) is the slot-0 checkpoint advanced by that bit.
-  assign gm_ghm_old_cnt = gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2];
-  assign gm_ghm_old_bit0 = gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx];
+  assign gm_ghm_old_cnt = gm_ghm_live ? gm_iag_hist_cnt_p0 : gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2];
+  assign gm_ghm_old_bit0 = gm_ghm_live ? gm_iag_hist_bits_p0[0] :
+      gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx];
   assign gm_ghm_prefix = gm_ghm_rdr_slot1 && (gm_ghm_old_cnt > gm_iag_rdr_hist_cnt);
   assign gm_ghm_fix_cnt = {1'b0, gm_ghm_prefix} + gm_iag_rdr_hist_cnt;
   assign gm_ghm_fix_bits = gm_ghm_prefix ? {gm_iag_rdr_hist_bits, gm_ghm_old_bit0} :
@@ -113,7 +120,7 @@ module gm_ghm_hist (
       reg [GM_PATH_W-1:0] gm_ghm_ck_path_q;
 
       always @(posedge clk) begin
-        if (gm_ghm_adv && (gm_iag_ftq_idx_p0 == entry)) begin
+        if ((gm_ghm_adv || (gm_ghm_repair && gm_ghm_live)) && (gm_iag_ftq_idx_p0 == entry)) begin
           gm_ghm_ck_head_q  <= gm_ghm_head_q;
           gm_ghm_ck_count_q <= gm_ghm_count_q;
           gm_ghm_ck_path_q  <= gm_ghm_path_next;
@@ -126,9 +133,9 @@ module gm_ghm_hist (
     end
   endgenerate
 
-  assign gm_ghm_ck_head  = gm_ghm_ck_heads[gm_iag_rdr_ftq_idx];
-  assign gm_ghm_ck_count = gm_ghm_ck_counts[gm_iag_rdr_ftq_idx];
-  assign gm_ghm_ck_path  = gm_ghm_ck_paths[gm_iag_rdr_ftq_idx];
+  assign gm_ghm_ck_head  = gm_ghm_live ? gm_ghm_head_q : gm_ghm_ck_heads[gm_iag_rdr_ftq_idx];
+  assign gm_ghm_ck_count = gm_ghm_live ? gm_ghm_count_q : gm_ghm_ck_counts[gm_iag_rdr_ftq_idx];
+  assign gm_ghm_ck_path  = gm_ghm_live ? gm_ghm_path_next : gm_ghm_ck_paths[gm_iag_rdr_ftq_idx];
 
   wire [GM_FOLDS_W-1:0] gm_ghm_ck_fold;
   wire [OBS_W-1:0] gm_ghm_ck_obs;
