@@ -89,6 +89,10 @@ void Testbench::restart_program() {
 
 void Testbench::hard_reset(unsigned cycles) {
   in_reset_ = true;
+  // reset is asserted with a falling edge, as on the chip; an event-driven simulator does not
+  // run the asynchronous reset branch for a value that was low from the start
+  dut_->rst_n = 1;
+  dut_->eval();
   dut_->rst_n = 0;
   dut_->gm_ifu_psel = 0;
   dut_->gm_ifu_penable = 0;
@@ -101,7 +105,12 @@ void Testbench::hard_reset(unsigned cycles) {
   dut_->gm_ifu_ar_ready = 0;
   dut_->gm_ifu_ptw_req_ready = 0;
   dut_->gm_ifu_reset_pc = steps_.front().pc;
+  // at power-on the reset synchronizer needs two edges before the block is in reset, so the
+  // bound checkers are enabled only from then on
+  bool power_on = cycle_ == 0;
+  if (power_on) context_->assertOn(false);
   for (unsigned i = 0; i < cycles; i++) {
+    if (power_on && i == 2) context_->assertOn(true);
     dut_->clk = 0;
     dut_->eval();
     context_->timeInc(1);
