@@ -341,7 +341,10 @@ that is already committed or released.
 
 Every redirect starts a new epoch. Instructions delivered before a redirect from blocks older
 than the redirect point stay valid. Instructions delivered after the redirect come from the
-new epoch.
+new epoch. After presenting a mispredict, a refetch or a serializing commit, the back end
+discards delivered instructions that are younger than its redirect point until the first
+instruction of the redirected stream arrives, because lanes already on the decode port in the
+cycles after the request may still belong to the old epoch.
 
 AXI4 read master
 ----------------
@@ -540,7 +543,9 @@ follow the write with a serializing instruction.
 The owner of a predictor entry is the pair of privilege level and CTX. With PART_EN set, a
 lookup hits only entries of the current owner, so no entry trained in one context or privilege
 steers another. When the owner changes at a serializing commit, the return stack and the
-global history are cleared. A disabled structure is neither read nor trained, and its lookups
+global history are cleared, whether or not PART_EN is set. ACTIVE_MODE.MODE reads 0 (Bare)
+while PRIV is 3, because machine mode fetches untranslated. With RAS_EN clear, calls and
+returns leave the return stack unchanged and a return has no predicted target. A disabled structure is neither read nor trained, and its lookups
 miss. A change of POLICY also flushes the conditional predictor, the BTB and the decode tables.
 A flush clears the structure in one cycle. With IC_EN clear every fetch reads the line from
 L2 and nothing is installed.
