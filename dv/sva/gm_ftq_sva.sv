@@ -122,7 +122,7 @@ module gm_ftq_sva #(
       held_q <= 1'b0;
       held_idx_q <= '0;
     end else begin
-      held_q <= gm_iag_valid_p0 && !gm_iag_adv_p0 && !gm_iag_rdr_valid;
+      held_q <= gm_iag_valid_p0 && !gm_iag_adv_p0 && !rdr_free;
       held_idx_q <= gm_iag_ftq_idx_p0;
     end
   end
