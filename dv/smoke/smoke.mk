@@ -6,6 +6,7 @@ SMOKE_OUT := $(SMOKE_ROOT)/build/smoke
 SMOKE_PROGRAMS := straight loop call nest table mixed
 SMOKE_SIZES := default min max
 SMOKE_SEEDS ?= 1 2
+SMOKE_REFETCH_SEED ?= 3
 SMOKE_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
 	-Wno-style -Wno-UNOPTFLAT
 SMOKE_DEPS := $(wildcard $(SMOKE_ROOT)/rtl/*/*.v $(SMOKE_ROOT)/rtl/include/*.vh $(SMOKE_ROOT)/dv/sva/*.sv) \
@@ -24,15 +25,19 @@ $(SMOKE_OUT)/%/Vgm_ifu: $(SMOKE_DEPS)
 	  -f $(SMOKE_ROOT)/rtl/macros.f $(SMOKE_ROOT)/dv/sva/*.sv $(SMOKE_SRC)/tb_smoke.cpp >$(@D)/build.log 2>&1 \
 	  || { tail -20 $(@D)/build.log; echo "smoke: $* build failed"; exit 1; }
 
-# every program at every size, with fixed L2 latency and then with random latency, out-of-order
-# read data and decode stalls on each seed
+# every program at every size, with fixed L2 latency, then with random latency, out-of-order
+# read data and decode stalls on each seed, and once more with refetches from the back end
 smoke: $(foreach size,$(SMOKE_SIZES),$(SMOKE_OUT)/$(size)/Vgm_ifu)
 	@pass=0; fail=0; \
 	for size in $(SMOKE_SIZES); do \
 	  for program in $(SMOKE_PROGRAMS); do \
-	    for run in fixed $(addprefix random-,$(SMOKE_SEEDS)); do \
+	    for run in fixed $(addprefix random-,$(SMOKE_SEEDS)) refetch-$(SMOKE_REFETCH_SEED); do \
 	      log=$(SMOKE_OUT)/$$size/$$program-$$run.log; \
-	      case $$run in fixed) seed=1; flags= ;; *) seed=$${run#random-}; flags=+random ;; esac; \
+	      case $$run in \
+	        fixed) seed=1; flags= ;; \
+	        random-*) seed=$${run#random-}; flags=+random ;; \
+	        *) seed=$${run#refetch-}; flags="+random +refetch" ;; \
+	      esac; \
 	      timeout 300 $(SMOKE_OUT)/$$size/Vgm_ifu +program=$$program $$flags +seed=$$seed \
 	        +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
 	      echo "$$size: $$(grep -E '^(PASS|FAIL)' $$log || echo "FAIL $$program $$run (no result)")"; \

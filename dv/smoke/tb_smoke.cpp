@@ -25,7 +25,7 @@ static const u64 BASE = 0x40000000ULL;
 static const u64 MEM_BYTES = 1 << 16;
 
 enum { RDR_SERIAL = 0, RDR_MISPRED = 1, RDR_REFETCH = 2, RDR_MISFETCH = 3 };
-enum { RES_RESOLVED = 0, RES_MISPREDICT = 1 };
+enum { RES_RESOLVED = 0, RES_MISPREDICT = 1, RES_REFETCH = 2 };
 
 struct Rng {
   u64 s;
@@ -530,6 +530,14 @@ struct PendingResolve {
   u64 target;
 };
 
+struct Delivered {
+  Hart before;
+  u64 block;
+  int idx;
+  int offset;
+  int slot;
+};
+
 struct Block {
   u64 serial;
   int idx;
@@ -545,6 +553,7 @@ struct Bench {
   Rng rng;
   Program& prog;
   bool random_mode;
+  bool refetch_mode = false;
   Hart hart;
 
   u64 cycle = 0;
@@ -557,6 +566,9 @@ struct Bench {
   int wait_idx = 0;
   u64 wait_since = 0;
   bool wait_seen = false;
+  int wait_kind = RDR_MISPRED;
+  std::deque<Delivered> history;
+  u64 refetches = 0;
   int ptw_countdown = -1;
 
   u64 delivered = 0;
@@ -764,6 +776,7 @@ struct Bench {
       return;
     }
 
+    Hart before = hart;
     Hart::Step s = hart.step();
     if (!s.ok) {
       snprintf(msg, sizeof msg, "interpreter cannot run pc %llx", (unsigned long long)pc);
@@ -788,6 +801,7 @@ struct Bench {
     Block& b = blocks.back();
     b.count++;
     b.last_cycle = cycle;
+    history.push_back({before, b.serial, idx, offset, slot});
 
     bool wrong = pred_target != s.next;
     if (pred_taken && !s.control) fail("predicted exit on an instruction that is not a control transfer");
@@ -808,6 +822,7 @@ struct Bench {
     if (wrong) {
       mispredicts++;
       waiting = true;
+      wait_kind = RDR_MISPRED;
       wait_idx = idx;
       wait_since = cycle;
       wait_seen = false;
@@ -857,7 +872,7 @@ struct Bench {
       int idx = root->gm_ifu__DOT__gm_iag_rdr_ftq_idx;
       if (kind == RDR_MISFETCH) misfetches++;
       if (kind == RDR_MISPRED) restart_cycles.push_back(cycle);
-      if (waiting && kind == RDR_MISPRED && idx == wait_idx && !wait_seen) wait_seen = true;
+      if (waiting && kind == wait_kind && idx == wait_idx && !wait_seen) wait_seen = true;
     }
 
     if (top->gm_ifu_ar_valid && top->gm_ifu_ar_ready) {
@@ -895,6 +910,7 @@ struct Bench {
       resolves.pop_front();
     }
     for (int i = 0; i < committed_now; i++) {
+      while (!history.empty() && history.front().block == blocks.front().serial) history.pop_front();
       committed_instr += blocks.front().count;
       committed_blocks++;
       blocks.pop_front();
@@ -902,11 +918,51 @@ struct Bench {
     }
   }
 
+  // replay from a delivered instruction that is not committed: the interpreter and the block
+  // counts go back to the state before it, and it is expected again from the new epoch
+  void refetch() {
+    int pick = (int)rng.below(history.size());
+    Delivered d = history[pick];
+    int kept = 0;
+    for (int i = 0; i < pick; i++)
+      if (history[i].block == d.block) kept++;
+    history.erase(history.begin() + pick, history.end());
+    while (!blocks.empty() && blocks.back().serial != d.block) blocks.pop_back();
+    if (blocks.empty()) {
+      fail("refetch of a block that is not held");
+      return;
+    }
+    Block& b = blocks.back();
+    b.count = kept;
+    b.closed = false;
+    b.pending++;
+    hart = d.before;
+
+    PendingResolve r;
+    r.ready = cycle + 1;
+    r.block = b.serial;
+    r.idx = d.idx;
+    r.offset = d.offset;
+    r.slot = d.slot;
+    r.kind = RES_REFETCH;
+    r.taken = false;
+    r.target = 0;
+    resolves.push_back(r);
+    refetches++;
+    waiting = true;
+    wait_kind = RDR_REFETCH;
+    wait_idx = d.idx;
+    wait_since = cycle;
+    wait_seen = false;
+  }
+
   void finish_cycle() {
     // the corrected path starts in the cycle after the redirect
     if (waiting && wait_seen) waiting = false;
+    if (refetch_mode && !waiting && !halted && resolves.empty() && !history.empty() && rng.below(40) == 0)
+      refetch();
     if (waiting && cycle > wait_since + 300) {
-      fail("no redirect for a mispredict");
+      fail("no redirect for a mispredict or refetch");
       wait_since = cycle;
     }
   }
@@ -993,8 +1049,9 @@ struct Bench {
     printf("  cycles %llu, delivered %llu, discarded %llu, committed %llu instructions in %llu blocks\n",
            (unsigned long long)cycle, (unsigned long long)delivered, (unsigned long long)discarded,
            (unsigned long long)committed_instr, (unsigned long long)committed_blocks);
-    printf("  fetches %llu, mispredicts %llu, misfetches %llu, walks %llu\n", (unsigned long long)fetches,
-           (unsigned long long)mispredicts, (unsigned long long)misfetches, (unsigned long long)walks);
+    printf("  fetches %llu, mispredicts %llu, refetches %llu, misfetches %llu, walks %llu\n",
+           (unsigned long long)fetches, (unsigned long long)mispredicts, (unsigned long long)refetches,
+           (unsigned long long)misfetches, (unsigned long long)walks);
     // the warm window starts after training of the first iterations has drained
     if (loop_cycles.size() > 550) {
       loop_rate("early", 50, 150);
@@ -1010,11 +1067,13 @@ int main(int argc, char** argv) {
 
   std::string name = "loop";
   bool random = false;
+  bool refetch = false;
   u64 seed = 1;
   for (int i = 1; i < argc; i++) {
     std::string a = argv[i];
     if (a.rfind("+program=", 0) == 0) name = a.substr(9);
     if (a == "+random") random = true;
+    if (a == "+refetch") refetch = true;
     if (a.rfind("+seed=", 0) == 0) seed = strtoull(a.c_str() + 6, nullptr, 0);
   }
 
@@ -1036,10 +1095,11 @@ int main(int argc, char** argv) {
     }
 #endif
     bench.debug = context->commandArgsPlusMatch("debug")[0];
+    bench.refetch_mode = refetch;
     ok = bench.run(100000);
     bench.report();
   }
-  printf("%s %s %s\n", ok ? "PASS" : "FAIL", name.c_str(), random ? "random" : "fixed");
+  printf("%s %s %s%s\n", ok ? "PASS" : "FAIL", name.c_str(), random ? "random" : "fixed", refetch ? " refetch" : "");
   delete context;
   return ok ? 0 : 1;
 }
