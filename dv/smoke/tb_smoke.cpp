@@ -712,10 +712,11 @@ struct Bench {
       resolved_now++;
     }
 
-    // commit lanes
+    // commit lanes, held now and then so the queue fills
     top->gm_ifu_cmt_valid = 0;
     committed_now = 0;
-    for (int lane = 0; lane < 2 && lane < (int)blocks.size(); lane++) {
+    if (random_mode && cycle >= commit_hold_until && rng.below(150) == 0) commit_hold_until = cycle + rng.range(10, 60);
+    for (int lane = 0; lane < 2 && lane < (int)blocks.size() && cycle >= commit_hold_until; lane++) {
       Block& b = blocks[lane];
       if (!b.closed || b.pending || cycle < b.last_cycle + 3) break;
       set_bits(top->gm_ifu_cmt_valid, lane, 1, 1);
@@ -725,6 +726,7 @@ struct Bench {
     }
   }
 
+  u64 commit_hold_until = 0;
   int read_pick = -1;
   int resolved_now = 0;
   int committed_now = 0;
