@@ -162,7 +162,9 @@ module gm_ghm_trnq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) used <= 5'(DEPTH));
 
   a_urgent :
-  assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_trn_urgent == (used > 5'(DEPTH / 2)));
+  assert property (@(posedge clk) disable iff (!rst_n) used > 5'(DEPTH / 2) |-> gm_ghm_trn_urgent);
+  a_urgent_needs_records :
+  assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_trn_urgent |-> used != 5'd0);
 
   a_drop_only_full :
   assert property (@(posedge clk) disable iff (!rst_n)

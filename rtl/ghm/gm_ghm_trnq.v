@@ -164,7 +164,22 @@ module gm_ghm_trnq (
     end
   end
 
-  assign gm_ghm_trn_urgent = gm_ghm_used_t > URGENT_ABOVE;
+  // the oldest record also becomes urgent after waiting too long, because the prediction read of
+  // a hot row can keep its bank busy for as long as the loop runs and the queue then never fills
+  localparam [4:0] WAIT_LIMIT = 5'd31;
+  reg [4:0] gm_ghm_wait_t_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ghm_wait_t_q <= 5'd0;
+    end else if (gm_ghm_used_t == {PTR_W{1'b0}} || gm_ghm_min_t != {PTR_W{1'b0}}) begin
+      gm_ghm_wait_t_q <= 5'd0;
+    end else if (gm_ghm_wait_t_q != WAIT_LIMIT) begin
+      gm_ghm_wait_t_q <= gm_ghm_wait_t_q + 5'd1;
+    end
+  end
+
+  assign gm_ghm_trn_urgent = (gm_ghm_used_t > URGENT_ABOVE) || (gm_ghm_wait_t_q == WAIT_LIMIT);
   assign gm_ghm_trn_drop   = gm_ghm_drop_t_q;
 
 endmodule

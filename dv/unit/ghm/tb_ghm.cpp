@@ -146,6 +146,8 @@ bool load_definitions(const std::string& folder) {
 }
 constexpr int kTables = 4;
 constexpr int kQueueDepth = 16;
+// cycles the oldest record may wait before the queue asks for a stolen cycle
+constexpr int kWaitLimit = 31;
 constexpr int kHistLength[4] = {8, 32, 128, 512};
 
 // redirect kinds and flush bits
@@ -361,6 +363,7 @@ class Bench {
   std::deque<Record> queue_;
   uint64_t next_id_ = 1;
   uint64_t drops_ = 0;
+  int wait_ = 0;
   uint64_t pulses_ = 0;
   int policy_ = 0;
   int policy_prev_ = 0;
@@ -407,6 +410,7 @@ void Bench::reset_model() {
   hold_ = 0;
   queue_.clear();
   drops_ = 0;
+  wait_ = 0;
   pulses_ = 0;
   policy_prev_ = 0;
 }
@@ -470,7 +474,7 @@ void Bench::check_queue(const bool discard[kTables]) {
                                   dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid};
   const uint32_t* rec[kTables] = {dut_->gm_ghm_trn_cbp_rec.data(), dut_->gm_ghm_trn_btb_rec.data(),
                                   dut_->gm_ghm_trn_ijp_rec.data(), dut_->gm_ghm_trn_dip_rec.data()};
-  bool urgent = queue_.size() > kQueueDepth / 2;
+  bool urgent = queue_.size() > kQueueDepth / 2 || wait_ == kWaitLimit;
   if (dut_->gm_ghm_trn_urgent != urgent) {
     fail("urgent", urgent, dut_->gm_ghm_trn_urgent);
   }
@@ -805,6 +809,7 @@ int Bench::run() {
     }
 
     // queue model at the edge
+    size_t size_at_start = queue_.size();
     for (int t = 0; t < kTables; ++t) {
       if (valid_seen[t] && ready_now[t] && !discard[t]) {
         for (Record& record : queue_) {
@@ -836,8 +841,15 @@ int Bench::run() {
         ++stat_discard_;
       }
     }
+    size_t popped = 0;
     while (!queue_.empty() && queue_.front().pending == 0) {
       queue_.pop_front();
+      ++popped;
+    }
+    if (size_at_start == 0 || popped > 0) {
+      wait_ = 0;
+    } else if (wait_ != kWaitLimit) {
+      ++wait_;
     }
     policy_prev_ = policy_;
 
