@@ -14,7 +14,7 @@ PARAMS_default :=
 PARAMS_min := -GBTB_ENTRIES=1024 -GFTQ_ENTRIES=8 -GRAS_ENTRIES=8 -GIC_WAYS=2
 PARAMS_max := -GBTB_ENTRIES=8192 -GFTQ_ENTRIES=64 -GRAS_ENTRIES=64 -GIC_WAYS=8
 
-.PHONY: all lint elab test unit test-top mutants ci clean list-unit-tests
+.PHONY: all lint elab test unit test-top mutants coverage ci clean list-unit-tests
 all: lint elab test
 
 # lint
@@ -47,6 +47,20 @@ list-unit-tests:
 	@echo $(UNIT_TESTS)
 
 test: unit smoke test-top
+
+# line and branch coverage of the top-level tests, measured with the open-source simulator
+COV_BUILD := $(BUILD)/cov
+coverage:
+	-$(MAKE) -k dv-model dv-traces
+	mkdir -p $(COV_BUILD)
+	ln -sfn $(BUILD)/dv/prog $(COV_BUILD)/prog
+	ln -sfn $(BUILD)/dv/trace $(COV_BUILD)/trace
+	ln -sfn $(BUILD)/dv/bin $(COV_BUILD)/bin
+	rm -rf $(COV_BUILD)/log
+	$(MAKE) -j3 dv-sim DV_BUILD=$(COV_BUILD) VERILATE="$(VERILATE_COVERAGE)" \
+	  DV_COVERAGE_FLAGS='--coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"'
+	-bash dv/tb/run_top.sh $(COV_BUILD) dv/tests/cases/top_tests.list $(COV_BUILD)/top.txt
+	python3 scripts/coverage.py $(COV_BUILD)/log 90
 
 ci:
 	./scripts/ci.sh

@@ -92,11 +92,11 @@ def run_one(row):
     text = open(target).read().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(text) or text[index].split("//")[0].strip() != old:
-        # the line may have moved since the draw; take it where it now stands if it is unique
+        # the line may have moved since the draw; take the nearest line that holds the same text
         places = [i for i, t in enumerate(text) if t.split("//")[0].strip() == old]
-        if len(places) != 1:
+        if not places:
             return f"FAIL {ident} drawn line {path}:{number} is gone and the row must leave the table"
-        index = places[0]
+        index = min(places, key=lambda i: abs(i - (int(number) - 1)))
     line = text[index]
     text[index] = line.replace(old, new, 1)
     open(target, "w").writelines(text)
