@@ -84,6 +84,8 @@ if [ -s build/results/top.txt ] && ! grep -q '^FAIL' build/results/top.txt; then
   mutant_tests="$mutant_tests test-top"
 fi
 
+check coverage make coverage
+
 rm -f build/results/mutants.txt
 make mutants MUTANT_TESTS="$mutant_tests" >build/ci/mutants.log 2>&1
 grep '^SKIP' build/ci/mutants.log
