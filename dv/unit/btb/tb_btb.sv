@@ -140,6 +140,22 @@ module tb_btb;
     end
   endtask
 
+  // a straight run of equal fallthrough blocks that ends with a jump back to its start
+  task automatic build_straight_run();
+    logic [GM_VA_W-1:0] start;
+    start = 56'h0000_0000_30_0000 + 56'($urandom_range(0, 255) * 64);
+    for (int i = 0; i < N; i++) begin
+      blk_pc[i]   = start + 56'(32 * i);
+      blk_di[i]   = {1'b0, 4'd15, 8'd0, slot(GM_TYPE_COND, 4'd7)};
+      blk_exit[i] = GM_EXIT_FALL;
+      blk_tgt0[i] = start + 56'h1000 + 56'(64 * i);
+      blk_tgt1[i] = '0;
+    end
+    blk_di[N-1]   = {1'b0, 4'd15, slot(GM_TYPE_JUMP, 4'd15), slot(GM_TYPE_COND, 4'd7)};
+    blk_exit[N-1] = GM_EXIT_SLOT1;
+    blk_tgt1[N-1] = start;
+  endtask
+
   function automatic bit needs_entry(input int i);
     int p;
     p = (i + N - 1) % N;
@@ -376,6 +392,24 @@ module tb_btb;
     if (guard == 4000) fail("training did not settle");
   endtask
 
+  // empty the queue, stealing cycles as a queue more than half full would, then let it go quiet
+  task automatic settle();
+    int guard;
+    guard = 0;
+    urgent_on = 1;
+    // the record taken in a step is seen as held only after the edge that takes it
+    do begin
+      step(1);
+      @(posedge clk);
+      #1;
+      guard++;
+    end while ((queue.size() > 0 || dut.u_train.gm_btb_rec_vld_t_q ||
+                dut.u_train.gm_btb_w_vld_t_q) && guard < 4000);
+    urgent_on = 0;
+    if (guard == 4000) fail("training queue did not empty");
+    drain();
+  endtask
+
   // redirect to position x; cold clears the pipeline, otherwise the checkpoint is restored
   task automatic redirect(input int x, input bit cold, input logic [GM_BTB_SNAP_W-1:0] saved,
                           input logic [GM_PATH_W-1:0] saved_path, input bit do_flush = 0,
@@ -443,6 +477,9 @@ module tb_btb;
   int w0;
   logic [GM_BTB_SNAP_W-1:0] saved_snap;
   logic [GM_PATH_W-1:0] saved_path;
+  logic [GM_BTB_META_W-1:0] late_meta;
+  int first;
+  int target;
 
   initial begin
     seed = SEED;
@@ -598,6 +635,73 @@ module tb_btb;
     drain();
     if (cold_hits != 0 || writes != w0) fail("disabled table hit or trained");
     result("disabled table neither hits nor trains", e0);
+
+    // one record per block, each looked up before any entry existed, trains the whole run
+    e0 = errors;
+    enable[GM_EN_BTB] = 1'b1;
+    build_straight_run();
+    train_on = 0;
+    redirect(pos, 1, '0, model_path, 1);
+    queue.delete();
+    run_laps(1, 0);
+    first = pos;
+    train_on = 1;
+    run_laps(1, 0);
+    train_on = 0;
+    settle();
+    target = pos + N;
+    while (pos < target) begin
+      // the first record of the pass had no trained predecessor, so that link is not checked
+      if (pos % N == first % N) prev_entry_ok = 1'b0;
+      check_on = 1'b1;
+      step(1);
+    end
+    check_on = 1'b0;
+    result("one pass of records trains a run of equal blocks", e0);
+
+    // a record whose lookup missed updates the entry that an older record allocated since
+    e0 = errors;
+    train_on = 1;
+    run_laps(2, 0);
+    settle();
+    run_laps(1, 1);
+    train_on = 0;
+    settle();
+    while (pos % N != 5) step(1);
+    @(negedge clk);
+    adv = 1'b0;
+    trn_valid = 1'b0;
+    pc = blk_pc[5];
+    path = model_path;
+    #1;
+    if (hit == 2'b00) fail("block 5 misses before its entry is rewritten");
+    late_meta = meta;
+    late_meta[GM_BTB_M_HIT_LSB+:2] = 2'b00;
+    blk_di[5] = {1'b0, 4'd15, 8'd0, slot(GM_TYPE_COND, 4'd3)};
+    train_on = 1;
+    make_record(5, 2'b00, '0, late_meta);
+    train_on = 0;
+    settle();
+    run_laps(1, 1);
+    result("a late record rewrites the entry that holds its tag", e0);
+
+    // reset in the middle of a run invalidates every stage, whatever the data flops hold
+    e0 = errors;
+    @(negedge clk);
+    adv = 1'b0;
+    trn_valid = 1'b0;
+    pc = blk_pc[pos%N];
+    path = model_path;
+    #1;
+    if (hit == 2'b00) fail("no hit before the reset");
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    queue.delete();
+    last_valid = 1'b0;
+    prev_entry_ok = 1'b0;
+    expect_cold_misses(3);
+    result("reset during a run misses three positions", e0);
 
     $display("unit-btb (%0d entries): %0d checks, %0d passed, %0d failed", BTB_ENTRIES, checks,
              passed, failed);
