@@ -281,6 +281,34 @@ module tb_dip;
     trn_valid = 1'b0;
   endtask
 
+  // the record is taken at the first edge and the flush comes with the next one
+  task automatic present_then_flush(input logic [GM_TR_W-1:0] rec);
+    int guard;
+    guard = 0;
+    @(negedge clk);
+    adv = 1'b0;
+    trn_rec = rec;
+    trn_valid = 1'b1;
+    #1;
+    while (!trn_ready && guard < 100) begin
+      @(negedge clk);
+      #1;
+      guard++;
+    end
+    @(negedge clk);
+    trn_valid = 1'b0;
+    if (dut.gm_dip_pend_t_q == 0) fail("record not taken for a two-ahead update");
+    rdr_valid = 1'b1;
+    rdr_kind = GM_RDR_SERIAL;
+    rdr_cold = 1'b1;
+    flush[GM_FL_DIP] = 1'b1;
+    pc = blk_pc[pos%N];
+    @(negedge clk);
+    rdr_valid = 1'b0;
+    rdr_cold = 1'b0;
+    flush = '0;
+  endtask
+
   int passed = 0;
   int failed = 0;
 
@@ -302,6 +330,8 @@ module tb_dip;
   bit v;
   logic [GM_DINFO_W-1:0] d;
   logic [GM_DIP_SNAP_W-1:0] saved_snap;
+  logic [GM_TR_W-1:0] taken[$];
+  int wants;
 
   initial begin
     seed = SEED;
@@ -441,6 +471,33 @@ module tb_dip;
     if (v) hits++;
     if (hits != 0 || writes != w0) fail("flushed or disabled tables hit or trained");
     result("flush and disable", e0);
+
+    // a two-ahead update taken just before a flush is dropped with the table
+    e0 = errors;
+    enable[GM_EN_DIP] = 1'b1;
+    redirect(pos, 1, '0, 1);
+    queue.delete();
+    train_on = 0;
+    run(1, 0);
+    train_on = 1;
+    run(1, 0, 0);
+    train_on = 0;
+    taken = queue;
+    queue.delete();
+    wants = 0;
+    foreach (taken[j]) begin
+      if (!taken[j][GM_TR_DIPM_LSB+GM_DIP_M_LOOK_BIT]) continue;
+      wants++;
+      present_then_flush(taken[j]);
+      hits = 0;
+      for (int k = 0; k < 2 * N; k++) begin
+        step(1);
+        if (two_valid) hits++;
+      end
+      if (hits != 0) fail($sformatf("record %0d written after the flush: %0d hits", j, hits));
+    end
+    if (wants == 0) fail("no record looked the table up");
+    result("flush drops a two-ahead update in progress", e0);
 
     $display("unit-dip: %0d checks, %0d passed, %0d failed", checks, passed, failed);
     $finish;
