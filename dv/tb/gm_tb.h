@@ -115,6 +115,7 @@ struct Resolve {
   unsigned kind = kResolved;
   bool taken = false;
   uint64_t target = 0;
+  bool pred_taken = false;
   std::string label;
 };
 
@@ -231,7 +232,8 @@ class Testbench {
 
   void accept_lane(const Lane &lane);
   void on_path(const Lane &lane);
-  void schedule_resolve(const Record &record, unsigned kind, bool taken, uint64_t target, const std::string &label);
+  void schedule_resolve(const Record &record, unsigned kind, bool taken, uint64_t target, const std::string &label,
+                        bool pred_taken);
   void start_serialize(const Record &record, Serialize ser);
   void new_record(Record &record);
   void refetch_now();
@@ -265,6 +267,7 @@ class Testbench {
   Probe rdr_valid_, rdr_kind_, rdr_ftq_idx_, rdr_fetch_idx_, rdr_fetch_offset_;
   Probe fire_, fetch_idx_, fetch_epoch_probe_, fetch_offset_, fetch_pc_;
   Probe history_, history_count_, ras_pointer_, ras_top_;
+  Probe alloc_idx_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
@@ -285,6 +288,12 @@ class Testbench {
   uint64_t next_block_id_ = 1;
   size_t next_commit_step_ = 0;
   uint64_t committed_ = 0;
+  uint64_t committed_instructions_ = 0;
+  uint64_t committed_conditionals_ = 0;
+  uint64_t conditional_mispredicts_ = 0;
+  uint64_t conditional_wrong_target_ = 0;
+  uint64_t occupancy_sum_ = 0;
+  uint64_t occupancy_samples_ = 0;
   uint64_t last_progress_ = 0;
   bool discarding_ = false;
   bool trace_done_ = false;

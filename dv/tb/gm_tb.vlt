@@ -5,3 +5,4 @@ public_flat_rd -module "gm_ifu" -var "gm_ftq_fetch_*"
 public_flat_rd -module "gm_ifu" -var "gm_icache_fetch_*"
 public_flat_rd -module "gm_ghm" -var "gm_ghm_obs_*"
 public_flat_rd -module "gm_ras" -var "gm_ras_obs_*"
+public_flat_rd -module "gm_ifu" -var "gm_iag_alloc_idx"

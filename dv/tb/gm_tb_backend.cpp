@@ -128,9 +128,17 @@ void Testbench::drive_commit() {
     set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
     set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.count);
     dut_->gm_ifu_cmt_valid |= 1u << lane;
+    if (alloc_idx_.found()) {
+      occupancy_sum_ += (alloc_idx_.read() - block.ftq_idx) & (options_.ftq_entries - 1);
+      occupancy_samples_++;
+    }
 
     for (const Record &record : records_) {
       if (record.block != block.id) continue;
+      if (!steps_[record.step].trap) {
+        committed_instructions_++;
+        if (decode(steps_[record.step].bits).cti == Cti::cond) committed_conditionals_++;
+      }
       if (record.step != next_commit_step_) {
         while (next_commit_step_ < steps_.size() && steps_[next_commit_step_].trap) next_commit_step_++;
         if (record.step != next_commit_step_)
@@ -219,6 +227,11 @@ void Testbench::drive_resolve() {
 
     for (BackBlock &block : blocks_)
       if (block.id == resolve.block && block.unresolved) block.unresolved--;
+
+    if (resolve.kind == kMispredict && decode(steps_[resolve.step].bits).cti == Cti::cond) {
+      conditional_mispredicts_++;
+      if (resolve.pred_taken && resolve.taken) conditional_wrong_target_++;
+    }
 
     if (resolve.kind != kResolved) {
       note("%s presented for entry %u offset %u, target %llx", resolve.label.c_str(), resolve.ftq_idx, resolve.offset,
@@ -319,7 +332,7 @@ void Testbench::refetch_now() {
 }
 
 void Testbench::schedule_resolve(const Record &record, unsigned kind, bool taken, uint64_t target,
-                                 const std::string &label) {
+                                 const std::string &label, bool pred_taken) {
   Resolve resolve;
   resolve.due = cycle_ + random_.range(1, std::max(1u, options_.resolve_delay));
   resolve.block = record.block;
@@ -331,6 +344,7 @@ void Testbench::schedule_resolve(const Record &record, unsigned kind, bool taken
   resolve.taken = taken;
   resolve.target = target;
   resolve.label = label;
+  resolve.pred_taken = pred_taken;
   resolves_.push_back(resolve);
   for (BackBlock &block : blocks_)
     if (block.id == record.block) block.unresolved++;
@@ -579,13 +593,13 @@ void Testbench::on_path(const Lane &lane) {
     bool taken = actual != fallthrough;
     std::string label = std::string("mispredict-") + cti_name(insn.cti) + "-slot" + std::to_string(lane.slot) +
                         (taken ? "-taken" : "-nottaken");
-    schedule_resolve(record, kMispredict, taken, taken ? actual : 0, label);
+    schedule_resolve(record, kMispredict, taken, taken ? actual : 0, label, lane.pred_taken);
     discarding_ = true;
     arch_++;
     return;
   }
   if (insn.cti == Cti::cond || insn.cti == Cti::ijmp || insn.cti == Cti::icall || insn.cti == Cti::ret)
-    schedule_resolve(record, kResolved, lane.pred_taken, lane.pred_taken ? lane.pred_target : 0, "");
+    schedule_resolve(record, kResolved, lane.pred_taken, lane.pred_taken ? lane.pred_target : 0, "", lane.pred_taken);
   arch_++;
 
   // the block is known to be whole when its exit or its limit has been delivered

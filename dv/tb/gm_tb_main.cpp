@@ -39,10 +39,11 @@ bool Testbench::probes_ready() {
   history_count_ = Probe(top + "u_ghm.gm_ghm_obs_count");
   ras_pointer_ = Probe(top + "u_ras.gm_ras_obs_ptr");
   ras_top_ = Probe(top + "u_ras.gm_ras_obs_top");
+  alloc_idx_ = Probe(top + "gm_iag_alloc_idx");
   bool ready = true;
   for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
-                             &ras_pointer_, &ras_top_}) {
+                             &ras_pointer_, &ras_top_, &alloc_idx_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ready = false;
@@ -427,14 +428,21 @@ void Testbench::report() {
 
   std::string rdr_encoding;
   for (const auto &entry : rdr_kinds_) rdr_encoding += " " + std::to_string(entry.first) + "=" + entry.second;
+  double mpki = committed_instructions_ ? 1000.0 * double(conditional_mispredicts_) / double(committed_instructions_) : 0;
+  double occupancy = occupancy_samples_ ? double(occupancy_sum_) / double(occupancy_samples_) : 0;
   std::fprintf(stderr,
                "%s: %llu cycles, %llu committed, %llu on path, %llu wrong path, %llu fetches, %llu redirects "
-               "(%llu internal), %llu history checks (%llu dropped), %llu L2 bursts, %llu walks, redirect kinds:%s\n",
+               "(%llu internal), %llu history checks (%llu dropped), %llu L2 bursts, %llu walks, redirect kinds:%s, "
+               "%llu instructions, %llu conditional branches, %llu conditional mispredicts (%llu with a wrong target), "
+               "conditional MPKI %.3f, %.1f blocks in flight at commit\n",
                options_.name.c_str(), (unsigned long long)cycle_, (unsigned long long)committed_,
                (unsigned long long)on_path_, (unsigned long long)wrong_path_, (unsigned long long)fires_,
                (unsigned long long)redirects_seen_, (unsigned long long)misfetches_seen_,
                (unsigned long long)history_checked_, (unsigned long long)history_dropped_,
-               (unsigned long long)l2_->requests, (unsigned long long)walker_->walks, rdr_encoding.c_str());
+               (unsigned long long)l2_->requests, (unsigned long long)walker_->walks, rdr_encoding.c_str(),
+               (unsigned long long)committed_instructions_, (unsigned long long)committed_conditionals_,
+               (unsigned long long)conditional_mispredicts_, (unsigned long long)conditional_wrong_target_, mpki,
+               occupancy);
   for (size_t i = 1; i < errors_.size(); i++) std::fprintf(stderr, "  %s\n", errors_[i].c_str());
   std::fflush(stderr);
 
