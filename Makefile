@@ -38,6 +38,7 @@ elab-%:
 -include dv/unit/*/unit.mk
 -include dv/dv.mk
 -include dv/smoke/smoke.mk
+-include dv/model/cbp/accuracy.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk)))
 

@@ -1,0 +1,17 @@
+ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_unrolled bw_calls
+# blocks between a prediction and its training in the model, close to the FTQ occupancy seen at commit
+ACCURACY_DELAY ?= 12
+ACCURACY_SOURCES := $(DV_ROOT)/model/cbp/gm_cbp_accuracy.cpp $(DV_ROOT)/model/cbp/gm_cbp_model.cpp \
+  $(DV_MODEL_SOURCES)
+
+.PHONY: accuracy
+
+$(DV_BUILD)/bin/gm_cbp_accuracy: $(ACCURACY_SOURCES) $(DV_MODEL_HEADERS) $(DV_ROOT)/model/cbp/gm_cbp_model.h
+	@mkdir -p $(@D)
+	$(DV_CXX) $(DV_CXXFLAGS) -I$(DV_ROOT)/model $(ACCURACY_SOURCES) -o $@
+
+# a prerequisite that does not build leaves its programs without a figure, so the verdict is always printed
+accuracy:
+	-$(MAKE) -k $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) $(DV_BUILD)/sim_default/Vgm_ifu \
+	  $(DV_BUILD)/bin/gm_cbp_accuracy
+	bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)
