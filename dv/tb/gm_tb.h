@@ -267,7 +267,7 @@ class Testbench {
   Probe rdr_valid_, rdr_kind_, rdr_ftq_idx_, rdr_fetch_idx_, rdr_fetch_offset_;
   Probe fire_, fetch_idx_, fetch_epoch_probe_, fetch_offset_, fetch_pc_;
   Probe history_, history_count_, ras_pointer_, ras_top_;
-  Probe alloc_idx_;
+  Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
@@ -294,6 +294,9 @@ class Testbench {
   uint64_t conditional_wrong_target_ = 0;
   uint64_t occupancy_sum_ = 0;
   uint64_t occupancy_samples_ = 0;
+  uint64_t queue_sum_ = 0;
+  uint64_t training_drops_ = 0;
+  uint64_t cbp_trainings_ = 0;
   uint64_t last_progress_ = 0;
   bool discarding_ = false;
   bool trace_done_ = false;

@@ -130,6 +130,7 @@ void Testbench::drive_commit() {
     dut_->gm_ifu_cmt_valid |= 1u << lane;
     if (alloc_idx_.found()) {
       occupancy_sum_ += (alloc_idx_.read() - block.ftq_idx) & (options_.ftq_entries - 1);
+      queue_sum_ += training_queue_.read();
       occupancy_samples_++;
     }
 

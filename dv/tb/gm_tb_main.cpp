@@ -40,10 +40,15 @@ bool Testbench::probes_ready() {
   ras_pointer_ = Probe(top + "u_ras.gm_ras_obs_ptr");
   ras_top_ = Probe(top + "u_ras.gm_ras_obs_top");
   alloc_idx_ = Probe(top + "gm_iag_alloc_idx");
+  training_queue_ = Probe(top + "u_ghm.u_trnq.gm_ghm_used_t");
+  training_drop_ = Probe(top + "gm_ghm_trn_drop");
+  cbp_training_valid_ = Probe(top + "gm_ghm_trn_cbp_valid");
+  cbp_training_ready_ = Probe(top + "gm_cbp_trn_ready");
   bool ready = true;
   for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
-                             &ras_pointer_, &ras_top_, &alloc_idx_}) {
+                             &ras_pointer_, &ras_top_, &alloc_idx_, &training_queue_,
+                             &training_drop_, &cbp_training_valid_, &cbp_training_ready_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ready = false;
@@ -232,6 +237,10 @@ void Testbench::sample_and_clock() {
   }
 
   Observation seen = observe();
+  if (out_of_reset) {
+    training_drops_ += training_drop_.read();
+    cbp_trainings_ += cbp_training_valid_.read() && cbp_training_ready_.read();
+  }
 
   dut_->clk = 1;
   dut_->eval();
@@ -430,11 +439,13 @@ void Testbench::report() {
   for (const auto &entry : rdr_kinds_) rdr_encoding += " " + std::to_string(entry.first) + "=" + entry.second;
   double mpki = committed_instructions_ ? 1000.0 * double(conditional_mispredicts_) / double(committed_instructions_) : 0;
   double occupancy = occupancy_samples_ ? double(occupancy_sum_) / double(occupancy_samples_) : 0;
+  double queued = occupancy_samples_ ? double(queue_sum_) / double(occupancy_samples_) : 0;
   std::fprintf(stderr,
                "%s: %llu cycles, %llu committed, %llu on path, %llu wrong path, %llu fetches, %llu redirects "
                "(%llu internal), %llu history checks (%llu dropped), %llu L2 bursts, %llu walks, redirect kinds:%s, "
                "%llu instructions, %llu conditional branches, %llu conditional mispredicts (%llu with a wrong target), "
-               "conditional MPKI %.3f, %.1f blocks in flight at commit\n",
+               "conditional MPKI %.3f, %.1f blocks in flight and %.1f training records queued at commit, %llu training records dropped, %llu taken by "
+               "the conditional predictor\n",
                options_.name.c_str(), (unsigned long long)cycle_, (unsigned long long)committed_,
                (unsigned long long)on_path_, (unsigned long long)wrong_path_, (unsigned long long)fires_,
                (unsigned long long)redirects_seen_, (unsigned long long)misfetches_seen_,
@@ -442,7 +453,7 @@ void Testbench::report() {
                (unsigned long long)l2_->requests, (unsigned long long)walker_->walks, rdr_encoding.c_str(),
                (unsigned long long)committed_instructions_, (unsigned long long)committed_conditionals_,
                (unsigned long long)conditional_mispredicts_, (unsigned long long)conditional_wrong_target_, mpki,
-               occupancy);
+               occupancy, queued, (unsigned long long)training_drops_, (unsigned long long)cbp_trainings_);
   for (size_t i = 1; i < errors_.size(); i++) std::fprintf(stderr, "  %s\n", errors_[i].c_str());
   std::fflush(stderr);
 
