@@ -1,6 +1,7 @@
 ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_unrolled bw_calls
-# blocks between a prediction and its training in the model, close to the FTQ occupancy seen at commit
-ACCURACY_DELAY ?= 12
+# blocks between a prediction and its training in the model, the FTQ occupancy at commit (about 12) plus the
+# training queue backlog (about 6) that the testbench reports for these programs
+ACCURACY_DELAY ?= 18
 ACCURACY_SOURCES := $(DV_ROOT)/model/cbp/gm_cbp_accuracy.cpp $(DV_ROOT)/model/cbp/gm_cbp_model.cpp \
   $(DV_MODEL_SOURCES)
 
