@@ -85,6 +85,7 @@ if [ -s build/results/top.txt ] && ! grep -q '^FAIL' build/results/top.txt; then
 fi
 
 check coverage make coverage
+check accuracy make accuracy
 
 rm -f build/results/mutants.txt
 make mutants MUTANT_TESTS="$mutant_tests" >build/ci/mutants.log 2>&1
