@@ -114,7 +114,8 @@ module gm_ftq_sva #(
   a_adv_room :
   assert property (@(posedge clk) disable iff (!rst_n) gm_iag_adv_p0 |-> gm_ftq_room_p0);
 
-  // a block that waits in the final-selection register rewrites its own entry in every cycle
+  // a block that waits in the final-selection register rewrites its own entry in every cycle,
+  // and a refetch leaves it there because it does not touch the prediction side
   logic held_q;
   logic [FTQ_IDX_W-1:0] held_idx_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,7 +123,7 @@ module gm_ftq_sva #(
       held_q <= 1'b0;
       held_idx_q <= '0;
     end else begin
-      held_q <= gm_iag_valid_p0 && !gm_iag_adv_p0 && !gm_iag_rdr_valid;
+      held_q <= gm_iag_valid_p0 && !gm_iag_adv_p0 && !rdr_free;
       held_idx_q <= gm_iag_ftq_idx_p0;
     end
   end
