@@ -806,7 +806,13 @@ module gm_iag (
   // ftq write: redirect rewrite, fault record or the block in the register
   // the record is written in every cycle the block waits, not only when it advances, because
   // the fetch side may take the block from the register and read its record two cycles later
-  assign gm_iag_ftq_wr_p0 = gm_iag_rdr_restart || gm_iag_fault_write || gm_iag_valid_p0;
+  // A waiting block can be fetched, delivered and committed before it advances. Its writes then
+  // stop, because the entry is free again: the head has passed it and the queue is empty, not full.
+  wire gm_iag_released;
+
+  assign gm_iag_released = (gm_ftq_head_idx == idx_inc(gm_iag_idx_q)) && gm_ftq_room_p0;
+  assign gm_iag_ftq_wr_p0 = gm_iag_rdr_restart || gm_iag_fault_write ||
+      (gm_iag_valid_p0 && !gm_iag_released);
   assign gm_iag_ftq_wr_idx_p0 = gm_iag_rdr_restart ? gm_iag_m : gm_iag_idx_q;
   assign gm_iag_ftq_rec_p0 = gm_iag_rdr_restart ? gm_iag_fix_rec :
       gm_iag_fault_q ? gm_iag_fault_rec : gm_iag_rec;
