@@ -105,6 +105,11 @@ void Testbench::drive_apb() {
     }
     apb_current_ = apb_queue_.front();
     apb_queue_.pop_front();
+    // a FLUSH write queued while this read is on the bus reaches the block after it
+    if (apb_current_.expect_kind == ApbAccess::flush_pending) {
+      apb_current_.expect = flush_pending_;
+      apb_current_.expect_kind = ApbAccess::fixed;
+    }
     apb_busy_ = true;
     apb_access_phase_ = false;
   }
