@@ -263,6 +263,12 @@ Commit port
 The back end commits whole blocks in order, up to two per cycle, and the block never stalls
 a commit. A block is committed when all of its delivered instructions have retired.
 
+A block that starts at the last halfword of a line and holds only the first half of a
+straddling instruction delivers nothing, because the instruction belongs to the next block.
+Its entry must still be committed, in order, before the next block. The back end sees it as
+an FTQ index skipped between two consecutive blocks of one epoch, or between the block named
+by a mispredict or serializing commit and the first block delivered after it.
+
 .. list-table:: Commit port
    :header-rows: 1
 

@@ -283,6 +283,7 @@ class Testbench {
   std::deque<BackBlock> blocks_;
   std::vector<Resolve> resolves_;
   uint64_t next_block_id_ = 1;
+  unsigned last_entry_ = 0;
   size_t next_commit_step_ = 0;
   uint64_t committed_ = 0;
   uint64_t last_progress_ = 0;

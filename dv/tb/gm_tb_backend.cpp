@@ -318,6 +318,8 @@ void Testbench::refetch_now() {
       if (resolve.block == block_id) block.unresolved++;
     if (block.count == 0) blocks_.pop_back();
   }
+  last_entry_ = (!blocks_.empty() && blocks_.back().id == block_id) ? point.ftq_idx :
+                (point.ftq_idx - 1) & (options_.ftq_entries - 1);
   arch_ = point.step;
   discarding_ = true;
   resolves_.push_back(refetch);
@@ -348,6 +350,18 @@ void Testbench::new_record(Record &record) {
       blocks_.back().complete = true;
       blocks_.back().due = cycle_ + random_.range(0, options_.commit_delay);
     }
+    // an entry skipped between two delivered blocks held only the first half of a straddling
+    // instruction, and it is committed in its place in the order
+    unsigned mask = options_.ftq_entries - 1;
+    if (((record.ftq_idx - last_entry_) & mask) == 2) {
+      BackBlock empty;
+      empty.id = next_block_id_++;
+      empty.ftq_idx = (last_entry_ + 1) & mask;
+      empty.complete = true;
+      empty.due = cycle_;
+      blocks_.push_back(empty);
+    }
+    last_entry_ = record.ftq_idx;
     BackBlock block;
     block.id = next_block_id_++;
     block.ftq_idx = record.ftq_idx;
@@ -585,6 +599,7 @@ void Testbench::on_path(const Lane &lane) {
     std::string label = std::string("mispredict-") + cti_name(insn.cti) + "-slot" + std::to_string(lane.slot) +
                         (taken ? "-taken" : "-nottaken");
     schedule_resolve(record, kMispredict, taken, taken ? actual : 0, label);
+    last_entry_ = record.ftq_idx;
     discarding_ = true;
     arch_++;
     return;

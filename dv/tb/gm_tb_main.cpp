@@ -59,6 +59,7 @@ void Testbench::restart_program() {
   mode_ = Mode();
   records_.clear();
   blocks_.clear();
+  last_entry_ = options_.ftq_entries - 1;
   resolves_.clear();
   next_commit_step_ = 0;
   discarding_ = false;

@@ -88,6 +88,7 @@ void Testbench::observe_redirect(const Observation &seen) {
     ctrl_active_ = ctrl_pending_;
     context_active_ = context_pending_;
     flush_pending_ = 0;
+    last_entry_ = ser.ftq_idx;
     uint32_t owner_after = (ser.mode.priv << 4) | context_active_;
     if (!(mode_ == ser.mode)) {
       previous_mode_ = mode_;
