@@ -161,6 +161,12 @@ module gm_align_check (
   wire gm_align_s1_same = (gm_align_pslot1[GM_SLOT_VALID_BIT] == gm_align_slot1[GM_SLOT_VALID_BIT])
       & (!gm_align_pslot1[GM_SLOT_VALID_BIT] | (gm_align_pslot1 == gm_align_slot1));
 
+  // a jump or call with no target from the BTB falls through in the selection, and only a
+  // misfetch gives it the predecoded target
+  wire [GM_TYPE_W-1:0] gm_align_st1 = gm_align_slot1[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+  wire gm_align_uncond1 = gm_align_slot1[GM_SLOT_VALID_BIT] &
+      ((gm_align_st1 == GM_TYPE_JUMP) | (gm_align_st1 == GM_TYPE_CALL));
+
   reg gm_align_match_d;
   always @(*) begin
     case (gm_align_pexit)
@@ -168,7 +174,8 @@ module gm_align_check (
       GM_EXIT_SLOT1:
       gm_align_match_d = gm_align_s0_same & gm_align_s1_same & gm_align_pslot1[GM_SLOT_VALID_BIT];
       default:
-      gm_align_match_d = gm_align_s0_same & gm_align_s1_same & (gm_align_pend == gm_align_end);
+      gm_align_match_d = gm_align_s0_same & gm_align_s1_same & (gm_align_pend == gm_align_end) &
+          !gm_align_uncond1;
     endcase
   end
 
