@@ -237,7 +237,8 @@ starts a new epoch, which guards responses that return late and the reuse of FTQ
 For a mispredict, misfetch or serializing commit the selection of B(m)'s successor is repeated
 from entry m's record with the corrected input, and gives X. The history is restored from the
 checkpoint of the redirecting slot and the corrected outcomes are inserted. The return stack
-takes back the pointer and top saved for B(m) and applies B(m)'s corrected operation. When the
+takes back the pointer, the top and the entry below the top saved for B(m), writes both entries
+back and applies B(m)'s corrected operation. When the
 correction leaves the rest of B(m) to fetch, the rest is fetched first under entry m.
 
 Each table exports its pipeline registers as a snapshot.

@@ -29,7 +29,7 @@ module gm_ras (
 
   localparam integer RAS_IDX_W = $clog2(RAS_ENTRIES);
   localparam integer RAS_CNT_W = $clog2(RAS_ENTRIES + 1);
-  localparam integer RAS_CKPT_W = GM_VA_W + RAS_CNT_W + RAS_IDX_W;
+  localparam integer RAS_CKPT_W = 2 * GM_VA_W + RAS_CNT_W + RAS_IDX_W;
   localparam integer RAS_OBS_W = 7;
 
   input clk;
@@ -73,6 +73,8 @@ module gm_ras (
   wire [RAS_IDX_W-1:0] gm_ras_base_top_idx;
   wire [RAS_IDX_W-1:0] gm_ras_base_below_idx;
   wire [GM_VA_W-1:0] gm_ras_base_below;
+  wire [RAS_IDX_W-1:0] gm_ras_live_below_idx;
+  wire [GM_VA_W-1:0] gm_ras_live_below;
   wire [GM_RAS_OP_W-1:0] gm_ras_op;
   wire [GM_VA_W-1:0] gm_ras_push_pc;
 
@@ -104,9 +106,16 @@ module gm_ras (
   assign gm_ras_base_top = (gm_ras_restore && !gm_ras_live) ?
       gm_ras_ckpt_rd[RAS_IDX_W+RAS_CNT_W+:GM_VA_W] : gm_ras_top_q;
 
+  // The entry below the top is saved too, because a wrong path can pop the top and push over
+  // it, and a corrected return pops back onto it.
+  assign gm_ras_live_below_idx = gm_ras_ptr_q - {{(RAS_IDX_W - 2) {1'b0}}, 2'd2};
+  assign gm_ras_live_below = gm_ras_stack[gm_ras_live_below_idx*GM_VA_W+:GM_VA_W];
+
   assign gm_ras_base_top_idx = gm_ras_base_ptr - 1'b1;
   assign gm_ras_base_below_idx = gm_ras_base_ptr - {{(RAS_IDX_W - 2) {1'b0}}, 2'd2};
-  assign gm_ras_base_below = gm_ras_stack[gm_ras_base_below_idx*GM_VA_W+:GM_VA_W];
+  assign gm_ras_base_below = (gm_ras_restore && !gm_ras_live) ?
+      gm_ras_ckpt_rd[RAS_IDX_W+RAS_CNT_W+GM_VA_W+:GM_VA_W] :
+      gm_ras_stack[gm_ras_base_below_idx*GM_VA_W+:GM_VA_W];
 
   // operation of this edge
   assign gm_ras_op = !gm_ras_enable ? GM_RAS_NONE :
@@ -170,8 +179,9 @@ module gm_ras (
   end
 
   // stack entries
-  // A restore rewrites the restored top slot, which repairs a slot overwritten on the wrong path.
-  // The operation's own write takes precedence (pop-push onto the restored top).
+  // A restore rewrites the restored top slot and the one below it, which repairs slots
+  // overwritten on the wrong path. The operation's own write takes precedence (pop-push onto
+  // the restored top).
   genvar gi;
   generate
     for (gi = 0; gi < RAS_ENTRIES; gi = gi + 1) begin : g_stack
@@ -182,6 +192,8 @@ module gm_ras (
           value_q <= gm_ras_push_pc;
         end else if (!gm_ras_flush && gm_ras_restore && (gm_ras_base_top_idx == gi)) begin
           value_q <= gm_ras_base_top;
+        end else if (!gm_ras_flush && gm_ras_restore && (gm_ras_base_below_idx == gi)) begin
+          value_q <= gm_ras_base_below;
         end
       end
 
@@ -196,7 +208,7 @@ module gm_ras (
 
       always @(posedge clk) begin
         if ((gm_iag_adv_p0 || (gm_ras_restore && gm_ras_live)) && (gm_iag_ftq_idx_p0 == gi)) begin
-          state_q <= {gm_ras_top_q, gm_ras_count_q, gm_ras_ptr_q};
+          state_q <= {gm_ras_live_below, gm_ras_top_q, gm_ras_count_q, gm_ras_ptr_q};
         end
       end
 

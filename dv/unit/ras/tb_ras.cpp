@@ -31,12 +31,14 @@ constexpr int kEnRas = 4;
 constexpr int kFlRas = 4;
 
 // Return stack as the contract describes it: a circular array, a pointer to the next free slot,
-// a count of valid entries, and per-block checkpoints of pointer, count and top value.
+// a count of valid entries, and per-block checkpoints of pointer, count, top value and the value
+// below the top.
 struct RasModel {
   struct Checkpoint {
     int ptr = 0;
     int count = 0;
     uint64_t top = 0;
+    uint64_t below = 0;
   };
 
   std::vector<uint64_t> slots = std::vector<uint64_t>(RAS_N, 0);
@@ -76,13 +78,14 @@ struct RasModel {
     }
   }
 
-  Checkpoint live() const { return Checkpoint{ptr, count, top}; }
+  Checkpoint live() const { return Checkpoint{ptr, count, top, slots[wrap(ptr - 2)]}; }
 
   void restore(const Checkpoint& state) {
     ptr = state.ptr;
     count = state.count;
     top = state.top;
     slots[wrap(ptr - 1)] = top;
+    slots[wrap(ptr - 2)] = state.below;
   }
 };
 
