@@ -806,8 +806,9 @@ module gm_iag (
   // ftq write: redirect rewrite, fault record or the block in the register
   // the record is written in every cycle the block waits, not only when it advances, because
   // the fetch side may take the block from the register and read its record two cycles later
-  // A waiting block can be fetched, delivered and committed before it advances. Its writes then
-  // stop, because the entry is free again: the head has passed it and the queue is empty, not full.
+  // A waiting block can be fetched, delivered and committed before it advances, and its writes
+  // then stop so the freed entry stays free. With the head one past the block and room left, the
+  // queue is empty rather than full.
   wire gm_iag_released;
 
   assign gm_iag_released = (gm_ftq_head_idx == idx_inc(gm_iag_idx_q)) && gm_ftq_room_p0;
