@@ -291,8 +291,10 @@ Every committed block becomes a training record in a 16-entry commit-ordered que
 ``gm_ghm``. Each table consumes records at its own pace and updates its rows by
 read-modify-write through its single RAM port on a bank that the prediction reads leave free.
 A record that targets a row already being modified by an older record takes the merged row.
-When the queue is more than half full a table may take the prediction's port cycle. A record
-older than a flush of the structure it trains is discarded.
+When the queue is more than half full, or when its oldest record has waited 31 cycles, a table
+may take the prediction's port cycle. The second condition keeps a loop whose rows the
+prediction reads every cycle from starving its own training. A record older than a flush of
+the structure it trains is discarded.
 
 RAMs
 ----
