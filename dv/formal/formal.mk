@@ -1,0 +1,14 @@
+FORMAL_HERE := $(dir $(lastword $(MAKEFILE_LIST)))
+GM_ROOT ?= $(abspath $(FORMAL_HERE)/../..)
+export GM_ROOT
+
+FORMAL_OUT := $(GM_ROOT)/build/formal
+FORMAL_RESULTS := $(GM_ROOT)/build/results/formal.txt
+FORMAL_JOBS ?= $(shell nproc)
+
+.PHONY: formal
+formal:
+	@rm -rf $(FORMAL_OUT)
+	@mkdir -p $(FORMAL_OUT) $(dir $(FORMAL_RESULTS))
+	python3 $(GM_ROOT)/dv/formal/run_formal.py --root $(GM_ROOT) --out $(FORMAL_OUT) \
+	  --results $(FORMAL_RESULTS) --jobs $(FORMAL_JOBS)

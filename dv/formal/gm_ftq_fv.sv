@@ -1,0 +1,347 @@
+module gm_ftq_fv (
+    input logic clk,
+    input logic rst_n,
+    input logic block_req,
+    input logic adv_req,
+    input logic rdr_req,
+    input logic [1:0] rdr_pick,
+    input logic [2:0] rdr_m,
+    input logic rdr_rest,
+    input logic [3:0] rdr_offset,
+    input logic fetch_ready,
+    input logic [1:0] cmt_req,
+    input logic [55:0] block_pc,
+    input logic [2047:0] block_rec,
+    input logic pf_ready,
+    input logic [2:0] rd_idx,
+    input logic [2:0] al_rd_idx,
+    input logic pd_valid,
+    input logic [2:0] pd_idx,
+    input logic [20:0] pd_dinfo,
+    input logic [55:0] pd_target0,
+    input logic [55:0] pd_target1,
+    input logic pd_straddle_valid,
+    input logic [15:0] pd_straddle_hw,
+    input logic [1:0] res_valid,
+    input logic [5:0] res_idx,
+    input logic [7:0] res_offset,
+    input logic [1:0] res_slot,
+    input logic [3:0] res_kind,
+    input logic [1:0] res_taken,
+    input logic [127:0] res_target
+);
+
+  `include "gm_defs.vh"
+
+  localparam integer N = 8;
+  localparam integer W = 3;
+
+  // reset in the first cycle only
+`ifdef FORMAL
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) assume (rst_n == started);
+`endif
+
+  // prediction side: one block register and the next index to allocate
+  logic iag_valid_q;
+  logic [W-1:0] iag_idx_q;
+  logic [GM_EPOCH_W-1:0] epoch_q;
+  logic [W-1:0] alloc_idx;
+  logic adv;
+  logic room;
+  logic [W-1:0] head;
+
+  // reference state
+  logic [N-1:0] ref_alloc_q;
+  logic [N-1:0] ref_written_q;
+  logic [N-1:0] ref_fetched_q;
+  logic [N-1:0] seen_epoch_q;
+  logic [W-1:0] ref_head_q;
+  logic [1:0] cmt_q;
+  logic [W-1:0] expect_idx_q;
+  logic [3:0] expect_offset_q;
+  logic first_q;
+
+  // redirect of a fetched entry that the back end has not committed
+  logic [W-1:0] port_head;
+  logic [W-1:0] m_age;
+  logic [W-1:0] m_next;
+  logic rdr_valid;
+  logic [1:0] rdr_kind;
+  logic rdr_free;
+  logic [W-1:0] rdr_fetch_idx;
+  logic [3:0] rdr_fetch_offset;
+  logic x_free;
+  logic [W:0] pending;
+
+  assign port_head = ref_head_q + W'(cmt_q[0]) + W'(cmt_q[1]);
+  assign m_age = rdr_m - port_head;
+  assign m_next = rdr_m + 1'b1;
+  assign pending = (W + 1)'($countones(ref_alloc_q)) - (W + 1)'(cmt_q[0]) - (W + 1)'(cmt_q[1]);
+  assign rdr_kind = (rdr_pick == 2'd0) ? GM_RDR_REFETCH : (rdr_pick == 2'd1) ? GM_RDR_MISFETCH :
+      GM_RDR_MISPRED;
+  assign rdr_valid = rdr_req && ref_fetched_q[rdr_m] && ((W + 1)'(m_age) < pending);
+  assign rdr_free = rdr_valid && (rdr_kind != GM_RDR_REFETCH);
+  assign rdr_fetch_idx = ((rdr_kind == GM_RDR_REFETCH) || rdr_rest) ? rdr_m : m_next;
+  assign rdr_fetch_offset = ((rdr_kind == GM_RDR_REFETCH) || rdr_rest) ? rdr_offset : 4'd0;
+  assign x_free = m_next != head;
+
+  assign adv = adv_req && iag_valid_q && room && !rdr_valid;
+  assign alloc_idx = rdr_free ? (x_free ? W'(rdr_m + 2'd2) : m_next) :
+      iag_valid_q ? W'(iag_idx_q + 1'b1) : iag_idx_q;
+
+  logic wr;
+  logic [W-1:0] wr_idx;
+  assign wr = rdr_free || iag_valid_q;
+  assign wr_idx = rdr_free ? rdr_m : iag_idx_q;
+
+  // back end commits fetched blocks that have left the final-selection register, in order, and
+  // never a block younger than a redirect
+  logic [1:0] cmt_valid;
+  logic [W-1:0] cmt_idx0;
+  logic [W-1:0] cmt_idx1;
+  logic [W:0] rdr_limit;
+
+  assign cmt_idx0 = port_head;
+  assign cmt_idx1 = port_head + 1'b1;
+  assign rdr_limit = rdr_valid ? (W + 1)'(m_age) + 1'b1 : pending;
+  assign cmt_valid[0] = cmt_req[0] && ref_fetched_q[cmt_idx0] && ((W + 1)'(0) < rdr_limit) &&
+      !(iag_valid_q && (iag_idx_q == cmt_idx0));
+  assign cmt_valid[1] = cmt_req[1] && cmt_valid[0] && ref_fetched_q[cmt_idx1] &&
+      ((W + 1)'(1) < rdr_limit) && !(iag_valid_q && (iag_idx_q == cmt_idx1));
+
+  // the cache takes nothing during a redirect
+  logic fetch_valid;
+  logic [W-1:0] fetch_idx;
+  logic [3:0] fetch_offset;
+  logic [GM_EPOCH_W-1:0] fetch_epoch;
+  logic ready;
+  logic fire;
+  assign ready = fetch_ready && !rdr_valid;
+  assign fire = fetch_valid && ready;
+
+  logic [GM_FR_W-1:0] rec;
+  always @(*) begin
+    rec = block_rec[GM_FR_W-1:0];
+    rec[GM_FR_PC_LSB+:GM_VA_W] = block_pc;
+  end
+
+  gm_ftq #(
+      .FTQ_ENTRIES(N),
+      .FTQ_IDX_W  (W)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_iag_adv_p0(adv),
+      .gm_iag_valid_p0(iag_valid_q),
+      .gm_iag_pc_p0(block_pc),
+      .gm_iag_ftq_idx_p0(iag_idx_q),
+      .gm_iag_rdr_valid(rdr_valid),
+      .gm_iag_rdr_kind(rdr_kind),
+      .gm_iag_rdr_ftq_idx(rdr_m),
+      .gm_iag_rdr_slot(1'b0),
+      .gm_iag_rdr_offset(rdr_offset),
+      .gm_iag_rdr_cold(1'b0),
+      .gm_iag_ftq_wr_p0(wr),
+      .gm_iag_ftq_wr_idx_p0(wr_idx),
+      .gm_iag_ftq_rec_p0(rec),
+      .gm_iag_alloc_idx(alloc_idx),
+      .gm_iag_rdr_fetch_idx(rdr_fetch_idx),
+      .gm_iag_rdr_fetch_offset(rdr_fetch_offset),
+      .gm_iag_epoch(epoch_q),
+      .gm_ftq_room_p0(room),
+      .gm_ftq_head_idx(head),
+      .gm_iag_ftq_rd_idx(rd_idx),
+      .gm_ftq_rd_rec(),
+      .gm_ftq_rd_pdi_valid(),
+      .gm_ftq_rd_pdi(),
+      .gm_ftq_rd_pd_target0(),
+      .gm_ftq_rd_pd_target1(),
+      .gm_ftq_rd_res_taken(),
+      .gm_ftq_rd_res_valid(),
+      .gm_ftq_fetch_valid_f0(fetch_valid),
+      .gm_ftq_fetch_pc_f0(),
+      .gm_ftq_fetch_idx_f0(fetch_idx),
+      .gm_ftq_fetch_offset_f0(fetch_offset),
+      .gm_ftq_fetch_epoch_f0(fetch_epoch),
+      .gm_ftq_fetch_fault_f0(),
+      .gm_icache_fetch_ready_f0(ready),
+      .gm_ftq_pf_valid(),
+      .gm_ftq_pf_pc(),
+      .gm_icache_pf_ready(pf_ready),
+      .gm_align_ftq_rd_idx(al_rd_idx),
+      .gm_ftq_al_rec(),
+      .gm_ftq_al_straddle_valid(),
+      .gm_ftq_al_straddle_hw(),
+      .gm_align_pd_valid(pd_valid),
+      .gm_align_pd_idx(pd_idx),
+      .gm_align_pd_dinfo(pd_dinfo),
+      .gm_align_pd_target0(pd_target0),
+      .gm_align_pd_target1(pd_target1),
+      .gm_align_pd_straddle_valid(pd_straddle_valid),
+      .gm_align_pd_straddle_hw(pd_straddle_hw),
+      .gm_ifu_res_valid(res_valid),
+      .gm_ifu_res_ftq_idx(res_idx),
+      .gm_ifu_res_offset(res_offset),
+      .gm_ifu_res_slot(res_slot),
+      .gm_ifu_res_kind(res_kind),
+      .gm_ifu_res_taken(res_taken),
+      .gm_ifu_res_target(res_target),
+      .gm_ifu_cmt_valid(cmt_valid),
+      .gm_ifu_cmt_ftq_idx({cmt_idx1, cmt_idx0}),
+      .gm_ifu_cmt_count(10'd0),
+      .gm_cfg_ser_req(1'b0),
+      .gm_cfg_ser_ftq_idx(3'd0),
+      .gm_iag_ser_accept(1'b0),
+      .gm_ftq_trn_valid(),
+      .gm_ftq_trn_rec()
+  );
+
+  // releases seen by the reference: flopped commits and squashes younger than a redirect
+  logic [N-1:0] freed;
+  logic [N-1:0] squash;
+  logic [N-1:0] younger;
+  always @(*) begin
+    for (int i = 0; i < N; i++) begin
+      younger[i] = W'(W'(i) - ref_head_q) > W'(rdr_m - ref_head_q);
+      squash[i] = rdr_free && younger[i];
+      freed[i] = (cmt_q[0] && (W'(i) == ref_head_q)) ||
+          (cmt_q[1] && (W'(i) == W'(ref_head_q + 1'b1))) || squash[i];
+    end
+  end
+
+  // prediction side and reference update
+  logic iag_valid_next;
+  logic [W-1:0] iag_idx_next;
+  always @(*) begin
+    iag_valid_next = iag_valid_q;
+    iag_idx_next = iag_idx_q;
+    if (rdr_free) begin
+      iag_valid_next = x_free;
+      iag_idx_next = m_next;
+    end else if (adv) begin
+      iag_idx_next = iag_idx_q + 1'b1;
+    end else if (!iag_valid_q && block_req && !ref_alloc_q[iag_idx_q]) begin
+      iag_valid_next = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iag_valid_q <= 1'b0;
+      iag_idx_q <= '0;
+      epoch_q <= '0;
+      ref_alloc_q <= '0;
+      ref_written_q <= '0;
+      ref_fetched_q <= '0;
+      seen_epoch_q <= '0;
+      ref_head_q <= '0;
+      cmt_q <= '0;
+      expect_idx_q <= '0;
+      expect_offset_q <= '0;
+      first_q <= 1'b1;
+    end else begin
+      iag_valid_q <= iag_valid_next;
+      iag_idx_q <= iag_idx_next;
+      if (rdr_valid) begin
+        epoch_q <= epoch_q + 1'b1;
+      end
+      cmt_q <= cmt_valid;
+      ref_head_q <= ref_head_q + W'(cmt_q[0]) + W'(cmt_q[1]);
+      for (int i = 0; i < N; i++) begin
+        ref_alloc_q[i] <= (ref_alloc_q[i] && !freed[i]) || (iag_valid_next && (iag_idx_next == W'(i)));
+        if (freed[i]) begin
+          ref_written_q[i] <= 1'b0;
+        end else if (wr && (wr_idx == W'(i))) begin
+          ref_written_q[i] <= 1'b1;
+        end
+        if (freed[i] || (rdr_valid && (younger[i] || ((W'(i) == rdr_m) && (rdr_fetch_idx == rdr_m))))) begin
+          ref_fetched_q[i] <= 1'b0;
+        end else if (fire && (fetch_idx == W'(i))) begin
+          ref_fetched_q[i] <= 1'b1;
+        end
+        if (rdr_valid || freed[i]) begin
+          seen_epoch_q[i] <= 1'b0;
+        end else if (fire && (fetch_idx == W'(i))) begin
+          seen_epoch_q[i] <= 1'b1;
+        end
+      end
+      if (rdr_valid) begin
+        expect_idx_q <= rdr_fetch_idx;
+        expect_offset_q <= rdr_fetch_offset;
+        first_q <= 1'b1;
+      end else if (fire) begin
+        expect_idx_q <= expect_idx_q + 1'b1;
+        expect_offset_q <= 4'd0;
+        first_q <= 1'b0;
+      end
+    end
+  end
+
+  // entry valid bits fall only where the reference releases an entry
+  logic [N-1:0] valid_prev_q;
+  logic [N-1:0] freed_prev_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_prev_q <= '0;
+      freed_prev_q <= '0;
+    end else begin
+      valid_prev_q <= dut.gm_ftq_ent_valid;
+      freed_prev_q <= freed;
+    end
+  end
+
+  logic [W:0] free_entries;
+  assign free_entries = (W + 1)'(N) - (W + 1)'($countones(ref_alloc_q));
+
+  logic in_block;
+  assign in_block = iag_valid_q && (iag_idx_q == fetch_idx);
+
+`ifdef FORMAL
+  always @(*) begin
+    if (rst_n) begin
+      // fetch order within an epoch
+      a_fetch_order: assert (!fire || ((fetch_idx == expect_idx_q) && (fetch_offset == expect_offset_q)));
+      a_fetch_once: assert (!fire || !seen_epoch_q[fetch_idx]);
+      a_fetch_allocated: assert (!fetch_valid ||
+                                 (ref_alloc_q[fetch_idx] && (ref_written_q[fetch_idx] || in_block)));
+      a_fetch_epoch: assert (!fetch_valid || (fetch_epoch == epoch_q));
+
+      // commit and freed
+      a_head: assert (head == ref_head_q);
+      a_release: assert ((valid_prev_q & ~dut.gm_ftq_ent_valid & ~freed_prev_q) == '0);
+      a_valid_written: assert (dut.gm_ftq_ent_valid == ref_written_q);
+
+      // the block a redirect creates is counted from the redirect cycle on
+
+      a_room: assert (rdr_valid || (room == (free_entries >= (W + 1)'(2))));
+
+      // helpers
+      h_written_alloc: assert ((ref_written_q & ~ref_alloc_q) == '0);
+      h_fetched_written: assert ((ref_fetched_q & ~ref_written_q) == '0);
+      h_block_alloc: assert (!iag_valid_q || ref_alloc_q[iag_idx_q]);
+`ifdef GM_FV_FETCH_ORDER
+      h_fetch_pointer: assert ((dut.gm_ftq_fptr_q == expect_idx_q) && (dut.gm_ftq_foff_q == expect_offset_q));
+`endif
+    end
+  end
+`else
+  a_fetch_order_sva : assert property (@(posedge clk) disable iff (!rst_n)
+      fire |-> (fetch_idx == expect_idx_q) && (fetch_offset == expect_offset_q));
+  a_fetch_once_sva : assert property (@(posedge clk) disable iff (!rst_n)
+      fire |-> !seen_epoch_q[fetch_idx]);
+  a_fetch_allocated_sva : assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid |-> ref_alloc_q[fetch_idx] && (ref_written_q[fetch_idx] || in_block));
+  a_fetch_epoch_sva : assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid |-> fetch_epoch == epoch_q);
+  a_head_sva : assert property (@(posedge clk) disable iff (!rst_n) head == ref_head_q);
+  a_release_sva : assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 ($past(dut.gm_ftq_ent_valid) & ~dut.gm_ftq_ent_valid & ~$past(freed)) == '0);
+  a_valid_written_sva : assert property (@(posedge clk) disable iff (!rst_n)
+      dut.gm_ftq_ent_valid == ref_written_q);
+  a_room_sva : assert property (@(posedge clk) disable iff (!rst_n)
+      !rdr_valid |-> room == (free_entries >= (W + 1)'(2)));
+`endif
+
+endmodule

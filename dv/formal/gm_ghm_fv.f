@@ -1,0 +1,2 @@
+${GM_ROOT}/rtl/ghm/gm_ghm_trnq.v
+${GM_ROOT}/dv/formal/gm_ghm_fv.sv
