@@ -44,11 +44,12 @@ def write_job(unit, prop, mode, depth, engine, root, out, timeout):
         "timeout %d" % timeout,
         "",
         "[engines]",
-        engine,
+        "\n".join(part.strip() for part in engine.split("|")),
         "",
         "[script]",
         "read_slang %s -I %s/rtl/include --top %s %s" % (defines, root, top, " ".join(files)),
         "prep -top %s" % top,
+        "setundef -undriven -anyseq",
         # keep the checked property and the helper invariants only
         "chformal -remove %s/a_* %s/a_%s %%d" % (top, top, prop),
         "",
