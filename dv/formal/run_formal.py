@@ -87,6 +87,45 @@ def run(job, unit, prop, mode, depth):
     return "FAIL %s %s: %s (%.0f s)" % (name, status.lower(), reason(log), seconds)
 
 
+def simulate(unit, root, out, sim, seeds, cycles):
+    """Build the wrapper's simulation twin with its own testbench and report each SVA label."""
+    source = os.path.join(HERE, "gm_%s_fv.sv" % unit)
+    labels = re.findall(r"^\s*(a_\w+_sva)\s*:", open(source).read(), re.M)
+    files = [f for f in read_filelist(unit, root) if not f.endswith("gm_ram_sp_fv.v")]
+    if unit == "icache":
+        common = os.path.join(root, "rtl", "common")
+        files = [os.path.join(common, name) for name in ("gm_ram_sp.v", "gm_ram_sp_flops.v", "gm_ram_sp_tiled.v")] + \
+            ["-f", os.path.join(root, "rtl", "macros.f")] + files
+    work = os.path.join(out, "sim_%s" % unit)
+    build = sim.split() + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "+incdir+%s/rtl/include" % root, "+incdir+%s" % HERE] + files + \
+        [os.path.join(HERE, "tb_gm_%s_fv.sv" % unit), "--top-module", "tb_gm_%s_fv" % unit, "-Mdir", work, "-o", "tb"]
+    start = time.time()
+    proc = subprocess.run(build, capture_output=True, text=True)
+    if proc.returncode != 0:
+        return ["FAIL %s.%s simulation build failed" % (unit, label) for label in labels]
+    failed = {}
+    finished = 0
+    for seed in seeds:
+        run = subprocess.run([os.path.join(work, "tb"), "+seed=%d" % seed, "+cycles=%d" % cycles,
+                              "+verilator+error+limit+1000000"], capture_output=True, text=True)
+        log = run.stdout + run.stderr
+        finished += " done" in log
+        for label in re.findall(r"Assertion failed in \S*\.(a_\w+_sva)", log):
+            failed.setdefault(label, seed)
+    seconds = time.time() - start
+    lines = []
+    for label in labels:
+        name = "%s.%s" % (unit, label)
+        if finished != len(seeds):
+            lines.append("FAIL %s simulation did not finish" % name)
+        elif label in failed:
+            lines.append("FAIL %s simulation assertion failed with seed %d" % (name, failed[label]))
+        else:
+            lines.append("PASS %s (simulation, %d cycles, %d seeds, %.0f s)" % (name, cycles, len(seeds), seconds))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default=os.environ.get("GM_ROOT", os.path.dirname(os.path.dirname(HERE))))
@@ -95,6 +134,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=180)
     parser.add_argument("--only", default="")
+    parser.add_argument("--sim", default="", help="simulator build command; the twins are skipped without it")
+    parser.add_argument("--cycles", type=int, default=4000)
     args = parser.parse_args()
 
     checks = read_checks(os.path.join(HERE, "checks.txt"))
@@ -102,8 +143,12 @@ def main():
         checks = [c for c in checks if re.search(args.only, "%s.%s" % (c[0], c[1]))]
     jobs = [(write_job(u, p, m, d, e, args.root, args.out, args.timeout), u, p, m, d) for u, p, m, d, e in checks]
 
+    units = sorted(set(c[0] for c in checks)) if args.sim else []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        sims = [pool.submit(simulate, u, args.root, args.out, args.sim, (1, 2), args.cycles) for u in units]
         lines = list(pool.map(lambda j: run(*j), jobs))
+        for future in sims:
+            lines += future.result()
 
     passed = sum(line.startswith("PASS") for line in lines)
     failed = len(lines) - passed

@@ -1,0 +1,22 @@
+`define GM_FV_NAME "ras"
+module tb_gm_ras_fv;
+  `include "tb_formal_sva.svh"
+
+  logic adv_req, valid, rdr_req;
+  logic [1:0] rdr_kind, op, rdr_op;
+  logic [2:0] ftq_idx, rdr_m;
+  logic [55:0] push_pc, rdr_push_pc;
+  logic [6:0] enable;
+  logic [8:0] flush;
+
+  always @(negedge clk) begin
+    {adv_req, valid, rdr_kind, op, rdr_op, ftq_idx, rdr_m} = 15'($urandom);
+    rdr_req = ($urandom % 8) == 0;
+    push_pc = {$urandom, $urandom};
+    rdr_push_pc = {$urandom, $urandom};
+    enable = (($urandom % 16) == 0) ? 7'($urandom) : 7'h7f;
+    flush = (($urandom % 64) == 0) ? 9'h1ff : 9'd0;
+  end
+
+  gm_ras_fv dut (.*);
+endmodule
