@@ -5,6 +5,7 @@ module gm_ftq_fv (
     input logic adv_req,
     input logic rdr_req,
     input logic [1:0] rdr_pick,
+    input logic serial_req,
     input logic [2:0] rdr_m,
     input logic rdr_rest,
     input logic [3:0] rdr_offset,
@@ -36,6 +37,13 @@ module gm_ftq_fv (
   localparam integer N = 8;
   localparam integer W = 3;
 
+`ifdef GM_FV_ROOM
+`define GM_FV_OCCUPANCY
+`endif
+`ifdef GM_FV_FETCH_ALLOCATED
+`define GM_FV_OCCUPANCY
+`endif
+
   // reset in the first cycle only
 `ifdef FORMAL
   logic started = 1'b0;
@@ -65,6 +73,8 @@ module gm_ftq_fv (
 
   // redirect of a fetched entry that the back end has not committed
   logic [W-1:0] port_head;
+  logic serial;
+  logic [W-1:0] m;
   logic [W-1:0] m_age;
   logic [W-1:0] m_next;
   logic rdr_valid;
@@ -76,25 +86,29 @@ module gm_ftq_fv (
   logic [W:0] pending;
 
   assign port_head = ref_head_q + W'(cmt_q[0]) + W'(cmt_q[1]);
-  assign m_age = rdr_m - port_head;
-  assign m_next = rdr_m + 1'b1;
+  assign m_age = m - port_head;
+  assign m_next = m + 1'b1;
   assign pending = (W + 1)'($countones(ref_alloc_q)) - (W + 1)'(cmt_q[0]) - (W + 1)'(cmt_q[1]);
-  assign rdr_kind = (rdr_pick == 2'd0) ? GM_RDR_REFETCH : (rdr_pick == 2'd1) ? GM_RDR_MISFETCH :
-      GM_RDR_MISPRED;
-  assign rdr_valid = rdr_req && ref_fetched_q[rdr_m] && ((W + 1)'(m_age) < pending);
+  // a serializing commit names the oldest uncommitted block once it has left the register
+  assign serial = serial_req && ref_fetched_q[port_head] && (pending != '0) &&
+      !(iag_valid_q && (iag_idx_q == port_head));
+  assign m = serial ? port_head : rdr_m;
+  assign rdr_kind = serial ? GM_RDR_SERIAL : (rdr_pick == 2'd0) ? GM_RDR_REFETCH :
+      (rdr_pick == 2'd1) ? GM_RDR_MISFETCH : GM_RDR_MISPRED;
+  assign rdr_valid = serial || (rdr_req && ref_fetched_q[rdr_m] && ((W + 1)'(m_age) < pending));
   assign rdr_free = rdr_valid && (rdr_kind != GM_RDR_REFETCH);
-  assign rdr_fetch_idx = ((rdr_kind == GM_RDR_REFETCH) || rdr_rest) ? rdr_m : m_next;
-  assign rdr_fetch_offset = ((rdr_kind == GM_RDR_REFETCH) || rdr_rest) ? rdr_offset : 4'd0;
+  assign rdr_fetch_idx = ((rdr_kind == GM_RDR_REFETCH) || (rdr_rest && !serial)) ? m : m_next;
+  assign rdr_fetch_offset = ((rdr_kind == GM_RDR_REFETCH) || (rdr_rest && !serial)) ? rdr_offset : 4'd0;
   assign x_free = m_next != head;
 
   assign adv = adv_req && iag_valid_q && room && !rdr_valid;
-  assign alloc_idx = rdr_free ? (x_free ? W'(rdr_m + 2'd2) : m_next) :
+  assign alloc_idx = rdr_free ? (x_free ? W'(m + 2'd2) : m_next) :
       iag_valid_q ? W'(iag_idx_q + 1'b1) : iag_idx_q;
 
   logic wr;
   logic [W-1:0] wr_idx;
   assign wr = rdr_free || iag_valid_q;
-  assign wr_idx = rdr_free ? rdr_m : iag_idx_q;
+  assign wr_idx = rdr_free ? m : iag_idx_q;
 
   // back end commits fetched blocks that have left the final-selection register, in order, and
   // never a block younger than a redirect
@@ -105,7 +119,7 @@ module gm_ftq_fv (
 
   assign cmt_idx0 = port_head;
   assign cmt_idx1 = port_head + 1'b1;
-  assign rdr_limit = rdr_valid ? (W + 1)'(m_age) + 1'b1 : pending;
+  assign rdr_limit = serial ? (W + 1)'(0) : rdr_valid ? (W + 1)'(m_age) + 1'b1 : pending;
   assign cmt_valid[0] = cmt_req[0] && ref_fetched_q[cmt_idx0] && ((W + 1)'(0) < rdr_limit) &&
       !(iag_valid_q && (iag_idx_q == cmt_idx0));
   assign cmt_valid[1] = cmt_req[1] && cmt_valid[0] && ref_fetched_q[cmt_idx1] &&
@@ -139,7 +153,7 @@ module gm_ftq_fv (
       .gm_iag_ftq_idx_p0(iag_idx_q),
       .gm_iag_rdr_valid(rdr_valid),
       .gm_iag_rdr_kind(rdr_kind),
-      .gm_iag_rdr_ftq_idx(rdr_m),
+      .gm_iag_rdr_ftq_idx(m),
       .gm_iag_rdr_slot(1'b0),
       .gm_iag_rdr_offset(rdr_offset),
       .gm_iag_rdr_cold(1'b0),
@@ -191,9 +205,9 @@ module gm_ftq_fv (
       .gm_ifu_cmt_valid(cmt_valid),
       .gm_ifu_cmt_ftq_idx({cmt_idx1, cmt_idx0}),
       .gm_ifu_cmt_count(10'd0),
-      .gm_cfg_ser_req(1'b0),
-      .gm_cfg_ser_ftq_idx(3'd0),
-      .gm_iag_ser_accept(1'b0),
+      .gm_cfg_ser_req(serial),
+      .gm_cfg_ser_ftq_idx(m),
+      .gm_iag_ser_accept(serial),
       .gm_ftq_trn_valid(),
       .gm_ftq_trn_rec()
   );
@@ -204,10 +218,10 @@ module gm_ftq_fv (
   logic [N-1:0] younger;
   always @(*) begin
     for (int i = 0; i < N; i++) begin
-      younger[i] = W'(W'(i) - ref_head_q) > W'(rdr_m - ref_head_q);
+      younger[i] = W'(W'(i) - ref_head_q) > W'(m - ref_head_q);
       squash[i] = rdr_free && younger[i];
       freed[i] = (cmt_q[0] && (W'(i) == ref_head_q)) ||
-          (cmt_q[1] && (W'(i) == W'(ref_head_q + 1'b1))) || squash[i];
+          (cmt_q[1] && (W'(i) == W'(ref_head_q + 1'b1))) || squash[i] || (serial && (W'(i) == m));
     end
   end
 
@@ -248,7 +262,7 @@ module gm_ftq_fv (
         epoch_q <= epoch_q + 1'b1;
       end
       cmt_q <= cmt_valid;
-      ref_head_q <= ref_head_q + W'(cmt_q[0]) + W'(cmt_q[1]);
+      ref_head_q <= ref_head_q + W'(cmt_q[0]) + W'(cmt_q[1]) + W'(serial);
       for (int i = 0; i < N; i++) begin
         ref_alloc_q[i] <= (ref_alloc_q[i] && !freed[i]) || (iag_valid_next && (iag_idx_next == W'(i)));
         if (freed[i]) begin
@@ -256,7 +270,7 @@ module gm_ftq_fv (
         end else if (wr && (wr_idx == W'(i))) begin
           ref_written_q[i] <= 1'b1;
         end
-        if (freed[i] || (rdr_valid && (younger[i] || ((W'(i) == rdr_m) && (rdr_fetch_idx == rdr_m))))) begin
+        if (freed[i] || (rdr_valid && (younger[i] || ((W'(i) == m) && (rdr_fetch_idx == m))))) begin
           ref_fetched_q[i] <= 1'b0;
         end else if (fire && (fetch_idx == W'(i))) begin
           ref_fetched_q[i] <= 1'b1;
@@ -295,6 +309,16 @@ module gm_ftq_fv (
   logic [W:0] free_entries;
   assign free_entries = (W + 1)'(N) - (W + 1)'($countones(ref_alloc_q));
 
+  // allocated entries form one run from the head
+  logic [W:0] alloc_count;
+  logic [N-1:0] alloc_range;
+  assign alloc_count = (W + 1)'($countones(ref_alloc_q));
+  always @(*) begin
+    for (int i = 0; i < N; i++) begin
+      alloc_range[i] = ref_alloc_q[i] == ((W + 1)'(W'(W'(i) - ref_head_q)) < alloc_count);
+    end
+  end
+
   logic in_block;
   assign in_block = iag_valid_q && (iag_idx_q == fetch_idx);
 
@@ -318,11 +342,32 @@ module gm_ftq_fv (
       a_room: assert (rdr_valid || (room == (free_entries >= (W + 1)'(2))));
 
       // helpers
-      h_written_alloc: assert ((ref_written_q & ~ref_alloc_q) == '0);
-      h_fetched_written: assert ((ref_fetched_q & ~ref_written_q) == '0);
-      h_block_alloc: assert (!iag_valid_q || ref_alloc_q[iag_idx_q]);
+      // The fetch checks carry their own invariants, so the pdr-only helpers are kept out of
+      // their induction.
 `ifdef GM_FV_FETCH_ORDER
       h_fetch_pointer: assert ((dut.gm_ftq_fptr_q == expect_idx_q) && (dut.gm_ftq_foff_q == expect_offset_q));
+`elsif GM_FV_FETCH_ONCE
+      h_fetched: assert (dut.gm_ftq_ent_fetched == seen_epoch_q);
+`elsif GM_FV_FETCH_EPOCH
+`elsif GM_FV_OCCUPANCY
+      h_fetch_distance: assert (dut.gm_ftq_fdist_q[W-1:0] == W'(expect_idx_q - ref_head_q));
+      h_fetch_pointer: assert ((dut.gm_ftq_fptr_q == expect_idx_q) && (dut.gm_ftq_foff_q == expect_offset_q));
+      h_fetched: assert (dut.gm_ftq_ent_fetched == seen_epoch_q);
+      h_commit_port: assert ((dut.gm_ftq_cmt_valid_q == cmt_q) && (dut.gm_ftq_head_q == ref_head_q) &&
+                             (!cmt_q[0] || (dut.gm_ftq_cmt_idx_q[W-1:0] == ref_head_q)) &&
+                             (!cmt_q[1] || (dut.gm_ftq_cmt_idx_q[2*W-1:W] == W'(ref_head_q + 1'b1))));
+      h_valid: assert (dut.gm_ftq_ent_valid == ref_written_q);
+      h_alloc_range: assert (&alloc_range);
+      h_block_last: assert (iag_valid_q ? (iag_idx_q == W'(ref_head_q + alloc_count - 1'b1)) :
+                                          (iag_idx_q == W'(ref_head_q + alloc_count)));
+      h_unwritten: assert ((ref_alloc_q & ~ref_written_q & ~(iag_valid_q ? (N'(1) << iag_idx_q) : '0)) == '0);
+      h_written_alloc: assert ((ref_written_q & ~ref_alloc_q) == '0);
+      h_fetched_written: assert ((ref_fetched_q & ~ref_written_q) == '0);
+      h_pending: assert ((W + 1)'(cmt_q[0]) + (W + 1)'(cmt_q[1]) <= alloc_count);
+`else
+      h_commit_port: assert ((dut.gm_ftq_cmt_valid_q == cmt_q) && (dut.gm_ftq_head_q == ref_head_q) &&
+                             (!cmt_q[0] || (dut.gm_ftq_cmt_idx_q[W-1:0] == ref_head_q)) &&
+                             (!cmt_q[1] || (dut.gm_ftq_cmt_idx_q[2*W-1:W] == W'(ref_head_q + 1'b1))));
 `endif
     end
   end
