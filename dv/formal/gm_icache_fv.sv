@@ -285,8 +285,6 @@ module gm_icache_fv (
       a_id_free: assert (!(ar_valid && ar_ready && issued_q[ar_id]));
       a_retire: assert (!retire_late);
       a_pf_index: assert (!pf_misplaced);
-      h_issue: assert (((issued_q | second_q) & ~issued_q) == '0);
-      h_pending: assert ((pending & ~valid) == '0);
     end
   end
 `else

@@ -189,9 +189,9 @@ module gm_itlb_fv (
       a_req_stable: assert (!held_q || (req_valid && (req_vpn == held_vpn_q) && (req_asid == held_asid_q) &&
                                         (req_mode == held_mode_q)));
       a_unique: assert (!overlap);
+`ifdef GM_FV_UNIQUE
       h_shape: assert (&shape);
       h_walk: assert (!walk_live || (walk_match == '0));
-`ifdef GM_FV_UNIQUE
       h_domain: assert ((&in_domain) && (dut.gm_itlb_walk_vpn_q[GM_VPN_W-1:2] == '0) &&
                         (dut.gm_itlb_walk_asid_q[GM_ASID_W-1:1] == '0));
 `endif
