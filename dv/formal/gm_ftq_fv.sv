@@ -342,8 +342,8 @@ module gm_ftq_fv (
       a_room: assert (rdr_valid || (room == (free_entries >= (W + 1)'(2))));
 
       // helpers
-      // The fetch checks carry their own invariants, so the pdr-only helpers are kept out of
-      // their induction.
+      // each check keeps only the invariants its induction needs, because a helper that is not
+      // inductive on its own fails the whole job
 `ifdef GM_FV_FETCH_ORDER
       h_fetch_pointer: assert ((dut.gm_ftq_fptr_q == expect_idx_q) && (dut.gm_ftq_foff_q == expect_offset_q));
 `elsif GM_FV_FETCH_ONCE

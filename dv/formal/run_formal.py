@@ -88,7 +88,7 @@ def run(job, unit, prop, mode, depth):
 
 
 def simulate(unit, root, out, sim, seeds, cycles):
-    """Build the wrapper's simulation twin with its own testbench and report each SVA label."""
+    # one line per concurrent twin, from two seeds of the wrapper's own testbench
     source = os.path.join(HERE, "gm_%s_fv.sv" % unit)
     labels = re.findall(r"^\s*(a_\w+_sva)\s*:", open(source).read(), re.M)
     files = [f for f in read_filelist(unit, root) if not f.endswith("gm_ram_sp_fv.v")]
