@@ -44,6 +44,8 @@ module gm_ftq_fv (
 `define GM_FV_OCCUPANCY
 `endif
 
+
+
   // reset in the first cycle only
 `ifdef FORMAL
   logic started = 1'b0;
@@ -319,6 +321,27 @@ module gm_ftq_fv (
     end
   end
 
+  // distance of the fetch point from the head, one full turn after a redirect that found no
+  // free entry
+  logic [W-1:0] head_after;
+  logic [W:0] fetch_dist_q;
+  assign head_after = port_head + W'(serial);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_dist_q <= '0;
+    end else if (rdr_valid) begin
+      fetch_dist_q <= {rdr_free && !serial && (rdr_fetch_idx != m) && (rdr_fetch_idx == head_after),
+                       W'(rdr_fetch_idx - head_after)};
+    end else begin
+      fetch_dist_q <= fetch_dist_q + (W + 1)'(fire) - (W + 1)'(cmt_q[0]) - (W + 1)'(cmt_q[1]);
+    end
+  end
+
+  // the block at the fetch point is offered whenever it is allocated and written
+  logic live_due;
+  assign live_due = !rdr_valid && (fetch_dist_q < alloc_count) &&
+      (ref_written_q[expect_idx_q] || (iag_valid_q && (iag_idx_q == expect_idx_q)));
+
   logic in_block;
   assign in_block = iag_valid_q && (iag_idx_q == fetch_idx);
 
@@ -331,6 +354,7 @@ module gm_ftq_fv (
       a_fetch_allocated: assert (!fetch_valid ||
                                  (ref_alloc_q[fetch_idx] && (ref_written_q[fetch_idx] || in_block)));
       a_fetch_epoch: assert (!fetch_valid || (fetch_epoch == epoch_q));
+      a_fetch_live: assert (!live_due || fetch_valid);
 
       // commit and freed
       a_head: assert (head == ref_head_q);
@@ -349,6 +373,7 @@ module gm_ftq_fv (
 `elsif GM_FV_FETCH_ONCE
       h_fetched: assert (dut.gm_ftq_ent_fetched == seen_epoch_q);
 `elsif GM_FV_FETCH_EPOCH
+`elsif GM_FV_FETCH_LIVE
 `elsif GM_FV_OCCUPANCY
       h_fetch_distance: assert (dut.gm_ftq_fdist_q[W-1:0] == W'(expect_idx_q - ref_head_q));
       h_fetch_pointer: assert ((dut.gm_ftq_fptr_q == expect_idx_q) && (dut.gm_ftq_foff_q == expect_offset_q));
@@ -378,6 +403,7 @@ module gm_ftq_fv (
       fire |-> !seen_epoch_q[fetch_idx]);
   a_fetch_allocated_sva : assert property (@(posedge clk) disable iff (!rst_n)
       fetch_valid |-> ref_alloc_q[fetch_idx] && (ref_written_q[fetch_idx] || in_block));
+  a_fetch_live_sva : assert property (@(posedge clk) disable iff (!rst_n) live_due |-> fetch_valid);
   a_fetch_epoch_sva : assert property (@(posedge clk) disable iff (!rst_n)
       fetch_valid |-> fetch_epoch == epoch_q);
   a_head_sva : assert property (@(posedge clk) disable iff (!rst_n) head == ref_head_q);
