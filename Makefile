@@ -39,6 +39,7 @@ elab-%:
 -include dv/dv.mk
 -include dv/smoke/smoke.mk
 -include dv/model/cbp/accuracy.mk
+-include dv/formal/formal.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk)))
 

@@ -85,6 +85,10 @@ if [ -s build/results/top.txt ] && ! grep -q '^FAIL' build/results/top.txt; then
 fi
 
 check coverage make coverage
+
+rm -f build/results/formal.txt
+make formal >build/ci/formal.log 2>&1
+tally build/results/formal.txt
 check accuracy make accuracy
 
 rm -f build/results/mutants.txt
