@@ -41,6 +41,10 @@ tally() {
   fi
   while read -r verdict name rest; do
     [ -n "$verdict" ] || continue
+    # a closing count line repeats what the case lines already said
+    case "$verdict $name $rest" in
+      *": "[0-9]*" passed, "[0-9]*" failed"*) continue ;;
+    esac
     case "$verdict" in
       PASS) passed=$((passed + 1)) ;;
       FAIL)
