@@ -284,6 +284,9 @@ Fetch side
    * - align
      - predecode, straddle join, dinfo check, instruction buffer, decode port
 
+A prefetch reads the tags, valid bits and NRU bits of the set given by its virtual address
+bits 13:6 and allocates its miss there, because a fetch of that address looks in no other set.
+
 Training
 --------
 

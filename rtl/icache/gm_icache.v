@@ -259,6 +259,7 @@ module gm_icache (
   // prefetch probe stage
   reg gm_icache_pf_valid_q;
   reg [PLINE_W-1:0] gm_icache_pf_pline_q;
+  reg [7:0] gm_icache_pf_set_q;
   reg gm_icache_pf_crit_q;
 
   // tag write one cycle after allocation
@@ -419,7 +420,7 @@ module gm_icache (
   integer w;
   integer m;
 
-  assign gm_icache_pf_set = gm_icache_pf_pline_q[7:0];
+  assign gm_icache_pf_set = gm_icache_pf_set_q;
 
   always @(*) begin
     gm_icache_hit_line_f1 = {LINE_W{1'b0}};
@@ -702,11 +703,13 @@ module gm_icache (
     if (!rst_n) begin
       gm_icache_pf_valid_q <= 1'b0;
       gm_icache_pf_pline_q <= {PLINE_W{1'b0}};
+      gm_icache_pf_set_q   <= 8'd0;
       gm_icache_pf_crit_q  <= 1'b0;
     end else begin
       gm_icache_pf_valid_q <= gm_icache_pf_probe && gm_itlb_pf_hit;
       if (gm_icache_pf_probe) begin
         gm_icache_pf_pline_q <= {gm_itlb_pf_ppn, gm_ftq_pf_pc[11:6]};
+        gm_icache_pf_set_q   <= gm_ftq_pf_pc[13:6];
         gm_icache_pf_crit_q  <= gm_ftq_pf_pc[5];
       end
     end
