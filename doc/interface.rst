@@ -581,7 +581,7 @@ Requests that meet
    * - Two misses to one set
      - They take different victim ways. No two outstanding misses share a set and way, and the victim way is invalid from the start of its miss until its fill ends.
    * - Two misses to one line
-     - The second joins the first; one burst is issued.
+     - A line never has two MSHRs. While IC_EN is set and the first miss fills the cache, the second joins it and is served from its fill buffer, so one burst is issued. Otherwise (IC_EN clear, or the first miss is an uncached read) the second waits until the first retires and then issues its own read.
    * - Commit and resolve naming one entry in one cycle
      - The order is free for the block's state: the resolve is recorded before the entry is released.
 

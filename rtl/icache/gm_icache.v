@@ -457,17 +457,23 @@ module gm_icache (
   // outstanding miss to the same line
   reg gm_icache_join_f1;
   reg [GM_AXI_ID_W-1:0] gm_icache_join_idx_f1;
+  reg gm_icache_inflight_f1;
   reg gm_icache_pf_inflight;
 
   always @(*) begin
     gm_icache_join_f1 = 1'b0;
     gm_icache_join_idx_f1 = {GM_AXI_ID_W{1'b0}};
+    gm_icache_inflight_f1 = 1'b0;
     gm_icache_pf_inflight = 1'b0;
     for (m = 0; m < MSHRS; m = m + 1) begin
       if (gm_icache_mshr_valid[m] && gm_icache_mshr_install[m] &&
           (gm_icache_mshr_pline[m*PLINE_W+:PLINE_W] == gm_icache_pline_f1_q)) begin
         gm_icache_join_f1 = 1'b1;
         gm_icache_join_idx_f1 = m[GM_AXI_ID_W-1:0];
+      end
+      if (gm_icache_mshr_valid[m] &&
+          (gm_icache_mshr_pline[m*PLINE_W+:PLINE_W] == gm_icache_pline_f1_q)) begin
+        gm_icache_inflight_f1 = 1'b1;
       end
       if (gm_icache_mshr_valid[m] &&
           (gm_icache_mshr_pline[m*PLINE_W+:PLINE_W] == gm_icache_pf_pline_q)) begin
@@ -536,8 +542,10 @@ module gm_icache (
   assign gm_icache_deliver = gm_icache_deliver_hit || gm_icache_deliver_fill ||
                              gm_icache_deliver_fault;
 
+  // a line gets at most one MSHR, so a miss that cannot join a filling MSHR for its line
+  // (cache disabled, or an uncached read in flight) re-reads until that MSHR retires
   assign gm_icache_alloc_f1 = gm_icache_lookup_f1 && !gm_icache_hit_f1 && gm_icache_free_any &&
-      (!gm_icache_enabled || (!gm_icache_join_f1 && gm_icache_victim_ok_f1));
+      !gm_icache_inflight_f1 && (!gm_icache_enabled || gm_icache_victim_ok_f1);
   assign gm_icache_alloc_pf = gm_icache_pf_valid_q && gm_icache_enabled &&
                               !gm_icache_alloc_f1 && !(|gm_icache_pf_way_hit) &&
                               !gm_icache_pf_inflight && gm_icache_free_two &&
