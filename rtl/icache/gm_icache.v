@@ -259,6 +259,7 @@ module gm_icache (
   // prefetch probe stage
   reg gm_icache_pf_valid_q;
   reg [PLINE_W-1:0] gm_icache_pf_pline_q;
+  reg [7:0] gm_icache_pf_set_q;
   reg gm_icache_pf_crit_q;
 
   // tag write one cycle after allocation
@@ -419,7 +420,7 @@ module gm_icache (
   integer w;
   integer m;
 
-  assign gm_icache_pf_set = gm_icache_pf_pline_q[7:0];
+  assign gm_icache_pf_set = gm_icache_pf_set_q;
 
   always @(*) begin
     gm_icache_hit_line_f1 = {LINE_W{1'b0}};
@@ -456,17 +457,23 @@ module gm_icache (
   // outstanding miss to the same line
   reg gm_icache_join_f1;
   reg [GM_AXI_ID_W-1:0] gm_icache_join_idx_f1;
+  reg gm_icache_inflight_f1;
   reg gm_icache_pf_inflight;
 
   always @(*) begin
     gm_icache_join_f1 = 1'b0;
     gm_icache_join_idx_f1 = {GM_AXI_ID_W{1'b0}};
+    gm_icache_inflight_f1 = 1'b0;
     gm_icache_pf_inflight = 1'b0;
     for (m = 0; m < MSHRS; m = m + 1) begin
       if (gm_icache_mshr_valid[m] && gm_icache_mshr_install[m] &&
           (gm_icache_mshr_pline[m*PLINE_W+:PLINE_W] == gm_icache_pline_f1_q)) begin
         gm_icache_join_f1 = 1'b1;
         gm_icache_join_idx_f1 = m[GM_AXI_ID_W-1:0];
+      end
+      if (gm_icache_mshr_valid[m] &&
+          (gm_icache_mshr_pline[m*PLINE_W+:PLINE_W] == gm_icache_pline_f1_q)) begin
+        gm_icache_inflight_f1 = 1'b1;
       end
       if (gm_icache_mshr_valid[m] &&
           (gm_icache_mshr_pline[m*PLINE_W+:PLINE_W] == gm_icache_pf_pline_q)) begin
@@ -535,8 +542,10 @@ module gm_icache (
   assign gm_icache_deliver = gm_icache_deliver_hit || gm_icache_deliver_fill ||
                              gm_icache_deliver_fault;
 
+  // a line gets at most one MSHR, so a miss that cannot join a filling MSHR for its line
+  // (cache disabled, or an uncached read in flight) re-reads until that MSHR retires
   assign gm_icache_alloc_f1 = gm_icache_lookup_f1 && !gm_icache_hit_f1 && gm_icache_free_any &&
-      (!gm_icache_enabled || (!gm_icache_join_f1 && gm_icache_victim_ok_f1));
+      !gm_icache_inflight_f1 && (!gm_icache_enabled || gm_icache_victim_ok_f1);
   assign gm_icache_alloc_pf = gm_icache_pf_valid_q && gm_icache_enabled &&
                               !gm_icache_alloc_f1 && !(|gm_icache_pf_way_hit) &&
                               !gm_icache_pf_inflight && gm_icache_free_two &&
@@ -702,11 +711,13 @@ module gm_icache (
     if (!rst_n) begin
       gm_icache_pf_valid_q <= 1'b0;
       gm_icache_pf_pline_q <= {PLINE_W{1'b0}};
+      gm_icache_pf_set_q   <= 8'd0;
       gm_icache_pf_crit_q  <= 1'b0;
     end else begin
       gm_icache_pf_valid_q <= gm_icache_pf_probe && gm_itlb_pf_hit;
       if (gm_icache_pf_probe) begin
         gm_icache_pf_pline_q <= {gm_itlb_pf_ppn, gm_ftq_pf_pc[11:6]};
+        gm_icache_pf_set_q   <= gm_ftq_pf_pc[13:6];
         gm_icache_pf_crit_q  <= gm_ftq_pf_pc[5];
       end
     end
