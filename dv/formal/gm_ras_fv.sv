@@ -21,6 +21,7 @@ module gm_ras_fv (
   localparam integer RAS_N = 8;
   localparam integer PTR_W = 3;
   localparam integer CNT_W = 4;
+  localparam integer CKPT_W = 2 * GM_VA_W + CNT_W + PTR_W;
 
 `ifdef FORMAL
   logic started = 1'b0;
@@ -28,11 +29,12 @@ module gm_ras_fv (
   always @(*) assume (rst_n == started);
 `endif
 
-  // values saved for each entry when its block advanced
+  // checkpoint reference per entry
   logic [FTQ_N-1:0] saved_valid_q;
   logic [PTR_W-1:0] saved_ptr_q[FTQ_N];
   logic [CNT_W-1:0] saved_count_q[FTQ_N];
   logic [GM_VA_W-1:0] saved_top_q[FTQ_N];
+  logic [GM_VA_W-1:0] saved_below_q[FTQ_N];
 
   logic live;
   logic rdr_valid;
@@ -78,10 +80,14 @@ module gm_ras_fv (
   assign ptr = dut.gm_ras_ptr_q;
   assign count = dut.gm_ras_count_q;
 
+  logic [GM_VA_W-1:0] below;
+  assign below = dut.gm_ras_stack[PTR_W'(ptr - 2'd2)*GM_VA_W+:GM_VA_W];
+
   // state the redirect must leave
   logic [PTR_W-1:0] base_ptr;
   logic [CNT_W-1:0] base_count;
   logic [GM_VA_W-1:0] base_top;
+  logic [GM_VA_W-1:0] base_below;
   logic [1:0] fix_op;
   logic [PTR_W-1:0] want_ptr;
   logic [CNT_W-1:0] want_count;
@@ -90,6 +96,7 @@ module gm_ras_fv (
   assign base_ptr = live ? ptr : saved_ptr_q[rdr_m];
   assign base_count = live ? count : saved_count_q[rdr_m];
   assign base_top = live ? top : saved_top_q[rdr_m];
+  assign base_below = live ? below : saved_below_q[rdr_m];
   assign fix_op = enable[GM_EN_RAS] ? rdr_op : GM_RAS_NONE;
 
   always @(*) begin
@@ -105,6 +112,7 @@ module gm_ras_fv (
       GM_RAS_POP: begin
         want_ptr = base_ptr - 1'b1;
         want_count = (base_count == '0) ? base_count : base_count - 1'b1;
+        want_top = base_below;
       end
       GM_RAS_POPPUSH: begin
         want_count = (base_count == '0) ? CNT_W'(1) : base_count;
@@ -128,7 +136,7 @@ module gm_ras_fv (
       check_top_q <= 1'b0;
     end else begin
       check_q <= restore && !flush[GM_FL_RAS];
-      check_top_q <= restore && !flush[GM_FL_RAS] && (fix_op != GM_RAS_POP);
+      check_top_q <= restore && !flush[GM_FL_RAS];
       if (flush[GM_FL_RAS]) begin
         saved_valid_q <= '0;
       end else if (adv) begin
@@ -141,10 +149,11 @@ module gm_ras_fv (
     want_ptr_q <= want_ptr;
     want_count_q <= want_count;
     want_top_q <= want_top;
-    if (adv) begin
+    if (adv || (restore && live)) begin
       saved_ptr_q[ftq_idx] <= ptr;
       saved_count_q[ftq_idx] <= count;
       saved_top_q[ftq_idx] <= top;
+      saved_below_q[ftq_idx] <= below;
     end
   end
 
@@ -156,8 +165,9 @@ module gm_ras_fv (
   logic [FTQ_N-1:0] same_ckpt;
   always @(*) begin
     for (int i = 0; i < FTQ_N; i++) begin
-      same_ckpt[i] = !saved_valid_q[i] || ((dut.gm_ras_ckpt[i*(GM_VA_W+CNT_W+PTR_W)+:GM_VA_W+CNT_W+PTR_W] ==
-          {saved_top_q[i], saved_count_q[i], saved_ptr_q[i]}) && (saved_count_q[i] <= CNT_W'(RAS_N)));
+      same_ckpt[i] = !saved_valid_q[i] || ((dut.gm_ras_ckpt[i*CKPT_W+:CKPT_W] ==
+          {saved_below_q[i], saved_top_q[i], saved_count_q[i], saved_ptr_q[i]}) &&
+          (saved_count_q[i] <= CNT_W'(RAS_N)));
     end
   end
 
