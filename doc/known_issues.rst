@@ -18,8 +18,6 @@ Failing tests
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``accuracy``
      - The accuracy target is missed (see below).
-   * - ``ras.restore_ptr``, ``ras.restore_top``, ``ras.top_slot``, ``ras.count``
-     - The proofs of the return stack were written before each checkpoint also saved the entry below the top. Their helper invariant still describes the older checkpoint and fails at the first step, so the proofs decide nothing about the current design. Their simulation twins pass.
 
 Weaknesses found outside the suite
 ----------------------------------
