@@ -54,15 +54,20 @@ def shuf(lines, count):
     return [line for line in out.splitlines() if line]
 
 
-def draw(count):
+def draw(count, kind=None):
     existing = []
     if os.path.exists(TABLE):
         existing = [l for l in open(TABLE).read().splitlines()[2:] if l.strip()]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing}
     pool = [r for r in candidates() if (r[1], str(r[2])) not in taken]
     keyed = ["\t".join(map(str, r)) for r in pool]
-    picked = (shuf([k for k in keyed if k.endswith("control")], count // 2) +
-              shuf([k for k in keyed if k.endswith("data")], count - count // 2))
+    # a replacement row keeps the class of the row it replaces
+    if kind:
+        picked = shuf([k for k in keyed if k.endswith(kind)], count)
+    else:
+        picked = (shuf([k for k in keyed if k.endswith("control")], count // 2) +
+                  shuf([k for k in keyed if k.endswith("data")], count - count // 2))
+    last = max([int(r.split("\t")[0][1:]) for r in existing] + [0])
     rows = list(existing)
     for entry in picked:
         unit, path, number, kind = entry.split("\t")
@@ -77,7 +82,8 @@ def draw(count):
         test = TESTS.get(unit, "unit-" + unit)
         if not os.path.exists(os.path.join(ROOT, "dv", "unit", test[5:], "unit.mk")):
             test = "test-top"
-        rows.append("\t".join([f"m{len(rows) + 1:02d}", unit, path, number, kind,
+        last += 1
+        rows.append("\t".join([f"m{last:02d}", unit, path, number, kind,
                                code.strip(), mutated.strip(), test]))
     with open(TABLE, "w") as handle:
         handle.write(HEADER + "\n".join(rows) + "\n")
@@ -136,8 +142,8 @@ def run(tests):
 
 if __name__ == "__main__":
     if len(sys.argv) >= 3 and sys.argv[1] == "draw":
-        draw(int(sys.argv[2]))
+        draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else None)
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         run(sys.argv[2:])
     else:
-        sys.exit("usage: mutants.py draw N | run [passing test target ...]")
+        sys.exit("usage: mutants.py draw N [control|data] | run [passing test target ...]")
