@@ -52,8 +52,8 @@ Missed targets
      - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.297 times the model, summed over eight programs; the ninth gives no figure (``make accuracy``)
-     - Ahead indexing alone costs about 12% on the program set in the model itself. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
+     - 1.180 times the model, summed over nine programs (``make accuracy``)
+     - Ahead indexing alone costs about 12% on the program set in the model itself, measured with the model in ahead mode. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
 
 Not built or not run
 --------------------
