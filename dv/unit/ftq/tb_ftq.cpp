@@ -51,7 +51,7 @@ Bits from_port(const Wide& port, int width) {
   return bits;
 }
 
-// One fetch target queue entry as the contract describes it.
+// One fetch target queue entry as the specification describes it.
 struct Entry {
   bool allocated = false;
   bool written = false;
@@ -318,7 +318,7 @@ class Bench {
     return fetch;
   }
 
-  // training record of a committed block, from the rules in the contract
+  // training record of a committed block, from the rules in the specification
   Bits training(int idx) {
     Entry entry = ent[idx];
     for (const Resolve& res : pending_resolves) {

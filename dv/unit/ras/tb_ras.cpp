@@ -30,7 +30,7 @@ constexpr int kRdrMisfetch = 3;
 constexpr int kEnRas = 4;
 constexpr int kFlRas = 4;
 
-// Return stack as the contract describes it: a circular array, a pointer to the next free slot,
+// Return stack as the specification describes it: a circular array, a pointer to the next free slot,
 // a count of valid entries, and per-block checkpoints of pointer, count, top value and the value
 // below the top.
 struct RasModel {
