@@ -25,6 +25,13 @@ TESTS = {"itlb": "unit-icache", "dip": "unit-btb", "ijp": "test-top"}
 UNITS = ["iag", "ftq", "ghm", "ras", "cbp", "btb", "ijp", "dip", "icache", "itlb", "align", "cfg"]
 
 
+def mask_assignment(code):
+    """Hide the arrow of a non-blocking assignment, so that only operators in the expression change."""
+    if re.match(r"^\s*[\w\[\]:+*.\s]+<=", code):
+        return re.sub(r"<=", "\x00", code, count=1)
+    return code
+
+
 def candidates():
     rows = []
     for unit in UNITS:
@@ -41,8 +48,8 @@ def candidates():
                     # reset conditions and lines whose only operator is a non-blocking assignment make no useful fault
                     if "rst_n" in code:
                         continue
-                    code = re.sub(r"<=", "\x00", code, count=1) if re.match(r"^\s*[\w\[\]:+*.\s]+<=", code) else code
-                    if any(old in code for old, _ in OPERATORS if old != "<="):
+                    code = mask_assignment(code)
+                    if any(old in code for old, _ in OPERATORS):
                         kind = "control" if CONTROL.search(code) else "data"
                         rows.append((unit, path, number, kind))
     return rows
@@ -73,8 +80,7 @@ def draw(count, kind=None):
         unit, path, number, kind = entry.split("\t")
         text = open(os.path.join(ROOT, path)).read().splitlines()[int(number) - 1]
         code = text.split("//")[0]
-        # the assignment arrow is masked so that only operators in the expression are changed
-        masked = re.sub(r"<=", "\x00", code, count=1) if re.match(r"^\s*[\w\[\]:+*.\s]+<=", code) else code
+        masked = mask_assignment(code)
         for old, new in OPERATORS:
             if old in masked:
                 mutated = masked.replace(old, new, 1).replace("\x00", "<=")
