@@ -3,6 +3,7 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -82,6 +83,16 @@ struct Options {
   bool assertions_off = false;
   std::string coverage_file = "coverage.dat";
   bool verbose = false;
+  std::vector<std::string> inject;
+  unsigned inject_rate = 40;
+  unsigned streaming = 0;
+  bool younger_resolve = false;
+  bool redirect_pair = false;
+  bool full_ftq = false;
+  bool entry_check = false;
+  bool no_warm_misfetch = false;
+  unsigned misfetch_race = 0;
+  unsigned min_injections = 0;
 };
 
 struct Record {
@@ -117,6 +128,7 @@ struct Resolve {
   uint64_t target = 0;
   bool pred_taken = false;
   std::string label;
+  bool pair = false;
 };
 
 struct Serialize {
@@ -136,6 +148,7 @@ struct Serialize {
   size_t resume_step = 0;
   uint64_t due = 0;
   bool synthetic = false;
+  bool injected = false;
 };
 
 struct Request {
@@ -150,6 +163,9 @@ struct Request {
   uint64_t presented = 0;
   std::string label;
   Serialize ser;
+  bool injected = false;
+  size_t step = 0;
+  unsigned streak = 0;
 };
 
 struct RestartSample {
@@ -159,6 +175,7 @@ struct RestartSample {
 };
 
 struct Observation {
+  bool advance = false;
   bool redirect = false;
   uint64_t kind = 0;
   unsigned ftq_idx = 0;
@@ -173,6 +190,25 @@ struct Observation {
   uint64_t count = 0;
   uint64_t pointer = 0;
   uint64_t top = 0;
+};
+
+struct Fire {
+  uint64_t cycle = 0;
+  unsigned idx = 0;
+  uint64_t pc = 0;
+  uint64_t epoch = 0;
+};
+
+// the first five blocks after an injected redirect, checked against the architectural blocks
+struct DirectedSample {
+  std::string kind;
+  uint64_t presented = 0;
+  bool qualified = false;
+  unsigned first_idx = 0;
+  std::vector<uint64_t> first_pcs;
+  std::vector<uint64_t> expected;
+  uint64_t old_epoch = 0;
+  std::vector<Fire> fires;
 };
 
 struct ObservedState {
@@ -250,6 +286,29 @@ class Testbench {
   bool seen_in_memory(uint64_t physical, uint16_t half) const;
   void report();
   void note(const char *format, ...) __attribute__((format(printf, 2, 3)));
+
+  // directed restart stimulus
+  bool directed() const;
+  bool directed_probes();
+  void directed_setup();
+  void track_advance(const Observation &seen);
+  void directed_drive_early();
+  void directed_drive_late();
+  void inject();
+  bool inject_at(const std::string &kind, size_t first_step_limit, uint64_t only_block);
+  void inject_mispredict(size_t index, bool taken);
+  void inject_serialize(size_t index);
+  void refetch_at(size_t index, const std::string &label);
+  void squash_after(size_t index, bool keep_point);
+  bool resolve_pending(size_t step) const;
+  void full_ftq_step();
+  void present_younger();
+  void on_presented();
+  void directed_redirect(const Observation &seen, bool mine);
+  void directed_fetch(const Observation &seen);
+  void close_samples(const std::string &why, bool internal);
+  void evaluate(DirectedSample &sample);
+  void directed_report(std::string &text, bool &target_met);
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -351,6 +410,49 @@ class Testbench {
   uint64_t history_checked_ = 0;
   uint64_t history_dropped_ = 0;
   std::map<uint64_t, std::string> rdr_kinds_;
+
+  // directed restart stimulus
+  Probe advance_;
+  unsigned streak_ = 0;
+  unsigned low_streak_ = 0;
+  uint64_t last_lane_cycle_ = 0;
+  Lane last_lane_;
+  bool hold_commits_ = false;
+  bool hold_resolves_ = false;
+  Request queued_;
+  std::vector<ArchBlock> arch_blocks_;
+  std::vector<size_t> arch_block_of_;
+  std::set<uint64_t> executed_;
+  std::deque<Fire> recent_fires_;
+  std::vector<DirectedSample> samples_;
+  uint64_t injected_ = 0;
+  uint64_t presented_injections_ = 0;
+  std::map<std::string, uint64_t> injected_kinds_;
+  uint64_t younger_due_ = 0;
+  unsigned younger_idx_ = 0;
+  unsigned younger_offset_ = 0;
+  unsigned younger_slot_ = 0;
+  uint64_t younger_presented_ = 0;
+  uint64_t pair_due_ = 0;
+  size_t pair_step_ = 0;
+  uint64_t pairs_ = 0;
+  unsigned full_phase_ = 0;
+  uint64_t full_since_ = 0;
+  uint64_t full_next_ = 0;
+  uint64_t full_block_ = 0;
+  uint64_t full_done_ = 0;
+  uint64_t full_aborted_ = 0;
+  std::set<unsigned> misfetch_latency_;
+  std::set<uint64_t> misfetch_pcs_;
+  std::vector<std::pair<uint64_t, uint64_t>> race_candidates_;
+  uint64_t warm_misfetches_ = 0;
+  std::string first_warm_misfetch_;
+  uint64_t held_restarts_ = 0;
+  uint64_t held_watch_ = 0;
+  std::map<std::string, std::pair<unsigned, unsigned>> directed_met_;
+  uint64_t directed_delay_ = 0;
+  uint64_t directed_bubbles_ = 0;
+  uint64_t directed_evaluated_ = 0;
 };
 
 bool parse(int argc, char **argv, Options &options);

@@ -6,6 +6,7 @@ public_flat_rd -module "gm_ifu" -var "gm_icache_fetch_*"
 public_flat_rd -module "gm_ghm" -var "gm_ghm_obs_*"
 public_flat_rd -module "gm_ras" -var "gm_ras_obs_*"
 public_flat_rd -module "gm_ifu" -var "gm_iag_alloc_idx"
+public_flat_rd -module "gm_ifu" -var "gm_iag_adv_p0"
 public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_drop"
 public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_cbp_valid"
 public_flat_rd -module "gm_ifu" -var "gm_cbp_trn_ready"

@@ -38,9 +38,11 @@ void Testbench::drive() {
     request_ = Request();
   }
   if (cycle_ >= reset_release_) {
+    directed_drive_early();
     drive_commit();
     drive_serialize();
     drive_resolve();
+    directed_drive_late();
     schedule_changes();
   }
   drive_apb();
@@ -130,6 +132,7 @@ void Testbench::drive_commit() {
     if (block.released) break;
     if (!block.complete || block.unresolved || block.due > cycle_) break;
     if (options_.commit_hold && cycle_ % 1500 < options_.commit_hold) break;
+    if (hold_commits_) break;
     set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
     set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.count);
     dut_->gm_ifu_cmt_valid |= 1u << lane;
@@ -169,6 +172,8 @@ void Testbench::drive_serialize() {
   }
   for (const Resolve &resolve : resolves_)
     if (resolve.block == ser_.block) return;
+  // an injected serializing commit waits for the prediction side to stream, within a bound
+  if (ser_.injected && streak_ < options_.streaming && cycle_ < ser_.due + 40) return;
 
   dut_->gm_ifu_ser_valid = 1;
   dut_->gm_ifu_ser_ftq_idx = ser_.ftq_idx;
@@ -195,6 +200,8 @@ void Testbench::drive_serialize() {
   request_.presented = cycle_;
   request_.label = "serialize";
   request_.ser = ser_;
+  request_.injected = ser_.injected;
+  request_.streak = streak_;
 
   // age rule, younger redirect in the same cycle: present a bogus mispredict that must be dropped
   if ((options_.age_test & 2) && ser_.offset < 15) {
@@ -218,7 +225,8 @@ void Testbench::drive_resolve() {
       i++;
       continue;
     }
-    if (resolve.kind != kResolved && request_.active) {
+    if ((resolve.kind != kResolved && request_.active && !resolve.pair) ||
+        (resolve.kind == kResolved && hold_resolves_)) {
       i++;
       continue;
     }
@@ -234,7 +242,8 @@ void Testbench::drive_resolve() {
     for (BackBlock &block : blocks_)
       if (block.id == resolve.block && block.unresolved) block.unresolved--;
 
-    if (resolve.kind == kMispredict && decode(steps_[resolve.step].bits).cti == Cti::cond) {
+    bool injected = resolve.label.rfind("injected", 0) == 0;
+    if (resolve.kind == kMispredict && !injected && decode(steps_[resolve.step].bits).cti == Cti::cond) {
       conditional_mispredicts_++;
       if (resolve.pred_taken && resolve.taken) conditional_wrong_target_++;
     }
@@ -242,16 +251,24 @@ void Testbench::drive_resolve() {
     if (resolve.kind != kResolved) {
       note("%s presented for entry %u offset %u, target %llx", resolve.label.c_str(), resolve.ftq_idx, resolve.offset,
            (unsigned long long)resolve.target);
-      request_ = Request();
-      request_.active = true;
-      request_.kind = resolve.kind;
-      request_.ftq_idx = resolve.ftq_idx;
-      request_.offset = resolve.offset;
-      request_.pc = steps_[resolve.step].pc;
-      request_.taken = resolve.taken;
-      request_.target = resolve.target;
-      request_.presented = cycle_;
-      request_.label = resolve.label;
+      Request presented;
+      presented.active = true;
+      presented.kind = resolve.kind;
+      presented.ftq_idx = resolve.ftq_idx;
+      presented.offset = resolve.offset;
+      presented.pc = steps_[resolve.step].pc;
+      presented.taken = resolve.taken;
+      presented.target = resolve.target;
+      presented.presented = cycle_;
+      presented.label = resolve.label;
+      presented.injected = injected;
+      presented.step = resolve.step;
+      presented.streak = streak_;
+      // an older redirect may follow one that is not applied yet
+      if (request_.active && resolve.pair)
+        queued_ = presented;
+      else
+        request_ = presented;
 
       // age rule, older redirect in the same cycle: a serializing commit later in the same entry must be dropped
       bool oldest = !blocks_.empty() && blocks_.front().id == resolve.block;
@@ -297,46 +314,9 @@ void Testbench::refetch_now() {
   }
   if (candidates.empty()) return;
   size_t index = candidates[random_.range(0, candidates.size() - 1)];
-  Record point = records_[index];
   for (const Resolve &resolve : resolves_)
     if (resolve.kind != kResolved) return;
-
-  Resolve refetch;
-  refetch.due = cycle_;
-  refetch.block = point.block;
-  refetch.step = point.step;
-  refetch.ftq_idx = point.ftq_idx;
-  refetch.offset = point.offset;
-  refetch.slot = point.slot;
-  refetch.kind = kRefetch;
-  refetch.label = point.straddle ? "refetch-straddle" : "refetch";
-
-  // drop what the refetch replays
-  uint64_t block_id = point.block;
-  std::vector<Resolve> kept;
-  for (const Resolve &resolve : resolves_) {
-    if (resolve.step >= point.step) continue;
-    kept.push_back(resolve);
-  }
-  resolves_ = kept;
-  while (records_.size() > index) records_.pop_back();
-  while (!blocks_.empty() && blocks_.back().id != block_id) blocks_.pop_back();
-  if (!blocks_.empty()) {
-    BackBlock &block = blocks_.back();
-    block.count = 0;
-    block.unresolved = 0;
-    block.complete = false;
-    for (const Record &record : records_)
-      if (record.block == block_id) block.count++;
-    for (const Resolve &resolve : resolves_)
-      if (resolve.block == block_id) block.unresolved++;
-    if (block.count == 0) blocks_.pop_back();
-  }
-  last_entry_ = (!blocks_.empty() && blocks_.back().id == block_id) ? point.ftq_idx :
-                (point.ftq_idx - 1) & (options_.ftq_entries - 1);
-  arch_ = point.step;
-  discarding_ = true;
-  resolves_.push_back(refetch);
+  refetch_at(index, records_[index].straddle ? "refetch-straddle" : "refetch");
 }
 
 void Testbench::schedule_resolve(const Record &record, unsigned kind, bool taken, uint64_t target,
@@ -440,6 +420,8 @@ void Testbench::check_memory(const Lane &lane) {
 }
 
 void Testbench::accept_lane(const Lane &lane) {
+  last_lane_ = lane;
+  last_lane_cycle_ = cycle_;
   if (fresh_block_check_) {
     if (fresh_block_started_ && lane.ftq_idx != fresh_block_idx_) {
       fresh_block_check_ = false;

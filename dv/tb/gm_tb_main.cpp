@@ -54,6 +54,7 @@ bool Testbench::probes_ready() {
       ready = false;
     }
   }
+  if (directed()) ready = directed_probes() && ready;
   return ready;
 }
 
@@ -238,6 +239,7 @@ void Testbench::sample_and_clock() {
   }
 
   Observation seen = observe();
+  if (out_of_reset && directed()) track_advance(seen);
   if (out_of_reset) {
     training_drops_ += training_drop_.read();
     cbp_trainings_ += cbp_training_valid_.read() && cbp_training_ready_.read();
@@ -325,6 +327,7 @@ int Testbench::run() {
   walker_->latency_min = options_.walk_min;
   walker_->latency_max = options_.walk_max;
   walker_->faults_to_inject = options_.walk_faults;
+  if (directed()) directed_setup();
   ModelConfig config;
   config.ftq_entries = options_.ftq_entries;
   config.ras_entries = options_.ras_entries;
@@ -380,7 +383,7 @@ int Testbench::run() {
 }
 
 void Testbench::report() {
-  char figure[400] = "";
+  char figure[1000] = "";
   bool target_met = true;
 
   if (options_.measure == "bandwidth") {
@@ -395,7 +398,7 @@ void Testbench::report() {
                   "%.3f blocks per cycle at the cache (target %.2f) on a kernel of %.2f instructions per block", rate,
                   options_.target, per_block);
     target_met = rate >= options_.target;
-  } else if (options_.measure == "restart") {
+  } else if (options_.measure == "restart" && options_.inject.empty()) {
     std::map<std::string, std::pair<unsigned, unsigned>> kinds;
     unsigned total = 0;
     unsigned met = 0;
@@ -429,6 +432,12 @@ void Testbench::report() {
     std::snprintf(figure, sizeof figure, "longest reconfiguration %llu cycles over %llu serializing commits (target 24)",
                   (unsigned long long)reconfig_max_, (unsigned long long)reconfig_count_);
     target_met = reconfig_count_ > 0 && reconfig_max_ <= 24;
+  }
+
+  if (directed()) {
+    std::string text = figure;
+    directed_report(text, target_met);
+    std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
 
   if (errors_.empty() && !target_met) {
@@ -519,6 +528,26 @@ bool parse(int argc, char **argv, Options &options) {
       options.fresh_owner = true;
       continue;
     }
+    if (key == "--younger-resolve") {
+      options.younger_resolve = true;
+      continue;
+    }
+    if (key == "--redirect-pair") {
+      options.redirect_pair = true;
+      continue;
+    }
+    if (key == "--full-ftq") {
+      options.full_ftq = true;
+      continue;
+    }
+    if (key == "--entry-check") {
+      options.entry_check = true;
+      continue;
+    }
+    if (key == "--no-warm-misfetch") {
+      options.no_warm_misfetch = true;
+      continue;
+    }
     if (i + 1 >= argc) return false;
     std::string value = argv[++i];
     if (key == "--name") options.name = value;
@@ -552,6 +581,20 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--reset-at") options.resets.push_back(std::stoull(value));
     else if (key == "--measure") options.measure = value;
     else if (key == "--target") options.target = std::stod(value);
+    else if (key == "--inject") {
+      size_t start = 0;
+      while (start <= value.size()) {
+        size_t comma = value.find(',', start);
+        std::string kind = value.substr(start, comma == std::string::npos ? std::string::npos : comma - start);
+        if (kind != "taken" && kind != "nottaken" && kind != "refetch" && kind != "serialize") return false;
+        options.inject.push_back(kind);
+        if (comma == std::string::npos) break;
+        start = comma + 1;
+      }
+    } else if (key == "--inject-rate") options.inject_rate = std::stoul(value);
+    else if (key == "--streaming") options.streaming = std::stoul(value);
+    else if (key == "--misfetch-race") options.misfetch_race = std::stoul(value);
+    else if (key == "--min-injections") options.min_injections = std::stoul(value);
     else return false;
   }
   return !options.elf.empty() && !options.trace.empty();

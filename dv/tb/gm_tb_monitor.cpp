@@ -10,6 +10,7 @@ namespace gm {
 
 Observation Testbench::observe() {
   Observation seen;
+  seen.advance = advance_.read();
   seen.redirect = rdr_valid_.read();
   seen.kind = rdr_kind_.read();
   seen.ftq_idx = unsigned(rdr_ftq_idx_.read());
@@ -55,7 +56,13 @@ void Testbench::observe_redirect(const Observation &seen) {
   restart_fetch_idx_ = seen.fetch_idx;
   restart_fetch_offset_ = seen.fetch_offset;
 
+  // an older redirect that followed may have been applied in place of the first
+  if (queued_.active && ftq_idx == queued_.ftq_idx && !(request_.active && ftq_idx == request_.ftq_idx)) {
+    request_ = queued_;
+    queued_ = Request();
+  }
   bool mine = request_.active && ftq_idx == request_.ftq_idx;
+  if (directed()) directed_redirect(seen, mine);
   note("redirect of entry %u, kind %llu, fetch resumes at entry %u offset %u%s", ftq_idx,
        (unsigned long long)kind_value, restart_fetch_idx_, restart_fetch_offset_, mine ? "" : " (internal)");
   FetchModel::Redirect event;
@@ -173,6 +180,11 @@ void Testbench::observe_redirect(const Observation &seen) {
   history_checks_.clear();
   request_ = Request();
   discarding_ = false;
+  if (queued_.active) {
+    request_ = queued_;
+    queued_ = Request();
+    discarding_ = true;
+  }
 }
 
 std::string Testbench::compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected) {
@@ -259,6 +271,7 @@ void Testbench::observe_fetch(const Observation &seen) {
     std::snprintf(text, sizeof text, "fetch epoch changed without a redirect (entry %u)", idx);
     fail(text);
   }
+  if (directed()) directed_fetch(seen);
   fetch_epoch_known_ = true;
   fetch_epoch_ = epoch;
   last_fetch_idx_ = idx;

@@ -1,0 +1,530 @@
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "gm_tb.h"
+
+namespace gm {
+
+namespace {
+
+constexpr uint64_t kAddressMask = (1ull << 56) - 1;
+constexpr unsigned kFiveBlocks = 5;
+
+bool needs_resolve(Cti type) { return type == Cti::cond || type == Cti::ijmp || type == Cti::icall || type == Cti::ret; }
+
+}  // namespace
+
+bool Testbench::directed() const {
+  return !options_.inject.empty() || options_.streaming || options_.younger_resolve || options_.redirect_pair ||
+         options_.full_ftq || options_.misfetch_race || options_.no_warm_misfetch;
+}
+
+// gm_iag_adv_p0 is the documented advance of the final-selection register
+bool Testbench::directed_probes() {
+  advance_ = Probe("TOP.gm_ifu.gm_iag_adv_p0");
+  if (advance_.found()) return true;
+  fail("observation point " + advance_.path() + " is missing, so the directed restart stimulus cannot be timed");
+  return false;
+}
+
+void Testbench::directed_setup() {
+  std::string error;
+  arch_blocks_ = partition(steps_, false, error);
+  if (!error.empty()) fail("architectural blocks: " + error);
+  arch_block_of_.assign(steps_.size(), SIZE_MAX);
+  for (size_t block = 0; block < arch_blocks_.size(); block++) {
+    size_t end = block + 1 < arch_blocks_.size() ? arch_blocks_[block + 1].first_step : steps_.size();
+    for (size_t step = arch_blocks_[block].first_step; step < end; step++) arch_block_of_[step] = block;
+  }
+  for (const Step &step : steps_) executed_.insert(step.pc & kAddressMask);
+}
+
+void Testbench::track_advance(const Observation &seen) {
+  streak_ = seen.advance ? streak_ + 1 : 0;
+  low_streak_ = seen.advance ? 0 : low_streak_ + 1;
+  if (held_watch_ && cycle_ <= held_watch_ + 3 && cycle_ > held_watch_ && !seen.advance &&
+      blocks_.size() + 2 < options_.ftq_entries) {
+    held_restarts_++;
+    held_watch_ = 0;
+  }
+}
+
+bool Testbench::resolve_pending(size_t step) const {
+  for (const Resolve &resolve : resolves_)
+    if (resolve.step == step && resolve.kind == kResolved) return true;
+  return false;
+}
+
+// everything after the point is replayed by the redirect, so its records, blocks and resolves are dropped
+void Testbench::squash_after(size_t index, bool keep_point) {
+  Record point = records_[index];
+  std::vector<Resolve> kept;
+  for (const Resolve &resolve : resolves_)
+    if (resolve.step < point.step || (keep_point && resolve.step == point.step)) kept.push_back(resolve);
+  resolves_ = kept;
+  records_.resize(keep_point ? index + 1 : index);
+  while (!blocks_.empty() && blocks_.back().id != point.block) blocks_.pop_back();
+  if (!blocks_.empty()) {
+    BackBlock &block = blocks_.back();
+    block.count = 0;
+    block.unresolved = 0;
+    block.complete = false;
+    for (const Record &record : records_)
+      if (record.block == point.block) block.count++;
+    for (const Resolve &resolve : resolves_)
+      if (resolve.block == point.block) block.unresolved++;
+    if (block.count == 0) blocks_.pop_back();
+  }
+  last_entry_ = (!blocks_.empty() && blocks_.back().id == point.block) ? point.ftq_idx :
+                (point.ftq_idx - 1) & (options_.ftq_entries - 1);
+  arch_ = keep_point ? point.step + 1 : point.step;
+  discarding_ = true;
+}
+
+void Testbench::refetch_at(size_t index, const std::string &label) {
+  const Record &point = records_[index];
+  Resolve refetch;
+  refetch.due = cycle_;
+  refetch.block = point.block;
+  refetch.step = point.step;
+  refetch.ftq_idx = point.ftq_idx;
+  refetch.offset = point.offset;
+  refetch.slot = point.slot;
+  refetch.kind = kRefetch;
+  refetch.label = label;
+  squash_after(index, false);
+  resolves_.push_back(refetch);
+}
+
+// a mispredict that carries the architectural outcome, which the interface allows for any instruction
+void Testbench::inject_mispredict(size_t index, bool taken) {
+  Record point = records_[index];
+  const Step &next = steps_[point.step + 1];
+  squash_after(index, true);
+  resolves_.erase(std::remove_if(resolves_.begin(), resolves_.end(),
+                                 [&](const Resolve &resolve) { return resolve.step == point.step; }),
+                  resolves_.end());
+  Resolve resolve;
+  resolve.due = cycle_;
+  resolve.block = point.block;
+  resolve.step = point.step;
+  resolve.ftq_idx = point.ftq_idx;
+  resolve.offset = point.offset;
+  resolve.slot = point.slot;
+  resolve.kind = kMispredict;
+  resolve.taken = taken;
+  resolve.target = taken ? next.pc : 0;
+  resolve.pred_taken = taken;
+  resolve.label = taken ? "injected-taken" : "injected-nottaken";
+  resolves_.push_back(resolve);
+
+  BackBlock &block = blocks_.back();
+  block.unresolved = 0;
+  for (const Resolve &pending : resolves_)
+    if (pending.block == block.id) block.unresolved++;
+  block.complete = taken || !(point.slot_valid && point.slot == 0);
+  if (block.complete) block.due = cycle_ + random_.range(0, options_.commit_delay);
+}
+
+void Testbench::inject_serialize(size_t index) {
+  squash_after(index, true);
+  const Record &point = records_.back();
+  Serialize ser;
+  ser.restart = steps_[point.step + 1].pc;
+  ser.mode = steps_[point.step + 1].mode;
+  ser.resume_step = point.step + 1;
+  ser.synthetic = true;
+  ser.injected = true;
+  start_serialize(point, ser);
+}
+
+// picks the youngest record before the step limit that suits the kind, optionally only in one block
+bool Testbench::inject_at(const std::string &kind, size_t first_step_limit, uint64_t only_block) {
+  bool plain_mode = ctrl_pending_ == ctrl_active_ && context_pending_ == context_active_ && !flush_pending_ &&
+                    apb_queue_.empty() && !apb_busy_ && !want_synthetic_ser_;
+  for (size_t i = records_.size(); i-- > 0;) {
+    const Record record = records_[i];
+    if (record.step >= first_step_limit) continue;
+    if (only_block && record.block != only_block) return false;
+    const Step &step = steps_[record.step];
+    if (step.trap || record.straddle || record.step + 1 >= steps_.size()) continue;
+    const Step &next = steps_[record.step + 1];
+    if (next.trap) continue;
+    Insn insn = decode(step.bits);
+    bool taken = next.pc != step.pc + insn.length;
+    bool resolvable = !needs_resolve(insn.cti) || resolve_pending(record.step);
+    bool chosen = false;
+    if (kind == "taken" && is_cti(insn.cti) && taken && resolvable) {
+      inject_mispredict(i, true);
+      chosen = true;
+    } else if (kind == "nottaken" && insn.cti == Cti::cond && !taken && record.slot_valid && record.slot == 0 &&
+               resolvable) {
+      inject_mispredict(i, false);
+      chosen = true;
+    } else if (kind == "refetch") {
+      refetch_at(i, "injected-refetch");
+      chosen = true;
+    } else if (kind == "serialize" && plain_mode && !is_cti(insn.cti) && !insn.serializing && !taken &&
+               next.mode == mode_ && !only_block) {
+      inject_serialize(i);
+      chosen = true;
+    }
+    if (chosen) {
+      injected_++;
+      injected_kinds_[kind]++;
+      note("injected %s at pc %llx (entry %u offset %u)", kind.c_str(), (unsigned long long)step.pc, record.ftq_idx,
+           record.offset);
+      return true;
+    }
+  }
+  return false;
+}
+
+void Testbench::inject() {
+  if (options_.inject.empty() || options_.full_ftq) return;
+  if (discarding_ || trace_done_ || ser_.active || request_.active || queued_.active) return;
+  if (arch_ + 64 >= steps_.size() || streak_ < options_.streaming) return;
+  for (const DirectedSample &sample : samples_)
+    if (sample.fires.size() < kFiveBlocks) return;
+  if (!random_.chance(options_.inject_rate)) return;
+  const std::string &kind = options_.inject[random_.range(0, options_.inject.size() - 1)];
+  inject_at(kind, SIZE_MAX, 0);
+}
+
+// commits and resolves are held until the FTQ is full, then the newest block is redirected twice
+void Testbench::full_ftq_step() {
+  if (!options_.full_ftq) return;
+  auto release = [&](bool done) {
+    hold_commits_ = false;
+    hold_resolves_ = false;
+    full_phase_ = 0;
+    full_next_ = cycle_ + random_.range(150, 300);
+    if (done)
+      full_done_++;
+    else
+      full_aborted_++;
+  };
+  bool quiet = cycle_ > last_lane_cycle_ + 8 && low_streak_ >= 8;
+  switch (full_phase_) {
+    case 0:
+      if (cycle_ < full_next_ || discarding_ || request_.active || ser_.active || trace_done_ ||
+          arch_ + 400 >= steps_.size())
+        return;
+      hold_commits_ = true;
+      hold_resolves_ = true;
+      full_phase_ = 1;
+      full_since_ = cycle_;
+      return;
+    case 1:
+    case 2: {
+      if (cycle_ > full_since_ + 400) return release(false);
+      if (discarding_ || request_.active || !quiet || blocks_.empty() || records_.empty()) return;
+      if (full_phase_ == 2 && blocks_.back().id == full_block_) return;
+      uint64_t newest = blocks_.back().id;
+      if (records_.back().block != newest) return;
+      if (!inject_at("taken", SIZE_MAX, newest) && !inject_at("nottaken", SIZE_MAX, newest)) return release(false);
+      full_block_ = newest;
+      full_phase_++;
+      full_since_ = cycle_;
+      return;
+    }
+    default:
+      if (request_.active) return;
+      if (cycle_ > full_since_ + 60) release(true);
+      return;
+  }
+}
+
+void Testbench::directed_drive_early() {
+  if (cycle_ < reset_release_ || !directed()) return;
+  full_ftq_step();
+  if (pair_due_ == cycle_) {
+    pair_due_ = 0;
+    std::vector<std::string> kinds = {"taken", "nottaken", "refetch"};
+    std::shuffle(kinds.begin(), kinds.end(), random_.engine);
+    for (const std::string &kind : kinds) {
+      if (std::find(options_.inject.begin(), options_.inject.end(), kind) == options_.inject.end()) continue;
+      if (inject_at(kind, pair_step_, 0)) {
+        resolves_.back().pair = true;
+        pairs_++;
+        break;
+      }
+    }
+  }
+  inject();
+}
+
+void Testbench::present_younger() {
+  if (younger_due_ != cycle_) return;
+  younger_due_ = 0;
+  if (dut_->gm_ifu_ser_valid || (dut_->gm_ifu_res_valid & 2)) return;
+  unsigned lane = (dut_->gm_ifu_res_valid & 1) ? 1 : 0;
+  bool refetch = younger_presented_ % 2;
+  set_bits(dut_->gm_ifu_res_ftq_idx, lane * idx_width_, idx_width_, younger_idx_);
+  set_bits(dut_->gm_ifu_res_offset, lane * 4, 4, younger_offset_);
+  set_bits(dut_->gm_ifu_res_slot, lane, 1, younger_slot_);
+  set_bits(dut_->gm_ifu_res_kind, lane * 2, 2, refetch ? kRefetch : kMispredict);
+  set_bits(dut_->gm_ifu_res_taken, lane, 1, refetch ? 0 : 1);
+  set_bits(dut_->gm_ifu_res_target, lane * 64, 64, steps_.front().pc);
+  dut_->gm_ifu_res_valid |= 1u << lane;
+  younger_presented_++;
+  note("younger %s presented for entry %u offset %u", refetch ? "refetch" : "mispredict", younger_idx_,
+       younger_offset_);
+}
+
+// a redirect presented in this cycle arms the stimulus that must meet it one or more cycles later
+void Testbench::on_presented() {
+  const Request &request = queued_.active ? queued_ : request_;
+  if (!request.active || request.presented != cycle_) return;
+  if (request.injected) presented_injections_++;
+
+  // a younger redirect in the next cycle names the youngest lane delivered so far
+  if (options_.younger_resolve) {
+    younger_idx_ = last_lane_.ftq_idx;
+    younger_offset_ = last_lane_.offset;
+    younger_slot_ = last_lane_.slot;
+    if (younger_idx_ == request.ftq_idx && younger_offset_ <= request.offset) {
+      younger_offset_ = request.offset + 1;
+      younger_slot_ = 1;
+    }
+    if (younger_offset_ <= 15) younger_due_ = cycle_ + 1;
+  }
+
+  if (options_.redirect_pair && request.injected && !request.serialize && !queued_.active) {
+    pair_due_ = cycle_ + 1 + pairs_ % 4;
+    pair_step_ = request.step;
+  }
+
+  // a block that would misfetch, fetched before the redirect in the same epoch
+  if (options_.misfetch_race)
+    for (const Fire &fire : recent_fires_)
+      if (fire.epoch == fetch_epoch_ && fire.cycle < cycle_ && !executed_.count(fire.pc))
+        race_candidates_.push_back({fire.pc, cycle_ + 1 - fire.cycle});
+}
+
+void Testbench::directed_drive_late() {
+  if (cycle_ < reset_release_ || !directed()) return;
+  present_younger();
+  on_presented();
+}
+
+void Testbench::close_samples(const std::string &why, bool internal) {
+  for (auto sample = samples_.begin(); sample != samples_.end();) {
+    if (sample->fires.size() >= kFiveBlocks) {
+      ++sample;
+      continue;
+    }
+    if (sample->qualified && internal)
+      fail("a misfetch (" + why + ") corrected block " + std::to_string(sample->fires.size() + 1) +
+           " of the five blocks after the " + sample->kind + " redirect presented in cycle " +
+           std::to_string(sample->presented) + " on warm code");
+    sample = samples_.erase(sample);
+  }
+}
+
+void Testbench::directed_redirect(const Observation &seen, bool mine) {
+  if (!seen.redirect) return;
+  if (!mine) {
+    char text[120];
+    std::snprintf(text, sizeof text, "entry %u in cycle %llu", seen.ftq_idx, (unsigned long long)cycle_);
+    close_samples(text, true);
+    for (auto fire = recent_fires_.rbegin(); fire != recent_fires_.rend(); ++fire) {
+      if (fire->idx != seen.ftq_idx || fire->epoch != fetch_epoch_) continue;
+      if (!executed_.count(fire->pc)) {
+        misfetch_latency_.insert(unsigned(cycle_ - fire->cycle));
+        misfetch_pcs_.insert(fire->pc);
+      } else if (arch_ > steps_.size() / 4) {
+        warm_misfetches_++;
+        if (first_warm_misfetch_.empty()) {
+          char where[160];
+          std::snprintf(where, sizeof where, "misfetch of entry %u (block at %llx, fetched in cycle %llu) in cycle %llu",
+                        seen.ftq_idx, (unsigned long long)fire->pc, (unsigned long long)fire->cycle,
+                        (unsigned long long)cycle_);
+          first_warm_misfetch_ = where;
+        }
+      }
+      break;
+    }
+    return;
+  }
+  close_samples(request_.label, false);
+  held_watch_ = request_.presented;
+  if (!request_.injected || options_.measure != "restart") return;
+
+  DirectedSample sample;
+  sample.presented = request_.presented;
+  sample.old_epoch = fetch_epoch_;
+  unsigned mask = options_.ftq_entries - 1;
+  size_t step = request_.serialize ? request_.ser.resume_step - 1 : request_.step;
+  sample.kind = request_.serialize ? "serialize" : request_.label.substr(9);
+  bool rest = sample.kind == "nottaken" || sample.kind == "refetch";
+  size_t block = step < arch_block_of_.size() ? arch_block_of_[step] : SIZE_MAX;
+  bool usable = block != SIZE_MAX && block + kFiveBlocks + 1 < arch_blocks_.size() && step + 64 < steps_.size();
+  if (usable && rest) {
+    sample.first_idx = request_.ftq_idx;
+    sample.first_pcs.push_back(arch_blocks_[block].start & kAddressMask);
+    sample.first_pcs.push_back(steps_[sample.kind == "refetch" ? step : step + 1].pc & kAddressMask);
+    for (size_t next = block + 1; next < block + kFiveBlocks; next++)
+      sample.expected.push_back(arch_blocks_[next].start & kAddressMask);
+  } else if (usable) {
+    // the corrected block starts a block of its own, so the path after it is divided afresh
+    std::string error;
+    std::vector<Step> path(steps_.begin() + step + 1, steps_.begin() + step + 64);
+    std::vector<ArchBlock> blocks = partition(path, false, error);
+    usable = error.empty() && blocks.size() > kFiveBlocks;
+    sample.first_idx = (request_.ftq_idx + 1) & mask;
+    for (size_t next = 0; usable && next < kFiveBlocks; next++)
+      (next ? sample.expected : sample.first_pcs).push_back(blocks[next].start & kAddressMask);
+  }
+  bool warm = step > steps_.size() / 8;
+  bool room = blocks_.size() + 1 < options_.ftq_entries;
+  sample.qualified = usable && warm && room && request_.streak >= options_.streaming;
+  samples_.push_back(sample);
+}
+
+void Testbench::evaluate(DirectedSample &sample) {
+  if (!sample.qualified) return;
+  char text[240];
+  const Fire &first = sample.fires[0];
+  bool first_ok = first.idx == sample.first_idx &&
+                  std::find(sample.first_pcs.begin(), sample.first_pcs.end(), first.pc) != sample.first_pcs.end();
+  if (!first_ok) {
+    std::snprintf(text, sizeof text,
+                  "first block after the %s redirect presented in cycle %llu fetched from entry %u at %llx, "
+                  "expected entry %u at %llx",
+                  sample.kind.c_str(), (unsigned long long)sample.presented, first.idx, (unsigned long long)first.pc,
+                  sample.first_idx, (unsigned long long)sample.first_pcs[0]);
+    fail(text);
+    return;
+  }
+  for (size_t i = 1; i < kFiveBlocks; i++) {
+    if (sample.fires[i].pc == sample.expected[i - 1]) continue;
+    std::snprintf(text, sizeof text,
+                  "block %zu after the %s redirect presented in cycle %llu fetched at %llx, the architectural "
+                  "path is at %llx",
+                  i + 1, sample.kind.c_str(), (unsigned long long)sample.presented,
+                  (unsigned long long)sample.fires[i].pc, (unsigned long long)sample.expected[i - 1]);
+    fail(text);
+    return;
+  }
+  bool next_cycle = first.cycle == sample.presented + 1;
+  bool few_bubbles = sample.fires[kFiveBlocks - 1].cycle <= sample.presented + 6;
+  auto &entry = directed_met_[sample.kind];
+  entry.first++;
+  if (next_cycle && few_bubbles) entry.second++;
+  directed_evaluated_++;
+  directed_delay_ += first.cycle - sample.presented;
+  directed_bubbles_ += sample.fires[kFiveBlocks - 1].cycle - first.cycle - (kFiveBlocks - 1);
+  note("%s redirect of cycle %llu: blocks in cycles %llu %llu %llu %llu %llu", sample.kind.c_str(),
+       (unsigned long long)sample.presented, (unsigned long long)sample.fires[0].cycle,
+       (unsigned long long)sample.fires[1].cycle, (unsigned long long)sample.fires[2].cycle,
+       (unsigned long long)sample.fires[3].cycle, (unsigned long long)sample.fires[4].cycle);
+}
+
+void Testbench::directed_fetch(const Observation &seen) {
+  Fire fire;
+  fire.cycle = cycle_;
+  fire.idx = seen.fire_idx;
+  fire.pc = seen.fire_pc & kAddressMask;
+  fire.epoch = seen.fire_epoch;
+  recent_fires_.push_back(fire);
+  while (recent_fires_.size() > 64) recent_fires_.pop_front();
+
+  // an entry still held by an uncommitted block is fetched again only to continue that block; while a redirect
+  // is outstanding the fetched epoch may be one that it squashes
+  if (options_.entry_check && !discarding_ && !request_.active && !queued_.active && !ser_.active)
+    for (size_t i = 0; i < blocks_.size(); i++) {
+      const BackBlock &block = blocks_[i];
+      if (block.ftq_idx != fire.idx) continue;
+      bool continued = i + 1 == blocks_.size() && !block.complete && !block.released;
+      if (continued) continue;
+      char text[160];
+      std::snprintf(text, sizeof text, "FTQ entry %u fetched at %llx while it still holds an uncommitted block",
+                    fire.idx, (unsigned long long)fire.pc);
+      fail(text);
+    }
+
+  for (DirectedSample &sample : samples_) {
+    if (sample.fires.size() >= kFiveBlocks || fire.epoch == sample.old_epoch) continue;
+    if (!sample.fires.empty() && fire.epoch != sample.fires[0].epoch) continue;
+    sample.fires.push_back(fire);
+    if (sample.fires.size() == kFiveBlocks) evaluate(sample);
+  }
+  samples_.erase(std::remove_if(samples_.begin(), samples_.end(),
+                                [](const DirectedSample &sample) { return sample.fires.size() >= kFiveBlocks; }),
+                 samples_.end());
+}
+
+void Testbench::directed_report(std::string &text, bool &target_met) {
+  char part[240];
+  if (!options_.inject.empty()) {
+    std::snprintf(part, sizeof part, "%s%llu redirects injected, %llu presented", text.empty() ? "" : "; ",
+                  (unsigned long long)injected_, (unsigned long long)presented_injections_);
+    text += part;
+    for (const auto &entry : injected_kinds_) text += ", " + entry.first + " " + std::to_string(entry.second);
+    if (presented_injections_ < options_.min_injections)
+      fail("only " + std::to_string(presented_injections_) + " injected redirects were presented, " +
+           std::to_string(options_.min_injections) + " needed");
+  }
+  if (options_.younger_resolve) {
+    std::snprintf(part, sizeof part, "; %llu younger redirects presented in the cycle after a redirect",
+                  (unsigned long long)younger_presented_);
+    text += part;
+    if (younger_presented_ < options_.min_injections)
+      fail("only " + std::to_string(younger_presented_) + " younger redirects were presented");
+  }
+  if (options_.redirect_pair) {
+    std::snprintf(part, sizeof part, "; %llu older redirects one to four cycles after another", (unsigned long long)pairs_);
+    text += part;
+    if (pairs_ < options_.min_injections) fail("only " + std::to_string(pairs_) + " redirect pairs were presented");
+  }
+  if (options_.full_ftq) {
+    std::snprintf(part, sizeof part, "; %llu double redirects of the newest block with the FTQ full (%llu abandoned)",
+                  (unsigned long long)full_done_, (unsigned long long)full_aborted_);
+    text += part;
+    if (full_done_ < std::max(1u, options_.min_injections))
+      fail("the FTQ-full double redirect completed only " + std::to_string(full_done_) + " times");
+  }
+  if (options_.misfetch_race) {
+    unsigned hits = 0;
+    for (const auto &candidate : race_candidates_)
+      if (misfetch_pcs_.count(candidate.first) && misfetch_latency_.count(unsigned(candidate.second))) hits++;
+    std::string latencies;
+    for (unsigned latency : misfetch_latency_) latencies += (latencies.empty() ? "" : ",") + std::to_string(latency);
+    std::snprintf(part, sizeof part,
+                  "; %u redirects presented one cycle before a pending misfetch (fetch to misfetch %s cycles, %zu "
+                  "misfetching blocks)",
+                  hits, latencies.empty() ? "never seen" : latencies.c_str(), misfetch_pcs_.size());
+    text += part;
+    if (hits < options_.misfetch_race)
+      fail("a redirect met a misfetch in the next cycle only " + std::to_string(hits) + " times, " +
+           std::to_string(options_.misfetch_race) + " needed");
+  }
+  if (options_.no_warm_misfetch) {
+    std::snprintf(part, sizeof part, "; %llu misfetches on warm code, %llu restarts with the prediction side held",
+                  (unsigned long long)warm_misfetches_, (unsigned long long)held_restarts_);
+    text += part;
+    if (warm_misfetches_) fail("false misfetch on warm code: " + first_warm_misfetch_);
+  }
+  if (options_.measure == "restart" && !options_.inject.empty()) {
+    unsigned total = 0;
+    unsigned met = 0;
+    std::string kinds;
+    for (const auto &entry : directed_met_) {
+      total += entry.second.first;
+      met += entry.second.second;
+      kinds += ", " + entry.first + " " + std::to_string(entry.second.second) + "/" + std::to_string(entry.second.first);
+    }
+    std::snprintf(part, sizeof part,
+                  "%u of %u warm injected redirects met the restart target (corrected block after %.2f cycles, %.2f "
+                  "bubbles in five blocks)%s; ",
+                  met, total, total ? double(directed_delay_) / total : 0.0,
+                  total ? double(directed_bubbles_) / total : 0.0, kinds.c_str());
+    text = part + text;
+    target_met = total >= std::max(1u, options_.min_injections) && met == total;
+  }
+}
+
+}  // namespace gm
