@@ -109,3 +109,46 @@ Second review
      - serious
      - A redirect target keeps its full 64 bits for the fault packet, and Bare mode zero-extends the PC.
      - ``second06_non_canonical_pc``
+
+Restart chain review
+--------------------
+
+The restart target was missed as built, so a faster chain was proposed: arbitration and the
+checkpoint RAM address in the port cycle r, the corrected block X at F0 from the registered
+winner in r+1 while the selection of B(m) is repeated and the tables load the row, and the
+successor of X selected in r+2. The chain was worked through from the requirements and the design
+documents, and each fault below is a requirement of the redesign. The tests are written against
+the redesigned chain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A younger resolve arrives in r+1, after the redirect of r has won, is arbitrated alone and restarts the old path in a newer epoch.
+     - serious
+     - Anything younger than the last applied redirect, or raised for a block of an older epoch, is dropped until the new epoch delivers.
+     - ``restart_fault1_younger``, ``restart_fault1_younger_small``
+   * - A misfetch of an old-path block arrives in r+1, after the redirect of r has won, and restarts the old path.
+     - serious
+     - The same rule drops it, because its block belongs to an older epoch.
+     - ``restart_fault1_misfetch``, ``restart_fault1_misfetch_small``
+   * - X is fetched before its own selection. A BTB way misprediction for X causes a tag correction in r+2 and a late record, or a table stalls, and alignment checks X against a stale record and raises a false misfetch.
+     - serious
+     - Alignment waits for the record of X in the current epoch, or the way of X is settled in r+1 from the checkpoint row.
+     - ``restart_fault2_stall``, ``restart_fault2_refetch``, ``restart_fault2_small``, ``restart_fault2_stream_small``
+   * - The checkpoint read in r takes the single RAM port from the row write of that cycle, which is never retried, so a later mispredict restores a row from an earlier lap, possibly under another owner.
+     - serious
+     - A displaced row write is kept and retried, or the row is read from a bypass. A refetch reads no row.
+     - ``restart_fault3_pairs``, ``restart_fault3_pairs_small``, ``restart_fault3_pairs_calls``
+   * - A serializing commit with ``sfence.vma`` or ``fence.i`` takes the fast path, and X is looked up in r+1 before the invalidation lands, so it hits a stale ITLB entry or cache line.
+     - serious
+     - Serializing commits with a command or a mode change stay off the fast path, within the 24-cycle reconfiguration limit.
+     - ``restart_fault4_fence``, ``restart_fault4_fence_small``, ``restart_fault4_fence_misses``
+   * - The reserve entry is already used (commits stalled, a second mispredict on the newest block), so the index of X is the uncommitted head, and fetching under it corrupts the head's record.
+     - serious
+     - The fast path is taken only when the entry of X is free. Otherwise X waits as before.
+     - ``restart_fault5_full_ftq_small``, ``restart_fault5_full_ftq_calls_small``

@@ -18,6 +18,20 @@ Failing tests
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``accuracy``
      - The accuracy target is missed (see below).
+   * - ``restart_kind_mispredict_taken``
+     - The restart target is missed. Over 549 warm taken mispredicts the corrected block reaches the cache in r + 2 and the five blocks take one bubble. The five blocks are the architectural ones.
+   * - ``restart_kind_mispredict_nottaken``
+     - The restart target is missed. Over 544 warm slot 0 mispredicts resolved not taken the rest of the block reaches the cache in r + 2, with no bubble after it.
+   * - ``restart_kind_refetch``
+     - The restart target is missed. Over 441 warm refetches the refetched block reaches the cache in r + 2, with no bubble after it.
+   * - ``restart_kind_serialize``
+     - The restart target is missed. After a serializing commit that carries no command and changes no mode, the restart block reaches the cache in r + 2 and the third block after it misfetches on every occurrence, although the kernel has no misfetch on warm code without redirects. The specification restarts such a commit from the checkpoint, so the third block should be predicted right.
+   * - ``restart_fault2_stall``
+     - A mispredict of the newest FTQ entry, presented while commits are held and the prediction side waits for a free entry, is followed by a misfetch of the corrected block or of its successor (a call target or a jump target that is warm in the BTB). Without redirects the kernel has no misfetch on warm code. No instruction is lost or repeated.
+   * - ``restart_fault2_refetch``
+     - After refetches the block at a return target misfetches on warm code (50 times in the run). A refetch must leave the prediction side untouched, and without refetches the kernel has no misfetch on warm code. No instruction is lost or repeated.
+   * - ``restart_fault2_small``
+     - At FTQ 8 the block at a return target misfetches on warm code whenever the prediction side has waited for a free entry, with or without redirects (about 300 times in the run). No instruction is lost or repeated.
 
 Weaknesses found outside the suite
 ----------------------------------

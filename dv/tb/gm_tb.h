@@ -423,6 +423,7 @@ class Testbench {
   std::vector<ArchBlock> arch_blocks_;
   std::vector<size_t> arch_block_of_;
   std::set<uint64_t> executed_;
+  std::map<uint64_t, unsigned> committed_pcs_;
   std::deque<Fire> recent_fires_;
   std::vector<DirectedSample> samples_;
   uint64_t injected_ = 0;

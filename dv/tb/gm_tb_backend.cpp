@@ -156,6 +156,7 @@ void Testbench::drive_commit() {
       }
       next_commit_step_ = record.step + 1;
       committed_++;
+      if (options_.no_warm_misfetch) committed_pcs_[record.pc & ((1ull << 56) - 1)]++;
     }
     while (!records_.empty() && records_.front().block == block.id) records_.pop_front();
     blocks_.pop_front();

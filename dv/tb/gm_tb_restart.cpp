@@ -335,7 +335,7 @@ void Testbench::directed_redirect(const Observation &seen, bool mine) {
       if (!executed_.count(fire->pc)) {
         misfetch_latency_.insert(unsigned(cycle_ - fire->cycle));
         misfetch_pcs_.insert(fire->pc);
-      } else if (arch_ > steps_.size() / 4) {
+      } else if (committed_pcs_[fire->pc] >= 8 && arch_ > steps_.size() / 4 && arch_ < steps_.size() * 9 / 10) {
         warm_misfetches_++;
         if (first_warm_misfetch_.empty()) {
           char where[160];
