@@ -143,7 +143,7 @@ the redesigned chain.
    * - The checkpoint read in r takes the single RAM port from the row write of that cycle, which is never retried, so a later mispredict restores a row from an earlier lap, possibly under another owner.
      - serious
      - A displaced row write is kept and retried, or the row is read from a bypass. A refetch reads no row.
-     - ``restart_fault3_pairs``, ``restart_fault3_pairs_small``, ``restart_fault3_pairs_calls``
+     - ``restart_fault3_pairs``, ``restart_fault3_pairs_small``, ``restart_fault3_pairs_calls``, ``restart_fault5_full_ftq_small`` (two redirects of the newest entry)
    * - A serializing commit with ``sfence.vma`` or ``fence.i`` takes the fast path, and X is looked up in r+1 before the invalidation lands, so it hits a stale ITLB entry or cache line.
      - serious
      - Serializing commits with a command or a mode change stay off the fast path, within the 24-cycle reconfiguration limit.
@@ -151,4 +151,4 @@ the redesigned chain.
    * - The reserve entry is already used (commits stalled, a second mispredict on the newest block), so the index of X is the uncommitted head, and fetching under it corrupts the head's record.
      - serious
      - The fast path is taken only when the entry of X is free. Otherwise X waits as before.
-     - ``restart_fault5_full_ftq_small``, ``restart_fault5_full_ftq_calls_small``
+     - ``restart_fault5_full_ftq_small``, ``restart_fault5_full_ftq_calls_small``, ``restart_fault5_full_ftq``

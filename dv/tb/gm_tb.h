@@ -440,7 +440,7 @@ class Testbench {
   unsigned full_phase_ = 0;
   uint64_t full_since_ = 0;
   uint64_t full_next_ = 0;
-  uint64_t full_block_ = 0;
+  size_t full_step_ = 0;
   uint64_t full_done_ = 0;
   uint64_t full_aborted_ = 0;
   std::set<unsigned> misfetch_latency_;

@@ -221,11 +221,16 @@ void Testbench::full_ftq_step() {
     case 2: {
       if (cycle_ > full_since_ + 400) return release(false);
       if (discarding_ || request_.active || !quiet || blocks_.empty() || records_.empty()) return;
-      if (full_phase_ == 2 && blocks_.back().id == full_block_) return;
+      if (full_phase_ == 2 && records_.back().step <= full_step_) return;
       uint64_t newest = blocks_.back().id;
       if (records_.back().block != newest) return;
-      if (!inject_at("taken", SIZE_MAX, newest) && !inject_at("nottaken", SIZE_MAX, newest)) return release(false);
-      full_block_ = newest;
+
+      // a slot 0 branch resolved not taken leaves the second redirect to the same entry
+      bool nottaken_first = random_.chance(500);
+      const char *first = nottaken_first ? "nottaken" : "taken";
+      const char *second = nottaken_first ? "taken" : "nottaken";
+      if (!inject_at(first, SIZE_MAX, newest) && !inject_at(second, SIZE_MAX, newest)) return release(false);
+      full_step_ = records_.back().step;
       full_phase_++;
       full_since_ = cycle_;
       return;
