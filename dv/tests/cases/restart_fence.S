@@ -13,17 +13,23 @@
 #define ROOT 0x80010000
 #define L1 0x80011000
 #define L0 0x80012000
+#define ROOT_B 0x80013000
+#define L1_B 0x80014000
+#define L0_B 0x80015000
 #define ASID 5
 #define SATP_VALUE ((8 << 60) | (ASID << 44) | (ROOT >> 12))
+#define SATP_OTHER ((8 << 60) | (6 << 44) | (ROOT_B >> 12))
 
 #define PAGE_A1 0x80300000
 #define PAGE_A2 0x80301000
 #define PAGE_A3 0x80302000
 #define PAGE_X 0x80303000
 #define PAGE_Y 0x80304000
+#define PAGE_A4 0x80305000
 #define VA_A1 0x40000000
 #define VA_A2 0x40002000
 #define VA_A3 0x40004000
+#define VA_A4 0x40006000
 #define VA_W1 0x40001000
 
 #define ADDI_A0_A0 0x00050513
@@ -100,6 +106,19 @@ back2:
   li t0, VA_A3 + 0xff0
   jr t0
 back3:
+
+  # an ASID change that restarts on a page mapped differently under each ASID
+  li t3, SATP_VALUE
+  andi t2, s0, 1
+  beqz t2, 3f
+  li t3, SATP_OTHER
+3:
+  la s3, back4
+  li t0, VA_A4 + 0xff0
+  jr t0
+back4:
+  li t3, SATP_VALUE
+  csrw satp, t3
   addi s0, s0, -1
   bnez s0, loop
   ecall
@@ -135,6 +154,12 @@ page_x:
 page_y:
   addi a3, a3, 16
   jr s3
+
+  .org 0x5ff0
+  addi a7, a7, 4
+  addi a7, a7, 4
+  addi a7, a7, 4
+  csrw satp, t3
   .option pop
 
   .section .pt, "aw"
@@ -154,6 +179,21 @@ level0:
   .quad PTE(PAGE_X, LEAF_RX)
   .quad PTE(PAGE_A3, LEAF_RX)
   .quad PTE(PAGE_X, LEAF_RX)
-  .fill 506, 8, 0
+  .quad PTE(PAGE_A4, LEAF_RX)
+  .quad PTE(PAGE_X, LEAF_RX)
+  .fill 504, 8, 0
+root_b:
+  .quad 0
+  .quad PTE(L1_B, PTE_V)
+  .quad PTE(0x80000000, LEAF_RWX)
+  .fill 509, 8, 0
+level1_b:
+  .quad PTE(L0_B, PTE_V)
+  .fill 511, 8, 0
+level0_b:
+  .fill 6, 8, 0
+  .quad PTE(PAGE_A4, LEAF_RX)
+  .quad PTE(PAGE_Y, LEAF_RX)
+  .fill 504, 8, 0
 
   gm_stack
