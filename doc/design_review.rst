@@ -139,7 +139,7 @@ the redesigned chain.
    * - X is fetched before its own selection. A BTB way misprediction for X causes a tag correction in r+2 and a late record, or a table stalls, and alignment checks X against a stale record and raises a false misfetch.
      - serious
      - Alignment waits for the record of X in the current epoch, or the way of X is settled in r+1 from the checkpoint row.
-     - ``restart_fault2_stall``, ``restart_fault2_refetch``, ``restart_fault2_small``, ``restart_fault2_stream_small``
+     - ``restart_fault2_stall``, ``restart_fault2_refetch``, ``restart_fault2_small``, ``restart_fault2_stream_small``, ``restart_fault2_random``, ``restart_fault2_random_small``
    * - The checkpoint read in r takes the single RAM port from the row write of that cycle, which is never retried, so a later mispredict restores a row from an earlier lap, possibly under another owner.
      - serious
      - A displaced row write is kept and retried, or the row is read from a bypass. A refetch reads no row.

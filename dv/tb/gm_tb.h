@@ -447,6 +447,10 @@ class Testbench {
   std::set<uint64_t> misfetch_pcs_;
   std::vector<std::pair<uint64_t, uint64_t>> race_candidates_;
   uint64_t warm_misfetches_ = 0;
+  uint64_t warm_misfetch_corrected_ = 0;
+  uint64_t warm_misfetch_following_ = 0;
+  bool mark_epoch_ = false;
+  std::deque<uint64_t> backend_epochs_;
   std::string first_warm_misfetch_;
   uint64_t held_restarts_ = 0;
   uint64_t held_watch_ = 0;

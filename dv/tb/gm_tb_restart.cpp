@@ -342,9 +342,18 @@ void Testbench::directed_redirect(const Observation &seen, bool mine) {
         misfetch_pcs_.insert(fire->pc);
       } else if (committed_pcs_[fire->pc] >= 8 && arch_ > steps_.size() / 4 && arch_ < steps_.size() * 9 / 10) {
         warm_misfetches_++;
+        bool after_backend =
+            std::find(backend_epochs_.begin(), backend_epochs_.end(), fire->epoch) != backend_epochs_.end();
+        bool first = std::none_of(recent_fires_.begin(), recent_fires_.end(), [&](const Fire &other) {
+          return other.epoch == fire->epoch && other.cycle < fire->cycle;
+        });
+        if (after_backend && first)
+          warm_misfetch_corrected_++;
+        else if (after_backend)
+          warm_misfetch_following_++;
         if (first_warm_misfetch_.empty()) {
           char where[160];
-          std::snprintf(where, sizeof where, "misfetch of entry %u (block at %llx, fetched in cycle %llu) in cycle %llu",
+          std::snprintf(where, sizeof where, "entry %u (block at %llx, fetched in cycle %llu) misfetched in cycle %llu",
                         seen.ftq_idx, (unsigned long long)fire->pc, (unsigned long long)fire->cycle,
                         (unsigned long long)cycle_);
           first_warm_misfetch_ = where;
@@ -356,6 +365,7 @@ void Testbench::directed_redirect(const Observation &seen, bool mine) {
   }
   close_samples(request_.label, false);
   held_watch_ = request_.presented;
+  mark_epoch_ = true;
   if (!request_.injected || options_.measure != "restart") return;
 
   DirectedSample sample;
@@ -436,6 +446,11 @@ void Testbench::directed_fetch(const Observation &seen) {
   fire.epoch = seen.fire_epoch;
   recent_fires_.push_back(fire);
   while (recent_fires_.size() > 64) recent_fires_.pop_front();
+  if (mark_epoch_ && fire.epoch != fetch_epoch_) {
+    backend_epochs_.push_back(fire.epoch);
+    if (backend_epochs_.size() > 8) backend_epochs_.pop_front();
+    mark_epoch_ = false;
+  }
 
   // an entry still held by an uncommitted block is fetched again only to continue that block; while a redirect
   // is outstanding the fetched epoch may be one that it squashes
@@ -508,10 +523,14 @@ void Testbench::directed_report(std::string &text, bool &target_met) {
            std::to_string(options_.misfetch_race) + " needed");
   }
   if (options_.no_warm_misfetch) {
-    std::snprintf(part, sizeof part, "; %llu misfetches on warm code, %llu restarts with the prediction side held",
-                  (unsigned long long)warm_misfetches_, (unsigned long long)held_restarts_);
+    std::snprintf(part, sizeof part,
+                  "%s%llu misfetches on warm code (%llu of a corrected block, %llu later after a back-end redirect), "
+                  "%llu restarts with the prediction side held",
+                  text.empty() ? "" : "; ", (unsigned long long)warm_misfetches_,
+                  (unsigned long long)warm_misfetch_corrected_, (unsigned long long)warm_misfetch_following_,
+                  (unsigned long long)held_restarts_);
     text += part;
-    if (warm_misfetches_) fail("false misfetch on warm code: " + first_warm_misfetch_);
+    if (warm_misfetches_) fail("misfetch on warm code: " + first_warm_misfetch_);
   }
   if (options_.measure == "restart" && !options_.inject.empty()) {
     unsigned total = 0;
