@@ -48,6 +48,10 @@ These were found by seed sweeps of the top-level tests and are not in the test l
      - After a wrong path that popped four entries and then pushed, the stack top differs from the reference model, which expects an exact stack. A checkpoint of pointer, top and the entry below the top cannot repair a deeper overwrite.
    * - ``vm_sv39`` with walker faults, seeds 302 and 312
      - The model and the design disagree on the address after a return mispredicted to a non-canonical target followed by a refetch. Not analysed yet.
+   * - ``restart_random`` with the warm-misfetch check (``--no-warm-misfetch``), seed 151
+     - 536 misfetches on warm code over about 1,500 conditional mispredicts, 29 of them on the corrected block and 311 later in an epoch begun by a back-end redirect. The first is the block after a return. The same check finds none on ``restart_kinds`` without redirects, so the misfetches follow redirects and stalls. They cost fetch bandwidth, and no instruction is lost or repeated.
+   * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
+     - The longest reconfiguration is 25 and 26 cycles. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
 
 Missed targets
 --------------
