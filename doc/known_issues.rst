@@ -27,7 +27,7 @@ Failing tests
    * - ``restart_kind_serialize``
      - The restart target is missed. After a serializing commit that carries no command and changes no mode, the restart block reaches the cache in r + 2 and the third block after it misfetches on every occurrence, although the kernel has no misfetch on warm code without redirects. The specification restarts such a commit from the checkpoint, so the third block should be predicted right.
    * - ``restart_fault2_stall``
-     - A mispredict of the newest FTQ entry, presented while commits are held and the prediction side waits for a free entry, is followed by a misfetch of the corrected block or of its successor (a call target or a jump target that is warm in the BTB). Without redirects the kernel has no misfetch on warm code. No instruction is lost or repeated.
+     - A mispredict presented while commits are held and the prediction side waits for a free entry is followed by a misfetch of the corrected block or of a block soon after it (a jump target, a call target or the block after a return, all warm). Without redirects the kernel has no misfetch on warm code. No instruction is lost or repeated.
    * - ``restart_fault2_refetch``
      - After refetches the block at a return target misfetches on warm code (50 times in the run). A refetch must leave the prediction side untouched, and without refetches the kernel has no misfetch on warm code. No instruction is lost or repeated.
    * - ``restart_fault2_small``
