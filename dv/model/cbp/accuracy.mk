@@ -1,4 +1,5 @@
-ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_unrolled bw_calls
+ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_unrolled bw_calls quicksort hash_table \
+  bytecode huffman graph_search tokenizer long_history
 # blocks between a prediction and its training in the model, the FTQ occupancy at commit (about 12) plus the
 # training queue backlog (about 6) that the testbench reports for these programs
 ACCURACY_DELAY ?= 18
