@@ -16,4 +16,4 @@ $(DV_BUILD)/bin/gm_cbp_accuracy: $(ACCURACY_SOURCES) $(DV_MODEL_HEADERS) $(DV_RO
 accuracy:
 	-$(MAKE) -k $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) $(DV_BUILD)/sim_default/Vgm_ifu \
 	  $(DV_BUILD)/bin/gm_cbp_accuracy
-	bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)
+	DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)

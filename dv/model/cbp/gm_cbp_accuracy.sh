@@ -6,10 +6,11 @@ shift 2
 programs=("$@")
 target=1.10
 timeout_seconds=${DV_TEST_TIMEOUT:-600}
+jobs_at_once=${DV_JOBS:-2}
 log_dir="$build/accuracy"
 mkdir -p "$log_dir"
 
-# one program per background job
+# at most DV_JOBS simulations at a time, because each program runs for minutes
 run_rtl() {
   local program=$1
   local command=("$build/sim_default/Vgm_ifu" --name "accuracy_$program" --elf "$build/prog/$program.elf"
@@ -35,8 +36,9 @@ run_model() {
 }
 
 for program in "${programs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_at_once" ]; do wait -n; done
   run_rtl "$program" &
-  run_model "$program" &
+  run_model "$program"
 done
 wait
 
