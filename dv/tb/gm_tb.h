@@ -73,6 +73,8 @@ struct Options {
   std::vector<uint64_t> resets;
   std::string measure;
   double target = 0;
+  uint64_t warmup = 0;
+  std::map<std::string, uint64_t> bounds;
   unsigned commit_hold = 0;
   bool fresh_owner = false;
   bool partial = false;
@@ -293,6 +295,7 @@ class Testbench {
   uint64_t committed_conditionals_ = 0;
   uint64_t conditional_mispredicts_ = 0;
   uint64_t conditional_wrong_target_ = 0;
+  std::map<std::string, uint64_t> late_mispredicts_;
   uint64_t occupancy_sum_ = 0;
   uint64_t occupancy_samples_ = 0;
   uint64_t queue_sum_ = 0;

@@ -238,6 +238,10 @@ void Testbench::drive_resolve() {
       conditional_mispredicts_++;
       if (resolve.pred_taken && resolve.taken) conditional_wrong_target_++;
     }
+    if (resolve.kind == kMispredict && resolve.step >= options_.warmup) {
+      late_mispredicts_[cti_name(decode(steps_[resolve.step].bits).cti)]++;
+      late_mispredicts_["any"]++;
+    }
 
     if (resolve.kind != kResolved) {
       note("%s presented for entry %u offset %u, target %llx", resolve.label.c_str(), resolve.ftq_idx, resolve.offset,

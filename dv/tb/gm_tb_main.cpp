@@ -431,6 +431,24 @@ void Testbench::report() {
     target_met = reconfig_count_ > 0 && reconfig_max_ <= 24;
   }
 
+  // bounds on mispredicts after warm-up, by kind of the mispredicted instruction
+  if (!options_.bounds.empty()) {
+    std::string counts;
+    for (const auto &bound : options_.bounds) {
+      auto found = late_mispredicts_.find(bound.first);
+      uint64_t count = found == late_mispredicts_.end() ? 0 : found->second;
+      counts += std::string(counts.empty() ? "" : ", ") + bound.first + " " + std::to_string(count) + " (bound " +
+                std::to_string(bound.second) + ")";
+      if (count > bound.second) target_met = false;
+    }
+    if (options_.warmup >= steps_.size()) {
+      fail("warm-up of " + std::to_string(options_.warmup) + " steps is not shorter than the trace of " +
+           std::to_string(steps_.size()));
+      target_met = false;
+    }
+    std::snprintf(figure, sizeof figure, "after step %llu: %s", (unsigned long long)options_.warmup, counts.c_str());
+  }
+
   if (errors_.empty() && !target_met) {
     fail(std::string("target missed: ") + figure);
     figure[0] = 0;
@@ -552,6 +570,12 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--reset-at") options.resets.push_back(std::stoull(value));
     else if (key == "--measure") options.measure = value;
     else if (key == "--target") options.target = std::stod(value);
+    else if (key == "--warmup") options.warmup = std::stoull(value);
+    else if (key == "--bound") {
+      size_t equals = value.find('=');
+      if (equals == std::string::npos) return false;
+      options.bounds[value.substr(0, equals)] = std::stoull(value.substr(equals + 1));
+    }
     else return false;
   }
   return !options.elf.empty() && !options.trace.empty();

@@ -66,6 +66,10 @@ void Testbench::observe_redirect(const Observation &seen) {
 
   if (!mine) {
     misfetches_seen_++;
+    if (arch_ >= options_.warmup) {
+      late_mispredicts_["misfetch"]++;
+      late_mispredicts_["any"]++;
+    }
     rdr_kinds_[kind_value] = "misfetch";
     event.kind = FetchModel::Kind::misfetch;
     std::string error = model_->redirect(event);
