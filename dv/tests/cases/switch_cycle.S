@@ -21,35 +21,44 @@ dispatch:
   beqz s0, finish
   jr t2
 
-  .balign 256
+  // the cases differ in address bits 2 to 9
+  .balign 128
+  .skip 0
 case_0:
   addi s3, s3, 1
   j dispatch
-  .balign 256
+  .balign 128
+  .skip 28
 case_1:
   addi s3, s3, 2
   j dispatch
-  .balign 256
+  .balign 128
+  .skip 48
 case_2:
   xori s3, s3, 3
   j dispatch
-  .balign 256
+  .balign 128
+  .skip 76
 case_3:
   addi s3, s3, 4
   j dispatch
-  .balign 256
+  .balign 128
+  .skip 96
 case_4:
   slli s3, s3, 1
   j dispatch
-  .balign 256
+  .balign 128
+  .skip 124
 case_5:
   addi s3, s3, 6
   j dispatch
-  .balign 256
+  .balign 128
+  .skip 144
 case_6:
   srli s3, s3, 1
   j dispatch
-  .balign 256
+  .balign 128
+  .skip 172
 case_7:
   addi s3, s3, 8
   j dispatch
