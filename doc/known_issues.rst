@@ -18,11 +18,18 @@ Failing tests
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``accuracy``
      - The accuracy target is missed (see below).
+   * - ``table_long_history``
+     - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes, so the longest table is reached but the ahead-indexed lookup does not separate the two phases of the pattern.
+   * - ``table_indirect_aligned``
+     - Eight indirect targets 256 bytes apart, which differ only in address bits 8 to 10, are not told apart. After warm-up 597 of 599 jumps mispredict against a bound of 75. The same cycle with targets that differ in bits 2 to 10 (``table_indirect_cycle``) has none. The specification does not give the bits that enter the path history.
+   * - ``deep_recursion_default``, ``deep_recursion_large``
+     - Past the stack depth the design stops predicting returns (at 32 entries, 31 of the first 301 returns are predicted and the rest are delivered as not taken), while the reference model keeps a circular stack. The stack top checked after a return mispredict therefore differs from the model. The specification does not say what the stack does on overflow. With the stack check skipped (``--skip-history``) the default build makes 1,630 return mispredicts, exactly the bound that holds for any overflow policy.
 
 Weaknesses found outside the suite
 ----------------------------------
 
-These were found by seed sweeps of the top-level tests and are not in the test list yet.
+These were found by seed sweeps of the top-level tests or by reading the compiled programs, and
+are not in the test list yet.
 
 .. list-table::
    :header-rows: 1
@@ -34,6 +41,8 @@ These were found by seed sweeps of the top-level tests and are not in the test l
      - After a wrong path that popped four entries and then pushed, the stack top differs from the reference model, which expects an exact stack. A checkpoint of pointer, top and the entry below the top cannot repair a deeper overwrite.
    * - ``vm_sv39`` with walker faults, seeds 302 and 312
      - The model and the design disagree on the address after a return mispredicted to a non-canonical target followed by a refetch. Not analysed yet.
+   * - ``calls`` at ``-O2``
+     - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``) and never past the stack. ``deep_recursion`` recurses 300 to 305 levels.
 
 Missed targets
 --------------
@@ -52,8 +61,8 @@ Missed targets
      - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.180 times the model, summed over nine programs (``make accuracy``)
-     - Ahead indexing alone costs about 12% on the program set in the model itself, measured with the model in ahead mode. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
+     - 1.216 times the model, summed over sixteen programs (``make accuracy``)
+     - Ahead indexing alone costs about 11% on the program set in the model itself, measured with the model in ahead mode. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
 
 Not built or not run
 --------------------
