@@ -20,7 +20,7 @@ __attribute__((noinline)) static word next_random(void) {
   return seed;
 }
 
-// a ring keeps every node reachable; the other edges are mostly local with a few long ones
+// a ring keeps every node reachable, and each other edge goes to a near node or to any node
 __attribute__((noinline)) static int generate(void) {
   int edges = 0;
   for (int node = 0; node < NODES; node++) {

@@ -67,7 +67,7 @@ int main(void) {
     slot_values[i] = (word)i;
   }
 
-  // keys from a range of 1200 keep the table near 60 percent full
+  // the key range is a little above the slot count, so lookups both hit and miss
   word total = 0;
   word live = 0;
   for (int operation = 0; operation < OPERATIONS; operation++) {

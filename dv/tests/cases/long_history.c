@@ -23,9 +23,9 @@ __attribute__((noinline)) static word spin(word value, int count) {
   return value;
 }
 
-// the second test of each bit repeats the first, about 70 and 310 conditional outcomes later,
-// so only the histories of 128 and 512 outcomes can see the first; the bits are read back from
-// memory so the compiler cannot merge the two tests
+// the second test of each bit repeats the first about 70 and 310 conditional outcomes later, so
+// only the histories of 128 and 512 outcomes can see the first. The bits are read back from
+// memory, so the compiler cannot merge the two tests.
 int main(void) {
   word value = 1;
   word agree = 0;
