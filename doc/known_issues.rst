@@ -19,7 +19,7 @@ Failing tests
    * - ``accuracy``
      - The accuracy target is missed (see below).
    * - ``table_long_history``
-     - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds. The table of 512 outcomes does work elsewhere, because the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss is particular to a pattern in which every block of the span has the same address.
+     - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds. The table of 512 outcomes does work elsewhere, because the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
    * - ``table_indirect_aligned``
      - Eight indirect targets 256 bytes apart, which differ only in address bits 8 to 10, are not told apart. After warm-up 597 of 599 jumps mispredict against a bound of 75. The same cycle with targets that differ in bits 2 to 10 (``table_indirect_cycle``) has none. The specification does not give the bits that enter the path history.
    * - ``deep_recursion_default``, ``deep_recursion_large``
