@@ -175,6 +175,72 @@ Each table also keeps four candidates until cycle k, where two bits of B(k) itse
 This makes the prediction depend on the block it is for: two successors of one block, which
 share every earlier index bit, read different counters unless they agree on both bits.
 
+Index functions
+^^^^^^^^^^^^^^^
+
+Each table read ahead takes one row, picks an entry of it by the in-flight bits and checks a
+partial tag. In the table below a is the start address of the named block and p is the path
+history, both as they stand in the cycle the row address is formed, and r(x) is x with its bit
+order reversed. The column number is twice the in-flight bit of B(k-2) plus that of B(k-1), at
+the positions given above. The row and column of a ``gm_btb`` or ``gm_ijp`` entry depend only
+on the blocks before B(k), and of the two only ``gm_btb`` checks bits of B(k) itself.
+
+.. list-table:: Row, column and partial tag (default sizes)
+   :header-rows: 1
+   :widths: 16 40 12 32
+
+   * - Structure
+     - Row
+     - Column
+     - Partial tag
+   * - ``gm_btb`` way 0, 512 rows of 4
+     - a[9:1] xor a[18:10] xor p[8:0] xor p[15:9], a of B(k-3)
+     - 2 bits
+     - a[12:1] xor a[24:13], a of B(k), compared in cycle k
+   * - ``gm_btb`` way 1, 512 rows of 4
+     - a[9:1] xor r(a[18:10]) xor a[27:19] xor q[8:0] xor q[15:9], with q = r(p[15:0]), a of B(k-3)
+     - 2 bits
+     - as way 0
+   * - ``gm_ijp``, 256 rows of 4
+     - a[8:1] xor a[16:9] xor p[7:0] xor p[15:8], a of B(k-3)
+     - 2 bits
+     - a[6:1] xor a[24:19] xor p[15:10], a of B(k-3), compared in cycle k-2
+   * - ``gm_dip`` two-ahead table, 256 rows of 2
+     - a[8:1] xor a[16:9] xor a[24:17], a of B(k-2)
+     - bit of B(k-1)
+     - a[35:0] xor a[55:36], a of B(k-1), compared in cycle k-1
+   * - ``gm_dip`` return table, 64 entries
+     - t[5:0] xor t[11:6]
+     - none
+     - t[30:6] xor t[55:31]
+
+Shorter fields are zero-extended before the xor, so p[15:9] enters way-0 row bits 6:0 and
+r(a[18:10]) puts a[18] in row bit 0. For the return table t is the stack top, or the restart
+block's own address in the cycle a checkpoint is restored.
+
+At other BTB sizes each way has R = log2(BTB_ENTRIES/8) row bits (7 at 1,024 entries, 10 at
+8,192). The address fields become a[R:1], a[2R:R+1] and a[3R:2R+1], and p and q are each
+zero-extended to 3R bits and folded to R bits by the xor of their three R-bit fields. Row bit 0
+selects one of the two banks of the way and the other row bits address it.
+
+The path history is 16 bits wide. When a block leaves the final-selection register
+(``gm_iag_adv_p0`` and ``gm_iag_valid_p0``), p is shifted up by two bits and a[5:4] xor a[2:1]
+of that block enters p[1:0]. In cycle k-3 p therefore holds B(k-4) in bits 1:0 back to B(k-11)
+in bits 15:14. Reset and a history flush clear p, and a redirect other than a refetch restores
+the value it had after the redirecting block.
+
+Because way 1 reverses a[18:10] and adds a[27:19], two B(k-3) addresses that differ by the same
+vector in a[9:1] and in a[18:10], or only in a[27:19], share a way-0 row but not a way-1 row,
+unless the vector reads the same in both bit orders. With equal path history and in-flight bits
+their lookups then meet in way 0 only.
+
+A committed block that needs a BTB entry and missed in its lookup is written into one of the
+two entries that lookup read. An entry that already carries its tag is updated. Otherwise the
+block is allocated in way 0 when that entry is invalid, else in way 1 when that entry is
+invalid. With partitioning on, an entry of another owner is replaced next, way 0 first, and
+failing that the way named by a round-robin bit is used. The bit names way 0 after reset and
+toggles whenever a block is allocated in the way it names.
+
 Decode information
 ------------------
 
