@@ -24,6 +24,20 @@ Failing tests
      - Eight indirect targets 256 bytes apart, which differ only in address bits 8 to 10, are not told apart. After warm-up 597 of 599 jumps mispredict against a bound of 75. The same cycle with targets that differ in bits 2 to 10 (``table_indirect_cycle``) has none. The specification does not give the bits that enter the path history.
    * - ``deep_recursion_default``, ``deep_recursion_large``
      - Past the stack depth the design stops predicting returns (at 32 entries, 31 of the first 301 returns are predicted and the rest are delivered as not taken), while the reference model keeps a circular stack. The stack top checked after a return mispredict therefore differs from the model. The specification does not say what the stack does on overflow. With the stack check skipped (``--skip-history``) the default build makes 1,630 return mispredicts, exactly the bound that holds for any overflow policy.
+   * - ``restart_kind_mispredict_taken``
+     - The restart target is missed. Over 549 warm taken mispredicts the corrected block reaches the cache in r + 2 and the five blocks take one bubble. The five blocks are the architectural ones.
+   * - ``restart_kind_mispredict_nottaken``
+     - The restart target is missed. Over 544 warm slot 0 mispredicts resolved not taken the rest of the block reaches the cache in r + 2, with no bubble after it.
+   * - ``restart_kind_refetch``
+     - The restart target is missed. Over 441 warm refetches the refetched block reaches the cache in r + 2, with no bubble after it.
+   * - ``restart_kind_serialize``
+     - The restart target is missed. After a serializing commit that carries no command and changes no mode, the restart block reaches the cache in r + 2 and the third block after it misfetches on every occurrence, although the kernel has no misfetch on warm code without redirects. The specification restarts such a commit from the checkpoint, so the third block should be predicted right.
+   * - ``restart_fault2_stall``
+     - A mispredict presented while commits are held and the prediction side waits for a free entry is followed by a misfetch of the corrected block or of a block soon after it (a jump target, a call target or the block after a return, all warm). Without redirects the kernel has no misfetch on warm code. No instruction is lost or repeated.
+   * - ``restart_fault2_refetch``
+     - After refetches the block at a return target misfetches on warm code (50 times in the run). A refetch must leave the prediction side untouched, and without refetches the kernel has no misfetch on warm code. No instruction is lost or repeated.
+   * - ``restart_fault2_small``
+     - At FTQ 8 the block at a return target misfetches on warm code whenever the prediction side has waited for a free entry, with or without redirects (about 300 times in the run). No instruction is lost or repeated.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -43,6 +57,10 @@ are not in the test list yet.
      - The model and the design disagree on the address after a return mispredicted to a non-canonical target followed by a refetch. Not analysed yet.
    * - ``calls`` at ``-O2``
      - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``) and never past the stack. ``deep_recursion`` recurses 300 to 305 levels.
+   * - ``restart_random`` with the warm-misfetch check (``--no-warm-misfetch``), seed 151
+     - 536 misfetches on warm code over about 1,500 conditional mispredicts, 29 of them on the corrected block and 311 later in an epoch begun by a back-end redirect. The first is the block after a return. The same check finds none on ``restart_kinds`` without redirects, so the misfetches follow redirects and stalls. They cost fetch bandwidth, and no instruction is lost or repeated.
+   * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
+     - The longest reconfiguration is 25 and 26 cycles. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
 
 Missed targets
 --------------
@@ -57,7 +75,7 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - 2.00 cycles to the corrected block, 3.77 bubbles in five blocks, over 1,474 redirects (``make test-top``, ``review08_restart_per_kind``)
+     - 2.00 cycles to the corrected block, 3.77 bubbles in five blocks, over 1,474 redirects (``make test-top``, ``review08_restart_per_kind``). With the prediction side streaming on warm code, 2.00 cycles and 1.00 bubble after taken mispredicts, 2.00 cycles and no bubble after not-taken mispredicts and refetches (``make test-top``, ``restart_kind_*``)
      - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
