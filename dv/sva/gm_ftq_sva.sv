@@ -57,7 +57,8 @@ module gm_ftq_sva #(
   logic [FTQ_IDX_W-1:0] first_idx;
   logic [3:0] first_offset;
 
-  assign fire = gm_ftq_fetch_valid_f0 && gm_icache_fetch_ready_f0 && !gm_iag_rdr_valid;
+  // a redirect cycle may fetch the restart block of that redirect
+  assign fire = gm_ftq_fetch_valid_f0 && gm_icache_fetch_ready_f0;
   assign rdr_free = gm_iag_rdr_valid && (gm_iag_rdr_kind != RDR_REFETCH);
   assign rdr_age = gm_iag_rdr_ftq_idx - gm_ftq_head_q;
   assign cmt_idx0 = gm_ftq_cmt_idx_q[0+:FTQ_IDX_W];
@@ -84,28 +85,32 @@ module gm_ftq_sva #(
       first_offset <= '0;
     end else begin
       for (int i = 0; i < FTQ_ENTRIES; i++) begin
+        // the restart block fetched in a redirect cycle belongs to the new epoch, so it is
+        // marked after the redirect has freed the squashed entries
         if ((gm_ftq_cmt_valid_q[0] && cmt_idx0 == FTQ_IDX_W'(i))
             || (gm_ftq_cmt_valid_q[1] && cmt_idx1 == FTQ_IDX_W'(i))
-            || (gm_ftq_ser_commit && gm_cfg_ser_ftq_idx == FTQ_IDX_W'(i))
-            || (rdr_free && (FTQ_IDX_W'(i) - gm_ftq_head_q) > rdr_age)) begin
+            || (gm_ftq_ser_commit && gm_cfg_ser_ftq_idx == FTQ_IDX_W'(i))) begin
           seen_ever[i]  <= 1'b0;
-          seen_epoch[i] <= 1'b0;
-        end else if (gm_iag_rdr_valid) begin
           seen_epoch[i] <= 1'b0;
         end else if (fire && gm_ftq_fetch_idx_f0 == FTQ_IDX_W'(i)) begin
           seen_ever[i]  <= 1'b1;
           seen_epoch[i] <= 1'b1;
+        end else if (rdr_free && (FTQ_IDX_W'(i) - gm_ftq_head_q) > rdr_age) begin
+          seen_ever[i]  <= 1'b0;
+          seen_epoch[i] <= 1'b0;
+        end else if (gm_iag_rdr_valid) begin
+          seen_epoch[i] <= 1'b0;
         end
       end
-      if (gm_iag_rdr_valid) begin
+      if (fire) begin
+        have_last <= 1'b1;
+        last_idx <= gm_ftq_fetch_idx_f0;
+        first_pending <= 1'b0;
+      end else if (gm_iag_rdr_valid) begin
         have_last <= 1'b0;
         first_pending <= 1'b1;
         first_idx <= gm_iag_rdr_fetch_idx;
         first_offset <= gm_iag_rdr_fetch_offset;
-      end else if (fire) begin
-        have_last <= 1'b1;
-        last_idx <= gm_ftq_fetch_idx_f0;
-        first_pending <= 1'b0;
       end
     end
   end
@@ -140,20 +145,25 @@ module gm_ftq_sva #(
 
   // fetch: once per epoch, in allocation order, from the redirect point
   a_fetch_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> !seen_epoch[gm_ftq_fetch_idx_f0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && !gm_iag_rdr_valid |-> !seen_epoch[gm_ftq_fetch_idx_f0]);
 
   a_fetch_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && have_last |-> gm_ftq_fetch_idx_f0 == FTQ_IDX_W'(last_idx + 1));
+      fire && have_last && !gm_iag_rdr_valid |-> gm_ftq_fetch_idx_f0 == FTQ_IDX_W'(last_idx + 1));
 
   a_fetch_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && first_pending |-> (gm_ftq_fetch_idx_f0 == first_idx)
+      fire && first_pending && !gm_iag_rdr_valid |-> (gm_ftq_fetch_idx_f0 == first_idx)
       && (gm_ftq_fetch_offset_f0 == first_offset));
+  a_fetch_first_fast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && gm_iag_rdr_valid |-> (gm_ftq_fetch_idx_f0 == gm_iag_rdr_fetch_idx)
+      && (gm_ftq_fetch_offset_f0 == gm_iag_rdr_fetch_offset));
 
   a_fetch_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fire && !first_pending |-> gm_ftq_fetch_offset_f0 == 4'd0);
+      fire && !first_pending && !gm_iag_rdr_valid |-> gm_ftq_fetch_offset_f0 == 4'd0);
 
   a_fetch_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,7 +171,7 @@ module gm_ftq_sva #(
 
   a_fetch_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gm_ftq_fetch_valid_f0 |-> gm_ftq_fdist_q < gm_ftq_used);
+      gm_ftq_fetch_valid_f0 && !gm_iag_rdr_valid |-> gm_ftq_fdist_q < gm_ftq_used);
 
   // in a redirect cycle the occupancy already excludes the squashed entries, so the fetch
   // distance is checked only outside it, and a squashed request may be withdrawn

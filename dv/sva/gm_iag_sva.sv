@@ -16,7 +16,7 @@ module gm_iag_sva #(
     input logic gm_iag_rdr_cold,
     input logic [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx,
     input logic gm_iag_ser_accept,
-    input logic gm_cfg_ser_req,
+    input logic gm_ifu_ser_valid,
     input logic gm_iag_restore_p0,
     input logic gm_ftq_room_p0,
     input logic [FTQ_IDX_W-1:0] gm_ftq_head_idx,
@@ -30,12 +30,22 @@ module gm_iag_sva #(
     input logic gm_iag_wait_q,
     input logic gm_iag_stop_q,
     input logic gm_iag_check_q,
-    input logic gm_iag_pend_q,
-    input logic [FTQ_IDX_W-1:0] gm_iag_idx_q
+    input logic [FTQ_IDX_W-1:0] gm_iag_idx_q,
+    input logic gm_iag_sq_valid,
+    input logic gm_iag_win_valid,
+    input logic [1:0] gm_iag_win_kind,
+    input logic gm_iag_fast_q,
+    input logic gm_iag_fast_entry_q,
+    input logic gm_iag_fast_valid,
+    input logic gm_iag_x_free,
+    input logic gm_iag_ckpt_rd,
+    input logic gm_iag_row_pend_q,
+    input logic gm_iag_ckpt_done
 );
 
   localparam logic [1:0] KIND_SERIAL = 2'd0;
   localparam logic [1:0] KIND_REFETCH = 2'd2;
+  localparam logic [1:0] KIND_MISFETCH = 2'd3;
 
   function automatic logic [FTQ_IDX_W-1:0] next_idx(input logic [FTQ_IDX_W-1:0] idx);
     return (idx == FTQ_ENTRIES - 1) ? '0 : idx + 1'b1;
@@ -101,6 +111,8 @@ module gm_iag_sva #(
   assert property (gm_iag_tagfix |-> !gm_iag_adv_p0);
   adv_not_in_restore :
   assert property (gm_iag_restore_p0 |-> !gm_iag_adv_p0);
+  adv_not_with_request :
+  assert property (gm_iag_win_valid |-> !gm_iag_adv_p0);
   adv_not_in_redirect :
   assert property (gm_iag_rdr_restart |-> !gm_iag_adv_p0);
 
@@ -125,29 +137,49 @@ module gm_iag_sva #(
   // one redirect per cycle, and the serializing request is accepted exactly when it is applied
   ser_accept_is_redirect :
   assert property (
-      gm_iag_ser_accept |-> gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL && gm_cfg_ser_req);
+      gm_iag_ser_accept |-> gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL && $past(
+      gm_ifu_ser_valid
+  ));
   serial_redirect_accepted :
   assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL |-> gm_iag_ser_accept);
   cold_only_serial :
   assert property (gm_iag_rdr_cold |-> gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL);
 
-  // epochs
-  epoch_steps_on_redirect :
-  assert property (gm_iag_rdr_valid |=> gm_iag_epoch == $past(gm_iag_epoch) + 4'd1);
-  epoch_only_on_redirect :
-  assert property (!gm_iag_rdr_valid |=> gm_iag_epoch == $past(gm_iag_epoch));
+  // epochs step when the fetch side is squashed
+  epoch_steps_on_squash :
+  assert property (gm_iag_sq_valid |=> gm_iag_epoch == $past(gm_iag_epoch) + 4'd1);
+  epoch_only_on_squash :
+  assert property (!gm_iag_sq_valid |=> gm_iag_epoch == $past(gm_iag_epoch));
+  squash_before_repair :
+  assert property (gm_iag_rdr_valid |-> $past(gm_iag_sq_valid));
 
-  // restore follows every warm restart by one cycle
-  restore_after_restart :
-  assert property (gm_iag_rdr_restart && !gm_iag_rdr_cold |=> gm_iag_restore_p0);
-  no_restore_after_cold :
-  assert property (gm_iag_rdr_cold |=> !gm_iag_restore_p0);
+  // the tables load row m in the repair cycle, and only after a warm restart
+  restore_with_restart :
+  assert property (gm_iag_restore_p0 == (gm_iag_rdr_restart && !gm_iag_rdr_cold));
   refetch_keeps_prediction :
   assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_REFETCH |-> !gm_iag_rdr_restart);
+  row_read_in_arbitration :
+  assert property (gm_iag_rdr_restart |-> $past(gm_iag_ckpt_rd));
 
-  // the canonical check of a redirect target only happens in the restart cycle
-  check_in_restart :
-  assert property (gm_iag_check_q |-> gm_iag_pend_q);
+  // a row write displaced by the read stays pending
+  displaced_write_retried :
+  assert property (gm_iag_row_pend_q && gm_iag_ckpt_rd && !gm_iag_rdr_restart && !gm_iag_adv_p0
+                   |=> gm_iag_row_pend_q);
+
+  // with X's entry free, the corrected block is offered to F0 in the repair cycle
+  fast_when_free :
+  assert property (gm_iag_rdr_restart && gm_iag_fast_q && !gm_iag_rdr_cold && gm_iag_x_free
+                   |-> gm_iag_fast_valid);
+  fast_entry_always :
+  assert property (gm_iag_rdr_valid && gm_iag_fast_q && gm_iag_fast_entry_q |-> gm_iag_fast_valid);
+  fast_needs_entry :
+  assert property (gm_iag_fast_valid && !gm_iag_fast_entry_q |-> gm_iag_x_free);
+  no_fast_for_misfetch :
+  assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_MISFETCH |-> !gm_iag_fast_valid);
+
+  // the canonical check of a redirect target holds X for one cycle
+  check_holds_advance :
+  assert property (gm_iag_check_q |-> !gm_iag_adv_p0);
 
   // a fault block stops the unit until a redirect
   stopped_until_redirect :
@@ -173,7 +205,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_rdr_cold(gm_iag_rdr_cold),
     .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
     .gm_iag_ser_accept(gm_iag_ser_accept),
-    .gm_cfg_ser_req(gm_cfg_ser_req),
+    .gm_ifu_ser_valid(gm_ifu_ser_valid),
     .gm_iag_restore_p0(gm_iag_restore_p0),
     .gm_ftq_room_p0(gm_ftq_room_p0),
     .gm_ftq_head_idx(gm_ftq_head_idx),
@@ -187,6 +219,15 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_wait_q(gm_iag_wait_q),
     .gm_iag_stop_q(gm_iag_stop_q),
     .gm_iag_check_q(gm_iag_check_q),
-    .gm_iag_pend_q(gm_iag_pend_q),
-    .gm_iag_idx_q(gm_iag_idx_q)
+    .gm_iag_idx_q(gm_iag_idx_q),
+    .gm_iag_sq_valid(gm_iag_sq_valid),
+    .gm_iag_win_valid(gm_iag_win_valid),
+    .gm_iag_win_kind(gm_iag_win_kind),
+    .gm_iag_fast_q(gm_iag_fast_q),
+    .gm_iag_fast_entry_q(gm_iag_fast_entry_q),
+    .gm_iag_fast_valid(gm_iag_fast_valid),
+    .gm_iag_x_free(gm_iag_x_free),
+    .gm_iag_ckpt_rd(gm_iag_ckpt_rd),
+    .gm_iag_row_pend_q(gm_iag_row_pend_q),
+    .gm_iag_ckpt_done(gm_iag_ckpt_done)
 );

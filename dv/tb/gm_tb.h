@@ -152,10 +152,14 @@ struct Request {
   Serialize ser;
 };
 
+// causes of a cycle without a fetch while a restart is measured
+enum RestartCause { kCauseStall, kCauseTagFix, kCauseBtbMiss, kCauseRoom, kCauseCache, kCauseRestore, kCauses };
+
 struct RestartSample {
   std::string label;
   uint64_t presented = 0;
   std::vector<uint64_t> fires;
+  unsigned causes[kCauses] = {};
 };
 
 struct Observation {
@@ -173,6 +177,14 @@ struct Observation {
   uint64_t count = 0;
   uint64_t pointer = 0;
   uint64_t top = 0;
+  bool fetch_valid = false;
+  bool fetch_ready = false;
+  bool tag_fix = false;
+  bool other_way = false;
+  bool table_stall = false;
+  bool room = false;
+  bool block_valid = false;
+  bool entry_wait = false;
 };
 
 struct ObservedState {
@@ -240,6 +252,8 @@ class Testbench {
   Observation observe();
   void observe_redirect(const Observation &seen);
   void observe_fetch(const Observation &seen);
+  void observe_restart(const Observation &seen);
+  std::string restart_report(bool &target_met);
   void check_history();
   std::string compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected);
   bool history_observable() const {
@@ -268,6 +282,9 @@ class Testbench {
   Probe fire_, fetch_idx_, fetch_epoch_probe_, fetch_offset_, fetch_pc_;
   Probe history_, history_count_, ras_pointer_, ras_top_;
   Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
+  Probe fetch_valid_, fetch_ready_, tag_fix_, cbp_stall_, btb_stall_, ijp_stall_, dip_stall_, room_;
+  Probe block_valid_, entry_wait_, other_way_;
+  Observation previous_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;

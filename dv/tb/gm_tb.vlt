@@ -10,3 +10,9 @@ public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_drop"
 public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_cbp_valid"
 public_flat_rd -module "gm_ifu" -var "gm_cbp_trn_ready"
 public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_used_t"
+public_flat_rd -module "gm_ifu" -var "gm_*_stall_p0"
+public_flat_rd -module "gm_ifu" -var "gm_ftq_room_p0"
+public_flat_rd -module "gm_ifu" -var "gm_iag_valid_p0"
+public_flat_rd -module "gm_iag" -var "gm_iag_tagfix"
+public_flat_rd -module "gm_iag" -var "gm_iag_wait_q"
+public_flat_rd -module "gm_iag" -var "gm_iag_hit_other"

@@ -44,11 +44,24 @@ bool Testbench::probes_ready() {
   training_drop_ = Probe(top + "gm_ghm_trn_drop");
   cbp_training_valid_ = Probe(top + "gm_ghm_trn_cbp_valid");
   cbp_training_ready_ = Probe(top + "gm_cbp_trn_ready");
+  fetch_valid_ = Probe(top + "gm_ftq_fetch_valid_f0");
+  fetch_ready_ = Probe(top + "gm_icache_fetch_ready_f0");
+  tag_fix_ = Probe(top + "u_iag.gm_iag_tagfix");
+  cbp_stall_ = Probe(top + "gm_cbp_stall_p0");
+  btb_stall_ = Probe(top + "gm_btb_stall_p0");
+  ijp_stall_ = Probe(top + "gm_ijp_stall_p0");
+  dip_stall_ = Probe(top + "gm_dip_stall_p0");
+  room_ = Probe(top + "gm_ftq_room_p0");
+  block_valid_ = Probe(top + "gm_iag_valid_p0");
+  entry_wait_ = Probe(top + "u_iag.gm_iag_wait_q");
+  other_way_ = Probe(top + "u_iag.gm_iag_hit_other");
   bool ready = true;
   for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
                              &ras_pointer_, &ras_top_, &alloc_idx_, &training_queue_,
-                             &training_drop_, &cbp_training_valid_, &cbp_training_ready_}) {
+                             &training_drop_, &cbp_training_valid_, &cbp_training_ready_, &fetch_valid_,
+                             &fetch_ready_, &tag_fix_, &cbp_stall_, &btb_stall_, &ijp_stall_, &dip_stall_, &room_,
+                             &block_valid_, &entry_wait_, &other_way_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ready = false;
@@ -257,7 +270,9 @@ void Testbench::sample_and_clock() {
   if (out_of_reset) {
     observe_redirect(seen);
     observe_fetch(seen);
+    observe_restart(seen);
   }
+  previous_ = seen;
   if (apb_busy_) {
     if (apb_done) {
       apb_busy_ = false;
@@ -396,35 +411,8 @@ void Testbench::report() {
                   options_.target, per_block);
     target_met = rate >= options_.target;
   } else if (options_.measure == "restart") {
-    std::map<std::string, std::pair<unsigned, unsigned>> kinds;
-    unsigned total = 0;
-    unsigned met = 0;
-    uint64_t delay = 0;
-    uint64_t bubbles = 0;
-    for (const RestartSample &sample : restarts_) {
-      if (sample.fires.size() < 5) continue;
-      bool next_cycle = sample.fires[0] == sample.presented + 1;
-      bool few_bubbles = sample.fires[4] - sample.fires[0] <= 5;
-      auto &entry = kinds[sample.label];
-      entry.first++;
-      total++;
-      delay += sample.fires[0] - sample.presented;
-      bubbles += sample.fires[4] - sample.fires[0] - 4;
-      if (next_cycle && few_bubbles) {
-        entry.second++;
-        met++;
-      }
-    }
-    char averages[120] = "";
-    if (total)
-      std::snprintf(averages, sizeof averages, " (corrected block after %.2f cycles, %.2f bubbles in five blocks)",
-                    double(delay) / total, double(bubbles) / total);
-    std::string text = std::to_string(met) + " of " + std::to_string(total) + " redirects met the restart target" +
-                       averages;
-    for (const auto &entry : kinds)
-      text += ", " + entry.first + " " + std::to_string(entry.second.second) + "/" + std::to_string(entry.second.first);
+    std::string text = restart_report(target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
-    target_met = total > 0 && met == total;
   } else if (options_.measure == "reconfig") {
     std::snprintf(figure, sizeof figure, "longest reconfiguration %llu cycles over %llu serializing commits (target 24)",
                   (unsigned long long)reconfig_max_, (unsigned long long)reconfig_count_);

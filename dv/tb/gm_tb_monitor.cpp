@@ -24,6 +24,14 @@ Observation Testbench::observe() {
   seen.count = history_count_.read();
   seen.pointer = ras_pointer_.read();
   seen.top = ras_top_.read();
+  seen.fetch_valid = fetch_valid_.read();
+  seen.fetch_ready = fetch_ready_.read();
+  seen.tag_fix = tag_fix_.read();
+  seen.other_way = other_way_.read();
+  seen.table_stall = cbp_stall_.read() || btb_stall_.read() || ijp_stall_.read() || dip_stall_.read();
+  seen.room = room_.read();
+  seen.block_valid = block_valid_.read();
+  seen.entry_wait = entry_wait_.read();
   return seen;
 }
 
@@ -81,6 +89,18 @@ void Testbench::observe_redirect(const Observation &seen) {
   if (request_.serialize) {
     rdr_kinds_[kind_value] = "serialize";
     const Serialize &ser = request_.ser;
+    // a commit without a command or a change of mode restarts like a mispredict
+    bool warm = ser.command == kCommandNone && mode_ == ser.mode && ctrl_pending_ == ctrl_active_ &&
+                context_pending_ == context_active_ && !flush_pending_;
+    restarts_.erase(std::remove_if(restarts_.begin(), restarts_.end(),
+                                   [](const RestartSample &old) { return old.fires.size() < 5; }),
+                    restarts_.end());
+    if (warm) {
+      RestartSample sample;
+      sample.label = "serialize";
+      sample.presented = request_.presented;
+      restarts_.push_back(sample);
+    }
     uint32_t owner_before = (mode_.priv << 4) | context_active_;
     bool flush_history = flush_pending_ & kFlushHistory;
     bool flush_ras = flush_pending_ & kFlushRas;
@@ -282,6 +302,77 @@ void Testbench::observe_fetch(const Observation &seen) {
       apb_queue_.push_back(read);
     }
   }
+}
+
+// A cycle without a fetch between the redirect and the fifth block is charged to the cache when a
+// block waited at F0, and otherwise to what held final selection in the cycle before: a tag
+// correction (the other BTB way hit) or a BTB miss of a block that needs its entry, a table
+// stall, a full queue or an entry not yet free. What remains is the restart
+// itself: the repair cycle, the cycle before X's successor is selected, or a misfetch check.
+void Testbench::observe_restart(const Observation &seen) {
+  if (seen.fire) return;
+  RestartCause cause = kCauseRestore;
+  if (seen.fetch_valid && !seen.fetch_ready)
+    cause = kCauseCache;
+  else if (previous_.tag_fix)
+    cause = previous_.other_way ? kCauseTagFix : kCauseBtbMiss;
+  else if (previous_.table_stall)
+    cause = kCauseStall;
+  else if ((previous_.block_valid && !previous_.room) || previous_.entry_wait)
+    cause = kCauseRoom;
+  for (RestartSample &sample : restarts_)
+    if (sample.fires.size() < 5 && sample.presented < cycle_) sample.causes[cause]++;
+}
+
+std::string Testbench::restart_report(bool &target_met) {
+  static const char *const names[kCauses] = {"table stall", "tag correction", "BTB miss", "FTQ room",
+                                             "cache not ready", "restore"};
+  struct Kind {
+    unsigned count = 0;
+    unsigned met = 0;
+    uint64_t delay = 0;
+    uint64_t worst_delay = 0;
+    uint64_t bubbles = 0;
+    uint64_t worst_bubbles = 0;
+    uint64_t causes[kCauses] = {};
+  };
+  std::map<std::string, Kind> kinds;
+  Kind all;
+  for (const RestartSample &sample : restarts_) {
+    if (sample.fires.size() < 5) continue;
+    uint64_t delay = sample.fires[0] - sample.presented;
+    uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
+    bool met = delay == 1 && bubbles <= 1;
+    for (Kind *kind : {&kinds[sample.label], &all}) {
+      kind->count++;
+      kind->met += met;
+      kind->delay += delay;
+      kind->worst_delay = std::max(kind->worst_delay, delay);
+      kind->bubbles += bubbles;
+      kind->worst_bubbles = std::max(kind->worst_bubbles, bubbles);
+      for (unsigned cause = 0; cause < kCauses; cause++) kind->causes[cause] += sample.causes[cause];
+    }
+  }
+  std::printf("restart per kind: redirects, met, cycles to the corrected block (mean, worst), bubbles in five "
+              "blocks (mean, worst), idle cycles by cause\n");
+  for (const auto &entry : kinds) {
+    const Kind &kind = entry.second;
+    std::printf("  %-36s %5u %5u  %.2f %llu  %.2f %llu ", entry.first.c_str(), kind.count, kind.met,
+                double(kind.delay) / kind.count, (unsigned long long)kind.worst_delay,
+                double(kind.bubbles) / kind.count, (unsigned long long)kind.worst_bubbles);
+    for (unsigned cause = 0; cause < kCauses; cause++)
+      std::printf(" %s %llu", names[cause], (unsigned long long)kind.causes[cause]);
+    std::printf("\n");
+  }
+  target_met = all.count > 0 && all.met == all.count;
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "%u of %u redirects met the restart target (corrected block after %.2f cycles, worst %llu; "
+                "%.2f bubbles in five blocks, worst %llu)",
+                all.met, all.count, all.count ? double(all.delay) / all.count : 0.0,
+                (unsigned long long)all.worst_delay, all.count ? double(all.bubbles) / all.count : 0.0,
+                (unsigned long long)all.worst_bubbles);
+  return text;
 }
 
 }  // namespace gm

@@ -13,6 +13,7 @@ module gm_align (
     gm_ftq_al_rec,
     gm_ftq_al_straddle_valid,
     gm_ftq_al_straddle_hw,
+    gm_ftq_al_settled,
     gm_iag_rdr_valid,
     gm_iag_rdr_kind,
     gm_iag_rdr_ftq_idx,
@@ -67,6 +68,7 @@ module gm_align (
   input [GM_FR_W-1:0] gm_ftq_al_rec;
   input gm_ftq_al_straddle_valid;
   input [15:0] gm_ftq_al_straddle_hw;
+  input gm_ftq_al_settled;
   input gm_iag_rdr_valid;
   input [GM_RDR_W-1:0] gm_iag_rdr_kind;
   input [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx;
@@ -288,10 +290,11 @@ module gm_align (
 
   // head actions
   wire gm_align_s3_ready;
+  // a record written before its tag correction is not checked against
   wire gm_align_act_ok = gm_align_hv & !gm_align_h_fault & !gm_align_hd_wait_q &
-      (gm_align_hd_post_q | gm_align_guard_hit | gm_align_match);
+      gm_ftq_al_settled & (gm_align_hd_post_q | gm_align_guard_hit | gm_align_match);
   wire gm_align_act_mf = gm_align_hv & !gm_align_h_fault & !gm_align_hd_wait_q &
-      !gm_align_hd_post_q & !gm_align_guard_hit & !gm_align_match;
+      gm_ftq_al_settled & !gm_align_hd_post_q & !gm_align_guard_hit & !gm_align_match;
   wire gm_align_deliver = (gm_align_act_ok | (gm_align_hv & gm_align_h_fault)) &
       gm_align_s3_ready & !gm_iag_rdr_valid;
   wire gm_align_load = gm_align_deliver & (gm_align_h_fault | (gm_align_count != 5'd0));

@@ -28,6 +28,7 @@ module gm_cfg (
     gm_cfg_ser_offset,
     gm_cfg_ser_pc,
     gm_cfg_ser_cold,
+    gm_cfg_ser_warm,
     gm_iag_ser_accept,
     gm_iag_rdr_valid,
     gm_iag_rdr_kind,
@@ -88,6 +89,7 @@ module gm_cfg (
   output [GM_HW_OFF_W-1:0] gm_cfg_ser_offset;
   output [GM_XLEN-1:0] gm_cfg_ser_pc;
   output gm_cfg_ser_cold;
+  output gm_cfg_ser_warm;
   input gm_iag_ser_accept;
   input gm_iag_rdr_valid;
   input [GM_RDR_W-1:0] gm_iag_rdr_kind;
@@ -235,6 +237,22 @@ module gm_cfg (
   assign gm_cfg_ser_offset = gm_cfg_ser_off_q;
   assign gm_cfg_ser_pc = gm_cfg_ser_pc_q;
   assign gm_cfg_ser_cold = gm_cfg_owner_change | gm_cfg_ctrl_change | (|gm_cfg_flush_q);
+
+  // a commit on the port that carries no command and changes no mode can restart at once
+  reg [GM_MODE_W-1:0] gm_cfg_port_satp;
+  always @(*) begin
+    case (gm_ifu_ser_satp_mode)
+      SATP_BARE: gm_cfg_port_satp = GM_MODE_BARE;
+      SATP_SV39: gm_cfg_port_satp = GM_MODE_SV39;
+      SATP_SV48: gm_cfg_port_satp = GM_MODE_SV48;
+      default:   gm_cfg_port_satp = gm_cfg_act_satp_q;
+    endcase
+  end
+
+  assign gm_cfg_ser_warm = (gm_ifu_ser_cmd == GM_SER_NONE) &
+      (gm_ifu_ser_priv == gm_cfg_act_priv_q) & (gm_cfg_port_satp == gm_cfg_act_satp_q) &
+      (gm_ifu_ser_asid == gm_cfg_act_asid_q) & !gm_cfg_change_pending &
+      !(gm_cfg_wr_ctrl | gm_cfg_wr_ctx | gm_cfg_wr_flush);
 
   // active outputs
   assign gm_cfg_enable = gm_cfg_act_ctrl_q[GM_EN_W-1:0];

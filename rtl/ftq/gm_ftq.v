@@ -18,6 +18,12 @@ module gm_ftq (
     gm_iag_rdr_fetch_idx,
     gm_iag_rdr_fetch_offset,
     gm_iag_epoch,
+    gm_iag_fast_valid,
+    gm_iag_fast_pc,
+    gm_iag_ftq_wr_settled,
+    gm_iag_sq_valid,
+    gm_iag_sq_kind,
+    gm_iag_sq_ftq_idx,
     gm_ftq_room_p0,
     gm_ftq_head_idx,
     gm_iag_ftq_rd_idx,
@@ -42,6 +48,7 @@ module gm_ftq (
     gm_ftq_al_rec,
     gm_ftq_al_straddle_valid,
     gm_ftq_al_straddle_hw,
+    gm_ftq_al_settled,
     gm_align_pd_valid,
     gm_align_pd_idx,
     gm_align_pd_dinfo,
@@ -56,6 +63,7 @@ module gm_ftq (
     gm_ifu_res_kind,
     gm_ifu_res_taken,
     gm_ifu_res_target,
+    gm_ftq_res_pc,
     gm_ifu_cmt_valid,
     gm_ifu_cmt_ftq_idx,
     gm_ifu_cmt_count,
@@ -90,6 +98,12 @@ module gm_ftq (
   input [FTQ_IDX_W-1:0] gm_iag_rdr_fetch_idx;
   input [GM_HW_OFF_W-1:0] gm_iag_rdr_fetch_offset;
   input [GM_EPOCH_W-1:0] gm_iag_epoch;
+  input gm_iag_fast_valid;
+  input [GM_VA_W-1:0] gm_iag_fast_pc;
+  input gm_iag_ftq_wr_settled;
+  input gm_iag_sq_valid;
+  input [GM_RDR_W-1:0] gm_iag_sq_kind;
+  input [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
   output gm_ftq_room_p0;
   output [FTQ_IDX_W-1:0] gm_ftq_head_idx;
   input [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
@@ -114,6 +128,7 @@ module gm_ftq (
   output [GM_FR_W-1:0] gm_ftq_al_rec;
   output gm_ftq_al_straddle_valid;
   output [15:0] gm_ftq_al_straddle_hw;
+  output gm_ftq_al_settled;
   input gm_align_pd_valid;
   input [FTQ_IDX_W-1:0] gm_align_pd_idx;
   input [GM_DINFO_W-1:0] gm_align_pd_dinfo;
@@ -128,6 +143,7 @@ module gm_ftq (
   input [2*GM_RES_W-1:0] gm_ifu_res_kind;
   input [1:0] gm_ifu_res_taken;
   input [2*GM_XLEN-1:0] gm_ifu_res_target;
+  output [2*GM_VA_W-1:0] gm_ftq_res_pc;
   input [1:0] gm_ifu_cmt_valid;
   input [2*FTQ_IDX_W-1:0] gm_ifu_cmt_ftq_idx;
   input [9:0] gm_ifu_cmt_count;
@@ -147,6 +163,7 @@ module gm_ftq (
   wire [FTQ_ENTRIES-1:0] gm_ftq_ent_valid;
   wire [FTQ_ENTRIES-1:0] gm_ftq_ent_fetched;
   wire [FTQ_ENTRIES-1:0] gm_ftq_ent_pf;
+  wire [FTQ_ENTRIES-1:0] gm_ftq_ent_free;
   wire [FTQ_ENTRIES*GM_FR_W-1:0] gm_ftq_ent_rec;
   wire [FTQ_ENTRIES*2-1:0] gm_ftq_ent_pred_taken;
   wire [FTQ_ENTRIES*GM_EXIT_W-1:0] gm_ftq_ent_pred_exit;
@@ -272,12 +289,16 @@ module gm_ftq (
   assign gm_ftq_src_iag_f0 = gm_ftq_f_in_range && !gm_ftq_f_ent_valid && !gm_ftq_f_ent_fetched
       && gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_ftq_fptr_q);
 
-  assign gm_ftq_fetch_valid_f0 = gm_ftq_src_entry_f0 || gm_ftq_src_iag_f0;
-  assign gm_ftq_fetch_pc_f0 = gm_ftq_src_entry_f0 ? gm_ftq_f_rec[GM_FR_PC_LSB+:GM_VA_W] : gm_iag_pc_p0;
-  assign gm_ftq_fetch_fault_f0 = gm_ftq_src_entry_f0 ? gm_ftq_f_rec[GM_FR_FAULT_BIT] :
-      gm_iag_ftq_rec_p0[GM_FR_FAULT_BIT];
-  assign gm_ftq_fetch_idx_f0 = gm_ftq_fptr_q;
-  assign gm_ftq_fetch_offset_f0 = gm_ftq_foff_q;
+  // In a redirect cycle only the restart block of the redirect is fetched, at the restart point
+  // the redirect names, and the fetch pointer then steps past it.
+  assign gm_ftq_fetch_valid_f0 = gm_iag_rdr_valid ? gm_iag_fast_valid :
+      gm_ftq_src_entry_f0 || gm_ftq_src_iag_f0;
+  assign gm_ftq_fetch_pc_f0 = gm_iag_rdr_valid ? gm_iag_fast_pc :
+      gm_ftq_src_entry_f0 ? gm_ftq_f_rec[GM_FR_PC_LSB+:GM_VA_W] : gm_iag_pc_p0;
+  assign gm_ftq_fetch_fault_f0 = gm_iag_rdr_valid ? 1'b0 :
+      gm_ftq_src_entry_f0 ? gm_ftq_f_rec[GM_FR_FAULT_BIT] : gm_iag_ftq_rec_p0[GM_FR_FAULT_BIT];
+  assign gm_ftq_fetch_idx_f0 = gm_iag_rdr_valid ? gm_iag_rdr_fetch_idx : gm_ftq_fptr_q;
+  assign gm_ftq_fetch_offset_f0 = gm_iag_rdr_valid ? gm_iag_rdr_fetch_offset : gm_ftq_foff_q;
   assign gm_ftq_fetch_epoch_f0 = gm_iag_epoch;
   assign gm_ftq_fire_f0 = gm_ftq_fetch_valid_f0 && gm_icache_fetch_ready_f0;
 
@@ -286,11 +307,11 @@ module gm_ftq (
   assign gm_ftq_rdr_fd_raw = gm_iag_rdr_fetch_idx - gm_ftq_head_next;
   assign gm_ftq_rdr_fd_wrap = (gm_ftq_rdr_fd_raw == {FTQ_IDX_W{1'b0}}) && gm_ftq_rdr_free
       && !gm_ftq_ser_commit && (gm_iag_rdr_fetch_idx != gm_iag_rdr_ftq_idx);
-  assign gm_ftq_fptr_next = gm_iag_rdr_valid ? gm_iag_rdr_fetch_idx :
-      gm_ftq_fptr_q + {{(FTQ_IDX_W - 1) {1'b0}}, gm_ftq_fire_f0};
-  assign gm_ftq_fdist_next = gm_iag_rdr_valid ? {gm_ftq_rdr_fd_wrap, gm_ftq_rdr_fd_raw} :
-      gm_ftq_fdist_q + {{(FTQ_DIST_W - 1) {1'b0}}, gm_ftq_fire_f0}
-      - {{(FTQ_DIST_W - 2) {1'b0}}, gm_ftq_commits};
+  assign gm_ftq_fptr_next = (gm_iag_rdr_valid ? gm_iag_rdr_fetch_idx : gm_ftq_fptr_q) +
+      {{(FTQ_IDX_W - 1) {1'b0}}, gm_ftq_fire_f0};
+  assign gm_ftq_fdist_next = (gm_iag_rdr_valid ? {gm_ftq_rdr_fd_wrap, gm_ftq_rdr_fd_raw} :
+      gm_ftq_fdist_q - {{(FTQ_DIST_W - 2) {1'b0}}, gm_ftq_commits}) +
+      {{(FTQ_DIST_W - 1) {1'b0}}, gm_ftq_fire_f0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,10 +323,10 @@ module gm_ftq (
       gm_ftq_head_q  <= gm_ftq_head_next;
       gm_ftq_fptr_q  <= gm_ftq_fptr_next;
       gm_ftq_fdist_q <= gm_ftq_fdist_next;
-      if (gm_iag_rdr_valid) begin
-        gm_ftq_foff_q <= gm_iag_rdr_fetch_offset;
-      end else if (gm_ftq_fire_f0) begin
+      if (gm_ftq_fire_f0) begin
         gm_ftq_foff_q <= {GM_HW_OFF_W{1'b0}};
+      end else if (gm_iag_rdr_valid) begin
+        gm_ftq_foff_q <= gm_iag_rdr_fetch_offset;
       end
     end
   end
@@ -414,6 +435,8 @@ module gm_ftq (
       assign res_wr[1] = gm_ftq_res_valid_q[1] && gm_ftq_ent_valid[gi]
           && (gm_ftq_res_idx_q[FTQ_IDX_W+:FTQ_IDX_W] == ENTRY);
 
+      assign gm_ftq_ent_free[gi] = free;
+
       gm_ftq_entry u_entry (
           .clk(clk),
           .rst_n(rst_n),
@@ -456,6 +479,27 @@ module gm_ftq (
     end
   endgenerate
 
+  // settled records
+  // A record written in a cycle whose selection is repeated for a tag correction is not final,
+  // nor is the record of a misfetched block until its repair, so the check stage waits.
+  reg [FTQ_ENTRIES-1:0] gm_ftq_settled_q;
+  integer si;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ftq_settled_q <= {FTQ_ENTRIES{1'b0}};
+    end else begin
+      for (si = 0; si < FTQ_ENTRIES; si = si + 1) begin
+        if (gm_ftq_ent_free[si] || (gm_iag_sq_valid && (gm_iag_sq_kind == GM_RDR_MISFETCH) &&
+            (gm_iag_sq_ftq_idx == si[FTQ_IDX_W-1:0]))) begin
+          gm_ftq_settled_q[si] <= 1'b0;
+        end else if (gm_iag_ftq_wr_p0 && (gm_iag_ftq_wr_idx_p0 == si[FTQ_IDX_W-1:0])) begin
+          gm_ftq_settled_q[si] <= gm_iag_ftq_wr_settled;
+        end
+      end
+    end
+  end
+
   // read ports
   assign gm_ftq_rd_rec = gm_ftq_ent_rec[gm_iag_ftq_rd_idx*GM_FR_W+:GM_FR_W];
   assign gm_ftq_rd_pdi_valid = gm_ftq_ent_pdi_valid[gm_iag_ftq_rd_idx];
@@ -465,7 +509,17 @@ module gm_ftq (
   assign gm_ftq_rd_res_taken = gm_ftq_ent_res_tk[gm_iag_ftq_rd_idx*2+:2];
   assign gm_ftq_rd_res_valid = gm_ftq_ent_res_valid[gm_iag_ftq_rd_idx*2+:2];
 
+  // block start of each resolve lane, for the restart address of a mispredict
+  genvar rl;
+  generate
+    for (rl = 0; rl < 2; rl = rl + 1) begin : g_res_pc
+      assign gm_ftq_res_pc[rl*GM_VA_W+:GM_VA_W] = gm_ftq_ent_rec[
+          gm_ifu_res_ftq_idx[rl*FTQ_IDX_W+:FTQ_IDX_W]*GM_FR_W+GM_FR_PC_LSB+:GM_VA_W];
+    end
+  endgenerate
+
   assign gm_ftq_al_rec = gm_ftq_ent_rec[gm_align_ftq_rd_idx*GM_FR_W+:GM_FR_W];
+  assign gm_ftq_al_settled = gm_ftq_settled_q[gm_align_ftq_rd_idx];
   assign gm_ftq_al_straddle_valid = gm_ftq_ent_st_valid[gm_align_ftq_rd_idx];
   assign gm_ftq_al_straddle_hw = gm_ftq_ent_st[gm_align_ftq_rd_idx*16+:16];
 

@@ -34,6 +34,12 @@ module gm_iag (
     gm_iag_restore_btb,
     gm_iag_restore_ijp,
     gm_iag_restore_dip,
+    gm_iag_sq_valid,
+    gm_iag_sq_kind,
+    gm_iag_sq_ftq_idx,
+    gm_iag_fast_valid,
+    gm_iag_fast_pc,
+    gm_iag_ftq_wr_settled,
     gm_ifu_res_valid,
     gm_ifu_res_ftq_idx,
     gm_ifu_res_offset,
@@ -41,15 +47,19 @@ module gm_iag (
     gm_ifu_res_kind,
     gm_ifu_res_taken,
     gm_ifu_res_target,
+    gm_ftq_res_pc,
+    gm_ifu_ser_valid,
+    gm_ifu_ser_ftq_idx,
+    gm_ifu_ser_offset,
+    gm_ifu_ser_pc,
+    gm_ifu_dec_valid,
+    gm_ifu_dec_ready,
     gm_align_mf_valid,
     gm_align_mf_ftq_idx,
     gm_align_mf_dinfo,
     gm_align_mf_target0,
     gm_align_mf_target1,
-    gm_cfg_ser_req,
-    gm_cfg_ser_ftq_idx,
-    gm_cfg_ser_offset,
-    gm_cfg_ser_pc,
+    gm_cfg_ser_warm,
     gm_cfg_ser_cold,
     gm_cfg_enable,
     gm_cfg_policy,
@@ -131,6 +141,12 @@ module gm_iag (
   output [GM_BTB_SNAP_W-1:0] gm_iag_restore_btb;
   output [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   output [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
+  output gm_iag_sq_valid;
+  output [GM_RDR_W-1:0] gm_iag_sq_kind;
+  output [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
+  output gm_iag_fast_valid;
+  output [GM_VA_W-1:0] gm_iag_fast_pc;
+  output gm_iag_ftq_wr_settled;
   input [1:0] gm_ifu_res_valid;
   input [2*FTQ_IDX_W-1:0] gm_ifu_res_ftq_idx;
   input [2*GM_HW_OFF_W-1:0] gm_ifu_res_offset;
@@ -138,15 +154,19 @@ module gm_iag (
   input [2*GM_RES_W-1:0] gm_ifu_res_kind;
   input [1:0] gm_ifu_res_taken;
   input [2*GM_XLEN-1:0] gm_ifu_res_target;
+  input [2*GM_VA_W-1:0] gm_ftq_res_pc;
+  input gm_ifu_ser_valid;
+  input [FTQ_IDX_W-1:0] gm_ifu_ser_ftq_idx;
+  input [GM_HW_OFF_W-1:0] gm_ifu_ser_offset;
+  input [GM_XLEN-1:0] gm_ifu_ser_pc;
+  input gm_ifu_dec_valid;
+  input gm_ifu_dec_ready;
   input gm_align_mf_valid;
   input [FTQ_IDX_W-1:0] gm_align_mf_ftq_idx;
   input [GM_DINFO_W-1:0] gm_align_mf_dinfo;
   input [GM_VA_W-1:0] gm_align_mf_target0;
   input [GM_VA_W-1:0] gm_align_mf_target1;
-  input gm_cfg_ser_req;
-  input [FTQ_IDX_W-1:0] gm_cfg_ser_ftq_idx;
-  input [GM_HW_OFF_W-1:0] gm_cfg_ser_offset;
-  input [GM_XLEN-1:0] gm_cfg_ser_pc;
+  input gm_cfg_ser_warm;
   input gm_cfg_ser_cold;
   input [GM_EN_W-1:0] gm_cfg_enable;
   input gm_cfg_policy;
@@ -199,23 +219,6 @@ module gm_iag (
     end
   endfunction
 
-  // position a strictly older than position b, both in use
-  function older;
-    input [FTQ_IDX_W-1:0] a_idx;
-    input [GM_HW_OFF_W-1:0] a_off;
-    input [FTQ_IDX_W-1:0] b_idx;
-    input [GM_HW_OFF_W-1:0] b_off;
-    input [FTQ_IDX_W-1:0] head;
-    reg a_high;
-    reg b_high;
-    begin
-      a_high = a_idx >= head;
-      b_high = b_idx >= head;
-      if (a_high != b_high) older = a_high;
-      else older = (a_idx < b_idx) || ((a_idx == b_idx) && (a_off < b_off));
-    end
-  endfunction
-
   // btb target: bits 20:1 and a region code relative to the block
   function [GM_VA_W-1:0] expand_target;
     input [GM_BTBT_W-1:0] field;
@@ -230,20 +233,6 @@ module gm_iag (
         field[GM_BTBT_LOW_W-1:0],
         1'b0
       };
-    end
-  endfunction
-
-  function [GM_HW_OFF_W-1:0] exit_offset;
-    input [GM_EXIT_W-1:0] exit_code;
-    input [GM_HW_OFF_W-1:0] slot0_off;
-    input [GM_HW_OFF_W-1:0] slot1_off;
-    input [GM_HW_OFF_W-1:0] end_off;
-    begin
-      case (exit_code)
-        GM_EXIT_SLOT0: exit_offset = slot0_off;
-        GM_EXIT_SLOT1: exit_offset = slot1_off;
-        default: exit_offset = end_off;
-      endcase
     end
   endfunction
 
@@ -293,8 +282,6 @@ module gm_iag (
   reg gm_iag_wait_q;
   reg gm_iag_fault_q;
   reg gm_iag_stop_q;
-  reg gm_iag_pend_q;
-  reg gm_iag_cold_q;
   reg gm_iag_live_q;
   reg gm_iag_check_q;
   reg gm_iag_row_pend_q;
@@ -446,23 +433,31 @@ module gm_iag (
   );
   assign gm_iag_matters = ((gm_iag_dsrc_q == GM_DSRC_OWN) || gm_iag_sel_need_entry) &&
       gm_iag_entry_use && !gm_iag_fixed_q;
-  // the canonical check only runs with a restart pending, so it stays off the advance path
+  // the canonical check of a target has a cycle of its own, so it stays off the advance path
   wire gm_iag_ready;
 
-  assign gm_iag_ready  = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_pend_q;
+  assign gm_iag_ready  = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_check_q;
   assign gm_iag_tagfix = gm_iag_ready && gm_iag_matters && !gm_iag_hit_pred;
 
   // redirect requests
+  wire gm_iag_win_valid;
+  wire [GM_RDR_W-1:0] gm_iag_win_kind;
+  wire [FTQ_IDX_W-1:0] gm_iag_win_idx;
+  wire gm_iag_port_req;
   wire gm_iag_req_valid_q;
   wire [GM_RDR_W-1:0] gm_iag_req_kind_q;
   wire [FTQ_IDX_W-1:0] gm_iag_req_idx_q;
   wire [GM_HW_OFF_W-1:0] gm_iag_req_offset_q;
   wire gm_iag_req_slot_q;
   wire gm_iag_req_taken_q;
+  wire gm_iag_req_rest_q;
   wire [GM_XLEN-1:0] gm_iag_req_target_q;
   wire [GM_DINFO_W-1:0] gm_iag_req_dinfo_q;
   wire [GM_VA_W-1:0] gm_iag_req_target0_q;
   wire [GM_VA_W-1:0] gm_iag_req_target1_q;
+  wire gm_iag_fast_q;
+  wire gm_iag_fast_entry_q;
+  wire [GM_VA_W-1:0] gm_iag_fast_pc_q;
 
   gm_iag_rdrq #(
       .FTQ_IDX_W(FTQ_IDX_W)
@@ -477,53 +472,67 @@ module gm_iag (
       .gm_ifu_res_kind(gm_ifu_res_kind),
       .gm_ifu_res_taken(gm_ifu_res_taken),
       .gm_ifu_res_target(gm_ifu_res_target),
+      .gm_ftq_res_pc(gm_ftq_res_pc),
+      .gm_ifu_ser_valid(gm_ifu_ser_valid),
+      .gm_ifu_ser_ftq_idx(gm_ifu_ser_ftq_idx),
+      .gm_ifu_ser_offset(gm_ifu_ser_offset),
+      .gm_ifu_ser_pc(gm_ifu_ser_pc),
+      .gm_cfg_ser_warm(gm_cfg_ser_warm),
+      .gm_cfg_mode(gm_cfg_mode),
+      .gm_cfg_owner(gm_cfg_owner),
       .gm_align_mf_valid(gm_align_mf_valid),
       .gm_align_mf_ftq_idx(gm_align_mf_ftq_idx),
       .gm_align_mf_dinfo(gm_align_mf_dinfo),
       .gm_align_mf_target0(gm_align_mf_target0),
       .gm_align_mf_target1(gm_align_mf_target1),
-      .gm_iag_rdr_valid(gm_iag_rdr_valid),
-      .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
-      .gm_iag_rdr_offset(gm_iag_rdr_offset),
+      .gm_ifu_dec_valid(gm_ifu_dec_valid),
+      .gm_ifu_dec_ready(gm_ifu_dec_ready),
+      .gm_iag_win_valid(gm_iag_win_valid),
+      .gm_iag_win_kind(gm_iag_win_kind),
+      .gm_iag_win_idx(gm_iag_win_idx),
+      .gm_iag_port_req(gm_iag_port_req),
       .gm_iag_req_valid_q(gm_iag_req_valid_q),
       .gm_iag_req_kind_q(gm_iag_req_kind_q),
       .gm_iag_req_idx_q(gm_iag_req_idx_q),
       .gm_iag_req_offset_q(gm_iag_req_offset_q),
       .gm_iag_req_slot_q(gm_iag_req_slot_q),
       .gm_iag_req_taken_q(gm_iag_req_taken_q),
+      .gm_iag_req_rest_q(gm_iag_req_rest_q),
       .gm_iag_req_target_q(gm_iag_req_target_q),
       .gm_iag_req_dinfo_q(gm_iag_req_dinfo_q),
       .gm_iag_req_target0_q(gm_iag_req_target0_q),
-      .gm_iag_req_target1_q(gm_iag_req_target1_q)
+      .gm_iag_req_target1_q(gm_iag_req_target1_q),
+      .gm_iag_fast_q(gm_iag_fast_q),
+      .gm_iag_fast_entry_q(gm_iag_fast_entry_q),
+      .gm_iag_fast_pc_q(gm_iag_fast_pc_q)
   );
 
-  // arbitration between the registered request and the serializing commit
-  wire gm_iag_ser_wins;
-  wire gm_iag_req_wins;
+  // the registered winner is applied
   wire gm_iag_rdr_any;
+  wire gm_iag_ser_wins;
   wire gm_iag_rdr_restart;
   wire gm_iag_is_mispred;
   wire gm_iag_is_misfetch;
   wire gm_iag_is_refetch;
   wire [FTQ_IDX_W-1:0] gm_iag_m;
-  wire [FTQ_IDX_W-1:0] gm_iag_m_next;
 
-  assign gm_iag_ser_wins = gm_cfg_ser_req && !gm_iag_boot_q && (!gm_iag_req_valid_q || !older(
-      gm_iag_req_idx_q, gm_iag_req_offset_q, gm_cfg_ser_ftq_idx, gm_cfg_ser_offset, gm_ftq_head_idx
-  ));
-  assign gm_iag_req_wins = gm_iag_req_valid_q && !gm_iag_ser_wins;
-  assign gm_iag_rdr_any = gm_iag_ser_wins || gm_iag_req_wins;
-  assign gm_iag_is_mispred = gm_iag_req_wins && (gm_iag_req_kind_q == GM_RDR_MISPRED);
-  assign gm_iag_is_misfetch = gm_iag_req_wins && (gm_iag_req_kind_q == GM_RDR_MISFETCH);
-  assign gm_iag_is_refetch = gm_iag_req_wins && (gm_iag_req_kind_q == GM_RDR_REFETCH);
+  assign gm_iag_rdr_any = gm_iag_req_valid_q && !gm_iag_boot_q;
+  assign gm_iag_ser_wins = gm_iag_rdr_any && (gm_iag_req_kind_q == GM_RDR_SERIAL);
+  assign gm_iag_is_mispred = gm_iag_rdr_any && (gm_iag_req_kind_q == GM_RDR_MISPRED);
+  assign gm_iag_is_misfetch = gm_iag_rdr_any && (gm_iag_req_kind_q == GM_RDR_MISFETCH);
+  assign gm_iag_is_refetch = gm_iag_rdr_any && (gm_iag_req_kind_q == GM_RDR_REFETCH);
   assign gm_iag_rdr_restart = gm_iag_rdr_any && !gm_iag_is_refetch;
-  assign gm_iag_m = gm_iag_ser_wins ? gm_cfg_ser_ftq_idx : gm_iag_req_idx_q;
-
-  // the serializing commit retires everything older than its own entry, so an older request can
-  // only name that same entry: the queue read starts without waiting for the age compare
-  assign gm_iag_ftq_rd_idx = gm_cfg_ser_req ? gm_cfg_ser_ftq_idx : gm_iag_req_idx_q;
-  assign gm_iag_m_next = idx_inc(gm_iag_m);
+  assign gm_iag_m = gm_iag_req_idx_q;
+  assign gm_iag_ftq_rd_idx = gm_iag_req_idx_q;
   assign gm_iag_ser_accept = gm_iag_ser_wins;
+
+  // fetch-side squash
+  // The fetch side is squashed in the arbitration cycle, so the corrected block can be fetched
+  // in the next one. A misfetched block stays in the check stage, and its entry's record is
+  // marked unsettled until the repair rewrites it.
+  assign gm_iag_sq_valid = gm_iag_win_valid;
+  assign gm_iag_sq_kind = gm_iag_win_kind;
+  assign gm_iag_sq_ftq_idx = gm_iag_win_idx;
 
   // record of the block in the register
   reg [GM_FR_W-1:0] gm_iag_rec;
@@ -576,223 +585,93 @@ module gm_iag (
     gm_iag_fault_rec[GM_FR_POLICY_BIT] = gm_cfg_policy;
   end
 
-  // record of entry m: the block in the register has none written yet
+  // repair of entry m and its successor X
   wire gm_iag_live_sel;
-  wire [GM_FR_W-1:0] gm_iag_mrec;
-  wire [GM_VA_W-1:1] gm_iag_m_pc;
-  wire [GM_DINFO_W-1:0] gm_iag_m_dinfo;
-  wire [1:0] gm_iag_m_taken;
-  wire [2:0] gm_iag_m_ways;
-  wire gm_iag_m_ftdi_valid;
-  wire [GM_EXIT_W-1:0] gm_iag_m_exit;
-  wire gm_iag_use_pdi;
-  wire [GM_DINFO_W-1:0] gm_iag_rep_dinfo;
-  wire [GM_VA_W-1:0] gm_iag_rep_target0;
-  wire [GM_VA_W-1:0] gm_iag_rep_target1;
-  wire [1:0] gm_iag_rep_dir_valid;
-  wire [1:0] gm_iag_rep_cond;
-  wire [1:0] gm_iag_ovr_valid;
-  wire [1:0] gm_iag_ovr_taken;
-  wire [LINE_W-1:0] gm_iag_m_line_inc;
+  wire [FTQ_IDX_W-1:0] gm_iag_m_next;
+  wire [GM_FR_W-1:0] gm_iag_fix_rec;
+  wire gm_iag_fix_rest;
+  wire gm_iag_x_free;
+  wire gm_iag_x_check;
+  wire [GM_VA_W-1:0] gm_iag_x_pc;
+  wire gm_iag_x_way;
+  wire [GM_REACH_W-1:0] gm_iag_x_reach;
+  wire [GM_DSRC_W-1:0] gm_iag_x_dsrc;
+  wire gm_iag_x_ftdi_valid;
+  wire [GM_DINFO_W-1:0] gm_iag_x_ftdi;
 
   assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_valid_q && !gm_iag_wait_q &&
       !gm_iag_stop_q;
-  assign gm_iag_mrec = gm_iag_live_sel ? gm_iag_rec : gm_ftq_rd_rec;
-  assign gm_iag_m_pc = gm_iag_mrec[GM_FR_PC_LSB+1+:GM_VA_W-1];
-  assign gm_iag_m_dinfo = gm_iag_mrec[GM_FR_DINFO_LSB+:GM_DINFO_W];
-  assign gm_iag_m_taken = gm_iag_mrec[GM_FR_TAKEN_LSB+:2];
-  assign gm_iag_m_ways = gm_iag_mrec[GM_FR_WAYS_LSB+:3];
-  assign gm_iag_m_ftdi_valid = gm_iag_mrec[GM_FR_FTDIV_BIT];
-  assign gm_iag_m_exit = gm_iag_mrec[GM_FR_EXIT_LSB+:GM_EXIT_W];
-  assign gm_iag_m_line_inc = gm_iag_m_pc[GM_VA_W-1:6] + 1'b1;
 
-  // corrected inputs: predecode wins over the prediction it replaced
-  assign gm_iag_use_pdi = (gm_iag_is_mispred || gm_iag_ser_wins) && gm_ftq_rd_pdi_valid;
-  assign gm_iag_rep_dinfo = gm_iag_is_misfetch ? gm_iag_req_dinfo_q :
-      gm_iag_use_pdi ? gm_ftq_rd_pdi : gm_iag_m_dinfo;
-  assign gm_iag_rep_target0 = gm_iag_is_misfetch ? gm_iag_req_target0_q :
-      gm_iag_use_pdi ? gm_ftq_rd_pd_target0 : gm_iag_mrec[GM_FR_TGT0_LSB+:GM_VA_W];
-  assign gm_iag_rep_target1 = gm_iag_is_misfetch ? gm_iag_req_target1_q :
-      gm_iag_use_pdi ? gm_ftq_rd_pd_target1 : gm_iag_mrec[GM_FR_TGT1_LSB+:GM_VA_W];
-  assign gm_iag_rep_dir_valid = (gm_iag_is_misfetch || gm_iag_use_pdi) ? 2'b11 :
-      gm_iag_mrec[GM_FR_TGTV_LSB+:2];
-  assign gm_iag_rep_cond[0] = (gm_iag_is_mispred && gm_ftq_rd_res_valid[0]) ?
-      gm_ftq_rd_res_taken[0] : gm_iag_m_taken[0];
-  assign gm_iag_rep_cond[1] = (gm_iag_is_mispred && gm_ftq_rd_res_valid[1]) ?
-      gm_ftq_rd_res_taken[1] : gm_iag_m_taken[1];
-
-  // the resolved slot is forced, and slot 1 resolving means slot 0 fell through
-  assign gm_iag_ovr_valid = !gm_iag_is_mispred ? 2'b00 : gm_iag_req_slot_q ? 2'b11 : 2'b01;
-  assign gm_iag_ovr_taken = !gm_iag_is_mispred ? 2'b00 :
-      gm_iag_req_slot_q ? {gm_iag_req_taken_q, 1'b0} : {1'b0, gm_iag_req_taken_q};
-
-  wire [GM_EXIT_W-1:0] gm_iag_rep_exit;
-  wire [GM_VA_W-1:0] gm_iag_rep_next;
-  wire [GM_TYPE_W-1:0] gm_iag_rep_type;
-  wire [GM_RAS_OP_W-1:0] gm_iag_rep_ras_op;
-  wire [GM_VA_W-1:0] gm_iag_rep_push;
-  wire [1:0] gm_iag_rep_hist_valid;
-  wire [1:0] gm_iag_rep_hist_taken;
-  wire [GM_DINFO_W-1:0] gm_iag_rep_dinfo_eff;
-
-  gm_iag_exit u_rep (
-      .gm_iag_pc(gm_iag_m_pc),
-      .gm_iag_line_inc(gm_iag_m_line_inc),
-      .gm_iag_dinfo_valid(1'b1),
-      .gm_iag_dinfo(gm_iag_rep_dinfo),
-      .gm_iag_cond_taken(gm_iag_rep_cond),
-      .gm_iag_dir_valid(gm_iag_rep_dir_valid),
-      .gm_iag_target0(gm_iag_rep_target0),
-      .gm_iag_target1(gm_iag_rep_target1),
-      .gm_iag_ras_valid(1'b1),
-      .gm_iag_ras_top(gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W]),
-      .gm_iag_ind_valid(gm_iag_mrec[GM_FR_IJPV_BIT]),
-      .gm_iag_ind_target(gm_iag_mrec[GM_FR_IJP_LSB+:GM_VA_W]),
-      .gm_iag_ovr_valid(gm_iag_ovr_valid),
-      .gm_iag_ovr_taken(gm_iag_ovr_taken),
-      .gm_iag_ovr_target(gm_iag_req_target_q[GM_VA_W-1:0]),
-      .gm_iag_exit(gm_iag_rep_exit),
-      .gm_iag_next_pc(gm_iag_rep_next),
-      .gm_iag_exit_type(gm_iag_rep_type),
-      .gm_iag_ras_op(gm_iag_rep_ras_op),
-      .gm_iag_push_pc(gm_iag_rep_push),
-      .gm_iag_hist_valid(gm_iag_rep_hist_valid),
-      .gm_iag_hist_taken(gm_iag_rep_hist_taken),
-      .gm_iag_dinfo_eff(gm_iag_rep_dinfo_eff)
+  gm_iag_repair #(
+      .FTQ_ENTRIES(FTQ_ENTRIES),
+      .FTQ_IDX_W(FTQ_IDX_W)
+  ) u_repair (
+      .gm_iag_ser_wins(gm_iag_ser_wins),
+      .gm_iag_is_mispred(gm_iag_is_mispred),
+      .gm_iag_is_misfetch(gm_iag_is_misfetch),
+      .gm_iag_is_refetch(gm_iag_is_refetch),
+      .gm_iag_m(gm_iag_m),
+      .gm_iag_live_sel(gm_iag_live_sel),
+      .gm_iag_live_rec(gm_iag_rec),
+      .gm_iag_req_offset_q(gm_iag_req_offset_q),
+      .gm_iag_req_slot_q(gm_iag_req_slot_q),
+      .gm_iag_req_taken_q(gm_iag_req_taken_q),
+      .gm_iag_req_rest_q(gm_iag_req_rest_q),
+      .gm_iag_req_target_q(gm_iag_req_target_q),
+      .gm_iag_req_dinfo_q(gm_iag_req_dinfo_q),
+      .gm_iag_req_target0_q(gm_iag_req_target0_q),
+      .gm_iag_req_target1_q(gm_iag_req_target1_q),
+      .gm_cfg_ser_cold(gm_cfg_ser_cold),
+      .gm_ftq_head_idx(gm_ftq_head_idx),
+      .gm_ftq_rd_rec(gm_ftq_rd_rec),
+      .gm_ftq_rd_pdi_valid(gm_ftq_rd_pdi_valid),
+      .gm_ftq_rd_pdi(gm_ftq_rd_pdi),
+      .gm_ftq_rd_pd_target0(gm_ftq_rd_pd_target0),
+      .gm_ftq_rd_pd_target1(gm_ftq_rd_pd_target1),
+      .gm_ftq_rd_res_taken(gm_ftq_rd_res_taken),
+      .gm_ftq_rd_res_valid(gm_ftq_rd_res_valid),
+      .gm_iag_m_next(gm_iag_m_next),
+      .gm_iag_fix_rec(gm_iag_fix_rec),
+      .gm_iag_fix_rest(gm_iag_fix_rest),
+      .gm_iag_rdr_slot(gm_iag_rdr_slot),
+      .gm_iag_rdr_offset(gm_iag_rdr_offset),
+      .gm_iag_rdr_hist_cnt(gm_iag_rdr_hist_cnt),
+      .gm_iag_rdr_hist_bits(gm_iag_rdr_hist_bits),
+      .gm_iag_rdr_ras_op(gm_iag_rdr_ras_op),
+      .gm_iag_rdr_ras_push_pc(gm_iag_rdr_ras_push_pc),
+      .gm_iag_rdr_fetch_idx(gm_iag_rdr_fetch_idx),
+      .gm_iag_rdr_fetch_offset(gm_iag_rdr_fetch_offset),
+      .gm_iag_x_free(gm_iag_x_free),
+      .gm_iag_x_check(gm_iag_x_check),
+      .gm_iag_x_pc(gm_iag_x_pc),
+      .gm_iag_x_way(gm_iag_x_way),
+      .gm_iag_x_reach(gm_iag_x_reach),
+      .gm_iag_x_dsrc(gm_iag_x_dsrc),
+      .gm_iag_x_ftdi_valid(gm_iag_x_ftdi_valid),
+      .gm_iag_x_ftdi(gm_iag_x_ftdi)
   );
 
-  // conditional slots ahead of the serializing instruction fell through
-  wire [1:0] gm_iag_ser_hist_valid;
-
-  assign gm_iag_ser_hist_valid[0] = gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_VALID_BIT] &&
-      (gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
-      (gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_cfg_ser_offset);
-  assign gm_iag_ser_hist_valid[1] = gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] &&
-      (gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
-      (gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_cfg_ser_offset);
-
-  // corrected block
-  reg [GM_EXIT_W-1:0] gm_iag_fix_exit;
-  reg [GM_VA_W-1:0] gm_iag_fix_next;
-  reg [1:0] gm_iag_fix_hist_valid;
-  reg [1:0] gm_iag_fix_hist_taken;
-  reg [GM_RAS_OP_W-1:0] gm_iag_fix_ras_op;
-  reg gm_iag_fix_slot;
-  reg [GM_HW_OFF_W-1:0] gm_iag_fix_offset;
-  reg gm_iag_fix_rest;
-  reg [GM_HW_OFF_W-1:0] gm_iag_fix_rest_offset;
-  wire [GM_HW_OFF_W-1:0] gm_iag_pred_exit_off;
-  wire [GM_HW_OFF_W-1:0] gm_iag_rep_exit_off;
-
-  assign gm_iag_pred_exit_off = exit_offset(
-      gm_iag_m_exit,
-      gm_iag_m_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
-      gm_iag_m_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
-      gm_iag_m_dinfo[GM_DI_END_LSB+:GM_HW_OFF_W]
-  );
-  assign gm_iag_rep_exit_off = exit_offset(
-      gm_iag_rep_exit,
-      gm_iag_rep_dinfo_eff[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
-      gm_iag_rep_dinfo_eff[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
-      gm_iag_rep_dinfo_eff[GM_DI_END_LSB+:GM_HW_OFF_W]
-  );
-
-  always @(*) begin
-    gm_iag_fix_exit = gm_iag_rep_exit;
-    gm_iag_fix_next = gm_iag_rep_next;
-    gm_iag_fix_hist_valid = gm_iag_rep_hist_valid;
-    gm_iag_fix_hist_taken = gm_iag_rep_hist_taken;
-    gm_iag_fix_ras_op = gm_iag_rep_ras_op;
-    gm_iag_fix_slot = 1'b0;
-    gm_iag_fix_offset = {GM_HW_OFF_W{1'b0}};
-    gm_iag_fix_rest = 1'b0;
-    gm_iag_fix_rest_offset = gm_iag_req_offset_q;
-    if (gm_iag_ser_wins) begin
-      gm_iag_fix_exit = GM_EXIT_FALL;
-      gm_iag_fix_next = gm_cfg_ser_pc[GM_VA_W-1:0];
-      gm_iag_fix_hist_valid = gm_iag_ser_hist_valid;
-      gm_iag_fix_hist_taken = 2'b00;
-      gm_iag_fix_ras_op = GM_RAS_NONE;
-      gm_iag_fix_offset = gm_cfg_ser_offset;
-    end else if (gm_iag_is_mispred) begin
-      gm_iag_fix_slot = gm_iag_req_slot_q;
-      gm_iag_fix_offset = gm_iag_req_offset_q;
-      gm_iag_fix_rest = gm_iag_rep_exit_off > gm_iag_req_offset_q;
-      gm_iag_fix_rest_offset = gm_iag_req_offset_q + 1'b1;
-      if (gm_iag_req_slot_q) begin
-        gm_iag_fix_hist_valid = {1'b0, gm_iag_rep_hist_valid[1]};
-        gm_iag_fix_hist_taken = {1'b0, gm_iag_rep_hist_taken[1]};
-      end
-    end else if (gm_iag_is_misfetch) begin
-      // the redirect point is the last halfword both the predicted and the corrected block cover
-      gm_iag_fix_rest = gm_iag_rep_exit_off > gm_iag_pred_exit_off;
-      gm_iag_fix_rest_offset = gm_iag_pred_exit_off + 1'b1;
-      gm_iag_fix_offset = gm_iag_fix_rest ? gm_iag_pred_exit_off : gm_iag_rep_exit_off;
-    end else begin
-      gm_iag_fix_offset = gm_iag_req_offset_q;
-    end
-  end
-
-  // redirect outputs
-  wire gm_iag_x_free;
-  wire gm_iag_x_check;
-  wire [GM_REACH_W-1:0] gm_iag_x_reach;
-  reg [GM_DSRC_W-1:0] gm_iag_x_dsrc;
   wire gm_iag_cold;
 
   assign gm_iag_cold = gm_iag_ser_wins && gm_cfg_ser_cold;
-  assign gm_iag_x_free = gm_iag_m_next != gm_ftq_head_idx;
-  assign gm_iag_x_check = gm_iag_ser_wins || (gm_iag_is_mispred && gm_iag_req_taken_q);
-  assign gm_iag_x_reach = gm_iag_ser_wins ? GM_REACH_RESTART :
-      (gm_iag_fix_exit == GM_EXIT_FALL) ? GM_REACH_FALL :
-      (gm_iag_rep_type == GM_TYPE_RET) ? GM_REACH_RET : GM_REACH_TAKEN;
-
-  always @(*) begin
-    case (gm_iag_x_reach)
-      GM_REACH_TAKEN: gm_iag_x_dsrc = GM_DSRC_OWN;
-      GM_REACH_RET: gm_iag_x_dsrc = GM_DSRC_RET;
-      GM_REACH_FALL: gm_iag_x_dsrc = gm_iag_m_ftdi_valid ? GM_DSRC_FTSUCC : GM_DSRC_TWO;
-      default: gm_iag_x_dsrc = gm_iag_cold ? GM_DSRC_NONE : GM_DSRC_OWN;
-    endcase
-  end
-
   assign gm_iag_rdr_valid = gm_iag_rdr_any;
-  assign gm_iag_rdr_kind = gm_iag_ser_wins ? GM_RDR_SERIAL : gm_iag_req_kind_q;
+  assign gm_iag_rdr_kind = gm_iag_req_kind_q;
   assign gm_iag_rdr_ftq_idx = gm_iag_m;
-  assign gm_iag_rdr_slot = gm_iag_fix_slot;
-  assign gm_iag_rdr_offset = gm_iag_fix_offset;
   assign gm_iag_rdr_cold = gm_iag_cold;
-  assign gm_iag_rdr_hist_cnt = {1'b0, gm_iag_fix_hist_valid[0]} + {1'b0, gm_iag_fix_hist_valid[1]};
-  assign gm_iag_rdr_hist_bits = gm_iag_fix_hist_valid[0] ?
-      {gm_iag_fix_hist_valid[1] && gm_iag_fix_hist_taken[1], gm_iag_fix_hist_taken[0]} :
-      {1'b0, gm_iag_fix_hist_valid[1] && gm_iag_fix_hist_taken[1]};
-  assign gm_iag_rdr_ras_op = gm_iag_fix_ras_op;
-  assign gm_iag_rdr_ras_push_pc = gm_iag_rep_push;
-  assign gm_iag_rdr_fetch_idx = (gm_iag_is_refetch || gm_iag_fix_rest) ? gm_iag_m : gm_iag_m_next;
-  assign gm_iag_rdr_fetch_offset = gm_iag_is_refetch ? gm_iag_req_offset_q :
-      gm_iag_fix_rest ? gm_iag_fix_rest_offset : {GM_HW_OFF_W{1'b0}};
 
-  // corrected record of entry m
-  reg [GM_FR_W-1:0] gm_iag_fix_rec;
-
-  always @(*) begin
-    gm_iag_fix_rec = gm_iag_mrec;
-    if (gm_iag_is_misfetch) begin
-      gm_iag_fix_rec[GM_FR_DINFO_LSB+:GM_DINFO_W] = gm_iag_rep_dinfo_eff;
-      gm_iag_fix_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] = GM_DSRC_REDIRECT;
-      gm_iag_fix_rec[GM_FR_TGT0_LSB+:GM_VA_W] = gm_iag_req_target0_q;
-      gm_iag_fix_rec[GM_FR_TGT1_LSB+:GM_VA_W] = gm_iag_req_target1_q;
-      gm_iag_fix_rec[GM_FR_TGTV_LSB+:2] = 2'b11;
-    end
-    gm_iag_fix_rec[GM_FR_EXIT_LSB+:GM_EXIT_W] = gm_iag_fix_exit;
-    gm_iag_fix_rec[GM_FR_NEXT_LSB+:GM_VA_W]   = gm_iag_fix_next;
-  end
+  // restart fetch in the repair cycle
+  // The block after a restart is fetched from the registered request while X is selected. X's
+  // own entry must be free, or X waits in the final-selection register and is fetched from there.
+  assign gm_iag_fast_valid = gm_iag_rdr_any && gm_iag_fast_q && !gm_iag_cold &&
+      (gm_iag_fast_entry_q || gm_iag_x_free);
+  assign gm_iag_fast_pc = gm_iag_fast_entry_q ? gm_ftq_rd_rec[GM_FR_PC_LSB+:GM_VA_W] :
+      gm_iag_fast_pc_q;
 
   // advance
   wire gm_iag_fault_write;
 
   assign gm_iag_adv_p0 = gm_iag_ready && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_tagfix &&
-      !gm_iag_req_valid_q && !gm_cfg_ser_req;
+      !gm_iag_req_valid_q && !gm_iag_port_req;
   assign gm_iag_fault_write = gm_iag_has_entry && gm_iag_fault_q && !gm_iag_stop_q &&
       !gm_iag_rdr_restart;
 
@@ -818,6 +697,9 @@ module gm_iag (
   assign gm_iag_ftq_rec_p0 = gm_iag_rdr_restart ? gm_iag_fix_rec :
       gm_iag_fault_q ? gm_iag_fault_rec : gm_iag_rec;
 
+  // a record written before its tag correction is not final, and the check stage waits for it
+  assign gm_iag_ftq_wr_settled = gm_iag_rdr_restart || gm_iag_fault_q || !gm_iag_tagfix;
+
   assign gm_iag_alloc_idx = gm_iag_rdr_restart ? (gm_iag_x_free ? idx_inc(
       gm_iag_m_next
   ) : gm_iag_m_next) : gm_iag_has_entry ? idx_inc(
@@ -828,13 +710,15 @@ module gm_iag (
   wire gm_iag_ckpt_rd;
   wire gm_iag_ckpt_wr;
   wire gm_iag_ckpt_written;
+  wire gm_iag_ckpt_done;
   wire [SNAP_W-1:0] gm_iag_ckpt_rdata;
   wire [SNAP_W-1:0] gm_iag_snap;
   wire [SNAP_W-1:0] gm_iag_restore;
   wire [FTQ_IDX_W-1:0] gm_iag_next_idx;
 
-  assign gm_iag_ckpt_rd = gm_iag_rdr_restart && !gm_iag_cold;
-  assign gm_iag_ckpt_wr = gm_iag_row_pend_q && !gm_iag_pend_q;
+  // the row is read in the arbitration cycle, so the tables can load it with the repair
+  assign gm_iag_ckpt_rd = gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH);
+  assign gm_iag_ckpt_wr = gm_iag_row_pend_q;
   assign gm_iag_snap = {gm_dip_snap_p0, gm_ijp_snap_p0, gm_btb_snap_p0, gm_cbp_snap_p0};
   assign gm_iag_next_idx = idx_inc(gm_iag_idx_q);
 
@@ -846,19 +730,21 @@ module gm_iag (
       .clk(clk),
       .rst_n(rst_n),
       .gm_iag_ckpt_rd(gm_iag_ckpt_rd),
-      .gm_iag_ckpt_rd_idx(gm_iag_m),
+      .gm_iag_ckpt_rd_idx(gm_iag_win_idx),
       .gm_iag_ckpt_wr(gm_iag_ckpt_wr),
       .gm_iag_ckpt_wr_idx(gm_iag_prev_idx_q),
       .gm_iag_ckpt_wdata(gm_iag_snap),
       .gm_iag_ckpt_clr(gm_iag_rdr_restart || gm_iag_adv_p0),
       .gm_iag_ckpt_clr_idx(gm_iag_rdr_restart ? gm_iag_m_next : gm_iag_next_idx),
       .gm_iag_ckpt_written(gm_iag_ckpt_written),
+      .gm_iag_ckpt_done(gm_iag_ckpt_done),
       .gm_iag_ckpt_rdata(gm_iag_ckpt_rdata)
   );
 
-  // the tables held in the redirect cycle, so their live state is still that of row m
+  // The tables hold in the arbitration and repair cycles, so when row m was not written yet their
+  // live state is still that of row m.
   assign gm_iag_restore = gm_iag_live_q ? gm_iag_snap : gm_iag_ckpt_rdata;
-  assign gm_iag_restore_p0 = gm_iag_pend_q && !gm_iag_cold_q;
+  assign gm_iag_restore_p0 = gm_iag_rdr_restart && !gm_iag_cold;
   assign gm_iag_restore_cbp = gm_iag_restore[0+:GM_CBP_SNAP_W];
   assign gm_iag_restore_btb = gm_iag_restore[GM_CBP_SNAP_W+:GM_BTB_SNAP_W];
   assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];
@@ -876,14 +762,19 @@ module gm_iag (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      gm_iag_live_q <= 1'b0;
+    end else if (gm_iag_ckpt_rd) begin
+      gm_iag_live_q <= !gm_iag_ckpt_written;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       gm_iag_boot_q <= 1'b1;
       gm_iag_valid_q <= 1'b0;
       gm_iag_wait_q <= 1'b0;
       gm_iag_fault_q <= 1'b0;
       gm_iag_stop_q <= 1'b0;
-      gm_iag_pend_q <= 1'b0;
-      gm_iag_cold_q <= 1'b1;
-      gm_iag_live_q <= 1'b0;
       gm_iag_check_q <= 1'b0;
       gm_iag_row_pend_q <= 1'b0;
       gm_iag_noent_q <= 1'b0;
@@ -899,7 +790,7 @@ module gm_iag (
       gm_iag_epoch_q <= {GM_EPOCH_W{1'b0}};
       gm_iag_bad_pc_q <= {GM_XLEN{1'b0}};
     end else begin
-      if (gm_iag_rdr_any) begin
+      if (gm_iag_sq_valid) begin
         gm_iag_epoch_q <= gm_iag_epoch_q + 1'b1;
       end
 
@@ -909,31 +800,27 @@ module gm_iag (
         gm_iag_valid_q <= 1'b1;
         gm_iag_pc_q <= gm_ifu_reset_pc;
       end else if (gm_iag_rdr_restart) begin
+        // a target checked in the arbitration cycle needs no check cycle of its own
         gm_iag_valid_q <= 1'b1;
         gm_iag_wait_q <= !gm_iag_x_free;
         gm_iag_fault_q <= 1'b0;
         gm_iag_stop_q <= 1'b0;
-        gm_iag_pend_q <= 1'b1;
-        gm_iag_cold_q <= gm_iag_cold;
-        gm_iag_live_q <= !gm_iag_ckpt_written;
-        gm_iag_check_q <= gm_iag_x_check;
+        gm_iag_check_q <= gm_iag_x_check && !gm_iag_fast_q;
         gm_iag_row_pend_q <= 1'b1;
         gm_iag_noent_q <= 1'b0;
         gm_iag_fixed_q <= 1'b0;
-        gm_iag_way_q <= gm_iag_ser_wins ? 1'b0 : way_bit(gm_iag_m_ways, gm_iag_fix_exit);
-        gm_iag_ftdi_valid_q <= gm_iag_m_ftdi_valid;
-        gm_iag_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc[GM_VA_W-1:0] : gm_iag_rep_next;
+        gm_iag_way_q <= gm_iag_x_way;
+        gm_iag_ftdi_valid_q <= gm_iag_x_ftdi_valid;
+        gm_iag_pc_q <= gm_iag_x_pc;
         gm_iag_idx_q <= gm_iag_m_next;
         gm_iag_prev_idx_q <= gm_iag_m;
         gm_iag_reach_q <= gm_iag_x_reach;
         gm_iag_dsrc_q <= gm_iag_x_dsrc;
-        gm_iag_ftdi_q <= gm_iag_mrec[GM_FR_FTDI_LSB+:GM_DINFO_W];
+        gm_iag_ftdi_q <= gm_iag_x_ftdi;
         if (gm_iag_x_check) begin
-          gm_iag_bad_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc : gm_iag_req_target_q;
+          gm_iag_bad_pc_q <= gm_iag_req_target_q;
         end
       end else if (gm_iag_adv_p0) begin
-        gm_iag_pend_q <= 1'b0;
-        gm_iag_cold_q <= 1'b0;
         gm_iag_check_q <= 1'b0;
         gm_iag_row_pend_q <= 1'b1;
         gm_iag_noent_q <= 1'b0;
@@ -947,11 +834,11 @@ module gm_iag (
         gm_iag_dsrc_q <= gm_iag_next_dsrc;
         gm_iag_ftdi_q <= gm_iag_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W];
       end else begin
-        gm_iag_pend_q <= 1'b0;
+        // a row write displaced by a checkpoint read stays pending until it is done
         gm_iag_check_q <= 1'b0;
         gm_iag_fault_q <= gm_iag_fault_q || gm_iag_bad_now;
         gm_iag_stop_q <= gm_iag_stop_q || gm_iag_fault_write;
-        gm_iag_row_pend_q <= gm_iag_row_pend_q && !gm_iag_ckpt_wr;
+        gm_iag_row_pend_q <= gm_iag_row_pend_q && !gm_iag_ckpt_done;
         if (gm_iag_wait_q && (gm_ftq_head_idx != gm_iag_idx_q)) begin
           gm_iag_wait_q <= 1'b0;
         end

@@ -9,6 +9,7 @@ module gm_iag_ckpt (
     gm_iag_ckpt_clr,
     gm_iag_ckpt_clr_idx,
     gm_iag_ckpt_written,
+    gm_iag_ckpt_done,
     gm_iag_ckpt_rdata
 );
 
@@ -26,6 +27,7 @@ module gm_iag_ckpt (
   input gm_iag_ckpt_clr;
   input [FTQ_IDX_W-1:0] gm_iag_ckpt_clr_idx;
   output gm_iag_ckpt_written;
+  output gm_iag_ckpt_done;
   output [SNAP_W-1:0] gm_iag_ckpt_rdata;
 
   // the macro is 64 rows deep, so smaller queues leave rows unused
@@ -37,8 +39,9 @@ module gm_iag_ckpt (
   wire [RAM_ADDR_W-1:0] gm_iag_ckpt_addr;
   wire gm_iag_ckpt_we;
 
-  // a read owns the port in its cycle and the write waits
+  // a read owns the port in its cycle and the write waits for a later one
   assign gm_iag_ckpt_we   = gm_iag_ckpt_wr && !gm_iag_ckpt_rd;
+  assign gm_iag_ckpt_done = gm_iag_ckpt_we;
 
   assign gm_iag_ckpt_idx  = gm_iag_ckpt_rd ? gm_iag_ckpt_rd_idx : gm_iag_ckpt_wr_idx;
   assign gm_iag_ckpt_addr = {{(RAM_ADDR_W - FTQ_IDX_W) {1'b0}}, gm_iag_ckpt_idx};

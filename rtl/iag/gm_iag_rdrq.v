@@ -9,24 +9,39 @@ module gm_iag_rdrq (
     gm_ifu_res_kind,
     gm_ifu_res_taken,
     gm_ifu_res_target,
+    gm_ftq_res_pc,
+    gm_ifu_ser_valid,
+    gm_ifu_ser_ftq_idx,
+    gm_ifu_ser_offset,
+    gm_ifu_ser_pc,
+    gm_cfg_ser_warm,
+    gm_cfg_mode,
+    gm_cfg_owner,
     gm_align_mf_valid,
     gm_align_mf_ftq_idx,
     gm_align_mf_dinfo,
     gm_align_mf_target0,
     gm_align_mf_target1,
-    gm_iag_rdr_valid,
-    gm_iag_rdr_ftq_idx,
-    gm_iag_rdr_offset,
+    gm_ifu_dec_valid,
+    gm_ifu_dec_ready,
+    gm_iag_win_valid,
+    gm_iag_win_kind,
+    gm_iag_win_idx,
+    gm_iag_port_req,
     gm_iag_req_valid_q,
     gm_iag_req_kind_q,
     gm_iag_req_idx_q,
     gm_iag_req_offset_q,
     gm_iag_req_slot_q,
     gm_iag_req_taken_q,
+    gm_iag_req_rest_q,
     gm_iag_req_target_q,
     gm_iag_req_dinfo_q,
     gm_iag_req_target0_q,
-    gm_iag_req_target1_q
+    gm_iag_req_target1_q,
+    gm_iag_fast_q,
+    gm_iag_fast_entry_q,
+    gm_iag_fast_pc_q
 );
 
   `include "gm_defs.vh"
@@ -43,24 +58,39 @@ module gm_iag_rdrq (
   input [2*GM_RES_W-1:0] gm_ifu_res_kind;
   input [1:0] gm_ifu_res_taken;
   input [2*GM_XLEN-1:0] gm_ifu_res_target;
+  input [2*GM_VA_W-1:0] gm_ftq_res_pc;
+  input gm_ifu_ser_valid;
+  input [FTQ_IDX_W-1:0] gm_ifu_ser_ftq_idx;
+  input [GM_HW_OFF_W-1:0] gm_ifu_ser_offset;
+  input [GM_XLEN-1:0] gm_ifu_ser_pc;
+  input gm_cfg_ser_warm;
+  input [GM_MODE_W-1:0] gm_cfg_mode;
+  input [GM_OWNER_W-1:0] gm_cfg_owner;
   input gm_align_mf_valid;
   input [FTQ_IDX_W-1:0] gm_align_mf_ftq_idx;
   input [GM_DINFO_W-1:0] gm_align_mf_dinfo;
   input [GM_VA_W-1:0] gm_align_mf_target0;
   input [GM_VA_W-1:0] gm_align_mf_target1;
-  input gm_iag_rdr_valid;
-  input [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx;
-  input [GM_HW_OFF_W-1:0] gm_iag_rdr_offset;
+  input gm_ifu_dec_valid;
+  input gm_ifu_dec_ready;
+  output gm_iag_win_valid;
+  output [GM_RDR_W-1:0] gm_iag_win_kind;
+  output [FTQ_IDX_W-1:0] gm_iag_win_idx;
+  output gm_iag_port_req;
   output reg gm_iag_req_valid_q;
   output reg [GM_RDR_W-1:0] gm_iag_req_kind_q;
   output reg [FTQ_IDX_W-1:0] gm_iag_req_idx_q;
   output reg [GM_HW_OFF_W-1:0] gm_iag_req_offset_q;
   output reg gm_iag_req_slot_q;
   output reg gm_iag_req_taken_q;
+  output reg gm_iag_req_rest_q;
   output reg [GM_XLEN-1:0] gm_iag_req_target_q;
   output reg [GM_DINFO_W-1:0] gm_iag_req_dinfo_q;
   output reg [GM_VA_W-1:0] gm_iag_req_target0_q;
   output reg [GM_VA_W-1:0] gm_iag_req_target1_q;
+  output reg gm_iag_fast_q;
+  output reg gm_iag_fast_entry_q;
+  output reg [GM_VA_W-1:0] gm_iag_fast_pc_q;
 
   // position a strictly older than position b, both in use
   function older;
@@ -79,20 +109,87 @@ module gm_iag_rdrq (
     end
   endfunction
 
+  function canonical;
+    input [GM_XLEN-1:0] pc;
+    input [GM_MODE_W-1:0] mode;
+    input [GM_PRIV_W-1:0] priv;
+    begin
+      if ((priv == GM_PRIV_M) || (mode == GM_MODE_BARE)) canonical = !(|pc[GM_XLEN-1:GM_VA_W]);
+      else if (mode == GM_MODE_SV39) canonical = (&pc[63:38]) || !(|pc[63:38]);
+      else canonical = (&pc[63:47]) || !(|pc[63:47]);
+    end
+  endfunction
+
+  // pending misfetch
+  // The check stage raises a misfetch for one cycle. It is registered first, because the squash
+  // it causes reaches the check stage in the cycle it is arbitrated.
+  reg gm_iag_mf_q;
+  reg [FTQ_IDX_W-1:0] gm_iag_mf_idx_q;
+  reg [GM_DINFO_W-1:0] gm_iag_mf_dinfo_q;
+  reg [GM_VA_W-1:0] gm_iag_mf_target0_q;
+  reg [GM_VA_W-1:0] gm_iag_mf_target1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_mf_q <= 1'b0;
+      gm_iag_mf_idx_q <= {FTQ_IDX_W{1'b0}};
+    end else begin
+      gm_iag_mf_q <= gm_align_mf_valid;
+      if (gm_align_mf_valid) begin
+        gm_iag_mf_idx_q <= gm_align_mf_ftq_idx;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gm_align_mf_valid) begin
+      gm_iag_mf_dinfo_q   <= gm_align_mf_dinfo;
+      gm_iag_mf_target0_q <= gm_align_mf_target0;
+      gm_iag_mf_target1_q <= gm_align_mf_target1;
+    end
+  end
+
+  // guard
+  // The redirect applied in this cycle, and after it its point until the new epoch delivers,
+  // drops every resolve or serializing request strictly behind it, because such a request names
+  // an instruction of the squashed path whose entry index the new path may already reuse. A
+  // misfetch is checked only against the redirect applied in its cycle, because it is raised
+  // before delivery and only for a block of the current epoch.
+  reg gm_iag_guard_q;
+  reg [FTQ_IDX_W-1:0] gm_iag_guard_idx_q;
+  reg [GM_HW_OFF_W-1:0] gm_iag_guard_off_q;
+  wire gm_iag_guard;
+  wire [FTQ_IDX_W-1:0] gm_iag_guard_idx;
+  wire [GM_HW_OFF_W-1:0] gm_iag_guard_off;
+
+  assign gm_iag_guard = gm_iag_req_valid_q || gm_iag_guard_q;
+  assign gm_iag_guard_idx = gm_iag_req_valid_q ? gm_iag_req_idx_q : gm_iag_guard_idx_q;
+  assign gm_iag_guard_off = gm_iag_req_valid_q ? gm_iag_req_offset_q : gm_iag_guard_off_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_guard_q <= 1'b0;
+      gm_iag_guard_idx_q <= {FTQ_IDX_W{1'b0}};
+      gm_iag_guard_off_q <= {GM_HW_OFF_W{1'b0}};
+    end else if (gm_iag_req_valid_q) begin
+      gm_iag_guard_q <= 1'b1;
+      gm_iag_guard_idx_q <= gm_iag_req_idx_q;
+      gm_iag_guard_off_q <= gm_iag_req_offset_q;
+    end else if (gm_ifu_dec_valid && gm_ifu_dec_ready) begin
+      gm_iag_guard_q <= 1'b0;
+    end
+  end
+
+  // lanes
   wire [FTQ_IDX_W-1:0] gm_iag_lane_idx[0:1];
   wire [GM_HW_OFF_W-1:0] gm_iag_lane_off[0:1];
   wire [GM_RES_W-1:0] gm_iag_lane_kind[0:1];
+  wire [GM_VA_W-1:0] gm_iag_lane_start[0:1];
+  wire [5:0] gm_iag_lane_sum[0:1];
+  wire [GM_VA_W-1:0] gm_iag_lane_after[0:1];
+  wire [1:0] gm_iag_lane_rest;
+  wire [1:0] gm_iag_lane_raw;
   wire [1:0] gm_iag_lane_req;
-  wire gm_iag_lane1_wins;
-  wire gm_iag_lane_any;
-  wire [FTQ_IDX_W-1:0] gm_iag_best_idx;
-  wire [GM_HW_OFF_W-1:0] gm_iag_best_off;
-  wire gm_iag_mf_wins;
-  wire gm_iag_win_valid;
-  wire [FTQ_IDX_W-1:0] gm_iag_win_idx;
-  wire [GM_HW_OFF_W-1:0] gm_iag_win_off;
-  wire gm_iag_win_stale;
-  wire gm_iag_win_lane;
 
   genvar l;
   generate
@@ -100,12 +197,34 @@ module gm_iag_rdrq (
       assign gm_iag_lane_idx[l] = gm_ifu_res_ftq_idx[l*FTQ_IDX_W+:FTQ_IDX_W];
       assign gm_iag_lane_off[l] = gm_ifu_res_offset[l*GM_HW_OFF_W+:GM_HW_OFF_W];
       assign gm_iag_lane_kind[l] = gm_ifu_res_kind[l*GM_RES_W+:GM_RES_W];
-      assign gm_iag_lane_req[l] = gm_ifu_res_valid[l] &&
+      assign gm_iag_lane_raw[l] = gm_ifu_res_valid[l] &&
           ((gm_iag_lane_kind[l] == GM_RES_MISPREDICT) || (gm_iag_lane_kind[l] == GM_RES_REFETCH));
+      assign gm_iag_lane_req[l] = gm_iag_lane_raw[l] && !(gm_iag_guard && older(
+          gm_iag_guard_idx, gm_iag_guard_off, gm_iag_lane_idx[l], gm_iag_lane_off[l], gm_ftq_head_idx
+      ));
+
+      // address after the instruction, and whether it is still inside the block
+      assign gm_iag_lane_start[l] = gm_ftq_res_pc[l*GM_VA_W+:GM_VA_W];
+      assign gm_iag_lane_sum[l] = {1'b0, gm_iag_lane_start[l][5:1]} +
+          {2'b00, gm_iag_lane_off[l]} + 6'd1;
+      assign gm_iag_lane_after[l] = {
+        gm_iag_lane_sum[l][5] ? gm_iag_lane_start[l][GM_VA_W-1:6] + 1'b1 :
+            gm_iag_lane_start[l][GM_VA_W-1:6],
+        gm_iag_lane_sum[l][4:0],
+        1'b0
+      };
+      assign gm_iag_lane_rest[l] = !gm_ifu_res_slot[l] && !gm_iag_lane_sum[l][5] &&
+          (gm_iag_lane_off[l] != {GM_HW_OFF_W{1'b1}});
     end
   endgenerate
 
   // oldest of the two lanes, lane 0 on a tie
+  wire gm_iag_lane1_wins;
+  wire gm_iag_lane_any;
+  wire gm_iag_lane;
+  wire [FTQ_IDX_W-1:0] gm_iag_best_idx;
+  wire [GM_HW_OFF_W-1:0] gm_iag_best_off;
+
   assign gm_iag_lane1_wins = gm_iag_lane_req[1] && (!gm_iag_lane_req[0] || older(
       gm_iag_lane_idx[1],
       gm_iag_lane_off[1],
@@ -114,22 +233,83 @@ module gm_iag_rdrq (
       gm_ftq_head_idx
   ));
   assign gm_iag_lane_any = |gm_iag_lane_req;
+  assign gm_iag_lane = gm_iag_lane1_wins;
   assign gm_iag_best_idx = gm_iag_lane1_wins ? gm_iag_lane_idx[1] : gm_iag_lane_idx[0];
   assign gm_iag_best_off = gm_iag_lane1_wins ? gm_iag_lane_off[1] : gm_iag_lane_off[0];
 
-  // a misfetch names the start of its block
-  assign gm_iag_mf_wins = gm_align_mf_valid && (!gm_iag_lane_any || older(
-      gm_align_mf_ftq_idx, {GM_HW_OFF_W{1'b0}}, gm_iag_best_idx, gm_iag_best_off, gm_ftq_head_idx
-  ));
-  assign gm_iag_win_valid = gm_iag_lane_any || gm_align_mf_valid;
-  assign gm_iag_win_idx = gm_iag_mf_wins ? gm_align_mf_ftq_idx : gm_iag_best_idx;
-  assign gm_iag_win_off = gm_iag_mf_wins ? {GM_HW_OFF_W{1'b0}} : gm_iag_best_off;
-  assign gm_iag_win_lane = gm_iag_lane1_wins;
+  // the pending misfetch names the start of its block
+  wire gm_iag_mf_req;
+  wire gm_iag_mf_wins;
+  wire gm_iag_rm_valid;
+  wire [FTQ_IDX_W-1:0] gm_iag_rm_idx;
+  wire [GM_HW_OFF_W-1:0] gm_iag_rm_off;
 
-  // a request at or behind the redirect applied in this cycle was squashed by it
-  assign gm_iag_win_stale = gm_iag_rdr_valid && !older(
-      gm_iag_win_idx, gm_iag_win_off, gm_iag_rdr_ftq_idx, gm_iag_rdr_offset, gm_ftq_head_idx
-  );
+  assign gm_iag_mf_req = gm_iag_mf_q && (!gm_iag_req_valid_q || older(
+      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ftq_head_idx
+  ));
+  assign gm_iag_mf_wins = gm_iag_mf_req && (!gm_iag_lane_any || older(
+      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_best_idx, gm_iag_best_off, gm_ftq_head_idx
+  ));
+  assign gm_iag_rm_valid = gm_iag_lane_any || gm_iag_mf_req;
+  assign gm_iag_rm_idx = gm_iag_mf_wins ? gm_iag_mf_idx_q : gm_iag_best_idx;
+  assign gm_iag_rm_off = gm_iag_mf_wins ? {GM_HW_OFF_W{1'b0}} : gm_iag_best_off;
+
+  // the serializing commit wins unless a resolve or misfetch is strictly older
+  wire gm_iag_ser_req;
+  wire gm_iag_ser_wins;
+
+  assign gm_iag_ser_req = gm_ifu_ser_valid && !(gm_iag_guard && older(
+      gm_iag_guard_idx, gm_iag_guard_off, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
+  ));
+  assign gm_iag_ser_wins = gm_iag_ser_req && (!gm_iag_rm_valid || !older(
+      gm_iag_rm_idx, gm_iag_rm_off, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
+  ));
+
+  wire gm_iag_any;
+  wire [FTQ_IDX_W-1:0] gm_iag_any_idx;
+  wire [GM_HW_OFF_W-1:0] gm_iag_any_off;
+  wire [GM_RDR_W-1:0] gm_iag_any_kind;
+
+  assign gm_iag_any = gm_iag_rm_valid || gm_iag_ser_req;
+  assign gm_iag_any_idx = gm_iag_ser_wins ? gm_ifu_ser_ftq_idx : gm_iag_rm_idx;
+  assign gm_iag_any_off = gm_iag_ser_wins ? gm_ifu_ser_offset : gm_iag_rm_off;
+  assign gm_iag_any_kind = gm_iag_ser_wins ? GM_RDR_SERIAL : gm_iag_mf_wins ? GM_RDR_MISFETCH :
+      (gm_iag_lane_kind[gm_iag_lane] == GM_RES_REFETCH) ? GM_RDR_REFETCH : GM_RDR_MISPRED;
+
+  assign gm_iag_win_valid = gm_iag_any;
+  assign gm_iag_win_kind = gm_iag_any_kind;
+  assign gm_iag_win_idx = gm_iag_any_idx;
+
+  // any request on the ports holds the prediction side, so the tables keep the state of a row
+  // that has not been written yet
+  assign gm_iag_port_req = (|gm_iag_lane_raw) || gm_iag_mf_q || gm_ifu_ser_valid;
+
+  // restart fetch in the next cycle
+  // A mispredict or warm serializing commit is fetched from its own registered address, and the
+  // rest of a block or a refetch from the entry itself. A misfetch waits for the repeated
+  // selection.
+  wire gm_iag_lane_taken;
+  wire gm_iag_lane_rest_win;
+  wire [GM_XLEN-1:0] gm_iag_lane_target;
+  wire [GM_PRIV_W-1:0] gm_iag_priv;
+  wire gm_iag_fast;
+  wire gm_iag_fast_entry;
+  wire [GM_VA_W-1:0] gm_iag_fast_pc;
+
+  assign gm_iag_lane_taken = gm_ifu_res_taken[gm_iag_lane];
+  assign gm_iag_lane_rest_win = !gm_iag_lane_taken && gm_iag_lane_rest[gm_iag_lane];
+  assign gm_iag_lane_target = gm_ifu_res_target[gm_iag_lane*GM_XLEN+:GM_XLEN];
+  assign gm_iag_priv = gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W];
+
+  assign gm_iag_fast_entry = (gm_iag_any_kind == GM_RDR_REFETCH) ||
+      ((gm_iag_any_kind == GM_RDR_MISPRED) && gm_iag_lane_rest_win);
+  assign gm_iag_fast = gm_iag_fast_entry ||
+      ((gm_iag_any_kind == GM_RDR_MISPRED) && (!gm_iag_lane_taken ||
+      canonical(gm_iag_lane_target, gm_cfg_mode, gm_iag_priv))) ||
+      ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm &&
+      canonical(gm_ifu_ser_pc, gm_cfg_mode, gm_iag_priv));
+  assign gm_iag_fast_pc = (gm_iag_any_kind == GM_RDR_SERIAL) ? gm_ifu_ser_pc[GM_VA_W-1:0] :
+      gm_iag_lane_taken ? gm_iag_lane_target[GM_VA_W-1:0] : gm_iag_lane_after[gm_iag_lane];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,32 +319,32 @@ module gm_iag_rdrq (
       gm_iag_req_offset_q <= {GM_HW_OFF_W{1'b0}};
       gm_iag_req_slot_q <= 1'b0;
       gm_iag_req_taken_q <= 1'b0;
+      gm_iag_req_rest_q <= 1'b0;
+      gm_iag_fast_q <= 1'b0;
+      gm_iag_fast_entry_q <= 1'b0;
     end else begin
-      gm_iag_req_valid_q <= gm_iag_win_valid && !gm_iag_win_stale;
-      if (gm_iag_win_valid) begin
-        gm_iag_req_idx_q <= gm_iag_win_idx;
-        gm_iag_req_offset_q <= gm_iag_win_off;
-        if (gm_iag_mf_wins) begin
-          gm_iag_req_kind_q  <= GM_RDR_MISFETCH;
-          gm_iag_req_slot_q  <= 1'b0;
-          gm_iag_req_taken_q <= 1'b0;
-        end else begin
-          gm_iag_req_kind_q <= (gm_iag_lane_kind[gm_iag_win_lane] == GM_RES_REFETCH) ?
-              GM_RDR_REFETCH : GM_RDR_MISPRED;
-          gm_iag_req_slot_q <= gm_ifu_res_slot[gm_iag_win_lane];
-          gm_iag_req_taken_q <= gm_ifu_res_taken[gm_iag_win_lane];
-        end
+      gm_iag_req_valid_q <= gm_iag_any;
+      gm_iag_fast_q <= gm_iag_any && gm_iag_fast;
+      if (gm_iag_any) begin
+        gm_iag_req_idx_q <= gm_iag_any_idx;
+        gm_iag_req_offset_q <= gm_iag_any_off;
+        gm_iag_req_kind_q <= gm_iag_any_kind;
+        gm_iag_fast_entry_q <= gm_iag_fast_entry;
+        gm_iag_req_slot_q <= !gm_iag_ser_wins && !gm_iag_mf_wins && gm_ifu_res_slot[gm_iag_lane];
+        gm_iag_req_taken_q <= !gm_iag_ser_wins && !gm_iag_mf_wins && gm_iag_lane_taken;
+        gm_iag_req_rest_q <= !gm_iag_ser_wins && !gm_iag_mf_wins && gm_iag_lane_rest_win;
       end
     end
   end
 
   // request data
   always @(posedge clk) begin
-    if (gm_iag_win_valid) begin
-      gm_iag_req_target_q  <= gm_ifu_res_target[gm_iag_win_lane*GM_XLEN+:GM_XLEN];
-      gm_iag_req_dinfo_q   <= gm_align_mf_dinfo;
-      gm_iag_req_target0_q <= gm_align_mf_target0;
-      gm_iag_req_target1_q <= gm_align_mf_target1;
+    if (gm_iag_any) begin
+      gm_iag_req_target_q  <= gm_iag_ser_wins ? gm_ifu_ser_pc : gm_iag_lane_target;
+      gm_iag_req_dinfo_q   <= gm_iag_mf_dinfo_q;
+      gm_iag_req_target0_q <= gm_iag_mf_target0_q;
+      gm_iag_req_target1_q <= gm_iag_mf_target1_q;
+      gm_iag_fast_pc_q     <= gm_iag_fast_pc;
     end
   end
 

@@ -214,6 +214,15 @@ module gm_ifu (
   wire [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   wire [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
   wire [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
+  wire gm_iag_sq_valid;
+  wire [GM_RDR_W-1:0] gm_iag_sq_kind;
+  wire [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
+  wire gm_iag_fast_valid;
+  wire [GM_VA_W-1:0] gm_iag_fast_pc;
+  wire gm_iag_ftq_wr_settled;
+  wire [2*GM_VA_W-1:0] gm_ftq_res_pc;
+  wire gm_ftq_al_settled;
+  wire gm_cfg_ser_warm;
   wire gm_ftq_room_p0;
   wire [FTQ_IDX_W-1:0] gm_ftq_head_idx;
   wire [GM_FR_W-1:0] gm_ftq_rd_rec;
@@ -356,6 +365,7 @@ module gm_ifu (
       .gm_cfg_ser_offset(gm_cfg_ser_offset),
       .gm_cfg_ser_pc(gm_cfg_ser_pc),
       .gm_cfg_ser_cold(gm_cfg_ser_cold),
+      .gm_cfg_ser_warm(gm_cfg_ser_warm),
       .gm_iag_ser_accept(gm_iag_ser_accept),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
       .gm_iag_rdr_kind(gm_iag_rdr_kind),
@@ -419,6 +429,12 @@ module gm_ifu (
       .gm_iag_restore_btb(gm_iag_restore_btb),
       .gm_iag_restore_ijp(gm_iag_restore_ijp),
       .gm_iag_restore_dip(gm_iag_restore_dip),
+      .gm_iag_sq_valid(gm_iag_sq_valid),
+      .gm_iag_sq_kind(gm_iag_sq_kind),
+      .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
+      .gm_iag_fast_valid(gm_iag_fast_valid),
+      .gm_iag_fast_pc(gm_iag_fast_pc),
+      .gm_iag_ftq_wr_settled(gm_iag_ftq_wr_settled),
       .gm_ifu_res_valid(gm_ifu_res_valid),
       .gm_ifu_res_ftq_idx(gm_ifu_res_ftq_idx),
       .gm_ifu_res_offset(gm_ifu_res_offset),
@@ -426,15 +442,19 @@ module gm_ifu (
       .gm_ifu_res_kind(gm_ifu_res_kind),
       .gm_ifu_res_taken(gm_ifu_res_taken),
       .gm_ifu_res_target(gm_ifu_res_target),
+      .gm_ftq_res_pc(gm_ftq_res_pc),
+      .gm_ifu_ser_valid(gm_ifu_ser_valid),
+      .gm_ifu_ser_ftq_idx(gm_ifu_ser_ftq_idx),
+      .gm_ifu_ser_offset(gm_ifu_ser_offset),
+      .gm_ifu_ser_pc(gm_ifu_ser_pc),
+      .gm_ifu_dec_valid(gm_ifu_dec_valid[0]),
+      .gm_ifu_dec_ready(gm_ifu_dec_ready),
       .gm_align_mf_valid(gm_align_mf_valid),
       .gm_align_mf_ftq_idx(gm_align_mf_ftq_idx),
       .gm_align_mf_dinfo(gm_align_mf_dinfo),
       .gm_align_mf_target0(gm_align_mf_target0),
       .gm_align_mf_target1(gm_align_mf_target1),
-      .gm_cfg_ser_req(gm_cfg_ser_req),
-      .gm_cfg_ser_ftq_idx(gm_cfg_ser_ftq_idx),
-      .gm_cfg_ser_offset(gm_cfg_ser_offset),
-      .gm_cfg_ser_pc(gm_cfg_ser_pc),
+      .gm_cfg_ser_warm(gm_cfg_ser_warm),
       .gm_cfg_ser_cold(gm_cfg_ser_cold),
       .gm_cfg_enable(gm_cfg_enable),
       .gm_cfg_policy(gm_cfg_policy),
@@ -500,6 +520,12 @@ module gm_ifu (
       .gm_iag_rdr_fetch_idx(gm_iag_rdr_fetch_idx),
       .gm_iag_rdr_fetch_offset(gm_iag_rdr_fetch_offset),
       .gm_iag_epoch(gm_iag_epoch),
+      .gm_iag_fast_valid(gm_iag_fast_valid),
+      .gm_iag_fast_pc(gm_iag_fast_pc),
+      .gm_iag_ftq_wr_settled(gm_iag_ftq_wr_settled),
+      .gm_iag_sq_valid(gm_iag_sq_valid),
+      .gm_iag_sq_kind(gm_iag_sq_kind),
+      .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
       .gm_ftq_room_p0(gm_ftq_room_p0),
       .gm_ftq_head_idx(gm_ftq_head_idx),
       .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
@@ -524,6 +550,7 @@ module gm_ifu (
       .gm_ftq_al_rec(gm_ftq_al_rec),
       .gm_ftq_al_straddle_valid(gm_ftq_al_straddle_valid),
       .gm_ftq_al_straddle_hw(gm_ftq_al_straddle_hw),
+      .gm_ftq_al_settled(gm_ftq_al_settled),
       .gm_align_pd_valid(gm_align_pd_valid),
       .gm_align_pd_idx(gm_align_pd_idx),
       .gm_align_pd_dinfo(gm_align_pd_dinfo),
@@ -538,6 +565,7 @@ module gm_ifu (
       .gm_ifu_res_kind(gm_ifu_res_kind),
       .gm_ifu_res_taken(gm_ifu_res_taken),
       .gm_ifu_res_target(gm_ifu_res_target),
+      .gm_ftq_res_pc(gm_ftq_res_pc),
       .gm_ifu_cmt_valid(gm_ifu_cmt_valid),
       .gm_ifu_cmt_ftq_idx(gm_ifu_cmt_ftq_idx),
       .gm_ifu_cmt_count(gm_ifu_cmt_count),
@@ -766,8 +794,8 @@ module gm_ifu (
       .gm_ftq_pf_valid(gm_ftq_pf_valid),
       .gm_ftq_pf_pc(gm_ftq_pf_pc),
       .gm_icache_pf_ready(gm_icache_pf_ready),
-      .gm_iag_rdr_valid(gm_iag_rdr_valid),
-      .gm_iag_rdr_kind(gm_iag_rdr_kind),
+      .gm_iag_rdr_valid(gm_iag_sq_valid),
+      .gm_iag_rdr_kind(gm_iag_sq_kind),
       .gm_iag_epoch(gm_iag_epoch),
       .gm_icache_tlb_req_f0(gm_icache_tlb_req_f0),
       .gm_icache_tlb_va_f0(gm_icache_tlb_va_f0),
@@ -833,8 +861,8 @@ module gm_ifu (
       .gm_cfg_sfence_asid_valid(gm_cfg_sfence_asid_valid),
       .gm_cfg_sfence_vpn(gm_cfg_sfence_vpn),
       .gm_cfg_sfence_asid(gm_cfg_sfence_asid),
-      .gm_iag_rdr_valid(gm_iag_rdr_valid),
-      .gm_iag_rdr_kind(gm_iag_rdr_kind),
+      .gm_iag_rdr_valid(gm_iag_sq_valid),
+      .gm_iag_rdr_kind(gm_iag_sq_kind),
       .gm_ifu_ptw_req_valid(gm_ifu_ptw_req_valid),
       .gm_ifu_ptw_req_ready(gm_ifu_ptw_req_ready),
       .gm_ifu_ptw_req_vpn(gm_ifu_ptw_req_vpn),
@@ -867,9 +895,10 @@ module gm_ifu (
       .gm_ftq_al_rec(gm_ftq_al_rec),
       .gm_ftq_al_straddle_valid(gm_ftq_al_straddle_valid),
       .gm_ftq_al_straddle_hw(gm_ftq_al_straddle_hw),
-      .gm_iag_rdr_valid(gm_iag_rdr_valid),
-      .gm_iag_rdr_kind(gm_iag_rdr_kind),
-      .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
+      .gm_ftq_al_settled(gm_ftq_al_settled),
+      .gm_iag_rdr_valid(gm_iag_sq_valid),
+      .gm_iag_rdr_kind(gm_iag_sq_kind),
+      .gm_iag_rdr_ftq_idx(gm_iag_sq_ftq_idx),
       .gm_iag_epoch(gm_iag_epoch),
       .gm_iag_bad_pc(gm_iag_bad_pc),
       .gm_cfg_policy(gm_cfg_policy),

@@ -547,6 +547,7 @@ void Bench::set_record(int idx) {
   put(kFrFault, 1, f.fault);
   dut_->gm_ftq_al_straddle_valid = f.sv;
   dut_->gm_ftq_al_straddle_hw = f.shw;
+  dut_->gm_ftq_al_settled = 1;
 }
 
 void Bench::set_window(const Block& b, bool junk) {

@@ -112,6 +112,8 @@ struct Stim {
   bool pf_ready = true;
   int rd_idx = 0;
   int al_idx = 0;
+  bool fast = false;
+  uint64_t fast_pc = 0;
 };
 
 class Bench {
@@ -465,6 +467,14 @@ class Bench {
     dut->gm_iag_adv_p0 = stim.adv;
     dut->gm_iag_ftq_wr_p0 = stim.adv || (stim.rdr && stim.rdr_kind != kRdrRefetch);
     dut->gm_iag_rdr_valid = stim.rdr;
+    // the restart block of a redirect, offered when its entry is the named one or is free
+    int rdr_before = stim.rdr ? position(stim.rdr_m) : -1;
+    stim.fast = stim.rdr && (stim.fetch_idx == stim.rdr_m || rdr_before + 1 < FTQ_N) &&
+                chance(fast_percent);
+    stim.fast_pc = random_pc();
+    dut->gm_iag_fast_valid = stim.fast;
+    dut->gm_iag_fast_pc = stim.fast_pc;
+    dut->gm_iag_ftq_wr_settled = 1;
     dut->gm_iag_rdr_kind = stim.rdr_kind;
     dut->gm_iag_rdr_ftq_idx = stim.rdr_m;
     dut->gm_iag_rdr_fetch_idx = stim.fetch_idx;
@@ -543,7 +553,22 @@ class Bench {
 
     // compare fetch, room, head and read ports
     Fetch fetch = expected_fetch();
+    if (stim.rdr) {
+      fetch = Fetch();
+      fetch.valid = stim.fast;
+      fetch.idx = stim.fetch_idx;
+      fetch.pc = stim.fast_pc;
+    }
     expect(dut->gm_ftq_fetch_valid_f0 == fetch.valid, "fetch valid", dut->gm_ftq_fetch_valid_f0, fetch.valid);
+    if (stim.rdr && stim.fast) {
+      expect(dut->gm_ftq_fetch_idx_f0 == uint32_t(stim.fetch_idx), "restart fetch idx", dut->gm_ftq_fetch_idx_f0,
+             stim.fetch_idx);
+      expect(dut->gm_ftq_fetch_offset_f0 == uint32_t(stim.fetch_offset), "restart fetch offset",
+             dut->gm_ftq_fetch_offset_f0, stim.fetch_offset);
+      expect(dut->gm_ftq_fetch_pc_f0 == stim.fast_pc, "restart fetch pc", dut->gm_ftq_fetch_pc_f0, stim.fast_pc);
+      expect(dut->gm_ftq_fetch_epoch_f0 == uint32_t(epoch), "restart fetch epoch", dut->gm_ftq_fetch_epoch_f0,
+             epoch);
+    }
     if (trace) {
       std::printf("%llu fetch %d %llx pf %d %llx fcount %d used %d\n", (unsigned long long)cycle,
                   dut->gm_ftq_fetch_valid_f0, (unsigned long long)dut->gm_ftq_fetch_pc_f0, dut->gm_ftq_pf_valid,
@@ -670,6 +695,12 @@ class Bench {
       }
       foff = stim.fetch_offset;
       epoch = (epoch + 1) & 15;
+      if (stim.fast && stim.ready) {
+        ent[stim.fetch_idx].fetched = true;
+        ++fcount;
+        foff = 0;
+        ++fires;
+      }
     }
     for (int idx = 0; idx < FTQ_N; ++idx) {
       if (freed[idx]) free_entry(idx);
@@ -773,6 +804,7 @@ class Bench {
 
   // random traffic
   int fault_percent = 0;
+  int fast_percent = 0;
   int ready_percent = 80;
   int adv_percent = 85;
   int redirect_percent = 3;
@@ -1156,6 +1188,7 @@ bool test_fault_not_prefetched(Bench& bench) {
 
 bool run_random(Bench& bench, int cycles, bool with_resets) {
   bench.fault_percent = 2;
+  bench.fast_percent = 50;
   for (int i = 0; i < cycles; ++i) {
     if (with_resets && bench.chance(1) && bench.rand_int(20) == 0) {
       bench.reset(true);
