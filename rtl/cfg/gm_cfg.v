@@ -379,11 +379,12 @@ module gm_cfg (
         if (gm_cfg_run_q != 32'hFFFF_FFFF) begin
           gm_cfg_run_q <= gm_cfg_run_q + 32'd1;
         end
+        // the restart block can be fetched in the cycle the commit is applied
         if (gm_cfg_ser_q && !gm_iag_ser_accept) begin
           gm_cfg_run_valid_q <= 1'b0;
-        end else if (gm_cfg_accepted) begin
+        end else if (gm_cfg_accepted && !gm_icache_fetch_fire_f0) begin
           gm_cfg_run_armed_q <= 1'b1;
-        end else if (gm_cfg_run_armed_q && gm_icache_fetch_fire_f0) begin
+        end else if ((gm_cfg_accepted || gm_cfg_run_armed_q) && gm_icache_fetch_fire_f0) begin
           gm_cfg_reconf_cycles_q <= gm_cfg_run_q;
           gm_cfg_run_valid_q <= 1'b0;
           gm_cfg_run_armed_q <= 1'b0;

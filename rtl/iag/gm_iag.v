@@ -59,6 +59,8 @@ module gm_iag (
     gm_align_mf_dinfo,
     gm_align_mf_target0,
     gm_align_mf_target1,
+    gm_cfg_ser_offset,
+    gm_cfg_ser_pc,
     gm_cfg_ser_warm,
     gm_cfg_ser_cold,
     gm_cfg_enable,
@@ -166,6 +168,8 @@ module gm_iag (
   input [GM_DINFO_W-1:0] gm_align_mf_dinfo;
   input [GM_VA_W-1:0] gm_align_mf_target0;
   input [GM_VA_W-1:0] gm_align_mf_target1;
+  input [GM_HW_OFF_W-1:0] gm_cfg_ser_offset;
+  input [GM_XLEN-1:0] gm_cfg_ser_pc;
   input gm_cfg_ser_warm;
   input gm_cfg_ser_cold;
   input [GM_EN_W-1:0] gm_cfg_enable;
@@ -479,7 +483,7 @@ module gm_iag (
       .gm_ifu_ser_pc(gm_ifu_ser_pc),
       .gm_cfg_ser_warm(gm_cfg_ser_warm),
       .gm_cfg_mode(gm_cfg_mode),
-      .gm_cfg_owner(gm_cfg_owner),
+      .gm_cfg_priv(gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W]),
       .gm_align_mf_valid(gm_align_mf_valid),
       .gm_align_mf_ftq_idx(gm_align_mf_ftq_idx),
       .gm_align_mf_dinfo(gm_align_mf_dinfo),
@@ -589,7 +593,6 @@ module gm_iag (
   wire gm_iag_live_sel;
   wire [FTQ_IDX_W-1:0] gm_iag_m_next;
   wire [GM_FR_W-1:0] gm_iag_fix_rec;
-  wire gm_iag_fix_rest;
   wire gm_iag_x_free;
   wire gm_iag_x_check;
   wire [GM_VA_W-1:0] gm_iag_x_pc;
@@ -617,11 +620,13 @@ module gm_iag (
       .gm_iag_req_slot_q(gm_iag_req_slot_q),
       .gm_iag_req_taken_q(gm_iag_req_taken_q),
       .gm_iag_req_rest_q(gm_iag_req_rest_q),
-      .gm_iag_req_target_q(gm_iag_req_target_q),
+      .gm_iag_req_target_q(gm_iag_req_target_q[GM_VA_W-1:0]),
       .gm_iag_req_dinfo_q(gm_iag_req_dinfo_q),
       .gm_iag_req_target0_q(gm_iag_req_target0_q),
       .gm_iag_req_target1_q(gm_iag_req_target1_q),
       .gm_cfg_ser_cold(gm_cfg_ser_cold),
+      .gm_cfg_ser_offset(gm_cfg_ser_offset),
+      .gm_cfg_ser_pc(gm_cfg_ser_pc[GM_VA_W-1:0]),
       .gm_ftq_head_idx(gm_ftq_head_idx),
       .gm_ftq_rd_rec(gm_ftq_rd_rec),
       .gm_ftq_rd_pdi_valid(gm_ftq_rd_pdi_valid),
@@ -632,7 +637,6 @@ module gm_iag (
       .gm_ftq_rd_res_valid(gm_ftq_rd_res_valid),
       .gm_iag_m_next(gm_iag_m_next),
       .gm_iag_fix_rec(gm_iag_fix_rec),
-      .gm_iag_fix_rest(gm_iag_fix_rest),
       .gm_iag_rdr_slot(gm_iag_rdr_slot),
       .gm_iag_rdr_offset(gm_iag_rdr_offset),
       .gm_iag_rdr_hist_cnt(gm_iag_rdr_hist_cnt),
@@ -818,7 +822,7 @@ module gm_iag (
         gm_iag_dsrc_q <= gm_iag_x_dsrc;
         gm_iag_ftdi_q <= gm_iag_x_ftdi;
         if (gm_iag_x_check) begin
-          gm_iag_bad_pc_q <= gm_iag_req_target_q;
+          gm_iag_bad_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc : gm_iag_req_target_q;
         end
       end else if (gm_iag_adv_p0) begin
         gm_iag_check_q <= 1'b0;

@@ -16,7 +16,7 @@ module gm_iag_rdrq (
     gm_ifu_ser_pc,
     gm_cfg_ser_warm,
     gm_cfg_mode,
-    gm_cfg_owner,
+    gm_cfg_priv,
     gm_align_mf_valid,
     gm_align_mf_ftq_idx,
     gm_align_mf_dinfo,
@@ -65,7 +65,7 @@ module gm_iag_rdrq (
   input [GM_XLEN-1:0] gm_ifu_ser_pc;
   input gm_cfg_ser_warm;
   input [GM_MODE_W-1:0] gm_cfg_mode;
-  input [GM_OWNER_W-1:0] gm_cfg_owner;
+  input [GM_PRIV_W-1:0] gm_cfg_priv;
   input gm_align_mf_valid;
   input [FTQ_IDX_W-1:0] gm_align_mf_ftq_idx;
   input [GM_DINFO_W-1:0] gm_align_mf_dinfo;
@@ -110,7 +110,7 @@ module gm_iag_rdrq (
   endfunction
 
   function canonical;
-    input [GM_XLEN-1:0] pc;
+    input [GM_XLEN-1:38] pc;
     input [GM_MODE_W-1:0] mode;
     input [GM_PRIV_W-1:0] priv;
     begin
@@ -291,7 +291,6 @@ module gm_iag_rdrq (
   wire gm_iag_lane_taken;
   wire gm_iag_lane_rest_win;
   wire [GM_XLEN-1:0] gm_iag_lane_target;
-  wire [GM_PRIV_W-1:0] gm_iag_priv;
   wire gm_iag_fast;
   wire gm_iag_fast_entry;
   wire [GM_VA_W-1:0] gm_iag_fast_pc;
@@ -299,15 +298,14 @@ module gm_iag_rdrq (
   assign gm_iag_lane_taken = gm_ifu_res_taken[gm_iag_lane];
   assign gm_iag_lane_rest_win = !gm_iag_lane_taken && gm_iag_lane_rest[gm_iag_lane];
   assign gm_iag_lane_target = gm_ifu_res_target[gm_iag_lane*GM_XLEN+:GM_XLEN];
-  assign gm_iag_priv = gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W];
 
   assign gm_iag_fast_entry = (gm_iag_any_kind == GM_RDR_REFETCH) ||
       ((gm_iag_any_kind == GM_RDR_MISPRED) && gm_iag_lane_rest_win);
   assign gm_iag_fast = gm_iag_fast_entry ||
       ((gm_iag_any_kind == GM_RDR_MISPRED) && (!gm_iag_lane_taken ||
-      canonical(gm_iag_lane_target, gm_cfg_mode, gm_iag_priv))) ||
+      canonical(gm_iag_lane_target[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv))) ||
       ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm &&
-      canonical(gm_ifu_ser_pc, gm_cfg_mode, gm_iag_priv));
+      canonical(gm_ifu_ser_pc[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv));
   assign gm_iag_fast_pc = (gm_iag_any_kind == GM_RDR_SERIAL) ? gm_ifu_ser_pc[GM_VA_W-1:0] :
       gm_iag_lane_taken ? gm_iag_lane_target[GM_VA_W-1:0] : gm_iag_lane_after[gm_iag_lane];
 
@@ -340,7 +338,7 @@ module gm_iag_rdrq (
   // request data
   always @(posedge clk) begin
     if (gm_iag_any) begin
-      gm_iag_req_target_q  <= gm_iag_ser_wins ? gm_ifu_ser_pc : gm_iag_lane_target;
+      gm_iag_req_target_q  <= gm_iag_lane_target;
       gm_iag_req_dinfo_q   <= gm_iag_mf_dinfo_q;
       gm_iag_req_target0_q <= gm_iag_mf_target0_q;
       gm_iag_req_target1_q <= gm_iag_mf_target1_q;

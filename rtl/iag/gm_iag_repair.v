@@ -15,6 +15,8 @@ module gm_iag_repair (
     gm_iag_req_target0_q,
     gm_iag_req_target1_q,
     gm_cfg_ser_cold,
+    gm_cfg_ser_offset,
+    gm_cfg_ser_pc,
     gm_ftq_head_idx,
     gm_ftq_rd_rec,
     gm_ftq_rd_pdi_valid,
@@ -25,7 +27,6 @@ module gm_iag_repair (
     gm_ftq_rd_res_valid,
     gm_iag_m_next,
     gm_iag_fix_rec,
-    gm_iag_fix_rest,
     gm_iag_rdr_slot,
     gm_iag_rdr_offset,
     gm_iag_rdr_hist_cnt,
@@ -60,11 +61,13 @@ module gm_iag_repair (
   input gm_iag_req_slot_q;
   input gm_iag_req_taken_q;
   input gm_iag_req_rest_q;
-  input [GM_XLEN-1:0] gm_iag_req_target_q;
+  input [GM_VA_W-1:0] gm_iag_req_target_q;
   input [GM_DINFO_W-1:0] gm_iag_req_dinfo_q;
   input [GM_VA_W-1:0] gm_iag_req_target0_q;
   input [GM_VA_W-1:0] gm_iag_req_target1_q;
   input gm_cfg_ser_cold;
+  input [GM_HW_OFF_W-1:0] gm_cfg_ser_offset;
+  input [GM_VA_W-1:0] gm_cfg_ser_pc;
   input [FTQ_IDX_W-1:0] gm_ftq_head_idx;
   input [GM_FR_W-1:0] gm_ftq_rd_rec;
   input gm_ftq_rd_pdi_valid;
@@ -75,7 +78,6 @@ module gm_iag_repair (
   input [1:0] gm_ftq_rd_res_valid;
   output [FTQ_IDX_W-1:0] gm_iag_m_next;
   output reg [GM_FR_W-1:0] gm_iag_fix_rec;
-  output reg gm_iag_fix_rest;
   output gm_iag_rdr_slot;
   output [GM_HW_OFF_W-1:0] gm_iag_rdr_offset;
   output [1:0] gm_iag_rdr_hist_cnt;
@@ -192,7 +194,7 @@ module gm_iag_repair (
       .gm_iag_ind_target(gm_iag_mrec[GM_FR_IJP_LSB+:GM_VA_W]),
       .gm_iag_ovr_valid(gm_iag_ovr_valid),
       .gm_iag_ovr_taken(gm_iag_ovr_taken),
-      .gm_iag_ovr_target(gm_iag_req_target_q[GM_VA_W-1:0]),
+      .gm_iag_ovr_target(gm_iag_req_target_q),
       .gm_iag_exit(gm_iag_rep_exit),
       .gm_iag_next_pc(gm_iag_rep_next),
       .gm_iag_exit_type(gm_iag_rep_type),
@@ -208,10 +210,10 @@ module gm_iag_repair (
 
   assign gm_iag_ser_hist_valid[0] = gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_VALID_BIT] &&
       (gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
-      (gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_iag_req_offset_q);
+      (gm_iag_rep_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_cfg_ser_offset);
   assign gm_iag_ser_hist_valid[1] = gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] &&
       (gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
-      (gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_iag_req_offset_q);
+      (gm_iag_rep_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_cfg_ser_offset);
 
   // corrected block
   reg [GM_EXIT_W-1:0] gm_iag_fix_exit;
@@ -221,6 +223,7 @@ module gm_iag_repair (
   reg [GM_RAS_OP_W-1:0] gm_iag_fix_ras_op;
   reg gm_iag_fix_slot;
   reg [GM_HW_OFF_W-1:0] gm_iag_fix_offset;
+  reg gm_iag_fix_rest;
   reg [GM_HW_OFF_W-1:0] gm_iag_fix_rest_offset;
   wire [GM_HW_OFF_W-1:0] gm_iag_pred_exit_off;
   wire [GM_HW_OFF_W-1:0] gm_iag_rep_exit_off;
@@ -252,11 +255,11 @@ module gm_iag_repair (
     gm_iag_fix_rest_offset = gm_iag_req_offset_q;
     if (gm_iag_ser_wins) begin
       gm_iag_fix_exit = GM_EXIT_FALL;
-      gm_iag_fix_next = gm_iag_req_target_q[GM_VA_W-1:0];
+      gm_iag_fix_next = gm_cfg_ser_pc;
       gm_iag_fix_hist_valid = gm_iag_ser_hist_valid;
       gm_iag_fix_hist_taken = 2'b00;
       gm_iag_fix_ras_op = GM_RAS_NONE;
-      gm_iag_fix_offset = gm_iag_req_offset_q;
+      gm_iag_fix_offset = gm_cfg_ser_offset;
     end else if (gm_iag_is_mispred) begin
       gm_iag_fix_slot = gm_iag_req_slot_q;
       gm_iag_fix_offset = gm_iag_req_offset_q;

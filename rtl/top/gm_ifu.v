@@ -454,6 +454,8 @@ module gm_ifu (
       .gm_align_mf_dinfo(gm_align_mf_dinfo),
       .gm_align_mf_target0(gm_align_mf_target0),
       .gm_align_mf_target1(gm_align_mf_target1),
+      .gm_cfg_ser_offset(gm_cfg_ser_offset),
+      .gm_cfg_ser_pc(gm_cfg_ser_pc),
       .gm_cfg_ser_warm(gm_cfg_ser_warm),
       .gm_cfg_ser_cold(gm_cfg_ser_cold),
       .gm_cfg_enable(gm_cfg_enable),

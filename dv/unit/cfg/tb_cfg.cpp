@@ -268,7 +268,7 @@ bool Bench::run(int cycles) {
     else if (mf && m_.misfetches != 0xffffffffu)
       ++next.misfetches;
 
-    // restart time: from arrival on the port to the first fetch after the redirect
+    // restart time: from arrival on the port to the first fetch from the cycle the commit is applied
     if (ser_valid) {
       run_valid = true;
       run_armed = false;
@@ -276,10 +276,10 @@ bool Bench::run(int cycles) {
     } else if (run_valid) {
       if (ser_q && !accept) {
         run_valid = false;
-      } else if (accept) {
+      } else if (accept && !fire) {
         run_armed = true;
         fire_at = cycle_ + 1 + static_cast<int>(rng_() % 30);
-      } else if (run_armed && fire) {
+      } else if ((accept || run_armed) && fire) {
         next.reconf_cycles = static_cast<uint32_t>(cycle_ - run_start);
         run_valid = false;
         run_armed = false;
