@@ -242,6 +242,11 @@ struct Req {
   u64 target;
   u32 dinfo;
   u64 t0, t1;
+  u64 pc;
+  bool rest;
+  bool fast;
+  bool fast_entry;
+  u64 fast_pc;
 };
 
 struct Stats {
@@ -253,7 +258,7 @@ struct Stats {
 // reference state of gm_iag
 struct Model {
   bool boot;
-  bool valid, wait, fault, stop, pend, cold, check, noent, fixed, ftdiv;
+  bool valid, wait, fault, stop, check, noent, fixed, ftdiv;
   int way;
   u64 pc;
   int idx;
@@ -262,16 +267,21 @@ struct Model {
   int epoch;
   u64 bad_pc;
   Req req;
+  Req mf;
+  bool guard;
+  int guard_idx, guard_off;
   u64 rowval[64][4];
   bool row_written[64];
   bool row_pend;
   int row_prev;
   bool restore_live;
-  int restore_row;
 };
 
 struct Expect {
-  bool valid, adv, wr, rdr, ser_accept, restore;
+  bool valid, adv, wr, rdr, ser_accept, restore, settled;
+  bool sq, fast;
+  int sq_kind, sq_idx;
+  u64 fast_pc;
   u64 pc;
   int idx, epoch, alloc;
   int hist_cnt, hist_bits, ras_op;
@@ -333,6 +343,9 @@ class Bench {
   bool ser_pending = false;
   Req ser;
   int ser_cold = 0;
+  Req ser_q;
+  int ser_q_cold = 0;
+  bool dec_fire = false;
   u64 reset_pc;
 
   Bench(u64 s, const char *n, int rate) : rng(s), rdr_rate(rate), name(n) {
@@ -484,7 +497,6 @@ class Bench {
     memset(&m, 0, sizeof(m));
     m.boot = true;
     m.valid = false;
-    m.cold = true;
     m.pc = 0;
     m.idx = 0;
     m.reach = R_RESTART;
@@ -567,7 +579,9 @@ class Bench {
   int x_reach, x_dsrc, x_way;
   bool cold_now = false;
   bool tagfix = false;
+  bool ckpt_read = false;
   int m_idx = 0;
+  Req pending_mf;
 
   void model_cycle(const Req lanes[2], const Req &mf, bool room, int head_now) {
     Expect &e = ex;
@@ -577,19 +591,20 @@ class Bench {
     bool valid_p0 = has_entry() && !m.fault && !m.stop && !bad_now;
     int cond_en = ((enable >> EN_BIM) & 1) || ((enable >> EN_TAGE) & 1);
     select_current(cond_en);
-    tagfix = valid_p0 && !m.pend && cur_tagfix;
+    bool ready = has_entry() && !m.fault && !m.stop && !m.check;
+    tagfix = ready && cur_tagfix;
     bool stall = tab.stall[0] || tab.stall[1] || tab.stall[2] || tab.stall[3];
 
-    // arbitration
-    ser_wins = ser_pending && (!m.req.valid || !older(m.req.idx, m.req.off, ser.idx, ser.off, head_now));
-    bool req_wins = m.req.valid && !ser_wins;
-    rdr_any = ser_wins || req_wins;
-    int kind = ser_wins ? K_SERIAL : m.req.kind;
+    // the request registered in the previous cycle is applied
+    rdr_any = m.req.valid && !m.boot;
+    int kind = m.req.kind;
+    ser_wins = rdr_any && kind == K_SERIAL;
     rdr_restart = rdr_any && kind != K_REFETCH;
-    m_idx = ser_wins ? ser.idx : m.req.idx;
-    adv = valid_p0 && room && !stall && !tagfix && !m.pend && !m.req.valid && !ser_pending;
+    m_idx = m.req.idx;
+    bool port_req = lanes[0].valid || lanes[1].valid || m.mf.valid || ser_pending;
+    adv = ready && room && !stall && !tagfix && !m.req.valid && !port_req;
     fault_write = has_entry() && m.fault && !m.stop && !rdr_restart;
-    cold_now = ser_wins && ser_cold;
+    cold_now = ser_wins && ser_q_cold;
 
     e.valid = valid_p0;
     e.pc = m.pc;
@@ -597,9 +612,10 @@ class Bench {
     e.epoch = m.epoch;
     e.adv = adv;
     e.bad_pc = m.bad_pc;
-    e.restore = m.pend && !m.cold;
+    // the tables load row m in the repair cycle
+    e.restore = rdr_restart && !cold_now;
     if (e.restore) {
-      for (int t = 0; t < 4; t++) e.rs[t] = m.restore_live ? seed[t] : m.rowval[m.restore_row][t];
+      for (int t = 0; t < 4; t++) e.rs[t] = m.restore_live ? seeds_now[t] : m.rowval[m_idx][t];
     }
     if (adv) {
       pack_hist(cur_sel.hv, cur_sel.ht, e.hist_cnt, e.hist_bits);
@@ -610,6 +626,12 @@ class Bench {
     // redirect repair
     e.rdr = rdr_any;
     e.ser_accept = ser_wins;
+    // the repair cycle offers the corrected block to F0 when its entry is free
+    if (rdr_any) {
+      x_free = idx_inc(m.req.idx) != head_now;
+      e.fast = m.req.fast && !cold_now && (m.req.fast_entry || x_free);
+      e.fast_pc = m.req.fast_entry ? ftq[m.req.idx].pc : m.req.fast_pc;
+    }
     live_sel = false;
     if (rdr_any) {
       int mi = m_idx;
@@ -655,18 +677,19 @@ class Bench {
       e.fetch_off = 0;
       if (kind == K_SERIAL) {
         exit = X_FALL;
-        next = ser.target & VA_MASK;
-        e.rdr_off = ser.off;
+        next = ser_q.target & VA_MASK;
+        e.rdr_off = ser_q.off;
         e.rdr_rasop = OP_NONE;
         for (int s = 0; s < 2; s++) {
-          hv[s] = slot_valid(in.dinfo, s) && slot_type(in.dinfo, s) == T_COND && slot_off(in.dinfo, s) < ser.off;
+          hv[s] = slot_valid(in.dinfo, s) && slot_type(in.dinfo, s) == T_COND && slot_off(in.dinfo, s) < ser_q.off;
           ht[s] = 0;
         }
       } else if (is_mp) {
+        // the rest of the block is decided at the port from the block start and the offset
         e.rdr_slot = m.req.slot;
         e.rdr_off = m.req.off;
         if (m.req.slot == 1) hv[0] = 0, ht[0] = 0;
-        if (so.exit_off > m.req.off) {
+        if (m.req.rest) {
           e.fetch_idx = mi;
           e.fetch_off = (m.req.off + 1) & 15;
           st.rest++;
@@ -690,9 +713,9 @@ class Bench {
       e.rdr_cold = cold_now;
 
       // corrected block
-      x_pc = (kind == K_SERIAL) ? (ser.target & VA_MASK) : so.next;
+      x_pc = (kind == K_SERIAL) ? (ser_q.target & VA_MASK) : so.next;
       x_check = kind == K_SERIAL || (is_mp && m.req.taken);
-      x_bad = (kind == K_SERIAL) ? ser.target : m.req.target;
+      x_bad = (kind == K_SERIAL) ? ser_q.target : m.req.target;
       if (kind == K_SERIAL)
         x_reach = R_RESTART;
       else if (exit == X_FALL)
@@ -717,6 +740,7 @@ class Bench {
 
     // queue write
     e.wr = rdr_restart || fault_write || e.valid;
+    e.settled = rdr_restart || m.fault || !tagfix;
     e.meta_live = true;
     if (rdr_restart) {
       e.wr_idx = m_idx;
@@ -745,34 +769,81 @@ class Bench {
     else
       e.alloc = has_entry() ? idx_inc(m.idx) : m.idx;
 
-    // the port stage keeps the oldest request unless this cycle's redirect squashed it
-    port_win_valid = false;
-    const Req *best = nullptr;
+    // arbitration as the requests arrive
+    // Resolve and serializing requests strictly behind the point of the redirect applied in this
+    // cycle, or of the last one while its epoch has delivered nothing, are dropped. The pending
+    // misfetch is checked against the redirect of this cycle only.
+    bool guard = m.req.valid || m.guard;
+    int gi = m.req.valid ? m.req.idx : m.guard_idx;
+    int go = m.req.valid ? m.req.off : m.guard_off;
+    bool lreq[2];
     for (int l = 0; l < 2; l++) {
-      if (!lanes[l].valid) continue;
-      if (!best || older(lanes[l].idx, lanes[l].off, best->idx, best->off, head_now)) best = &lanes[l];
+      lreq[l] = lanes[l].valid && !(guard && older(gi, go, lanes[l].idx, lanes[l].off, head_now));
+      if (lanes[l].valid && !lreq[l]) st.stale++;
     }
-    if (mf.valid && (!best || older(mf.idx, 0, best->idx, best->off, head_now))) best = &mf;
-    if (best) {
-      port_win = *best;
-      if (best == &mf) port_win.off = 0;
-      int rdr_off = e.rdr_off;
-      bool stale = rdr_any && !older(port_win.idx, port_win.off, m_idx, rdr_off, head_now);
-      port_win_valid = !stale;
-      if (stale) st.stale++;
+    int bl = (lreq[1] && (!lreq[0] || older(lanes[1].idx, lanes[1].off, lanes[0].idx, lanes[0].off, head_now))) ? 1 : 0;
+    bool lane_any = lreq[0] || lreq[1];
+    const Req &best = lanes[bl];
+    bool mf_req = m.mf.valid && (!m.req.valid || older(m.mf.idx, 0, m.req.idx, m.req.off, head_now));
+    bool mf_wins = mf_req && (!lane_any || older(m.mf.idx, 0, best.idx, best.off, head_now));
+    bool rm_valid = lane_any || mf_req;
+    int rm_idx = mf_wins ? m.mf.idx : best.idx;
+    int rm_off = mf_wins ? 0 : best.off;
+    bool ser_req = ser_pending && !(guard && older(gi, go, ser.idx, ser.off, head_now));
+    bool ser_port_wins = ser_req && (!rm_valid || !older(rm_idx, rm_off, ser.idx, ser.off, head_now));
+    port_win_valid = rm_valid || ser_req;
+    memset(&port_win, 0, sizeof(port_win));
+    if (port_win_valid) {
+      Req &w = port_win;
+      w.valid = true;
+      if (ser_port_wins) {
+        w.kind = K_SERIAL;
+        w.idx = ser.idx;
+        w.off = ser.off;
+        w.fast_pc = ser.target & VA_MASK;
+        w.fast = !ser_cold && !non_canonical(ser.target, mode, priv);
+      } else if (mf_wins) {
+        w = m.mf;
+        w.valid = true;
+        w.kind = K_MISFETCH;
+        w.off = 0;
+        w.slot = w.taken = 0;
+        w.rest = w.fast = w.fast_entry = false;
+      } else {
+        w = best;
+        w.valid = true;
+        // the address after the instruction, and whether the block goes on past it
+        int sum = (int)((best.pc >> 1) & 31) + best.off + 1;
+        u64 line = best.pc >> 6;
+        u64 after = ((sum >= 32 ? line + 1 : line) << 6) | ((u64)(sum & 31) << 1);
+        w.rest = best.kind == K_MISPRED && !best.taken && best.slot == 0 && sum < 32 && best.off != 15;
+        w.fast_entry = best.kind == K_REFETCH || w.rest;
+        w.fast = w.fast_entry || (best.kind == K_MISPRED && (!best.taken || !non_canonical(best.target, mode, priv)));
+        w.fast_pc = best.taken ? (best.target & VA_MASK) : (after & VA_MASK);
+      }
+      if (!ser_port_wins) w.dinfo = m.mf.dinfo, w.t0 = m.mf.t0, w.t1 = m.mf.t1;
+      if (ser_req && !ser_port_wins) st.ser_drop++;
+      if (ser_port_wins && rm_valid) st.ser_over_req++;
+    } else if (ser_pending) {
+      st.ser_drop++;
     }
+    e.sq = port_win_valid;
+    e.sq_kind = port_win.kind;
+    e.sq_idx = port_win.idx;
+    ckpt_read = port_win_valid && port_win.kind != K_REFETCH;
   }
 
   u64 seeds_now[4];
 
   void model_edge(int head_now) {
-    // the checkpoint row of the previous block is written in a cycle without restore or read
-    bool row_write = m.row_pend && !m.pend && !(rdr_restart && !cold_now);
+    // the checkpoint row of the previous block is written in a cycle without a row read, and
+    // a write displaced by a read stays pending
+    bool row_write = m.row_pend && !ckpt_read;
     if (row_write) {
       m.row_written[m.row_prev] = true;
       for (int t = 0; t < 4; t++) m.rowval[m.row_prev][t] = seeds_now[t];
-      m.row_pend = false;
     }
+    if (ckpt_read) m.restore_live = !m.row_written[port_win.idx];
     if (rdr_restart) {
       m.row_pend = true;
       m.row_prev = m_idx;
@@ -781,8 +852,10 @@ class Bench {
       m.row_pend = true;
       m.row_prev = m.idx;
       m.row_written[idx_inc(m.idx)] = false;
+    } else if (row_write) {
+      m.row_pend = false;
     }
-    if (rdr_any) m.epoch = (m.epoch + 1) & 15;
+    if (port_win_valid) m.epoch = (m.epoch + 1) & 15;
     if (m.boot) {
       // B(0) enters from the reset address one cycle after reset
       m.boot = false;
@@ -792,9 +865,7 @@ class Bench {
       m.valid = true;
       m.wait = !x_free;
       m.fault = m.stop = false;
-      m.pend = true;
-      m.cold = cold_now;
-      m.check = x_check;
+      m.check = x_check && !m.req.fast;
       if (x_check) m.bad_pc = x_bad;
       m.noent = m.fixed = false;
       m.way = x_way;
@@ -804,10 +875,8 @@ class Bench {
       m.idx = idx_inc(m_idx);
       m.reach = x_reach;
       m.dsrc = x_dsrc;
-      m.restore_live = !m.row_written[m_idx];
-      m.restore_row = m_idx;
     } else if (adv) {
-      m.pend = m.cold = m.check = false;
+      m.check = false;
       m.noent = m.fixed = false;
       m.way = way_for_exit(cur_rec.ways, cur_sel.exit);
       m.ftdiv = cur_rec.ftdiv;
@@ -817,7 +886,6 @@ class Bench {
       m.reach = (cur_sel.exit == X_FALL) ? R_FALL : (cur_sel.exit_type == T_RET) ? R_RET : R_TAKEN;
       m.dsrc = (m.reach == R_TAKEN) ? D_OWN : (m.reach == R_RET) ? D_RET : (m.ftdiv ? D_FTSUCC : D_TWO);
     } else {
-      m.pend = false;
       m.check = false;
       m.fault = m.fault || bad_now;
       m.stop = m.stop || fault_write;
@@ -828,8 +896,17 @@ class Bench {
         m.fixed = true;
       }
     }
+    // the guard holds the last applied point until the decode port takes something
+    if (m.req.valid) {
+      m.guard = true;
+      m.guard_idx = m.req.idx;
+      m.guard_off = m.req.off;
+    } else if (dec_fire) {
+      m.guard = false;
+    }
     m.req = port_win;
     m.req.valid = port_win_valid;
+    m.mf = pending_mf;
   }
 
   // ---- comparison ----
@@ -851,6 +928,7 @@ class Bench {
     check("ftq_wr", top->wr, e.wr);
     if (e.wr && top->wr) {
       const Rec &r = e.rec;
+      check("wr_settled", top->wr_settled, e.settled);
       check("wr_idx", top->wr_idx, e.wr_idx);
       check("rec.pc", top->w_pc, r.pc);
       check("rec.exit", top->w_exit, r.exit);
@@ -879,6 +957,13 @@ class Bench {
           check("rec.meta(queue)", top->w_meta_rd, 1);
       }
     }
+    check("sq_valid", top->sq_valid, e.sq);
+    if (e.sq && top->sq_valid) {
+      check("sq_kind", top->sq_kind, e.sq_kind);
+      check("sq_idx", top->sq_idx, e.sq_idx);
+    }
+    check("fast_valid", top->fast_valid, e.fast);
+    if (e.fast && top->fast_valid) check("fast_pc", top->fast_pc, e.fast_pc);
     check("rdr_valid", top->rdr_valid, e.rdr);
     check("ser_accept", top->ser_accept, e.ser_accept);
     if (e.rdr && top->rdr_valid) {
@@ -952,6 +1037,8 @@ class Bench {
       if (i < 0) return;
       // a serializing commit in this cycle has retired everything up to its own entry
       if (ser_pending && age_of(i, head) <= age_of(ser.idx, head)) continue;
+      // and one registered in the last cycle is applied now
+      if (m.req.valid && m.req.kind == K_SERIAL && age_of(i, head) <= age_of(m.req.idx, head)) continue;
       int what = (int)rng.below(10);
       if (what < 5) {
         // mispredict on a valid slot of the dinfo in use
@@ -982,7 +1069,8 @@ class Bench {
         x.off = (int)rng.below(16);
         x.taken = (int)rng.below(2);
         x.target = rand_target();
-      } else if (!mf.valid) {
+      } else if (!mf.valid && !m.req.valid) {
+        // the check stage was squashed in the last cycle, so it raises nothing in this one
         Rec r = view_of(i);
         mf.valid = true;
         mf.kind = K_MISFETCH;
@@ -1006,6 +1094,10 @@ class Bench {
     top->res_taken = lanes[0].taken | (lanes[1].taken << 1);
     top->res_target0 = lanes[0].target;
     top->res_target1 = lanes[1].target;
+    top->res_pc0 = ftq[lanes[0].idx].pc;
+    top->res_pc1 = ftq[lanes[1].idx].pc;
+    top->dec_valid = dec_fire || rng.chance(1, 4);
+    top->dec_ready = dec_fire;
     top->mf_valid = mf.valid;
     top->mf_idx = mf.idx;
     top->mf_dinfo = mf.dinfo;
@@ -1015,7 +1107,10 @@ class Bench {
     top->ser_idx = ser.idx;
     top->ser_off = ser.off;
     top->ser_pc = ser.target;
-    top->ser_cold = ser_cold;
+    top->ser_warm = !ser_cold;
+    top->ser_cold = ser_q_cold;
+    top->ser_q_off = ser_q.off;
+    top->ser_q_pc = ser_q.target;
     top->cfg_enable = enable;
     top->cfg_policy = policy;
     top->cfg_owner = owner;
@@ -1097,12 +1192,13 @@ class Bench {
         mlanes[l].valid = lanes[l].valid && lanes[l].kind != RES_RESOLVED;
         mlanes[l].kind = lanes[l].kind == RES_REFETCH ? K_REFETCH : K_MISPRED;
       }
-      Req mmf = mf;
-      model_cycle(mlanes, mmf, room, head);
+      for (int l = 0; l < 2; l++) mlanes[l].pc = ftq[lanes[l].idx].pc;
+      pending_mf = mf;
+      model_cycle(mlanes, mf, room, head);
       if (trace && cycle >= trace_from && cycle <= trace_to)
         printf("c%ld v%d pc%llx i%d adv%d rdr%d k%d m%d wr%d wi%d wf%d mst f%d s%d chk%d w%d p%d head%d alloc%d/%d req%d ser%d rs%d\n", cycle,
                (int)top->valid, (unsigned long long)top->pc, (int)top->idx, (int)top->adv, (int)top->rdr_valid, (int)top->rdr_kind,
-               (int)top->rdr_idx, (int)top->wr, (int)top->wr_idx, (int)top->w_fault, m.fault, m.stop, m.check, m.wait, m.pend, head,
+               (int)top->rdr_idx, (int)top->wr, (int)top->wr_idx, (int)top->w_fault, m.fault, m.stop, m.check, m.wait, 0, head,
                (int)top->alloc_idx, ex.alloc, m.req.valid, ser_pending, (int)top->restore);
       compare();
 
@@ -1120,8 +1216,6 @@ class Bench {
       if (m.wait) st.wait++;
       if (fault_write) st.fault++;
       if (ex.restore && m.restore_live) st.restore_live++;
-      if (ser_pending && !ser_wins) st.ser_drop++;
-      if (ser_wins && m.req.valid) st.ser_over_req++;
 
       // queue and table reactions to the outputs of this cycle
       bool d_rdr = top->rdr_valid, d_restart = d_rdr && top->rdr_kind != K_REFETCH;
@@ -1174,16 +1268,17 @@ class Bench {
       }
       if (top->ser_accept) {
         // the serializing commit releases its own entry
-        for (int a = 0; a <= age_of(ser.idx, head); a++) {
+        for (int a = 0; a <= age_of(ser_q.idx, head); a++) {
           int i = (head + a) % N;
           written[i] = false;
           pdi_valid[i] = res_valid[i] = 0;
         }
-        head = idx_inc(ser.idx);
+        head = idx_inc(ser_q.idx);
         enable = next_enable;
         owner = next_owner;
         mode = next_mode;
-      } else if (!commit_hold && !lanes[0].valid && !lanes[1].valid && !mf.valid && !ser_pending && !m.req.valid) {
+      } else if (!commit_hold && !lanes[0].valid && !lanes[1].valid && !mf.valid && !ser_pending && !m.req.valid &&
+                 !port_win_valid && !m.mf.valid) {
         int n = warm ? 2 : (int)rng.below(3);
         for (int k = 0; k < n; k++) {
           int cnt = count_in_use(ex.alloc);
@@ -1220,7 +1315,13 @@ class Bench {
       for (int t = 0; t < 4; t++) stall_next[t] = rng.chance(1, 40);
 
       model_edge(head_before);
-      // next serializing commit (registered in the configuration unit)
+      dec_fire = rng.chance(1, 3);
+      // the configuration unit registers the commit on the port
+      if (ser_pending) {
+        ser_q = ser;
+        ser_q_cold = ser_cold;
+      }
+      // next serializing commit on the port
       bool was_ser = ser_pending;
       ser_pending = false;
       if (!was_ser && rng.chance(rdr_rate, 900)) {

@@ -15,18 +15,25 @@ module tb_iag_top (
     input  logic [ 1:0] res_taken,
     input  logic [63:0] res_target0,
     input  logic [63:0] res_target1,
+    input  logic [55:0] res_pc0,
+    input  logic [55:0] res_pc1,
+    input  logic        dec_valid,
+    input  logic        dec_ready,
     // misfetch
     input  logic        mf_valid,
     input  logic [ 7:0] mf_idx,
     input  logic [20:0] mf_dinfo,
     input  logic [55:0] mf_target0,
     input  logic [55:0] mf_target1,
-    // serializing commit and mode
+    // serializing commit on the port, its registered copy, and mode
     input  logic        ser_req,
     input  logic [ 7:0] ser_idx,
     input  logic [ 3:0] ser_off,
     input  logic [63:0] ser_pc,
     input  logic        ser_cold,
+    input  logic        ser_warm,
+    input  logic [ 3:0] ser_q_off,
+    input  logic [63:0] ser_q_pc,
     input  logic [ 6:0] cfg_enable,
     input  logic        cfg_policy,
     input  logic [ 5:0] cfg_owner,
@@ -149,7 +156,13 @@ module tb_iag_top (
     output logic [15:0] snap_w_btb,
     output logic [15:0] snap_w_ijp,
     output logic [15:0] snap_w_dip,
-    output logic [ 7:0] rd_idx
+    output logic [ 7:0] rd_idx,
+    output logic        sq_valid,
+    output logic [ 1:0] sq_kind,
+    output logic [ 7:0] sq_idx,
+    output logic        fast_valid,
+    output logic [55:0] fast_pc,
+    output logic        wr_settled
 );
 
   `include "gm_defs.vh"
@@ -187,6 +200,7 @@ module tb_iag_top (
   logic [FTQ_IDX_W-1:0] fetch_idx_w;
   logic [FTQ_IDX_W-1:0] alloc_w;
   logic [FTQ_IDX_W-1:0] rd_idx_w;
+  logic [FTQ_IDX_W-1:0] sq_idx_w;
 
   assign res_idx = {res_idx1[FTQ_IDX_W-1:0], res_idx0[FTQ_IDX_W-1:0]};
 
@@ -257,6 +271,12 @@ module tb_iag_top (
       .gm_iag_restore_btb(restore_btb),
       .gm_iag_restore_ijp(restore_ijp),
       .gm_iag_restore_dip(restore_dip),
+      .gm_iag_sq_valid(sq_valid),
+      .gm_iag_sq_kind(sq_kind),
+      .gm_iag_sq_ftq_idx(sq_idx_w),
+      .gm_iag_fast_valid(fast_valid),
+      .gm_iag_fast_pc(fast_pc),
+      .gm_iag_ftq_wr_settled(wr_settled),
       .gm_ifu_res_valid(res_valid),
       .gm_ifu_res_ftq_idx(res_idx),
       .gm_ifu_res_offset({res_off1, res_off0}),
@@ -264,15 +284,21 @@ module tb_iag_top (
       .gm_ifu_res_kind({res_kind1, res_kind0}),
       .gm_ifu_res_taken(res_taken),
       .gm_ifu_res_target({res_target1, res_target0}),
+      .gm_ftq_res_pc({res_pc1, res_pc0}),
+      .gm_ifu_ser_valid(ser_req),
+      .gm_ifu_ser_ftq_idx(ser_idx[FTQ_IDX_W-1:0]),
+      .gm_ifu_ser_offset(ser_off),
+      .gm_ifu_ser_pc(ser_pc),
+      .gm_ifu_dec_valid(dec_valid),
+      .gm_ifu_dec_ready(dec_ready),
       .gm_align_mf_valid(mf_valid),
       .gm_align_mf_ftq_idx(mf_idx[FTQ_IDX_W-1:0]),
       .gm_align_mf_dinfo(mf_dinfo),
       .gm_align_mf_target0(mf_target0),
       .gm_align_mf_target1(mf_target1),
-      .gm_cfg_ser_req(ser_req),
-      .gm_cfg_ser_ftq_idx(ser_idx[FTQ_IDX_W-1:0]),
-      .gm_cfg_ser_offset(ser_off),
-      .gm_cfg_ser_pc(ser_pc),
+      .gm_cfg_ser_offset(ser_q_off),
+      .gm_cfg_ser_pc(ser_q_pc),
+      .gm_cfg_ser_warm(ser_warm),
       .gm_cfg_ser_cold(ser_cold),
       .gm_cfg_enable(cfg_enable),
       .gm_cfg_policy(cfg_policy),
@@ -320,6 +346,7 @@ module tb_iag_top (
   assign rdr_fetch_idx = 8'(fetch_idx_w);
   assign alloc_idx = 8'(alloc_w);
   assign rd_idx = 8'(rd_idx_w);
+  assign sq_idx = 8'(sq_idx_w);
 
   assign w_pc = wr_rec[GM_FR_PC_LSB+:GM_VA_W];
   assign w_dinfo = wr_rec[GM_FR_DINFO_LSB+:GM_DINFO_W];
