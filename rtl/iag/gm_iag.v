@@ -40,6 +40,8 @@ module gm_iag (
     gm_iag_fast_valid,
     gm_iag_fast_pc,
     gm_iag_ftq_wr_settled,
+    gm_iag_trn_urgent,
+    gm_ghm_trn_urgent,
     gm_ifu_res_valid,
     gm_ifu_res_ftq_idx,
     gm_ifu_res_offset,
@@ -149,6 +151,8 @@ module gm_iag (
   output gm_iag_fast_valid;
   output [GM_VA_W-1:0] gm_iag_fast_pc;
   output gm_iag_ftq_wr_settled;
+  output gm_iag_trn_urgent;
+  input gm_ghm_trn_urgent;
   input [1:0] gm_ifu_res_valid;
   input [2*FTQ_IDX_W-1:0] gm_ifu_res_ftq_idx;
   input [2*GM_HW_OFF_W-1:0] gm_ifu_res_offset;
@@ -662,6 +666,25 @@ module gm_iag (
   assign gm_iag_rdr_kind = gm_iag_req_kind_q;
   assign gm_iag_rdr_ftq_idx = gm_iag_m;
   assign gm_iag_rdr_cold = gm_iag_cold;
+
+  // training steals wait out the restart
+  // A table that takes the prediction's port stalls final selection, so an urgent training
+  // record waits from the repair cycle until the fifth block after a restart is selected.
+  // The wait is at most RESTART_QUIET cycles per restart, so training still drains between them.
+  localparam [2:0] RESTART_QUIET = 3'd5;
+  reg [2:0] gm_iag_quiet_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_quiet_q <= 3'd0;
+    end else if (gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH)) begin
+      gm_iag_quiet_q <= RESTART_QUIET;
+    end else if (gm_iag_quiet_q != 3'd0) begin
+      gm_iag_quiet_q <= gm_iag_quiet_q - 1'b1;
+    end
+  end
+
+  assign gm_iag_trn_urgent = gm_ghm_trn_urgent && (gm_iag_quiet_q == 3'd0);
 
   // restart fetch in the repair cycle
   // The block after a restart is fetched from the registered request while X is selected. X's

@@ -248,6 +248,7 @@ module gm_ifu (
   wire [GM_FOLDS_W-1:0] gm_ghm_fold;
   wire [GM_PATH_W-1:0] gm_ghm_path;
   wire gm_ghm_trn_urgent;
+  wire gm_iag_trn_urgent;
   wire gm_ghm_trn_drop;
   wire gm_ghm_trn_cbp_valid;
   wire [GM_TR_W-1:0] gm_ghm_trn_cbp_rec;
@@ -435,6 +436,8 @@ module gm_ifu (
       .gm_iag_fast_valid(gm_iag_fast_valid),
       .gm_iag_fast_pc(gm_iag_fast_pc),
       .gm_iag_ftq_wr_settled(gm_iag_ftq_wr_settled),
+      .gm_iag_trn_urgent(gm_iag_trn_urgent),
+      .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
       .gm_ifu_res_valid(gm_ifu_res_valid),
       .gm_ifu_res_ftq_idx(gm_ifu_res_ftq_idx),
       .gm_ifu_res_offset(gm_ifu_res_offset),
@@ -675,7 +678,7 @@ module gm_ifu (
       .gm_iag_restore_cbp(gm_iag_restore_cbp),
       .gm_ghm_trn_cbp_valid(gm_ghm_trn_cbp_valid),
       .gm_ghm_trn_cbp_rec(gm_ghm_trn_cbp_rec),
-      .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
+      .gm_ghm_trn_urgent(gm_iag_trn_urgent),
       .gm_cbp_trn_ready(gm_cbp_trn_ready)
   );
 
@@ -708,7 +711,7 @@ module gm_ifu (
       .gm_iag_restore_btb(gm_iag_restore_btb),
       .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
       .gm_ghm_trn_btb_rec(gm_ghm_trn_btb_rec),
-      .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
+      .gm_ghm_trn_urgent(gm_iag_trn_urgent),
       .gm_btb_trn_ready(gm_btb_trn_ready)
   );
 
@@ -739,7 +742,7 @@ module gm_ifu (
       .gm_iag_restore_ijp(gm_iag_restore_ijp),
       .gm_ghm_trn_ijp_valid(gm_ghm_trn_ijp_valid),
       .gm_ghm_trn_ijp_rec(gm_ghm_trn_ijp_rec),
-      .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
+      .gm_ghm_trn_urgent(gm_iag_trn_urgent),
       .gm_ijp_trn_ready(gm_ijp_trn_ready)
   );
 
@@ -772,7 +775,7 @@ module gm_ifu (
       .gm_iag_restore_dip(gm_iag_restore_dip),
       .gm_ghm_trn_dip_valid(gm_ghm_trn_dip_valid),
       .gm_ghm_trn_dip_rec(gm_ghm_trn_dip_rec),
-      .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
+      .gm_ghm_trn_urgent(gm_iag_trn_urgent),
       .gm_dip_trn_ready(gm_dip_trn_ready)
   );
 

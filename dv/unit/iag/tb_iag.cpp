@@ -275,11 +275,12 @@ struct Model {
   bool row_pend;
   int row_prev;
   bool restore_live;
+  int quiet;
 };
 
 struct Expect {
   bool valid, adv, wr, rdr, ser_accept, restore, settled;
-  bool sq, fast;
+  bool sq, fast, urgent;
   int sq_kind, sq_idx;
   u64 fast_pc;
   u64 pc;
@@ -346,6 +347,7 @@ class Bench {
   Req ser_q;
   int ser_q_cold = 0;
   bool dec_fire = false;
+  bool urgent_in = false;
   u64 reset_pc;
 
   Bench(u64 s, const char *n, int rate) : rng(s), rdr_rate(rate), name(n) {
@@ -827,6 +829,8 @@ class Bench {
     } else if (ser_pending) {
       st.ser_drop++;
     }
+    // an urgent training record waits for five cycles after a restart is arbitrated
+    e.urgent = urgent_in && m.quiet == 0;
     e.sq = port_win_valid;
     e.sq_kind = port_win.kind;
     e.sq_idx = port_win.idx;
@@ -856,6 +860,10 @@ class Bench {
       m.row_pend = false;
     }
     if (port_win_valid) m.epoch = (m.epoch + 1) & 15;
+    if (port_win_valid && port_win.kind != K_REFETCH)
+      m.quiet = 5;
+    else if (m.quiet)
+      m.quiet--;
     if (m.boot) {
       // B(0) enters from the reset address one cycle after reset
       m.boot = false;
@@ -957,6 +965,7 @@ class Bench {
           check("rec.meta(queue)", top->w_meta_rd, 1);
       }
     }
+    check("trn_urgent", top->trn_urgent, e.urgent);
     check("sq_valid", top->sq_valid, e.sq);
     if (e.sq && top->sq_valid) {
       check("sq_kind", top->sq_kind, e.sq_kind);
@@ -1098,6 +1107,8 @@ class Bench {
     top->res_pc1 = ftq[lanes[1].idx].pc;
     top->dec_valid = dec_fire || rng.chance(1, 4);
     top->dec_ready = dec_fire;
+    urgent_in = rng.chance(1, 3);
+    top->urgent = urgent_in;
     top->mf_valid = mf.valid;
     top->mf_idx = mf.idx;
     top->mf_dinfo = mf.dinfo;

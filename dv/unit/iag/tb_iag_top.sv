@@ -19,6 +19,7 @@ module tb_iag_top (
     input  logic [55:0] res_pc1,
     input  logic        dec_valid,
     input  logic        dec_ready,
+    input  logic        urgent,
     // misfetch
     input  logic        mf_valid,
     input  logic [ 7:0] mf_idx,
@@ -162,7 +163,8 @@ module tb_iag_top (
     output logic [ 7:0] sq_idx,
     output logic        fast_valid,
     output logic [55:0] fast_pc,
-    output logic        wr_settled
+    output logic        wr_settled,
+    output logic        trn_urgent
 );
 
   `include "gm_defs.vh"
@@ -277,6 +279,8 @@ module tb_iag_top (
       .gm_iag_fast_valid(fast_valid),
       .gm_iag_fast_pc(fast_pc),
       .gm_iag_ftq_wr_settled(wr_settled),
+      .gm_iag_trn_urgent(trn_urgent),
+      .gm_ghm_trn_urgent(urgent),
       .gm_ifu_res_valid(res_valid),
       .gm_ifu_res_ftq_idx(res_idx),
       .gm_ifu_res_offset({res_off1, res_off0}),
