@@ -345,6 +345,12 @@ its mode change and command. A serializing commit that meets a younger redirect 
 and the younger redirect is dropped. The back end must not present a redirect for an entry
 that is already committed or released.
 
+A redirect presented in cycle r is applied in cycle r + 1. A mispredict, refetch or serializing
+commit presented in r + 1 or later whose instruction is strictly younger than the instruction of
+the last applied redirect is dropped, until the decode port has taken an instruction after that
+redirect. Such a request can only name an instruction of the squashed path. A request for the
+same instruction as the applied redirect, or an older one, is applied.
+
 Every redirect starts a new epoch. Instructions delivered before a redirect from blocks older
 than the redirect point stay valid. Instructions delivered after the redirect come from the
 new epoch. After presenting a mispredict, a refetch or a serializing commit, the back end
@@ -591,4 +597,14 @@ Fetch-block generation rate
 On warm code whose control flow is fully predictable, the block accepts one fetch block per
 cycle into the cache. After a back-end redirect presented in cycle r, the corrected block is
 to be accepted by the cache in cycle r + 1, and the next four blocks are to follow with at most
-one bubble. The measured figures are given in the README with the target that measured them.
+one bubble, so the fifth block is accepted in r + 6 at the latest. The corrected block is the
+resolved target of a taken mispredict, the rest of the block or the instruction after a
+not-taken mispredict, the named instruction of a refetch, or the restart address of a
+serializing commit. The rule applies to every mispredict and refetch, and to a serializing
+commit that carries no command and changes neither privilege, satp, ASID nor a pending
+register, when the tables are warm, the cache accepts the block, the target is canonical and the
+FTQ entry of the corrected block is free. When that entry is still the uncommitted head, the
+corrected block is accepted after the head is released. A serializing commit with ``fence.i``,
+``sfence.vma`` or a change of mode applies its invalidation before the restart block is looked
+up, within the 24 cycles given above. The measured figures are given in the README with the
+target that measured them.

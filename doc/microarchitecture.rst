@@ -203,7 +203,8 @@ FTQ entry at the end of the cycle and holds everything the selection used, so th
 of any block in the FTQ can be repeated from its record.
 
 ``gm_iag`` advances only when the FTQ has room for two more blocks (one is kept for the block
-a redirect creates), no table stalls and no restart or tag correction is pending.
+a redirect creates), no table stalls, no tag correction or target check is pending, and no
+redirect request is on the ports or being applied.
 
 Redirects and restart
 ---------------------
@@ -228,18 +229,103 @@ Redirects and restart
      - the exit of entry m is recomputed from the corrected dinfo
    * - BTB tag correction
      - ``gm_iag``
-     - the selection is repeated one cycle later; not a redirect for the other units
+     - the selection is repeated one cycle later, and the other units do not see a redirect
 
 Requests are taken oldest first, by FTQ age and then offset. A redirect squashes by position:
 each unit drops what is younger than the redirect point. Every redirect but the tag correction
 starts a new epoch, which guards responses that return late and the reuse of FTQ indices.
 
-For a mispredict, misfetch or serializing commit the selection of B(m)'s successor is repeated
-from entry m's record with the corrected input, and gives X. The history is restored from the
-checkpoint of the redirecting slot and the corrected outcomes are inserted. The return stack
-takes back the pointer, the top and the entry below the top saved for B(m), writes both entries
-back and applies B(m)'s corrected operation. When the
-correction leaves the rest of B(m) to fetch, the rest is fetched first under entry m.
+A redirect takes two cycles in ``gm_iag``, arbitration in cycle r and repair in cycle r+1.
+
+.. list-table:: Restart pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - r
+     - ``gm_iag_rdrq`` arbitrates the two resolve lanes, the misfetch registered in the cycle
+       before and the serializing commit on the port, and registers the winner. The winner
+       squashes the fetch side (``gm_iag_sq_valid``), steps the epoch and addresses row m of the
+       checkpoint RAM. Final selection and every table hold while any request is on the ports.
+       The restart address is registered with the winner.
+   * - r+1
+     - ``gm_iag_repair`` repeats B(m)'s selection from entry m's record with the corrected
+       input, writes the corrected record and loads X into the final-selection register. History
+       and stack are repaired, and the tables load row m. F0 takes the restart block from the
+       registered request, ahead of the FTQ and the final-selection register.
+   * - r+2
+     - X's successor is selected from the restored state.
+   * - r+3
+     - X's successor is at F0.
+
+.. list-table:: Block fetched in the repair cycle
+   :header-rows: 1
+
+   * - Redirect
+     - Block at F0 in r+1
+     - X
+   * - mispredict, taken
+     - resolved target, entry m+1
+     - the same block
+   * - mispredict, not taken, slot 0 with more of the block after it
+     - rest of entry m, from the offset after the branch
+     - the successor of the corrected block m, fetched in r+2
+   * - mispredict, not taken, block ends at the branch
+     - the address after the branch, entry m+1
+     - the same block
+   * - refetch
+     - entry m from the named offset
+     - none
+   * - serializing commit without a command or a change of mode
+     - the restart address, entry m+1
+     - the same block
+   * - misfetch
+     - none
+     - fetched from the final-selection register in r+2
+   * - serializing commit with ``fence.i``, ``sfence.vma`` or a change of mode
+     - none
+     - fetched from the final-selection register in r+2, after the invalidation
+
+The address after a branch is the block start with bits 5:1 replaced by the start's bits 5:1
+plus the offset plus one, and the line number incremented on a carry. It is computed in cycle
+r from the block start of each resolve lane, which the FTQ reads by the lane's index, so the F0
+address in r+1 comes straight from a register. The rest of the block exists when the branch is
+in slot 0, its offset is below 15 and the sum has no carry. The repair uses the same decision, so
+the fetch and the corrected record agree.
+
+The block of r+1 needs X's entry when it is X. When X's entry is the uncommitted head (the
+reserve entry is already in use), nothing is fetched in r+1 and X waits in the final-selection
+register until its entry is released. A target that is not canonical under the current mode is
+not fetched in r+1 either, and X spends one cycle in the register for the check. The refetch
+touches only the fetch side: no checkpoint read, no repeated selection and no history or stack
+action.
+
+For a mispredict, misfetch or serializing commit the history is restored from the checkpoint of
+the redirecting slot and the corrected outcomes are inserted. The return stack takes back the
+pointer, the top and the entry below the top saved for B(m), writes both entries back and
+applies B(m)'s corrected operation.
+
+Ordering rules
+^^^^^^^^^^^^^^
+
+* A resolve or serializing request whose point is strictly younger than the point of the
+  redirect applied in its cycle is dropped. The point of the last applied redirect keeps this
+  effect until the decode port takes an instruction, because until then a younger request can
+  only name an instruction of the squashed path, whose entry index the new path may reuse.
+* ``gm_align`` raises a misfetch for one cycle. It is registered and arbitrated in the next
+  cycle, and is dropped unless it is strictly older than the redirect applied in that cycle. A
+  squash suppresses the misfetch of its own cycle, so a misfetch never names a block of an older
+  epoch.
+* The FTQ keeps a settled bit per entry. It is cleared when the entry is released and when a
+  misfetch of the entry is arbitrated, and a record write sets it unless final selection repeats
+  that block for a tag correction in the same cycle. ``gm_align`` compares predecode only with a
+  settled record, so X fetched in r+1 is never checked against the record of an earlier lap or
+  one written before its tag correction.
+* In the cycle after B(k) advances, row k of the checkpoint RAM is written. A read in that cycle
+  takes the port, and the write stays pending until a later cycle. Because the tables hold in
+  r and r+1, a row m that was not written yet is taken from their live state.
+* An urgent training record may not take a table's prediction port for five cycles after a
+  restart is arbitrated, so no training steal stalls the first five blocks.
 
 Each table exports its pipeline registers as a snapshot.
 
@@ -262,12 +348,9 @@ Each table exports its pipeline registers as a snapshot.
      - 40
      - registered two-ahead output, read index
 
-The row is 1,850 bits and is stored in eight 64x256 macros. In the cycle B(m+1) is in the
-final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
-RAM. On a redirect of entry m in cycle r, row m is read in r, the tables load it at the end of
-r+1, and X's successor is selected in r+2. A serializing commit that changes the owner, the
-policy, an enable or a flush restarts cold: the checkpoint is ignored and every ahead stage is
-invalidated, so no prediction read under the old mode steers the new one.
+The row is 1,850 bits and is stored in eight 64x256 macros. A serializing commit that changes
+the owner, the policy, an enable or a flush restarts cold: the checkpoint is ignored and every
+ahead stage is invalidated, so no prediction read under the old mode steers the new one.
 
 Fetch side
 ----------
@@ -278,7 +361,7 @@ Fetch side
    * - Stage
      - Work
    * - F0
-     - block from the FTQ (or from the final-selection register), ITLB lookup, tag and data RAM addresses from virtual address bits 13:6
+     - block from the FTQ, from the final-selection register or, in the repair cycle of a redirect, from the registered request; ITLB lookup, tag and data RAM addresses from virtual address bits 13:6
    * - F1
      - tag compare with physical address bits 55:12, way select, rotation into a 32-byte window starting at the block start
    * - align

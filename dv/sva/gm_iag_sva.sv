@@ -231,3 +231,94 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_row_pend_q(gm_iag_row_pend_q),
     .gm_iag_ckpt_done(gm_iag_ckpt_done)
 );
+
+// restart seen from the fetch side
+module gm_iag_restart_sva #(
+    parameter integer FTQ_ENTRIES = 32,
+    parameter integer FTQ_IDX_W   = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] gm_iag_epoch,
+    input logic gm_iag_fast_valid,
+    input logic [55:0] gm_iag_fast_pc,
+    input logic [FTQ_IDX_W-1:0] gm_iag_rdr_fetch_idx,
+    input logic [3:0] gm_iag_rdr_fetch_offset,
+    input logic gm_ftq_fetch_valid_f0,
+    input logic [55:0] gm_ftq_fetch_pc_f0,
+    input logic [FTQ_IDX_W-1:0] gm_ftq_fetch_idx_f0,
+    input logic [3:0] gm_ftq_fetch_offset_f0,
+    input logic [3:0] gm_ftq_fetch_epoch_f0,
+    input logic gm_icache_fetch_fire_f0,
+    input logic [1:0] gm_ifu_cmt_valid,
+    input logic [2*FTQ_IDX_W-1:0] gm_ifu_cmt_ftq_idx,
+    input logic gm_iag_ser_accept,
+    input logic [FTQ_IDX_W-1:0] gm_cfg_ser_ftq_idx
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // the block the repair offers is the one F0 presents, with the redirect's index and the new epoch
+  restart_block_at_f0 :
+  assert property (gm_iag_fast_valid |-> gm_ftq_fetch_valid_f0 &&
+                   gm_ftq_fetch_pc_f0 == gm_iag_fast_pc &&
+                   gm_ftq_fetch_idx_f0 == gm_iag_rdr_fetch_idx &&
+                   gm_ftq_fetch_offset_f0 == gm_iag_rdr_fetch_offset &&
+                   gm_ftq_fetch_epoch_f0 == gm_iag_epoch);
+
+  // no index is fetched twice in one epoch while its block is in use
+  logic [3:0] epoch_q;
+  logic [FTQ_ENTRIES-1:0] seen_q;
+  logic [FTQ_ENTRIES-1:0] seen;
+  logic [FTQ_ENTRIES-1:0] released;
+
+  assign seen = (gm_iag_epoch != epoch_q) ? '0 : seen_q;
+
+  always_comb begin
+    released = '0;
+    for (int l = 0; l < 2; l++) begin
+      if (gm_ifu_cmt_valid[l]) released[gm_ifu_cmt_ftq_idx[l*FTQ_IDX_W+:FTQ_IDX_W]] = 1'b1;
+    end
+    if (gm_iag_ser_accept) released[gm_cfg_ser_ftq_idx] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      seen_q  <= '0;
+    end else begin
+      epoch_q <= gm_iag_epoch;
+      seen_q  <= (seen & ~released) |
+          (gm_icache_fetch_fire_f0 ? (FTQ_ENTRIES'(1) << gm_ftq_fetch_idx_f0) : '0);
+    end
+  end
+
+  fetch_once_per_epoch :
+  assert property (gm_icache_fetch_fire_f0 |-> !seen[gm_ftq_fetch_idx_f0]);
+
+endmodule
+
+bind gm_ifu gm_iag_restart_sva #(
+    .FTQ_ENTRIES(FTQ_ENTRIES),
+    .FTQ_IDX_W  (FTQ_IDX_W)
+) u_restart_sva (
+    .clk(clk),
+    .rst_n(gm_ifu_rst_n),
+    .gm_iag_epoch(gm_iag_epoch),
+    .gm_iag_fast_valid(gm_iag_fast_valid),
+    .gm_iag_fast_pc(gm_iag_fast_pc),
+    .gm_iag_rdr_fetch_idx(gm_iag_rdr_fetch_idx),
+    .gm_iag_rdr_fetch_offset(gm_iag_rdr_fetch_offset),
+    .gm_ftq_fetch_valid_f0(gm_ftq_fetch_valid_f0),
+    .gm_ftq_fetch_pc_f0(gm_ftq_fetch_pc_f0),
+    .gm_ftq_fetch_idx_f0(gm_ftq_fetch_idx_f0),
+    .gm_ftq_fetch_offset_f0(gm_ftq_fetch_offset_f0),
+    .gm_ftq_fetch_epoch_f0(gm_ftq_fetch_epoch_f0),
+    .gm_icache_fetch_fire_f0(gm_icache_fetch_fire_f0),
+    .gm_ifu_cmt_valid(gm_ifu_cmt_valid),
+    .gm_ifu_cmt_ftq_idx(gm_ifu_cmt_ftq_idx),
+    .gm_iag_ser_accept(gm_iag_ser_accept),
+    .gm_cfg_ser_ftq_idx(gm_cfg_ser_ftq_idx)
+);

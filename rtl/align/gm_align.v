@@ -411,7 +411,10 @@ module gm_align (
       gm_align_pd_sv_q <= 1'b0;
       gm_align_pd_shw_q <= 16'd0;
     end else begin
-      gm_align_pd_valid_q <= gm_align_deliver & !gm_align_h_fault & !gm_align_guard_hit;
+      // a fault packet that joined a straddling instruction still leaves its first halfword in
+      // the entry, because a refetch of that instruction has no other copy
+      gm_align_pd_valid_q <= gm_align_deliver & !gm_align_guard_hit &
+          (!gm_align_h_fault | gm_align_sin);
       if (gm_align_deliver) begin
         gm_align_pd_idx_q <= gm_align_h_idx;
         gm_align_pd_dinfo_q <= gm_align_dinfo;
