@@ -160,6 +160,7 @@ struct RestartSample {
   uint64_t presented = 0;
   std::vector<uint64_t> fires;
   unsigned causes[kCauses] = {};
+  bool misfetch = false;
 };
 
 struct Observation {

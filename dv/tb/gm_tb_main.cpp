@@ -395,7 +395,7 @@ int Testbench::run() {
 }
 
 void Testbench::report() {
-  char figure[400] = "";
+  char figure[600] = "";
   bool target_met = true;
 
   if (options_.measure == "bandwidth") {

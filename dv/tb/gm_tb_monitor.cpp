@@ -74,6 +74,8 @@ void Testbench::observe_redirect(const Observation &seen) {
 
   if (!mine) {
     misfetches_seen_++;
+    for (RestartSample &sample : restarts_)
+      if (sample.fires.size() < 5) sample.misfetch = true;
     rdr_kinds_[kind_value] = "misfetch";
     event.kind = FetchModel::Kind::misfetch;
     std::string error = model_->redirect(event);
@@ -283,8 +285,17 @@ void Testbench::observe_fetch(const Observation &seen) {
   fetch_epoch_ = epoch;
   last_fetch_idx_ = idx;
 
-  for (RestartSample &sample : restarts_)
-    if (sample.fires.size() < 5 && sample.presented < cycle_) sample.fires.push_back(cycle_);
+  for (RestartSample &sample : restarts_) {
+    if (sample.fires.size() >= 5 || sample.presented >= cycle_) continue;
+    sample.fires.push_back(cycle_);
+    if (sample.fires.size() == 5)
+      note("restart %s from cycle %llu: first block after %llu cycles, %llu bubbles, stall %u tag %u miss %u room %u "
+           "cache %u restore %u%s", sample.label.c_str(), (unsigned long long)sample.presented,
+           (unsigned long long)(sample.fires[0] - sample.presented),
+           (unsigned long long)(sample.fires[4] - sample.fires[0] - 4), sample.causes[kCauseStall],
+           sample.causes[kCauseTagFix], sample.causes[kCauseBtbMiss], sample.causes[kCauseRoom],
+           sample.causes[kCauseCache], sample.causes[kCauseRestore], sample.misfetch ? ", misfetch" : "");
+  }
 
   if (reconfig_open_ && pc == reconfig_restart_) {
     uint64_t taken = cycle_ - reconfig_presented_;
@@ -305,31 +316,45 @@ void Testbench::observe_fetch(const Observation &seen) {
 }
 
 // A cycle without a fetch between the redirect and the fifth block is charged to the cache when a
-// block waited at F0, and otherwise to what held final selection in the cycle before: a tag
-// correction (the other BTB way hit) or a BTB miss of a block that needs its entry, a table
-// stall, a full queue or an entry not yet free. What remains is the restart
-// itself: the repair cycle, the cycle before X's successor is selected, or a misfetch check.
+// block waited at F0, and otherwise to what held final selection in the cycle before: the repair
+// of a redirect, a tag correction (the other BTB way hit) or a BTB miss of a block that needs its
+// entry, a table stall, a full queue or an entry not yet free. The repair and what remains (a
+// target check or the restart of a misfetch) are charged to the restore.
 void Testbench::observe_restart(const Observation &seen) {
   if (seen.fire) return;
   RestartCause cause = kCauseRestore;
   if (seen.fetch_valid && !seen.fetch_ready)
     cause = kCauseCache;
+  else if (previous_.redirect)
+    cause = kCauseRestore;
   else if (previous_.tag_fix)
     cause = previous_.other_way ? kCauseTagFix : kCauseBtbMiss;
   else if (previous_.table_stall)
     cause = kCauseStall;
   else if ((previous_.block_valid && !previous_.room) || previous_.entry_wait)
     cause = kCauseRoom;
-  for (RestartSample &sample : restarts_)
-    if (sample.fires.size() < 5 && sample.presented < cycle_) sample.causes[cause]++;
+  bool open = false;
+  for (RestartSample &sample : restarts_) {
+    if (sample.fires.size() >= 5 || sample.presented >= cycle_) continue;
+    sample.causes[cause]++;
+    open = true;
+  }
+  static const char *const labels[kCauses] = {"table stall", "tag correction", "BTB miss", "FTQ room",
+                                              "cache not ready", "restore"};
+  if (open) note("no fetch after a redirect: %s", labels[cause]);
 }
 
 std::string Testbench::restart_report(bool &target_met) {
   static const char *const names[kCauses] = {"table stall", "tag correction", "BTB miss", "FTQ room",
                                              "cache not ready", "restore"};
+  // The target holds on warm tables with the corrected block's entry free and the cache ready.
+  // A redirect whose first five blocks saw a BTB miss, a misfetch, a full queue or a cache that
+  // was not ready is outside that condition, and is counted apart.
   struct Kind {
     unsigned count = 0;
     unsigned met = 0;
+    unsigned eligible = 0;
+    unsigned eligible_met = 0;
     uint64_t delay = 0;
     uint64_t worst_delay = 0;
     uint64_t bubbles = 0;
@@ -343,9 +368,13 @@ std::string Testbench::restart_report(bool &target_met) {
     uint64_t delay = sample.fires[0] - sample.presented;
     uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
     bool met = delay == 1 && bubbles <= 1;
+    bool eligible = !sample.misfetch && !sample.causes[kCauseBtbMiss] && !sample.causes[kCauseRoom] &&
+                    !sample.causes[kCauseCache];
     for (Kind *kind : {&kinds[sample.label], &all}) {
       kind->count++;
       kind->met += met;
+      kind->eligible += eligible;
+      kind->eligible_met += eligible && met;
       kind->delay += delay;
       kind->worst_delay = std::max(kind->worst_delay, delay);
       kind->bubbles += bubbles;
@@ -353,23 +382,25 @@ std::string Testbench::restart_report(bool &target_met) {
       for (unsigned cause = 0; cause < kCauses; cause++) kind->causes[cause] += sample.causes[cause];
     }
   }
-  std::printf("restart per kind: redirects, met, cycles to the corrected block (mean, worst), bubbles in five "
-              "blocks (mean, worst), idle cycles by cause\n");
+  std::printf("restart per kind: redirects, met, warm and ready, met of those, cycles to the corrected block "
+              "(mean, worst), bubbles in five blocks (mean, worst), idle cycles by cause\n");
   for (const auto &entry : kinds) {
     const Kind &kind = entry.second;
-    std::printf("  %-36s %5u %5u  %.2f %llu  %.2f %llu ", entry.first.c_str(), kind.count, kind.met,
+    std::printf("  %-36s %5u %5u %5u %5u  %.2f %llu  %.2f %llu ", entry.first.c_str(), kind.count, kind.met,
+                kind.eligible, kind.eligible_met,
                 double(kind.delay) / kind.count, (unsigned long long)kind.worst_delay,
                 double(kind.bubbles) / kind.count, (unsigned long long)kind.worst_bubbles);
     for (unsigned cause = 0; cause < kCauses; cause++)
       std::printf(" %s %llu", names[cause], (unsigned long long)kind.causes[cause]);
     std::printf("\n");
   }
-  target_met = all.count > 0 && all.met == all.count;
-  char text[300];
+  target_met = all.eligible > 0 && all.eligible_met == all.eligible;
+  char text[400];
   std::snprintf(text, sizeof text,
-                "%u of %u redirects met the restart target (corrected block after %.2f cycles, worst %llu; "
-                "%.2f bubbles in five blocks, worst %llu)",
-                all.met, all.count, all.count ? double(all.delay) / all.count : 0.0,
+                "%u of %u redirects on warm tables with a free entry and a ready cache met the restart target, "
+                "%u of %u over all (corrected block after %.2f cycles, worst %llu; %.2f bubbles in five blocks, "
+                "worst %llu)",
+                all.eligible_met, all.eligible, all.met, all.count, all.count ? double(all.delay) / all.count : 0.0,
                 (unsigned long long)all.worst_delay, all.count ? double(all.bubbles) / all.count : 0.0,
                 (unsigned long long)all.worst_bubbles);
   return text;

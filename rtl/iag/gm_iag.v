@@ -777,6 +777,30 @@ module gm_iag (
   assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];
   assign gm_iag_restore_dip = gm_iag_restore[SNAP_W-GM_DIP_SNAP_W+:GM_DIP_SNAP_W];
 
+  // way of X from the restored row
+  // When X was fetched from the request, its address is a register, so its BTB ways are
+  // checked against the output stage of row m in the repair cycle. X then enters with its way
+  // settled and needs no tag correction, and its record is final from its first write.
+  wire [GM_BTB_P_W-1:0] gm_iag_x_out[0:1];
+  wire [GM_BTB_TAG_W-1:0] gm_iag_x_tag;
+  wire gm_iag_x_look;
+  wire [1:0] gm_iag_x_hit;
+  wire gm_iag_x_settle;
+  wire gm_iag_x_way_settled;
+
+  assign gm_iag_x_out[0] = gm_iag_restore_btb[GM_BTB_S_OUT_E_LSB+:GM_BTB_P_W];
+  assign gm_iag_x_out[1] = gm_iag_restore_btb[GM_BTB_S_OUT_E_LSB+GM_BTB_P_W+:GM_BTB_P_W];
+  assign gm_iag_x_tag = gm_iag_fast_pc_q[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
+      gm_iag_fast_pc_q[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
+  assign gm_iag_x_look = gm_iag_restore_btb[GM_BTB_S_OUT_VLD_BIT] && gm_iag_en_btb;
+  assign gm_iag_x_hit[0] = gm_iag_x_look && gm_iag_x_out[0][GM_BTB_P_OK_BIT] &&
+      (gm_iag_x_out[0][GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_iag_x_tag);
+  assign gm_iag_x_hit[1] = gm_iag_x_look && gm_iag_x_out[1][GM_BTB_P_OK_BIT] &&
+      (gm_iag_x_out[1][GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_iag_x_tag);
+  assign gm_iag_x_settle = gm_iag_restore_p0 && gm_iag_fast_q && !gm_iag_fast_entry_q;
+  assign gm_iag_x_way_settled = gm_iag_x_hit[gm_iag_x_way] ? gm_iag_x_way :
+      gm_iag_x_hit[!gm_iag_x_way] ? !gm_iag_x_way : gm_iag_x_way;
+
   // next block
   wire [GM_REACH_W-1:0] gm_iag_next_reach;
   wire [ GM_DSRC_W-1:0] gm_iag_next_dsrc;
@@ -834,9 +858,9 @@ module gm_iag (
         gm_iag_stop_q <= 1'b0;
         gm_iag_check_q <= gm_iag_x_check && !gm_iag_fast_q;
         gm_iag_row_pend_q <= 1'b1;
-        gm_iag_noent_q <= 1'b0;
-        gm_iag_fixed_q <= 1'b0;
-        gm_iag_way_q <= gm_iag_x_way;
+        gm_iag_noent_q <= gm_iag_x_settle && !(|gm_iag_x_hit);
+        gm_iag_fixed_q <= gm_iag_x_settle;
+        gm_iag_way_q <= gm_iag_x_settle ? gm_iag_x_way_settled : gm_iag_x_way;
         gm_iag_ftdi_valid_q <= gm_iag_x_ftdi_valid;
         gm_iag_pc_q <= gm_iag_x_pc;
         gm_iag_idx_q <= gm_iag_m_next;

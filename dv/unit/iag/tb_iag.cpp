@@ -582,6 +582,8 @@ class Bench {
   bool cold_now = false;
   bool tagfix = false;
   bool ckpt_read = false;
+  bool x_settle = false;
+  int x_hits = 0;
   int m_idx = 0;
   Req pending_mf;
 
@@ -616,8 +618,23 @@ class Bench {
     e.bad_pc = m.bad_pc;
     // the tables load row m in the repair cycle
     e.restore = rdr_restart && !cold_now;
+    x_settle = false;
+    x_hits = 0;
     if (e.restore) {
       for (int t = 0; t < 4; t++) e.rs[t] = m.restore_live ? seeds_now[t] : m.rowval[m_idx][t];
+      x_settle = m.req.fast && !m.req.fast_entry;
+      u64 b = e.rs[1];
+      auto bit = [&](int i) { return (int)((b >> (i % 64)) & 1); };
+      int pw = top->btb_p_w, tl = top->btb_tag_lsb, vb = top->btb_vld_bit;
+      u64 pc = m.req.fast_pc;
+      int tag = (int)(((pc >> 1) ^ (pc >> 13)) & 0xfff);
+      bool look = bit(vb) && ((enable >> EN_BTB) & 1);
+      for (int w = 0; w < 2; w++) {
+        int et = 0;
+        for (int k = 0; k < 12; k++) et |= bit(w * pw + tl + k) << k;
+        bool ok = bit(w * pw + pw - 1);
+        if (look && ok && et == tag) x_hits |= 1 << w;
+      }
     }
     if (adv) {
       pack_hist(cur_sel.hv, cur_sel.ht, e.hist_cnt, e.hist_bits);
@@ -877,6 +894,12 @@ class Bench {
       if (x_check) m.bad_pc = x_bad;
       m.noent = m.fixed = false;
       m.way = x_way;
+      if (x_settle) {
+        // the way of a block fetched from the request is checked against the restored row
+        if (!((x_hits >> x_way) & 1) && ((x_hits >> (x_way ^ 1)) & 1)) m.way = x_way ^ 1;
+        m.noent = x_hits == 0;
+        m.fixed = true;
+      }
       m.ftdi = fix_rec.ftdi;
       m.ftdiv = fix_rec.ftdiv;
       m.pc = x_pc;

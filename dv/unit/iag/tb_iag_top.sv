@@ -164,7 +164,10 @@ module tb_iag_top (
     output logic        fast_valid,
     output logic [55:0] fast_pc,
     output logic        wr_settled,
-    output logic        trn_urgent
+    output logic        trn_urgent,
+    output logic [15:0] btb_p_w,
+    output logic [15:0] btb_tag_lsb,
+    output logic [15:0] btb_vld_bit
 );
 
   `include "gm_defs.vh"
@@ -396,6 +399,10 @@ module tb_iag_top (
   assign rs_btb = 64'(restore_btb);
   assign rs_ijp = 64'(restore_ijp);
   assign rs_dip = 64'(restore_dip);
+  // layout of the BTB output stage inside its checkpoint field
+  assign btb_p_w = 16'(GM_BTB_P_W);
+  assign btb_tag_lsb = 16'(GM_BTB_E_TAG_LSB);
+  assign btb_vld_bit = 16'(GM_BTB_S_OUT_VLD_BIT);
   assign snap_w_cbp = 16'(GM_CBP_SNAP_W);
   assign snap_w_btb = 16'(GM_BTB_SNAP_W);
   assign snap_w_ijp = 16'(GM_IJP_SNAP_W);
