@@ -316,11 +316,15 @@ Ordering rules
   cycle, and is dropped unless it is strictly older than the redirect applied in that cycle. A
   squash suppresses the misfetch of its own cycle, so a misfetch never names a block of an older
   epoch.
+* When X is the block fetched in r+1, its address is a register in r+1, so its partial tag is
+  compared there with both BTB ways of the output stage of row m. X enters the final-selection
+  register with the way that hits, or marked as having no entry when neither hits, and needs no
+  tag correction.
 * The FTQ keeps a settled bit per entry. It is cleared when the entry is released and when a
   misfetch of the entry is arbitrated, and a record write sets it unless final selection repeats
   that block for a tag correction in the same cycle. ``gm_align`` compares predecode only with a
-  settled record, so X fetched in r+1 is never checked against the record of an earlier lap or
-  one written before its tag correction.
+  settled record, so a block is never checked against the record of an earlier lap or one
+  written before its tag correction.
 * In the cycle after B(k) advances, row k of the checkpoint RAM is written. A read in that cycle
   takes the port, and the write stays pending until a later cycle. Because the tables hold in
   r and r+1, a row m that was not written yet is taken from their live state.

@@ -40,7 +40,8 @@ module gm_iag_sva #(
     input logic gm_iag_x_free,
     input logic gm_iag_ckpt_rd,
     input logic gm_iag_row_pend_q,
-    input logic gm_iag_ckpt_done
+    input logic gm_iag_ckpt_done,
+    input logic gm_cfg_ser_warm
 );
 
   localparam logic [1:0] KIND_SERIAL = 2'd0;
@@ -174,6 +175,10 @@ module gm_iag_sva #(
   assert property (gm_iag_rdr_valid && gm_iag_fast_q && gm_iag_fast_entry_q |-> gm_iag_fast_valid);
   fast_needs_entry :
   assert property (gm_iag_fast_valid && !gm_iag_fast_entry_q |-> gm_iag_x_free);
+  // a command or a change of mode keeps the serializing restart out of the repair cycle
+  no_fast_for_cold_serial :
+  assert property (gm_iag_win_valid && gm_iag_win_kind == KIND_SERIAL && !gm_cfg_ser_warm
+                   |=> !gm_iag_fast_valid);
   no_fast_for_misfetch :
   assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_MISFETCH |-> !gm_iag_fast_valid);
 
@@ -229,7 +234,8 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_x_free(gm_iag_x_free),
     .gm_iag_ckpt_rd(gm_iag_ckpt_rd),
     .gm_iag_row_pend_q(gm_iag_row_pend_q),
-    .gm_iag_ckpt_done(gm_iag_ckpt_done)
+    .gm_iag_ckpt_done(gm_iag_ckpt_done),
+    .gm_cfg_ser_warm(gm_cfg_ser_warm)
 );
 
 // restart seen from the fetch side

@@ -18,6 +18,8 @@ namespace gm {
 
 enum ResolveKind { kResolved = 0, kMispredict = 1, kRefetch = 2 };
 enum SerCommand { kCommandNone = 0, kCommandFenceI = 1, kCommandSfence = 2 };
+// redirect kinds on the internal observation point gm_iag_rdr_kind
+enum RedirectKind { kRdrSerial = 0, kRdrMispredict = 1, kRdrRefetch = 2, kRdrMisfetch = 3 };
 
 constexpr unsigned kRegCtrl = 0x000;
 constexpr unsigned kRegContext = 0x004;
@@ -186,6 +188,7 @@ struct Observation {
   bool room = false;
   bool block_valid = false;
   bool entry_wait = false;
+  bool entry_free = false;
 };
 
 struct ObservedState {
@@ -284,7 +287,7 @@ class Testbench {
   Probe history_, history_count_, ras_pointer_, ras_top_;
   Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
   Probe fetch_valid_, fetch_ready_, tag_fix_, cbp_stall_, btb_stall_, ijp_stall_, dip_stall_, room_;
-  Probe block_valid_, entry_wait_, other_way_;
+  Probe block_valid_, entry_wait_, other_way_, entry_free_;
   Observation previous_;
 
   uint64_t cycle_ = 0;

@@ -16,3 +16,4 @@ public_flat_rd -module "gm_ifu" -var "gm_iag_valid_p0"
 public_flat_rd -module "gm_iag" -var "gm_iag_tagfix"
 public_flat_rd -module "gm_iag" -var "gm_iag_wait_q"
 public_flat_rd -module "gm_iag" -var "gm_iag_hit_other"
+public_flat_rd -module "gm_iag" -var "gm_iag_x_free"

@@ -210,6 +210,20 @@ void Testbench::drive_serialize() {
 
 void Testbench::drive_resolve() {
   if (dut_->gm_ifu_ser_valid) return;
+  // age rule, a younger redirect in the cycle after a redirect: present a bogus mispredict behind
+  // the point of the one presented in the last cycle, which must be dropped
+  if ((options_.age_test & 8) && request_.active && !request_.serialize && request_.presented + 1 == cycle_ &&
+      request_.offset < 15) {
+    dut_->gm_ifu_res_valid = 1;
+    set_bits(dut_->gm_ifu_res_ftq_idx, 0, idx_width_, request_.ftq_idx);
+    set_bits(dut_->gm_ifu_res_offset, 0, 4, request_.offset + 1);
+    set_bits(dut_->gm_ifu_res_slot, 0, 1, 1);
+    set_bits(dut_->gm_ifu_res_kind, 0, 2, kMispredict);
+    set_bits(dut_->gm_ifu_res_taken, 0, 1, 1);
+    set_bits(dut_->gm_ifu_res_target, 0, 64, 0x80000000ull);
+    note("younger mispredict presented for entry %u offset %u, to be dropped", request_.ftq_idx, request_.offset + 1);
+    return;
+  }
   std::sort(resolves_.begin(), resolves_.end(), [](const Resolve &a, const Resolve &b) { return a.step < b.step; });
   unsigned lane = 0;
   for (size_t i = 0; i < resolves_.size() && lane < 2;) {

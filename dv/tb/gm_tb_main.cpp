@@ -55,13 +55,14 @@ bool Testbench::probes_ready() {
   block_valid_ = Probe(top + "gm_iag_valid_p0");
   entry_wait_ = Probe(top + "u_iag.gm_iag_wait_q");
   other_way_ = Probe(top + "u_iag.gm_iag_hit_other");
+  entry_free_ = Probe(top + "u_iag.gm_iag_x_free");
   bool ready = true;
   for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
                              &ras_pointer_, &ras_top_, &alloc_idx_, &training_queue_,
                              &training_drop_, &cbp_training_valid_, &cbp_training_ready_, &fetch_valid_,
                              &fetch_ready_, &tag_fix_, &cbp_stall_, &btb_stall_, &ijp_stall_, &dip_stall_, &room_,
-                             &block_valid_, &entry_wait_, &other_way_}) {
+                             &block_valid_, &entry_wait_, &other_way_, &entry_free_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ready = false;

@@ -32,6 +32,7 @@ Observation Testbench::observe() {
   seen.room = room_.read();
   seen.block_valid = block_valid_.read();
   seen.entry_wait = entry_wait_.read();
+  seen.entry_free = entry_free_.read();
   return seen;
 }
 
@@ -323,8 +324,11 @@ void Testbench::observe_fetch(const Observation &seen) {
 void Testbench::observe_restart(const Observation &seen) {
   if (seen.fire) return;
   RestartCause cause = kCauseRestore;
+  bool restart_kind = seen.redirect && seen.kind != kRdrMisfetch && seen.kind != kRdrRefetch;
   if (seen.fetch_valid && !seen.fetch_ready)
     cause = kCauseCache;
+  else if ((restart_kind && !seen.entry_free) || seen.entry_wait)
+    cause = kCauseRoom;
   else if (previous_.redirect)
     cause = kCauseRestore;
   else if (previous_.tag_fix)
