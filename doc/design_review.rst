@@ -109,3 +109,38 @@ Second review
      - serious
      - A redirect target keeps its full 64 bits for the fault packet, and Bare mode zero-extends the PC.
      - ``second06_non_canonical_pc``
+
+Review of the restart chain
+---------------------------
+
+The restart chain that fetches the corrected block in the cycle after the redirect was reviewed
+before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A misfetch or a younger resolve that arrives in the cycle after a redirect was arbitrated overrides it and restarts the squashed path.
+     - serious
+     - A resolve or serializing request strictly younger than the point of the redirect being applied, or of the last one until the decode port takes an instruction, is dropped. A misfetch is suppressed in a squash cycle and checked against the redirect applied in its own cycle.
+     - ``restart_younger_after_redirect``, ``restart_younger_after_redirect_ftq8``, ``unit-iag``
+   * - X reaches F0 before its own selection is final. After a tag correction the check stage compares it with a stale or missing record and raises a false misfetch.
+     - serious
+     - X's BTB way is settled in the repair cycle from the restored row, and the check stage waits for a settled record of every block.
+     - ``unit-iag``, ``unit-ftq``, every top-level test
+   * - A checkpoint read in the arbitration cycle displaces that cycle's row write, and a later mispredict restores a row of an earlier lap under another owner.
+     - serious
+     - The displaced write stays pending and is written in a later cycle.
+     - ``displaced_write_retried`` in the ``gm_iag`` checker, ``unit-iag``
+   * - The block after ``sfence.vma`` or ``fence.i`` is fetched before the invalidation and hits a stale ITLB entry or line.
+     - serious
+     - A serializing commit with a command or a change of mode takes the path of a cold restart, and X is fetched after the invalidation.
+     - ``no_fast_for_cold_serial`` in the ``gm_iag`` checker, ``smc_fence_i``, ``vm_sv39_pages``, ``second05_sfence_512g``
+   * - With the reserve entry in use, X's index is the uncommitted head, and fetching X early aliases that entry.
+     - serious
+     - The corrected block is fetched early only when its entry is free. Otherwise X waits in the final-selection register.
+     - ``review04_full_ftq_newest_redirect_ftq8``, ``second01_newest_redirect_twice_ftq8``, ``fast_needs_entry`` in the ``gm_iag`` checker
