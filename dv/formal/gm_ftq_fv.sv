@@ -8,6 +8,7 @@ module gm_ftq_fv (
     input logic serial_req,
     input logic [2:0] rdr_m,
     input logic rdr_rest,
+    input logic fast_req,
     input logic [3:0] rdr_offset,
     input logic fetch_ready,
     input logic [1:0] cmt_req,
@@ -127,14 +128,19 @@ module gm_ftq_fv (
   assign cmt_valid[1] = cmt_req[1] && cmt_valid[0] && ref_fetched_q[cmt_idx1] &&
       ((W + 1)'(1) < rdr_limit) && !(iag_valid_q && (iag_idx_q == cmt_idx1));
 
-  // the cache takes nothing during a redirect
+  // in a redirect cycle the cache takes only the restart block, which is offered when its entry
+  // is the named one or is free, and never for a misfetch
+  logic fast_valid;
+  assign fast_valid = rdr_valid && fast_req && (rdr_kind != GM_RDR_MISFETCH) &&
+      ((rdr_fetch_idx == m) || x_free);
+
   logic fetch_valid;
   logic [W-1:0] fetch_idx;
   logic [3:0] fetch_offset;
   logic [GM_EPOCH_W-1:0] fetch_epoch;
   logic ready;
   logic fire;
-  assign ready = fetch_ready && !rdr_valid;
+  assign ready = fetch_ready;
   assign fire = fetch_valid && ready;
 
   logic [GM_FR_W-1:0] rec;
@@ -166,8 +172,8 @@ module gm_ftq_fv (
       .gm_iag_rdr_fetch_idx(rdr_fetch_idx),
       .gm_iag_rdr_fetch_offset(rdr_fetch_offset),
       .gm_iag_epoch(epoch_q),
-      .gm_iag_fast_valid(1'b0),
-      .gm_iag_fast_pc({GM_VA_W{1'b0}}),
+      .gm_iag_fast_valid(fast_valid),
+      .gm_iag_fast_pc(block_pc),
       .gm_iag_ftq_wr_settled(1'b1),
       .gm_iag_sq_valid(1'b0),
       .gm_iag_sq_kind(GM_RDR_SERIAL),
@@ -280,11 +286,15 @@ module gm_ftq_fv (
         end else if (wr && (wr_idx == W'(i))) begin
           ref_written_q[i] <= 1'b1;
         end
-        if (freed[i] || (rdr_valid && (younger[i] || ((W'(i) == m) && (rdr_fetch_idx == m))))) begin
+        // the restart block fetched in a redirect cycle enters the entry that redirect frees
+        if (freed[i] && !squash[i]) begin
           ref_fetched_q[i] <= 1'b0;
         end else if (fire && (fetch_idx == W'(i))) begin
           ref_fetched_q[i] <= 1'b1;
+        end else if (squash[i] || (rdr_valid && (younger[i] || ((W'(i) == m) && (rdr_fetch_idx == m))))) begin
+          ref_fetched_q[i] <= 1'b0;
         end
+        // the entry fetched in a redirect cycle is behind the fetch point, so it is not marked
         if (rdr_valid || freed[i]) begin
           seen_epoch_q[i] <= 1'b0;
         end else if (fire && (fetch_idx == W'(i))) begin
@@ -292,9 +302,9 @@ module gm_ftq_fv (
         end
       end
       if (rdr_valid) begin
-        expect_idx_q <= rdr_fetch_idx;
-        expect_offset_q <= rdr_fetch_offset;
-        first_q <= 1'b1;
+        expect_idx_q <= rdr_fetch_idx + W'(fire);
+        expect_offset_q <= fire ? 4'd0 : rdr_fetch_offset;
+        first_q <= !fire;
       end else if (fire) begin
         expect_idx_q <= expect_idx_q + 1'b1;
         expect_offset_q <= 4'd0;
@@ -339,7 +349,7 @@ module gm_ftq_fv (
       fetch_dist_q <= '0;
     end else if (rdr_valid) begin
       fetch_dist_q <= {rdr_free && !serial && (rdr_fetch_idx != m) && (rdr_fetch_idx == head_after),
-                       W'(rdr_fetch_idx - head_after)};
+                       W'(rdr_fetch_idx - head_after)} + (W + 1)'(fire);
     end else begin
       fetch_dist_q <= fetch_dist_q + (W + 1)'(fire) - (W + 1)'(cmt_q[0]) - (W + 1)'(cmt_q[1]);
     end
@@ -357,10 +367,13 @@ module gm_ftq_fv (
   always @(*) begin
     if (rst_n) begin
       // fetch order within an epoch
-      a_fetch_order: assert (!fire || ((fetch_idx == expect_idx_q) && (fetch_offset == expect_offset_q)));
-      a_fetch_once: assert (!fire || !seen_epoch_q[fetch_idx]);
-      a_fetch_allocated: assert (!fetch_valid ||
-                                 (ref_alloc_q[fetch_idx] && (ref_written_q[fetch_idx] || in_block)));
+      a_fetch_order: assert (!fire || (rdr_valid ? ((fetch_idx == rdr_fetch_idx) &&
+                                                    (fetch_offset == rdr_fetch_offset)) :
+                                                   ((fetch_idx == expect_idx_q) &&
+                                                    (fetch_offset == expect_offset_q))));
+      a_fetch_once: assert (!fire || rdr_valid || !seen_epoch_q[fetch_idx]);
+      a_fetch_allocated: assert (!fetch_valid || (rdr_valid ? fast_valid :
+                                 (ref_alloc_q[fetch_idx] && (ref_written_q[fetch_idx] || in_block))));
       a_fetch_epoch: assert (!fetch_valid || (fetch_epoch == epoch_q));
       a_fetch_live: assert (!live_due || fetch_valid);
 
@@ -395,7 +408,9 @@ module gm_ftq_fv (
                                           (iag_idx_q == W'(ref_head_q + alloc_count)));
       h_unwritten: assert ((ref_alloc_q & ~ref_written_q & ~(iag_valid_q ? (N'(1) << iag_idx_q) : '0)) == '0);
       h_written_alloc: assert ((ref_written_q & ~ref_alloc_q) == '0);
-      h_fetched_written: assert ((ref_fetched_q & ~ref_written_q) == '0);
+      // the restart block can be fetched before its record is written from the register
+      h_fetched_written: assert ((ref_fetched_q & ~ref_written_q &
+                                  ~(iag_valid_q ? (N'(1) << iag_idx_q) : '0)) == '0);
       h_pending: assert ((W + 1)'(cmt_q[0]) + (W + 1)'(cmt_q[1]) <= alloc_count);
 `else
       h_commit_port: assert ((dut.gm_ftq_cmt_valid_q == cmt_q) && (dut.gm_ftq_head_q == ref_head_q) &&
@@ -406,11 +421,13 @@ module gm_ftq_fv (
   end
 `else
   a_fetch_order_sva : assert property (@(posedge clk) disable iff (!rst_n)
-      fire |-> (fetch_idx == expect_idx_q) && (fetch_offset == expect_offset_q));
+      fire |-> (rdr_valid ? ((fetch_idx == rdr_fetch_idx) && (fetch_offset == rdr_fetch_offset)) :
+                            ((fetch_idx == expect_idx_q) && (fetch_offset == expect_offset_q))));
   a_fetch_once_sva : assert property (@(posedge clk) disable iff (!rst_n)
-      fire |-> !seen_epoch_q[fetch_idx]);
+      fire && !rdr_valid |-> !seen_epoch_q[fetch_idx]);
   a_fetch_allocated_sva : assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_valid |-> ref_alloc_q[fetch_idx] && (ref_written_q[fetch_idx] || in_block));
+      fetch_valid |-> (rdr_valid ? fast_valid :
+                       (ref_alloc_q[fetch_idx] && (ref_written_q[fetch_idx] || in_block))));
   a_fetch_live_sva : assert property (@(posedge clk) disable iff (!rst_n) live_due |-> fetch_valid);
   a_fetch_epoch_sva : assert property (@(posedge clk) disable iff (!rst_n)
       fetch_valid |-> fetch_epoch == epoch_q);

@@ -3,6 +3,7 @@ module tb_gm_ftq_fv;
   `include "tb_formal_sva.svh"
 
   logic block_req, adv_req, rdr_req, serial_req, rdr_rest, fetch_ready, pf_ready, pd_valid, pd_straddle_valid;
+  logic fast_req;
   logic [1:0] rdr_pick, cmt_req, res_valid, res_slot, res_taken;
   logic [2:0] rdr_m, rd_idx, al_rd_idx, pd_idx;
   logic [3:0] rdr_offset, res_kind;
@@ -17,6 +18,7 @@ module tb_gm_ftq_fv;
   always @(negedge clk) begin
     {block_req, adv_req, rdr_rest, fetch_ready, pf_ready, pd_valid, pd_straddle_valid} = 7'($urandom);
     rdr_req = ($urandom % 16) == 0;
+    fast_req = ($urandom % 2) == 0;
     serial_req = ($urandom % 64) == 0;
     {rdr_pick, cmt_req, res_valid, res_slot, res_taken} = 10'($urandom);
     {rdr_m, rd_idx, al_rd_idx, pd_idx, rdr_offset, res_kind, res_idx} = 26'($urandom);
