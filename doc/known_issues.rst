@@ -16,6 +16,8 @@ Failing tests
      - Reason
    * - ``review08_restart_per_kind``
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
+   * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
+     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 258 of 305 redirects on warm tables meet it, at 64 entries 303 of 350.
    * - ``accuracy``
      - The accuracy target is missed (see below).
 
@@ -48,8 +50,8 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - 2.00 cycles to the corrected block, 3.77 bubbles in five blocks, over 1,474 redirects (``make test-top``, ``review08_restart_per_kind``)
-     - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
+     - corrected block after 1.00 cycles for all 1,125 redirects, 2.73 bubbles in five blocks; 272 of the 330 redirects on warm tables with a free entry and a ready cache meet the target (``make test-top``, ``review08_restart_per_kind``)
+     - The corrected block reaches the cache in the next cycle for every kind. On warm tables a redirect misses the target when a tag correction repeats the selection of X's successor, whose BTB way was mispredicted, or of X itself after a not-taken slot-0 branch whose block goes on, because X is then selected in the repair cycle from a late address and its way is not settled there. A refetch misses when a training record takes a table port, because a refetch does not hold urgent training. The test program redirects about every seven cycles, so most redirects see a BTB miss, a misfetch or a cache miss in their first five blocks, which the target's conditions exclude. The test prints the idle cycles per kind and cause.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
      - 1.180 times the model, summed over nine programs (``make accuracy``)
