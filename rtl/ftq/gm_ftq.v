@@ -309,9 +309,10 @@ module gm_ftq (
       && !gm_ftq_ser_commit && (gm_iag_rdr_fetch_idx != gm_iag_rdr_ftq_idx);
   assign gm_ftq_fptr_next = (gm_iag_rdr_valid ? gm_iag_rdr_fetch_idx : gm_ftq_fptr_q) +
       {{(FTQ_IDX_W - 1) {1'b0}}, gm_ftq_fire_f0};
-  assign gm_ftq_fdist_next = (gm_iag_rdr_valid ? {gm_ftq_rdr_fd_wrap, gm_ftq_rdr_fd_raw} :
-      gm_ftq_fdist_q - {{(FTQ_DIST_W - 2) {1'b0}}, gm_ftq_commits}) +
-      {{(FTQ_DIST_W - 1) {1'b0}}, gm_ftq_fire_f0};
+  assign gm_ftq_fdist_next = gm_iag_rdr_valid ?
+      {gm_ftq_rdr_fd_wrap, gm_ftq_rdr_fd_raw} + {{(FTQ_DIST_W - 1) {1'b0}}, gm_ftq_fire_f0} :
+      gm_ftq_fdist_q + {{(FTQ_DIST_W - 1) {1'b0}}, gm_ftq_fire_f0}
+      - {{(FTQ_DIST_W - 2) {1'b0}}, gm_ftq_commits};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
