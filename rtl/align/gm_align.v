@@ -290,7 +290,7 @@ module gm_align (
 
   // head actions
   wire gm_align_s3_ready;
-  // a record written before its tag correction is not checked against
+  // the check waits for a settled record of its block
   wire gm_align_act_ok = gm_align_hv & !gm_align_h_fault & !gm_align_hd_wait_q &
       gm_ftq_al_settled & (gm_align_hd_post_q | gm_align_guard_hit | gm_align_match);
   wire gm_align_act_mf = gm_align_hv & !gm_align_h_fault & !gm_align_hd_wait_q &
