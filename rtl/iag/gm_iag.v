@@ -459,6 +459,7 @@ module gm_iag (
   wire gm_iag_req_slot_q;
   wire gm_iag_req_taken_q;
   wire gm_iag_req_rest_q;
+  wire [GM_HW_OFF_W-1:0] gm_iag_req_rest_offset_q;
   wire [GM_XLEN-1:0] gm_iag_req_target_q;
   wire [GM_DINFO_W-1:0] gm_iag_req_dinfo_q;
   wire [GM_VA_W-1:0] gm_iag_req_target0_q;
@@ -506,6 +507,7 @@ module gm_iag (
       .gm_iag_req_slot_q(gm_iag_req_slot_q),
       .gm_iag_req_taken_q(gm_iag_req_taken_q),
       .gm_iag_req_rest_q(gm_iag_req_rest_q),
+      .gm_iag_req_rest_offset_q(gm_iag_req_rest_offset_q),
       .gm_iag_req_target_q(gm_iag_req_target_q),
       .gm_iag_req_dinfo_q(gm_iag_req_dinfo_q),
       .gm_iag_req_target0_q(gm_iag_req_target0_q),
@@ -624,6 +626,7 @@ module gm_iag (
       .gm_iag_req_slot_q(gm_iag_req_slot_q),
       .gm_iag_req_taken_q(gm_iag_req_taken_q),
       .gm_iag_req_rest_q(gm_iag_req_rest_q),
+      .gm_iag_req_rest_offset_q(gm_iag_req_rest_offset_q),
       .gm_iag_req_target_q(gm_iag_req_target_q[GM_VA_W-1:0]),
       .gm_iag_req_dinfo_q(gm_iag_req_dinfo_q),
       .gm_iag_req_target0_q(gm_iag_req_target0_q),

@@ -35,6 +35,7 @@ module gm_iag_rdrq (
     gm_iag_req_slot_q,
     gm_iag_req_taken_q,
     gm_iag_req_rest_q,
+    gm_iag_req_rest_offset_q,
     gm_iag_req_target_q,
     gm_iag_req_dinfo_q,
     gm_iag_req_target0_q,
@@ -84,6 +85,7 @@ module gm_iag_rdrq (
   output reg gm_iag_req_slot_q;
   output reg gm_iag_req_taken_q;
   output reg gm_iag_req_rest_q;
+  output reg [GM_HW_OFF_W-1:0] gm_iag_req_rest_offset_q;
   output reg [GM_XLEN-1:0] gm_iag_req_target_q;
   output reg [GM_DINFO_W-1:0] gm_iag_req_dinfo_q;
   output reg [GM_VA_W-1:0] gm_iag_req_target0_q;
@@ -343,6 +345,7 @@ module gm_iag_rdrq (
       gm_iag_req_target0_q <= gm_iag_mf_target0_q;
       gm_iag_req_target1_q <= gm_iag_mf_target1_q;
       gm_iag_fast_pc_q     <= gm_iag_fast_pc;
+      gm_iag_req_rest_offset_q <= gm_iag_any_off + 1'b1;
     end
   end
 

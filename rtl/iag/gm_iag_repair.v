@@ -10,6 +10,7 @@ module gm_iag_repair (
     gm_iag_req_slot_q,
     gm_iag_req_taken_q,
     gm_iag_req_rest_q,
+    gm_iag_req_rest_offset_q,
     gm_iag_req_target_q,
     gm_iag_req_dinfo_q,
     gm_iag_req_target0_q,
@@ -61,6 +62,7 @@ module gm_iag_repair (
   input gm_iag_req_slot_q;
   input gm_iag_req_taken_q;
   input gm_iag_req_rest_q;
+  input [GM_HW_OFF_W-1:0] gm_iag_req_rest_offset_q;
   input [GM_VA_W-1:0] gm_iag_req_target_q;
   input [GM_DINFO_W-1:0] gm_iag_req_dinfo_q;
   input [GM_VA_W-1:0] gm_iag_req_target0_q;
@@ -264,7 +266,7 @@ module gm_iag_repair (
       gm_iag_fix_slot = gm_iag_req_slot_q;
       gm_iag_fix_offset = gm_iag_req_offset_q;
       gm_iag_fix_rest = gm_iag_req_rest_q;
-      gm_iag_fix_rest_offset = gm_iag_req_offset_q + 1'b1;
+      gm_iag_fix_rest_offset = gm_iag_req_rest_offset_q;
       if (gm_iag_req_slot_q) begin
         gm_iag_fix_hist_valid = {1'b0, gm_iag_rep_hist_valid[1]};
         gm_iag_fix_hist_taken = {1'b0, gm_iag_rep_hist_taken[1]};
