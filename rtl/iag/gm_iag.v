@@ -219,6 +219,7 @@ module gm_iag (
   localparam [FTQ_IDX_W-1:0] IDX_LAST = FTQ_ENTRIES[FTQ_IDX_W-1:0] - 1'b1;
   localparam integer HI_W = GM_VA_W - GM_BTBT_LOW_W - 1;
   localparam integer LINE_W = GM_VA_W - 6;
+  localparam [2:0] RESTART_QUIET = 3'd5;
 
   function [FTQ_IDX_W-1:0] idx_inc;
     input [FTQ_IDX_W-1:0] idx;
@@ -674,7 +675,6 @@ module gm_iag (
   // A table that takes the prediction's port stalls final selection, so an urgent training
   // record waits from the repair cycle until the fifth block after a restart is selected.
   // The wait is at most RESTART_QUIET cycles per restart, so training still drains between them.
-  localparam [2:0] RESTART_QUIET = 3'd5;
   reg [2:0] gm_iag_quiet_q;
 
   always @(posedge clk or negedge rst_n) begin
