@@ -117,12 +117,10 @@ The restart target was missed as built, so a faster chain was proposed: arbitrat
 checkpoint RAM address in the port cycle r, the corrected block X at F0 from the registered
 winner in r+1 while the selection of B(m) is repeated and the tables load the row, and the
 successor of X selected in r+2. The chain was worked through from the requirements and the design
-documents, and each fault below is a requirement of the redesign. The tests are written against
-the redesigned chain.
+documents before it was built, and each fault below is a requirement of the redesign.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 10 30 20
 
    * - Failing case
      - Severity
@@ -130,25 +128,25 @@ the redesigned chain.
      - Test or run
    * - A younger resolve arrives in r+1, after the redirect of r has won, is arbitrated alone and restarts the old path in a newer epoch.
      - serious
-     - Anything younger than the last applied redirect, or raised for a block of an older epoch, is dropped until the new epoch delivers.
-     - ``restart_fault1_younger``, ``restart_fault1_younger_small``
+     - A resolve or serializing request strictly younger than the point of the redirect being applied, or of the last one until the decode port takes an instruction, is dropped.
+     - ``restart_fault1_younger``, ``restart_fault1_younger_small``, ``restart_younger_after_redirect``, ``restart_younger_after_redirect_ftq8``, ``unit-iag``
    * - A misfetch of an old-path block arrives in r+1, after the redirect of r has won, and restarts the old path.
      - serious
-     - The same rule drops it, because its block belongs to an older epoch.
+     - A misfetch is suppressed in a squash cycle and checked against the redirect applied in its own cycle.
      - ``restart_fault1_misfetch``, ``restart_fault1_misfetch_small``
    * - X is fetched before its own selection. A BTB way misprediction for X causes a tag correction in r+2 and a late record, or a table stalls, and alignment checks X against a stale record and raises a false misfetch.
      - serious
-     - Alignment waits for the record of X in the current epoch, or the way of X is settled in r+1 from the checkpoint row.
-     - ``restart_fault2_stall``, ``restart_fault2_refetch``, ``restart_fault2_small``, ``restart_fault2_stream_small``, ``restart_fault2_random``, ``restart_fault2_random_small``
+     - X's BTB way is settled in the repair cycle from the restored row, and the check stage waits for a settled record of every block.
+     - ``restart_fault2_stall``, ``restart_fault2_refetch``, ``restart_fault2_small``, ``restart_fault2_stream_small``, ``restart_fault2_random``, ``restart_fault2_random_small``, ``unit-iag``, ``unit-ftq``
    * - The checkpoint read in r takes the single RAM port from the row write of that cycle, which is never retried, so a later mispredict restores a row from an earlier lap, possibly under another owner.
      - serious
-     - A displaced row write is kept and retried, or the row is read from a bypass. A refetch reads no row.
-     - ``restart_fault3_pairs``, ``restart_fault3_pairs_small``, ``restart_fault3_pairs_calls``, ``restart_fault5_full_ftq_small`` (two redirects of the newest entry)
+     - The displaced write stays pending and is written in a later cycle. A refetch reads no row.
+     - ``restart_fault3_pairs``, ``restart_fault3_pairs_small``, ``restart_fault3_pairs_calls``, ``restart_fault5_full_ftq_small``, ``displaced_write_retried`` in the ``gm_iag`` checker
    * - A serializing commit with ``sfence.vma`` or ``fence.i`` takes the fast path, and X is looked up in r+1 before the invalidation lands, so it hits a stale ITLB entry or cache line.
      - serious
-     - Serializing commits with a command or a mode change stay off the fast path, within the 24-cycle reconfiguration limit.
-     - ``restart_fault4_fence``, ``restart_fault4_fence_small``, ``restart_fault4_fence_misses``
+     - A serializing commit with a command or a change of mode takes the path of a cold restart, and X is fetched after the invalidation, within the 24-cycle reconfiguration limit.
+     - ``restart_fault4_fence``, ``restart_fault4_fence_small``, ``restart_fault4_fence_misses``, ``no_fast_for_cold_serial`` in the ``gm_iag`` checker
    * - The reserve entry is already used (commits stalled, a second mispredict on the newest block), so the index of X is the uncommitted head, and fetching under it corrupts the head's record.
      - serious
-     - The fast path is taken only when the entry of X is free. Otherwise X waits as before.
-     - ``restart_fault5_full_ftq_small``, ``restart_fault5_full_ftq_calls_small``, ``restart_fault5_full_ftq``
+     - The corrected block is fetched early only when its entry is free. Otherwise X waits in the final-selection register.
+     - ``restart_fault5_full_ftq_small``, ``restart_fault5_full_ftq_calls_small``, ``restart_fault5_full_ftq``, ``review04_full_ftq_newest_redirect_ftq8``, ``second01_newest_redirect_twice_ftq8``, ``fast_needs_entry`` in the ``gm_iag`` checker

@@ -16,7 +16,7 @@ module gm_iag_sva #(
     input logic gm_iag_rdr_cold,
     input logic [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx,
     input logic gm_iag_ser_accept,
-    input logic gm_cfg_ser_req,
+    input logic gm_ifu_ser_valid,
     input logic gm_iag_restore_p0,
     input logic gm_ftq_room_p0,
     input logic [FTQ_IDX_W-1:0] gm_ftq_head_idx,
@@ -30,12 +30,23 @@ module gm_iag_sva #(
     input logic gm_iag_wait_q,
     input logic gm_iag_stop_q,
     input logic gm_iag_check_q,
-    input logic gm_iag_pend_q,
-    input logic [FTQ_IDX_W-1:0] gm_iag_idx_q
+    input logic [FTQ_IDX_W-1:0] gm_iag_idx_q,
+    input logic gm_iag_sq_valid,
+    input logic gm_iag_win_valid,
+    input logic [1:0] gm_iag_win_kind,
+    input logic gm_iag_fast_q,
+    input logic gm_iag_fast_entry_q,
+    input logic gm_iag_fast_valid,
+    input logic gm_iag_x_free,
+    input logic gm_iag_ckpt_rd,
+    input logic gm_iag_row_pend_q,
+    input logic gm_iag_ckpt_done,
+    input logic gm_cfg_ser_warm
 );
 
   localparam logic [1:0] KIND_SERIAL = 2'd0;
   localparam logic [1:0] KIND_REFETCH = 2'd2;
+  localparam logic [1:0] KIND_MISFETCH = 2'd3;
 
   function automatic logic [FTQ_IDX_W-1:0] next_idx(input logic [FTQ_IDX_W-1:0] idx);
     return (idx == FTQ_ENTRIES - 1) ? '0 : idx + 1'b1;
@@ -101,6 +112,8 @@ module gm_iag_sva #(
   assert property (gm_iag_tagfix |-> !gm_iag_adv_p0);
   adv_not_in_restore :
   assert property (gm_iag_restore_p0 |-> !gm_iag_adv_p0);
+  adv_not_with_request :
+  assert property (gm_iag_win_valid |-> !gm_iag_adv_p0);
   adv_not_in_redirect :
   assert property (gm_iag_rdr_restart |-> !gm_iag_adv_p0);
 
@@ -125,29 +138,53 @@ module gm_iag_sva #(
   // one redirect per cycle, and the serializing request is accepted exactly when it is applied
   ser_accept_is_redirect :
   assert property (
-      gm_iag_ser_accept |-> gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL && gm_cfg_ser_req);
+      gm_iag_ser_accept |-> gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL && $past(
+      gm_ifu_ser_valid
+  ));
   serial_redirect_accepted :
   assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL |-> gm_iag_ser_accept);
   cold_only_serial :
   assert property (gm_iag_rdr_cold |-> gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_SERIAL);
 
-  // epochs
-  epoch_steps_on_redirect :
-  assert property (gm_iag_rdr_valid |=> gm_iag_epoch == $past(gm_iag_epoch) + 4'd1);
-  epoch_only_on_redirect :
-  assert property (!gm_iag_rdr_valid |=> gm_iag_epoch == $past(gm_iag_epoch));
+  // epochs step when the fetch side is squashed
+  epoch_steps_on_squash :
+  assert property (gm_iag_sq_valid |=> gm_iag_epoch == $past(gm_iag_epoch) + 4'd1);
+  epoch_only_on_squash :
+  assert property (!gm_iag_sq_valid |=> gm_iag_epoch == $past(gm_iag_epoch));
+  squash_before_repair :
+  assert property (gm_iag_rdr_valid |-> $past(gm_iag_sq_valid));
 
-  // restore follows every warm restart by one cycle
-  restore_after_restart :
-  assert property (gm_iag_rdr_restart && !gm_iag_rdr_cold |=> gm_iag_restore_p0);
-  no_restore_after_cold :
-  assert property (gm_iag_rdr_cold |=> !gm_iag_restore_p0);
+  // the tables load row m in the repair cycle, and only after a warm restart
+  restore_with_restart :
+  assert property (gm_iag_restore_p0 == (gm_iag_rdr_restart && !gm_iag_rdr_cold));
   refetch_keeps_prediction :
   assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_REFETCH |-> !gm_iag_rdr_restart);
+  row_read_in_arbitration :
+  assert property (gm_iag_rdr_restart |-> $past(gm_iag_ckpt_rd));
 
-  // the canonical check of a redirect target only happens in the restart cycle
-  check_in_restart :
-  assert property (gm_iag_check_q |-> gm_iag_pend_q);
+  // a row write displaced by the read stays pending
+  displaced_write_retried :
+  assert property (gm_iag_row_pend_q && gm_iag_ckpt_rd && !gm_iag_rdr_restart && !gm_iag_adv_p0
+                   |=> gm_iag_row_pend_q);
+
+  // with X's entry free, the corrected block is offered to F0 in the repair cycle
+  fast_when_free :
+  assert property (gm_iag_rdr_restart && gm_iag_fast_q && !gm_iag_rdr_cold && gm_iag_x_free
+                   |-> gm_iag_fast_valid);
+  fast_entry_always :
+  assert property (gm_iag_rdr_valid && gm_iag_fast_q && gm_iag_fast_entry_q |-> gm_iag_fast_valid);
+  fast_needs_entry :
+  assert property (gm_iag_fast_valid && !gm_iag_fast_entry_q |-> gm_iag_x_free);
+  // a command or a change of mode keeps the serializing restart out of the repair cycle
+  no_fast_for_cold_serial :
+  assert property (gm_iag_win_valid && gm_iag_win_kind == KIND_SERIAL && !gm_cfg_ser_warm
+                   |=> !gm_iag_fast_valid);
+  no_fast_for_misfetch :
+  assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_MISFETCH |-> !gm_iag_fast_valid);
+
+  // the canonical check of a redirect target holds X for one cycle
+  check_holds_advance :
+  assert property (gm_iag_check_q |-> !gm_iag_adv_p0);
 
   // a fault block stops the unit until a redirect
   stopped_until_redirect :
@@ -173,7 +210,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_rdr_cold(gm_iag_rdr_cold),
     .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
     .gm_iag_ser_accept(gm_iag_ser_accept),
-    .gm_cfg_ser_req(gm_cfg_ser_req),
+    .gm_ifu_ser_valid(gm_ifu_ser_valid),
     .gm_iag_restore_p0(gm_iag_restore_p0),
     .gm_ftq_room_p0(gm_ftq_room_p0),
     .gm_ftq_head_idx(gm_ftq_head_idx),
@@ -187,6 +224,107 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_wait_q(gm_iag_wait_q),
     .gm_iag_stop_q(gm_iag_stop_q),
     .gm_iag_check_q(gm_iag_check_q),
-    .gm_iag_pend_q(gm_iag_pend_q),
-    .gm_iag_idx_q(gm_iag_idx_q)
+    .gm_iag_idx_q(gm_iag_idx_q),
+    .gm_iag_sq_valid(gm_iag_sq_valid),
+    .gm_iag_win_valid(gm_iag_win_valid),
+    .gm_iag_win_kind(gm_iag_win_kind),
+    .gm_iag_fast_q(gm_iag_fast_q),
+    .gm_iag_fast_entry_q(gm_iag_fast_entry_q),
+    .gm_iag_fast_valid(gm_iag_fast_valid),
+    .gm_iag_x_free(gm_iag_x_free),
+    .gm_iag_ckpt_rd(gm_iag_ckpt_rd),
+    .gm_iag_row_pend_q(gm_iag_row_pend_q),
+    .gm_iag_ckpt_done(gm_iag_ckpt_done),
+    .gm_cfg_ser_warm(gm_cfg_ser_warm)
+);
+
+// restart seen from the fetch side
+module gm_iag_restart_sva #(
+    parameter integer FTQ_ENTRIES = 32,
+    parameter integer FTQ_IDX_W   = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] gm_iag_epoch,
+    input logic gm_iag_fast_valid,
+    input logic [55:0] gm_iag_fast_pc,
+    input logic [FTQ_IDX_W-1:0] gm_iag_rdr_fetch_idx,
+    input logic [3:0] gm_iag_rdr_fetch_offset,
+    input logic gm_ftq_fetch_valid_f0,
+    input logic [55:0] gm_ftq_fetch_pc_f0,
+    input logic [FTQ_IDX_W-1:0] gm_ftq_fetch_idx_f0,
+    input logic [3:0] gm_ftq_fetch_offset_f0,
+    input logic [3:0] gm_ftq_fetch_epoch_f0,
+    input logic gm_icache_fetch_fire_f0,
+    input logic [1:0] gm_ifu_cmt_valid,
+    input logic [2*FTQ_IDX_W-1:0] gm_ifu_cmt_ftq_idx,
+    input logic gm_iag_ser_accept,
+    input logic [FTQ_IDX_W-1:0] gm_cfg_ser_ftq_idx
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // the block the repair offers is the one F0 presents, with the redirect's index and the new epoch
+  restart_block_at_f0 :
+  assert property (gm_iag_fast_valid |-> gm_ftq_fetch_valid_f0 &&
+                   gm_ftq_fetch_pc_f0 == gm_iag_fast_pc &&
+                   gm_ftq_fetch_idx_f0 == gm_iag_rdr_fetch_idx &&
+                   gm_ftq_fetch_offset_f0 == gm_iag_rdr_fetch_offset &&
+                   gm_ftq_fetch_epoch_f0 == gm_iag_epoch);
+
+  // no index is fetched twice in one epoch while its block is in use
+  logic [3:0] epoch_q;
+  logic [FTQ_ENTRIES-1:0] seen_q;
+  logic [FTQ_ENTRIES-1:0] seen;
+  logic [FTQ_ENTRIES-1:0] released;
+
+  assign seen = (gm_iag_epoch != epoch_q) ? '0 : seen_q;
+
+  always_comb begin
+    released = '0;
+    for (int l = 0; l < 2; l++) begin
+      if (gm_ifu_cmt_valid[l]) released[gm_ifu_cmt_ftq_idx[l*FTQ_IDX_W+:FTQ_IDX_W]] = 1'b1;
+    end
+    if (gm_iag_ser_accept) released[gm_cfg_ser_ftq_idx] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      seen_q  <= '0;
+    end else begin
+      epoch_q <= gm_iag_epoch;
+      seen_q  <= (seen & ~released) |
+          (gm_icache_fetch_fire_f0 ? (FTQ_ENTRIES'(1) << gm_ftq_fetch_idx_f0) : '0);
+    end
+  end
+
+  fetch_once_per_epoch :
+  assert property (gm_icache_fetch_fire_f0 |-> !seen[gm_ftq_fetch_idx_f0]);
+
+endmodule
+
+bind gm_ifu gm_iag_restart_sva #(
+    .FTQ_ENTRIES(FTQ_ENTRIES),
+    .FTQ_IDX_W  (FTQ_IDX_W)
+) u_restart_sva (
+    .clk(clk),
+    .rst_n(gm_ifu_rst_n),
+    .gm_iag_epoch(gm_iag_epoch),
+    .gm_iag_fast_valid(gm_iag_fast_valid),
+    .gm_iag_fast_pc(gm_iag_fast_pc),
+    .gm_iag_rdr_fetch_idx(gm_iag_rdr_fetch_idx),
+    .gm_iag_rdr_fetch_offset(gm_iag_rdr_fetch_offset),
+    .gm_ftq_fetch_valid_f0(gm_ftq_fetch_valid_f0),
+    .gm_ftq_fetch_pc_f0(gm_ftq_fetch_pc_f0),
+    .gm_ftq_fetch_idx_f0(gm_ftq_fetch_idx_f0),
+    .gm_ftq_fetch_offset_f0(gm_ftq_fetch_offset_f0),
+    .gm_ftq_fetch_epoch_f0(gm_ftq_fetch_epoch_f0),
+    .gm_icache_fetch_fire_f0(gm_icache_fetch_fire_f0),
+    .gm_ifu_cmt_valid(gm_ifu_cmt_valid),
+    .gm_ifu_cmt_ftq_idx(gm_ifu_cmt_ftq_idx),
+    .gm_iag_ser_accept(gm_iag_ser_accept),
+    .gm_cfg_ser_ftq_idx(gm_cfg_ser_ftq_idx)
 );

@@ -19,6 +19,8 @@ namespace gm {
 
 enum ResolveKind { kResolved = 0, kMispredict = 1, kRefetch = 2 };
 enum SerCommand { kCommandNone = 0, kCommandFenceI = 1, kCommandSfence = 2 };
+// redirect kinds on the internal observation point gm_iag_rdr_kind
+enum RedirectKind { kRdrSerial = 0, kRdrMispredict = 1, kRdrRefetch = 2, kRdrMisfetch = 3 };
 
 constexpr unsigned kRegCtrl = 0x000;
 constexpr unsigned kRegContext = 0x004;
@@ -170,10 +172,15 @@ struct Request {
   unsigned streak = 0;
 };
 
+// causes of a cycle without a fetch while a restart is measured
+enum RestartCause { kCauseStall, kCauseTagFix, kCauseBtbMiss, kCauseRoom, kCauseCache, kCauseRestore, kCauses };
+
 struct RestartSample {
   std::string label;
   uint64_t presented = 0;
   std::vector<uint64_t> fires;
+  unsigned causes[kCauses] = {};
+  bool misfetch = false;
 };
 
 struct Observation {
@@ -192,6 +199,15 @@ struct Observation {
   uint64_t count = 0;
   uint64_t pointer = 0;
   uint64_t top = 0;
+  bool fetch_valid = false;
+  bool fetch_ready = false;
+  bool tag_fix = false;
+  bool other_way = false;
+  bool table_stall = false;
+  bool room = false;
+  bool block_valid = false;
+  bool entry_wait = false;
+  bool entry_free = false;
 };
 
 struct Fire {
@@ -278,6 +294,8 @@ class Testbench {
   Observation observe();
   void observe_redirect(const Observation &seen);
   void observe_fetch(const Observation &seen);
+  void observe_restart(const Observation &seen);
+  std::string restart_report(bool &target_met);
   void check_history();
   std::string compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected);
   bool history_observable() const {
@@ -329,6 +347,9 @@ class Testbench {
   Probe fire_, fetch_idx_, fetch_epoch_probe_, fetch_offset_, fetch_pc_;
   Probe history_, history_count_, ras_pointer_, ras_top_;
   Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
+  Probe fetch_valid_, fetch_ready_, tag_fix_, cbp_stall_, btb_stall_, ijp_stall_, dip_stall_, room_;
+  Probe block_valid_, entry_wait_, other_way_, entry_free_;
+  Observation previous_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
