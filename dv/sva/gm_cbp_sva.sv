@@ -16,7 +16,9 @@ module gm_cbp_sva (
     input logic [3:0] gm_cbp_op_ready_t,
     input logic gm_cbp_bop_valid_t,
     input logic gm_cbp_bop_ready_t,
-    input logic [143:0] gm_cbp_meta_p0
+    input logic [143:0] gm_cbp_meta_p0,
+    input logic gm_cbp_cur0_p0,
+    input logic gm_cbp_cur1_p0
 );
 
   default clocking @(posedge clk);
@@ -52,6 +54,15 @@ module gm_cbp_sva (
   cover property (gm_ghm_trn_cbp_valid && gm_cbp_trn_ready);
   c_steal :
   cover property (gm_cbp_steal_q && gm_cbp_stall_p0);
+
+  // each of the four candidates picked by two bits of the block itself
+  covergroup cg_cbp_candidate @(posedge clk);
+    pick : coverpoint {gm_cbp_cur1_p0, gm_cbp_cur0_p0} iff (rst_n && gm_iag_adv_p0 && gm_cbp_valid_q[3]) {
+      bins candidate[] = {[0:3]};
+    }
+  endgroup
+
+  cg_cbp_candidate u_candidate = new();
 
 endmodule
 
@@ -112,7 +123,12 @@ module gm_cbp_bim_sva (
     input logic gm_cbp_conflict,
     input logic gm_cbp_steal_q,
     input logic [1:0] gm_cbp_state_q,
-    input logic gm_cbp_flush_t
+    input logic gm_cbp_flush_t,
+    input logic gm_cbp_s3_valid,
+    input logic gm_cbp_half_valid_p3,
+    input logic [5:0] gm_cbp_row_owner_p3,
+    input logic gm_cfg_part_en,
+    input logic [5:0] gm_cfg_owner
 );
 
   default clocking @(posedge clk);
@@ -126,8 +142,30 @@ module gm_cbp_bim_sva (
   a_no_go_on_flush :
   assert property (gm_cbp_trn_go |-> !gm_cbp_flush_t && gm_cbp_state_q != 2'd0);
 
+  // counters are used only from a valid half row of the owner under which the row was read
+  a_ok_valid :
+  assert property (gm_cbp_s3_valid && gm_cbp_ok_p3 |-> gm_cbp_half_valid_p3);
+  a_ok_owner :
+  assert property (gm_cbp_s3_valid && gm_cbp_ok_p3 && $past(gm_cfg_part_en) |->
+                   gm_cbp_row_owner_p3 == $past(gm_cfg_owner));
+
 endmodule
 
 bind gm_cbp gm_cbp_sva u_sva (.*);
 bind gm_cbp_table gm_cbp_table_sva u_sva (.*);
-bind gm_cbp_bim gm_cbp_bim_sva u_sva (.*);
+bind gm_cbp_bim gm_cbp_bim_sva u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gm_cbp_en(gm_cbp_en),
+    .gm_cbp_ok_p3(gm_cbp_ok_p3),
+    .gm_cbp_trn_go(gm_cbp_trn_go),
+    .gm_cbp_conflict(gm_cbp_conflict),
+    .gm_cbp_steal_q(gm_cbp_steal_q),
+    .gm_cbp_state_q(gm_cbp_state_q),
+    .gm_cbp_flush_t(gm_cbp_flush_t),
+    .gm_cbp_s3_valid(gm_cbp_s3_valid),
+    .gm_cbp_half_valid_p3(gm_cbp_half_valid_q[{gm_cbp_row_p3, gm_cbp_colp_p3[1]}]),
+    .gm_cbp_row_owner_p3(gm_cbp_row_owner_q[gm_cbp_row_p3]),
+    .gm_cfg_part_en(gm_cfg_part_en),
+    .gm_cfg_owner(gm_cfg_owner)
+);

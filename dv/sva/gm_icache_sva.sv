@@ -83,6 +83,11 @@ module gm_icache_sva #(
   // hits only on lines no miss owns, at most one way
   a_hit_onehot : assert property (disable iff (!rst_n)
       gm_icache_lookup_f1 |-> $onehot0(gm_icache_way_hit_f1));
+  for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
+    a_hit_valid_line : assert property (disable iff (!rst_n)
+        gm_icache_lookup_f1 && gm_icache_way_hit_f1[w] |->
+        gm_icache_line_valid_q[w*256+gm_icache_set_f1]);
+  end
 
   // one owner per set and way, one miss per line, victim invalid while it fills
   for (genvar i = 0; i < MSHRS; i++) begin : g_mshr

@@ -63,3 +63,58 @@ module gm_ijp_sva (
 endmodule
 
 bind gm_ijp gm_ijp_sva u_sva (.*);
+
+// partitioning and valid checks of the lookup
+module gm_ijp_part_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic gm_iag_adv_p0,
+    input logic gm_iag_restore_p0,
+    input logic gm_ijp_cold,
+    input logic gm_ijp_s2_valid,
+    input logic gm_ijp_half_p2,
+    input logic gm_ijp_rv_p2,
+    input logic [255:0] gm_ijp_rdata,
+    input logic [115:0] gm_ijp_ways_p2,
+    input logic [5:0] gm_ijp_row_owner_p2,
+    input logic gm_cfg_part_en,
+    input logic [5:0] gm_cfg_owner
+);
+
+  `include "gm_defs.vh"
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a hit entering the k-1 stage; the row was read in the cycle before, under that cycle's owner
+  wire take_p2 = gm_iag_adv_p0 && !gm_iag_restore_p0 && !gm_ijp_cold && gm_ijp_s2_valid;
+
+  for (genvar way = 0; way < 2; way++) begin : g_way
+    wire [GM_IJP_ENT_W-1:0] entry = gm_ijp_rdata[(gm_ijp_half_p2*2+way)*GM_IJP_ENT_W+:GM_IJP_ENT_W];
+    wire hit = gm_ijp_ways_p2[way*GM_IJP_WAY_W];
+
+    a_hit_valid :
+    assert property (take_p2 && hit |-> entry[GM_IJP_ENT_VALID_BIT] && gm_ijp_rv_p2);
+    a_hit_owner :
+    assert property (take_p2 && hit && $past(gm_cfg_part_en) |->
+                     gm_ijp_row_owner_p2 == $past(gm_cfg_owner));
+  end
+
+endmodule
+
+bind gm_ijp gm_ijp_part_sva u_part_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gm_iag_adv_p0(gm_iag_adv_p0),
+    .gm_iag_restore_p0(gm_iag_restore_p0),
+    .gm_ijp_cold(gm_ijp_cold),
+    .gm_ijp_s2_valid(gm_ijp_valid_q[0]),
+    .gm_ijp_half_p2(gm_ijp_half_p2),
+    .gm_ijp_rv_p2(gm_ijp_rv_p2),
+    .gm_ijp_rdata(gm_ijp_rdata),
+    .gm_ijp_ways_p2(gm_ijp_ways_p2),
+    .gm_ijp_row_owner_p2(gm_ijp_row_owner_q[gm_ijp_row_p2]),
+    .gm_cfg_part_en(gm_cfg_part_en),
+    .gm_cfg_owner(gm_cfg_owner)
+);

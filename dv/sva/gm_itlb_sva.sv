@@ -20,7 +20,8 @@ module gm_itlb_sva #(
     input logic [15:0] gm_ifu_ptw_req_asid,
     input logic [1:0] gm_ifu_ptw_req_mode,
     input logic gm_ifu_ptw_resp_valid,
-    input logic gm_itlb_install
+    input logic gm_itlb_install,
+    input logic [ENTRIES-1:0] gm_itlb_valid_q
 );
 
   default clocking @(posedge clk);
@@ -52,6 +53,12 @@ module gm_itlb_sva #(
   a_unique_pf : assert property (disable iff (!rst_n)
       gm_icache_pf_tlb_req && gm_itlb_translate |-> $onehot0(gm_itlb_pf_match_lk));
 
+  // lookups match valid entries only
+  a_match_valid_f0 : assert property (disable iff (!rst_n)
+      (gm_itlb_match_lk & ~gm_itlb_valid_q) == '0);
+  a_match_valid_pf : assert property (disable iff (!rst_n)
+      (gm_itlb_pf_match_lk & ~gm_itlb_valid_q) == '0);
+
 endmodule
 
 bind gm_itlb gm_itlb_sva #(
@@ -76,5 +83,6 @@ bind gm_itlb gm_itlb_sva #(
     .gm_ifu_ptw_req_asid(gm_ifu_ptw_req_asid),
     .gm_ifu_ptw_req_mode(gm_ifu_ptw_req_mode),
     .gm_ifu_ptw_resp_valid(gm_ifu_ptw_resp_valid),
-    .gm_itlb_install(gm_itlb_install)
+    .gm_itlb_install(gm_itlb_install),
+    .gm_itlb_valid_q(gm_itlb_valid_q)
 );

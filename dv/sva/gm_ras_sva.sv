@@ -105,6 +105,49 @@ module gm_ras_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (gm_ras_obs_ptr == 7'(gm_ras_ptr_q)) && (gm_ras_obs_top == gm_ras_top_p0));
 
+  // stack operations by occupancy; a push on a full stack wraps and drops the oldest entry
+  wire advancing = plain && gm_iag_adv_p0 && gm_cfg_enable[EN_RAS];
+  logic [1:0] level;
+
+  assign level = (gm_ras_count_q == 0) ? 2'd0 :
+      (32'(gm_ras_count_q) == RAS_ENTRIES) ? 2'd2 : 2'd1;
+
+  covergroup cg_ras_op @(posedge clk);
+    op : coverpoint gm_iag_ras_op_p0 iff (rst_n && advancing) {
+      bins push = {OP_PUSH};
+      bins pop = {OP_POP};
+    }
+    depth : coverpoint level iff (rst_n && advancing) {
+      bins empty = {2'd0};
+      bins full = {2'd2};
+    }
+    op_by_depth : cross op, depth;
+  endgroup
+
+  cg_ras_op u_ras_op = new();
+
+  c_overflow_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      advancing && gm_iag_ras_op_p0 == OP_PUSH && 32'(gm_ras_count_q) == RAS_ENTRIES &&
+      32'(gm_ras_ptr_q) == RAS_ENTRIES - 1);
+
+  // a call and its return in consecutive blocks
+  logic last_push_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_push_q <= 1'b0;
+    end else if (!plain) begin
+      last_push_q <= 1'b0;
+    end else if (gm_iag_adv_p0) begin
+      last_push_q <= gm_iag_ras_op_p0 == OP_PUSH;
+    end
+  end
+
+  c_call_return_consecutive :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      advancing && last_push_q && gm_iag_ras_op_p0 == OP_POP);
+
 endmodule
 
 bind gm_ras gm_ras_sva #(
