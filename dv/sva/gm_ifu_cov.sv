@@ -99,10 +99,16 @@ module gm_ifu_cov #(
     end
   end
 
-  // a redirect names an uncommitted entry, so an FTQ holding only that entry counts as empty;
-  // full leaves at most the reserve entry free
-  assign ftq_level = (32'(gm_ftq_used) <= 1) ? 2'd0 :
-      (32'(gm_ftq_used) >= FTQ_ENTRIES - 1) ? 2'd2 : 2'd1;
+  // occupancy in the cycle before, because a restart already counts its own corrected block;
+  // the redirected entry and the block in the final-selection register are always counted
+  logic [FTQ_IDX_W:0] used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) used_q <= '0;
+    else used_q <= gm_ftq_used;
+  end
+
+  assign ftq_level = (32'(used_q) <= 2) ? 2'd0 : (32'(used_q) >= FTQ_ENTRIES - 1) ? 2'd2 : 2'd1;
 
   covergroup cg_redirect_ftq @(posedge clk);
     kind : coverpoint redirect_event iff (rst_n && redirect_event != EVENT_NONE) {

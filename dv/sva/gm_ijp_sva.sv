@@ -111,7 +111,7 @@ bind gm_ijp gm_ijp_part_sva u_part_sva (
     .gm_ijp_cold(gm_ijp_cold),
     .gm_ijp_s2_valid(gm_ijp_valid_q[0]),
     .gm_ijp_half_p2(gm_ijp_half_p2),
-    .gm_ijp_rv_p2(gm_ijp_rv_p2),
+    .gm_ijp_rv_p2(gm_ijp_row_valid_q[gm_ijp_row_p2]),
     .gm_ijp_rdata(gm_ijp_rdata),
     .gm_ijp_ways_p2(gm_ijp_ways_p2),
     .gm_ijp_row_owner_p2(gm_ijp_row_owner_q[gm_ijp_row_p2]),

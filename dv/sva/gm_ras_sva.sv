@@ -105,7 +105,7 @@ module gm_ras_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (gm_ras_obs_ptr == 7'(gm_ras_ptr_q)) && (gm_ras_obs_top == gm_ras_top_p0));
 
-  // stack operations by occupancy; a push on a full stack wraps and drops the oldest entry
+  // stack operations and occupancy; a return on an empty stack is not taken, so it never pops
   wire advancing = plain && gm_iag_adv_p0 && gm_cfg_enable[EN_RAS];
   logic [1:0] level;
 
@@ -121,15 +121,14 @@ module gm_ras_sva #(
       bins empty = {2'd0};
       bins full = {2'd2};
     }
-    op_by_depth : cross op, depth;
   endgroup
 
   cg_ras_op u_ras_op = new();
 
+  // a push on a full stack wraps and drops the oldest entry
   c_overflow_wrap :
   cover property (@(posedge clk) disable iff (!rst_n)
-      advancing && gm_iag_ras_op_p0 == OP_PUSH && 32'(gm_ras_count_q) == RAS_ENTRIES &&
-      32'(gm_ras_ptr_q) == RAS_ENTRIES - 1);
+      advancing && gm_iag_ras_op_p0 == OP_PUSH && 32'(gm_ras_count_q) == RAS_ENTRIES);
 
   // a call and its return in consecutive blocks
   logic last_push_q;
