@@ -1,15 +1,43 @@
 #!/usr/bin/env python3
-"""Merge the top-level tests' coverage files and check line and branch coverage of the RTL."""
+"""Merge the top-level tests' coverage files, check line and branch coverage of the RTL and
+check that every named cover point of the checkers was hit."""
+import argparse
 import collections
 import glob
+import os
 import subprocess
 import sys
 
-log_dir, minimum = sys.argv[1], float(sys.argv[2])
-files = sorted(glob.glob(f"{log_dir}/*.coverage.dat"))
+parser = argparse.ArgumentParser()
+parser.add_argument("log_dir")
+parser.add_argument("minimum", type=float)
+parser.add_argument("--list", help="test list whose simulator rows must each leave a coverage file")
+parser.add_argument("--results", help="runner results, to name tests that failed their checks")
+args = parser.parse_args()
+
+failures = []
+
+# every simulator row must have run far enough to write its coverage
+files = sorted(glob.glob(f"{args.log_dir}/*.coverage.dat"))
+if args.list:
+    for text in open(args.list):
+        fields = text.split()
+        if not fields or fields[0].startswith("#") or len(fields) < 2 or fields[1] == "model":
+            continue
+        if not os.path.exists(f"{args.log_dir}/{fields[0]}.coverage.dat"):
+            failures.append(f"{fields[0]} wrote no coverage file (see {args.log_dir}/{fields[0]}.log)")
 if not files:
     sys.exit("FAIL coverage no coverage files were written")
-info = f"{log_dir}/merged.info"
+
+if args.results and os.path.exists(args.results):
+    failed = [line.split()[1] for line in open(args.results) if line.startswith("FAIL")]
+    counted = [name for name in failed if os.path.exists(f"{args.log_dir}/{name}.coverage.dat")]
+    if counted:
+        print(f"note: {len(counted)} tests failed their checks and their coverage is still counted: "
+              + " ".join(counted))
+
+# line and branch coverage through the info format
+info = f"{args.log_dir}/merged.info"
 subprocess.run(["verilator_coverage", "--write-info", info] + files, check=True, capture_output=True)
 
 lines, lines_hit = collections.Counter(), collections.Counter()
@@ -39,6 +67,43 @@ btotal = sum(branches[n] for n in design)
 bhit = sum(branches_hit[n] for n in design)
 line_pct = 100.0 * hit / max(total, 1)
 branch_pct = 100.0 * bhit / max(btotal, 1)
-verdict = "PASS" if total and btotal and line_pct >= minimum and branch_pct >= minimum else "FAIL"
-print(f"{verdict} coverage lines {line_pct:.1f}% branches {branch_pct:.1f}% over {len(files)} tests (target {minimum:.0f}%)")
+if not total or not btotal:
+    failures.append("no RTL line or branch points were found")
+if line_pct < args.minimum or branch_pct < args.minimum:
+    failures.append(f"line or branch coverage below {args.minimum:.0f}%")
+
+
+# cover properties and covergroup bins, read from the coverage files themselves
+def points(path):
+    for text in open(path, encoding="latin-1"):
+        if not text.startswith("C '"):
+            continue
+        body, count = text[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+        kind = fields.get("t")
+        if kind == "user":
+            # parameterized copies of a checker carry a suffix; their points are merged
+            module = fields.get("page", "").split("/", 1)[-1].split("__")[0]
+            yield f"{module}.{fields.get('o', fields.get('h', '?'))}", int(count)
+        elif kind == "covergroup":
+            yield fields.get("h", "?"), int(count)
+
+
+cover = collections.Counter()
+for path in files:
+    for name, count in points(path):
+        cover[name] += count
+missed = sorted(name for name, count in cover.items() if count == 0)
+if not cover:
+    failures.append("no cover points were found (was the build made with --coverage-user?)")
+if missed:
+    failures.append(f"{len(missed)} cover points were never hit")
+    for name in missed:
+        print(f"missed cover point {name}")
+
+verdict = "FAIL" if failures else "PASS"
+print(f"{verdict} coverage lines {line_pct:.1f}% branches {branch_pct:.1f}% cover points "
+      f"{len(cover) - len(missed)}/{len(cover)} over {len(files)} tests (target {args.minimum:.0f}% and every cover point)")
+for reason in failures:
+    print(f"  {reason}")
 sys.exit(0 if verdict == "PASS" else 1)
