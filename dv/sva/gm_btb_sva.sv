@@ -105,13 +105,17 @@ module gm_btb_sva (
     assert property (@(posedge clk) disable iff (!rst_n)
         gm_btb_take_p2 && ok1 |-> entry1[GM_BTB_E_VALID_BIT] && gm_btb_rv1_p2);
     a_way0_hit_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        gm_btb_take_p2 && ok0 && $past(gm_cfg_part_en) |->
-        entry0[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == $past(gm_cfg_owner));
+    assert property (@(posedge clk) disable iff (!rst_n) gm_btb_take_p2 && ok0 && $past(
+        gm_cfg_part_en
+    ) |-> entry0[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == $past(
+        gm_cfg_owner
+    ));
     a_way1_hit_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        gm_btb_take_p2 && ok1 && $past(gm_cfg_part_en) |->
-        entry1[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == $past(gm_cfg_owner));
+    assert property (@(posedge clk) disable iff (!rst_n) gm_btb_take_p2 && ok1 && $past(
+        gm_cfg_part_en
+    ) |-> entry1[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == $past(
+        gm_cfg_owner
+    ));
   end
 
 endmodule

@@ -91,9 +91,11 @@ module gm_dip_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       gm_dip_look_p1 |-> gm_dip_e_p1[GM_DIP_T_VALID_BIT] && gm_dip_rowv_p1);
   a_two_hit_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gm_dip_look_p1 && $past(gm_cfg_part_en) |->
-      gm_dip_e_p1[GM_DIP_T_OWNER_LSB+:GM_OWNER_W] == $past(gm_cfg_owner));
+  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_look_p1 && $past(
+      gm_cfg_part_en
+  ) |-> gm_dip_e_p1[GM_DIP_T_OWNER_LSB+:GM_OWNER_W] == $past(
+      gm_cfg_owner
+  ));
 
 endmodule
 
@@ -111,11 +113,17 @@ module gm_dip_ret_sva (
 
   // a return-decode hit was read in the cycle before, from a valid entry of that cycle's owner
   a_ret_hit_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 |-> $past(gm_dip_ret_rd_vld));
+  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 |-> $past(
+      gm_dip_ret_rd_vld
+  ));
   a_ret_hit_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gm_dip_ret_valid_p0 && $past(gm_cfg_part_en) |->
-      $past(gm_dip_ret_rd_e[GM_DINFO_W+GM_DIP_RET_TAG_W+:GM_OWNER_W]) == $past(gm_cfg_owner));
+  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 && $past(
+      gm_cfg_part_en
+  ) |-> $past(
+      gm_dip_ret_rd_e[GM_DINFO_W+GM_DIP_RET_TAG_W+:GM_OWNER_W]
+  ) == $past(
+      gm_cfg_owner
+  ));
 
 endmodule
 

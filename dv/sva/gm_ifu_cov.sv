@@ -104,23 +104,25 @@ module gm_ifu_cov #(
   logic [FTQ_IDX_W:0] used_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) used_q <= '0;
-    else used_q <= gm_ftq_used;
+    if (!rst_n) begin
+      used_q <= '0;
+    end else begin
+      used_q <= gm_ftq_used;
+    end
   end
 
   assign ftq_level = (32'(used_q) <= 2) ? 2'd0 : (32'(used_q) >= FTQ_ENTRIES - 1) ? 2'd2 : 2'd1;
 
   covergroup cg_redirect_ftq @(posedge clk);
-    kind : coverpoint redirect_event iff (rst_n && redirect_event != EVENT_NONE) {
+    kind: coverpoint redirect_event iff (rst_n && redirect_event != EVENT_NONE) {
       bins mispredict = {EVENT_MISPREDICT};
       bins refetch = {EVENT_REFETCH};
       bins misfetch = {EVENT_MISFETCH};
       bins serializing = {EVENT_SERIAL};
       bins tag_correction = {EVENT_TAGFIX};
     }
-    level : coverpoint ftq_level iff (rst_n && redirect_event != EVENT_NONE) {
-      bins empty = {2'd0};
-      bins full = {2'd2};
+    level: coverpoint ftq_level iff (rst_n && redirect_event != EVENT_NONE) {
+      bins empty = {2'd0}; bins full = {2'd2};
     }
     kind_by_level : cross kind, level;
   endgroup
@@ -135,7 +137,7 @@ module gm_ifu_cov #(
 
   // decode information source of each advancing block
   covergroup cg_dinfo_source @(posedge clk);
-    source : coverpoint gm_iag_dsrc_eff iff (rst_n && gm_iag_adv_p0) {
+    source: coverpoint gm_iag_dsrc_eff iff (rst_n && gm_iag_adv_p0) {
       bins own_entry = {GM_DSRC_OWN};
       bins return_table = {GM_DSRC_RET};
       bins fallthrough_entry = {GM_DSRC_FTSUCC};
@@ -172,13 +174,11 @@ module gm_ifu_cov #(
       (gm_align_h_pc[5:0] == 6'd0) ? 2'd1 : 2'd0;
 
   covergroup cg_straddle @(posedge clk);
-    place : coverpoint straddle_place iff (rst_n && straddle_seen) {
-      bins line_end = {2'd1};
-      bins page_end = {2'd2};
+    place: coverpoint straddle_place iff (rst_n && straddle_seen) {
+      bins line_end = {2'd1}; bins page_end = {2'd2};
     }
-    itlb : coverpoint tlb_missed_q[gm_align_h_idx] iff (rst_n && straddle_seen) {
-      bins hit = {1'b0};
-      bins miss = {1'b1};
+    itlb: coverpoint tlb_missed_q[gm_align_h_idx] iff (rst_n && straddle_seen) {
+      bins hit = {1'b0}; bins miss = {1'b1};
     }
     place_by_itlb : cross place, itlb;
   endgroup
@@ -189,7 +189,8 @@ module gm_ifu_cov #(
   cover property (straddle_seen && straddle_place == 2'd2 && gm_align_h_fault);
 
   // fence.i with a miss outstanding
-  c_fencei_miss_outstanding : cover property (gm_cfg_fencei && (|gm_icache_mshr_live));
+  c_fencei_miss_outstanding :
+  cover property (gm_cfg_fencei && (|gm_icache_mshr_live));
 
   // serializing commit against a redirect in the same cycle
   wire mode_change = gm_cfg_ser_cold || (gm_cfg_ser_priv_q != gm_cfg_priv);
@@ -204,16 +205,22 @@ module gm_ifu_cov #(
   cover property (gm_iag_rdr_cold && gm_cfg_owner_change && gm_cfg_part_en);
 
   // training takes the prediction port
-  c_train_steal_cbp : cover property (gm_cbp_steal_q);
-  c_train_steal_btb : cover property (|gm_btb_stole);
-  c_train_steal_ijp : cover property (gm_ijp_steal_q);
-  c_train_steal_dip : cover property (gm_dip_steal_go);
+  c_train_steal_cbp :
+  cover property (gm_cbp_steal_q);
+  c_train_steal_btb :
+  cover property (|gm_btb_stole);
+  c_train_steal_ijp :
+  cover property (gm_ijp_steal_q);
+  c_train_steal_dip :
+  cover property (gm_dip_steal_go);
 
   // tag correction
-  c_tag_correction : cover property (gm_iag_tagfix);
+  c_tag_correction :
+  cover property (gm_iag_tagfix);
 
   // misfetches
-  c_misfetch_buffer_full : cover property (gm_align_mf_valid && gm_align_buf_count_q >= 6'd24);
+  c_misfetch_buffer_full :
+  cover property (gm_align_mf_valid && gm_align_buf_count_q >= 6'd24);
   c_misfetch_oldest_entry :
   cover property (gm_align_mf_valid && gm_align_mf_ftq_idx == gm_ftq_head_idx);
 
@@ -227,21 +234,40 @@ module gm_ifu_cov #(
   c_redirect_no_free_entry :
   cover property (gm_iag_rdr_valid && gm_iag_rdr_kind != GM_RDR_REFETCH &&
                   after_rdr_idx == gm_ftq_head_idx);
-  c_restart_waits_for_entry : cover property (!$past(gm_iag_wait_q) && gm_iag_wait_q);
-  c_mispredict_rest_of_block : cover property (gm_iag_is_mispred && gm_iag_fix_rest);
-  c_request_squashed : cover property (gm_iag_win_valid && gm_iag_win_stale);
-  c_noncanonical_target : cover property (gm_iag_bad_now);
+  c_restart_waits_for_entry :
+  cover property (!$past(gm_iag_wait_q) && gm_iag_wait_q);
+  c_mispredict_rest_of_block :
+  cover property (gm_iag_is_mispred && gm_iag_fix_rest);
+  c_request_squashed :
+  cover property (gm_iag_win_valid && gm_iag_win_stale);
+  c_noncanonical_target :
+  cover property (gm_iag_bad_now);
 
   // fetch side
   c_fetch_from_final_selection :
   cover property (gm_ftq_src_iag_f0 && gm_icache_fetch_fire_f0);
-  c_align_waits_record : cover property (gm_align_hd_wait_q);
+  c_align_waits_record :
+  cover property (gm_align_hd_wait_q);
+  // a read beat of one ID while a burst of another ID is open
+  logic [3:0] burst_open_q;
+  logic [3:0] beat_id;
+
+  assign beat_id = 4'b0001 << gm_ifu_r_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_open_q <= '0;
+    end else if (gm_ifu_r_valid) begin
+      burst_open_q <= gm_ifu_r_last ? (burst_open_q & ~beat_id) : (burst_open_q | beat_id);
+    end
+  end
+
   c_axi_interleave :
-  cover property (gm_ifu_r_valid && $past(gm_ifu_r_valid) && !$past(gm_ifu_r_last) &&
-                  gm_ifu_r_id != $past(gm_ifu_r_id));
+  cover property (gm_ifu_r_valid && (|(burst_open_q & ~beat_id)));
 
   // flushes
-  c_flush_discards_training : cover property ((|gm_ghm_discard_t) && gm_ghm_used_t != 5'd0);
+  c_flush_discards_training :
+  cover property ((|gm_ghm_discard_t) && gm_ghm_used_t != 5'd0);
   c_sfence_512g_by_address :
   cover property (gm_cfg_sfence && gm_cfg_sfence_addr_valid && gm_itlb_sfence_big_hit);
 

@@ -97,8 +97,11 @@ module gm_ijp_part_sva (
     a_hit_valid :
     assert property (take_p2 && hit |-> entry[GM_IJP_ENT_VALID_BIT] && gm_ijp_rv_p2);
     a_hit_owner :
-    assert property (take_p2 && hit && $past(gm_cfg_part_en) |->
-                     gm_ijp_row_owner_p2 == $past(gm_cfg_owner));
+    assert property (take_p2 && hit && $past(
+        gm_cfg_part_en
+    ) |-> gm_ijp_row_owner_p2 == $past(
+        gm_cfg_owner
+    ));
   end
 
 endmodule

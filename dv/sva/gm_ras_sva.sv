@@ -109,18 +109,13 @@ module gm_ras_sva #(
   wire advancing = plain && gm_iag_adv_p0 && gm_cfg_enable[EN_RAS];
   logic [1:0] level;
 
-  assign level = (gm_ras_count_q == 0) ? 2'd0 :
-      (32'(gm_ras_count_q) == RAS_ENTRIES) ? 2'd2 : 2'd1;
+  assign level = (gm_ras_count_q == 0) ? 2'd0 : (32'(gm_ras_count_q) == RAS_ENTRIES) ? 2'd2 : 2'd1;
 
   covergroup cg_ras_op @(posedge clk);
-    op : coverpoint gm_iag_ras_op_p0 iff (rst_n && advancing) {
-      bins push = {OP_PUSH};
-      bins pop = {OP_POP};
+    op: coverpoint gm_iag_ras_op_p0 iff (rst_n && advancing) {
+      bins push = {OP_PUSH}; bins pop = {OP_POP};
     }
-    depth : coverpoint level iff (rst_n && advancing) {
-      bins empty = {2'd0};
-      bins full = {2'd2};
-    }
+    depth: coverpoint level iff (rst_n && advancing) {bins empty = {2'd0}; bins full = {2'd2};}
   endgroup
 
   cg_ras_op u_ras_op = new();
