@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by working concrete cases through it, and
 reviewed again later from the plan and the requirements alone. Each fault below was shown
 with a failing case. The plan was then fixed, and each row names the test or run that covers
-the case. Test names are those of ``dv/tests/plan.csv`` and the unit testbenches.
+the case. Test names are those of ``dv/tests/plan.csv`` and the unit testbenches. The cover
+points that mark the cases in the checkers are listed in ``doc/test_plan.rst``.
 
 First review
 ------------

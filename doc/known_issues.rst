@@ -18,6 +18,8 @@ Failing tests
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``accuracy``
      - The accuracy target is missed (see below).
+   * - ``coverage``
+     - Line and branch coverage meet the target, but two cover points of ``doc/test_plan.rst`` are never hit and no testbench option produces them (see below), so ``make coverage`` fails. It is listed as known because the points are kept until a test reaches them.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -66,8 +68,10 @@ Not built or not run
      - Reason
    * - ``make pnr`` (placement and routing, equivalence of the routed netlist, gate-level run from X)
      - Not run. It belongs to a release, and the design is not at release state.
-   * - Test-plan cover points
-     - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
+   * - Cover point ``cg_straddle.place_by_itlb.line_end_x_miss``
+     - A straddle at a line end inside a page with an ITLB miss on the later block is hit by no top-level test. The earlier block is fetched from the same page just before, so the later block finds the translation the earlier one used unless the entry is replaced or invalidated in between. No program or testbench option was found that does this, and a test needs a way to force the replacement.
+   * - Cover point ``gm_ifu_cov.c_request_squashed``
+     - A back-end redirect presented in the cycle in which an older redirect is applied, for a point behind it. The testbench presents no redirect while its own is pending, and a misfetch is held back in that cycle, so the drop rule of the request register is not reached. A testbench option that presents a younger redirect right after an older one is needed.
    * - Prefetch probes
      - The prefetcher probes the cache tags only when no fetch is presented or F1 waits on a miss, which is a subset of the cycles in which F0 leaves the tag RAMs idle.
    * - Indirect predictor training

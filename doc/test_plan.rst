@@ -1,0 +1,262 @@
+Test plan cover points
+======================
+
+The bound checkers in ``dv/sva`` carry named cover points for the cases of the design review
+and the corner cases of the requirements. ``gm_ifu_cov`` is bound to ``gm_ifu`` and holds the
+points that involve more than one unit, and each unit checker holds its own. Cover properties
+are named ``c_`` and the case they stand for. Covergroup bins are reported as covergroup,
+coverpoint and bin (``cg_straddle.place_by_itlb.page_end_x_miss``), and a bin of a cross is
+named after the two bins it joins.
+
+``make coverage`` builds the three simulator configurations with line and user coverage, runs
+every top-level test of ``dv/tests/cases/top_tests.list`` and merges the results. It fails
+when RTL line or branch coverage is below 90%, when a cover point was never hit, when a
+simulator build or a program trace fails, or when a test leaves no coverage file. A test that
+fails its own checks still counts, and the run names it. Points of one checker in the three
+configurations are merged.
+
+Definitions
+-----------
+
+The FTQ level of a redirect is taken from the occupancy in the cycle before it, because a
+restart already counts its corrected block in its own cycle. The redirected entry and the block
+in the final-selection register are always counted, so the FTQ is empty at two entries or
+fewer. It is full at FTQ_ENTRIES - 1 entries or more, which leaves at most the reserve entry.
+A tag correction is counted with the redirects in ``cg_redirect_ftq``.
+
+A straddle is counted when the alignment check stage first takes a block whose first
+instruction joins a carried first half. It is at a page end when the block starts on a 4 KB
+boundary and at a line end when it starts on any other 64-byte boundary. It has an ITLB miss
+when a fetch of the block's FTQ entry missed the ITLB since the entry was allocated.
+
+Cross-unit points
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Cover point
+     - Case
+     - Test expected to hit it
+   * - ``cg_redirect_ftq.kind_by_level.mispredict_x_empty``
+     - mispredict with the FTQ empty
+     - ``smoke_loops``
+   * - ``cg_redirect_ftq.kind_by_level.mispredict_x_full``
+     - mispredict with the FTQ full
+     - ``review04_full_ftq_newest_redirect_ftq8``
+   * - ``cg_redirect_ftq.kind_by_level.refetch_x_empty``
+     - refetch with the FTQ empty
+     - ``random_loops``
+   * - ``cg_redirect_ftq.kind_by_level.refetch_x_full``
+     - refetch with the FTQ full
+     - ``random_loops``
+   * - ``cg_redirect_ftq.kind_by_level.misfetch_x_empty``
+     - misfetch with the FTQ empty
+     - ``smoke_loops``
+   * - ``cg_redirect_ftq.kind_by_level.misfetch_x_full``
+     - misfetch with the FTQ full
+     - ``loops_small``
+   * - ``cg_redirect_ftq.kind_by_level.serializing_x_empty``
+     - serializing commit with the FTQ empty
+     - ``vm_sv39_pages``
+   * - ``cg_redirect_ftq.kind_by_level.serializing_x_full``
+     - serializing commit with the FTQ full
+     - ``smc_fence_i``
+   * - ``cg_redirect_ftq.kind_by_level.tag_correction_x_empty``
+     - BTB tag correction with the FTQ empty
+     - ``smoke_loops``
+   * - ``cg_redirect_ftq.kind_by_level.tag_correction_x_full``
+     - BTB tag correction with the FTQ full
+     - ``loops_small``
+   * - ``cg_redirect_ftq.kind.*``, ``cg_redirect_ftq.level.*``
+     - each redirect kind and each FTQ level on its own
+     - ``smoke_loops``, ``random_loops``, ``smc_fence_i``
+   * - ``gm_ifu_cov.c_redirect_reads_in_flight``
+     - redirect while the reads for the blocks ahead are in flight: every stage of the conditional predictor, the BTB and the indirect predictor valid
+     - ``smoke_loops``
+   * - ``gm_ifu_cov.c_tag_correction``
+     - BTB tag correction
+     - ``smoke_loops``
+   * - ``cg_dinfo_source.source.own_entry``
+     - dinfo source 1, the block's own BTB entry after a taken exit
+     - ``smoke_loops``
+   * - ``cg_dinfo_source.source.return_table``
+     - dinfo source 2, the return-decode table after a return
+     - ``review06_callret_consecutive``
+   * - ``cg_dinfo_source.source.fallthrough_entry``
+     - dinfo source 3, the fallthrough dinfo of the predecessor's entry
+     - ``smoke_loops``
+   * - ``cg_dinfo_source.source.two_ahead_table``
+     - dinfo source 4, the two-block-ahead table
+     - ``smoke_loops``
+   * - ``cg_dinfo_source.source.no_transfer``
+     - dinfo source 5, no source applies and the block runs to its limit
+     - ``smoke_loops``
+   * - ``gm_ifu_cov.c_entry_without_transfer``
+     - a block reached by a taken exit has its own entry although it holds no control transfer (first review, case 9)
+     - ``review09_unrolled_bandwidth``
+   * - ``cg_straddle.place_by_itlb.line_end_x_hit``
+     - straddle at a line end, ITLB hit
+     - ``straddle_lines_pages``
+   * - ``cg_straddle.place_by_itlb.line_end_x_miss``
+     - straddle at a line end, ITLB miss on the later block
+     - none, see ``doc/known_issues.rst``
+   * - ``cg_straddle.place_by_itlb.page_end_x_hit``
+     - straddle at a page end, ITLB hit
+     - ``straddle_lines_pages``
+   * - ``cg_straddle.place_by_itlb.page_end_x_miss``
+     - straddle at a page end, ITLB miss on the second half (first review, case 1)
+     - ``review01_straddle_page_fault``, ``vm_sv39_pages``
+   * - ``cg_straddle.place.*``, ``cg_straddle.itlb.*``
+     - straddle places and ITLB outcomes on their own
+     - ``straddle_lines_pages``, ``vm_sv39_pages``
+   * - ``gm_ifu_cov.c_straddle_page_fault``
+     - straddle at a page end with a fault on the second page (first review, case 1)
+     - ``vm_sv39_pages``
+   * - ``gm_ifu_cov.c_fencei_miss_outstanding``
+     - ``fence.i`` while a miss is outstanding
+     - ``smc_fence_i``
+   * - ``gm_ifu_cov.c_mode_change_older_redirect``
+     - mode change in the same cycle as an older redirect, dropped with it (first review, case 5)
+     - ``review05_ser_older_redirect``
+   * - ``gm_ifu_cov.c_serial_younger_redirect``
+     - serializing commit applied over a younger redirect (first review, case 5)
+     - ``review05_ser_younger_redirect``
+   * - ``gm_ifu_cov.c_serial_command``
+     - serializing commit with ``fence.i`` or ``sfence.vma``, which stays off the fast restart
+     - ``smc_fence_i``
+   * - ``gm_ifu_cov.c_owner_change_partitioned``
+     - owner change under partitioning restarts cold (second review, case 4)
+     - ``second04_owner_isolation``, ``apb_mode_changes_small``
+   * - ``gm_ifu_cov.c_train_steal_cbp``
+     - training steal on the conditional predictor
+     - ``smoke_loops``
+   * - ``gm_ifu_cov.c_train_steal_btb``
+     - training steal on the BTB
+     - ``smoke_loops``
+   * - ``gm_ifu_cov.c_train_steal_ijp``
+     - training steal on the indirect predictor
+     - ``random_calls``
+   * - ``gm_ifu_cov.c_train_steal_dip``
+     - training steal on the two-ahead decode table
+     - ``random_loops``
+   * - ``gm_ifu_cov.c_misfetch_buffer_full``
+     - misfetch with at most 8 free instruction buffer slots (first review, case 2)
+     - ``review02_misfetch_full_buffer``
+   * - ``gm_ifu_cov.c_misfetch_oldest_entry``
+     - misfetch on the oldest FTQ entry (first review, case 3)
+     - ``review03_misfetch_oldest_ftq8``
+   * - ``gm_ifu_cov.c_redirect_newest_ftq_full``
+     - redirect on the newest entry with the FTQ full (first review, case 4)
+     - ``review04_full_ftq_newest_redirect_ftq8``
+   * - ``gm_ifu_cov.c_redirect_no_free_entry``
+     - redirect whose corrected block finds no free entry (second review, case 1)
+     - ``second01_newest_redirect_twice_ftq8``
+   * - ``gm_ifu_cov.c_restart_waits_for_entry``
+     - the corrected exit waits in entry m until a commit frees an entry (second review, case 1)
+     - ``second01_newest_redirect_twice_ftq8``
+   * - ``gm_ifu_cov.c_mispredict_rest_of_block``
+     - mispredict that leaves the rest of the block to fetch first (first review, case 8)
+     - ``review08_restart_per_kind``
+   * - ``gm_ifu_cov.c_request_squashed``
+     - a request raised in the cycle an older redirect is applied is dropped
+     - none, see ``doc/known_issues.rst``
+   * - ``gm_ifu_cov.c_noncanonical_target``
+     - non-canonical redirect target becomes a fault block (second review, case 6)
+     - ``second06_non_canonical_pc``
+   * - ``gm_ifu_cov.c_fetch_from_final_selection``
+     - fetch taken from the final-selection register (first review, case 12)
+     - ``review12_fetch_once``
+   * - ``gm_ifu_cov.c_align_waits_record``
+     - alignment waits for the record of its block
+     - ``smoke_loops``
+   * - ``gm_ifu_cov.c_axi_interleave``
+     - a read beat of one ID while a burst of another ID is open (first review, case 7)
+     - ``review07_axi_interleave``
+   * - ``gm_ifu_cov.c_flush_discards_training``
+     - flush with training records queued (first review, case 11)
+     - ``review11_flush_policy_reconfig``
+   * - ``gm_ifu_cov.c_sfence_512g_by_address``
+     - ``sfence.vma`` by address on an entry of a 512 GB leaf (second review, case 5)
+     - ``second05_sfence_512g``
+
+Unit points
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Cover point
+     - Case
+     - Test expected to hit it
+   * - ``gm_ras_sva.c_call_return_consecutive``
+     - a call and its return in consecutive blocks (first review, case 6)
+     - ``review06_callret_consecutive``
+   * - ``gm_ras_sva.c_overflow_wrap``
+     - push on a full stack, which wraps over the oldest entry
+     - ``deep_recursion_small_stack``
+   * - ``cg_ras_op.op.*``, ``cg_ras_op.depth.*``
+     - push and pop, and blocks advancing with the stack empty and full
+     - ``random_calls``, ``deep_recursion_small_stack``
+   * - ``cg_cbp_candidate.pick.candidate[0]`` to ``[3]``
+     - each of the four candidates picked by two bits of the block (second review, case 3)
+     - ``smoke_loops``
+   * - ``gm_cbp_sva.c_steal``, ``gm_btb_sva.c_steal``
+     - training steal that stalls block generation
+     - ``smoke_loops``
+   * - ``gm_cbp_sva.c_record_taken``, ``gm_btb_sva.c_take``, ``gm_dip_sva.c_take``
+     - a training record taken by the table
+     - ``smoke_loops``
+   * - ``gm_cbp_table_sva.c_write``, ``gm_btb_sva.c_write``, ``gm_dip_sva.c_write``, ``gm_ijp_sva.c_write``
+     - a training write to the table
+     - ``smoke_loops``, ``random_calls`` for ``gm_ijp``
+
+Partitioning and valid checks
+-----------------------------
+
+Every predictor lookup is checked at the point where its hit is decided. With PART_EN set, an
+entry that hits must carry the owner that was current when its row was read, which is the
+owner of the cycle before the compare, and it must come from a valid entry of a valid row. An
+owner change restarts cold, so a stage read under the old owner is never valid under the new
+one. The ITLB and cache hits are checked against their valid bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Lookup
+     - Owner check
+     - Valid check
+   * - BTB way 0 and way 1, entry entering the middle stage
+     - ``a_way0_hit_owner``, ``a_way1_hit_owner``
+     - ``a_way0_hit_valid``, ``a_way1_hit_valid``
+   * - ``gm_ijp``, way hit entering the k-1 stage
+     - ``gm_ijp_part_sva.a_hit_owner`` (row owner)
+     - ``gm_ijp_part_sva.a_hit_valid``, ``gm_ijp_sva.a_hit_row``
+   * - return-decode table, hit at p0
+     - ``a_ret_hit_owner``
+     - ``a_ret_hit_valid``
+   * - two-ahead table, hit at p1
+     - ``a_two_hit_owner``
+     - ``a_two_hit_valid``
+   * - bimodal, counters used at p3
+     - ``gm_cbp_bim_sva.a_ok_owner`` (row owner)
+     - ``gm_cbp_bim_sva.a_ok_valid`` (half-row valid)
+   * - tagged tables, candidates at p3
+     - ``gm_cbp_table_sva.a_hit_owner``
+     - ``gm_cbp_table_sva.a_hit_valid_row``
+   * - ITLB, fetch and prefetch ports
+     -
+     - ``a_match_valid_f0``, ``a_match_valid_pf``
+   * - cache tags at F1
+     -
+     - ``a_hit_valid_line``
+
+Each owner check was made to fire by removing the owner compare of its table in a copy of the
+RTL and running ``apb_mode_changes_small``. The valid checks were made to fire the same way by
+removing the valid term: the return-decode, two-ahead and bimodal checks in
+``apb_mode_changes_small``, the BTB checks in ``smoke_loops`` and the ``gm_ijp`` entry check in
+``apb_mode_changes``, the ITLB check in ``vm_sv39_pages`` (prefetch port first) and the cache
+check in ``smoke_loops``. These copies are not kept in the repository.
