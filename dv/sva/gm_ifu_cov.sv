@@ -10,6 +10,7 @@ module gm_ifu_cov #(
     input logic [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx,
     input logic gm_iag_rdr_cold,
     input logic [FTQ_IDX_W-1:0] gm_iag_alloc_idx,
+    input logic [FTQ_IDX_W-1:0] gm_iag_idx_q,
     input logic gm_iag_ser_accept,
     input logic gm_iag_tagfix,
     input logic gm_iag_req_valid_q,
@@ -157,14 +158,24 @@ module gm_ifu_cov #(
   // straddles at a line end and at a page end, with and without an ITLB miss on the later block
   logic [FTQ_ENTRIES-1:0] tlb_missed_q;
   logic [1:0] straddle_place;
+  wire [FTQ_IDX_W-1:0] after_rdr_idx = gm_iag_rdr_ftq_idx + 1'b1;
 
+  // an entry's miss flag is cleared before its new block can be fetched, because a block can be
+  // fetched from the final-selection register before it advances: when the block before it
+  // advances, or when a restart gives the entry to the corrected block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tlb_missed_q <= '0;
     end else begin
-      if (gm_iag_adv_p0) tlb_missed_q[gm_iag_alloc_idx] <= 1'b0;
-      if (gm_ftq_fetch_valid_f0 && gm_icache_tlb_req_f0 && gm_itlb_miss_f0)
+      if (gm_iag_adv_p0) begin
+        tlb_missed_q[gm_iag_alloc_idx] <= 1'b0;
+      end
+      if (gm_iag_rdr_valid && gm_iag_rdr_kind != GM_RDR_REFETCH) begin
+        tlb_missed_q[after_rdr_idx] <= 1'b0;
+      end
+      if (gm_ftq_fetch_valid_f0 && gm_icache_tlb_req_f0 && gm_itlb_miss_f0) begin
         tlb_missed_q[gm_ftq_fetch_idx_f0] <= 1'b1;
+      end
     end
   end
 
@@ -225,8 +236,8 @@ module gm_ifu_cov #(
   cover property (gm_align_mf_valid && gm_align_mf_ftq_idx == gm_ftq_head_idx);
 
   // redirects at the FTQ limits
-  wire [FTQ_IDX_W-1:0] newest_idx = gm_iag_alloc_idx - 1'b1;
-  wire [FTQ_IDX_W-1:0] after_rdr_idx = gm_iag_rdr_ftq_idx + 1'b1;
+  // the block in the final-selection register holds the entry after the newest record
+  wire [FTQ_IDX_W-1:0] newest_idx = gm_iag_idx_q - 1'b1;
 
   c_redirect_newest_ftq_full :
   cover property (gm_iag_rdr_valid && gm_iag_rdr_kind != GM_RDR_REFETCH &&
@@ -248,6 +259,7 @@ module gm_ifu_cov #(
   cover property (gm_ftq_src_iag_f0 && gm_icache_fetch_fire_f0);
   c_align_waits_record :
   cover property (gm_align_hd_wait_q);
+
   // a read beat of one ID while a burst of another ID is open
   logic [3:0] burst_open_q;
   logic [3:0] beat_id;
@@ -285,6 +297,7 @@ bind gm_ifu gm_ifu_cov #(
     .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
     .gm_iag_rdr_cold(gm_iag_rdr_cold),
     .gm_iag_alloc_idx(gm_iag_alloc_idx),
+    .gm_iag_idx_q(u_iag.gm_iag_idx_q),
     .gm_iag_ser_accept(gm_iag_ser_accept),
     .gm_iag_tagfix(u_iag.gm_iag_tagfix),
     .gm_iag_req_valid_q(u_iag.gm_iag_req_valid_q),
