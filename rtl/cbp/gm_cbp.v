@@ -135,7 +135,7 @@ module gm_cbp (
   assign gm_cbp_stall_p0 = gm_cbp_steal_q || (|gm_cbp_miss_q);
 
   // tagged tables
-  wire [GM_CBP_TABLES*GM_CBP_CANDS*9-1:0] gm_cbp_tcands_p1;
+  wire [GM_CBP_TABLES*GM_CBP_CANDS*GM_CBP_TC_W-1:0] gm_cbp_tcands_p1;
   wire [GM_CBP_TABLES*GM_CBP_PT_W-1:0] gm_cbp_tcommon_p1;
 
   genvar table_i;
@@ -157,7 +157,7 @@ module gm_cbp (
           .gm_cbp_restore_s3_valid(gm_cbp_restore_valid[0]),
           .gm_cbp_restore_snap    (gm_iag_restore_cbp[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
           .gm_cbp_snap(gm_cbp_snap_p0[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
-          .gm_cbp_cands_p1(gm_cbp_tcands_p1[table_i*GM_CBP_CANDS*9+:GM_CBP_CANDS*9]),
+          .gm_cbp_cands_p1(gm_cbp_tcands_p1[table_i*GM_CBP_CANDS*GM_CBP_TC_W+:GM_CBP_CANDS*GM_CBP_TC_W]),
           .gm_cbp_common_p1(gm_cbp_tcommon_p1[table_i*GM_CBP_PT_W+:GM_CBP_PT_W]),
           .gm_cbp_op_valid_t(gm_cbp_op_valid_t[table_i]),
           .gm_cbp_op_t(gm_cbp_ops_t[table_i*GM_CBP_OP_W+:GM_CBP_OP_W]),
@@ -172,9 +172,9 @@ module gm_cbp (
   endgenerate
 
   // bimodal
-  wire [ 3:0] gm_cbp_bc0_p1;
-  wire [ 3:0] gm_cbp_bc1_p1;
-  wire [13:0] gm_cbp_bcommon_p1;
+  wire [3:0] gm_cbp_bc0_p1;
+  wire [3:0] gm_cbp_bc1_p1;
+  wire [GM_CBP_BC_W-1:0] gm_cbp_bcommon_p1;
 
   gm_cbp_bim u_bim (
       .clk                    (clk),
@@ -208,14 +208,15 @@ module gm_cbp (
   genvar gather;
   generate
     for (cand = 0; cand < GM_CBP_CANDS; cand = cand + 1) begin : g_cand
-      wire [GM_CBP_TABLES*9-1:0] gm_cbp_tc_p1;
+      wire [GM_CBP_TABLES*GM_CBP_TC_W-1:0] gm_cbp_tc_p1;
       for (gather = 0; gather < GM_CBP_TABLES; gather = gather + 1) begin : g_gather
-        assign gm_cbp_tc_p1[gather*9+:9] = gm_cbp_tcands_p1[(gather*GM_CBP_CANDS+cand)*9+:9];
+        assign gm_cbp_tc_p1[gather*GM_CBP_TC_W+:GM_CBP_TC_W] =
+            gm_cbp_tcands_p1[(gather*GM_CBP_CANDS+cand)*GM_CBP_TC_W+:GM_CBP_TC_W];
       end
       gm_cbp_choose u_choose (
           .gm_cbp_tc_p1  (gm_cbp_tc_p1),
           .gm_cbp_bc_p1  ((cand % 2 == 1) ? gm_cbp_bc1_p1 : gm_cbp_bc0_p1),
-          .gm_cbp_bok_p1 (gm_cbp_bcommon_p1[13]),
+          .gm_cbp_bok_p1 (gm_cbp_bcommon_p1[GM_CBP_BC_OK_BIT]),
           .gm_cbp_pick_p1(gm_cbp_picks_p1[cand*GM_CBP_PC_W+:GM_CBP_PC_W])
       );
     end
@@ -230,7 +231,9 @@ module gm_cbp (
     end else if (gm_iag_restore_p0) begin
       gm_cbp_s0_q <= gm_iag_restore_cbp[GM_CBP_SNAP_S0_LSB+:GM_CBP_S0_W];
     end else if (gm_iag_adv_p0) begin
-      gm_cbp_s0_q <= {gm_cbp_picks_p1, gm_cbp_bcommon_p1, gm_cbp_tcommon_p1};
+      gm_cbp_s0_q[GM_CBP_S0_T_LSB+:GM_CBP_TABLES*GM_CBP_PT_W] <= gm_cbp_tcommon_p1;
+      gm_cbp_s0_q[GM_CBP_S0_B_LSB+:GM_CBP_BC_W] <= gm_cbp_bcommon_p1;
+      gm_cbp_s0_q[GM_CBP_S0_C_LSB+:GM_CBP_CANDS*GM_CBP_PC_W] <= gm_cbp_picks_p1;
     end
   end
 
@@ -238,21 +241,18 @@ module gm_cbp (
   assign gm_cbp_snap_p0[GM_CBP_SNAP_V_LSB+:4] = gm_cbp_valid_q;
 
   // cycle k: candidate by two bits of B(k)
-  localparam integer S0_B_LSB = GM_CBP_TABLES * GM_CBP_PT_W;
-  localparam integer S0_C_LSB = S0_B_LSB + 14;
-
   wire gm_cbp_cur0_p0;
   wire gm_cbp_cur1_p0;
   wire [GM_CBP_PC_W-1:0] gm_cbp_pick_p0;
-  wire [13:0] gm_cbp_bcommon_p0;
+  wire [GM_CBP_BC_W-1:0] gm_cbp_bcommon_p0;
   reg [GM_CBP_META_W-1:0] gm_cbp_meta;
   reg [GM_CBP_PT_W-1:0] gm_cbp_pt;
 
   assign gm_cbp_cur0_p0 = gm_iag_pc_p0[GM_CBP_CUR0_BIT_A] ^ gm_iag_pc_p0[GM_CBP_CUR0_BIT_B];
   assign gm_cbp_cur1_p0 = gm_iag_pc_p0[GM_CBP_CUR1_BIT_A] ^ gm_iag_pc_p0[GM_CBP_CUR1_BIT_B];
   assign gm_cbp_pick_p0 =
-      gm_cbp_s0_q[S0_C_LSB+{gm_cbp_cur1_p0, gm_cbp_cur0_p0}*GM_CBP_PC_W+:GM_CBP_PC_W];
-  assign gm_cbp_bcommon_p0 = gm_cbp_s0_q[S0_B_LSB+:14];
+      gm_cbp_s0_q[GM_CBP_S0_C_LSB+{gm_cbp_cur1_p0, gm_cbp_cur0_p0}*GM_CBP_PC_W+:GM_CBP_PC_W];
+  assign gm_cbp_bcommon_p0 = gm_cbp_s0_q[GM_CBP_S0_B_LSB+:GM_CBP_BC_W];
   assign gm_cbp_taken_p0 = gm_cbp_valid_q[3] ? gm_cbp_pick_p0[GM_CBP_PC_TAKEN_LSB+:2] : 2'b00;
 
   // metadata
@@ -260,26 +260,30 @@ module gm_cbp (
     gm_cbp_meta = {GM_CBP_META_W{1'b0}};
     gm_cbp_meta[GM_CBP_META_VALID_BIT] = 1'b1;
     for (t = 0; t < GM_CBP_TABLES; t = t + 1) begin
-      gm_cbp_pt = gm_cbp_s0_q[t*GM_CBP_PT_W+:GM_CBP_PT_W];
-      gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_ROW_LSB+:GM_CBP_ROW_W] = gm_cbp_pt[8:0];
+      gm_cbp_pt = gm_cbp_s0_q[GM_CBP_S0_T_LSB+t*GM_CBP_PT_W+:GM_CBP_PT_W];
+      gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_ROW_LSB+:GM_CBP_ROW_W] =
+          gm_cbp_pt[GM_CBP_PT_ROW_LSB+:GM_CBP_ROW_W];
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_COL_LSB+:3] = {
-        gm_cbp_pt[10], gm_cbp_pt[11], gm_cbp_pt[9] ^ gm_cbp_cur0_p0
+        gm_cbp_pt[GM_CBP_PT_C3_BIT],
+        gm_cbp_pt[GM_CBP_PT_C2_BIT],
+        gm_cbp_pt[GM_CBP_PT_COLX0_BIT] ^ gm_cbp_cur0_p0
       };
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_TAG_LSB+:GM_CBP_TAG_W] =
-          gm_cbp_pt[12+:GM_CBP_TAG_W] ^
+          gm_cbp_pt[GM_CBP_PT_TAG_LSB+:GM_CBP_TAG_W] ^
           ({{(GM_CBP_TAG_W - 1) {1'b0}}, gm_cbp_cur1_p0} << GM_CBP_TAGY_POS[t*4+:4]);
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_U_LSB+:2] =
           gm_cbp_pick_p0[GM_CBP_PC_U_LSB+t*2+:2];
     end
-    gm_cbp_meta[GM_CBP_META_BROW_LSB+:GM_CBP_BIM_ROW_W] = gm_cbp_bcommon_p0[7:0];
+    gm_cbp_meta[GM_CBP_META_BROW_LSB+:GM_CBP_BIM_ROW_W] =
+        gm_cbp_bcommon_p0[GM_CBP_BC_ROW_LSB+:GM_CBP_BIM_ROW_W];
     gm_cbp_meta[GM_CBP_META_BCOL_LSB+:GM_CBP_BIM_COL_W] = {
-      gm_cbp_bcommon_p0[9:8],
-      gm_cbp_bcommon_p0[10],
-      gm_cbp_bcommon_p0[11],
-      gm_cbp_bcommon_p0[12],
+      gm_cbp_bcommon_p0[GM_CBP_BC_COLP_LSB+:2],
+      gm_cbp_bcommon_p0[GM_CBP_BC_B3_BIT],
+      gm_cbp_bcommon_p0[GM_CBP_BC_B2_BIT],
+      gm_cbp_bcommon_p0[GM_CBP_BC_B1_BIT],
       gm_cbp_cur0_p0
     };
-    gm_cbp_meta[GM_CBP_META_BOK_BIT] = gm_cbp_bcommon_p0[13];
+    gm_cbp_meta[GM_CBP_META_BOK_BIT] = gm_cbp_bcommon_p0[GM_CBP_BC_OK_BIT];
     gm_cbp_meta[GM_CBP_META_BCTR_LSB+:4] = gm_cbp_pick_p0[GM_CBP_PC_BCTR_LSB+:4];
     gm_cbp_meta[GM_CBP_META_PROV_LSB+:3] = gm_cbp_pick_p0[GM_CBP_PC_PROV_LSB+:3];
     gm_cbp_meta[GM_CBP_META_ALT_LSB+:3] = gm_cbp_pick_p0[GM_CBP_PC_ALT_LSB+:3];

@@ -7,7 +7,7 @@ module gm_cbp_choose (
 
   `include "gm_defs.vh"
 
-  input [GM_CBP_TABLES*9-1:0] gm_cbp_tc_p1;
+  input [GM_CBP_TABLES*GM_CBP_TC_W-1:0] gm_cbp_tc_p1;
   input [3:0] gm_cbp_bc_p1;
   input gm_cbp_bok_p1;
   output [GM_CBP_PC_W-1:0] gm_cbp_pick_p1;
@@ -30,14 +30,14 @@ module gm_cbp_choose (
     gm_cbp_actr = 6'd0;
     gm_cbp_pu   = 2'd0;
     for (t = 0; t < GM_CBP_TABLES; t = t + 1) begin
-      gm_cbp_hit[t] = gm_cbp_tc_p1[t*9];
-      gm_cbp_u[t*2+:2] = gm_cbp_tc_p1[t*9+7+:2];
+      gm_cbp_hit[t] = gm_cbp_tc_p1[t*GM_CBP_TC_W+GM_CBP_TC_HIT_BIT];
+      gm_cbp_u[t*2+:2] = gm_cbp_tc_p1[t*GM_CBP_TC_W+GM_CBP_TC_U_LSB+:2];
       if (gm_cbp_hit[t]) begin
         gm_cbp_alt  = gm_cbp_prov;
         gm_cbp_actr = gm_cbp_pctr;
         gm_cbp_prov = t[2:0] + 3'd1;
-        gm_cbp_pctr = gm_cbp_tc_p1[t*9+1+:6];
-        gm_cbp_pu   = gm_cbp_tc_p1[t*9+7+:2];
+        gm_cbp_pctr = gm_cbp_tc_p1[t*GM_CBP_TC_W+GM_CBP_TC_CTR_LSB+:6];
+        gm_cbp_pu   = gm_cbp_tc_p1[t*GM_CBP_TC_W+GM_CBP_TC_U_LSB+:2];
       end
     end
   end

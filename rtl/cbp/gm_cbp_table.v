@@ -34,7 +34,11 @@ module gm_cbp_table (
   localparam integer FLY1 = {28'd0, FLY[11:8]};
   localparam integer TAGX = {28'd0, GM_CBP_TAGX_POS[TABLE*4+:4]};
   localparam integer TAGY = {28'd0, GM_CBP_TAGY_POS[TABLE*4+:4]};
-  localparam [GM_CBP_TAG_W-1:0] TAG_REST = ~((12'd1 << TAGX) | (12'd1 << TAGY));
+  localparam integer TAGP0 = {28'd0, GM_CBP_TAGP_POS[TABLE*8+:4]};
+  localparam integer TAGP1 = {28'd0, GM_CBP_TAGP_POS[TABLE*8+4+:4]};
+  localparam [GM_CBP_TAG_W-1:0] TAG_LATE = (12'd1 << TAGP0) | (12'd1 << TAGP1);
+  localparam [GM_CBP_TAG_W-1:0] TAG_REST = ~((12'd1 << TAGX) | (12'd1 << TAGY) | TAG_LATE);
+  localparam integer LATE_W = GM_CBP_LATE_W;
   localparam integer ROW_W = GM_CBP_ROW_W;
   localparam integer BANK_W = GM_CBP_ROW_W - 1;
   localparam integer TAG_W = GM_CBP_TAG_W;
@@ -61,7 +65,7 @@ module gm_cbp_table (
   input gm_cbp_restore_s3_valid;
   input [GM_CBP_TSNAP_W-1:0] gm_cbp_restore_snap;
   output [GM_CBP_TSNAP_W-1:0] gm_cbp_snap;
-  output reg [GM_CBP_CANDS*9-1:0] gm_cbp_cands_p1;
+  output reg [GM_CBP_CANDS*GM_CBP_TC_W-1:0] gm_cbp_cands_p1;
   output [GM_CBP_PT_W-1:0] gm_cbp_common_p1;
   input gm_cbp_op_valid_t;
   input [GM_CBP_OP_W-1:0] gm_cbp_op_t;
@@ -74,6 +78,14 @@ module gm_cbp_table (
 
   integer i;
 
+  // path hash of a start address, before rotation
+  function [GM_CBP_TAG_W-1:0] path_hash;
+    input [36:1] pc;
+    begin
+      path_hash = pc[12:1] ^ pc[24:13] ^ pc[36:25];
+    end
+  endfunction
+
   // index and tag hash
   wire [GM_FOLD_IDX_W-1:0] gm_cbp_fidx_p4;
   wire [GM_FOLD_TAG1_W-1:0] gm_cbp_ftag1_p4;
@@ -85,39 +97,41 @@ module gm_cbp_table (
   assign gm_cbp_ftag1_p4 = gm_cbp_fold_p4[GM_FOLD_IDX_W+:GM_FOLD_TAG1_W];
   assign gm_cbp_ftag2_p4 = gm_cbp_fold_p4[GM_FOLD_IDX_W+GM_FOLD_TAG1_W+:GM_FOLD_TAG2_W];
   assign gm_cbp_idx_p4 = gm_iag_pc_p0[10:1] ^ gm_iag_pc_p0[20:11] ^ gm_cbp_fidx_p4;
-  assign gm_cbp_s3_next = {
-    gm_cbp_idx_p4[9],
-    gm_iag_pc_p0[22:21] ^ gm_cbp_ftag2_p4[1:0],
-    gm_iag_pc_p0[12:1] ^ gm_iag_pc_p0[24:13] ^ gm_cbp_ftag1_p4 ^ {gm_cbp_ftag2_p4, 1'b0},
-    gm_cbp_idx_p4[8:0]
+  assign gm_cbp_s3_next[GM_CBP_TS3_ROW_LSB+:ROW_W] = gm_cbp_idx_p4[8:0];
+  assign gm_cbp_s3_next[GM_CBP_TS3_TAG_LSB+:TAG_W] =
+      gm_iag_pc_p0[12:1] ^ gm_iag_pc_p0[24:13] ^ gm_cbp_ftag1_p4 ^ {gm_cbp_ftag2_p4, 1'b0};
+  assign gm_cbp_s3_next[GM_CBP_TS3_COLX_LSB+:3] = {
+    gm_cbp_idx_p4[9], gm_iag_pc_p0[22:21] ^ gm_cbp_ftag2_p4[1:0]
   };
 
   // stage registers
-  reg  [GM_CBP_TS3_W-1:0] gm_cbp_s3_q;
-  reg  [GM_CBP_TS2_W-1:0] gm_cbp_s2_q;
-  reg  [GM_CBP_TS1_W-1:0] gm_cbp_s1_q;
+  wire [GM_CBP_TS3_W-1:0] gm_cbp_s3_q;
+  wire [GM_CBP_TS2_W-1:0] gm_cbp_s2_q;
+  wire [GM_CBP_TS1_W-1:0] gm_cbp_s1_q;
   wire [GM_CBP_TS2_W-1:0] gm_cbp_s2_next;
   wire [GM_CBP_TS1_W-1:0] gm_cbp_s1_next;
-  wire [GM_CBP_TS3_W-1:0] gm_cbp_restore_s3;
+  wire [ROW_W-1:0] gm_cbp_restore_row;
 
-  assign gm_cbp_restore_s3 = gm_cbp_restore_snap[0+:GM_CBP_TS3_W];
-  assign gm_cbp_snap = {gm_cbp_s1_q, gm_cbp_s2_q, gm_cbp_s3_q};
+  assign gm_cbp_restore_row = gm_cbp_restore_snap[GM_CBP_TS3_ROW_LSB+:ROW_W];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_cbp_s3_q <= {GM_CBP_TS3_W{1'b0}};
-      gm_cbp_s2_q <= {GM_CBP_TS2_W{1'b0}};
-      gm_cbp_s1_q <= {GM_CBP_TS1_W{1'b0}};
-    end else if (gm_iag_restore_p0) begin
-      gm_cbp_s3_q <= gm_cbp_restore_s3;
-      gm_cbp_s2_q <= gm_cbp_restore_snap[GM_CBP_TS3_W+:GM_CBP_TS2_W];
-      gm_cbp_s1_q <= gm_cbp_restore_snap[GM_CBP_TS3_W+GM_CBP_TS2_W+:GM_CBP_TS1_W];
-    end else if (gm_iag_adv_p0) begin
-      gm_cbp_s3_q <= gm_cbp_s3_next;
-      gm_cbp_s2_q <= gm_cbp_s2_next;
-      gm_cbp_s1_q <= gm_cbp_s1_next;
-    end
-  end
+  gm_cbp_stages #(
+      .S3_W(GM_CBP_TS3_W),
+      .S2_W(GM_CBP_TS2_W),
+      .S1_W(GM_CBP_TS1_W)
+  ) u_stages (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .gm_iag_adv_p0      (gm_iag_adv_p0),
+      .gm_iag_restore_p0  (gm_iag_restore_p0),
+      .gm_cbp_restore_snap(gm_cbp_restore_snap),
+      .gm_cbp_s3_next     (gm_cbp_s3_next),
+      .gm_cbp_s2_next     (gm_cbp_s2_next),
+      .gm_cbp_s1_next     (gm_cbp_s1_next),
+      .gm_cbp_s3_q        (gm_cbp_s3_q),
+      .gm_cbp_s2_q        (gm_cbp_s2_q),
+      .gm_cbp_s1_q        (gm_cbp_s1_q),
+      .gm_cbp_snap        (gm_cbp_snap)
+  );
 
   // row valid and useful valid
   reg [ROWS-1:0] gm_cbp_row_valid_q;
@@ -129,65 +143,96 @@ module gm_cbp_table (
 
   assign gm_cbp_pred_read = gm_cbp_en && (gm_iag_restore_p0 ? gm_cbp_restore_s3_valid :
                                           (gm_iag_adv_p0 || gm_cbp_s3_valid));
-  assign gm_cbp_pred_row = gm_iag_restore_p0 ? gm_cbp_restore_s3[ROW_W-1:0] :
-                           gm_iag_adv_p0 ? gm_cbp_s3_next[ROW_W-1:0] : gm_cbp_s3_q[ROW_W-1:0];
+  assign gm_cbp_pred_row = gm_iag_restore_p0 ? gm_cbp_restore_row :
+      gm_iag_adv_p0 ? gm_cbp_s3_next[GM_CBP_TS3_ROW_LSB+:ROW_W] : gm_cbp_s3_q[GM_CBP_TS3_ROW_LSB+:ROW_W];
 
-  // training engine
+  // training engine: one operation in read or write, one waiting behind it
   reg [1:0] gm_cbp_state_q;
   reg [GM_CBP_OP_W-1:0] gm_cbp_op_q;
+  reg [GM_CBP_OP_W-1:0] gm_cbp_pend_q;
+  reg gm_cbp_pend_valid_q;
   reg [RAM_W-1:0] gm_cbp_buf_q;
   reg [ROW_W-1:0] gm_cbp_buf_row_q;
   reg gm_cbp_buf_valid_q;
   reg gm_cbp_miss_q;
-  wire gm_cbp_trn_port;
   wire gm_cbp_writing;
   wire [RAM_W-1:0] gm_cbp_rdata_op;
+  wire [RAM_W-1:0] gm_cbp_base;
+  wire [RAM_W-1:0] gm_cbp_merged;
+  wire gm_cbp_same;
+  wire gm_cbp_port_need;
   wire gm_cbp_conflict;
   wire gm_cbp_grant;
+  wire gm_cbp_trn_go;
+  wire gm_cbp_write;
+  wire gm_cbp_done;
   wire [ROW_W-1:0] gm_cbp_op_row;
-  wire [ROW_W-1:0] gm_cbp_new_row;
-  wire [RAM_W-1:0] gm_cbp_merged;
   wire [RAM_W-1:0] gm_cbp_rdata0;
   wire [RAM_W-1:0] gm_cbp_rdata1;
-  reg [1:0] gm_cbp_state_next;
 
   assign gm_cbp_op_row = gm_cbp_op_q[GM_CBP_OP_ROW_LSB+:ROW_W];
-  assign gm_cbp_new_row = gm_cbp_op_t[GM_CBP_OP_ROW_LSB+:ROW_W];
   assign gm_cbp_writing = (gm_cbp_state_q == ST_CAPTURE) || (gm_cbp_state_q == ST_WRITE);
-  assign gm_cbp_trn_port = (gm_cbp_state_q == ST_READ) || gm_cbp_writing;
   assign gm_cbp_rdata_op = gm_cbp_op_row[ROW_W-1] ? gm_cbp_rdata1 : gm_cbp_rdata0;
+  assign gm_cbp_base = (gm_cbp_state_q == ST_CAPTURE) ? gm_cbp_rdata_op : gm_cbp_buf_q;
+
+  // merge straight from the macro in the cycle its data returns, to save a cycle per update
+  gm_cbp_merge u_merge (
+      .gm_cbp_row_t   (gm_cbp_base),
+      .gm_cbp_op_t    (gm_cbp_op_q[GM_CBP_OP_W-1:GM_CBP_OP_COL_LSB]),
+      .gm_cbp_uvalid_t(gm_cbp_row_uvalid_q[gm_cbp_op_row]),
+      .gm_cfg_part_en (gm_cfg_part_en),
+      .gm_cbp_merged_t(gm_cbp_merged)
+  );
+
+  // a row that the merge leaves as it was read is not written back
+  assign gm_cbp_same = gm_cbp_writing && (gm_cbp_merged == gm_cbp_base);
+  assign gm_cbp_port_need = (gm_cbp_state_q == ST_READ) || (gm_cbp_writing && !gm_cbp_same);
   assign gm_cbp_conflict = gm_cbp_pred_read && (gm_cbp_pred_row[ROW_W-1] == gm_cbp_op_row[ROW_W-1]);
   assign gm_cbp_grant = !gm_cbp_conflict || (gm_cbp_steal_q && !gm_iag_restore_p0);
-  assign gm_cbp_op_ready_t = (gm_cbp_state_q == ST_IDLE);
+  assign gm_cbp_trn_go = gm_cbp_port_need && gm_cbp_grant && !gm_cbp_flush_t;
+  assign gm_cbp_write = gm_cbp_trn_go && gm_cbp_writing;
+  assign gm_cbp_done = gm_cbp_writing && (gm_cbp_same || gm_cbp_grant) && !gm_cbp_flush_t;
+  assign gm_cbp_wait_t = gm_cbp_port_need && !gm_cbp_grant && !gm_cbp_flush_t;
+  assign gm_cbp_op_ready_t = !gm_cbp_pend_valid_q;
+
+  // next operation, the waiting one first
+  wire gm_cbp_from_wait;
+  wire [GM_CBP_OP_W-1:0] gm_cbp_start_op;
+  wire [ROW_W-1:0] gm_cbp_start_row;
+  wire gm_cbp_start;
+  wire gm_cbp_match;
+  wire gm_cbp_fresh;
+  reg [1:0] gm_cbp_state_next;
+
+  assign gm_cbp_from_wait = gm_cbp_pend_valid_q;
+  assign gm_cbp_start_op = gm_cbp_from_wait ? gm_cbp_pend_q : gm_cbp_op_t;
+  assign gm_cbp_start_row = gm_cbp_start_op[GM_CBP_OP_ROW_LSB+:ROW_W];
+  assign gm_cbp_start = ((gm_cbp_state_q == ST_IDLE) || gm_cbp_done) &&
+      (gm_cbp_from_wait || gm_cbp_op_valid_t) && !gm_cbp_flush_t;
+  assign gm_cbp_match = gm_cbp_done ? (gm_cbp_start_row == gm_cbp_op_row) :
+      (gm_cbp_buf_valid_q && gm_cbp_buf_row_q == gm_cbp_start_row);
+  assign gm_cbp_fresh = !gm_cbp_match && !gm_cbp_row_valid_q[gm_cbp_start_row];
 
   always @(*) begin
     gm_cbp_state_next = gm_cbp_state_q;
     case (gm_cbp_state_q)
-      ST_IDLE: begin
-        if (gm_cbp_op_valid_t) begin
-          if (!gm_cbp_row_valid_q[gm_cbp_new_row] ||
-              (gm_cbp_buf_valid_q && gm_cbp_buf_row_q == gm_cbp_new_row)) begin
-            gm_cbp_state_next = ST_WRITE;
-          end else begin
-            gm_cbp_state_next = ST_READ;
-          end
-        end
-      end
+      ST_IDLE: gm_cbp_state_next = ST_IDLE;
       ST_READ: if (gm_cbp_grant) gm_cbp_state_next = ST_CAPTURE;
-      ST_CAPTURE: gm_cbp_state_next = gm_cbp_grant ? ST_IDLE : ST_WRITE;
-      default: if (gm_cbp_grant) gm_cbp_state_next = ST_IDLE;
+      default: gm_cbp_state_next = gm_cbp_done ? ST_IDLE : ST_WRITE;
     endcase
+    if (gm_cbp_start) begin
+      gm_cbp_state_next = (gm_cbp_match || gm_cbp_fresh) ? ST_WRITE : ST_READ;
+    end
     if (gm_cbp_flush_t) begin
       gm_cbp_state_next = ST_IDLE;
     end
   end
 
-  assign gm_cbp_wait_t = gm_cbp_trn_port && !gm_cbp_grant && !gm_cbp_flush_t;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_cbp_state_q <= ST_IDLE;
       gm_cbp_op_q <= {GM_CBP_OP_W{1'b0}};
+      gm_cbp_pend_valid_q <= 1'b0;
       gm_cbp_buf_row_q <= {ROW_W{1'b0}};
       gm_cbp_buf_valid_q <= 1'b0;
       gm_cbp_miss_q <= 1'b0;
@@ -195,62 +240,58 @@ module gm_cbp_table (
       gm_cbp_row_uvalid_q <= {ROWS{1'b0}};
     end else begin
       gm_cbp_state_q <= gm_cbp_state_next;
-      gm_cbp_miss_q  <= gm_cbp_trn_port && gm_cbp_conflict && gm_cbp_grant && !gm_cbp_flush_t;
+      gm_cbp_miss_q  <= gm_cbp_trn_go && gm_cbp_conflict;
       if (gm_cbp_flush_t) begin
-        gm_cbp_buf_valid_q <= 1'b0;
-        gm_cbp_row_valid_q <= {ROWS{1'b0}};
+        gm_cbp_buf_valid_q  <= 1'b0;
+        gm_cbp_pend_valid_q <= 1'b0;
+        gm_cbp_row_valid_q  <= {ROWS{1'b0}};
       end else begin
-        if (gm_cbp_state_q == ST_IDLE && gm_cbp_op_valid_t) begin
-          gm_cbp_op_q <= gm_cbp_op_t;
-          if (!gm_cbp_row_valid_q[gm_cbp_new_row]) begin
-            gm_cbp_buf_row_q   <= gm_cbp_new_row;
-            gm_cbp_buf_valid_q <= 1'b1;
-          end
-        end
-        if (gm_cbp_state_q == ST_CAPTURE) begin
+        if (gm_cbp_start && gm_cbp_fresh) begin
+          gm_cbp_buf_row_q   <= gm_cbp_start_row;
+          gm_cbp_buf_valid_q <= 1'b1;
+        end else if (gm_cbp_done || gm_cbp_state_q == ST_CAPTURE) begin
           gm_cbp_buf_row_q   <= gm_cbp_op_row;
           gm_cbp_buf_valid_q <= 1'b1;
         end
-        if (gm_cbp_writing && gm_cbp_grant) begin
+        if (gm_cbp_write) begin
           gm_cbp_row_valid_q[gm_cbp_op_row] <= 1'b1;
+        end
+        if (gm_cbp_start) begin
+          gm_cbp_op_q <= gm_cbp_start_op;
+        end
+        if (gm_cbp_op_valid_t && !(gm_cbp_start && !gm_cbp_from_wait)) begin
+          gm_cbp_pend_valid_q <= 1'b1;
+        end else if (gm_cbp_start) begin
+          gm_cbp_pend_valid_q <= 1'b0;
         end
       end
       if (gm_cbp_age_t) begin
         gm_cbp_row_uvalid_q <= {ROWS{1'b0}};
-      end else if (!gm_cbp_flush_t && gm_cbp_writing && gm_cbp_grant) begin
+      end else if (gm_cbp_write) begin
         gm_cbp_row_uvalid_q[gm_cbp_op_row] <= 1'b1;
       end
     end
   end
 
-  // row buffer holds data only
+  // waiting operation and row buffer hold data only
   always @(posedge clk) begin
-    if (gm_cbp_state_q == ST_IDLE && gm_cbp_op_valid_t && !gm_cbp_row_valid_q[gm_cbp_new_row]) begin
+    if (gm_cbp_op_valid_t && !(gm_cbp_start && !gm_cbp_from_wait)) begin
+      gm_cbp_pend_q <= gm_cbp_op_t;
+    end
+    if (gm_cbp_start && gm_cbp_fresh) begin
       gm_cbp_buf_q <= {RAM_W{1'b0}};
-    end else if (gm_cbp_writing && gm_cbp_grant) begin
+    end else if (gm_cbp_done) begin
       gm_cbp_buf_q <= gm_cbp_merged;
     end else if (gm_cbp_state_q == ST_CAPTURE) begin
       gm_cbp_buf_q <= gm_cbp_rdata_op;
     end
   end
 
-  // merge straight from the macro in the cycle its data returns, to save a cycle per update
-  gm_cbp_merge u_merge (
-      .gm_cbp_row_t   (gm_cbp_state_q == ST_CAPTURE ? gm_cbp_rdata_op : gm_cbp_buf_q),
-      .gm_cbp_op_t    (gm_cbp_op_q[GM_CBP_OP_W-1:GM_CBP_OP_COL_LSB]),
-      .gm_cbp_uvalid_t(gm_cbp_row_uvalid_q[gm_cbp_op_row]),
-      .gm_cfg_part_en (gm_cfg_part_en),
-      .gm_cbp_merged_t(gm_cbp_merged)
-  );
-
   // banks
-  wire gm_cbp_trn_go;
   wire [1:0] gm_cbp_bank_ce;
   wire [1:0] gm_cbp_bank_we;
   wire [BANK_W-1:0] gm_cbp_bank_addr0;
   wire [BANK_W-1:0] gm_cbp_bank_addr1;
-
-  assign gm_cbp_trn_go = gm_cbp_trn_port && gm_cbp_grant && !gm_cbp_flush_t;
 
   genvar bank;
   generate
@@ -293,23 +334,28 @@ module gm_cbp_table (
       .rdata(gm_cbp_rdata1)
   );
 
-  // k-3: column half by B(k-3), tag compare
+  // k-3: column half by B(k-3), B(k-3) hash into the tag, compare all but the B(k-2) bits
   wire [ROW_W-1:0] gm_cbp_row_p3;
   wire [TAG_W-1:0] gm_cbp_tag_p3;
+  wire [TAG_W-1:0] gm_cbp_path_p3;
   wire [2:0] gm_cbp_colx_p3;
   wire [RAM_W-1:0] gm_cbp_rdata_p3;
   wire gm_cbp_half_p3;
   wire gm_cbp_rv_p3;
   wire gm_cbp_uv_p3;
   reg [4*CAND_W-1:0] gm_cbp_cands_p3;
+  reg [4*LATE_W-1:0] gm_cbp_late_p3;
   reg [GM_CBP_ENT_W-1:0] gm_cbp_ent_p3;
   reg [TAG_W-1:0] gm_cbp_diff_p3;
   reg gm_cbp_ok_p3;
   reg gm_cbp_rest_p3;
 
-  assign gm_cbp_row_p3 = gm_cbp_s3_q[0+:ROW_W];
-  assign gm_cbp_tag_p3 = gm_cbp_s3_q[ROW_W+:TAG_W];
-  assign gm_cbp_colx_p3 = gm_cbp_s3_q[ROW_W+TAG_W+:3];
+  assign gm_cbp_row_p3 = gm_cbp_s3_q[GM_CBP_TS3_ROW_LSB+:ROW_W];
+  assign gm_cbp_path_p3 = path_hash(gm_iag_pc_p0[36:1]);
+  assign gm_cbp_tag_p3 = gm_cbp_s3_q[GM_CBP_TS3_TAG_LSB+:TAG_W] ^ {
+    gm_cbp_path_p3[TAG_W-1-GM_CBP_PATH3_ROT:0], gm_cbp_path_p3[TAG_W-1:TAG_W-GM_CBP_PATH3_ROT]
+  };
+  assign gm_cbp_colx_p3 = gm_cbp_s3_q[GM_CBP_TS3_COLX_LSB+:3];
   assign gm_cbp_rdata_p3 = gm_cbp_row_p3[ROW_W-1] ? gm_cbp_rdata1 : gm_cbp_rdata0;
   assign gm_cbp_half_p3 = gm_iag_pc_p0[FLY3] ^ gm_cbp_colx_p3[2];
   assign gm_cbp_rv_p3 = gm_cbp_row_valid_q[gm_cbp_row_p3];
@@ -322,55 +368,89 @@ module gm_cbp_table (
           (!gm_cfg_part_en || gm_cbp_ent_p3[GM_CBP_ENT_OWNER_LSB+:GM_OWNER_W] == gm_cfg_owner);
       gm_cbp_diff_p3 = gm_cbp_ent_p3[GM_CBP_ENT_TAG_LSB+:TAG_W] ^ gm_cbp_tag_p3;
       gm_cbp_rest_p3 = gm_cbp_ok_p3 && ((gm_cbp_diff_p3 & TAG_REST) == {TAG_W{1'b0}});
-      gm_cbp_cands_p3[i*CAND_W+0] = gm_cbp_rest_p3 && !gm_cbp_diff_p3[TAGY] && !gm_cbp_diff_p3[TAGX];
-      gm_cbp_cands_p3[i*CAND_W+1] = gm_cbp_rest_p3 && !gm_cbp_diff_p3[TAGY] && gm_cbp_diff_p3[TAGX];
-      gm_cbp_cands_p3[i*CAND_W+2] = gm_cbp_rest_p3 && gm_cbp_diff_p3[TAGY] && !gm_cbp_diff_p3[TAGX];
-      gm_cbp_cands_p3[i*CAND_W+3] = gm_cbp_rest_p3 && gm_cbp_diff_p3[TAGY] && gm_cbp_diff_p3[TAGX];
-      gm_cbp_cands_p3[i*CAND_W+4+:6] = gm_cbp_ent_p3[GM_CBP_ENT_CTR0_LSB+:6];
-      gm_cbp_cands_p3[i*CAND_W+10+:2] = (gm_cbp_ok_p3 && gm_cbp_uv_p3) ?
+      gm_cbp_cands_p3[i*CAND_W+GM_CBP_CAND_HIT_LSB+0] =
+          gm_cbp_rest_p3 && !gm_cbp_diff_p3[TAGY] && !gm_cbp_diff_p3[TAGX];
+      gm_cbp_cands_p3[i*CAND_W+GM_CBP_CAND_HIT_LSB+1] =
+          gm_cbp_rest_p3 && !gm_cbp_diff_p3[TAGY] && gm_cbp_diff_p3[TAGX];
+      gm_cbp_cands_p3[i*CAND_W+GM_CBP_CAND_HIT_LSB+2] =
+          gm_cbp_rest_p3 && gm_cbp_diff_p3[TAGY] && !gm_cbp_diff_p3[TAGX];
+      gm_cbp_cands_p3[i*CAND_W+GM_CBP_CAND_HIT_LSB+3] =
+          gm_cbp_rest_p3 && gm_cbp_diff_p3[TAGY] && gm_cbp_diff_p3[TAGX];
+      gm_cbp_cands_p3[i*CAND_W+GM_CBP_CAND_CTR_LSB+:6] = gm_cbp_ent_p3[GM_CBP_ENT_CTR0_LSB+:6];
+      gm_cbp_cands_p3[i*CAND_W+GM_CBP_CAND_U_LSB+:2] = (gm_cbp_ok_p3 && gm_cbp_uv_p3) ?
           gm_cbp_ent_p3[GM_CBP_ENT_U_LSB+:2] : 2'd0;
+      gm_cbp_late_p3[i*LATE_W+:LATE_W] = {gm_cbp_diff_p3[TAGP1], gm_cbp_diff_p3[TAGP0]};
     end
   end
 
-  assign gm_cbp_s2_next = {
-    gm_cbp_cands_p3, gm_cbp_half_p3, gm_cbp_colx_p3[1:0], gm_cbp_tag_p3, gm_cbp_row_p3
-  };
+  assign gm_cbp_s2_next[GM_CBP_TS2_ROW_LSB+:ROW_W] = gm_cbp_row_p3;
+  assign gm_cbp_s2_next[GM_CBP_TS2_TAG_LSB+:TAG_W] = gm_cbp_tag_p3;
+  assign gm_cbp_s2_next[GM_CBP_TS2_COLX_LSB+:2] = gm_cbp_colx_p3[1:0];
+  assign gm_cbp_s2_next[GM_CBP_TS2_HALF_BIT] = gm_cbp_half_p3;
+  assign gm_cbp_s2_next[GM_CBP_TS2_CAND_LSB+:4*CAND_W] = gm_cbp_cands_p3;
+  assign gm_cbp_s2_next[GM_CBP_TS2_LATE_LSB+:4*LATE_W] = gm_cbp_late_p3;
 
-  // k-2: column by B(k-2)
-  wire [4*CAND_W-1:0] gm_cbp_cands_p2;
+  // k-2: column by B(k-2), the B(k-2) hash bits finish the compare
+  wire [TAG_W-1:0] gm_cbp_path_p2;
+  wire [TAG_W-1:0] gm_cbp_rot_p2;
+  wire [LATE_W-1:0] gm_cbp_late_p2;
+  wire [TAG_W-1:0] gm_cbp_lmask_p2;
   wire gm_cbp_c2_p2;
+  reg [2*CAND_W-1:0] gm_cbp_cands_p2;
+  reg [CAND_W-1:0] gm_cbp_cand_p2;
+  integer j;
 
-  assign gm_cbp_cands_p2 = gm_cbp_s2_q[24+:4*CAND_W];
-  assign gm_cbp_c2_p2 = gm_iag_pc_p0[FLY2] ^ gm_cbp_s2_q[22];
-  assign gm_cbp_s1_next = {
-    gm_cbp_c2_p2 ? gm_cbp_cands_p2[2*CAND_W+:2*CAND_W] : gm_cbp_cands_p2[0+:2*CAND_W],
-    gm_cbp_c2_p2,
-    gm_cbp_s2_q[23],
-    gm_cbp_s2_q[21],
-    gm_cbp_s2_q[0+:21]
+  assign gm_cbp_path_p2 = path_hash(gm_iag_pc_p0[36:1]);
+  assign gm_cbp_rot_p2 = {
+    gm_cbp_path_p2[TAG_W-1-GM_CBP_PATH2_ROT:0], gm_cbp_path_p2[TAG_W-1:TAG_W-GM_CBP_PATH2_ROT]
   };
+  assign gm_cbp_late_p2 = {gm_cbp_rot_p2[TAGP1], gm_cbp_rot_p2[TAGP0]};
+  assign gm_cbp_lmask_p2 = gm_cbp_rot_p2 & TAG_LATE;
+  assign gm_cbp_c2_p2 = gm_iag_pc_p0[FLY2] ^ gm_cbp_s2_q[GM_CBP_TS2_COLX_LSB+1];
+
+  always @(*) begin
+    for (j = 0; j < 2; j = j + 1) begin
+      gm_cbp_cand_p2 = gm_cbp_s2_q[GM_CBP_TS2_CAND_LSB+({gm_cbp_c2_p2, j[0]})*CAND_W+:CAND_W];
+      if (gm_cbp_s2_q[GM_CBP_TS2_LATE_LSB+({gm_cbp_c2_p2, j[0]})*LATE_W+:LATE_W] != gm_cbp_late_p2) begin
+        gm_cbp_cand_p2[GM_CBP_CAND_HIT_LSB+:4] = 4'b0000;
+      end
+      gm_cbp_cands_p2[j*CAND_W+:CAND_W] = gm_cbp_cand_p2;
+    end
+  end
+
+  assign gm_cbp_s1_next[GM_CBP_TS1_ROW_LSB+:ROW_W] = gm_cbp_s2_q[GM_CBP_TS2_ROW_LSB+:ROW_W];
+  assign gm_cbp_s1_next[GM_CBP_TS1_TAG_LSB+:TAG_W] =
+      gm_cbp_s2_q[GM_CBP_TS2_TAG_LSB+:TAG_W] ^ gm_cbp_lmask_p2;
+  assign gm_cbp_s1_next[GM_CBP_TS1_COLX0_BIT] = gm_cbp_s2_q[GM_CBP_TS2_COLX_LSB];
+  assign gm_cbp_s1_next[GM_CBP_TS1_C3_BIT] = gm_cbp_s2_q[GM_CBP_TS2_HALF_BIT];
+  assign gm_cbp_s1_next[GM_CBP_TS1_C2_BIT] = gm_cbp_c2_p2;
+  assign gm_cbp_s1_next[GM_CBP_TS1_CAND_LSB+:2*CAND_W] = gm_cbp_cands_p2;
 
   // k-1: B(k-1) and cur1 pick the hit, cur0 the column, four candidates for B(k)
   wire gm_cbp_b1_p1;
   wire gm_cbp_colx0_p1;
-  wire [TAG_W-1:0] gm_cbp_tag_eff_p1;
-  reg [CAND_W-1:0] gm_cbp_e_p1;
+  reg [CAND_W-1:0] gm_cbp_cand_p1;
   integer c;
 
   assign gm_cbp_b1_p1 = gm_iag_pc_p0[FLY1];
-  assign gm_cbp_colx0_p1 = gm_cbp_s1_q[21];
+  assign gm_cbp_colx0_p1 = gm_cbp_s1_q[GM_CBP_TS1_COLX0_BIT];
 
   always @(*) begin
     for (c = 0; c < GM_CBP_CANDS; c = c + 1) begin
-      gm_cbp_e_p1 = (c[0] ^ gm_cbp_colx0_p1) ? gm_cbp_s1_q[24+CAND_W+:CAND_W] :
-                    gm_cbp_s1_q[24+:CAND_W];
-      gm_cbp_cands_p1[c*9+:9] = {gm_cbp_e_p1[11:4], gm_cbp_e_p1[{2'b00, c[1], gm_cbp_b1_p1}]};
+      gm_cbp_cand_p1 = (c[0] ^ gm_cbp_colx0_p1) ? gm_cbp_s1_q[GM_CBP_TS1_CAND_LSB+CAND_W+:CAND_W] :
+          gm_cbp_s1_q[GM_CBP_TS1_CAND_LSB+:CAND_W];
+      gm_cbp_cands_p1[c*GM_CBP_TC_W+GM_CBP_TC_HIT_BIT] =
+          gm_cbp_cand_p1[GM_CBP_CAND_HIT_LSB+{30'd0, c[1], gm_cbp_b1_p1}];
+      gm_cbp_cands_p1[c*GM_CBP_TC_W+GM_CBP_TC_CTR_LSB+:6] = gm_cbp_cand_p1[GM_CBP_CAND_CTR_LSB+:6];
+      gm_cbp_cands_p1[c*GM_CBP_TC_W+GM_CBP_TC_U_LSB+:2] = gm_cbp_cand_p1[GM_CBP_CAND_U_LSB+:2];
     end
   end
 
-  assign gm_cbp_tag_eff_p1 = gm_cbp_s1_q[ROW_W+:TAG_W] ^ ({{(TAG_W-1){1'b0}}, gm_cbp_b1_p1} << TAGX);
-  assign gm_cbp_common_p1 = {
-    gm_cbp_tag_eff_p1, gm_cbp_s1_q[23], gm_cbp_s1_q[22], gm_cbp_colx0_p1, gm_cbp_s1_q[0+:ROW_W]
-  };
+  assign gm_cbp_common_p1[GM_CBP_PT_ROW_LSB+:ROW_W] = gm_cbp_s1_q[GM_CBP_TS1_ROW_LSB+:ROW_W];
+  assign gm_cbp_common_p1[GM_CBP_PT_COLX0_BIT] = gm_cbp_colx0_p1;
+  assign gm_cbp_common_p1[GM_CBP_PT_C3_BIT] = gm_cbp_s1_q[GM_CBP_TS1_C3_BIT];
+  assign gm_cbp_common_p1[GM_CBP_PT_C2_BIT] = gm_cbp_s1_q[GM_CBP_TS1_C2_BIT];
+  assign gm_cbp_common_p1[GM_CBP_PT_TAG_LSB+:TAG_W] =
+      gm_cbp_s1_q[GM_CBP_TS1_TAG_LSB+:TAG_W] ^ ({{(TAG_W - 1) {1'b0}}, gm_cbp_b1_p1} << TAGX);
 
 endmodule

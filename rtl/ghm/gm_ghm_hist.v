@@ -48,8 +48,6 @@ module gm_ghm_hist (
   output [OBS_W-1:0] gm_ghm_obs_hist;
   output [COUNT_W-1:0] gm_ghm_obs_count;
 
-  // history lengths of the tagged tables, shortest first
-  localparam integer LENGTH_BASE = 8;
   localparam integer HEAD_W = $clog2(GM_GHIST_W);
   localparam integer WORD_W = 4;
   localparam integer WORD_IDX_W = HEAD_W - 2;
@@ -170,7 +168,7 @@ module gm_ghm_hist (
   genvar table_id;
   generate
     for (table_id = 0; table_id < GM_TAGE_TABLES; table_id = table_id + 1) begin : g_table
-      localparam integer LENGTH = LENGTH_BASE << (2 * table_id);
+      localparam integer LENGTH = {22'd0, GM_HIST_LENGTHS[table_id*GM_HIST_LEN_W+:GM_HIST_LEN_W]};
       localparam integer FOLD_LSB = table_id * GM_FOLD_W;
       wire [2:0] gm_ghm_out_bits;
 

@@ -8,9 +8,10 @@ module gm_ghm_recover (
 
   `include "gm_defs.vh"
 
-  localparam integer LENGTH_BASE = 8;
   localparam integer HEAD_W = $clog2(GM_GHIST_W);
-  localparam integer WINDOW = LENGTH_BASE << (2 * (GM_TAGE_TABLES - 1));
+  localparam integer WINDOW = {
+    22'd0, GM_HIST_LENGTHS[(GM_TAGE_TABLES-1)*GM_HIST_LEN_W+:GM_HIST_LEN_W]
+  };
   localparam integer OBS_W = 64;
 
   input [GM_GHIST_W-1:0] gm_ghm_buf;
@@ -40,7 +41,7 @@ module gm_ghm_recover (
   genvar table_id;
   generate
     for (table_id = 0; table_id < GM_TAGE_TABLES; table_id = table_id + 1) begin : g_table
-      localparam integer LENGTH = LENGTH_BASE << (2 * table_id);
+      localparam integer LENGTH = {22'd0, GM_HIST_LENGTHS[table_id*GM_HIST_LEN_W+:GM_HIST_LEN_W]};
       localparam integer FOLD_LSB = table_id * GM_FOLD_W;
       reg [GM_FOLD_IDX_W-1:0] gm_ghm_idx;
       reg [GM_FOLD_TAG1_W-1:0] gm_ghm_tag1;

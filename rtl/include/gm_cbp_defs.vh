@@ -23,6 +23,15 @@ localparam [3:0] GM_CBP_BENT_INIT = 4'b0101;
 // entry as carried through the ahead stages {u, ctr1, ctr0, hit[3:0]}, hit indexed by the
 // second bit of B(k) and the bit of B(k-1), {cur1, b1}
 localparam integer GM_CBP_CAND_W = 12;
+localparam integer GM_CBP_CAND_HIT_LSB = 0;
+localparam integer GM_CBP_CAND_CTR_LSB = 4;
+localparam integer GM_CBP_CAND_U_LSB = 10;
+
+// entry as handed to the provider choice {u, ctr1, ctr0, hit}
+localparam integer GM_CBP_TC_W = 9;
+localparam integer GM_CBP_TC_HIT_BIT = 0;
+localparam integer GM_CBP_TC_CTR_LSB = 1;
+localparam integer GM_CBP_TC_U_LSB = 7;
 
 // in-flight bit positions of B(k-3), B(k-2), B(k-1) per structure, {k-1, k-2, k-3} in 4-bit fields
 localparam [11:0] GM_CBP_FLY_BIM = {4'd5, 4'd3, 4'd1};
@@ -40,6 +49,14 @@ localparam integer GM_CBP_CUR1_BIT_B = 5;
 // tag bits that take the bit of B(k-1) and cur1, per table
 localparam [15:0] GM_CBP_TAGX_POS = {4'd9, 4'd6, 4'd3, 4'd0};
 localparam [15:0] GM_CBP_TAGY_POS = {4'd10, 4'd7, 4'd4, 4'd1};
+
+// path hashes of whole start addresses in the partial tag: pc[12:1] ^ pc[24:13] ^ pc[36:25],
+// rotated left by 5 for B(k-3) over the whole tag, and by 9 for B(k-2) on two tag bits per
+// table, {second, first} in 4-bit fields
+localparam integer GM_CBP_PATH3_ROT = 5;
+localparam integer GM_CBP_PATH2_ROT = 9;
+localparam integer GM_CBP_LATE_W = 2;
+localparam [31:0] GM_CBP_TAGP_POS = {4'd1, 4'd0, 4'd1, 4'd0, 4'd1, 4'd0, 4'd3, 4'd2};
 
 // metadata: valid, per table {u, tag, col, row}, bimodal, provider data, predictions
 localparam integer GM_CBP_MT_W = 26;
@@ -71,19 +88,68 @@ localparam integer GM_CBP_PC_ACTR_LSB = 24;
 localparam integer GM_CBP_PC_TAKEN_LSB = 30;
 localparam integer GM_CBP_PC_W = 32;
 
-// per-table common part of the last stage {tag, col[1], col[2], column hash bit 0, row}
+// per-table common part of the last stage {tag, c2, c3, column hash bit 0, row}
+localparam integer GM_CBP_PT_ROW_LSB = 0;
+localparam integer GM_CBP_PT_COLX0_BIT = 9;
+localparam integer GM_CBP_PT_C3_BIT = 10;
+localparam integer GM_CBP_PT_C2_BIT = 11;
+localparam integer GM_CBP_PT_TAG_LSB = 12;
 localparam integer GM_CBP_PT_W = 24;
 
-// stage registers kept in each table {s1, s2, s3}
+// tagged stage registers, s3 {column hash, tag, row}
+localparam integer GM_CBP_TS3_ROW_LSB = 0;
+localparam integer GM_CBP_TS3_TAG_LSB = 9;
+localparam integer GM_CBP_TS3_COLX_LSB = 21;
 localparam integer GM_CBP_TS3_W = 24;
-localparam integer GM_CBP_TS2_W = 24 + 4 * GM_CBP_CAND_W;
-localparam integer GM_CBP_TS1_W = 24 + 2 * GM_CBP_CAND_W;
+// s2 {late tag bits[4], candidates[4], column half, column hash bits 1:0, tag, row}
+localparam integer GM_CBP_TS2_ROW_LSB = 0;
+localparam integer GM_CBP_TS2_TAG_LSB = 9;
+localparam integer GM_CBP_TS2_COLX_LSB = 21;
+localparam integer GM_CBP_TS2_HALF_BIT = 23;
+localparam integer GM_CBP_TS2_CAND_LSB = 24;
+localparam integer GM_CBP_TS2_LATE_LSB = GM_CBP_TS2_CAND_LSB + 4 * GM_CBP_CAND_W;
+localparam integer GM_CBP_TS2_W = GM_CBP_TS2_LATE_LSB + 4 * GM_CBP_LATE_W;
+// s1 {candidates[2], c2, c3, column hash bit 0, tag, row}
+localparam integer GM_CBP_TS1_ROW_LSB = 0;
+localparam integer GM_CBP_TS1_TAG_LSB = 9;
+localparam integer GM_CBP_TS1_COLX0_BIT = 21;
+localparam integer GM_CBP_TS1_C3_BIT = 22;
+localparam integer GM_CBP_TS1_C2_BIT = 23;
+localparam integer GM_CBP_TS1_CAND_LSB = 24;
+localparam integer GM_CBP_TS1_W = GM_CBP_TS1_CAND_LSB + 2 * GM_CBP_CAND_W;
 localparam integer GM_CBP_TSNAP_W = GM_CBP_TS3_W + GM_CBP_TS2_W + GM_CBP_TS1_W;
+
+// bimodal stage registers, s3 {column pair, row}
+localparam integer GM_CBP_BS3_ROW_LSB = 0;
+localparam integer GM_CBP_BS3_COLP_LSB = 8;
 localparam integer GM_CBP_BS3_W = 10;
-localparam integer GM_CBP_BS2_W = 12 + 8 * GM_CBP_BENT_W;
-localparam integer GM_CBP_BS1_W = 13 + 4 * GM_CBP_BENT_W;
+// s2 {entries[8], ok, b3, column pair, row}
+localparam integer GM_CBP_BS2_ROW_LSB = 0;
+localparam integer GM_CBP_BS2_COLP_LSB = 8;
+localparam integer GM_CBP_BS2_B3_BIT = 10;
+localparam integer GM_CBP_BS2_OK_BIT = 11;
+localparam integer GM_CBP_BS2_ENT_LSB = 12;
+localparam integer GM_CBP_BS2_W = GM_CBP_BS2_ENT_LSB + 8 * GM_CBP_BENT_W;
+// s1 {entries[4], ok, b2, b3, column pair, row}
+localparam integer GM_CBP_BS1_B2_BIT = 11;
+localparam integer GM_CBP_BS1_OK_BIT = 12;
+localparam integer GM_CBP_BS1_ENT_LSB = 13;
+localparam integer GM_CBP_BS1_W = GM_CBP_BS1_ENT_LSB + 4 * GM_CBP_BENT_W;
 localparam integer GM_CBP_BSNAP_W = GM_CBP_BS3_W + GM_CBP_BS2_W + GM_CBP_BS1_W;
-localparam integer GM_CBP_S0_W = GM_CBP_TABLES * GM_CBP_PT_W + 14 + GM_CBP_CANDS * GM_CBP_PC_W;
+// common part of the last stage {ok, b1, b2, b3, column pair, row}
+localparam integer GM_CBP_BC_ROW_LSB = 0;
+localparam integer GM_CBP_BC_COLP_LSB = 8;
+localparam integer GM_CBP_BC_B3_BIT = 10;
+localparam integer GM_CBP_BC_B2_BIT = 11;
+localparam integer GM_CBP_BC_B1_BIT = 12;
+localparam integer GM_CBP_BC_OK_BIT = 13;
+localparam integer GM_CBP_BC_W = 14;
+
+// last stage {candidates, bimodal common, tagged common}
+localparam integer GM_CBP_S0_T_LSB = 0;
+localparam integer GM_CBP_S0_B_LSB = GM_CBP_TABLES * GM_CBP_PT_W;
+localparam integer GM_CBP_S0_C_LSB = GM_CBP_S0_B_LSB + GM_CBP_BC_W;
+localparam integer GM_CBP_S0_W = GM_CBP_S0_C_LSB + GM_CBP_CANDS * GM_CBP_PC_W;
 
 // checkpoint {valid s0..s3, s0, bimodal, tables}
 localparam integer GM_CBP_SNAP_T_LSB = 0;

@@ -159,6 +159,10 @@ localparam integer GM_FOLD_IDX_W = 10;
 localparam integer GM_FOLD_TAG1_W = 12;
 localparam integer GM_FOLD_TAG2_W = 11;
 localparam integer GM_FOLD_W = GM_FOLD_IDX_W + GM_FOLD_TAG1_W + GM_FOLD_TAG2_W;
+// history lengths of the tagged tables in 10-bit fields, shortest first; the shortest is 4 and
+// not 8 because the in-flight bits of B(k-3) to B(k-1) stand in for the newest outcomes
+localparam integer GM_HIST_LEN_W = 10;
+localparam [4*GM_HIST_LEN_W-1:0] GM_HIST_LENGTHS = {10'd512, 10'd128, 10'd32, 10'd4};
 localparam integer GM_FOLDS_W = GM_TAGE_TABLES * GM_FOLD_W;
 localparam integer GM_PATH_W = 16;
 localparam integer GM_GHIST_W = 1024;

@@ -50,6 +50,24 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--trace") options.trace = value;
     else if (key == "--elf") options.elf = value;
     else if (key == "--delay") options.delay = std::stoul(value);
+    else if (key == "--fly-terms") cbp_indexing().fly_terms = std::stoul(value);
+    else if (key == "--fly-shift") cbp_indexing().fly_shift = std::stoi(value);
+    else if (key == "--path3") cbp_indexing().path3_bits = std::stoul(value);
+    else if (key == "--path2") cbp_indexing().path2_bits = std::stoul(value);
+    else if (key == "--cur-terms") cbp_indexing().cur_terms = std::stoul(value);
+    else if (key == "--cur0") cbp_indexing().cur0_pos = std::stoul(value);
+    else if (key == "--cur1") cbp_indexing().cur1_pos = std::stoul(value);
+    else if (key == "--cur-step") cbp_indexing().cur_step = std::stoul(value);
+    else if (key == "--offsets") {
+      if (std::sscanf(value.c_str(), "%d,%d,%d,%d", &cbp_indexing().length_offset[0],
+                      &cbp_indexing().length_offset[1], &cbp_indexing().length_offset[2],
+                      &cbp_indexing().length_offset[3]) != 4)
+        return false;
+    } else if (key == "--folds") {
+      if (std::sscanf(value.c_str(), "%u,%u,%u", &cbp_indexing().fold_w[0], &cbp_indexing().fold_w[1],
+                      &cbp_indexing().fold_w[2]) != 3)
+        return false;
+    }
     else return false;
   }
   return !options.trace.empty() && !options.elf.empty();
@@ -83,6 +101,7 @@ int main(int argc, char **argv) {
   }
 
   std::vector<ArchBlock> blocks = partition(steps, false, error);
+
   if (!error.empty()) {
     std::printf("FAIL %s: %s\n", options.name.c_str(), error.c_str());
     return 1;
@@ -101,7 +120,7 @@ int main(int argc, char **argv) {
   std::vector<std::array<CbpFold, kTables>> folds;
   for (size_t k = 0; k < blocks.size(); k++) {
     const ArchBlock &block = blocks[k];
-    folds.push_back(cbp_fold_history(history));
+    folds.push_back(cbp_fold_history(history, options.ahead));
     CbpMeta meta;
     if (!options.ahead) {
       meta = model.predict_plain(block.start, folds[k], config);

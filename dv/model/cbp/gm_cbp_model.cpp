@@ -34,6 +34,46 @@ unsigned get(const uint32_t* w, int lsb, int width) {
   return v;
 }
 
+// extra address bits of the in-flight and current bits, as offsets from the first bit
+constexpr unsigned kFlyStep[5] = {0, 6, 11, 17, 23};
+
+unsigned fly_bit(uint64_t pc, int structure, int stage) {
+  unsigned v = 0;
+  for (unsigned j = 0; j < cbp_indexing().fly_terms; ++j)
+    v ^= bit(pc, kFly[structure][stage] + cbp_indexing().fly_shift + kFlyStep[j]);
+  return v;
+}
+
+constexpr unsigned kPath3Rotate = 5;
+constexpr unsigned kPath2Rotate = 9;
+
+unsigned path_hash(uint64_t pc, unsigned rotate) {
+  unsigned h = (bits(pc, 12, 1) ^ bits(pc, 24, 13) ^ bits(pc, 36, 25)) & kTagMask;
+  return ((h << rotate) | (h >> (12 - rotate))) & kTagMask;
+}
+
+// tag bits that the B(k-2) hash may use, those not taken by the two candidate bits
+unsigned path2_mask(int t) {
+  unsigned m = 0;
+  unsigned n = 0;
+  for (unsigned b = 0; b < 12 && n < cbp_indexing().path2_bits; ++b) {
+    if (b == kTagX[t] || b == kTagY[t]) continue;
+    m |= 1u << b;
+    ++n;
+  }
+  return m;
+}
+
+unsigned path3_tag(uint64_t pc) {
+  unsigned bits3 = cbp_indexing().path3_bits;
+  return path_hash(pc, kPath3Rotate) & (bits3 >= 12 ? kTagMask : ((1u << bits3) - 1));
+}
+
+// the B(k-3) hash covers the low path3_bits of the tag, the B(k-2) hash the bits of path2_mask
+unsigned path_tag(uint64_t pc3, uint64_t pc2, int t) {
+  return path3_tag(pc3) ^ (path_hash(pc2, kPath2Rotate) & path2_mask(t));
+}
+
 unsigned step3(unsigned c, bool up) { return up ? (c == 7 ? c : c + 1) : (c == 0 ? c : c - 1); }
 unsigned step2(unsigned c, bool up) { return up ? (c == 3 ? c : c + 1) : (c == 0 ? c : c - 1); }
 
@@ -53,6 +93,17 @@ TableIndex table_index(uint64_t pc, const CbpFold& f) {
 unsigned bim_row(uint64_t pc) { return bits(pc, 8, 1) ^ bits(pc, 16, 9); }
 unsigned bim_colp(uint64_t pc) {
   return ((bit(pc, 18) ^ bit(pc, 2)) << 1) | (bit(pc, 17) ^ bit(pc, 4));
+}
+
+bool same_row(const CbpRow& a, const CbpRow& b) {
+  for (int c = 0; c < kCols; ++c) {
+    const CbpEntry& x = a[c];
+    const CbpEntry& y = b[c];
+    if (x.tag != y.tag || x.ctr0 != y.ctr0 || x.ctr1 != y.ctr1 || x.u != y.u || x.owner != y.owner ||
+        x.valid != y.valid)
+      return false;
+  }
+  return true;
 }
 
 CbpPick choose(const std::array<CbpCand, kTables>& c, unsigned hits, unsigned bctr, bool bok) {
@@ -83,28 +134,35 @@ CbpPick choose(const std::array<CbpCand, kTables>& c, unsigned hits, unsigned bc
   return p;
 }
 
-// hits of one stored tag against the four tag variants {cur1, b1}
-unsigned tag_hits(unsigned stored, unsigned tag, int t, bool ok) {
+// hits of one stored tag against the four tag variants {cur1, b1}, ignoring the bits in skip
+unsigned tag_hits(unsigned stored, unsigned tag, int t, bool ok, unsigned skip = 0) {
   unsigned h = 0;
   for (unsigned v = 0; v < 4; ++v) {
     unsigned want = tag ^ ((v & 1) << kTagX[t]) ^ (((v >> 1) & 1) << kTagY[t]);
-    if (ok && stored == want) h |= 1u << v;
+    if (ok && ((stored ^ want) & ~skip) == 0) h |= 1u << v;
   }
   return h;
 }
 
 }  // namespace
 
-std::array<CbpFold, kTables> cbp_fold_history(const std::deque<uint8_t>& newest_first) {
+CbpIndexing& cbp_indexing() {
+  static CbpIndexing ix;
+  return ix;
+}
+
+std::array<CbpFold, kTables> cbp_fold_history(const std::deque<uint8_t>& newest_first, bool ahead) {
   static constexpr int kLength[kTables] = {8, 32, 128, 512};
+  const CbpIndexing& ix = cbp_indexing();
   std::array<CbpFold, kTables> f{};
   for (int t = 0; t < kTables; ++t) {
-    int n = std::min<int>(kLength[t], int(newest_first.size()));
+    int length = std::max(0, kLength[t] + (ahead ? ix.length_offset[t] : 0));
+    int n = std::min<int>(length, int(newest_first.size()));
     for (int i = 0; i < n; ++i) {
       if (!newest_first[i]) continue;
-      f[t].idx ^= 1u << (i % kFoldIdxW);
-      f[t].tag1 ^= 1u << (i % kFoldTag1W);
-      f[t].tag2 ^= 1u << (i % kFoldTag2W);
+      f[t].idx ^= 1u << (i % ix.fold_w[0]);
+      f[t].tag1 ^= 1u << (i % ix.fold_w[1]);
+      f[t].tag2 ^= 1u << (i % ix.fold_w[2]);
     }
   }
   return f;
@@ -158,9 +216,19 @@ CbpModel::CbpModel(bool ahead) : ahead_(ahead) { reset(); }
 
 unsigned CbpModel::fly_pos(int structure, int stage) { return kFly[structure][stage]; }
 
-unsigned CbpModel::cur_bit(uint64_t pc) { return bit(pc, 3) ^ bit(pc, 6); }
+unsigned CbpModel::cur_bit(uint64_t pc) {
+  unsigned v = 0;
+  for (unsigned j = 0; j < cbp_indexing().cur_terms; ++j)
+    v ^= bit(pc, cbp_indexing().cur0_pos + j * cbp_indexing().cur_step);
+  return v;
+}
 
-unsigned CbpModel::cur1_bit(uint64_t pc) { return bit(pc, 2) ^ bit(pc, 5); }
+unsigned CbpModel::cur1_bit(uint64_t pc) {
+  unsigned v = 0;
+  for (unsigned j = 0; j < cbp_indexing().cur_terms; ++j)
+    v ^= bit(pc, cbp_indexing().cur1_pos + j * cbp_indexing().cur_step);
+  return v;
+}
 
 void CbpModel::reset() {
   for (int t = 0; t < kTables; ++t) {
@@ -312,10 +380,11 @@ CbpMeta CbpModel::predict(uint64_t pc, const std::array<CbpFold, kTables>& fold,
   unsigned hits = 0;
   for (int t = 0; t < kTables; ++t) {
     TableIndex x = table_index(pc, fold[t]);
-    unsigned c3 = bit(fly_pc[0], kFly[t + 1][0]) ^ (x.colx >> 2);
-    unsigned c2 = bit(fly_pc[1], kFly[t + 1][1]) ^ ((x.colx >> 1) & 1);
+    x.tag ^= path_tag(fly_pc[0], fly_pc[1], t);
+    unsigned c3 = fly_bit(fly_pc[0], t + 1, 0) ^ (x.colx >> 2);
+    unsigned c2 = fly_bit(fly_pc[1], t + 1, 1) ^ ((x.colx >> 1) & 1);
     unsigned c0 = cur0 ^ (x.colx & 1);
-    unsigned b1 = bit(fly_pc[2], kFly[t + 1][2]);
+    unsigned b1 = fly_bit(fly_pc[2], t + 1, 2);
     unsigned col = (c3 << 2) | (c2 << 1) | c0;
     const CbpEntry& e = tab_[t][x.row][col];
     bool ok = tage_en && row_valid_[t][x.row] && e.valid && (!cfg.part_en || e.owner == cfg.owner);
@@ -329,8 +398,8 @@ CbpMeta CbpModel::predict(uint64_t pc, const std::array<CbpFold, kTables>& fold,
     m.t[t].tag = x.tag ^ (b1 << kTagX[t]) ^ (cur1 << kTagY[t]);
   }
   unsigned brow = bim_row(pc);
-  unsigned bcol = (bim_colp(pc) << 4) | (bit(fly_pc[0], kFly[0][0]) << 3) |
-                  (bit(fly_pc[1], kFly[0][1]) << 2) | (bit(fly_pc[2], kFly[0][2]) << 1) | cur0;
+  unsigned bcol = (bim_colp(pc) << 4) | (fly_bit(fly_pc[0], 0, 0) << 3) |
+                  (fly_bit(fly_pc[1], 0, 1) << 2) | (fly_bit(fly_pc[2], 0, 2) << 1) | cur0;
   bool bok = bim_en && bhalf_valid_[brow * 2 + (bcol >> 5)] &&
              (!cfg.part_en || brow_owner_[brow] == cfg.owner);
   unsigned bctr = bok ? bim_[brow][bcol] : kBimInit;
@@ -400,9 +469,9 @@ bool CbpModel::dispatch(const CbpInputs& in, CbpDecoded* dec) const {
   *dec = decode(rec_, in.cfg);
   if (!rec_valid_ || flush_any) return false;
   for (int t = 0; t < kTables; ++t) {
-    if (dec->need[t] && eng_[t].state != kIdle) return false;
+    if (dec->need[t] && eng_[t].pend_valid) return false;
   }
-  if (dec->bneed && beng_.state != kIdle) return false;
+  if (dec->bneed && beng_.pend_valid) return false;
   return true;
 }
 
@@ -466,33 +535,41 @@ void CbpModel::step(const CbpInputs& in) {
     n.s3_tag = x.tag;
     n.s3_colx = x.colx;
 
-    unsigned half = bit(pc, kFly[t + 1][0]) ^ (s.s3_colx >> 2);
+    // k-3: the B(k-3) hash completes the tag except for the bits that B(k-2) adds
+    unsigned half = fly_bit(pc, t + 1, 0) ^ (s.s3_colx >> 2);
+    unsigned tag3 = s.s3_tag ^ path3_tag(pc);
+    unsigned later = path2_mask(t);
     bool rv = row_valid_[t][s.s3_row];
     bool uv = row_uvalid_[t][s.s3_row];
     for (int i = 0; i < 4; ++i) {
       const CbpEntry& e = tab_[t][s.s3_row][half * 4 + i];
       bool ok = tage_en && rv && e.valid && (!cfg.part_en || e.owner == cfg.owner);
       CbpCand& c = n.s2_cand[i];
-      c.hit = tag_hits(e.tag, s.s3_tag, t, ok);
+      c.hit = tag_hits(e.tag, tag3, t, ok, later);
       c.ctr0 = e.ctr0;
       c.ctr1 = e.ctr1;
       c.u = (ok && uv) ? e.u : 0;
+      n.s2_late[i] = (e.tag ^ tag3) & later;
     }
     n.s2_half = half;
     n.s2_colx = s.s3_colx & 3;
-    n.s2_tag = s.s3_tag;
+    n.s2_tag = tag3;
     n.s2_row = s.s3_row;
 
-    unsigned c2 = bit(pc, kFly[t + 1][1]) ^ ((s.s2_colx >> 1) & 1);
-    n.s1_cand[0] = s.s2_cand[c2 * 2];
-    n.s1_cand[1] = s.s2_cand[c2 * 2 + 1];
+    // k-2: the B(k-2) hash bits
+    unsigned c2 = fly_bit(pc, t + 1, 1) ^ ((s.s2_colx >> 1) & 1);
+    unsigned late = path_hash(pc, kPath2Rotate) & later;
+    for (int j = 0; j < 2; ++j) {
+      n.s1_cand[j] = s.s2_cand[c2 * 2 + j];
+      if (s.s2_late[c2 * 2 + j] != late) n.s1_cand[j].hit = 0;
+    }
     n.s1_c2 = c2;
     n.s1_c3 = s.s2_half;
     n.s1_colx0 = s.s2_colx & 1;
-    n.s1_tag = s.s2_tag;
+    n.s1_tag = s.s2_tag ^ late;
     n.s1_row = s.s2_row;
 
-    unsigned b1 = bit(pc, kFly[t + 1][2]);
+    unsigned b1 = fly_bit(pc, t + 1, 2);
     for (int c = 0; c < kCands; ++c) {
       cand[c][t] = s.s1_cand[(c & 1) ^ s.s1_colx0];
       hits[c] |= ((cand[c][t].hit >> (((c >> 1) << 1) | b1)) & 1) << t;
@@ -510,7 +587,7 @@ void CbpModel::step(const CbpInputs& in) {
     n.s3_row = bim_row(pc);
     n.s3_colp = bim_colp(pc);
 
-    unsigned b3 = bit(pc, kFly[0][0]);
+    unsigned b3 = fly_bit(pc, 0, 0);
     bool ok = bim_en && bhalf_valid_[s.s3_row * 2 + (s.s3_colp >> 1)] &&
               (!cfg.part_en || brow_owner_[s.s3_row] == cfg.owner);
     for (int i = 0; i < 8; ++i) n.s2_ent[i] = ok ? bim_[s.s3_row][(s.s3_colp * 2 + b3) * 8 + i] : kBimInit;
@@ -519,7 +596,7 @@ void CbpModel::step(const CbpInputs& in) {
     n.s2_colp = s.s3_colp;
     n.s2_row = s.s3_row;
 
-    unsigned b2 = bit(pc, kFly[0][1]);
+    unsigned b2 = fly_bit(pc, 0, 1);
     for (int j = 0; j < 4; ++j) n.s1_ent[j] = s.s2_ent[b2 * 4 + j];
     n.s1_ok = s.s2_ok;
     n.s1_b2 = b2;
@@ -527,7 +604,7 @@ void CbpModel::step(const CbpInputs& in) {
     n.s1_colp = s.s2_colp;
     n.s1_row = s.s2_row;
 
-    unsigned bb1 = bit(pc, kFly[0][2]);
+    unsigned bb1 = fly_bit(pc, 0, 2);
     nx.s0.brow = s.s1_row;
     nx.s0.bcolp = s.s1_colp;
     nx.s0.bb3 = s.s1_b3;
@@ -548,7 +625,7 @@ void CbpModel::step(const CbpInputs& in) {
   bool age = fail && age_ == 254;
   bool any_wait = false;
 
-  // tagged engines
+  // tagged engines: read, then merge and write, with one operation waiting behind
   for (int t = 0; t < kTables; ++t) {
     Engine& e = eng_[t];
     bool op_valid = disp && dec.need[t];
@@ -556,98 +633,83 @@ void CbpModel::step(const CbpInputs& in) {
     bool pred_read = tage_en && (in.restore ? (restore_valid & 1) : (in.adv || s3_valid));
     unsigned pred_row = in.restore ? in.restore_snap.t[t].s3_row : (in.adv ? nx.t[t].s3_row : st_.t[t].s3_row);
     bool writing = e.state == kCapture || e.state == kWrite;
-    bool trn_port = e.state == kRead || writing;
+    const CbpRow& base = e.state == kCapture ? tab_[t][e.op.row] : e.buf;
+    CbpRow merged = merge(base, e.op, row_uvalid_[t][e.op.row], cfg.part_en);
+    bool same = writing && same_row(merged, base);
+    bool port_need = e.state == kRead || (writing && !same);
     bool conflict = pred_read && ((pred_row >> 8) & 1) == ((e.op.row >> 8) & 1);
     bool grant = !conflict || (steal_q_ && !in.restore);
+    bool go = port_need && grant && !flush_tage;
+    bool wr = go && writing;
+    bool done = writing && (same || grant) && !flush_tage;
+    any_wait = any_wait || (port_need && !grant && !flush_tage);
+
+    // the waiting operation starts first, a new one starts at once when nothing waits
+    bool from_wait = e.pend_valid;
+    const CbpOp sop = from_wait ? e.pend : nop;
+    bool start = (e.state == kIdle || done) && (from_wait || op_valid) && !flush_tage;
+    bool match = done ? sop.row == e.op.row : (e.buf_valid && e.buf_row == sop.row);
+    bool fresh = !match && !row_valid_[t][sop.row];
     unsigned next = e.state;
     switch (e.state) {
       case kIdle:
-        if (op_valid) {
-          next = (!row_valid_[t][nop.row] || (e.buf_valid && e.buf_row == nop.row)) ? kWrite : kRead;
-        }
         break;
       case kRead:
         if (grant) next = kCapture;
         break;
-      case kCapture:
-        next = grant ? kIdle : kWrite;
-        break;
       default:
-        if (grant) next = kIdle;
+        next = done ? kIdle : kWrite;
     }
+    if (start) next = (match || fresh) ? kWrite : kRead;
     if (flush_tage) next = kIdle;
-    any_wait = any_wait || (trn_port && !grant && !flush_tage);
-    bool trn_go = trn_port && grant && !flush_tage;
-    const CbpRow& base = e.state == kCapture ? tab_[t][e.op.row] : e.buf;
-    CbpRow merged = merge(base, e.op, row_uvalid_[t][e.op.row], cfg.part_en);
-    CbpRow new_buf = e.buf;
-    if (e.state == kIdle && op_valid && !row_valid_[t][nop.row]) new_buf = CbpRow{};
-    else if (writing && grant) new_buf = merged;
-    else if (e.state == kCapture) new_buf = tab_[t][e.op.row];
-    bool miss = trn_port && conflict && grant && !flush_tage;
-    unsigned state = e.state;
-    CbpOp op = e.op;
 
-    if (flush_tage || age || (writing && grant)) ++writes_;
+    CbpRow new_buf = e.buf;
+    if (start && fresh) new_buf = CbpRow{};
+    else if (done) new_buf = merged;
+    else if (e.state == kCapture) new_buf = base;
+    unsigned op_row = e.op.row;
+
+    if (flush_tage || age || wr) ++writes_;
+    if (wr) tab_[t][op_row] = merged;
     if (flush_tage) {
       e.buf_valid = false;
+      e.pend_valid = false;
       row_valid_[t].assign(kRows, false);
     } else {
-      if (state == kIdle && op_valid) {
-        e.op = nop;
-        if (!row_valid_[t][nop.row]) {
-          e.buf_row = nop.row;
-          e.buf_valid = true;
-        }
-      }
-      if (state == kCapture) {
-        e.buf_row = op.row;
+      if (start && fresh) {
+        e.buf_row = sop.row;
+        e.buf_valid = true;
+      } else if (done || e.state == kCapture) {
+        e.buf_row = op_row;
         e.buf_valid = true;
       }
-      if (writing && grant) row_valid_[t][op.row] = true;
+      if (wr) row_valid_[t][op_row] = true;
+      if (start && from_wait) e.pend_valid = false;
+      if (op_valid && !(start && !from_wait)) {
+        e.pend = nop;
+        e.pend_valid = true;
+      }
+      if (start) e.op = sop;
     }
     if (age) row_uvalid_[t].assign(kRows, false);
-    else if (!flush_tage && writing && grant) row_uvalid_[t][op.row] = true;
-    if (trn_go && writing) tab_[t][op.row] = merged;
+    else if (wr) row_uvalid_[t][op_row] = true;
     e.buf = new_buf;
     e.state = next;
-    e.miss = miss;
+    e.miss = go && conflict;
   }
 
-  // bimodal engine
+  // bimodal engine, the same scheme on half rows
   {
     BimEngine& e = beng_;
     bool op_valid = disp && dec.bneed;
     const CbpBimOp& nop = dec.bop;
-    unsigned new_half = nop.row * 2 + (nop.col >> 5);
     unsigned op_bank = e.op.col >> 5;
     unsigned op_half = e.op.row * 2 + op_bank;
     bool pred_read = bim_en && (in.restore ? (restore_valid & 1) : (in.adv || s3_valid));
     unsigned pred_bank = in.restore ? (in.restore_snap.b.s3_colp >> 1)
                                     : (in.adv ? (nx.b.s3_colp >> 1) : (st_.b.s3_colp >> 1));
-    bool new_reset = !bhalf_valid_[new_half] || (cfg.part_en && brow_owner_[nop.row] != nop.owner);
     bool foreign = cfg.part_en && brow_owner_[e.op.row] != e.op.owner;
     bool writing = e.state == kCapture || e.state == kWrite;
-    bool trn_port = e.state == kRead || writing;
-    bool conflict = pred_read && pred_bank == op_bank;
-    bool grant = !conflict || (steal_q_ && !in.restore);
-    bool trn_go = trn_port && grant && !flush_bim;
-    unsigned next = e.state;
-    switch (e.state) {
-      case kIdle:
-        if (op_valid) next = (new_reset || (e.buf_valid && e.buf_half == new_half)) ? kWrite : kRead;
-        break;
-      case kRead:
-        if (grant) next = kCapture;
-        break;
-      case kCapture:
-        next = grant ? kIdle : kWrite;
-        break;
-      default:
-        if (grant) next = kIdle;
-    }
-    if (flush_bim) next = kIdle;
-    any_wait = any_wait || (trn_port && !grant && !flush_bim);
     CbpBimHalf base = e.buf;
     if (e.state == kCapture) {
       for (int i = 0; i < kBimCols / 2; ++i) base[i] = bim_[e.op.row][op_bank * 32 + i];
@@ -660,46 +722,76 @@ void CbpModel::step(const CbpInputs& in) {
       c = step2(c, (e.op.dir >> s) & 1);
       merged[col] = (merged[col] & ~(3u << (2 * s))) | (c << (2 * s));
     }
-    CbpBimHalf new_buf = e.buf;
-    if (e.state == kIdle && op_valid && new_reset) {
-      new_buf.fill(kBimInit);
-    } else if (writing && grant) {
-      new_buf = merged;
-    } else if (e.state == kCapture) {
-      new_buf = base;
+    bool same = writing && merged == base;
+    bool port_need = e.state == kRead || (writing && !same);
+    bool conflict = pred_read && pred_bank == op_bank;
+    bool grant = !conflict || (steal_q_ && !in.restore);
+    bool go = port_need && grant && !flush_bim;
+    bool wr = go && writing;
+    bool done = writing && (same || grant) && !flush_bim;
+    any_wait = any_wait || (port_need && !grant && !flush_bim);
+
+    // an operation on the row just written waits a cycle unless it continues the same half and owner,
+    // because the write may take the row for another owner
+    bool from_wait = e.pend_valid;
+    const CbpBimOp sop = from_wait ? e.pend : nop;
+    unsigned s_half = sop.row * 2 + (sop.col >> 5);
+    bool follow = s_half == op_half && sop.owner == e.op.owner;
+    bool clash = done && sop.row == e.op.row && !follow;
+    bool start = (e.state == kIdle || done) && (from_wait || op_valid) && !clash && !flush_bim;
+    bool fresh = !(done && follow) &&
+                 (!bhalf_valid_[s_half] || (cfg.part_en && brow_owner_[sop.row] != sop.owner));
+    bool match = done ? follow : (e.buf_valid && e.buf_half == s_half);
+    unsigned next = e.state;
+    switch (e.state) {
+      case kIdle:
+        break;
+      case kRead:
+        if (grant) next = kCapture;
+        break;
+      default:
+        next = done ? kIdle : kWrite;
     }
-    bool miss = trn_go && conflict;
-    unsigned state = e.state;
+    if (start) next = (fresh || match) ? kWrite : kRead;
+    if (flush_bim) next = kIdle;
+
+    CbpBimHalf new_buf = e.buf;
+    if (start && fresh) new_buf.fill(kBimInit);
+    else if (done) new_buf = merged;
+    else if (e.state == kCapture) new_buf = base;
     CbpBimOp op = e.op;
 
-    if (flush_bim || (writing && grant)) ++writes_;
-    if (flush_bim) {
-      e.buf_valid = false;
-      bhalf_valid_.assign(2 * kBimRows, false);
-    } else {
-      if (state == kIdle && op_valid) {
-        e.op = nop;
-        if (new_reset) {
-          e.buf_half = new_half;
-          e.buf_valid = true;
-        }
-      }
-      if (state == kCapture) {
-        e.buf_half = op_half;
-        e.buf_valid = true;
-      }
-      if (writing && grant) {
-        bhalf_valid_[op_half] = true;
-        if (foreign) bhalf_valid_[op_half ^ 1] = false;
-      }
-    }
-    if (trn_go && writing) {
+    if (flush_bim || wr) ++writes_;
+    if (wr) {
       brow_owner_[op.row] = op.owner;
       for (int i = 0; i < kBimCols / 2; ++i) bim_[op.row][op_bank * 32 + i] = merged[i];
     }
+    if (flush_bim) {
+      e.buf_valid = false;
+      e.pend_valid = false;
+      bhalf_valid_.assign(2 * kBimRows, false);
+    } else {
+      if (start && fresh) {
+        e.buf_half = s_half;
+        e.buf_valid = true;
+      } else if (done || e.state == kCapture) {
+        e.buf_half = op_half;
+        e.buf_valid = true;
+      }
+      if (wr) {
+        bhalf_valid_[op_half] = true;
+        if (foreign) bhalf_valid_[op_half ^ 1] = false;
+      }
+      if (start && from_wait) e.pend_valid = false;
+      if (op_valid && !(start && !from_wait)) {
+        e.pend = nop;
+        e.pend_valid = true;
+      }
+      if (start) e.op = sop;
+    }
     e.buf = new_buf;
     e.state = next;
-    e.miss = miss;
+    e.miss = go && conflict;
   }
 
   // record register, aging, steal

@@ -27,6 +27,22 @@ constexpr int kFlTage = 1;
 constexpr int kRdrSerial = 0;
 constexpr int kTypeCond = 0;
 
+// indexing choices of the ahead lookup; the defaults are the ones the RTL implements
+struct CbpIndexing {
+  unsigned fly_terms = 1;    // address bits xored into each in-flight bit
+  int fly_shift = 0;         // added to every in-flight bit position
+  unsigned path3_bits = 12;  // bits of the B(k-3) start hash xored into the partial tag
+  unsigned path2_bits = 2;   // bits of the B(k-2) start hash xored into the partial tag
+  unsigned cur_terms = 2;    // address bits xored into each of the two bits of B(k)
+  unsigned cur0_pos = 3;     // first address bit of the column bit of B(k)
+  unsigned cur1_pos = 2;     // first address bit of the tag bit of B(k)
+  unsigned cur_step = 3;     // distance between the address bits of one B(k) bit
+  std::array<int, 4> length_offset{{-4, 0, 0, 0}};  // history length change of the ahead lookup
+  std::array<unsigned, 3> fold_w{{kFoldIdxW, kFoldTag1W, kFoldTag2W}};  // fold widths
+};
+
+CbpIndexing& cbp_indexing();
+
 struct CbpFold {
   uint32_t idx = 0;
   uint32_t tag1 = 0;
@@ -84,6 +100,7 @@ struct CbpCand {
 struct CbpTableStages {
   unsigned s3_row = 0, s3_tag = 0, s3_colx = 0;
   std::array<CbpCand, 4> s2_cand{};
+  std::array<unsigned, 4> s2_late{};  // stored tag bits against the tag, at the B(k-2) hash bits
   unsigned s2_half = 0, s2_colx = 0, s2_tag = 0, s2_row = 0;
   std::array<CbpCand, 2> s1_cand{};
   unsigned s1_c2 = 0, s1_c3 = 0, s1_colx0 = 0, s1_tag = 0, s1_row = 0;
@@ -174,8 +191,9 @@ struct CbpDecoded {
   bool found = false;
 };
 
-// folds of a global history (newest outcome first) for the tables of 8, 32, 128 and 512 outcomes
-std::array<CbpFold, kTables> cbp_fold_history(const std::deque<uint8_t>& newest_first);
+// folds of a global history (newest outcome first) for the tables of 8, 32, 128 and 512 outcomes,
+// shortened by the length offsets for the ahead lookup
+std::array<CbpFold, kTables> cbp_fold_history(const std::deque<uint8_t>& newest_first, bool ahead = true);
 
 class CbpModel {
  public:
@@ -209,6 +227,8 @@ class CbpModel {
   struct Engine {
     unsigned state = 0;
     CbpOp op;
+    CbpOp pend;
+    bool pend_valid = false;
     CbpRow buf{};
     unsigned buf_row = 0;
     bool buf_valid = false;
@@ -217,6 +237,8 @@ class CbpModel {
   struct BimEngine {
     unsigned state = 0;
     CbpBimOp op;
+    CbpBimOp pend;
+    bool pend_valid = false;
     CbpBimHalf buf{};
     unsigned buf_half = 0;
     bool buf_valid = false;

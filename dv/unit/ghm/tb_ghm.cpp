@@ -148,7 +148,7 @@ constexpr int kTables = 4;
 constexpr int kQueueDepth = 16;
 // cycles the oldest record may wait before the queue asks for a stolen cycle
 constexpr int kWaitLimit = 31;
-constexpr int kHistLength[4] = {8, 32, 128, 512};
+constexpr int kHistLength[4] = {4, 32, 128, 512};
 
 // redirect kinds and flush bits
 constexpr int kRdrSerial = 0;

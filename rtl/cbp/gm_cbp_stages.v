@@ -1,0 +1,54 @@
+module gm_cbp_stages (
+    clk,
+    rst_n,
+    gm_iag_adv_p0,
+    gm_iag_restore_p0,
+    gm_cbp_restore_snap,
+    gm_cbp_s3_next,
+    gm_cbp_s2_next,
+    gm_cbp_s1_next,
+    gm_cbp_s3_q,
+    gm_cbp_s2_q,
+    gm_cbp_s1_q,
+    gm_cbp_snap
+);
+
+  parameter integer S3_W = 1;
+  parameter integer S2_W = 1;
+  parameter integer S1_W = 1;
+
+  localparam integer SNAP_W = S3_W + S2_W + S1_W;
+
+  input clk;
+  input rst_n;
+  input gm_iag_adv_p0;
+  input gm_iag_restore_p0;
+  input [SNAP_W-1:0] gm_cbp_restore_snap;
+  input [S3_W-1:0] gm_cbp_s3_next;
+  input [S2_W-1:0] gm_cbp_s2_next;
+  input [S1_W-1:0] gm_cbp_s1_next;
+  output reg [S3_W-1:0] gm_cbp_s3_q;
+  output reg [S2_W-1:0] gm_cbp_s2_q;
+  output reg [S1_W-1:0] gm_cbp_s1_q;
+  output [SNAP_W-1:0] gm_cbp_snap;
+
+  // snapshot {s1, s2, s3}
+  assign gm_cbp_snap = {gm_cbp_s1_q, gm_cbp_s2_q, gm_cbp_s3_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cbp_s3_q <= {S3_W{1'b0}};
+      gm_cbp_s2_q <= {S2_W{1'b0}};
+      gm_cbp_s1_q <= {S1_W{1'b0}};
+    end else if (gm_iag_restore_p0) begin
+      gm_cbp_s3_q <= gm_cbp_restore_snap[0+:S3_W];
+      gm_cbp_s2_q <= gm_cbp_restore_snap[S3_W+:S2_W];
+      gm_cbp_s1_q <= gm_cbp_restore_snap[S3_W+S2_W+:S1_W];
+    end else if (gm_iag_adv_p0) begin
+      gm_cbp_s3_q <= gm_cbp_s3_next;
+      gm_cbp_s2_q <= gm_cbp_s2_next;
+      gm_cbp_s1_q <= gm_cbp_s1_next;
+    end
+  end
+
+endmodule
