@@ -219,6 +219,7 @@ class Testbench {
   bool probes_ready();
   void hard_reset(unsigned cycles);
   void restart_program();
+  void charge_drops();
 
   void drive();
   void sample_and_clock();
@@ -268,6 +269,8 @@ class Testbench {
   Probe fire_, fetch_idx_, fetch_epoch_probe_, fetch_offset_, fetch_pc_;
   Probe history_, history_count_, ras_pointer_, ras_top_;
   Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
+  Probe queue_drops_, queue_head_, queue_reads_;
+  Probe cbp_record_valid_, cbp_need_, cbp_ready_, cbp_bim_need_, cbp_bim_ready_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
@@ -297,6 +300,10 @@ class Testbench {
   uint64_t occupancy_samples_ = 0;
   uint64_t queue_sum_ = 0;
   uint64_t training_drops_ = 0;
+  // drops charged to each queue consumer holding the oldest record, and within the conditional
+  // predictor to each table (bimodal last) whose engine held its record
+  uint64_t consumer_drops_[4] = {};
+  uint64_t cbp_table_drops_[5] = {};
   uint64_t cbp_trainings_ = 0;
   uint64_t last_progress_ = 0;
   bool discarding_ = false;

@@ -44,17 +44,46 @@ bool Testbench::probes_ready() {
   training_drop_ = Probe(top + "gm_ghm_trn_drop");
   cbp_training_valid_ = Probe(top + "gm_ghm_trn_cbp_valid");
   cbp_training_ready_ = Probe(top + "gm_cbp_trn_ready");
+  queue_drops_ = Probe(top + "u_ghm.u_trnq.gm_ghm_drops_t");
+  queue_head_ = Probe(top + "u_ghm.u_trnq.gm_ghm_head_t_q");
+  queue_reads_ = Probe(top + "u_ghm.u_trnq.gm_ghm_read_t_q");
+  cbp_record_valid_ = Probe(top + "u_cbp.u_train.gm_cbp_rec_valid_q");
+  cbp_need_ = Probe(top + "u_cbp.u_train.gm_cbp_op_need_t");
+  cbp_ready_ = Probe(top + "u_cbp.u_train.gm_cbp_op_ready_t");
+  cbp_bim_need_ = Probe(top + "u_cbp.u_train.gm_cbp_bop_need_t");
+  cbp_bim_ready_ = Probe(top + "u_cbp.u_train.gm_cbp_bop_ready_t");
   bool ready = true;
   for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
                              &ras_pointer_, &ras_top_, &alloc_idx_, &training_queue_,
-                             &training_drop_, &cbp_training_valid_, &cbp_training_ready_}) {
+                             &training_drop_, &cbp_training_valid_, &cbp_training_ready_, &queue_drops_,
+                             &queue_head_, &queue_reads_, &cbp_record_valid_, &cbp_need_, &cbp_ready_,
+                             &cbp_bim_need_, &cbp_bim_ready_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ready = false;
     }
   }
   return ready;
+}
+
+// a record refused by the full queue is charged to every consumer still holding the oldest entry
+void Testbench::charge_drops() {
+  uint64_t drops = queue_drops_.read();
+  if (!drops) return;
+  unsigned width = queue_head_.width();
+  uint64_t mask = (1ull << width) - 1;
+  uint64_t head = queue_head_.read();
+  uint64_t reads = queue_reads_.read();
+  for (int consumer = 0; consumer < 4; consumer++) {
+    if (((reads >> (consumer * width)) & mask) != head) continue;
+    consumer_drops_[consumer] += drops;
+    if (consumer != 0 || !cbp_record_valid_.read()) continue;
+    uint64_t blocked = cbp_need_.read() & ~cbp_ready_.read();
+    for (int table = 0; table < 4; table++)
+      if ((blocked >> table) & 1) cbp_table_drops_[table] += drops;
+    if (cbp_bim_need_.read() && !cbp_bim_ready_.read()) cbp_table_drops_[4] += drops;
+  }
 }
 
 void Testbench::restart_program() {
@@ -241,6 +270,7 @@ void Testbench::sample_and_clock() {
   if (out_of_reset) {
     training_drops_ += training_drop_.read();
     cbp_trainings_ += cbp_training_valid_.read() && cbp_training_ready_.read();
+    charge_drops();
   }
 
   dut_->clk = 1;
@@ -455,6 +485,14 @@ void Testbench::report() {
                (unsigned long long)committed_instructions_, (unsigned long long)committed_conditionals_,
                (unsigned long long)conditional_mispredicts_, (unsigned long long)conditional_wrong_target_, mpki,
                occupancy, queued, (unsigned long long)training_drops_, (unsigned long long)cbp_trainings_);
+  std::fprintf(stderr,
+               "%s: training drops by consumer: conditional %llu, BTB %llu, indirect %llu, decode %llu; "
+               "by conditional table: t0 %llu, t1 %llu, t2 %llu, t3 %llu, bimodal %llu\n",
+               options_.name.c_str(), (unsigned long long)consumer_drops_[0], (unsigned long long)consumer_drops_[1],
+               (unsigned long long)consumer_drops_[2], (unsigned long long)consumer_drops_[3],
+               (unsigned long long)cbp_table_drops_[0], (unsigned long long)cbp_table_drops_[1],
+               (unsigned long long)cbp_table_drops_[2], (unsigned long long)cbp_table_drops_[3],
+               (unsigned long long)cbp_table_drops_[4]);
   for (size_t i = 1; i < errors_.size(); i++) std::fprintf(stderr, "  %s\n", errors_[i].c_str());
   std::fflush(stderr);
 

@@ -2,6 +2,9 @@ ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_u
 # blocks between a prediction and its training in the model, the FTQ occupancy at commit (about 12) plus the
 # training queue backlog (about 6) that the testbench reports for these programs
 ACCURACY_DELAY ?= 18
+# indexing options of the model for a design study, for example --path3 0 --path2 0 --offsets 0,0,0,0
+ACCURACY_MODEL_OPTIONS ?=
+export ACCURACY_MODEL_OPTIONS
 ACCURACY_SOURCES := $(DV_ROOT)/model/cbp/gm_cbp_accuracy.cpp $(DV_ROOT)/model/cbp/gm_cbp_model.cpp \
   $(DV_MODEL_SOURCES)
 

@@ -6,6 +6,7 @@ shift 2
 programs=("$@")
 target=1.10
 timeout_seconds=${DV_TEST_TIMEOUT:-600}
+read -r -a model_options <<<"${ACCURACY_MODEL_OPTIONS:-}"
 log_dir="$build/accuracy"
 mkdir -p "$log_dir"
 
@@ -23,20 +24,31 @@ run_rtl() {
   timeout "$timeout_seconds" "${command[@]}" >"$log_dir/$program.rtl.out" 2>"$log_dir/$program.rtl.log"
 }
 
+# the reference lookup, and the model's own ahead lookup
 run_model() {
   local program=$1
+  local mode=$2
   local command=("$build/bin/gm_cbp_accuracy" --name "model_$program" --elf "$build/prog/$program.elf"
-    --trace "$build/trace/$program.trace" --delay "$delay")
+    --trace "$build/trace/$program.trace" --delay "$delay" "${model_options[@]}")
+  [ "$mode" = ahead ] && command+=(--ahead)
   if [ ! -x "${command[0]}" ]; then
-    echo "FAIL model_$program: ${command[0]} was not built" >"$log_dir/$program.model.out"
+    echo "FAIL model_$program: ${command[0]} was not built" >"$log_dir/$program.$mode.out"
     return
   fi
-  "${command[@]}" >"$log_dir/$program.model.out" 2>&1
+  "${command[@]}" >"$log_dir/$program.$mode.out" 2>&1
 }
 
+# at most DV_JOBS programs at a time
+jobs_limit=$((2 * ${DV_JOBS:-2}))
 for program in "${programs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_limit" ]; do
+    sleep 1
+  done
+  {
+    run_model "$program" model
+    run_model "$program" ahead
+  } &
   run_rtl "$program" &
-  run_model "$program" &
 done
 wait
 
@@ -48,32 +60,50 @@ figure() {
   grep -oE 'conditional MPKI [0-9.]+' "$figure_file" | tail -1 | awk '{print $3}'
 }
 
+drops() {
+  grep -oE '[0-9]+ training records dropped' "$1" | tail -1 | awk '{print $1}'
+}
+
 failed=0
 measured=0
 rtl_sum=0
 model_sum=0
-printf '%-12s %10s %10s %7s\n' program "RTL MPKI" "model MPKI" ratio
+ahead_sum=0
+printf '%-13s %9s %9s %9s %7s %7s %6s\n' program "RTL" "ahead" "reference" "RTL/ref" "ahd/ref" drops
 for program in "${programs[@]}"; do
   rtl=$(figure "$log_dir/$program.rtl.out" "$log_dir/$program.rtl.log")
   model=$(figure "$log_dir/$program.model.out" "$log_dir/$program.model.out")
-  if [ -z "$rtl" ] || [ -z "$model" ]; then
+  ahead=$(figure "$log_dir/$program.ahead.out" "$log_dir/$program.ahead.out")
+  if [ -z "$rtl" ] || [ -z "$model" ] || [ -z "$ahead" ]; then
     failed=$((failed + 1))
-    printf '%-12s %10s %10s %7s\n' "$program" "${rtl:-failed}" "${model:-failed}" -
-    for file in "$log_dir/$program.rtl.out" "$log_dir/$program.model.out"; do
+    printf '%-13s %9s %9s %9s\n' "$program" "${rtl:-failed}" "${ahead:-failed}" "${model:-failed}"
+    for file in "$log_dir/$program.rtl.out" "$log_dir/$program.model.out" "$log_dir/$program.ahead.out"; do
       grep -hE '^FAIL ' "$file" 2>/dev/null | sed 's/^/  /'
     done
     continue
   fi
   ratio=$(awk -v r="$rtl" -v m="$model" 'BEGIN { if (m > 0) printf "%.3f", r / m; else print "-" }')
-  printf '%-12s %10.3f %10.3f %7s\n' "$program" "$rtl" "$model" "$ratio"
+  ahead_ratio=$(awk -v r="$ahead" -v m="$model" 'BEGIN { if (m > 0) printf "%.3f", r / m; else print "-" }')
+  printf '%-13s %9.3f %9.3f %9.3f %7s %7s %6s\n' "$program" "$rtl" "$ahead" "$model" "$ratio" "$ahead_ratio" \
+    "$(drops "$log_dir/$program.rtl.log")"
   rtl_sum=$(awk -v a="$rtl_sum" -v b="$rtl" 'BEGIN { printf "%.3f", a + b }')
   model_sum=$(awk -v a="$model_sum" -v b="$model" 'BEGIN { printf "%.3f", a + b }')
+  ahead_sum=$(awk -v a="$ahead_sum" -v b="$ahead" 'BEGIN { printf "%.3f", a + b }')
   measured=$((measured + 1))
 done
 
 ratio=$(awk -v r="$rtl_sum" -v m="$model_sum" 'BEGIN { if (m > 0) printf "%.3f", r / m; else print "0" }')
-printf '%-12s %10.3f %10.3f %7s\n' sum "$rtl_sum" "$model_sum" "$ratio"
-summary="RTL $rtl_sum MPKI against model $model_sum MPKI summed over $measured of ${#programs[@]} programs, ratio $ratio (target $target), training delay $delay blocks"
+ahead_ratio=$(awk -v r="$ahead_sum" -v m="$model_sum" 'BEGIN { if (m > 0) printf "%.3f", r / m; else print "0" }')
+printf '%-13s %9.3f %9.3f %9.3f %7s %7s\n' sum "$rtl_sum" "$ahead_sum" "$model_sum" "$ratio" "$ahead_ratio"
+
+# training records refused by the full queue, charged to the consumer that held the oldest record
+echo "training drops by program, consumer and conditional table:"
+for program in "${programs[@]}"; do
+  line=$(grep -hE 'training drops by consumer' "$log_dir/$program.rtl.log" 2>/dev/null | sed 's/^[^:]*: //')
+  printf '  %-13s %s\n' "$program" "${line:-no figure}"
+done
+
+summary="RTL $rtl_sum MPKI against reference model $model_sum MPKI summed over $measured of ${#programs[@]} programs, ratio $ratio (target $target), model ahead lookup $ahead_sum MPKI ratio $ahead_ratio, training delay $delay blocks${ACCURACY_MODEL_OPTIONS:+, model options $ACCURACY_MODEL_OPTIONS}"
 met=$(awk -v r="$rtl_sum" -v m="$model_sum" -v t="$target" 'BEGIN { print (m > 0 && r <= t * m) ? 1 : 0 }')
 if [ "$failed" -ne 0 ]; then
   echo "FAIL accuracy: $failed programs gave no figure; $summary"
