@@ -1,4 +1,5 @@
-ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_unrolled bw_calls
+ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_unrolled bw_calls quicksort hash_table \
+  bytecode huffman graph_search tokenizer long_history
 # blocks between a prediction and its training in the model, the FTQ occupancy at commit (about 12) plus the
 # training queue backlog (about 6) that the testbench reports for these programs
 ACCURACY_DELAY ?= 18
@@ -18,4 +19,4 @@ $(DV_BUILD)/bin/gm_cbp_accuracy: $(ACCURACY_SOURCES) $(DV_MODEL_HEADERS) $(DV_RO
 accuracy:
 	-$(MAKE) -k $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) $(DV_BUILD)/sim_default/Vgm_ifu \
 	  $(DV_BUILD)/bin/gm_cbp_accuracy
-	bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)
+	DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)

@@ -6,11 +6,12 @@ shift 2
 programs=("$@")
 target=1.10
 timeout_seconds=${DV_TEST_TIMEOUT:-600}
+jobs_at_once=${DV_JOBS:-2}
 read -r -a model_options <<<"${ACCURACY_MODEL_OPTIONS:-}"
 log_dir="$build/accuracy"
 mkdir -p "$log_dir"
 
-# one program per background job
+# at most DV_JOBS simulations at a time, because each program runs for minutes
 run_rtl() {
   local program=$1
   local command=("$build/sim_default/Vgm_ifu" --name "accuracy_$program" --elf "$build/prog/$program.elf"
@@ -38,17 +39,11 @@ run_model() {
   "${command[@]}" >"$log_dir/$program.$mode.out" 2>&1
 }
 
-# at most DV_JOBS programs at a time
-jobs_limit=$((2 * ${DV_JOBS:-2}))
 for program in "${programs[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs_limit" ]; do
-    sleep 1
-  done
-  {
-    run_model "$program" model
-    run_model "$program" ahead
-  } &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_at_once" ]; do wait -n; done
   run_rtl "$program" &
+  run_model "$program" model
+  run_model "$program" ahead
 done
 wait
 
