@@ -9,7 +9,7 @@ export ACCURACY_MODEL_OPTIONS
 ACCURACY_SOURCES := $(DV_ROOT)/model/cbp/gm_cbp_accuracy.cpp $(DV_ROOT)/model/cbp/gm_cbp_model.cpp \
   $(DV_MODEL_SOURCES)
 
-.PHONY: accuracy
+.PHONY: accuracy accuracy-model
 
 $(DV_BUILD)/bin/gm_cbp_accuracy: $(ACCURACY_SOURCES) $(DV_MODEL_HEADERS) $(DV_ROOT)/model/cbp/gm_cbp_model.h
 	@mkdir -p $(@D)
@@ -20,3 +20,9 @@ accuracy:
 	-$(MAKE) -k $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) $(DV_BUILD)/sim_default/Vgm_ifu \
 	  $(DV_BUILD)/bin/gm_cbp_accuracy
 	DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)
+
+# the model's ahead lookup against the reference only, for the indexing study
+accuracy-model:
+	$(MAKE) $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) $(DV_BUILD)/bin/gm_cbp_accuracy
+	ACCURACY_MODEL_ONLY=1 DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) \
+	  $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)

@@ -39,14 +39,6 @@ run_model() {
   "${command[@]}" >"$log_dir/$program.$mode.out" 2>&1
 }
 
-for program in "${programs[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs_at_once" ]; do wait -n; done
-  run_rtl "$program" &
-  run_model "$program" model
-  run_model "$program" ahead
-done
-wait
-
 # a figure counts only from a run that passed every check
 figure() {
   local verdict_file=$1
@@ -54,6 +46,40 @@ figure() {
   grep -qE '^PASS ' "$verdict_file" || return 1
   grep -oE 'conditional MPKI [0-9.]+' "$figure_file" | tail -1 | awk '{print $3}'
 }
+
+# the model alone compares its ahead lookup with the reference, for a design study
+model_only=${ACCURACY_MODEL_ONLY:-0}
+for program in "${programs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_at_once" ]; do wait -n; done
+  if [ "$model_only" = 1 ]; then
+    run_model "$program" model &
+    run_model "$program" ahead &
+  else
+    run_rtl "$program" &
+    run_model "$program" model
+    run_model "$program" ahead
+  fi
+done
+wait
+
+if [ "$model_only" = 1 ]; then
+  ahead_sum=0
+  model_sum=0
+  for program in "${programs[@]}"; do
+    model=$(figure "$log_dir/$program.model.out" "$log_dir/$program.model.out")
+    ahead=$(figure "$log_dir/$program.ahead.out" "$log_dir/$program.ahead.out")
+    if [ -z "$model" ] || [ -z "$ahead" ]; then
+      echo "FAIL accuracy-model: $program gave no figure"
+      exit 1
+    fi
+    printf '%-13s %9.3f %9.3f\n' "$program" "$ahead" "$model"
+    ahead_sum=$(awk -v a="$ahead_sum" -v b="$ahead" 'BEGIN { printf "%.3f", a + b }')
+    model_sum=$(awk -v a="$model_sum" -v b="$model" 'BEGIN { printf "%.3f", a + b }')
+  done
+  ratio=$(awk -v r="$ahead_sum" -v m="$model_sum" 'BEGIN { printf "%.3f", r / m }')
+  echo "accuracy-model: ahead lookup $ahead_sum MPKI against reference $model_sum MPKI, ratio $ratio${ACCURACY_MODEL_OPTIONS:+, options $ACCURACY_MODEL_OPTIONS}"
+  exit 0
+fi
 
 drops() {
   grep -oE '[0-9]+ training records dropped' "$1" | tail -1 | awk '{print $1}'

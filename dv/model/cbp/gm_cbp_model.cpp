@@ -650,6 +650,9 @@ void CbpModel::step(const CbpInputs& in) {
     bool start = (e.state == kIdle || done) && (from_wait || op_valid) && !flush_tage;
     bool match = done ? sop.row == e.op.row : (e.buf_valid && e.buf_row == sop.row);
     bool fresh = !match && !row_valid_[t][sop.row];
+    if (start && done && match) ++events_.chained;
+    if (done && same) ++events_.skipped;
+    if (flush_tage && e.pend_valid) ++events_.flushed_wait;
     unsigned next = e.state;
     switch (e.state) {
       case kIdle:
@@ -742,6 +745,10 @@ void CbpModel::step(const CbpInputs& in) {
     bool fresh = !(done && follow) &&
                  (!bhalf_valid_[s_half] || (cfg.part_en && brow_owner_[sop.row] != sop.owner));
     bool match = done ? follow : (e.buf_valid && e.buf_half == s_half);
+    if (start && done && match) ++events_.chained;
+    if (done && same) ++events_.skipped;
+    if (clash && (from_wait || op_valid) && !flush_bim) ++events_.row_waits;
+    if (flush_bim && e.pend_valid) ++events_.flushed_wait;
     unsigned next = e.state;
     switch (e.state) {
       case kIdle:

@@ -208,6 +208,14 @@ class CbpModel {
   CbpSnap snapshot() const;
   // count of table and row-flag updates, to tell when a lookup could have seen other contents
   uint64_t writes() const { return writes_; }
+  // training events, for the coverage of the engine cases
+  struct Events {
+    uint64_t chained = 0;       // an operation started from the row its predecessor just merged
+    uint64_t skipped = 0;       // a merged row equal to the row read, not written
+    uint64_t row_waits = 0;     // a bimodal operation held a cycle behind a write to its row
+    uint64_t flushed_wait = 0;  // a flush that dropped a waiting operation
+  };
+  const Events& events() const { return events_; }
   uint64_t agings() const { return agings_; }
 
   // functional interface (either mode): prediction for one block, immediate training
@@ -262,6 +270,7 @@ class CbpModel {
   CbpRecord rec_;
   unsigned age_ = 0;
   uint64_t writes_ = 0;
+  Events events_;
   uint64_t agings_ = 0;
 
   bool dispatch(const CbpInputs& in, CbpDecoded* dec) const;

@@ -605,6 +605,12 @@ bool Bench::run() {
               "dropped, %ld direct lookups, %ld mismatches\n",
               spec_.name.c_str(), cycle_, pos_, branches_, rate, late, restores_, colds_, resets_,
               stalls_, trained_, drops, functional_checks_, errors_);
+  const gm::CbpModel::Events& events = model_.events();
+  std::printf("  %s: training engines: %lu chained on a merged row, %lu unchanged rows not written, "
+              "%lu bimodal waits behind a write to the row, %lu waiting operations dropped by a flush\n",
+              spec_.name.c_str(), static_cast<unsigned long>(events.chained),
+              static_cast<unsigned long>(events.skipped), static_cast<unsigned long>(events.row_waits),
+              static_cast<unsigned long>(events.flushed_wait));
   if (spec_.forge > 0.0) {
     std::printf("  %s: %lu useful agings\n", spec_.name.c_str(),
                 static_cast<unsigned long>(model_.agings()));
