@@ -109,3 +109,49 @@ Second review
      - serious
      - A redirect target keeps its full 64 bits for the fault packet, and Bare mode zero-extends the PC.
      - ``second06_non_canonical_pc``
+
+Indexing change of the conditional predictor
+--------------------------------------------
+
+The partial tags of ``gm_cbp`` were extended with hashes of the whole start addresses of
+B(k-3) and B(k-2), the shortest history was cut to 4 outcomes, and the training engines were
+pipelined. The cases below were worked through the changed design by its designer, because no
+independent reviewer was available when the change was made. No case showed a fault, so the
+fix column gives the property that the case relies on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Case
+     - Severity
+     - Property it relies on
+     - Test or run
+   * - B(m) mispredicts and is restored from row m, written while B(m+1) was in the register. The middle stage of that row holds candidates for B(m+3) whose tags already took the hash of B(m) in cycle m, and their B(k-2) bits are still open. After the restore the corrected block X is in the register when that stage moves on, so the open bits are matched against the hash of X, not of the wrong-path B(m+1).
+     - none found
+     - The B(k-3) hash is applied in the cycle of B(k-3) and the B(k-2) bits are carried as tag differences, not as a finished compare, so a row saved before B(k-2) is known can be completed on either path. The middle stage grew by 8 bits per table for this.
+     - ``unit-cbp`` (``restore``, ``mixed``: every cycle against the model and every settled lookup against a direct lookup with the real in-flight blocks), ``random_*`` rows
+   * - The prediction side holds for several cycles (stall or steal) while B(k-3) is in the register.
+     - none found
+     - The stage registers hold, and the hash is recomputed from the same final-selection register and the same repeated RAM read each cycle.
+     - ``unit-cbp`` (``holds``, ``urgent``)
+   * - An entry allocated for the path B(k-3) = P, B(k-2) = Q is trained again after B(k) was reached by another path P', Q' that agrees on every in-flight bit.
+     - none found
+     - The record carries the tag that was compared, with all path terms, and the merge updates only an entry whose stored tag equals it. The second path computes another tag, so it misses and allocates its own entry, and its update does not touch the first one. A merge that finds no match leaves the row as read, and the row is not written.
+     - ``unit-cbp`` (``trained``, ``periodic``, ``aging``: direct lookups against the model, and the count of unchanged rows not written)
+   * - Two records for one tagged row arrive back to back, and the second starts while the first is written.
+     - none found
+     - The second starts from the merged row of the first in the row buffer and does not read the RAM, so it sees the first update.
+     - ``unit-cbp`` (it prints the count, for example 121 in ``steady`` and 995 in ``resets``)
+   * - With partitioning on, a bimodal write by owner A invalidates the other half of the row while a waiting operation of owner B for that half would start in the same cycle.
+     - none found
+     - An operation on the row just written waits one cycle unless it continues the same half for the same owner, so it sees the cleared half and the new owner, and starts from the initial counters.
+     - ``unit-cbp`` (``reconfig`` 7 and ``mixed`` 10 such waits, where the owner and partitioning change at cold restarts; the count does not separate a change of owner from a change of half)
+   * - A flush of the tagged tables or the bimodal table arrives while an operation waits behind one in its write.
+     - none found
+     - The flush clears both, the row buffer and every row-valid flag, and a record older than the flush is discarded by the queue.
+     - ``unit-cbp`` (``reconfig`` 12 and ``mixed`` 9 waiting operations dropped by a flush), ``second04_owner_isolation``
+   * - A cold restart after an owner change is followed by a restore request.
+     - none found
+     - Unchanged by the new tags: the restore after a cold restart is ignored and every stage is invalid, so no tag computed under the old owner is compared.
+     - ``unit-cbp`` (``reconfig``), ``second04_owner_isolation``

@@ -61,8 +61,37 @@ Missed targets
      - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.216 times the model, summed over sixteen programs (``make accuracy``)
-     - Ahead indexing alone costs about 11% on the program set in the model itself, measured with the model in ahead mode. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
+     - 1.190 times the model, summed over sixteen programs (``make accuracy``)
+     - The model's own ahead lookup is at 1.073 of the model without ahead pipelining (``make accuracy``, ``make accuracy-model``), so the indexing alone is within the limit, and the design is at 1.109 of the model's ahead lookup. The conditional mispredicts that the testbench counts include branches whose direction the front end did not take from the conditional predictor, for example a branch that the BTB does not know yet, while the model is fed with exact decode information. They also include the effect of training records dropped while the BTB holds the queue (see below), and of a training delay that differs from the fixed 18 blocks of the model.
+
+Training records dropped on the program set
+-------------------------------------------
+
+A record that commits while the 16-entry training queue is full is dropped for every table.
+``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
+that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
+record being dispatched. Over the sixteen programs 16,716 records were dropped (13,653 of them
+in ``long_history``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Held by
+     - Drops
+     - Cause
+   * - ``gm_btb``
+     - 16,450
+     - The BTB is the slowest consumer of the queue. Its training was not changed with the conditional predictor's engines.
+   * - ``gm_ijp``
+     - 158
+     - The indirect predictor trains only in cycles that the prediction read leaves free or steals (see below).
+   * - ``gm_cbp``
+     - 107
+     - 29 were also charged to a table engine that held an operation and a waiting one (27 to table 0, the first choice for an allocation, one to table 1 and one to the bimodal table). For the others no engine held the record, which leaves the record register, taking one record per cycle against up to two commits per cycle.
+   * - ``gm_dip``
+     - 3
+     - Not analysed.
 
 Not built or not run
 --------------------
@@ -82,7 +111,7 @@ Not built or not run
    * - Indirect predictor training
      - ``gm_ijp`` has one RAM port and trains only in cycles that the prediction read leaves free or steals, so a hot row can delay its training.
    * - Predictions for two successors of one block
-     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters.
+     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
    * - Fault address after a refetch into a block
      - A fault packet for a refetch that starts in the middle of a block reports the address of the named offset. When the instruction there is 32 bits wide, its first halfword is 2 bytes earlier.
    * - Waived mutants m26 and m27

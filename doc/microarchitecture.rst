@@ -83,8 +83,8 @@ stage presents its RAM read again, because RAM output is not held.
    * - ``gm_cbp``
      - address of B(k-4), history up to B(k-5)
      - index and tag hash, RAM address
-     - rows out, column by a bit of B(k-3)
-     - column by a bit of B(k-2), tag compare
+     - rows out, column half by a bit of B(k-3), hash of B(k-3) into the tag, tag compare
+     - column by a bit of B(k-2), hash of B(k-2) into two tag bits
      - column by a bit of B(k-1), provider and alternate, register
    * - ``gm_btb``, ``gm_ijp``
      - address of B(k-3), path history
@@ -128,7 +128,7 @@ every BTB way uses its own bit positions.
      - 3
      - 5
      - 3 xor 6, 2 xor 5
-   * - ``gm_cbp`` table 0 (8 outcomes)
+   * - ``gm_cbp`` table 0 (4 outcomes)
      - 2
      - 4
      - 1
@@ -174,6 +174,178 @@ partial tag, so the tag compare can already be made in cycle k-3 against precomp
 Each table also keeps four candidates until cycle k, where two bits of B(k) itself pick one.
 This makes the prediction depend on the block it is for: two successors of one block, which
 share every earlier index bit, read different counters unless they agree on both bits.
+
+The whole start addresses of B(k-3) and B(k-2) enter the partial tag of every tagged table
+as well, so an entry written for one path into B(k) does not hit for another path that agrees
+on the in-flight bits. Both use the hash h = pc[12:1] xor pc[24:13] xor pc[36:25]. In cycle
+k-3, h of B(k-3) rotated left by 5 is xored into the whole tag before the compare, which leaves
+the RAM output path as it was because h comes from a register. Two tag bits per table are
+left out of that compare, and each candidate carries the difference of its stored tag on those
+bits to cycle k-2, where it is matched against the same two bits of h of B(k-2) rotated left
+by 9. The tag written at training is the tag with all of these terms, so it is compared exactly
+as the lookup compares it.
+
+.. list-table:: Partial tag bits of the tagged tables
+   :header-rows: 1
+
+   * - Table
+     - bit of B(k-1)
+     - second bit of B(k)
+     - bits of the B(k-2) hash
+   * - 0
+     - 0
+     - 1
+     - 2, 3
+   * - 1
+     - 3
+     - 4
+     - 0, 1
+   * - 2
+     - 6
+     - 7
+     - 0, 1
+   * - 3
+     - 9
+     - 10
+     - 0, 1
+
+The history lengths are 4, 32, 128 and 512 outcomes. The shortest table folds 4 outcomes and
+not 8, because the lookup already starts four blocks early and the in-flight bits stand for
+the newest outcomes. The model that the accuracy target refers to indexes from B(k) itself
+with history up to B(k-1) and keeps 8 outcomes for that table.
+
+Indexing study
+~~~~~~~~~~~~~~
+
+The configurations below were tried in the model, each as an option of
+``make accuracy-model ACCURACY_MODEL_OPTIONS=...`` (the same options apply to ``make accuracy``).
+The ratio is the summed conditional MPKI of the model's ahead lookup over that of the
+reference lookup on the sixteen programs of ``ACCURACY_PROGRAMS``, with 18 blocks of training
+delay. Options that change the reference as well (in-flight and current bits, which the
+reference takes from B(k) itself) are marked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Options
+     - Ahead MPKI
+     - Reference MPKI
+     - Ratio
+   * - Before the study: one raw address bit per in-flight block, no path hash, 8 outcomes in table 0
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0``
+     - 197.1
+     - 177.3
+     - 1.112
+   * - In-flight bit as the xor of two address bits (six apart), reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --fly-terms 2``
+     - 196.8
+     - 176.9
+     - 1.112
+   * - In-flight bit as the xor of three address bits, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --fly-terms 3``
+     - 196.8
+     - 176.9
+     - 1.112
+   * - In-flight bits one address bit higher, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --fly-shift 1``
+     - 197.3
+     - 177.3
+     - 1.113
+   * - Hash of B(k-3) over the whole partial tag
+     - ``--path2 0 --offsets 0,0,0,0``
+     - 196.2
+     - 177.3
+     - 1.107
+   * - Hash of B(k-3), and of B(k-2) on two tag bits
+     - ``--offsets 0,0,0,0``
+     - 196.0
+     - 177.3
+     - 1.106
+   * - Hash of B(k-3), and of B(k-2) on four tag bits
+     - ``--path2 4 --offsets 0,0,0,0``
+     - 196.0
+     - 177.3
+     - 1.106
+   * - Hash of B(k-3), and of B(k-2) on the ten free tag bits
+     - ``--path2 10 --offsets 0,0,0,0``
+     - 196.1
+     - 177.3
+     - 1.106
+   * - Bits of B(k): address bits 3 and 2 alone, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --cur-terms 1``
+     - 193.4
+     - 177.9
+     - 1.087
+   * - Bits of B(k): address bits 1 and 3, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --cur-terms 1 --cur0 1 --cur1 3``
+     - 194.2
+     - 178.4
+     - 1.088
+   * - Bits of B(k): xor of three address bits each, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --cur-terms 3``
+     - 197.6
+     - 177.3
+     - 1.115
+   * - Every history 4 outcomes shorter
+     - ``--path3 0 --path2 0 --offsets -4,-4,-4,-4``
+     - 191.4
+     - 177.3
+     - 1.079
+   * - Table 0 history of 6 outcomes
+     - ``--path3 0 --path2 0 --offsets -2,0,0,0``
+     - 193.4
+     - 177.3
+     - 1.091
+   * - Table 0 history of 4 outcomes
+     - ``--path3 0 --path2 0 --offsets -4,0,0,0``
+     - 191.3
+     - 177.3
+     - 1.079
+   * - Table 0 history of 2 outcomes
+     - ``--path3 0 --path2 0 --offsets -6,0,0,0``
+     - 195.0
+     - 177.3
+     - 1.100
+   * - Tables 0 and 1 4 outcomes shorter
+     - ``--path3 0 --path2 0 --offsets -4,-4,0,0``
+     - 191.4
+     - 177.3
+     - 1.079
+   * - Tag folds of 11 and 12 bits swapped, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --folds 10,11,12``
+     - 197.2
+     - 177.5
+     - 1.111
+   * - Index fold of 9 bits, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --folds 9,12,11``
+     - 196.6
+     - 176.5
+     - 1.114
+   * - Table 0 of 4 outcomes and the hash of B(k-3)
+     - ``--path2 0``
+     - 190.6
+     - 177.3
+     - 1.075
+   * - Chosen configuration with xor of two bits per in-flight bit, reference changes
+     - ``--fly-terms 2``
+     - 189.9
+     - 177.0
+     - 1.073
+   * - Chosen configuration with address bits 3 and 2 of B(k), reference changes
+     - ``--cur-terms 1``
+     - 189.5
+     - 177.9
+     - 1.065
+   * - Chosen: table 0 of 4 outcomes, hashes of B(k-3) (whole tag) and B(k-2) (two bits)
+     - (defaults)
+     - 190.2
+     - 177.3
+     - 1.073
+
+The chosen configuration is the last row, which is the default of the model and the one the
+RTL implements. The in-flight bits stay single address bits, because an xor of several bits
+gains nothing on this set and adds gates in cycle k-3.
 
 Decode information
 ------------------
@@ -250,8 +422,8 @@ Each table exports its pipeline registers as a snapshot.
      - Bits
      - Contents
    * - ``gm_cbp``
-     - 901
-     - registered predictions and metadata, last-stage and middle-stage candidates, read address and tags
+     - 933
+     - registered predictions and metadata, last-stage and middle-stage candidates with their tag differences on the B(k-2) hash bits, read address and tags
    * - ``gm_btb``
      - 687
      - registered entries of both ways, last-stage columns, read rows
@@ -262,7 +434,7 @@ Each table exports its pipeline registers as a snapshot.
      - 40
      - registered two-ahead output, read index
 
-The row is 1,850 bits and is stored in eight 64x256 macros. In the cycle B(m+1) is in the
+The row is 1,882 bits and is stored in eight 64x256 macros. In the cycle B(m+1) is in the
 final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
 RAM. On a redirect of entry m in cycle r, row m is read in r, the tables load it at the end of
 r+1, and X's successor is selected in r+2. A serializing commit that changes the owner, the
@@ -294,6 +466,19 @@ Every committed block becomes a training record in a 16-entry commit-ordered que
 ``gm_ghm``. Each table consumes records at its own pace and updates its rows by
 read-modify-write through its single RAM port on a bank that the prediction reads leave free.
 A record that targets a row already being modified by an older record takes the merged row.
+
+In ``gm_cbp`` each tagged table and the bimodal table have an engine that holds one operation
+in its read or write and one waiting behind it. The waiting operation starts its read in the
+cycle after the write of the one before, so an engine finishes an operation every second port
+cycle. A row whose merged value equals the value read is not written back, and the operation
+finishes without the port. In the bimodal table an operation on the row just written waits one
+cycle unless it continues the same half for the same owner, because that write may have taken
+the row for another owner. A record is handed to the engines once every engine it needs has
+its waiting place free.
+
+A record that arrives while the queue is full is dropped for every table. The accuracy run
+charges each drop to the consumers that still hold the oldest record, and inside ``gm_cbp`` to
+the tables whose engine held the record being dispatched.
 When the queue is more than half full, or when its oldest record has waited 31 cycles, a table
 may take the prediction's port cycle. The second condition keeps a loop whose rows the
 prediction reads every cycle from starving its own training. A record older than a flush of
