@@ -142,7 +142,9 @@ module gm_cbp_train (
     end
   end
 
-  assign gm_cbp_pu_t = (gm_cbp_prov_t == 3'd0) ? 2'd0 : gm_cbp_u_all_t[(gm_cbp_prov_t-3'd1)*2+:2];
+  // providers 1 to 4 index the four useful fields in two bits
+  assign gm_cbp_pu_t = (gm_cbp_prov_t == 3'd0) ? 2'd0 :
+      gm_cbp_u_all_t[{gm_cbp_prov_t[1:0] - 2'd1, 1'b0}+:2];
 
   // counter changes
   function [1:0] ctr3_moves;
