@@ -345,7 +345,8 @@ reference takes from B(k) itself) are marked.
 
 The chosen configuration is the last row, which is the default of the model and the one the
 RTL implements. The in-flight bits stay single address bits, because an xor of several bits
-gains nothing on this set and adds gates in cycle k-3.
+gains nothing on this set and adds gates in cycle k-3. Address bits 3 and 2 of B(k) alone
+lower the ahead figure by 0.7 MPKI but raise the reference by as much, so the xor pairs stay.
 
 Decode information
 ------------------
