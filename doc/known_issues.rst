@@ -18,6 +18,8 @@ Failing tests
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``accuracy``
      - The accuracy target is missed (see below).
+   * - ``walker_faults``
+     - A 32-bit jump straddles the page boundary at 0x40403000 and the walk of the second page faults. After the refetch that follows the fault, the block is delivered from 0x40403000 instead of the straddling instruction at 0x40402ffe, so the path leaves the trace. The design before the conditional predictor's indexing change fails the same way on 16 of seeds 1 to 60 of this row (``vm_sv39 --walk-faults 4``), as the design after it does. The changed predictions move seed 24 onto such a case. The refetch of a straddling instruction after a fault is not analysed yet.
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes, so the longest table is reached but the ahead-indexed lookup does not separate the two phases of the pattern.
    * - ``table_indirect_aligned``
@@ -62,7 +64,7 @@ Missed targets
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
      - 1.190 times the model, summed over sixteen programs (``make accuracy``)
-     - The model's own ahead lookup is at 1.073 of the model without ahead pipelining (``make accuracy``, ``make accuracy-model``), so the indexing alone is within the limit, and the design is at 1.109 of the model's ahead lookup. The conditional mispredicts that the testbench counts include branches whose direction the front end did not take from the conditional predictor, for example a branch that the BTB does not know yet, while the model is fed with exact decode information. They also include the effect of training records dropped while the BTB holds the queue (see below), and of a training delay that differs from the fixed 18 blocks of the model.
+     - The model's own ahead lookup is at 1.073 of the model without ahead pipelining (``make accuracy``, ``make accuracy-model``), so the indexing alone is within the limit, and the design is at 1.109 of the model's ahead lookup. The conditional mispredicts that the testbench counts include branches whose direction the front end did not take from the conditional predictor, while the model is fed with exact decode information and always follows its own direction. In ``gm_iag`` a taken direction is followed only for a slot of the block's decode information and only while the block's own BTB entry is in use (``gm_iag_entry_use``), because only that entry holds the targets, so a branch that the BTB does not hold with its target is predicted to fall through whatever the conditional predictor says. Which of these cases dominates on the program set was not analysed. The count also includes the effect of training records dropped while the BTB holds the queue (see below), and of a training delay that differs from the fixed 18 blocks of the model.
 
 Training records dropped on the program set
 -------------------------------------------
