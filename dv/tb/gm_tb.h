@@ -273,6 +273,7 @@ class Testbench {
   Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
   Probe queue_drops_, queue_head_, queue_reads_;
   Probe cbp_record_valid_, cbp_need_, cbp_ready_, cbp_bim_need_, cbp_bim_ready_;
+  Probe cbp_trained_slots_, cbp_outcomes_, cbp_directions_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
@@ -307,6 +308,9 @@ class Testbench {
   // predictor to each table (bimodal last) whose engine held its record
   uint64_t consumer_drops_[4] = {};
   uint64_t cbp_table_drops_[5] = {};
+  // trained slots whose direction from the conditional predictor was wrong, in the records it
+  // took, whatever direction the front end followed
+  uint64_t cbp_wrong_slots_ = 0;
   uint64_t cbp_trainings_ = 0;
   uint64_t last_progress_ = 0;
   bool discarding_ = false;

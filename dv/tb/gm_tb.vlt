@@ -14,6 +14,9 @@ public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_drops_t"
 public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_head_t_q"
 public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_read_t_q"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_rec_valid_q"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_trn_t"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_out_t"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_taken_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_op_need_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_op_ready_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_bop_need_t"

@@ -52,13 +52,17 @@ bool Testbench::probes_ready() {
   cbp_ready_ = Probe(top + "u_cbp.u_train.gm_cbp_op_ready_t");
   cbp_bim_need_ = Probe(top + "u_cbp.u_train.gm_cbp_bop_need_t");
   cbp_bim_ready_ = Probe(top + "u_cbp.u_train.gm_cbp_bop_ready_t");
+  cbp_trained_slots_ = Probe(top + "u_cbp.u_train.gm_cbp_trn_t");
+  cbp_outcomes_ = Probe(top + "u_cbp.u_train.gm_cbp_out_t");
+  cbp_directions_ = Probe(top + "u_cbp.u_train.gm_cbp_taken_t");
   bool ready = true;
   for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
                              &ras_pointer_, &ras_top_, &alloc_idx_, &training_queue_,
                              &training_drop_, &cbp_training_valid_, &cbp_training_ready_, &queue_drops_,
                              &queue_head_, &queue_reads_, &cbp_record_valid_, &cbp_need_, &cbp_ready_,
-                             &cbp_bim_need_, &cbp_bim_ready_}) {
+                             &cbp_bim_need_, &cbp_bim_ready_, &cbp_trained_slots_, &cbp_outcomes_,
+                             &cbp_directions_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ready = false;
@@ -270,6 +274,11 @@ void Testbench::sample_and_clock() {
   if (out_of_reset) {
     training_drops_ += training_drop_.read();
     cbp_trainings_ += cbp_training_valid_.read() && cbp_training_ready_.read();
+    // a record leaves the predictor's register when the register is ready again
+    if (cbp_record_valid_.read() && cbp_training_ready_.read()) {
+      uint64_t wrong = cbp_trained_slots_.read() & (cbp_directions_.read() ^ cbp_outcomes_.read());
+      cbp_wrong_slots_ += (wrong & 1) + ((wrong >> 1) & 1);
+    }
     charge_drops();
   }
 
@@ -503,6 +512,10 @@ void Testbench::report() {
                (unsigned long long)committed_instructions_, (unsigned long long)committed_conditionals_,
                (unsigned long long)conditional_mispredicts_, (unsigned long long)conditional_wrong_target_, mpki,
                occupancy, queued, (unsigned long long)training_drops_, (unsigned long long)cbp_trainings_);
+  double own = committed_instructions_ ? 1000.0 * double(cbp_wrong_slots_) / double(committed_instructions_) : 0;
+  std::fprintf(stderr,
+               "%s: %llu trained slots with a wrong direction from the conditional predictor, its own MPKI %.3f\n",
+               options_.name.c_str(), (unsigned long long)cbp_wrong_slots_, own);
   std::fprintf(stderr,
                "%s: training drops by consumer: conditional %llu, BTB %llu, indirect %llu, decode %llu; "
                "by conditional table: t0 %llu, t1 %llu, t2 %llu, t3 %llu, bimodal %llu\n",

@@ -85,12 +85,18 @@ drops() {
   grep -oE '[0-9]+ training records dropped' "$1" | tail -1 | awk '{print $1}'
 }
 
+# the predictor's own wrong directions in the records it trained on, whatever the front end followed
+own_figure() {
+  grep -oE 'its own MPKI [0-9.]+' "$1" | tail -1 | awk '{print $4}'
+}
+
 failed=0
 measured=0
 rtl_sum=0
 model_sum=0
 ahead_sum=0
-printf '%-13s %9s %9s %9s %7s %7s %6s\n' program "RTL" "ahead" "reference" "RTL/ref" "ahd/ref" drops
+own_sum=0
+printf '%-13s %9s %9s %9s %9s %7s %7s %6s\n' program "RTL" "RTL own" "ahead" "reference" "RTL/ref" "ahd/ref" drops
 for program in "${programs[@]}"; do
   rtl=$(figure "$log_dir/$program.rtl.out" "$log_dir/$program.rtl.log")
   model=$(figure "$log_dir/$program.model.out" "$log_dir/$program.model.out")
@@ -105,8 +111,10 @@ for program in "${programs[@]}"; do
   fi
   ratio=$(awk -v r="$rtl" -v m="$model" 'BEGIN { if (m > 0) printf "%.3f", r / m; else print "-" }')
   ahead_ratio=$(awk -v r="$ahead" -v m="$model" 'BEGIN { if (m > 0) printf "%.3f", r / m; else print "-" }')
-  printf '%-13s %9.3f %9.3f %9.3f %7s %7s %6s\n' "$program" "$rtl" "$ahead" "$model" "$ratio" "$ahead_ratio" \
-    "$(drops "$log_dir/$program.rtl.log")"
+  own=$(own_figure "$log_dir/$program.rtl.log")
+  printf '%-13s %9.3f %9s %9.3f %9.3f %7s %7s %6s\n' "$program" "$rtl" "${own:--}" "$ahead" "$model" "$ratio" \
+    "$ahead_ratio" "$(drops "$log_dir/$program.rtl.log")"
+  own_sum=$(awk -v a="$own_sum" -v b="${own:-0}" 'BEGIN { printf "%.3f", a + b }')
   rtl_sum=$(awk -v a="$rtl_sum" -v b="$rtl" 'BEGIN { printf "%.3f", a + b }')
   model_sum=$(awk -v a="$model_sum" -v b="$model" 'BEGIN { printf "%.3f", a + b }')
   ahead_sum=$(awk -v a="$ahead_sum" -v b="$ahead" 'BEGIN { printf "%.3f", a + b }')
@@ -115,7 +123,9 @@ done
 
 ratio=$(awk -v r="$rtl_sum" -v m="$model_sum" 'BEGIN { if (m > 0) printf "%.3f", r / m; else print "0" }')
 ahead_ratio=$(awk -v r="$ahead_sum" -v m="$model_sum" 'BEGIN { if (m > 0) printf "%.3f", r / m; else print "0" }')
-printf '%-13s %9.3f %9.3f %9.3f %7s %7s\n' sum "$rtl_sum" "$ahead_sum" "$model_sum" "$ratio" "$ahead_ratio"
+printf '%-13s %9.3f %9.3f %9.3f %9.3f %7s %7s\n' sum "$rtl_sum" "$own_sum" "$ahead_sum" "$model_sum" "$ratio" \
+  "$ahead_ratio"
+echo "RTL own: trained slots whose direction from the conditional predictor was wrong, per thousand instructions"
 
 # training records refused by the full queue, charged to the consumer that held the oldest record
 echo "training drops by program, consumer and conditional table:"
