@@ -20,6 +20,8 @@ Failing tests
      - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 258 of 305 redirects on warm tables meet it, at 64 entries 303 of 350.
    * - ``accuracy``
      - The accuracy target is missed (see below).
+   * - ``walker_faults``
+     - A 32-bit jump straddles the page boundary at 0x40403000 and the walk of the second page faults. After the refetch that follows the fault, the block is delivered from 0x40403000 instead of the straddling instruction at 0x40402ffe, so the path leaves the trace. The design before the conditional predictor's indexing change fails the same way on 16 of seeds 1 to 60 of this row (``vm_sv39 --walk-faults 4``), as the design after it does. The changed predictions move seed 24 onto such a case. The refetch of a straddling instruction after a fault is not analysed yet.
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds. The table of 512 outcomes does work elsewhere, because the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
    * - ``table_indirect_aligned``
@@ -83,8 +85,37 @@ Missed targets
      - The corrected block reaches the cache in the next cycle for every kind. On warm tables a redirect misses the target when a tag correction repeats the selection of X's successor, whose BTB way was mispredicted, or of X itself after a not-taken slot-0 branch whose block goes on, because X is then selected in the repair cycle from a late address and its way is not settled there. A refetch misses when a training record takes a table port, because a refetch does not hold urgent training. The test program redirects about every seven cycles, so most redirects see a BTB miss, a misfetch or a cache miss in their first five blocks, which the target's conditions exclude. The test prints the idle cycles per kind and cause.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.216 times the model, summed over sixteen programs (``make accuracy``)
-     - Ahead indexing alone costs about 11% on the program set in the model itself, measured with the model in ahead mode. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
+     - 1.190 times the model, summed over sixteen programs (``make accuracy``)
+     - The model's own ahead lookup is at 1.073 of the model without ahead pipelining (``make accuracy``, ``make accuracy-model``), so the indexing alone is within the limit, and the design is at 1.109 of the model's ahead lookup. The wrong directions of ``gm_cbp`` itself in the records it trained on come to 199.0 MPKI, 1.123 times the model (column "RTL own" of ``make accuracy``). The other 11.9 MPKI that the testbench counts are branches whose direction the front end did not take from the conditional predictor, while the model is fed with exact decode information and always follows its own direction. In ``gm_iag`` a taken direction is followed only for a slot of the block's decode information and only while the block's own BTB entry is in use (``gm_iag_entry_use``), because only that entry holds the targets, so a branch that the BTB does not hold with its target is predicted to fall through whatever the conditional predictor says. Which of these cases dominates on the program set was not analysed. The count also includes the effect of training records dropped while the BTB holds the queue (see below), and of a training delay that differs from the fixed 18 blocks of the model.
+
+Training records dropped on the program set
+-------------------------------------------
+
+A record that commits while the 16-entry training queue is full is dropped for every table.
+``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
+that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
+record being dispatched. Over the sixteen programs 16,716 records were dropped (13,653 of them
+in ``long_history``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Held by
+     - Drops
+     - Cause
+   * - ``gm_btb``
+     - 16,450
+     - The BTB is the slowest consumer of the queue. Its training was not changed with the conditional predictor's engines.
+   * - ``gm_ijp``
+     - 158
+     - The indirect predictor trains only in cycles that the prediction read leaves free or steals (see below).
+   * - ``gm_cbp``
+     - 107
+     - 29 were also charged to a table engine that held an operation and a waiting one (27 to table 0, the first choice for an allocation, one to table 1 and one to the bimodal table). For the others no engine held the record, which leaves the record register, taking one record per cycle against up to two commits per cycle.
+   * - ``gm_dip``
+     - 3
+     - Not analysed.
 
 Not built or not run
 --------------------
@@ -106,7 +137,7 @@ Not built or not run
    * - Indirect predictor training
      - ``gm_ijp`` has one RAM port and trains only in cycles that the prediction read leaves free or steals, so a hot row can delay its training.
    * - Predictions for two successors of one block
-     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters.
+     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
    * - Fault address after a refetch into a block
      - A fault packet for a refetch that starts in the middle of a block reports the address of the named offset. When the instruction there is 32 bits wide, its first halfword is 2 bytes earlier.
    * - Waived mutants m26 and m27

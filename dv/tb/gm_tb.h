@@ -273,6 +273,7 @@ class Testbench {
   bool probes_ready();
   void hard_reset(unsigned cycles);
   void restart_program();
+  void charge_drops();
 
   void drive();
   void sample_and_clock();
@@ -350,6 +351,9 @@ class Testbench {
   Probe fetch_valid_, fetch_ready_, tag_fix_, cbp_stall_, btb_stall_, ijp_stall_, dip_stall_, room_;
   Probe block_valid_, entry_wait_, other_way_, entry_free_;
   Observation previous_;
+  Probe queue_drops_, queue_head_, queue_reads_;
+  Probe cbp_record_valid_, cbp_need_, cbp_ready_, cbp_bim_need_, cbp_bim_ready_;
+  Probe cbp_trained_slots_, cbp_outcomes_, cbp_directions_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
@@ -380,6 +384,13 @@ class Testbench {
   uint64_t occupancy_samples_ = 0;
   uint64_t queue_sum_ = 0;
   uint64_t training_drops_ = 0;
+  // drops charged to each queue consumer holding the oldest record, and within the conditional
+  // predictor to each table (bimodal last) whose engine held its record
+  uint64_t consumer_drops_[4] = {};
+  uint64_t cbp_table_drops_[5] = {};
+  // trained slots whose direction from the conditional predictor was wrong, in the records it
+  // took, whatever direction the front end followed
+  uint64_t cbp_wrong_slots_ = 0;
   uint64_t cbp_trainings_ = 0;
   uint64_t last_progress_ = 0;
   bool discarding_ = false;

@@ -18,3 +18,14 @@ public_flat_rd -module "gm_iag" -var "gm_iag_tagfix"
 public_flat_rd -module "gm_iag" -var "gm_iag_wait_q"
 public_flat_rd -module "gm_iag" -var "gm_iag_hit_other"
 public_flat_rd -module "gm_iag" -var "gm_iag_x_free"
+public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_drops_t"
+public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_head_t_q"
+public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_read_t_q"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_rec_valid_q"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_trn_t"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_out_t"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_taken_t"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_op_need_t"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_op_ready_t"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_bop_need_t"
+public_flat_rd -module "gm_cbp_train" -var "gm_cbp_bop_ready_t"
