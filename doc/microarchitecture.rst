@@ -545,7 +545,7 @@ pointer, the top and the entry below the top saved for B(m), writes both entries
 applies B(m)'s corrected operation.
 
 Ordering rules
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 * A resolve or serializing request whose point is strictly younger than the point of the
   redirect applied in its cycle is dropped. The point of the last applied redirect keeps this
