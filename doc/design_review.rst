@@ -151,6 +151,7 @@ documents before it was built, and each fault below is a requirement of the rede
      - serious
      - The corrected block is fetched early only when its entry is free. Otherwise X waits in the final-selection register.
      - ``restart_fault5_full_ftq_small``, ``restart_fault5_full_ftq_calls_small``, ``restart_fault5_full_ftq``, ``review04_full_ftq_newest_redirect_ftq8``, ``second01_newest_redirect_twice_ftq8``, ``fast_needs_entry`` in the ``gm_iag`` checker
+
 Indexing change of the conditional predictor
 --------------------------------------------
 
