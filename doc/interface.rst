@@ -172,7 +172,10 @@ squashes them.
 
 The 56-bit internal address is extended to 64 bits by the translation mode in effect. In Bare
 mode (and in machine mode) it is zero-extended. Under Sv39 it is sign-extended from bit 38
-and under Sv48 from bit 47.
+and under Sv48 from bit 47. A resolved target or restart address that the block cannot fetch because it is
+not canonical is kept whole. Every lane that predicts it (the corrected exit, also when a
+refetch delivers that exit again) carries it whole in ``gm_ifu_dec_pred_target``, and the fault
+lane that follows carries it whole as its PC.
 
 Every instruction of a block is delivered at most once per epoch, and the blocks of one
 epoch are delivered in the order of their FTQ entries. The predicted exit of a block is the
@@ -351,6 +354,27 @@ new epoch. After presenting a mispredict, a refetch or a serializing commit, the
 discards delivered instructions that are younger than its redirect point until the first
 instruction of the redirected stream arrives, because lanes already on the decode port in the
 cycles after the request may still belong to the old epoch.
+
+Return stack
+------------
+
+The return stack holds ``RAS_ENTRIES`` return addresses and a pointer. It is updated when a
+block is predicted, not when it is delivered, so blocks that are squashed later have updated
+it too. A block whose predicted exit is a call or an indirect call pushes the address after
+that instruction. A block whose predicted exit is a return is predicted to the top entry and
+pops it. The pointer wraps, so a push into a full stack overwrites the oldest entry.
+
+A mispredict, misfetch or serializing commit of block B repairs the stack. The pointer, the
+top entry and the entry below the top are set back to their values from before B was
+predicted, and B's corrected operation is then applied. Deeper entries are not repaired. An
+entry that a squashed path reached by popping and then overwrote by a push keeps the squashed
+value until a block predicted after the repair pushes into it. A return that pops down to such
+an entry is predicted to the squashed value. For example, after a squashed path that pops four
+entries and pushes one, the fourth entry below the old top holds the pushed address, and the
+fourth return after the repair can be mispredicted. A refetch leaves the stack unchanged.
+
+After every repair the pointer and the top entry are exactly those of the corrected path,
+provided the top entry was not itself reached through an overwritten entry.
 
 AXI4 read master
 ----------------
@@ -546,7 +570,8 @@ follow the write with a serializing instruction.
      - 0x474D_4946
      - 0x474D_4946
 
-The owner of a predictor entry is the pair of privilege level and CTX. With PART_EN set, a
+The owner of a predictor entry is the pair of privilege level and CTX. An entry belongs to the
+owner in effect when the block that trains it commits. With PART_EN set, a
 lookup hits only entries of the current owner, so no entry trained in one context or privilege
 steers another. When the owner changes at a serializing commit, the return stack and the
 global history are cleared, whether or not PART_EN is set. ACTIVE_MODE.MODE reads 0 (Bare)

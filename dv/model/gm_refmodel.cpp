@@ -13,13 +13,15 @@ static std::string hex(uint64_t value) {
 void StackState::reset(unsigned size) {
   entries.assign(size, 0);
   known.assign(size, false);
+  written.assign(size, 0);
   pointer = 0;
 }
 
-void StackState::push(uint64_t value) {
+void StackState::push(uint64_t value, uint64_t generation) {
   unsigned size = entries.size();
   entries[pointer % size] = value;
   known[pointer % size] = true;
+  written[pointer % size] = generation;
   pointer = (pointer + 1) % size;
 }
 
@@ -112,6 +114,54 @@ void FetchModel::reset(uint64_t reset_pc) {
   expected_pc_ = reset_pc;
   chain_known_ = true;
   fault_pending_ = false;
+  stack_repair_pending_ = false;
+  repairs_ = 0;
+  clobbered_.assign(config_.ras_entries, 0);
+  replayed_.clear();
+}
+
+// a repair puts back the pointer, the top and the entry below it, and every deeper entry may still hold a value that
+// the squashed path pushed; such an entry stays unknown until a block predicted after the repair pushes it again
+void FetchModel::repair_stack(StackState &stack) {
+  settle_known(stack);
+  repairs_++;
+  unsigned size = stack.entries.size();
+  for (unsigned index = 0; index < size; index++) {
+    unsigned depth = (stack.pointer + size - index) % size;
+    if (depth == 1 || depth == 2)
+      stack.written[index] = repairs_;
+    else
+      clobbered_[index] = repairs_;
+  }
+}
+
+void FetchModel::settle_known(StackState &stack) const {
+  for (unsigned index = 0; index < stack.entries.size(); index++)
+    if (stack.written[index] < clobbered_[index]) stack.known[index] = false;
+}
+
+FetchModel::Block &FetchModel::open_block(unsigned ftq_idx, uint64_t start) {
+  if (stack_repair_pending_) {
+    repair_stack(stack_);
+    stack_repair_pending_ = false;
+  }
+  Block block;
+  block.sequence = ++sequence_;
+  block.ftq_idx = ftq_idx;
+  block.start = start;
+  block.history_before = history_;
+  block.count_before = count_;
+  block.stack_before = stack_;
+  block.generation = repairs_;
+  // a block fetched again after a refetch keeps the prediction it was given before
+  auto replayed = replayed_.find(ftq_idx);
+  if (replayed != replayed_.end()) {
+    block.generation = replayed->second;
+    replayed_.erase(replayed);
+  }
+  blocks_.push_back(block);
+  while (blocks_.size() > 4 * 64 + 8) blocks_.pop_front();
+  return blocks_.back();
 }
 
 FetchModel::Block *FetchModel::youngest(unsigned ftq_idx) {
@@ -133,7 +183,7 @@ void FetchModel::apply_block(const Block &block, uint64_t &history, uint64_t &co
       count++;
     }
     if (!config_.stack_enabled) continue;
-    if (entry.taken && pushes(entry.cti)) stack.push(entry.pc + entry.length);
+    if (entry.taken && pushes(entry.cti)) stack.push(entry.pc + entry.length, block.generation);
     if (entry.taken && pops(entry.cti)) stack.pop();
   }
 }
@@ -150,7 +200,10 @@ void FetchModel::reopen(Block &block) {
   count_ = block.count_before;
   stack_ = block.stack_before;
   block.closed = false;
-  while (&blocks_.back() != &block) blocks_.pop_back();
+  while (&blocks_.back() != &block) {
+    replayed_[blocks_.back().ftq_idx] = blocks_.back().generation;
+    blocks_.pop_back();
+  }
 }
 
 std::string FetchModel::add_entry(Block &block, const Lane &lane, const Insn &insn) {
@@ -211,14 +264,7 @@ std::string FetchModel::deliver(const Lane &lane) {
   uint64_t start = lane.exc ? lane.pc : block_start_of(lane, insn.length);
   if (lane.exc) {
     close_current();
-    Block block;
-    block.sequence = ++sequence_;
-    block.ftq_idx = lane.ftq_idx;
-    block.start = start;
-    block.history_before = history_;
-    block.count_before = count_;
-    block.stack_before = stack_;
-    blocks_.push_back(block);
+    open_block(lane.ftq_idx, start);
     add_entry(blocks_.back(), lane, insn);
     close_current();
     return "";
@@ -237,16 +283,7 @@ std::string FetchModel::deliver(const Lane &lane) {
                hex(limit) + " without an exit";
       close_current();
     }
-    Block block;
-    block.sequence = ++sequence_;
-    block.ftq_idx = lane.ftq_idx;
-    block.start = start;
-    block.history_before = history_;
-    block.count_before = count_;
-    block.stack_before = stack_;
-    blocks_.push_back(block);
-    while (blocks_.size() > 4 * 64 + 8) blocks_.pop_front();
-    current = &blocks_.back();
+    current = &open_block(lane.ftq_idx, start);
   } else if (start != current->start) {
     return "block start changed from " + hex(current->start) + " to " + hex(start) + where;
   }
@@ -258,7 +295,12 @@ std::string FetchModel::deliver(const Lane &lane) {
 
 std::string FetchModel::redirect(const Redirect &event) {
   fault_pending_ = false;
-  if (event.kind == Kind::misfetch) return "";
+  if (event.kind == Kind::misfetch) {
+    stack_repair_pending_ = true;
+    replayed_.clear();
+    return "";
+  }
+  stack_repair_pending_ = false;
 
   Block *block = youngest(event.ftq_idx);
   if (!block) {
@@ -268,7 +310,12 @@ std::string FetchModel::redirect(const Redirect &event) {
     }
     return "redirect names ftq entry " + std::to_string(event.ftq_idx) + ", which delivered nothing";
   }
+  if (event.kind != Kind::refetch) {
+    repair_stack(block->stack_before);
+    block->generation = repairs_;
+  }
   reopen(*block);
+  if (event.kind != Kind::refetch) replayed_.clear();
 
   size_t keep = 0;
   while (keep < block->entries.size() && block->entries[keep].pc != event.pc) keep++;
@@ -333,6 +380,7 @@ Expected FetchModel::expected_after(unsigned ftq_idx, uint64_t min_sequence) con
   expected.count = block->count_before;
   expected.stack = block->stack_before;
   apply_block(*block, expected.history, expected.count, expected.stack);
+  settle_known(expected.stack);
   if (block->clears_history) {
     expected.history = 0;
     expected.count = 0;

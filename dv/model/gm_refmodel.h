@@ -1,6 +1,7 @@
 #pragma once
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -35,10 +36,11 @@ struct Lane {
 struct StackState {
   std::vector<uint64_t> entries;
   std::vector<bool> known;
+  std::vector<uint64_t> written;
   unsigned pointer = 0;
 
   void reset(unsigned size);
-  void push(uint64_t value);
+  void push(uint64_t value, uint64_t generation = 0);
   void pop();
   bool top_known() const;
   uint64_t top() const;
@@ -120,6 +122,7 @@ class FetchModel {
     uint64_t history_before = 0;
     uint64_t count_before = 0;
     StackState stack_before;
+    uint64_t generation = 0;
   };
 
   void close_current();
@@ -127,6 +130,9 @@ class FetchModel {
   Block *youngest(unsigned ftq_idx);
   const Block *youngest(unsigned ftq_idx, uint64_t min_sequence = 0) const;
   void reopen(Block &block);
+  void repair_stack(StackState &stack);
+  void settle_known(StackState &stack) const;
+  Block &open_block(unsigned ftq_idx, uint64_t start);
   std::string add_entry(Block &block, const Lane &lane, const Insn &insn);
 
   ModelConfig config_;
@@ -137,6 +143,10 @@ class FetchModel {
   uint64_t expected_pc_ = 0;
   bool chain_known_ = false;
   bool fault_pending_ = false;
+  bool stack_repair_pending_ = false;
+  uint64_t repairs_ = 0;
+  std::vector<uint64_t> clobbered_;
+  std::map<unsigned, uint64_t> replayed_;
   uint64_t delivered_ = 0;
   uint64_t sequence_ = 0;
 };
