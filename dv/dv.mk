@@ -11,7 +11,7 @@ GM_ROOT ?= $(CURDIR)
 export GM_ROOT
 
 DV_CASES := $(DV_ROOT)/tests/cases
-DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolled bw_calls restart
+DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolled bw_calls restart refetch_fault straight
 DV_C_PROGRAMS := calls rvc_dense
 DV_PROGRAMS := $(DV_ASM_PROGRAMS) $(DV_C_PROGRAMS)
 DV_ELFS := $(DV_PROGRAMS:%=$(DV_BUILD)/prog/%.elf)
@@ -24,7 +24,7 @@ DV_C_FLAGS := -O2 -ffreestanding -fno-inline
 DV_MODEL_SOURCES := $(addprefix $(DV_ROOT)/model/,gm_rv.cpp gm_image.cpp gm_trace.cpp gm_refmodel.cpp)
 DV_MODEL_HEADERS := $(wildcard $(DV_ROOT)/model/*.h)
 DV_TB_SOURCES := $(wildcard $(DV_ROOT)/tb/*.cpp)
-DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h) $(DV_ROOT)/tb/gm_tb.vlt
+DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h) $(DV_ROOT)/tb/gm_tb.vlt $(GM_ROOT)/sw/include/gm_ifu_regs.h
 
 # simulator builds, one per parameter set
 DV_CONFIG_default :=
@@ -35,7 +35,7 @@ DV_CHECKERS = $(wildcard $(GM_ROOT)/dv/sva/*.sv)
 DV_VERILATE_FLAGS = --cc --exe --build --assert --vpi --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT $(DV_ROOT)/tb/gm_tb.vlt \
   --top-module gm_ifu -f $(GM_ROOT)/rtl/gm_ifu.f -f $(GM_ROOT)/rtl/macros.f $(DV_CHECKERS) -j $(DV_JOBS) \
-  -CFLAGS "-std=c++17 -I$(abspath $(DV_ROOT))/model -I$(abspath $(DV_ROOT))/tb" $(DV_COVERAGE_FLAGS)
+  -CFLAGS "-std=c++17 -I$(abspath $(DV_ROOT))/model -I$(abspath $(DV_ROOT))/tb -I$(abspath $(GM_ROOT))/sw/include" $(DV_COVERAGE_FLAGS)
 
 .PHONY: dv-programs dv-traces dv-model dv-sim test-top test-model
 

@@ -3,11 +3,13 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
 #include "Vgm_ifu.h"
 #include "gm_image.h"
+#include "gm_ifu_regs.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
 #include "gm_tb_memory.h"
@@ -30,12 +32,17 @@ constexpr unsigned kRegReconfCycles = 0x020;
 constexpr unsigned kRegParams = 0x028;
 constexpr unsigned kRegId = 0x02c;
 constexpr uint32_t kIdValue = 0x474d4946;
-constexpr uint32_t kCtrlReset = 0x7f;
+constexpr uint32_t kCtrlReset = GM_IFU_CTRL_RESET;
 constexpr uint32_t kFlushRas = 1u << 4;
 constexpr uint32_t kFlushHistory = 1u << 8;
 constexpr uint32_t kCtrlRasEnable = 1u << 4;
 constexpr uint32_t kCtrlPolicy = 1u << 8;
 constexpr uint32_t kCtrlCacheEnable = 1u << 6;
+constexpr uint32_t kCtrlBtbEnable = 1u << 2;
+constexpr uint32_t kCtrlIjpEnable = 1u << 3;
+constexpr uint32_t kCtrlPartition = 1u << 9;
+constexpr uint32_t kFlushBtb = 1u << 2;
+constexpr uint32_t kFlushIjp = 1u << 3;
 constexpr unsigned kLanes = 8;
 
 inline unsigned log2_of(unsigned value) {
@@ -75,6 +82,10 @@ struct Options {
   double target = 0;
   unsigned commit_hold = 0;
   bool fresh_owner = false;
+  bool owners = false;
+  unsigned refetch_mispredicted = 0;
+  unsigned refetch_fault = 0;
+  bool prefetch_off = false;
   bool partial = false;
   bool keep_going = false;
   bool skip_history = false;
@@ -148,8 +159,30 @@ struct Request {
   bool taken = false;
   uint64_t target = 0;
   uint64_t presented = 0;
+  size_t step = 0;
   std::string label;
   Serialize ser;
+};
+
+// a directed refetch of a marked instruction once its page has left the ITLB
+struct FaultTarget {
+  enum State { idle, held, refetched, done };
+  State state = idle;
+  uint64_t physical = 0;
+  uint64_t pc = 0;
+  size_t step = 0;
+  uint64_t block = 0;
+  bool straddle = false;
+  uint64_t armed_cycle = 0;
+  unsigned blocks_after = 0;
+  unsigned retries = 0;
+};
+
+struct RecentCommit {
+  uint64_t target = 0;
+  bool indirect = false;
+  uint32_t owner = 0;
+  uint64_t cycle = 0;
 };
 
 struct RestartSample {
@@ -237,6 +270,13 @@ class Testbench {
   void start_serialize(const Record &record, Serialize ser);
   void new_record(Record &record);
   void refetch_now();
+  bool refetch_record(size_t index, const std::string &label);
+  void directed_refetch();
+  bool directed_fault(const Lane &lane, const Step &step);
+  uint32_t owner() const { return (mode_.priv << 4) | context_active_; }
+  void check_owner_prediction(const Lane &lane);
+  void train_owner(const Record &record);
+  void apply_owner_config(uint32_t ctrl_before, uint32_t flushes);
   Observation observe();
   void observe_redirect(const Observation &seen);
   void observe_fetch(const Observation &seen);
@@ -268,6 +308,7 @@ class Testbench {
   Probe fire_, fetch_idx_, fetch_epoch_probe_, fetch_offset_, fetch_pc_;
   Probe history_, history_count_, ras_pointer_, ras_top_;
   Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
+  Probe btb_hit_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
@@ -350,7 +391,41 @@ class Testbench {
   HistoryCheck history_pending_;
   uint64_t history_checked_ = 0;
   uint64_t history_dropped_ = 0;
+  uint64_t stack_tops_unknown_ = 0;
   std::map<uint64_t, std::string> rdr_kinds_;
+
+  // directed refetches
+  bool refetch_mispredicted_pending_ = false;
+  size_t refetch_mispredicted_step_ = 0;
+  uint64_t refetches_after_mispredict_ = 0;
+  std::vector<FaultTarget> fault_targets_;
+  uint64_t hold_block_ = 0;
+
+  // owners and table enables
+  static constexpr unsigned kOwners = 4;
+  unsigned owner_priv_ = 3;
+  uint64_t config_changed_ = 0;
+  std::map<uint32_t, std::set<uint64_t>> btb_targets_;
+  std::map<uint32_t, std::set<uint64_t>> ijp_targets_;
+  std::deque<RecentCommit> recent_commits_;
+  std::set<unsigned> misfetched_;
+  std::set<uint32_t> owners_seen_;
+  uint64_t owner_switches_ = 0;
+  uint64_t owner_checked_ = 0;
+  uint64_t btb_off_transfers_ = 0;
+  uint64_t btb_off_taken_ = 0;
+  uint64_t ijp_off_indirect_ = 0;
+  uint64_t ijp_off_taken_ = 0;
+  uint64_t btb_off_cycles_ = 0;
+  uint64_t btb_on_hits_ = 0;
+  uint64_t table_flushes_ = 0;
+  uint64_t enable_changes_ = 0;
+
+  // prefetch measurement
+  uint64_t first_fire_cycle_ = 0;
+  uint64_t last_fire_cycle_ = 0;
+  uint64_t measured_fires_ = 0;
+  bool prefetch_checked_ = false;
 };
 
 bool parse(int argc, char **argv, Options &options);

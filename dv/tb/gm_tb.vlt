@@ -10,3 +10,4 @@ public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_drop"
 public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_cbp_valid"
 public_flat_rd -module "gm_ifu" -var "gm_cbp_trn_ready"
 public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_used_t"
+public_flat_rd -module "gm_ifu" -var "gm_btb_hit_p0"

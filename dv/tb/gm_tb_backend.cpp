@@ -49,6 +49,20 @@ void Testbench::drive() {
 void Testbench::schedule_changes() {
   if (trace_done_ || discarding_ || ser_.active || request_.active) return;
 
+  directed_refetch();
+  if (discarding_) return;
+  if (refetch_mispredicted_pending_) {
+    refetch_mispredicted_pending_ = false;
+    for (size_t i = 0; i < records_.size(); i++) {
+      if (records_[i].step != refetch_mispredicted_step_) continue;
+      if (refetch_record(i, "refetch-mispredicted")) {
+        refetches_after_mispredict_++;
+        return;
+      }
+      break;
+    }
+  }
+
   if (options_.refetch && random_.chance(options_.refetch)) {
     refetch_now();
     return;
@@ -59,7 +73,7 @@ void Testbench::schedule_changes() {
     unsigned choice = random_.range(0, 3);
     if (choice == 0) ctrl ^= 1u << random_.range(0, 6);
     if (choice == 1 && options_.policy_changes) ctrl ^= kCtrlPolicy;
-    if (options_.partition || options_.fresh_owner) ctrl |= 1u << 9;
+    if (options_.partition || options_.fresh_owner || options_.owners) ctrl |= kCtrlPartition;
     if (options_.fresh_owner) {
       if (fresh_context_ >= 15) return;
       choice = 2;
@@ -74,6 +88,13 @@ void Testbench::schedule_changes() {
     if (choice == 2) {
       write.address = kRegContext;
       write.data = options_.fresh_owner ? ++fresh_context_ : random_.range(0, 15);
+      if (options_.owners) {
+        static const unsigned privileges[kOwners] = {3, 1, 0, 0};
+        static const unsigned contexts[kOwners] = {0, 5, 5, 10};
+        unsigned pick = random_.range(0, kOwners - 1);
+        owner_priv_ = privileges[pick];
+        write.data = contexts[pick];
+      }
       context_pending_ = write.data;
       apb_queue_.push_back(write);
     }
@@ -130,6 +151,7 @@ void Testbench::drive_commit() {
     if (block.released) break;
     if (!block.complete || block.unresolved || block.due > cycle_) break;
     if (options_.commit_hold && cycle_ % 1500 < options_.commit_hold) break;
+    if (hold_block_ && block.id == hold_block_) break;
     set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
     set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.count);
     dut_->gm_ifu_cmt_valid |= 1u << lane;
@@ -139,8 +161,10 @@ void Testbench::drive_commit() {
       occupancy_samples_++;
     }
 
+    misfetched_.erase(block.ftq_idx);
     for (const Record &record : records_) {
       if (record.block != block.id) continue;
+      if (options_.owners) train_owner(record);
       if (!steps_[record.step].trap) {
         committed_instructions_++;
         if (decode(steps_[record.step].bits).cti == Cti::cond) committed_conditionals_++;
@@ -248,6 +272,7 @@ void Testbench::drive_resolve() {
       request_.ftq_idx = resolve.ftq_idx;
       request_.offset = resolve.offset;
       request_.pc = steps_[resolve.step].pc;
+      request_.step = resolve.step;
       request_.taken = resolve.taken;
       request_.target = resolve.target;
       request_.presented = cycle_;
@@ -297,9 +322,13 @@ void Testbench::refetch_now() {
   }
   if (candidates.empty()) return;
   size_t index = candidates[random_.range(0, candidates.size() - 1)];
+  refetch_record(index, records_[index].straddle ? "refetch-straddle" : "refetch");
+}
+
+bool Testbench::refetch_record(size_t index, const std::string &label) {
   Record point = records_[index];
   for (const Resolve &resolve : resolves_)
-    if (resolve.kind != kResolved) return;
+    if (resolve.kind != kResolved) return false;
 
   Resolve refetch;
   refetch.due = cycle_;
@@ -309,7 +338,7 @@ void Testbench::refetch_now() {
   refetch.offset = point.offset;
   refetch.slot = point.slot;
   refetch.kind = kRefetch;
-  refetch.label = point.straddle ? "refetch-straddle" : "refetch";
+  refetch.label = label;
 
   // drop what the refetch replays
   uint64_t block_id = point.block;
@@ -337,6 +366,70 @@ void Testbench::refetch_now() {
   arch_ = point.step;
   discarding_ = true;
   resolves_.push_back(refetch);
+  return true;
+}
+
+// the marked instruction is held uncommitted while the blocks after it walk enough pages to push its own page out
+// of the ITLB, and is then refetched with a page fault forced on the walk that the refetch needs
+void Testbench::directed_refetch() {
+  for (FaultTarget &target : fault_targets_) {
+    if (target.state != FaultTarget::held) continue;
+    if (target.blocks_after < options_.refetch_fault && cycle_ < target.armed_cycle + 8000) return;
+    size_t index = records_.size();
+    for (size_t i = 0; i < records_.size(); i++)
+      if (records_[i].step == target.step) index = i;
+    if (index == records_.size()) {
+      fail("marked instruction at " + std::to_string(target.pc) + " left the back end before its refetch");
+      target.state = FaultTarget::done;
+      hold_block_ = 0;
+      return;
+    }
+    uint64_t faulting = target.straddle ? target.pc + 2 : target.pc;
+    if (!refetch_record(index, "refetch-fault")) return;
+    walker_->forced_pages.insert((faulting >> 12) & ((1ull << 36) - 1));
+    target.state = FaultTarget::refetched;
+    hold_block_ = 0;
+    note("directed refetch of %llx after %u blocks", (unsigned long long)target.pc, target.blocks_after);
+    return;
+  }
+}
+
+// the fault after a directed refetch must name the instruction itself
+bool Testbench::directed_fault(const Lane &lane, const Step &step) {
+  for (FaultTarget &target : fault_targets_) {
+    if (target.state != FaultTarget::refetched || target.step != arch_) continue;
+    char text[240];
+    // the ITLB still held the page, so the next pass through the program tries again
+    if (!lane.exc) {
+      uint64_t faulting = target.straddle ? target.pc + 2 : target.pc;
+      walker_->forced_pages.erase((faulting >> 12) & ((1ull << 36) - 1));
+      target.state = FaultTarget::idle;
+      target.retries++;
+      note("refetch of %llx hit in the ITLB", (unsigned long long)target.pc);
+      return false;
+    }
+    uint64_t tval = target.straddle ? (target.pc + 2) & ~0xfffull : target.pc;
+    if (lane.pc != step.pc || lane.cause != 12 || lane.tval != tval) {
+      std::snprintf(text, sizeof text,
+                    "fault after the refetch of the instruction at %llx carries pc %llx cause %u tval %llx, expected pc "
+                    "%llx cause 12 tval %llx",
+                    (unsigned long long)target.pc, (unsigned long long)lane.pc, lane.cause,
+                    (unsigned long long)lane.tval, (unsigned long long)step.pc, (unsigned long long)tval);
+      fail(text);
+    }
+    target.state = FaultTarget::done;
+    Resolve refetch;
+    refetch.due = cycle_ + 1;
+    refetch.step = arch_;
+    refetch.ftq_idx = lane.ftq_idx;
+    refetch.offset = lane.offset;
+    refetch.kind = kRefetch;
+    refetch.label = "refetch-after-fault";
+    resolves_.push_back(refetch);
+    discarding_ = true;
+    return true;
+  }
+  return false;
 }
 
 void Testbench::schedule_resolve(const Record &record, unsigned kind, bool taken, uint64_t target,
@@ -377,6 +470,8 @@ void Testbench::new_record(Record &record) {
       blocks_.push_back(empty);
     }
     last_entry_ = record.ftq_idx;
+    for (FaultTarget &target : fault_targets_)
+      if (target.state == FaultTarget::held) target.blocks_after++;
     BackBlock block;
     block.id = next_block_id_++;
     block.ftq_idx = record.ftq_idx;
@@ -460,6 +555,7 @@ void Testbench::accept_lane(const Lane &lane) {
   std::string error = model_->deliver(lane);
   if (!error.empty()) fail("reference model: " + error);
   check_memory(lane);
+  if (options_.owners && !in_reset_) check_owner_prediction(lane);
 
   if (discarding_ || trace_done_) {
     wrong_path_++;
@@ -512,6 +608,7 @@ void Testbench::on_path(const Lane &lane) {
     return;
   }
 
+  if (directed_fault(lane, step)) return;
   if (lane.exc) {
     bool axi = false;
     bool walk = false;
@@ -552,6 +649,20 @@ void Testbench::on_path(const Lane &lane) {
   }
 
   new_record(record);
+  if (options_.refetch_fault) {
+    Translation where = translate(image_, mode_, lane.pc);
+    for (FaultTarget &target : fault_targets_) {
+      if (target.state != FaultTarget::idle || !where.ok || where.physical != target.physical) continue;
+      target.state = FaultTarget::held;
+      target.pc = lane.pc;
+      target.step = arch_;
+      target.block = record.block;
+      target.straddle = record.straddle;
+      target.armed_cycle = cycle_;
+      target.blocks_after = 0;
+      hold_block_ = record.block;
+    }
+  }
   Store store;
   bool traps_here = arch_ + 1 < steps_.size() && steps_[arch_ + 1].trap && steps_[arch_ + 1].pc == step.pc;
   if (store_of(step, store) && !traps_here) {
@@ -596,6 +707,7 @@ void Testbench::on_path(const Lane &lane) {
       ser.asid = unsigned(step.rs2_value & 0xffff);
     }
     ser.synthetic = !insn.serializing;
+    if (options_.owners && ser.synthetic) ser.mode.priv = owner_priv_;
     start_serialize(record, ser);
     return;
   }

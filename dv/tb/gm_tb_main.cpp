@@ -45,6 +45,13 @@ bool Testbench::probes_ready() {
   cbp_training_valid_ = Probe(top + "gm_ghm_trn_cbp_valid");
   cbp_training_ready_ = Probe(top + "gm_cbp_trn_ready");
   bool ready = true;
+  if (options_.owners) {
+    btb_hit_ = Probe(top + "gm_btb_hit_p0");
+    if (!btb_hit_.found()) {
+      fail("observation point " + btb_hit_.path() + " is missing");
+      ready = false;
+    }
+  }
   for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
                              &ras_pointer_, &ras_top_, &alloc_idx_, &training_queue_,
@@ -173,6 +180,22 @@ void Testbench::hard_reset(unsigned cycles) {
   active.expect_mask = ~0u;
   active.what = "ACTIVE_CTRL after reset";
   apb_queue_.push_back(active);
+
+  // the measured run restarts once under the prefetch setting it asks for
+  if (options_.measure == "prefetch") {
+    ApbAccess write;
+    write.write = true;
+    write.address = kRegCtrl;
+    write.data = kCtrlReset;
+#ifdef GM_IFU_CTRL_PF_EN_MASK
+    if (options_.prefetch_off) write.data &= ~GM_IFU_CTRL_PF_EN_MASK;
+#else
+    if (options_.prefetch_off) fail("the register header defines no prefetch enable bit, so prefetch cannot be disabled");
+#endif
+    ctrl_pending_ = write.data;
+    apb_queue_.push_back(write);
+    want_synthetic_ser_ = true;
+  }
 }
 
 void Testbench::sample_and_clock() {
@@ -238,6 +261,15 @@ void Testbench::sample_and_clock() {
   }
 
   Observation seen = observe();
+  if (out_of_reset && options_.owners && cycle_ > config_changed_ + 4) {
+    bool hit = btb_hit_.read();
+    if (ctrl_active_ & kCtrlBtbEnable) {
+      btb_on_hits_ += hit;
+    } else {
+      btb_off_cycles_++;
+      if (hit) fail("gm_btb_hit_p0 asserted while BTB_EN is clear");
+    }
+  }
   if (out_of_reset) {
     training_drops_ += training_drop_.read();
     cbp_trainings_ += cbp_training_valid_.read() && cbp_training_ready_.read();
@@ -250,6 +282,7 @@ void Testbench::sample_and_clock() {
   // transfers at this edge
   if (ar_fire) l2_->accept(cycle_, ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_prot);
   if (r_fire) l2_->taken();
+  if (ptw_fire) note("walk of page %llx", (unsigned long long)vpn);
   if (ptw_fire) walker_->accept(cycle_, vpn, asid, walk_mode, mode_, previous_mode_, cycle_ < mode_changed_ + 8);
   for (unsigned lane = 0; lane < lane_count; lane++) accept_lane(lanes[lane]);
 
@@ -325,6 +358,24 @@ int Testbench::run() {
   walker_->latency_min = options_.walk_min;
   walker_->latency_max = options_.walk_max;
   walker_->faults_to_inject = options_.walk_faults;
+  for (unsigned i = 0; options_.refetch_fault; i++) {
+    uint64_t address = image_.symbol("refetch_fault_" + std::to_string(i));
+    if (!address) break;
+    FaultTarget target;
+    target.physical = address;
+    fault_targets_.push_back(target);
+  }
+  if (options_.refetch_fault && fault_targets_.empty()) {
+    std::printf("FAIL %s: the program marks no refetch_fault_ instruction\n", options_.name.c_str());
+    return 1;
+  }
+  if (options_.owners) {
+    for (const Step &step : steps_) {
+      if (step.trap || step.mode.satp_mode() == 0) continue;
+      std::printf("FAIL %s: owner changes need a program that runs untranslated\n", options_.name.c_str());
+      return 1;
+    }
+  }
   ModelConfig config;
   config.ftq_entries = options_.ftq_entries;
   config.ras_entries = options_.ras_entries;
@@ -370,6 +421,22 @@ int Testbench::run() {
   }
   if (errors_.empty() && !(trace_done_ && blocks_.empty()) && !options_.partial)
     fail("run ended after " + std::to_string(cycle_) + " cycles before the trace was committed");
+  if (options_.refetch_fault) {
+    unsigned done = 0;
+    unsigned retries = 0;
+    for (const FaultTarget &target : fault_targets_) {
+      done += target.state == FaultTarget::done;
+      retries += target.retries;
+    }
+    if (done != fault_targets_.size())
+      fail(std::to_string(done) + " of " + std::to_string(fault_targets_.size()) +
+           " marked instructions were refetched into a forced fault, " + std::to_string(retries) +
+           " refetches found the page still in the ITLB");
+  }
+  if (options_.refetch_mispredicted && !refetches_after_mispredict_) fail("no mispredict was followed by a refetch");
+  if (options_.owners && !btb_on_hits_) fail("gm_btb_hit_p0 was never seen high, so the probe shows nothing");
+  if (options_.owners && owners_seen_.size() < kOwners)
+    fail("only " + std::to_string(owners_seen_.size()) + " of " + std::to_string(kOwners) + " owners were active");
   for (const std::string &message : l2_->errors) fail("L2: " + message);
   for (const std::string &message : walker_->errors) fail("walker: " + message);
   report();
@@ -425,12 +492,29 @@ void Testbench::report() {
       text += ", " + entry.first + " " + std::to_string(entry.second.second) + "/" + std::to_string(entry.second.first);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
     target_met = total > 0 && met == total;
+  } else if (options_.measure == "prefetch") {
+    uint64_t span = last_fire_cycle_ >= first_fire_cycle_ ? last_fire_cycle_ - first_fire_cycle_ + 1 : 0;
+    uint64_t stalls = span - std::min(span, measured_fires_);
+    std::snprintf(figure, sizeof figure, "%llu stall cycles at the cache over %llu blocks with prefetch %s",
+                  (unsigned long long)stalls, (unsigned long long)measured_fires_,
+                  options_.prefetch_off ? "disabled" : "enabled");
+    target_met = measured_fires_ > 0;
   } else if (options_.measure == "reconfig") {
     std::snprintf(figure, sizeof figure, "longest reconfiguration %llu cycles over %llu serializing commits (target 24)",
                   (unsigned long long)reconfig_max_, (unsigned long long)reconfig_count_);
     target_met = reconfig_count_ > 0 && reconfig_max_ <= 24;
   }
 
+  if (options_.owners && !figure[0])
+    std::snprintf(figure, sizeof figure,
+                  "%llu owner switches over %zu owners, %llu enable changes, %llu table flushes, %llu taken predictions "
+                  "checked against their owner; BTB_EN clear for %llu cycles with %llu of %llu direct transfers "
+                  "predicted taken, IJP_EN clear with %llu of %llu indirect transfers given a target",
+                  (unsigned long long)owner_switches_, owners_seen_.size(), (unsigned long long)enable_changes_,
+                  (unsigned long long)table_flushes_, (unsigned long long)owner_checked_,
+                  (unsigned long long)btb_off_cycles_, (unsigned long long)btb_off_taken_,
+                  (unsigned long long)btb_off_transfers_, (unsigned long long)ijp_off_taken_,
+                  (unsigned long long)ijp_off_indirect_);
   if (errors_.empty() && !target_met) {
     fail(std::string("target missed: ") + figure);
     figure[0] = 0;
@@ -443,7 +527,8 @@ void Testbench::report() {
   double queued = occupancy_samples_ ? double(queue_sum_) / double(occupancy_samples_) : 0;
   std::fprintf(stderr,
                "%s: %llu cycles, %llu committed, %llu on path, %llu wrong path, %llu fetches, %llu redirects "
-               "(%llu internal), %llu history checks (%llu dropped), %llu L2 bursts, %llu walks, redirect kinds:%s, "
+               "(%llu internal), %llu history checks (%llu dropped, %llu stack tops the model cannot know), %llu L2 bursts, "
+               "%llu walks, redirect kinds:%s, "
                "%llu instructions, %llu conditional branches, %llu conditional mispredicts (%llu with a wrong target), "
                "conditional MPKI %.3f, %.1f blocks in flight and %.1f training records queued at commit, %llu training records dropped, %llu taken by "
                "the conditional predictor\n",
@@ -451,6 +536,7 @@ void Testbench::report() {
                (unsigned long long)on_path_, (unsigned long long)wrong_path_, (unsigned long long)fires_,
                (unsigned long long)redirects_seen_, (unsigned long long)misfetches_seen_,
                (unsigned long long)history_checked_, (unsigned long long)history_dropped_,
+               (unsigned long long)stack_tops_unknown_,
                (unsigned long long)l2_->requests, (unsigned long long)walker_->walks, rdr_encoding.c_str(),
                (unsigned long long)committed_instructions_, (unsigned long long)committed_conditionals_,
                (unsigned long long)conditional_mispredicts_, (unsigned long long)conditional_wrong_target_, mpki,
@@ -519,6 +605,14 @@ bool parse(int argc, char **argv, Options &options) {
       options.fresh_owner = true;
       continue;
     }
+    if (key == "--owners") {
+      options.owners = true;
+      continue;
+    }
+    if (key == "--prefetch-off") {
+      options.prefetch_off = true;
+      continue;
+    }
     if (i + 1 >= argc) return false;
     std::string value = argv[++i];
     if (key == "--name") options.name = value;
@@ -538,6 +632,8 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--apb-changes") options.apb_changes = std::stoul(value);
     else if (key == "--axi-errors") options.axi_errors = std::stoul(value);
     else if (key == "--walk-faults") options.walk_faults = std::stoul(value);
+    else if (key == "--refetch-mispredicted") options.refetch_mispredicted = std::stoul(value);
+    else if (key == "--refetch-fault") options.refetch_fault = std::stoul(value);
     else if (key == "--l2-latency") {
       size_t comma = value.find(',');
       options.l2_min = std::stoul(value.substr(0, comma));

@@ -137,6 +137,8 @@ class WalkerModel {
   unsigned faults_to_inject = 0;
   std::vector<std::string> errors;
   std::set<uint64_t> injected_pages;
+  std::set<uint64_t> forced_pages;
+  uint64_t forced = 0;
   uint64_t walks = 0;
 
   WalkerModel(const Image &image, Random &random) : image_(image), random_(random) {}
@@ -172,6 +174,12 @@ class WalkerModel {
     if (!pending_ || cycle < due_) return response;
     pending_ = false;
     response.valid = true;
+    if (forced_pages.erase(vpn_)) {
+      forced++;
+      response.page_fault = true;
+      injected_pages.insert(vpn_);
+      return response;
+    }
     if (faults_to_inject && random_.chance(300)) {
       faults_to_inject--;
       response.page_fault = true;

@@ -66,6 +66,7 @@ void Testbench::observe_redirect(const Observation &seen) {
 
   if (!mine) {
     misfetches_seen_++;
+    misfetched_.insert(ftq_idx);
     rdr_kinds_[kind_value] = "misfetch";
     event.kind = FetchModel::Kind::misfetch;
     std::string error = model_->redirect(event);
@@ -85,6 +86,8 @@ void Testbench::observe_redirect(const Observation &seen) {
     bool flush_history = flush_pending_ & kFlushHistory;
     bool flush_ras = flush_pending_ & kFlushRas;
     if ((ctrl_active_ ^ ctrl_pending_) & kCtrlCacheEnable) cache_enable_changed_ = cycle_;
+    uint32_t ctrl_before = ctrl_active_;
+    uint32_t flushes = flush_pending_;
     ctrl_active_ = ctrl_pending_;
     context_active_ = context_pending_;
     flush_pending_ = 0;
@@ -96,6 +99,21 @@ void Testbench::observe_redirect(const Observation &seen) {
     }
     mode_ = ser.mode;
     reconfigs_++;
+    if (options_.owners) {
+      if (owner_before != owner_after) owner_switches_++;
+      apply_owner_config(ctrl_before, flushes);
+    }
+    misfetched_.clear();
+    if (options_.measure == "prefetch") {
+      first_fire_cycle_ = 0;
+      measured_fires_ = 0;
+      ApbAccess read;
+      read.address = kRegActiveCtrl;
+      read.expect_kind = ApbAccess::active_ctrl;
+      read.expect_mask = ~0u;
+      read.what = "ACTIVE_CTRL after the prefetch setting";
+      apb_queue_.push_back(read);
+    }
     if (!blocks_.empty() && blocks_.front().id == ser.block) {
       for (const Record &record : records_) {
         if (record.block != ser.block) break;
@@ -150,6 +168,11 @@ void Testbench::observe_redirect(const Observation &seen) {
     check.kind = "serialize";
   } else {
     rdr_kinds_[kind_value] = request_.kind == kRefetch ? "refetch" : "mispredict";
+    if (request_.kind == kMispredict && options_.refetch_mispredicted &&
+        random_.chance(options_.refetch_mispredicted)) {
+      refetch_mispredicted_pending_ = true;
+      refetch_mispredicted_step_ = request_.step;
+    }
     event.kind = request_.kind == kRefetch ? FetchModel::Kind::refetch : FetchModel::Kind::mispredict;
     event.pc = request_.pc;
     event.taken = request_.taken;
@@ -198,6 +221,7 @@ std::string Testbench::compare_state(const HistoryCheck &check, const ObservedSt
     return text;
   }
   uint64_t top_mask = (1ull << 56) - 1;
+  if (!expected.stack.top_known()) stack_tops_unknown_++;
   if (expected.stack.top_known() && ((state.top ^ expected.stack.top()) & top_mask)) {
     std::snprintf(text, sizeof text, "stack top after %s redirect of entry %u (cycle %llu) is %llx, model %llx",
                   check.kind.c_str(), check.ftq_idx, (unsigned long long)check.cycle, (unsigned long long)state.top,
@@ -229,6 +253,9 @@ void Testbench::check_history() {
 void Testbench::observe_fetch(const Observation &seen) {
   if (!seen.fire) return;
   fires_++;
+  if (!first_fire_cycle_) first_fire_cycle_ = cycle_;
+  last_fire_cycle_ = cycle_;
+  measured_fires_++;
   unsigned idx = seen.fire_idx;
   unsigned offset = seen.fire_offset;
   uint64_t epoch = seen.fire_epoch;
@@ -281,6 +308,102 @@ void Testbench::observe_fetch(const Observation &seen) {
       read.what = "RECONF_CYCLES";
       apb_queue_.push_back(read);
     }
+  }
+}
+
+}  // namespace gm
+
+namespace gm {
+
+// a target that a table predicts must have been trained by the owner in effect, because a lookup under
+// partitioning hits only that owner's entries; targets are compared instead of addresses, because entries of one
+// owner may alias between branches. A disabled table predicts nothing.
+void Testbench::check_owner_prediction(const Lane &lane) {
+  if (lane.exc) return;
+  Cti kind = decode(lane.bits).cti;
+  bool direct = kind == Cti::cond || kind == Cti::jump || kind == Cti::call;
+  bool indirect = kind == Cti::ijmp || kind == Cti::icall;
+  if (!direct && !indirect) return;
+  bool settled = cycle_ > config_changed_ + 4;
+  bool corrected = misfetched_.count(lane.ftq_idx) != 0;
+  uint32_t current = owner();
+  char text[240];
+
+  if (direct && !(ctrl_active_ & kCtrlBtbEnable) && settled) {
+    btb_off_transfers_++;
+    if (lane.pred_taken && !corrected) {
+      btb_off_taken_++;
+      std::snprintf(text, sizeof text, "taken %s predicted at %llx while BTB_EN is clear", cti_name(kind),
+                    (unsigned long long)lane.pc);
+      fail(text);
+    }
+  }
+  if (indirect && !(ctrl_active_ & kCtrlIjpEnable) && settled) {
+    ijp_off_indirect_++;
+    if (lane.pred_taken) {
+      ijp_off_taken_++;
+      std::snprintf(text, sizeof text, "%s at %llx predicted to %llx while IJP_EN is clear", cti_name(kind),
+                    (unsigned long long)lane.pc, (unsigned long long)lane.pred_target);
+      fail(text);
+    }
+  }
+
+  // a block corrected by predecode may leave its direct transfers in the BTB, owned by the owner in effect
+  if (direct && corrected) {
+    if ((ctrl_active_ & kCtrlBtbEnable) && lane.pred_taken) btb_targets_[current].insert(lane.pred_target);
+    return;
+  }
+  if (!lane.pred_taken || !(ctrl_active_ & kCtrlPartition) || !settled) return;
+  const std::set<uint64_t> &trained = direct ? btb_targets_[current] : ijp_targets_[current];
+  owner_checked_++;
+  if (!trained.count(lane.pred_target)) {
+    std::snprintf(text, sizeof text,
+                  "%s at %llx predicted to %llx for owner priv %u context %u, a target that owner has not trained "
+                  "into the %s",
+                  cti_name(kind), (unsigned long long)lane.pc, (unsigned long long)lane.pred_target, current >> 4,
+                  current & 15, direct ? "BTB" : "indirect predictor");
+    fail(text);
+  }
+}
+
+void Testbench::train_owner(const Record &record) {
+  const Step &step = steps_[record.step];
+  if (step.trap || record.step + 1 >= steps_.size()) return;
+  Insn insn = decode(step.bits);
+  if (!is_cti(insn.cti) || insn.cti == Cti::ret) return;
+  uint64_t target = steps_[record.step + 1].pc;
+  if (target == step.pc + insn.length) return;
+  RecentCommit commit;
+  commit.target = target;
+  commit.indirect = insn.cti == Cti::ijmp || insn.cti == Cti::icall;
+  commit.owner = owner();
+  commit.cycle = cycle_;
+  if (ctrl_active_ & kCtrlBtbEnable) btb_targets_[commit.owner].insert(target);
+  if (commit.indirect && (ctrl_active_ & kCtrlIjpEnable)) ijp_targets_[commit.owner].insert(target);
+  note("commit trains target %llx for owner %02x, ctrl %03x", (unsigned long long)target, commit.owner, ctrl_active_);
+  recent_commits_.push_back(commit);
+  while (!recent_commits_.empty() && recent_commits_.front().cycle + 128 < cycle_) recent_commits_.pop_front();
+}
+
+// records still queued when a table is enabled again may train it, so commits of the last 128 cycles count as
+// trained; a flush or a change of policy discards everything trained before it
+void Testbench::apply_owner_config(uint32_t ctrl_before, uint32_t flushes) {
+  owners_seen_.insert(owner());
+  note("owner %02x, ctrl %03x, flushes %03x", owner(), ctrl_active_, flushes);
+  if (ctrl_before != ctrl_active_) enable_changes_++;
+  config_changed_ = cycle_;
+  bool policy = (ctrl_before ^ ctrl_active_) & kCtrlPolicy;
+  bool btb_flush = (flushes & kFlushBtb) || policy;
+  bool ijp_flush = flushes & kFlushIjp;
+  if (btb_flush) btb_targets_.clear();
+  if (ijp_flush) ijp_targets_.clear();
+  table_flushes_ += btb_flush + ijp_flush;
+  bool btb_enabled = !(ctrl_before & kCtrlBtbEnable) && (ctrl_active_ & kCtrlBtbEnable);
+  bool ijp_enabled = !(ctrl_before & kCtrlIjpEnable) && (ctrl_active_ & kCtrlIjpEnable);
+  for (const RecentCommit &commit : recent_commits_) {
+    if (commit.cycle + 128 < cycle_) continue;
+    if (btb_enabled && !btb_flush) btb_targets_[commit.owner].insert(commit.target);
+    if (ijp_enabled && !ijp_flush && commit.indirect) ijp_targets_[commit.owner].insert(commit.target);
   }
 }
 
