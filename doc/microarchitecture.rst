@@ -287,6 +287,12 @@ Fetch side
 A prefetch reads the tags, valid bits and NRU bits of the set given by its virtual address
 bits 13:6 and allocates its miss there, because a fetch of that address looks in no other set.
 
+A refetch restarts fetch at the offset it names, which is the last halfword of an instruction.
+When that fetch faults there are no bytes to find the instruction's first halfword in, so
+``gm_align`` keeps, for every FTQ entry, the ends of the 32-bit instructions of the block it
+last delivered from that entry (15 bits per entry). The fault lane takes its PC from them, two
+bytes before the named offset when a 32-bit instruction ends there.
+
 Training
 --------
 

@@ -277,10 +277,22 @@ module gm_align (
     end
   end
 
+  // 32-bit instruction ends of each delivered block
+  // A refetch names the last halfword of an instruction and a faulting fetch brings no bytes, so
+  // the fault address of a 32-bit instruction comes from the ends kept at delivery.
+  localparam integer WIDE_W = GM_BLK_HW - 1;
+
+  reg [FTQ_ENTRIES*WIDE_W-1:0] gm_align_wide_q;
+  wire [WIDE_W-1:0] gm_align_h_wide = gm_align_wide_q[gm_align_h_idx*WIDE_W+:WIDE_W];
+
   // fault lane
   wire gm_align_fault_join = gm_align_sin & (gm_align_h_off == {GM_HW_OFF_W{1'b0}});
+  wire [GM_BLK_HW-1:0] gm_align_fault_e32 = gm_align_fault_mask &
+      {gm_align_h_wide, gm_align_fault_join};
+  wire gm_align_fault_wide = |gm_align_fault_e32[GM_BLK_HW-1:1];
   wire [GM_VA_W-1:0] gm_align_fault_addr = gm_align_h_pc +
-      {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_h_off, 1'b0};
+      {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_h_off, 1'b0} -
+      {{(GM_VA_W - 2) {1'b0}}, gm_align_fault_wide, 1'b0};
   wire [GM_VA_W-1:0] gm_align_fault_at = gm_align_fault_join ? gm_align_h_pc : gm_align_fault_addr;
   wire [GM_XLEN-1:0] gm_align_tval = gm_align_p_fault ? gm_iag_bad_pc :
       {{(GM_XLEN - GM_VA_W) {1'b0}}, gm_align_fault_at};
@@ -295,6 +307,23 @@ module gm_align (
   wire gm_align_deliver = (gm_align_act_ok | (gm_align_hv & gm_align_h_fault)) &
       gm_align_s3_ready & !gm_iag_rdr_valid;
   wire gm_align_load = gm_align_deliver & (gm_align_h_fault | (gm_align_count != 5'd0));
+
+  // kept with the predecode write-back
+  integer n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_wide_q <= {(FTQ_ENTRIES * WIDE_W) {1'b0}};
+    end else begin
+      for (n = 0; n < FTQ_ENTRIES; n = n + 1) begin
+        if (gm_align_deliver && !gm_align_h_fault && !gm_align_guard_hit &&
+            (gm_align_h_idx == n[FTQ_IDX_W-1:0])) begin
+          gm_align_wide_q[n*WIDE_W+:WIDE_W] <= gm_align_e32[GM_BLK_HW-1:1] &
+              gm_align_endv[GM_BLK_HW-1:1];
+        end
+      end
+    end
+  end
 
   // redirects
   wire gm_align_mf_keep = gm_iag_rdr_valid & (gm_iag_rdr_kind == GM_RDR_MISFETCH) &
@@ -439,8 +468,7 @@ module gm_align (
       .gm_align_ready(gm_align_s3_ready),
       .gm_align_data(gm_align_h_data),
       .gm_align_fhw(gm_align_fhw),
-      .gm_align_e32          (gm_align_h_fault ? {{(GM_BLK_HW - 1) {1'b0}}, gm_align_fault_join} :
-                                                 gm_align_e32),
+      .gm_align_e32(gm_align_h_fault ? gm_align_fault_e32 : gm_align_e32),
       .gm_align_mask(gm_align_h_fault ? gm_align_fault_mask : gm_align_mask),
       .gm_align_count(gm_align_h_fault ? 5'd1 : gm_align_count),
       .gm_align_slot0_valid(gm_align_s0v & !gm_align_h_fault),

@@ -384,6 +384,10 @@ class Bench {
   uint64_t straddle_faults_ = 0;
   uint64_t straddle_slots_ = 0;
   uint64_t straddle_refetches_ = 0;
+  uint64_t refetch_faults_ = 0;
+  uint64_t refetch_faults_wide_ = 0;
+  uint64_t refetch_faults_line_end_ = 0;
+  uint64_t refetch_faults_page_end_ = 0;
 
  public:
   std::string stats;
@@ -496,7 +500,10 @@ void Bench::push_expect(const Block& b, int from) {
     Expect e{};
     bool join = b.sin && from == 0;
     if (join) ++straddle_faults_;
+    // the lane names the instruction whose last halfword is at the start offset
     uint64_t pc = join ? b.start - 2 : b.start + 2 * from;
+    for (const auto& in : b.insts)
+      if (from > 0 && in.off == from && !in.d.rvc) pc = in.pc;
     e.pc = b.bad ? b.bad_pc : extend(pc, mode_);
     e.tval = b.bad ? b.bad_pc : extend(join ? b.start : pc, mode_);
     e.seq = b.seq;
@@ -848,6 +855,19 @@ bool Bench::run(int cycles) {
           for (auto it = blocks_.upper_bound(seq); it != blocks_.end();) it = blocks_.erase(it);
           ++refetches_;
           if (off == 0 && blocks_[seq].sin) ++straddle_refetches_;
+          // the translation of a delivered block may fault when it is fetched again
+          if (rng_() % 4 == 0) {
+            Block& r = blocks_[seq];
+            r.fault = rng_() % 2 ? 2 : 1;
+            ++refetch_faults_;
+            uint64_t after = r.start + 2 * (off + 1);
+            for (const auto& in : r.insts) {
+              if (in.off != off || in.d.rvc) continue;
+              ++refetch_faults_wide_;
+              if (after % 64 == 0) ++refetch_faults_line_end_;
+              if (after % 4096 == 0) ++refetch_faults_page_end_;
+            }
+          }
         } else {
           if (kind == kSerial) {
             mode_ = static_cast<int>(rng_() % 3);
@@ -899,11 +919,15 @@ bool Bench::run(int cycles) {
   char buf[256];
   snprintf(buf, sizeof buf,
            "%llu instructions, %llu misfetches, %llu straddles (%llu in a slot, %llu faulting), "
-           "%llu refetches (%llu into a straddle), %llu faults, %llu resends",
+           "%llu refetches (%llu into a straddle, %llu faulting, %llu of them on a 32-bit "
+           "instruction, %llu at a line end, %llu at a page end), %llu faults, %llu resends",
            (unsigned long long)insts_, (unsigned long long)misfetches_,
            (unsigned long long)straddles_, (unsigned long long)straddle_slots_,
            (unsigned long long)straddle_faults_, (unsigned long long)refetches_,
-           (unsigned long long)straddle_refetches_, (unsigned long long)faults_,
+           (unsigned long long)straddle_refetches_, (unsigned long long)refetch_faults_,
+           (unsigned long long)refetch_faults_wide_, (unsigned long long)refetch_faults_line_end_,
+           (unsigned long long)refetch_faults_page_end_,
+           (unsigned long long)faults_,
            (unsigned long long)resends_);
   stats = buf;
   return true;
