@@ -10,6 +10,8 @@ module gm_ijp_sva (
     input logic [2:0] gm_ijp_valid_q,
     input logic gm_ijp_steal_q,
     input logic gm_ijp_miss_q,
+    input logic [4:0] gm_ijp_wait_cnt_q,
+    input logic gm_ijp_wait,
     input logic gm_ghm_trn_urgent,
     input logic gm_ijp_trn_go,
     input logic gm_ijp_pred_read,
@@ -42,7 +44,19 @@ module gm_ijp_sva (
   a_stall_source :
   assert property (gm_ijp_stall_p0 |-> gm_ijp_steal_q || gm_ijp_miss_q);
   a_steal_only_urgent :
-  assert property (gm_ijp_steal_q |-> $past(gm_ghm_trn_urgent));
+  assert property (gm_ijp_steal_q |-> $past(gm_ghm_trn_urgent || (gm_ijp_wait_cnt_q == 5'd31)));
+
+  // a training access waits at most 32 cycles for the port, a restore aside
+  logic [5:0] wait_run;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_run <= '0;
+    else if (!gm_ijp_wait || gm_iag_restore_p0) wait_run <= '0;
+    else wait_run <= wait_run + 6'd1;
+  end
+  a_wait_bound :
+  assert property (wait_run <= 6'd32);
+  a_steal_granted :
+  assert property (gm_ijp_steal_q && !gm_iag_restore_p0 && !gm_ijp_flush |-> gm_ijp_trn_go);
 
   // lookups hit only valid rows of the current owner
   a_hit_row :
