@@ -331,19 +331,14 @@ module gm_icache (
       !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b0) && gm_icache_need_lo_f1) &&
       !(gm_icache_fill_wr && (gm_icache_fill_wr_bank == 1'b1) && gm_icache_need_hi_f1);
 
-  // prefetch probe uses the tag rams only when fetch leaves them idle
+  // prefetch probe in every cycle the tag rams are free
+  // The fetch read waits on the f1 decision, so the f1 hit now reaches the prefetch handshake.
   wire gm_icache_pf_idle;
   wire gm_icache_pf_fire;
   wire gm_icache_pf_probe;
 
-  // a stage stuck on a miss keeps fetch from the rams without looking at any tag
-  wire gm_icache_stuck_f1;
-
-  assign gm_icache_stuck_f1 = gm_icache_valid_f1_q &&
-      (((gm_icache_state_f1_q == ST_WAIT) && !gm_icache_mshr_done[gm_icache_mshr_f1_q]) ||
-       (gm_icache_state_f1_q == ST_POISON));
   assign gm_icache_pf_idle = gm_icache_alive && !gm_iag_rdr_valid && !gm_icache_tag_wr_q &&
-                             !gm_icache_reread_f1 && (!gm_ftq_fetch_valid_f0 || gm_icache_stuck_f1);
+                             !gm_icache_reread_f1 && !gm_icache_read_f0;
   assign gm_icache_pf_ready = gm_icache_pf_idle;
   assign gm_icache_pf_fire = gm_ftq_pf_valid && gm_icache_pf_idle;
   // the tags are read before the translation is known, to keep the lookup off the ram enables

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -53,6 +54,7 @@ struct Knobs {
   bool tlb_misses = true;
   bool warm_loop = false;
   double min_rate = 0.0;     // blocks per cycle required in the second half
+  int max_pf_wait = 0;       // longest prefetch wait allowed in the second half, 0 unchecked
   int min_fence_on_miss = 0; // fence.i events that must meet a fill of the line being fetched
 };
 
@@ -207,6 +209,9 @@ class Bench {
 
   // prefetch source
   bool pf_valid_ = false;
+  uint64_t pf_since_ = 0;
+  uint64_t pf_wait_max_ = 0;
+  uint64_t pf_taken_ = 0;
   uint64_t pf_pc_ = 0;
 
   // this cycle's control
@@ -289,6 +294,7 @@ void Bench::drive() {
   // prefetch
   if (!pf_valid_ && uni() < k_.p_prefetch) {
     pf_valid_ = true;
+    pf_since_ = cycle_;
     pf_pc_ = (uni() < 0.5) ? ((cur_pc_ | 63) + 1) : random_pc();
   }
   d->gm_ftq_pf_valid = pf_valid_;
@@ -454,7 +460,11 @@ void Bench::check_and_update() {
   }
 
   // prefetch handshake
-  if (pf_valid_ && d->gm_icache_pf_ready) pf_valid_ = false;
+  if (pf_valid_ && d->gm_icache_pf_ready) {
+    pf_valid_ = false;
+    pf_taken_++;
+    if (cycle_ >= k_.cycles / 2) pf_wait_max_ = std::max(pf_wait_max_, cycle_ - pf_since_);
+  }
 
   // address channel
   if (d->gm_ifu_ar_valid) {
@@ -626,6 +636,16 @@ bool Bench::run() {
     std::snprintf(m, sizeof m, "%.3f < %.3f", rate, k_.min_rate);
     fail("fetch rate below target", m);
   }
+  if (k_.max_pf_wait > 0) {
+    if (pf_valid_) pf_wait_max_ = std::max(pf_wait_max_, cycle_ - pf_since_);
+    std::printf("  [%s] %llu prefetches taken, longest wait %llu cycles\n", k_.name.c_str(),
+                (unsigned long long)pf_taken_, (unsigned long long)pf_wait_max_);
+    if (pf_wait_max_ > uint64_t(k_.max_pf_wait) || pf_taken_ == 0) {
+      char m[64];
+      std::snprintf(m, sizeof m, "%llu > %d", (unsigned long long)pf_wait_max_, k_.max_pf_wait);
+      fail("prefetch waited past the free tag cycles", m);
+    }
+  }
   if (deliveries_ == 0) fail("no packet delivered");
   if (fence_on_miss_ < k_.min_fence_on_miss) fail("fence.i never met a fill of the fetched line");
   d->final();
@@ -728,6 +748,18 @@ std::vector<Knobs> all_tests() {
   wide.p_ar_stall = 0.6;
   wide.p_prefetch = 0.8;
   t.push_back(wide);
+
+  // the fetch is always presented, so the probe gets only the cycles that a held f1 leaves free
+  Knobs held = base;
+  held.name = "prefetch_beside_held_fetch";
+  held.warm_loop = true;
+  held.p_redirect = 0.0;
+  held.p_fetch_gap = 0.0;
+  held.p_align_stall = 0.5;
+  held.p_prefetch = 0.9;
+  held.tlb_misses = false;
+  held.max_pf_wait = 64;
+  t.push_back(held);
 
   Knobs idle = base;
   idle.name = "prefetch_in_fetch_gaps";
