@@ -1,2 +1,3 @@
+${GM_ROOT}/rtl/btb/gm_btb_merge.v
 ${GM_ROOT}/rtl/btb/gm_btb_train.v
 ${GM_ROOT}/rtl/btb/gm_btb.v
