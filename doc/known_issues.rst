@@ -68,10 +68,6 @@ Not built or not run
      - Not run. It belongs to a release, and the design is not at release state.
    * - Test-plan cover points
      - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
-   * - Prefetch probes
-     - The prefetcher probes the cache tags only when no fetch is presented or F1 waits on a miss, which is a subset of the cycles in which F0 leaves the tag RAMs idle.
-   * - Indirect predictor training
-     - ``gm_ijp`` has one RAM port and trains only in cycles that the prediction read leaves free or steals, so a hot row can delay its training.
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters.
    * - Waived mutants m26 and m27

@@ -284,8 +284,12 @@ Fetch side
    * - align
      - predecode, straddle join, dinfo check, instruction buffer, decode port
 
-A prefetch reads the tags, valid bits and NRU bits of the set given by its virtual address
-bits 13:6 and allocates its miss there, because a fetch of that address looks in no other set.
+A prefetch probe takes every cycle in which the tag RAMs are free, that is, with no F0 read, no
+F1 re-read and no tag write, so a fetch held in F1 by a full alignment stage or a miss leaves
+the probe its cycles. It reads the tags, valid bits and NRU bits of the set given by its
+virtual address bits 13:6 and allocates its miss there, because a fetch of that address looks
+in no other set. Because the F0 read waits on the F1 decision, the F1 hit also reaches the
+prefetch handshake with the FTQ.
 
 A refetch restarts fetch at the offset it names, which is the last halfword of an instruction.
 When that fetch faults there are no bytes to find the instruction's first halfword in, so
@@ -302,8 +306,11 @@ read-modify-write through its single RAM port on a bank that the prediction read
 A record that targets a row already being modified by an older record takes the merged row.
 When the queue is more than half full, or when its oldest record has waited 31 cycles, a table
 may take the prediction's port cycle. The second condition keeps a loop whose rows the
-prediction reads every cycle from starving its own training. A record older than a flush of
-the structure it trains is discarded.
+prediction reads every cycle from starving its own training. ``gm_ijp`` holds the record it
+trains outside the queue, so it also counts its own wait and takes the port after 32 cycles
+without a free one. Its tables are trained only by a record that was mispredicted or not yet
+confident, so warm tables cause no such steal. A record older than a flush of the structure it
+trains is discarded.
 
 RAMs
 ----
