@@ -578,7 +578,8 @@ global history are cleared, whether or not PART_EN is set. ACTIVE_MODE.MODE read
 while PRIV is 3, because machine mode fetches untranslated. With RAS_EN clear, calls and
 returns leave the return stack unchanged and a return has no predicted target. A disabled structure is neither read nor trained, and its lookups
 miss. A change of POLICY also flushes the conditional predictor, the BTB and the decode tables.
-A flush clears the structure in one cycle. With IC_EN clear every fetch reads the line from
+A flush clears the structure in one cycle. Training from blocks committed before or with the serializing commit that applies a flush
+is discarded for the structures it flushes. With IC_EN clear every fetch reads the line from
 L2 and nothing is installed.
 
 Requests that meet

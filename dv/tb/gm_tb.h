@@ -418,6 +418,8 @@ class Testbench {
   uint64_t ijp_off_taken_ = 0;
   uint64_t btb_off_cycles_ = 0;
   uint64_t btb_on_hits_ = 0;
+  uint64_t ras_off_returns_ = 0;
+  uint64_t ras_off_taken_ = 0;
   uint64_t table_flushes_ = 0;
   uint64_t enable_changes_ = 0;
 

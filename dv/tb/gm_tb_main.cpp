@@ -447,7 +447,7 @@ int Testbench::run() {
 }
 
 void Testbench::report() {
-  char figure[400] = "";
+  char figure[640] = "";
   bool target_met = true;
 
   if (options_.measure == "bandwidth") {
@@ -509,12 +509,14 @@ void Testbench::report() {
     std::snprintf(figure, sizeof figure,
                   "%llu owner switches over %zu owners, %llu enable changes, %llu table flushes, %llu taken predictions "
                   "checked against their owner; BTB_EN clear for %llu cycles with %llu of %llu direct transfers "
-                  "predicted taken, IJP_EN clear with %llu of %llu indirect transfers given a target",
+                  "predicted taken, IJP_EN clear with %llu of %llu indirect transfers given a target, RAS_EN clear "
+                  "with %llu of %llu returns predicted",
                   (unsigned long long)owner_switches_, owners_seen_.size(), (unsigned long long)enable_changes_,
                   (unsigned long long)table_flushes_, (unsigned long long)owner_checked_,
                   (unsigned long long)btb_off_cycles_, (unsigned long long)btb_off_taken_,
                   (unsigned long long)btb_off_transfers_, (unsigned long long)ijp_off_taken_,
-                  (unsigned long long)ijp_off_indirect_);
+                  (unsigned long long)ijp_off_indirect_, (unsigned long long)ras_off_taken_,
+                  (unsigned long long)ras_off_returns_);
   if (errors_.empty() && !target_met) {
     fail(std::string("target missed: ") + figure);
     figure[0] = 0;

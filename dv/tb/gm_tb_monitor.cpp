@@ -323,8 +323,18 @@ void Testbench::check_owner_prediction(const Lane &lane) {
   Cti kind = decode(lane.bits).cti;
   bool direct = kind == Cti::cond || kind == Cti::jump || kind == Cti::call;
   bool indirect = kind == Cti::ijmp || kind == Cti::icall;
-  if (!direct && !indirect) return;
   bool settled = cycle_ > config_changed_ + 4;
+  if (kind == Cti::ret && !(ctrl_active_ & kCtrlRasEnable) && settled) {
+    ras_off_returns_++;
+    if (lane.pred_taken) {
+      ras_off_taken_++;
+      char message[120];
+      std::snprintf(message, sizeof message, "return at %llx predicted taken while RAS_EN is clear",
+                    (unsigned long long)lane.pc);
+      fail(message);
+    }
+  }
+  if (!direct && !indirect) return;
   bool corrected = misfetched_.count(lane.ftq_idx) != 0;
   uint32_t current = owner();
   char text[240];
