@@ -370,11 +370,13 @@ predicted, and B's corrected operation is then applied. Deeper entries are not r
 entry that a squashed path reached by popping and then overwrote by a push keeps the squashed
 value until a block predicted after the repair pushes into it. A return that pops down to such
 an entry is predicted to the squashed value. For example, after a squashed path that pops four
-entries and pushes one, the fourth entry below the old top holds the pushed address, and the
-fourth return after the repair can be mispredicted. A refetch leaves the stack unchanged.
+entries and pushes one, the fourth entry from the old top (the top counted as the first) holds
+the pushed address, and the fourth return after the repair can be mispredicted. A refetch
+leaves the stack unchanged.
 
-After every repair the pointer and the top entry are exactly those of the corrected path,
-provided the top entry was not itself reached through an overwritten entry.
+After a repair the pointer is always that of the corrected path. The top entry is that of the
+corrected path too, unless an earlier squashed path overwrote it and no push has written it
+since.
 
 AXI4 read master
 ----------------

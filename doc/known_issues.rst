@@ -22,6 +22,8 @@ Failing tests
      - A straddling 32-bit instruction whose second page faulted is refetched by its own entry and offset 0. When the next walk succeeds, the block delivers the upper half alone as a 16-bit instruction at the second page's start instead of the whole instruction at the first page's end.
    * - ``walker_faults_refetch_mispredicted_302``, ``walker_faults_refetch_mispredicted_312``
      - A return corrected by a mispredict to a non-canonical target (0x0100000080000000 under Sv39) is delivered again after a refetch with the target cut to 56 bits and extended by the mode (0x80000000), while the fault lane that follows carries the whole address.
+   * - ``owner_isolation``, ``owner_isolation_large``
+     - With RAS_EN clear, returns are still predicted to the top that was on the stack when it was disabled, where the specification gives a return no predicted target.
    * - ``owner_isolation``
      - An indirect call is predicted to a target that was trained only by a block committed in the same cycle as the serializing commit that flushed the indirect predictor and the BTB. A flush must discard such training.
    * - ``prefetch_cold_disabled``

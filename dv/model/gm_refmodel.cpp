@@ -120,8 +120,8 @@ void FetchModel::reset(uint64_t reset_pc) {
   replayed_.clear();
 }
 
-// a repair puts back the pointer, the top and the entry below it, and every deeper entry may still hold a value that
-// the squashed path pushed; such an entry stays unknown until a block predicted after the repair pushes it again
+// a repair puts back only the pointer, the top and the entry below it, so a deeper entry may hold what a squashed
+// path pushed. Such an entry stays unknown until a block predicted after the repair pushes it again.
 void FetchModel::repair_stack(StackState &stack) {
   settle_known(stack);
   repairs_++;

@@ -315,9 +315,8 @@ void Testbench::observe_fetch(const Observation &seen) {
 
 namespace gm {
 
-// a target that a table predicts must have been trained by the owner in effect, because a lookup under
-// partitioning hits only that owner's entries; targets are compared instead of addresses, because entries of one
-// owner may alias between branches. A disabled table predicts nothing.
+// under partitioning a predicted target must be one that the owner in effect has trained. Targets are compared
+// instead of addresses because one owner's entries may alias between branches.
 void Testbench::check_owner_prediction(const Lane &lane) {
   if (lane.exc) return;
   Cti kind = decode(lane.bits).cti;
@@ -396,7 +395,7 @@ void Testbench::train_owner(const Record &record) {
 }
 
 // records still queued when a table is enabled again may train it, so commits of the last 128 cycles count as
-// trained; a flush or a change of policy discards everything trained before it
+// trained. A flush or a change of policy discards everything trained before it.
 void Testbench::apply_owner_config(uint32_t ctrl_before, uint32_t flushes) {
   owners_seen_.insert(owner());
   note("owner %02x, ctrl %03x, flushes %03x", owner(), ctrl_active_, flushes);
