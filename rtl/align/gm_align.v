@@ -438,12 +438,14 @@ module gm_align (
       gm_align_pd_shw_q <= 16'd0;
     end else begin
       gm_align_pd_valid_q <= gm_align_deliver & !gm_align_h_fault & !gm_align_guard_hit;
+      // the carried first half is written back for a fault lane too, so a refetch of a
+      // straddling instruction whose second page faulted still joins it
+      gm_align_pd_sv_q <= gm_align_deliver & !gm_align_guard_hit & gm_align_sin;
       if (gm_align_deliver) begin
         gm_align_pd_idx_q <= gm_align_h_idx;
         gm_align_pd_dinfo_q <= gm_align_dinfo;
         gm_align_pd_target0_q <= gm_align_target0;
         gm_align_pd_target1_q <= gm_align_target1;
-        gm_align_pd_sv_q <= gm_align_sin;
         gm_align_pd_shw_q <= gm_align_fhw;
       end
     end

@@ -408,7 +408,7 @@ module gm_ftq (
       assign fetch_set = gm_ftq_fire_f0 && (gm_ftq_fptr_q == ENTRY);
       assign pf_set = gm_ftq_pf_fire && (gm_ftq_pptr_q == ENTRY);
       assign pd_wr = gm_align_pd_valid && (gm_align_pd_idx == ENTRY);
-      assign st_wr = pd_wr && gm_align_pd_straddle_valid;
+      assign st_wr = gm_align_pd_straddle_valid && (gm_align_pd_idx == ENTRY);
       assign res_wr[0] = gm_ftq_res_valid_q[0] && gm_ftq_ent_valid[gi]
           && (gm_ftq_res_idx_q[0+:FTQ_IDX_W] == ENTRY);
       assign res_wr[1] = gm_ftq_res_valid_q[1] && gm_ftq_ent_valid[gi]

@@ -385,6 +385,7 @@ class Bench {
   uint64_t straddle_slots_ = 0;
   uint64_t straddle_refetches_ = 0;
   uint64_t refetch_faults_ = 0;
+  uint64_t refetch_cleared_ = 0;
   uint64_t refetch_faults_wide_ = 0;
   uint64_t refetch_faults_line_end_ = 0;
   uint64_t refetch_faults_page_end_ = 0;
@@ -612,6 +613,7 @@ bool Bench::check_lanes() {
       if (dut_->gm_ifu_dec_exc_tval != e.tval) return fail("tval", dut_->gm_ifu_dec_exc_tval, e.tval);
       fault_seen_ = true;
       ++faults_;
+      history_.push_back({e.seq, off});
       continue;
     }
     uint32_t instr = dut_->gm_ifu_dec_instr[l];
@@ -633,9 +635,19 @@ bool Bench::check_lanes() {
 }
 
 bool Bench::check_pd() {
-  if (!dut_->gm_align_pd_valid) return true;
   int idx = dut_->gm_align_pd_idx;
   Ftq& f = ftq_[idx];
+  // the carried first half is written back by every delivery, a fault lane included
+  if (dut_->gm_align_pd_straddle_valid) {
+    auto st = blocks_.find(f.seq);
+    if (st == blocks_.end()) return fail("straddle write-back for an unknown entry", idx);
+    if (!st->second.sin) return fail("straddle write-back for a block without a carried half", idx);
+    if (dut_->gm_align_pd_straddle_hw != prog_.hw(st->second.start - 2))
+      return fail("write-back straddle half", dut_->gm_align_pd_straddle_hw, prog_.hw(st->second.start - 2));
+    f.sv = true;
+    f.shw = dut_->gm_align_pd_straddle_hw;
+  }
+  if (!dut_->gm_align_pd_valid) return true;
   auto it = blocks_.find(f.seq);
   if (it == blocks_.end()) return fail("write-back for an unknown entry", idx);
   const Block& b = it->second;
@@ -643,10 +655,6 @@ bool Bench::check_pd() {
   if (dut_->gm_align_pd_target0 != b.target0) return fail("write-back target 0", dut_->gm_align_pd_target0, b.target0);
   if (dut_->gm_align_pd_target1 != b.target1) return fail("write-back target 1", dut_->gm_align_pd_target1, b.target1);
   if (dut_->gm_align_pd_straddle_valid != b.sin) return fail("write-back straddle", dut_->gm_align_pd_straddle_valid, b.sin);
-  if (b.sin && dut_->gm_align_pd_straddle_hw != prog_.hw(b.start - 2))
-    return fail("write-back straddle half", dut_->gm_align_pd_straddle_hw, prog_.hw(b.start - 2));
-  f.sv = dut_->gm_align_pd_straddle_valid;
-  f.shw = dut_->gm_align_pd_straddle_hw;
   delivered_seq_ = std::max(delivered_seq_, b.seq);
   if (b.sin) ++straddles_;
   if (b.sin && ((b.d.s0.valid && b.d.s0.off == 0) || (b.d.s1.valid && b.d.s1.off == 0)))
@@ -848,15 +856,21 @@ bool Bench::run(int cycles) {
           kind = kMispred;
         }
         history_.clear();
-        if (kind == kRefetch && blocks_.count(seq) && !blocks_[seq].fault &&
+        if (kind == kRefetch && blocks_.count(seq) && !blocks_[seq].bad &&
             ftq_[seq % kFtqEntries].seq == seq) {
           fseq_ = seq;
           foff_ = off;
           for (auto it = blocks_.upper_bound(seq); it != blocks_.end();) it = blocks_.erase(it);
           ++refetches_;
           if (off == 0 && blocks_[seq].sin) ++straddle_refetches_;
-          // the translation of a delivered block may fault when it is fetched again
-          if (rng_() % 4 == 0) {
+          // a fault may clear when the block is fetched again, and the translation of a
+          // delivered block may fault
+          if (blocks_[seq].fault) {
+            if (rng_() % 2) {
+              blocks_[seq].fault = 0;
+              ++refetch_cleared_;
+            }
+          } else if (rng_() % 4 == 0) {
             Block& r = blocks_[seq];
             r.fault = rng_() % 2 ? 2 : 1;
             ++refetch_faults_;
@@ -920,13 +934,14 @@ bool Bench::run(int cycles) {
   snprintf(buf, sizeof buf,
            "%llu instructions, %llu misfetches, %llu straddles (%llu in a slot, %llu faulting), "
            "%llu refetches (%llu into a straddle, %llu faulting, %llu of them on a 32-bit "
-           "instruction, %llu at a line end, %llu at a page end), %llu faults, %llu resends",
+           "instruction, %llu at a line end, %llu at a page end, %llu after a fault that cleared), "
+           "%llu faults, %llu resends",
            (unsigned long long)insts_, (unsigned long long)misfetches_,
            (unsigned long long)straddles_, (unsigned long long)straddle_slots_,
            (unsigned long long)straddle_faults_, (unsigned long long)refetches_,
            (unsigned long long)straddle_refetches_, (unsigned long long)refetch_faults_,
            (unsigned long long)refetch_faults_wide_, (unsigned long long)refetch_faults_line_end_,
-           (unsigned long long)refetch_faults_page_end_,
+           (unsigned long long)refetch_faults_page_end_, (unsigned long long)refetch_cleared_,
            (unsigned long long)faults_,
            (unsigned long long)resends_);
   stats = buf;
