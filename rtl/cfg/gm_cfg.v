@@ -32,6 +32,7 @@ module gm_cfg (
     gm_iag_rdr_valid,
     gm_iag_rdr_kind,
     gm_cfg_enable,
+    gm_cfg_pf_en,
     gm_cfg_policy,
     gm_cfg_part_en,
     gm_cfg_owner,
@@ -92,6 +93,7 @@ module gm_cfg (
   input gm_iag_rdr_valid;
   input [GM_RDR_W-1:0] gm_iag_rdr_kind;
   output [GM_EN_W-1:0] gm_cfg_enable;
+  output gm_cfg_pf_en;
   output gm_cfg_policy;
   output gm_cfg_part_en;
   output [GM_OWNER_W-1:0] gm_cfg_owner;
@@ -126,10 +128,11 @@ module gm_cfg (
 
   // CTRL fields
   localparam integer CTRL_W = 10;
+  localparam integer CTRL_PF_EN = 7;
   localparam integer CTRL_POLICY = 8;
   localparam integer CTRL_PART_EN = 9;
-  localparam [CTRL_W-1:0] CTRL_RESET = 10'h07F;
-  localparam [CTRL_W-1:0] CTRL_FIELDS = 10'h37F;
+  localparam [CTRL_W-1:0] CTRL_RESET = 10'h0FF;
+  localparam [CTRL_W-1:0] CTRL_FIELDS = 10'h3FF;
   localparam [31:0] ID_VALUE = 32'h474D_4946;
 
   // satp MODE values
@@ -238,6 +241,7 @@ module gm_cfg (
 
   // active outputs
   assign gm_cfg_enable = gm_cfg_act_ctrl_q[GM_EN_W-1:0];
+  assign gm_cfg_pf_en = gm_cfg_act_ctrl_q[CTRL_PF_EN];
   assign gm_cfg_policy = gm_cfg_act_ctrl_q[CTRL_POLICY];
   assign gm_cfg_part_en = gm_cfg_act_ctrl_q[CTRL_PART_EN];
   assign gm_cfg_owner = gm_cfg_act_owner;

@@ -27,6 +27,7 @@ module gm_icache (
     gm_itlb_pf_hit,
     gm_itlb_pf_ppn,
     gm_cfg_enable,
+    gm_cfg_pf_en,
     gm_cfg_fencei,
     gm_cfg_priv,
     gm_icache_valid_f1,
@@ -88,6 +89,7 @@ module gm_icache (
   input gm_itlb_pf_hit;
   input [GM_PPN_W-1:0] gm_itlb_pf_ppn;
   input [GM_EN_W-1:0] gm_cfg_enable;
+  input gm_cfg_pf_en;
   input gm_cfg_fencei;
   input [GM_PRIV_W-1:0] gm_cfg_priv;
   output gm_icache_valid_f1;
@@ -342,8 +344,9 @@ module gm_icache (
   assign gm_icache_pf_ready = gm_icache_pf_idle;
   assign gm_icache_pf_fire = gm_ftq_pf_valid && gm_icache_pf_idle;
   // the tags are read before the translation is known, to keep the lookup off the ram enables
-  assign gm_icache_pf_probe = gm_icache_pf_fire && gm_icache_enabled && !gm_cfg_fencei;
-  assign gm_icache_pf_tlb_req = gm_ftq_pf_valid;
+  assign gm_icache_pf_probe = gm_icache_pf_fire && gm_icache_enabled && gm_cfg_pf_en &&
+                              !gm_cfg_fencei;
+  assign gm_icache_pf_tlb_req = gm_ftq_pf_valid && gm_cfg_pf_en;
   assign gm_icache_pf_tlb_va = gm_ftq_pf_pc;
 
   // ram ports

@@ -168,6 +168,7 @@ module gm_ifu (
   wire [GM_XLEN-1:0] gm_cfg_ser_pc;
   wire gm_cfg_ser_cold;
   wire [GM_EN_W-1:0] gm_cfg_enable;
+  wire gm_cfg_pf_en;
   wire gm_cfg_policy;
   wire gm_cfg_part_en;
   wire [GM_OWNER_W-1:0] gm_cfg_owner;
@@ -360,6 +361,7 @@ module gm_ifu (
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
       .gm_iag_rdr_kind(gm_iag_rdr_kind),
       .gm_cfg_enable(gm_cfg_enable),
+      .gm_cfg_pf_en(gm_cfg_pf_en),
       .gm_cfg_policy(gm_cfg_policy),
       .gm_cfg_part_en(gm_cfg_part_en),
       .gm_cfg_owner(gm_cfg_owner),
@@ -780,6 +782,7 @@ module gm_ifu (
       .gm_itlb_pf_hit(gm_itlb_pf_hit),
       .gm_itlb_pf_ppn(gm_itlb_pf_ppn),
       .gm_cfg_enable(gm_cfg_enable),
+      .gm_cfg_pf_en(gm_cfg_pf_en),
       .gm_cfg_fencei(gm_cfg_fencei),
       .gm_cfg_priv(gm_cfg_priv),
       .gm_icache_valid_f1(gm_icache_valid_f1),

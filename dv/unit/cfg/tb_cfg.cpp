@@ -12,8 +12,8 @@ namespace {
 enum Rdr { kSerial = 0, kMispred = 1 };
 enum Cmd { kNone = 0, kFencei = 1, kSfence = 2 };
 
-constexpr uint32_t kCtrlReset = 0x7f;
-constexpr uint32_t kCtrlMask = 0x37f;
+constexpr uint32_t kCtrlReset = 0xff;
+constexpr uint32_t kCtrlMask = 0x3ff;
 constexpr uint32_t kFlushIc = 1u << 6;
 constexpr uint32_t kFlushRas = 1u << 4;
 constexpr uint32_t kFlushHist = 1u << 8;
@@ -222,6 +222,7 @@ bool Bench::run(int cycles) {
       if (d.gm_cfg_sfence_asid_valid != ser.asid_valid) return fail("sfence asid valid", d.gm_cfg_sfence_asid_valid, ser.asid_valid);
     }
     if (d.gm_cfg_enable != (m_.act_ctrl & 0x7f)) return fail("enable", d.gm_cfg_enable, m_.act_ctrl & 0x7f);
+    if (d.gm_cfg_pf_en != ((m_.act_ctrl >> 7) & 1)) return fail("pf_en", d.gm_cfg_pf_en, (m_.act_ctrl >> 7) & 1);
     if (d.gm_cfg_policy != ((m_.act_ctrl >> 8) & 1)) return fail("policy", d.gm_cfg_policy, (m_.act_ctrl >> 8) & 1);
     if (d.gm_cfg_part_en != ((m_.act_ctrl >> 9) & 1)) return fail("part_en", d.gm_cfg_part_en, (m_.act_ctrl >> 9) & 1);
     if (d.gm_cfg_owner != m_.owner()) return fail("owner", d.gm_cfg_owner, m_.owner());

@@ -7,6 +7,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -55,6 +56,7 @@ struct Knobs {
   bool warm_loop = false;
   double min_rate = 0.0;     // blocks per cycle required in the second half
   int max_pf_wait = 0;       // longest prefetch wait allowed in the second half, 0 unchecked
+  bool pf_off = false;       // prefetch enable clear: no burst for a line no fetch needs
   int min_fence_on_miss = 0; // fence.i events that must meet a fill of the line being fetched
 };
 
@@ -212,6 +214,8 @@ class Bench {
   uint64_t pf_since_ = 0;
   uint64_t pf_wait_max_ = 0;
   uint64_t pf_taken_ = 0;
+  uint64_t pf_bursts_ = 0;
+  std::set<uint64_t> demand_plines_;
   uint64_t pf_pc_ = 0;
 
   // this cycle's control
@@ -280,6 +284,7 @@ void Bench::drive() {
   d->gm_cfg_fencei = fence_;
   d->gm_iag_epoch = epoch_;
   d->gm_cfg_enable = enabled_ ? 0x7f : (0x7f & ~(1 << kEnIc));
+  d->gm_cfg_pf_en = !k_.pf_off;
   d->gm_cfg_priv = priv_;
 
   // fetch
@@ -386,6 +391,7 @@ void Bench::check_and_update() {
     } else {
       e.exc = a.exc;
       e.pline = (a.ppn << 6) | ((cur_pc_ >> 6) & 63);
+      demand_plines_.insert(e.pline);
     }
     expect_.push_back(e);
     fires_++;
@@ -460,6 +466,7 @@ void Bench::check_and_update() {
   }
 
   // prefetch handshake
+  if (k_.pf_off && d->gm_icache_pf_tlb_req) fail("prefetch translation while prefetch is off");
   if (pf_valid_ && d->gm_icache_pf_ready) {
     pf_valid_ = false;
     pf_taken_++;
@@ -488,6 +495,8 @@ void Bench::check_and_update() {
       Burst b{};
       b.id = id;
       b.pline = d->gm_ifu_ar_addr >> 6;
+      if (k_.pf_off && !demand_plines_.count(b.pline)) fail("burst for a line no fetch asked for");
+      if (!demand_plines_.count(b.pline)) pf_bursts_++;
       b.crit = (d->gm_ifu_ar_addr >> 5) & 1;
       b.fill = d->gm_ifu_ar_cache == 0xf;
       b.ready_at = cycle_ + irange(k_.lat_min, k_.lat_max);
@@ -636,6 +645,8 @@ bool Bench::run() {
     std::snprintf(m, sizeof m, "%.3f < %.3f", rate, k_.min_rate);
     fail("fetch rate below target", m);
   }
+  std::printf("  [%s] %llu bursts for lines no fetch had asked for\n", k_.name.c_str(),
+              (unsigned long long)pf_bursts_);
   if (k_.max_pf_wait > 0) {
     if (pf_valid_) pf_wait_max_ = std::max(pf_wait_max_, cycle_ - pf_since_);
     std::printf("  [%s] %llu prefetches taken, longest wait %llu cycles\n", k_.name.c_str(),
@@ -760,6 +771,12 @@ std::vector<Knobs> all_tests() {
   held.tlb_misses = false;
   held.max_pf_wait = 64;
   t.push_back(held);
+
+  Knobs off = base;
+  off.name = "prefetch_enable_clear";
+  off.p_prefetch = 0.9;
+  off.pf_off = true;
+  t.push_back(off);
 
   Knobs idle = base;
   idle.name = "prefetch_in_fetch_gaps";
