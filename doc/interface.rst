@@ -512,8 +512,8 @@ follow the write with a serializing instruction.
    * - 0x000
      - CTRL
      - RW, pending
-     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN
-     - 0x0000_007F
+     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 7 PF_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN
+     - 0x0000_00FF
    * - 0x004
      - CONTEXT
      - RW, pending
@@ -528,7 +528,7 @@ follow the write with a serializing instruction.
      - ACTIVE_CTRL
      - RO
      - CTRL in effect
-     - 0x0000_007F
+     - 0x0000_00FF
    * - 0x010
      - ACTIVE_MODE
      - RO
@@ -579,7 +579,9 @@ while PRIV is 3, because machine mode fetches untranslated. With RAS_EN clear, c
 returns leave the return stack unchanged and a return has no predicted target. A disabled structure is neither read nor trained, and its lookups
 miss. A change of POLICY also flushes the conditional predictor, the BTB and the decode tables.
 A flush clears the structure in one cycle. With IC_EN clear every fetch reads the line from
-L2 and nothing is installed.
+L2 and nothing is installed. With PF_EN clear the prefetcher neither translates nor probes, so
+every burst on the read channel is for a line that a fetch needs. Prefetch also stops while
+IC_EN is clear.
 
 Requests that meet
 ------------------
