@@ -17,6 +17,7 @@ module gm_align (
     gm_iag_rdr_kind,
     gm_iag_rdr_ftq_idx,
     gm_iag_epoch,
+    gm_iag_rdr_check,
     gm_iag_bad_pc,
     gm_cfg_policy,
     gm_cfg_mode,
@@ -71,6 +72,7 @@ module gm_align (
   input [GM_RDR_W-1:0] gm_iag_rdr_kind;
   input [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx;
   input [GM_EPOCH_W-1:0] gm_iag_epoch;
+  input gm_iag_rdr_check;
   input [GM_XLEN-1:0] gm_iag_bad_pc;
   input gm_cfg_policy;
   input [GM_MODE_W-1:0] gm_cfg_mode;
@@ -285,6 +287,45 @@ module gm_align (
   reg [FTQ_ENTRIES*WIDE_W-1:0] gm_align_wide_q;
   wire [WIDE_W-1:0] gm_align_h_wide = gm_align_wide_q[gm_align_h_idx*WIDE_W+:WIDE_W];
 
+  function [GM_XLEN-1:0] extend;
+    input [GM_VA_W-1:0] address;
+    input [GM_MODE_W-1:0] mode;
+    begin
+      case (mode)
+        GM_MODE_SV39: extend = {{(GM_XLEN - 39) {address[38]}}, address[38:0]};
+        GM_MODE_SV48: extend = {{(GM_XLEN - 48) {address[47]}}, address[47:0]};
+        default: extend = {{(GM_XLEN - GM_VA_W) {1'b0}}, address};
+      endcase
+    end
+  endfunction
+
+  // corrected exit to an address that does not fit in 56 bits
+  // The full target of such a mispredict or serializing restart is kept only in gm_iag_bad_pc, so
+  // a refetch that delivers the corrected exit again takes it from there. Prediction stops at the
+  // faulting target, so the entry index is not reused before the next redirect clears the mark.
+  reg gm_align_raw_pend_q;
+  reg gm_align_raw_valid_q;
+  reg [FTQ_IDX_W-1:0] gm_align_raw_idx_q;
+  wire gm_align_raw_fits = gm_iag_bad_pc == extend(gm_iag_bad_pc[GM_VA_W-1:0], gm_cfg_mode);
+  wire gm_align_next_raw = gm_align_raw_valid_q & (gm_align_h_idx == gm_align_raw_idx_q) &
+      !gm_align_h_fault;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_raw_pend_q  <= 1'b0;
+      gm_align_raw_valid_q <= 1'b0;
+      gm_align_raw_idx_q   <= {FTQ_IDX_W{1'b0}};
+    end else begin
+      gm_align_raw_pend_q <= gm_iag_rdr_valid & gm_iag_rdr_check;
+      if (gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH)) begin
+        gm_align_raw_valid_q <= 1'b0;
+        gm_align_raw_idx_q   <= gm_iag_rdr_ftq_idx;
+      end else if (gm_align_raw_pend_q) begin
+        gm_align_raw_valid_q <= !gm_align_raw_fits;
+      end
+    end
+  end
+
   // fault lane
   wire gm_align_fault_join = gm_align_sin & (gm_align_h_off == {GM_HW_OFF_W{1'b0}});
   wire [GM_BLK_HW-1:0] gm_align_fault_e32 = gm_align_fault_mask &
@@ -294,7 +335,7 @@ module gm_align (
       {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_h_off, 1'b0} -
       {{(GM_VA_W - 2) {1'b0}}, gm_align_fault_wide, 1'b0};
   wire [GM_VA_W-1:0] gm_align_fault_at = gm_align_fault_join ? gm_align_h_pc : gm_align_fault_addr;
-  wire [GM_XLEN-1:0] gm_align_tval = gm_align_p_fault ? gm_iag_bad_pc :
+  wire [GM_XLEN-1:0] gm_align_tval = (gm_align_p_fault | gm_align_next_raw) ? gm_iag_bad_pc :
       {{(GM_XLEN - GM_VA_W) {1'b0}}, gm_align_fault_at};
   wire [3:0] gm_align_cause = (gm_align_h_exc == GM_EXC_PAGE) ? GM_CAUSE_PAGE : GM_CAUSE_ACCESS;
 
@@ -486,6 +527,7 @@ module gm_align (
       .gm_align_cause(gm_align_cause),
       .gm_align_tval(gm_align_tval),
       .gm_align_pc_raw(gm_align_p_fault),
+      .gm_align_next_raw(gm_align_next_raw),
       .gm_cfg_mode(gm_cfg_mode),
       .gm_ifu_dec_valid(gm_ifu_dec_valid),
       .gm_ifu_dec_ready(gm_ifu_dec_ready),

@@ -20,6 +20,7 @@ module gm_iag (
     gm_iag_rdr_slot,
     gm_iag_rdr_offset,
     gm_iag_rdr_cold,
+    gm_iag_rdr_check,
     gm_iag_rdr_hist_cnt,
     gm_iag_rdr_hist_bits,
     gm_iag_rdr_ras_op,
@@ -117,6 +118,7 @@ module gm_iag (
   output gm_iag_rdr_slot;
   output [GM_HW_OFF_W-1:0] gm_iag_rdr_offset;
   output gm_iag_rdr_cold;
+  output gm_iag_rdr_check;
   output [1:0] gm_iag_rdr_hist_cnt;
   output [1:0] gm_iag_rdr_hist_bits;
   output [GM_RAS_OP_W-1:0] gm_iag_rdr_ras_op;
@@ -762,6 +764,7 @@ module gm_iag (
   assign gm_iag_rdr_slot = gm_iag_fix_slot;
   assign gm_iag_rdr_offset = gm_iag_fix_offset;
   assign gm_iag_rdr_cold = gm_iag_cold;
+  assign gm_iag_rdr_check = gm_iag_x_check;
   assign gm_iag_rdr_hist_cnt = {1'b0, gm_iag_fix_hist_valid[0]} + {1'b0, gm_iag_fix_hist_valid[1]};
   assign gm_iag_rdr_hist_bits = gm_iag_fix_hist_valid[0] ?
       {gm_iag_fix_hist_valid[1] && gm_iag_fix_hist_taken[1], gm_iag_fix_hist_taken[0]} :

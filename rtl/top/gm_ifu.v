@@ -200,6 +200,7 @@ module gm_ifu (
   wire gm_iag_rdr_slot;
   wire [GM_HW_OFF_W-1:0] gm_iag_rdr_offset;
   wire gm_iag_rdr_cold;
+  wire gm_iag_rdr_check;
   wire [1:0] gm_iag_rdr_hist_cnt;
   wire [1:0] gm_iag_rdr_hist_bits;
   wire [GM_RAS_OP_W-1:0] gm_iag_rdr_ras_op;
@@ -407,6 +408,7 @@ module gm_ifu (
       .gm_iag_rdr_slot(gm_iag_rdr_slot),
       .gm_iag_rdr_offset(gm_iag_rdr_offset),
       .gm_iag_rdr_cold(gm_iag_rdr_cold),
+      .gm_iag_rdr_check(gm_iag_rdr_check),
       .gm_iag_rdr_hist_cnt(gm_iag_rdr_hist_cnt),
       .gm_iag_rdr_hist_bits(gm_iag_rdr_hist_bits),
       .gm_iag_rdr_ras_op(gm_iag_rdr_ras_op),
@@ -874,6 +876,7 @@ module gm_ifu (
       .gm_iag_rdr_kind(gm_iag_rdr_kind),
       .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
       .gm_iag_epoch(gm_iag_epoch),
+      .gm_iag_rdr_check(gm_iag_rdr_check),
       .gm_iag_bad_pc(gm_iag_bad_pc),
       .gm_cfg_policy(gm_cfg_policy),
       .gm_cfg_mode(gm_cfg_mode),
