@@ -295,7 +295,7 @@ module gm_ijp (
       gm_ijp_state_q <= gm_ijp_state_next;
       gm_ijp_steal_q <= gm_ijp_wait &&
           (gm_ghm_trn_urgent || (gm_ijp_wait_cnt_q == GM_IJP_WAIT_LIMIT));
-      gm_ijp_miss_q  <= gm_ijp_trn_go && gm_ijp_pred_read;
+      gm_ijp_miss_q <= gm_ijp_trn_go && gm_ijp_pred_read;
       if (gm_ijp_flush) begin
         gm_ijp_buf_valid_q <= 1'b0;
         gm_ijp_row_valid_q <= {ROWS{1'b0}};
