@@ -300,6 +300,12 @@ straddling instruction is written back to its FTQ entry by every delivery of the
 lane included, so a refetch at offset 0 joins the instruction, or names it in a fault lane,
 even when its earlier fetch faulted on the second page.
 
+A taken mispredict or a serializing restart whose target does not fit the 56-bit internal
+address keeps the full target only in ``gm_iag``, which stops prediction at the faulting block.
+``gm_align`` marks the corrected entry until the next redirect other than a refetch, and a
+refetch that delivers the corrected exit again gives it that full target in
+``gm_ifu_dec_pred_target``.
+
 Training
 --------
 
