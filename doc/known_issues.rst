@@ -32,8 +32,6 @@ These were found by seed sweeps of the top-level tests and are not in the test l
      - Finding
    * - ``callret`` with random register changes, seed 504
      - After a wrong path that popped four entries and then pushed, the stack top differs from the reference model, which expects an exact stack. A checkpoint of pointer, top and the entry below the top cannot repair a deeper overwrite.
-   * - ``vm_sv39`` with walker faults, seeds 302 and 312
-     - The model and the design disagree on the address after a return mispredicted to a non-canonical target followed by a refetch. Not analysed yet.
 
 Missed targets
 --------------
