@@ -62,13 +62,22 @@ module gm_ghm_fv (
     trn_rec[GM_TR_W+:SEQ_W] = stamp1;
   end
 
+  // records that reach the queue in the cycle after a flush were committed with its serializing
+  // commit, so they are discarded too
+  logic [TABLES-1:0] flushed;
+  logic [TABLES-1:0] flushed_q;
   logic [TABLES-1:0] discard;
   logic policy_change;
   assign policy_change = policy != policy_q;
-  assign discard[0] = flush[GM_FL_BIM] || flush[GM_FL_TAGE] || policy_change;
-  assign discard[1] = flush[GM_FL_BTB] || policy_change;
-  assign discard[2] = flush[GM_FL_IJP];
-  assign discard[3] = flush[GM_FL_DIP] || policy_change;
+  assign flushed[0] = flush[GM_FL_BIM] || flush[GM_FL_TAGE] || policy_change;
+  assign flushed[1] = flush[GM_FL_BTB] || policy_change;
+  assign flushed[2] = flush[GM_FL_IJP];
+  assign flushed[3] = flush[GM_FL_DIP] || policy_change;
+  assign discard = flushed | flushed_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flushed_q <= '0;
+    else flushed_q <= flushed;
+  end
 
   logic [TABLES-1:0] valid;
   logic [TABLES*GM_TR_W-1:0] rec;
@@ -163,6 +172,7 @@ module gm_ghm_fv (
       h_head: assert (dut.gm_ghm_head_t_q == SEQ_W'(tail_q - used));
       h_debt: assert ((dut.gm_ghm_debt_t_q == owed_q) && (dut.gm_ghm_drop_t_q == pulse_q));
       h_policy: assert (dut.gm_ghm_policy_t_q == policy_q);
+      h_flushed: assert (dut.gm_ghm_flush_t_q == flushed_q);
       h_stamps: assert (&stored);
       h_since: assert ((SEQ_W'(tail_q - expect_q[0]) <= since_q[0]) && (SEQ_W'(tail_q - expect_q[1]) <= since_q[1]) &&
                        (SEQ_W'(tail_q - expect_q[2]) <= since_q[2]) && (SEQ_W'(tail_q - expect_q[3]) <= since_q[3]));

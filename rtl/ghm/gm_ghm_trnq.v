@@ -49,15 +49,28 @@ module gm_ghm_trnq (
   reg gm_ghm_drop_t_q;
 
   // flush generations
+  // Blocks committed with the serializing commit reach the queue in the cycle after its flush,
+  // so a flush also discards the records of that next cycle.
   wire gm_ghm_policy_change_t;
+  wire [TABLES-1:0] gm_ghm_flush_t;
   wire [TABLES-1:0] gm_ghm_discard_t;
+  reg [TABLES-1:0] gm_ghm_flush_t_q;
 
   assign gm_ghm_policy_change_t = gm_cfg_policy != gm_ghm_policy_t_q;
-  assign gm_ghm_discard_t[TABLE_CBP] = gm_cfg_flush[GM_FL_BIM] || gm_cfg_flush[GM_FL_TAGE] ||
+  assign gm_ghm_flush_t[TABLE_CBP] = gm_cfg_flush[GM_FL_BIM] || gm_cfg_flush[GM_FL_TAGE] ||
       gm_ghm_policy_change_t;
-  assign gm_ghm_discard_t[TABLE_BTB] = gm_cfg_flush[GM_FL_BTB] || gm_ghm_policy_change_t;
-  assign gm_ghm_discard_t[TABLE_IJP] = gm_cfg_flush[GM_FL_IJP];
-  assign gm_ghm_discard_t[TABLE_DIP] = gm_cfg_flush[GM_FL_DIP] || gm_ghm_policy_change_t;
+  assign gm_ghm_flush_t[TABLE_BTB] = gm_cfg_flush[GM_FL_BTB] || gm_ghm_policy_change_t;
+  assign gm_ghm_flush_t[TABLE_IJP] = gm_cfg_flush[GM_FL_IJP];
+  assign gm_ghm_flush_t[TABLE_DIP] = gm_cfg_flush[GM_FL_DIP] || gm_ghm_policy_change_t;
+  assign gm_ghm_discard_t = gm_ghm_flush_t | gm_ghm_flush_t_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ghm_flush_t_q <= {TABLES{1'b0}};
+    end else begin
+      gm_ghm_flush_t_q <= gm_ghm_flush_t;
+    end
+  end
 
   // enqueue against the occupancy at the start of the cycle
   wire [PTR_W-1:0] gm_ghm_used_t;
