@@ -646,7 +646,7 @@ module gm_iag (
       .gm_iag_dir_valid(gm_iag_rep_dir_valid),
       .gm_iag_target0(gm_iag_rep_target0),
       .gm_iag_target1(gm_iag_rep_target1),
-      .gm_iag_ras_valid(1'b1),
+      .gm_iag_ras_valid(gm_iag_en_ras),
       .gm_iag_ras_top(gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W]),
       .gm_iag_ind_valid(gm_iag_mrec[GM_FR_IJPV_BIT]),
       .gm_iag_ind_target(gm_iag_mrec[GM_FR_IJP_LSB+:GM_VA_W]),
