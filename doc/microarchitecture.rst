@@ -111,6 +111,22 @@ stage presents its RAM read again, because RAM output is not held.
      -
      - push or pop of B(k-1) applied, top registered
 
+Path history is a 16-bit shift register in ``gm_ghm`` that takes two bits per block, newest in
+bits 1:0, when the block leaves the final-selection register. The two bits of a block are the
+XOR of its start address bit pairs 2:1, 4:3, 6:5, 8:7 and 10:9, so two blocks whose starts
+differ in one bit between 1 and 10 leave different paths. ``gm_ijp`` forms its 8-bit row and
+6-bit tag from the start address (pc) of B(k-3) and the path history P up to B(k-4):
+
+.. list-table:: Indirect predictor index
+   :header-rows: 1
+
+   * - Field
+     - Bits
+   * - row
+     - pc[8:1] ^ pc[16:9] ^ P[7:0] ^ P[15:8]
+   * - tag
+     - pc[6:1] ^ pc[24:19] ^ P[15:10]
+
 The in-flight bit of an intermediate block is one bit of its start address, taken from
 ``gm_iag_pc_p0`` in the cycle that block is in the final-selection register. Every table and
 every BTB way uses its own bit positions.

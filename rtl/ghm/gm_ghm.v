@@ -84,7 +84,8 @@ module gm_ghm (
   wire [63:0] gm_ghm_obs_hist;
   wire [31:0] gm_ghm_obs_count;
 
-  assign gm_ghm_path_bits_p0 = gm_iag_pc_p0[5:4] ^ gm_iag_pc_p0[2:1];
+  assign gm_ghm_path_bits_p0 = gm_iag_pc_p0[2:1] ^ gm_iag_pc_p0[4:3] ^ gm_iag_pc_p0[6:5] ^
+      gm_iag_pc_p0[8:7] ^ gm_iag_pc_p0[10:9];
 
   gm_ghm_hist #(
       .FTQ_ENTRIES(FTQ_ENTRIES),

@@ -360,7 +360,7 @@ module tb_btb;
     make_record(i, h, e, meta);
     prev_entry = e;
     prev_entry_ok = h != 2'b00;
-    model_path = {model_path[GM_PATH_W-3:0], pc[5:4] ^ pc[2:1]};
+    model_path = {model_path[GM_PATH_W-3:0], pc[2:1] ^ pc[4:3] ^ pc[6:5] ^ pc[8:7] ^ pc[10:9]};
     pos++;
   endtask
 
@@ -452,7 +452,7 @@ module tb_btb;
       #1;
       adv = 1'b1;
       if (hit != 2'b00) cold_hits++;
-      model_path = {model_path[GM_PATH_W-3:0], pc[5:4] ^ pc[2:1]};
+      model_path = {model_path[GM_PATH_W-3:0], pc[2:1] ^ pc[4:3] ^ pc[6:5] ^ pc[8:7] ^ pc[10:9]};
       pos++;
     end
     if (cold_hits != 0) fail($sformatf("%0d hits right after a cold restart", cold_hits));

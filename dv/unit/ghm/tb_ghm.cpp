@@ -237,7 +237,7 @@ struct History {
   }
 
   void shift_path(uint64_t pc) {
-    uint32_t bits_in = static_cast<uint32_t>(((pc >> 4) ^ (pc >> 1)) & 3u);
+    uint32_t bits_in = static_cast<uint32_t>(((pc >> 1) ^ (pc >> 3) ^ (pc >> 5) ^ (pc >> 7) ^ (pc >> 9)) & 3u);
     path = ((path << 2) | bits_in) & ((1u << kPathW) - 1u);
   }
 };
@@ -367,6 +367,7 @@ class Bench {
   uint64_t pulses_ = 0;
   int policy_ = 0;
   int policy_prev_ = 0;
+  bool flushed_prev_[kTables] = {false, false, false, false};
 
   // statistics
   uint64_t stat_adv_ = 0;
@@ -413,6 +414,7 @@ void Bench::reset_model() {
   wait_ = 0;
   pulses_ = 0;
   policy_prev_ = 0;
+  for (bool& flushed : flushed_prev_) flushed = false;
 }
 
 void Bench::apply_reset(int cycles) {
@@ -723,6 +725,13 @@ int Bench::run() {
     discard[1] = (flush >> kFlBtb & 1) || policy_change;
     discard[2] = flush >> kFlIjp & 1;
     discard[3] = (flush >> kFlDip & 1) || policy_change;
+    // records reaching the queue in the cycle after a flush were committed with its
+    // serializing commit, so they are discarded too
+    bool flushed_now[kTables];
+    for (int t = 0; t < kTables; ++t) {
+      flushed_now[t] = discard[t];
+      discard[t] = discard[t] || flushed_prev_[t];
+    }
 
     unsigned lanes = 0;
     if (rng_.chance(enqueue)) {
@@ -852,6 +861,7 @@ int Bench::run() {
       ++wait_;
     }
     policy_prev_ = policy_;
+    for (int t = 0; t < kTables; ++t) flushed_prev_[t] = flushed_now[t];
 
     if (errors_ > 50) {
       break;
