@@ -633,7 +633,8 @@ class Bench {
         in.cond[s] = (r.taken >> s) & 1;
         if (is_mp && ((res_valid[mi] >> s) & 1)) in.cond[s] = (res_taken[mi] >> s) & 1;
       }
-      in.rasv = true;
+      // with RAS_EN clear a return has no predicted target, also in the repeated selection
+      in.rasv = (enable >> EN_RAS) & 1;
       in.ras = r.ras;
       in.ijv = r.ijpv;
       in.ijt = r.ijp;
