@@ -42,7 +42,7 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - 2.00 cycles to the corrected block, 3.77 bubbles in five blocks, over 1,474 redirects (``make test-top``, ``review08_restart_per_kind``)
+     - 2.00 cycles to the corrected block, 3.97 bubbles in five blocks, over 1,453 redirects (``make test-top``, ``review08_restart_per_kind``)
      - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
