@@ -18,16 +18,10 @@ Failing tests
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``accuracy``
      - The accuracy target is missed (see below).
-   * - ``walker_faults_302``, ``walker_faults_7011``
-     - A straddling 32-bit instruction whose second page faulted is refetched by its own entry and offset 0. When the next walk succeeds, the block delivers the upper half alone as a 16-bit instruction at the second page's start instead of the whole instruction at the first page's end.
-   * - ``walker_faults_refetch_mispredicted_302``, ``walker_faults_refetch_mispredicted_312``
-     - A return corrected by a mispredict to a non-canonical target (0x0100000080000000 under Sv39) is delivered again after a refetch with the target cut to 56 bits and extended by the mode (0x80000000), while the fault lane that follows carries the whole address.
    * - ``owner_isolation``, ``owner_isolation_large``
      - With RAS_EN clear, returns are still predicted to the top that was on the stack when it was disabled, where the specification gives a return no predicted target.
    * - ``owner_isolation``
      - An indirect call is predicted to a target that was trained only by a block committed in the same cycle as the serializing commit that flushed the indirect predictor and the BTB. A flush must discard such training.
-   * - ``prefetch_cold_disabled``
-     - No register bit disables prefetch, so the stall cycles without prefetch cannot be measured.
 
 Seed sweep
 ----------
@@ -35,9 +29,11 @@ Seed sweep
 Every top-level test with random stimulus options (33 rows, the measurements left out) was run
 once more with seeds 7001 to 7020, 660 runs, on the RTL before the fault-lane correction for
 refetches was merged. 653 passed. The 7 failures were all ``walker_faults`` (seeds 7006, 7008,
-7010, 7011, 7015, 7016 and 7018) at the straddling instruction described above, one of them
-(7008) with a fault lane 2 bytes late. Each seed is now a row of its own. With the correction
-merged, only seed 7011 of the seven still fails.
+7010, 7011, 7015, 7016 and 7018) at a 32-bit instruction that straddles a page end into a page
+whose walk had faulted. The refetch of its fault lane delivered the upper half alone as a 16-bit
+instruction, or (seed 7008) a second fault lane 2 bytes late. Each seed is now a row of its own,
+and all seven pass since the straddling instruction is written back to its FTQ entry from a
+fault lane.
 
 Missed targets
 --------------
