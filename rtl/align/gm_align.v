@@ -279,14 +279,6 @@ module gm_align (
     end
   end
 
-  // 32-bit instruction ends of each delivered block
-  // A refetch names the last halfword of an instruction and a faulting fetch brings no bytes, so
-  // the fault address of a 32-bit instruction comes from the ends kept at delivery.
-  localparam integer WIDE_W = GM_BLK_HW - 1;
-
-  reg [FTQ_ENTRIES*WIDE_W-1:0] gm_align_wide_q;
-  wire [WIDE_W-1:0] gm_align_h_wide = gm_align_wide_q[gm_align_h_idx*WIDE_W+:WIDE_W];
-
   function [GM_XLEN-1:0] extend;
     input [GM_VA_W-1:0] address;
     input [GM_MODE_W-1:0] mode;
@@ -298,6 +290,14 @@ module gm_align (
       endcase
     end
   endfunction
+
+  // 32-bit instruction ends of each delivered block
+  // A refetch names the last halfword of an instruction and a faulting fetch brings no bytes, so
+  // the fault address of a 32-bit instruction comes from the ends kept at delivery.
+  localparam integer WIDE_W = GM_BLK_HW - 1;
+
+  reg [FTQ_ENTRIES*WIDE_W-1:0] gm_align_wide_q;
+  wire [WIDE_W-1:0] gm_align_h_wide = gm_align_wide_q[gm_align_h_idx*WIDE_W+:WIDE_W];
 
   // corrected exit to an address that does not fit in 56 bits
   // The full target of such a mispredict or serializing restart is kept only in gm_iag_bad_pc, so
