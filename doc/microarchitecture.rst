@@ -335,7 +335,9 @@ prediction reads every cycle from starving its own training. ``gm_ijp`` holds th
 trains outside the queue, so it also counts its own wait and takes the port after 32 cycles
 without a free one. Its tables are trained only by a record that was mispredicted or not yet
 confident, so warm tables cause no such steal. A record older than a flush of the structure it
-trains is discarded.
+trains is discarded. The records of blocks committed in the cycle of the serializing commit
+reach the queue one cycle after its flush, so the queue also discards for those tables the
+records that arrive in the cycle after a flush.
 
 RAMs
 ----
