@@ -172,7 +172,10 @@ squashes them.
 
 The 56-bit internal address is extended to 64 bits by the translation mode in effect. In Bare
 mode (and in machine mode) it is zero-extended. Under Sv39 it is sign-extended from bit 38
-and under Sv48 from bit 47.
+and under Sv48 from bit 47. A resolved target or restart address that the block cannot fetch because it is
+not canonical is kept whole. Every lane that predicts it (the corrected exit, also when a
+refetch delivers that exit again) carries it whole in ``gm_ifu_dec_pred_target``, and the fault
+lane that follows carries it whole as its PC.
 
 Every instruction of a block is delivered at most once per epoch, and the blocks of one
 epoch are delivered in the order of their FTQ entries. The predicted exit of a block is the
@@ -358,6 +361,29 @@ discards delivered instructions that are younger than its redirect point until t
 instruction of the redirected stream arrives, because lanes already on the decode port in the
 cycles after the request may still belong to the old epoch.
 
+Return stack
+------------
+
+The return stack holds ``RAS_ENTRIES`` return addresses and a pointer. It is updated when a
+block is predicted, not when it is delivered, so blocks that are squashed later have updated
+it too. A block whose predicted exit is a call or an indirect call pushes the address after
+that instruction. A block whose predicted exit is a return is predicted to the top entry and
+pops it. The pointer wraps, so a push into a full stack overwrites the oldest entry.
+
+A mispredict, misfetch or serializing commit of block B repairs the stack. The pointer, the
+top entry and the entry below the top are set back to their values from before B was
+predicted, and B's corrected operation is then applied. Deeper entries are not repaired. An
+entry that a squashed path reached by popping and then overwrote by a push keeps the squashed
+value until a block predicted after the repair pushes into it. A return that pops down to such
+an entry is predicted to the squashed value. For example, after a squashed path that pops four
+entries and pushes one, the fourth entry from the old top (the top counted as the first) holds
+the pushed address, and the fourth return after the repair can be mispredicted. A refetch
+leaves the stack unchanged.
+
+After a repair the pointer is always that of the corrected path. The top entry is that of the
+corrected path too, unless an earlier squashed path overwrote it and no push has written it
+since.
+
 AXI4 read master
 ----------------
 
@@ -494,8 +520,8 @@ follow the write with a serializing instruction.
    * - 0x000
      - CTRL
      - RW, pending
-     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN
-     - 0x0000_007F
+     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 7 PF_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN
+     - 0x0000_00FF
    * - 0x004
      - CONTEXT
      - RW, pending
@@ -510,7 +536,7 @@ follow the write with a serializing instruction.
      - ACTIVE_CTRL
      - RO
      - CTRL in effect
-     - 0x0000_007F
+     - 0x0000_00FF
    * - 0x010
      - ACTIVE_MODE
      - RO
@@ -552,15 +578,19 @@ follow the write with a serializing instruction.
      - 0x474D_4946
      - 0x474D_4946
 
-The owner of a predictor entry is the pair of privilege level and CTX. With PART_EN set, a
+The owner of a predictor entry is the pair of privilege level and CTX. An entry belongs to the
+owner in effect when the block that trains it commits. With PART_EN set, a
 lookup hits only entries of the current owner, so no entry trained in one context or privilege
 steers another. When the owner changes at a serializing commit, the return stack and the
 global history are cleared, whether or not PART_EN is set. ACTIVE_MODE.MODE reads 0 (Bare)
 while PRIV is 3, because machine mode fetches untranslated. With RAS_EN clear, calls and
 returns leave the return stack unchanged and a return has no predicted target. A disabled structure is neither read nor trained, and its lookups
 miss. A change of POLICY also flushes the conditional predictor, the BTB and the decode tables.
-A flush clears the structure in one cycle. With IC_EN clear every fetch reads the line from
-L2 and nothing is installed.
+A flush clears the structure in one cycle. Training from blocks committed before or with the
+serializing commit that applies a flush is discarded for the structures it flushes. With IC_EN
+clear every fetch reads the line from L2 and nothing is installed. With PF_EN clear the
+prefetcher neither translates nor probes, so every burst on the read channel is for a line
+that a fetch needs. Prefetch also stops while IC_EN is clear.
 
 Requests that meet
 ------------------

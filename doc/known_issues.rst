@@ -45,8 +45,8 @@ Failing tests
    * - ``coverage``
      - Line and branch coverage meet the target, but two cover points of ``doc/test_plan.rst`` are never hit and no testbench option produces them (see below), so ``make coverage`` fails. It is listed as known because the points are kept until a test reaches them.
 
-Weaknesses found outside the suite
-----------------------------------
+Seed sweep
+----------
 
 These were found by seed sweeps of the top-level tests or by reading the compiled programs, and
 are not in the test list yet.
@@ -67,6 +67,14 @@ are not in the test list yet.
      - 536 misfetches on warm code over about 1,500 conditional mispredicts, 29 of them on the corrected block and 311 later in an epoch begun by a back-end redirect. The first is the block after a return. The same check finds none on ``restart_kinds`` without redirects, so the misfetches follow redirects and stalls. They cost fetch bandwidth, and no instruction is lost or repeated.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
      - The longest reconfiguration is 25 and 26 cycles. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
+Every top-level test with random stimulus options (33 rows, the measurements left out) was run
+once more with seeds 7001 to 7020, 660 runs, on the RTL before the fault-lane correction for
+refetches was merged. 653 passed. The 7 failures were all ``walker_faults`` (seeds 7006, 7008,
+7010, 7011, 7015, 7016 and 7018) at a 32-bit instruction that straddles a page end into a page
+whose walk had faulted. The refetch of its fault lane delivered the upper half alone as a 16-bit
+instruction, or (seed 7008) a second fault lane 2 bytes late. Each seed is now a row of its own,
+and all seven pass since the straddling instruction is written back to its FTQ entry from a
+fault lane.
 
 Missed targets
 --------------
@@ -83,6 +91,8 @@ Missed targets
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
      - corrected block after 1.00 cycles for all 1,125 redirects, 2.73 bubbles in five blocks; 272 of the 330 redirects on warm tables with a free entry and a ready cache meet the target (``make test-top``, ``review08_restart_per_kind``)
      - The corrected block reaches the cache in the next cycle for every kind. On warm tables a redirect misses the target when a tag correction repeats the selection of X's successor, whose BTB way was mispredicted, or of X itself after a not-taken slot-0 branch whose block goes on, because X is then selected in the repair cycle from a late address and its way is not settled there. A refetch misses when a training record takes a table port, because a refetch does not hold urgent training. The test program redirects about every seven cycles, so most redirects see a BTB miss, a misfetch or a cache miss in their first five blocks, which the target's conditions exclude. The test prints the idle cycles per kind and cause.
+     - 2.00 cycles to the corrected block, 3.97 bubbles in five blocks, over 1,453 redirects (``make test-top``, ``review08_restart_per_kind``)
+     - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
      - 1.190 times the model, summed over sixteen programs (``make accuracy``)
@@ -140,5 +150,9 @@ Not built or not run
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
    * - Fault address after a refetch into a block
      - A fault packet for a refetch that starts in the middle of a block reports the address of the named offset. When the instruction there is 32 bits wide, its first halfword is 2 bytes earlier.
+   * - Test-plan cover points
+     - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
+   * - Predictions for two successors of one block
+     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters.
    * - Waived mutants m26 and m27
      - No input sequence tells them apart from the design (see ``dv/mutants_waived.txt``). The equivalence runs were made on generated copies that are not kept in the repository.

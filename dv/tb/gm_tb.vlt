@@ -29,3 +29,4 @@ public_flat_rd -module "gm_cbp_train" -var "gm_cbp_op_need_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_op_ready_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_bop_need_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_bop_ready_t"
+public_flat_rd -module "gm_ifu" -var "gm_btb_hit_p0"
