@@ -18,10 +18,6 @@ Failing tests
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``accuracy``
      - The accuracy target is missed (see below).
-   * - ``owner_isolation``, ``owner_isolation_large``
-     - With RAS_EN clear, returns are still predicted to the top that was on the stack when it was disabled, where the specification gives a return no predicted target.
-   * - ``owner_isolation``
-     - An indirect call is predicted to a target that was trained only by a block committed in the same cycle as the serializing commit that flushed the indirect predictor and the BTB. A flush must discard such training.
 
 Seed sweep
 ----------
