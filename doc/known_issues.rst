@@ -62,6 +62,8 @@ Not built or not run
      - Reason
    * - ``make pnr`` (placement and routing, equivalence of the routed netlist, gate-level run from X)
      - Not run. It belongs to a release, and the design is not at release state.
+   * - Stack top after a redirect
+     - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 523 of 998 checks, in ``callret_apb_changes_small_504`` in 340 of 7,037. The pointer is compared after every redirect.
    * - Test-plan cover points
      - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
    * - Predictions for two successors of one block
