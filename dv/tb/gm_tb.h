@@ -458,6 +458,7 @@ class Testbench {
   unsigned younger_offset_ = 0;
   unsigned younger_slot_ = 0;
   uint64_t younger_presented_ = 0;
+  uint64_t younger_serializing_ = 0;
   uint64_t pair_due_ = 0;
   size_t pair_step_ = 0;
   uint64_t pairs_ = 0;

@@ -218,6 +218,32 @@ void Testbench::drive_serialize() {
 
 void Testbench::drive_resolve() {
   if (dut_->gm_ifu_ser_valid) return;
+  // age rule, a younger serializing commit in the cycle a redirect is applied: a fence.i with a change to user mode
+  // later in the redirected entry, which must be dropped with its command and mode. The entry must still be the
+  // oldest, as it would be for a serializing instruction at commit.
+  if ((options_.age_test & 16) && request_.active && !request_.serialize && request_.presented + 1 == cycle_ &&
+      request_.offset < 15 && !blocks_.empty() && blocks_.front().ftq_idx == request_.ftq_idx &&
+      !blocks_.front().released) {
+    dut_->gm_ifu_ser_valid = 1;
+    dut_->gm_ifu_ser_ftq_idx = request_.ftq_idx;
+    dut_->gm_ifu_ser_offset = request_.offset + 1;
+    dut_->gm_ifu_ser_pc = steps_.front().pc;
+    dut_->gm_ifu_ser_priv = 0;
+    dut_->gm_ifu_ser_satp_mode = 0;
+    dut_->gm_ifu_ser_asid = 0;
+    dut_->gm_ifu_ser_cmd = kCommandFenceI;
+    dut_->gm_ifu_ser_sfence_addr_valid = 0;
+    dut_->gm_ifu_ser_sfence_asid_valid = 0;
+    ApbAccess read;
+    read.address = kRegReconfigs;
+    read.capture_reconfigs = true;
+    read.what = "RECONFIGS after a dropped younger serializing commit";
+    apb_queue_.push_back(read);
+    younger_serializing_++;
+    note("younger serializing commit presented for entry %u offset %u, to be dropped", request_.ftq_idx,
+         request_.offset + 1);
+    return;
+  }
   // age rule, a younger redirect in the cycle after a redirect: present a bogus mispredict behind
   // the point of the one presented in the last cycle, which must be dropped
   if ((options_.age_test & 8) && request_.active && !request_.serialize && request_.presented + 1 == cycle_ &&

@@ -441,6 +441,12 @@ void Testbench::report() {
     std::snprintf(figure, sizeof figure, "after step %llu: %s", (unsigned long long)options_.warmup, counts.c_str());
   }
 
+  if (options_.age_test & 16) {
+    std::snprintf(figure, sizeof figure, "%llu younger serializing commits presented in the cycle a redirect is applied",
+                  (unsigned long long)younger_serializing_);
+    if (!younger_serializing_) fail("no younger serializing commit was presented");
+  }
+
   if (directed()) {
     std::string text = figure;
     directed_report(text, target_met);
