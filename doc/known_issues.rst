@@ -40,8 +40,6 @@ Failing tests
      - After refetches the block at a return target misfetches on warm code (50 times in the run). A refetch must leave the prediction side untouched, and without refetches the kernel has no misfetch on warm code. No instruction is lost or repeated.
    * - ``restart_fault2_small``
      - At FTQ 8 the block at a return target misfetches on warm code whenever the prediction side has waited for a free entry, with or without redirects (about 300 times in the run). No instruction is lost or repeated.
-   * - ``coverage``
-     - Line and branch coverage meet the target, but two cover points of ``doc/test_plan.rst`` are never hit and no testbench option produces them (see below), so ``make coverage`` fails. It is listed as known because the points are kept until a test reaches them.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -97,10 +95,6 @@ Not built or not run
      - Reason
    * - ``make pnr`` (placement and routing, equivalence of the routed netlist, gate-level run from X)
      - Not run. It belongs to a release, and the design is not at release state.
-   * - Cover point ``cg_straddle.place_by_itlb.line_end_x_miss``
-     - A straddle at a line end inside a page with an ITLB miss on the later block is hit by no top-level test. The earlier block is fetched from the same page just before, so the later block finds the translation the earlier one used unless the entry is replaced or invalidated in between. No program or testbench option was found that does this, and a test needs a way to force the replacement.
-   * - Cover point ``gm_ifu_cov.c_request_squashed``
-     - A back-end redirect presented in the cycle in which an older redirect is applied, for a point behind it. The testbench presents no redirect while its own is pending, and a misfetch is held back in that cycle, so the drop rule of the request register is not reached. A testbench option that presents a younger redirect right after an older one is needed.
    * - Prefetch probes
      - The prefetcher probes the cache tags only when no fetch is presented or F1 waits on a miss, which is a subset of the cycles in which F0 leaves the tag RAMs idle.
    * - Indirect predictor training

@@ -100,8 +100,8 @@ Cross-unit points
      - straddle at a line end, ITLB hit
      - ``straddle_lines_pages``
    * - ``cg_straddle.place_by_itlb.line_end_x_miss``
-     - straddle at a line end, ITLB miss on the later block
-     - none, see ``doc/known_issues.rst``
+     - straddle at a line end, ITLB miss on the later block, reached by a refetch of the straddle after walks of other pages replaced the entry
+     - ``straddle_line_itlb_refetch``
    * - ``cg_straddle.place_by_itlb.page_end_x_hit``
      - straddle at a page end, ITLB hit
      - ``straddle_lines_pages``
@@ -160,8 +160,8 @@ Cross-unit points
      - mispredict that leaves the rest of the block to fetch first (first review, case 8)
      - ``review08_restart_per_kind``
    * - ``gm_ifu_cov.c_request_squashed``
-     - a request raised in the cycle an older redirect is applied is dropped
-     - none, see ``doc/known_issues.rst``
+     - a resolve or serializing request behind the redirect applied in its cycle is dropped
+     - ``restart_younger_after_redirect``, ``restart_younger_serializing``
    * - ``gm_ifu_cov.c_noncanonical_target``
      - non-canonical redirect target becomes a fault block (second review, case 6)
      - ``second06_non_canonical_pc``
