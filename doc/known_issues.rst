@@ -40,6 +40,8 @@ Failing tests
      - After refetches the block at a return target misfetches on warm code (50 times in the run). A refetch must leave the prediction side untouched, and without refetches the kernel has no misfetch on warm code. No instruction is lost or repeated.
    * - ``restart_fault2_small``
      - At FTQ 8 the block at a return target misfetches on warm code whenever the prediction side has waited for a free entry, with or without redirects (about 300 times in the run). No instruction is lost or repeated.
+   * - ``restart_fault1_misfetch_small``
+     - The stimulus falls short. At FTQ 8 only 35 redirects are presented one cycle before a pending misfetch, against the 50 the row requires, because a single block of the program misfetches (5 cycles from fetch to misfetch). No check of the design fails. The row was first run on the tree in which the cover checker builds again, and it has not been analysed further.
 
 Weaknesses found outside the suite
 ----------------------------------
