@@ -15,11 +15,14 @@ module gm_ifu_cov #(
     input logic gm_iag_tagfix,
     input logic gm_iag_req_valid_q,
     input logic gm_iag_is_mispred,
-    input logic gm_iag_fix_rest,
+    input logic gm_iag_req_rest,
     input logic gm_iag_wait_q,
     input logic gm_iag_bad_now,
-    input logic gm_iag_win_valid,
-    input logic gm_iag_win_stale,
+    input logic gm_iag_req_applied,
+    input logic [1:0] gm_iag_lane_raw,
+    input logic [1:0] gm_iag_lane_req,
+    input logic gm_iag_ser_raw,
+    input logic gm_iag_ser_req,
     input logic [2:0] gm_iag_dsrc_eff,
     input logic gm_iag_entry_valid,
     input logic [20:0] gm_iag_dinfo,
@@ -248,9 +251,11 @@ module gm_ifu_cov #(
   c_restart_waits_for_entry :
   cover property (!$past(gm_iag_wait_q) && gm_iag_wait_q);
   c_mispredict_rest_of_block :
-  cover property (gm_iag_is_mispred && gm_iag_fix_rest);
+  cover property (gm_iag_is_mispred && gm_iag_req_rest);
+  // a resolve or serializing request behind the redirect applied in its cycle is dropped
   c_request_squashed :
-  cover property (gm_iag_win_valid && gm_iag_win_stale);
+  cover property (gm_iag_req_applied &&
+                  ((|(gm_iag_lane_raw & ~gm_iag_lane_req)) || (gm_iag_ser_raw && !gm_iag_ser_req)));
   c_noncanonical_target :
   cover property (gm_iag_bad_now);
 
@@ -302,11 +307,14 @@ bind gm_ifu gm_ifu_cov #(
     .gm_iag_tagfix(u_iag.gm_iag_tagfix),
     .gm_iag_req_valid_q(u_iag.gm_iag_req_valid_q),
     .gm_iag_is_mispred(u_iag.gm_iag_is_mispred),
-    .gm_iag_fix_rest(u_iag.gm_iag_fix_rest),
+    .gm_iag_req_rest(u_iag.gm_iag_req_rest_q),
     .gm_iag_wait_q(u_iag.gm_iag_wait_q),
     .gm_iag_bad_now(u_iag.gm_iag_bad_now),
-    .gm_iag_win_valid(u_iag.u_rdrq.gm_iag_win_valid),
-    .gm_iag_win_stale(u_iag.u_rdrq.gm_iag_win_stale),
+    .gm_iag_req_applied(u_iag.u_rdrq.gm_iag_req_valid_q),
+    .gm_iag_lane_raw(u_iag.u_rdrq.gm_iag_lane_raw),
+    .gm_iag_lane_req(u_iag.u_rdrq.gm_iag_lane_req),
+    .gm_iag_ser_raw(u_iag.u_rdrq.gm_ifu_ser_valid),
+    .gm_iag_ser_req(u_iag.u_rdrq.gm_iag_ser_req),
     .gm_iag_dsrc_eff(u_iag.gm_iag_dsrc_eff),
     .gm_iag_entry_valid(u_iag.gm_iag_entry_valid),
     .gm_iag_dinfo(u_iag.gm_iag_dinfo),
