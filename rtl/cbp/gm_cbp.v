@@ -18,6 +18,8 @@ module gm_cbp (
     gm_cbp_snap_p0,
     gm_iag_restore_p0,
     gm_iag_restore_cbp,
+    gm_iag_ftq_idx_p0,
+    gm_iag_rdr_ftq_idx,
     gm_ghm_trn_cbp_valid,
     gm_ghm_trn_cbp_rec,
     gm_ghm_trn_urgent,
@@ -48,6 +50,8 @@ module gm_cbp (
   output [GM_CBP_SNAP_W-1:0] gm_cbp_snap_p0;
   input gm_iag_restore_p0;
   input [GM_CBP_SNAP_W-1:0] gm_iag_restore_cbp;
+  input [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
+  input [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx;
   input gm_ghm_trn_cbp_valid;
   input [GM_TR_W-1:0] gm_ghm_trn_cbp_rec;
   input gm_ghm_trn_urgent;
@@ -68,6 +72,22 @@ module gm_cbp (
   assign gm_cbp_flush_tage = gm_cfg_flush[GM_FL_TAGE];
   assign gm_cbp_flush_bim = gm_cfg_flush[GM_FL_BIM];
 
+  // restore or step
+  // A block still in the final-selection register has no checkpoint row yet, and the stages hold
+  // its own lookup. A redirect of it therefore advances the stages from it instead of loading the
+  // live snapshot, which is one block behind row m.
+  wire gm_cbp_step;
+  wire gm_cbp_load;
+  wire gm_cbp_adv;
+  wire gm_cbp_lost;
+  wire [GM_CBP_TABLES:0] gm_cbp_miss_q;
+
+  assign gm_cbp_step = gm_iag_restore_p0 && gm_iag_valid_p0 &&
+      (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
+  assign gm_cbp_load = gm_iag_restore_p0 && !gm_cbp_step;
+  assign gm_cbp_adv = gm_iag_adv_p0 || gm_cbp_step;
+  assign gm_cbp_lost = |gm_cbp_miss_q;
+
   // stage valids {s0, s1, s2, s3}
   reg [3:0] gm_cbp_valid_q;
   reg gm_cbp_cold_q;
@@ -84,10 +104,11 @@ module gm_cbp (
       gm_cbp_cold_q <= gm_cbp_cold;
       if (gm_cbp_cold) begin
         gm_cbp_valid_q <= 4'b0000;
-      end else if (gm_iag_restore_p0) begin
+      end else if (gm_cbp_load) begin
         gm_cbp_valid_q <= gm_cbp_restore_valid;
-      end else if (gm_iag_adv_p0) begin
-        gm_cbp_valid_q <= {gm_cbp_valid_q[2:0], gm_iag_valid_p0};
+      end else if (gm_cbp_adv) begin
+        // a step right after a read lost to training has no rows for that block
+        gm_cbp_valid_q <= {gm_cbp_valid_q[2:1], gm_cbp_valid_q[0] && !gm_cbp_lost, gm_iag_valid_p0};
       end
     end
   end
@@ -122,7 +143,6 @@ module gm_cbp (
   // port steal when the queue is urgent
   reg gm_cbp_steal_q;
   wire [GM_CBP_TABLES:0] gm_cbp_wait_t;
-  wire [GM_CBP_TABLES:0] gm_cbp_miss_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,14 +166,14 @@ module gm_cbp (
       ) u_table (
           .clk(clk),
           .rst_n(rst_n),
-          .gm_iag_adv_p0(gm_iag_adv_p0),
+          .gm_iag_adv_p0(gm_cbp_adv),
           .gm_iag_pc_p0(gm_iag_pc_p0),
           .gm_cbp_fold_p4(gm_ghm_fold[table_i*GM_FOLD_W+:GM_FOLD_W]),
           .gm_cbp_en(gm_cbp_tage_en),
           .gm_cfg_part_en(gm_cfg_part_en),
           .gm_cfg_owner(gm_cfg_owner),
           .gm_cbp_s3_valid(gm_cbp_valid_q[0]),
-          .gm_iag_restore_p0(gm_iag_restore_p0),
+          .gm_iag_restore_p0(gm_cbp_load),
           .gm_cbp_restore_s3_valid(gm_cbp_restore_valid[0]),
           .gm_cbp_restore_snap    (gm_iag_restore_cbp[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
           .gm_cbp_snap(gm_cbp_snap_p0[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
@@ -179,13 +199,13 @@ module gm_cbp (
   gm_cbp_bim u_bim (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .gm_iag_adv_p0          (gm_iag_adv_p0),
+      .gm_iag_adv_p0          (gm_cbp_adv),
       .gm_iag_pc_p0           (gm_iag_pc_p0),
       .gm_cbp_en              (gm_cbp_bim_en),
       .gm_cfg_part_en         (gm_cfg_part_en),
       .gm_cfg_owner           (gm_cfg_owner),
       .gm_cbp_s3_valid        (gm_cbp_valid_q[0]),
-      .gm_iag_restore_p0      (gm_iag_restore_p0),
+      .gm_iag_restore_p0      (gm_cbp_load),
       .gm_cbp_restore_s3_valid(gm_cbp_restore_valid[0]),
       .gm_cbp_restore_snap    (gm_iag_restore_cbp[GM_CBP_SNAP_B_LSB+:GM_CBP_BSNAP_W]),
       .gm_cbp_snap            (gm_cbp_snap_p0[GM_CBP_SNAP_B_LSB+:GM_CBP_BSNAP_W]),
@@ -228,9 +248,9 @@ module gm_cbp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_cbp_s0_q <= {GM_CBP_S0_W{1'b0}};
-    end else if (gm_iag_restore_p0) begin
+    end else if (gm_cbp_load) begin
       gm_cbp_s0_q <= gm_iag_restore_cbp[GM_CBP_SNAP_S0_LSB+:GM_CBP_S0_W];
-    end else if (gm_iag_adv_p0) begin
+    end else if (gm_cbp_adv) begin
       gm_cbp_s0_q[GM_CBP_S0_T_LSB+:GM_CBP_TABLES*GM_CBP_PT_W] <= gm_cbp_tcommon_p1;
       gm_cbp_s0_q[GM_CBP_S0_B_LSB+:GM_CBP_BC_W] <= gm_cbp_bcommon_p1;
       gm_cbp_s0_q[GM_CBP_S0_C_LSB+:GM_CBP_CANDS*GM_CBP_PC_W] <= gm_cbp_picks_p1;

@@ -676,6 +676,8 @@ module gm_ifu (
       .gm_cbp_snap_p0(gm_cbp_snap_p0),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_cbp(gm_iag_restore_cbp),
+      .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
+      .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
       .gm_ghm_trn_cbp_valid(gm_ghm_trn_cbp_valid),
       .gm_ghm_trn_cbp_rec(gm_ghm_trn_cbp_rec),
       .gm_ghm_trn_urgent(gm_iag_trn_urgent),

@@ -512,7 +512,14 @@ CbpOutputs CbpModel::eval(const CbpInputs& in) const {
   return o;
 }
 
-void CbpModel::step(const CbpInputs& in) {
+void CbpModel::step(const CbpInputs& given) {
+  // Row m of a block still in the register was never written, and its stages hold B(m)'s own
+  // lookup, so the repair cycle advances from B(m) as a normal advance would.
+  CbpInputs in = given;
+  if (in.restore && in.live) {
+    in.restore = false;
+    in.adv = true;
+  }
   const CbpConfig& cfg = in.cfg;
   bool tage_en = (cfg.enable >> kEnTage) & 1;
   bool bim_en = (cfg.enable >> kEnBim) & 1;
@@ -521,6 +528,8 @@ void CbpModel::step(const CbpInputs& in) {
   bool cold = in.rdr_valid && in.rdr_cold && in.rdr_kind == kRdrSerial;
   unsigned restore_valid = cold_q_ ? 0 : (in.restore_snap.valid & 0xf);
   bool s3_valid = st_.valid & 1;
+  bool lost = beng_.miss;
+  for (int t = 0; t < kTables; ++t) lost = lost || eng_[t].miss;
   uint64_t pc = in.pc;
   CbpSnap nx = st_;
 
@@ -821,7 +830,7 @@ void CbpModel::step(const CbpInputs& in) {
   unsigned valid = st_.valid;
   if (cold) valid = 0;
   else if (in.restore) valid = restore_valid;
-  else if (in.adv) valid = ((st_.valid << 1) | (in.valid ? 1 : 0)) & 0xf;
+  else if (in.adv) valid = ((st_.valid << 1) | (in.valid ? 1 : 0)) & (lost ? 0xdu : 0xfu);
   if (in.restore) st_ = in.restore_snap;
   else if (in.adv) st_ = nx;
   st_.valid = valid;

@@ -151,6 +151,7 @@ struct CbpInputs {
   unsigned flush = 0;
   std::array<CbpFold, kTables> fold{};
   bool restore = false;
+  bool live = false;  // the redirected block is the one in the final-selection register
   CbpSnap restore_snap;
   bool trn_valid = false;
   CbpRecord rec;

@@ -72,6 +72,7 @@ struct TestSpec {
   double reset = 0.0;
   double forge = 0.0;
   bool compact = false;
+  double newest = 0.0;
 };
 
 struct Position {
@@ -327,6 +328,7 @@ bool Bench::run() {
   std::vector<uint32_t> restore_bits;
   gm::CbpSnap restore_snap;
   bool snap_taken = false;
+  bool newest_step = false;
   long drops = 0;
 
   for (int c = 0; c < spec_.cycles; ++c) {
@@ -390,6 +392,7 @@ bool Bench::run() {
     if (redirect_phase == 2) {
       restore_now = true;
       in.restore = true;
+      in.live = newest_step;
       in.restore_snap = restore_snap;
     }
     bool start_restore = false;
@@ -445,6 +448,8 @@ bool Bench::run() {
       set_bits(dut_->gm_ghm_fold, t * fold_w, fold_w, f);
     }
     dut_->gm_iag_restore_p0 = in.restore;
+    dut_->gm_iag_ftq_idx_p0 = unsigned(pos_) & 31u;
+    dut_->gm_iag_rdr_ftq_idx = unsigned(in.live ? pos_ : pos_ - 1) & 31u;
     clear_words(dut_->gm_iag_restore_cbp, int(dut_->gm_unit_snap_w));
     if (in.restore) {
       for (size_t i = 0; i < restore_bits.size(); ++i) dut_->gm_iag_restore_cbp[i] = restore_bits[i];
@@ -562,7 +567,31 @@ bool Bench::run() {
       redirect_phase = 0;
       snap_taken = false;
     }
-    if (start_restore) {
+
+    // the block in the register leaves with its corrected outcome, and X follows it
+    if (restore_now && newest_step) {
+      Issued& is = issued_[pos_];
+      is.pc = in.pc;
+      is.fold = in.fold;
+      is.writes = model_.writes();
+      is.cold_count = colds_ + resets_;
+      int nbits = pick(3);
+      for (int i = 0; i < nbits; ++i) hist_.push_front(uint8_t(pick(2)));
+      while (hist_.size() > 600) hist_.pop_back();
+      cur_ = pick(spec_.blocks);
+      ++pos_;
+      newest_step = false;
+    }
+
+    // a redirect of the block still in the register, whose row was never written
+    if (start_restore && uniform() < spec_.newest) {
+      restore_bits.assign(dut_->gm_cbp_snap_p0.data(),
+                          dut_->gm_cbp_snap_p0.data() + (dut_->gm_unit_snap_w + 31) / 32);
+      restore_snap = model_.snapshot();
+      newest_step = true;
+      redirect_phase = 2;
+      ++restores_;
+    } else if (start_restore) {
       int back = 1 + pick(std::min<int>(4, int(window_.size()) - 1));
       const Position& target = window_[window_.size() - back];
       restore_bits = target.rtl_snap;
@@ -655,6 +684,8 @@ int main(int argc, char** argv) {
       {"mixed", 6, 60000, 96, 0.1, 0.02, 0.03, 0.001, 2, 40, true, 6, 1.0},
       {"aging", 11, 40000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0, false, 0.0, 0.3},
       {"resets", 10, 30000, 40, 0.05, 0.01, 0.01, 0.001, 6, 30, false, 4, 1.0, false, 0.001},
+      {"newest", 13, 30000, 40, 0.05, 0.0, 0.05, 0.0, 6, 30, false, 6, 1.0, false, 0.0, 0.0, false,
+       0.5},
   };
   int passed = 0, failed = 0;
   for (const TestSpec& t : tests) {

@@ -18,6 +18,8 @@ module gm_cbp_unit_top (
     gm_cbp_snap_p0,
     gm_iag_restore_p0,
     gm_iag_restore_cbp,
+    gm_iag_ftq_idx_p0,
+    gm_iag_rdr_ftq_idx,
     gm_ghm_trn_cbp_valid,
     gm_ghm_trn_cbp_rec,
     gm_ghm_trn_urgent,
@@ -55,6 +57,8 @@ module gm_cbp_unit_top (
   output [GM_CBP_SNAP_W-1:0] gm_cbp_snap_p0;
   input gm_iag_restore_p0;
   input [GM_CBP_SNAP_W-1:0] gm_iag_restore_cbp;
+  input [4:0] gm_iag_ftq_idx_p0;
+  input [4:0] gm_iag_rdr_ftq_idx;
   input gm_ghm_trn_cbp_valid;
   input [GM_TR_W-1:0] gm_ghm_trn_cbp_rec;
   input gm_ghm_trn_urgent;
@@ -102,6 +106,8 @@ module gm_cbp_unit_top (
       .gm_cbp_snap_p0(gm_cbp_snap_p0),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_cbp(gm_iag_restore_cbp),
+      .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
+      .gm_iag_rdr_ftq_idx(gm_iag_rdr_ftq_idx),
       .gm_ghm_trn_cbp_valid(gm_ghm_trn_cbp_valid),
       .gm_ghm_trn_cbp_rec(gm_ghm_trn_cbp_rec),
       .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
