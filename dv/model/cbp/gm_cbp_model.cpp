@@ -662,6 +662,7 @@ void CbpModel::step(const CbpInputs& given) {
     if (start && done && match) ++events_.chained;
     if (done && same) ++events_.skipped;
     if (flush_tage && e.pend_valid) ++events_.flushed_wait;
+    if (flush_tage && port_need && writing) ++events_.flushed_write;
     unsigned next = e.state;
     switch (e.state) {
       case kIdle:
@@ -758,6 +759,7 @@ void CbpModel::step(const CbpInputs& given) {
     if (done && same) ++events_.skipped;
     if (clash && (from_wait || op_valid) && !flush_bim) ++events_.row_waits;
     if (flush_bim && e.pend_valid) ++events_.flushed_wait;
+    if (flush_bim && port_need && writing) ++events_.flushed_write;
     unsigned next = e.state;
     switch (e.state) {
       case kIdle:

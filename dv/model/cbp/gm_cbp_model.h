@@ -215,6 +215,7 @@ class CbpModel {
     uint64_t skipped = 0;       // a merged row equal to the row read, not written
     uint64_t row_waits = 0;     // a bimodal operation held a cycle behind a write to its row
     uint64_t flushed_wait = 0;  // a flush that dropped a waiting operation
+    uint64_t flushed_write = 0;  // a flush that blocked the write of an operation
   };
   const Events& events() const { return events_; }
   uint64_t agings() const { return agings_; }

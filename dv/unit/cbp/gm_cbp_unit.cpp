@@ -73,6 +73,7 @@ struct TestSpec {
   double forge = 0.0;
   bool compact = false;
   double newest = 0.0;
+  bool owner_swap = false;
 };
 
 struct Position {
@@ -230,6 +231,8 @@ bool Bench::outcome(Branch& b) {
     default: t = uniform() < 0.5;
   }
   ++b.count;
+  // the second owner runs the same code with every outcome inverted
+  if (spec_.owner_swap && (cfg_.owner & 1)) t = !t;
   return t;
 }
 
@@ -612,12 +615,19 @@ bool Bench::run() {
         restore_snap = window_.back().model_snap;
         redirect_phase = 2;
       }
-      pending_.clear();
-      queue_.clear();
+      // records older than the serializing commit still train, each under its own owner
+      if (!spec_.owner_swap) {
+        pending_.clear();
+        queue_.clear();
+      }
       window_.clear();
       cur_ = pick(spec_.blocks);
       snap_taken = false;
       ++colds_;
+      if (spec_.owner_swap) {
+        cfg_.part_en = uniform() < 0.9;
+        cfg_.owner ^= 1u;
+      }
       if (spec_.toggle_config) {
         if (uniform() < 0.5) cfg_.part_en = !cfg_.part_en;
         if (uniform() < 0.5) cfg_.owner = (cfg_.owner & 0x30) | unsigned(pick(2));
@@ -636,10 +646,12 @@ bool Bench::run() {
               stalls_, trained_, drops, functional_checks_, errors_);
   const gm::CbpModel::Events& events = model_.events();
   std::printf("  %s: training engines: %lu chained on a merged row, %lu unchanged rows not written, "
-              "%lu bimodal waits behind a write to the row, %lu waiting operations dropped by a flush\n",
+              "%lu bimodal waits behind a write to the row, %lu waiting operations dropped by a flush, "
+              "%lu writes blocked by a flush\n",
               spec_.name.c_str(), static_cast<unsigned long>(events.chained),
               static_cast<unsigned long>(events.skipped), static_cast<unsigned long>(events.row_waits),
-              static_cast<unsigned long>(events.flushed_wait));
+              static_cast<unsigned long>(events.flushed_wait),
+              static_cast<unsigned long>(events.flushed_write));
   if (spec_.forge > 0.0) {
     std::printf("  %s: %lu useful agings\n", spec_.name.c_str(),
                 static_cast<unsigned long>(model_.agings()));
@@ -686,6 +698,8 @@ int main(int argc, char** argv) {
       {"resets", 10, 30000, 40, 0.05, 0.01, 0.01, 0.001, 6, 30, false, 4, 1.0, false, 0.001},
       {"newest", 13, 30000, 40, 0.05, 0.0, 0.05, 0.0, 6, 30, false, 6, 1.0, false, 0.0, 0.0, false,
        0.5},
+      {"owners", 14, 40000, 24, 0.05, 0.0, 0.01, 0.004, 6, 30, false, 4, 1.0, false, 0.0, 0.0, false,
+       0.3, true},
   };
   int passed = 0, failed = 0;
   for (const TestSpec& t : tests) {
