@@ -554,12 +554,15 @@ follow the write with a serializing instruction.
 
 The owner of a predictor entry is the pair of privilege level and CTX. With PART_EN set, a
 lookup hits only entries of the current owner, so no entry trained in one context or privilege
-steers another. When the owner changes at a serializing commit, the return stack and the
+steers another. Training keeps this. A committed block trains with the owner it was
+predicted under, even when the owner changes before its record is applied, and with PART_EN set
+it updates only entries of that owner. It may replace an entry of another owner. When the owner changes at a serializing commit, the return stack and the
 global history are cleared, whether or not PART_EN is set. ACTIVE_MODE.MODE reads 0 (Bare)
 while PRIV is 3, because machine mode fetches untranslated. With RAS_EN clear, calls and
 returns leave the return stack unchanged and a return has no predicted target. A disabled structure is neither read nor trained, and its lookups
 miss. A change of POLICY also flushes the conditional predictor, the BTB and the decode tables.
-A flush clears the structure in one cycle. With IC_EN clear every fetch reads the line from
+A flush clears the structure in one cycle, and no block committed before the flush trains it
+afterwards. For BIM and TAGE this includes the updates already in progress. With IC_EN clear every fetch reads the line from
 L2 and nothing is installed.
 
 Requests that meet

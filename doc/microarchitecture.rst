@@ -85,7 +85,7 @@ stage presents its RAM read again, because RAM output is not held.
      - index and tag hash, RAM address
      - rows out, column half by a bit of B(k-3), hash of B(k-3) into the tag, tag compare
      - column by a bit of B(k-2), hash of B(k-2) into two tag bits
-     - column by a bit of B(k-1), provider and alternate, register
+     - tag variant by a bit of B(k-1) (column in the bimodal table), provider and alternate, register
    * - ``gm_btb``, ``gm_ijp``
      - address of B(k-3), path history
      -
@@ -169,13 +169,18 @@ every BTB way uses its own bit positions.
      - 3
      -
 
-In ``gm_cbp`` the bits of B(k-3) and B(k-2) choose columns, and the bit of B(k-1) enters the
-partial tag, so the tag compare can already be made in cycle k-3 against precomputed variants.
-Each table also keeps four candidates until cycle k, where two bits of B(k) itself pick one.
+In the tagged tables of ``gm_cbp`` the bits of B(k-3) and B(k-2) choose columns, and the bit of
+B(k-1) enters the partial tag, so the tag compare can already be made in cycle k-3 against
+precomputed variants. Cycle k-3 compares each of the four entries of the half row against the
+four tag variants given by the bit of B(k-1) and the second bit of B(k). Cycle k-2 keeps two
+columns, and cycle k-1 keeps, for each of the two columns, the variant that matches the bit of
+B(k-1), so four candidates remain (two columns by two values of the second bit of B(k)). In the
+bimodal table the bit of B(k-1) chooses a column instead. Each table keeps four candidates until
+cycle k, where two bits of B(k) itself pick one.
 This makes the prediction depend on the block it is for: two successors of one block, which
 share every earlier index bit, read different counters unless they agree on both bits.
 
-The whole start addresses of B(k-3) and B(k-2) enter the partial tag of every tagged table
+Start-address bits 36:1 of B(k-3) and B(k-2) enter the partial tag of every tagged table
 as well, so an entry written for one path into B(k) does not hit for another path that agrees
 on the in-flight bits. Both use the hash h = pc[12:1] xor pc[24:13] xor pc[36:25]. In cycle
 k-3, h of B(k-3) rotated left by 5 is xored into the whole tag before the compare, which leaves
@@ -565,8 +570,8 @@ Ordering rules
   settled record, so a block is never checked against the record of an earlier lap or one
   written before its tag correction.
 * In the cycle after B(k) advances, row k of the checkpoint RAM is written. A read in that cycle
-  takes the port, and the write stays pending until a later cycle. Because the tables hold in
-  r and r+1, a row m that was not written yet is taken from their live state.
+  takes the port, and the write stays pending until a later cycle. The source of the restored
+  state is given under "Checkpoint rows" below.
 * An urgent training record may not take a table's prediction port for five cycles after a
   restart is arbitrated, so no training steal stalls the first five blocks.
 
@@ -580,27 +585,65 @@ Each table exports its pipeline registers as a snapshot.
      - Contents
    * - ``gm_cbp``
      - 933
-     - registered predictions and metadata, last-stage and middle-stage candidates with their tag differences on the B(k-2) hash bits, read address and tags
+     - output stage (per table the row, column bits and tag, and the provider and alternate of each of the four candidates); last-stage and middle-stage candidates with their rows, the tags with every term applied so far, and the tag differences on the B(k-2) hash bits; read rows and base tags; four stage valid bits
    * - ``gm_btb``
      - 687
-     - registered entries of both ways, last-stage columns, read rows
+     - registered entries of both ways, last-stage columns, read rows, valid bits of the read, middle and output stages
    * - ``gm_ijp``
      - 222
-     - registered target, last-stage columns, read row
+     - registered target, last-stage columns, read row, three stage valid bits
    * - ``gm_dip``
      - 40
-     - registered two-ahead output, read index
+     - registered two-ahead output with its lookup flag, read index and its valid bit
 
 The row is 1,882 bits and is stored in eight 64x256 macros. In the cycle B(m+1) is in the
 final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
-RAM. On a redirect of entry m in cycle r, row m is read in r, the tables load it at the end of
-r+1, and X's successor is selected in r+2. A serializing commit that changes the owner, the
-policy, an enable or a flush restarts cold: the checkpoint is ignored and every ahead stage is
-invalidated, so no prediction read under the old mode steers the new one.
+RAM. The row then holds the stages for positions m+1 to m+4, and none of its terms comes from
+B(m+1), so it serves any successor of B(m). On a redirect of entry m in cycle r, row m is read
+in r, the tables load it at the end of r+1, and X's successor is selected in r+2. A serializing
+commit that changes the owner, the policy, an enable or a flush restarts cold: the checkpoint
+is ignored and every ahead stage is invalidated, so no prediction read under the old mode
+steers the new one.
 
-The row is 1,850 bits and is stored in eight 64x256 macros. A serializing commit that changes
-the owner, the policy, an enable or a flush restarts cold: the checkpoint is ignored and every
-ahead stage is invalidated, so no prediction read under the old mode steers the new one.
+Checkpoint rows
+~~~~~~~~~~~~~~~
+
+``gm_iag_ckpt`` keeps a written flag per row. Reset clears every flag, the advance of a block
+into the final-selection register clears the flag of that block's entry, a restart clears the
+flag of X's entry, and a completed row write sets the flag. A row whose flag is clear is never
+loaded from the RAM, so a row of an earlier lap or the power-up contents of the macros never
+reach a table. For a redirect of entry m the restored state comes from one of three sources:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State of entry m in cycle r
+     - Restored state
+   * - row m written
+     - row m, read from the RAM in r
+   * - B(m+1) in the final-selection register, row m write pending (displaced by this read)
+     - the live snapshot of r+1, which equals row m because every table holds in r and r+1; the
+       pending write of row m is done in r+1
+   * - B(m) still in the final-selection register (it never advanced, because the FTQ had no
+       room for two more blocks)
+     - no row exists. ``gm_ghm`` and ``gm_ras`` take their live state before B(m) and apply
+       B(m)'s corrected outcome. ``gm_cbp`` advances its stages in r+1 from B(m), which is still
+       in the register, exactly as a normal advance, with the folded history up to B(m-1) that
+       ``gm_ghm`` presents until the end of r+1. ``gm_btb``, ``gm_ijp`` and ``gm_dip`` load the
+       live snapshot (see ``doc/known_issues.rst``)
+
+The live snapshot in the last case is one position behind row m: its output stage holds B(m)'s
+own lookup. ``gm_cbp`` recognizes the case in r+1 when ``gm_iag_restore_p0`` and
+``gm_iag_valid_p0`` are high and ``gm_iag_ftq_idx_p0`` equals ``gm_iag_rdr_ftq_idx``, the
+condition that ``gm_ghm`` and ``gm_ras`` use for their live state. If a training steal took a
+prediction read in r, the rows for B(m+3) are lost, and that block leaves the step with an
+invalid lookup stage, so it gets no prediction from ``gm_cbp`` and trains nothing. In every case
+row m is written again in r+2 from the state the tables then hold.
+
+Every stage of every table carries its own valid bit in the snapshot, and a restore loads these
+bits with the stages. A row written in the first four blocks after a reset or a cold restart
+therefore restores those stages as invalid, and no lookup of the old mode reaches X or its
+successors through a later redirect.
 
 Fetch side
 ----------
@@ -644,6 +687,51 @@ When the queue is more than half full, or when its oldest record has waited 31 c
 may take the prediction's port cycle. The second condition keeps a loop whose rows the
 prediction reads every cycle from starving its own training. A record older than a flush of
 the structure it trains is discarded.
+
+Only blocks committed on the commit lanes make records. A serializing commit releases its
+entry without one, so the branches of that block before the serializing instruction are not
+trained. This is rare enough to leave.
+
+Training record of the conditional predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record of a block carries the metadata that ``gm_cbp`` presented with the block's
+prediction (``gm_cbp_meta_p0``), and the training engines take every index and tag from it.
+Nothing is recomputed from the addresses of neighbouring records, so a dropped record, a
+released serializing entry, a restore or a cold restart never shifts the terms of another
+record. The metadata holds:
+
+* for each tagged table the row, the column and the full partial tag as the lookup compared
+  them (base tag, the B(k-3) and B(k-2) hash terms and the bits of B(k-1) and B(k)), and the
+  useful count of the entry in that column (read as zero when the row or the entry is invalid
+  or, with ``PART_EN`` set, when the entry belongs to another owner);
+* the bimodal row and column and the counters read;
+* the provider and the alternate with their counters, and the predicted directions.
+
+The stages carry these fields from cycle k-4 to cycle k, and the checkpoint row saves them with
+the stages. The record also carries the owner under which the block was selected. A block whose
+output stage was not valid (the first four blocks after a reset or a cold restart, or a block
+whose read was lost in a step of a restart) has a metadata valid bit of zero, and its record
+makes no update, allocation or useful-count change in any table of ``gm_cbp``.
+
+With ``PART_EN`` set, an update merges only into an entry whose tag and owner both equal the
+record's, and an allocation writes the record's owner. The owner is the record's own, so a
+record queued before a change of owner trains for the owner it was predicted under. ``PART_EN``
+is the value in effect when the operation is merged, which matters only for records that cross
+a change of ``PART_EN``. Those made with it clear compare no owner in their lookup, and their
+updates reach only entries of their own owner once it is set. Those merged after it was
+cleared touch tables that are shared anyway. An allocation may replace an entry of another
+owner, because a lookup reads the useful count of such an entry as zero, and a failed
+allocation decrements the useful counts of the entries its lookup read whatever their owner.
+Neither reads or changes another owner's counters, so no entry trained for one owner steers
+another.
+
+A flush of the tagged tables (``FLUSH.TAGE``) or of the bimodal table (``FLUSH.BIM``) acts in
+the cycle it is applied. In every flushed table it drops the operation in the read or write and
+the waiting one, invalidates the row buffer, blocks the RAM write of that cycle and clears every
+row-valid flag, and the clear wins over a write on the same edge. Either flush also drops the
+record held by the dispatcher, and the queue skips every record committed before it. No row
+written before the flush hits afterwards.
 
 RAMs
 ----
