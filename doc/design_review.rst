@@ -157,9 +157,9 @@ Indexing change of the conditional predictor
 
 The partial tags of ``gm_cbp`` were extended with hashes of the whole start addresses of
 B(k-3) and B(k-2), the shortest history was cut to 4 outcomes, and the training engines were
-pipelined. The cases below were worked through the changed design by its designer, because no
-independent reviewer was available when the change was made. No case showed a fault, so the
-fix column gives the property that the case relies on.
+pipelined. The cases below were worked through the changed design when the change was made,
+before it was reviewed independently. That review and what came of it are in the next section.
+No case below showed a fault, so the fix column gives the property that the case relies on.
 
 .. list-table::
    :header-rows: 1
@@ -179,21 +179,76 @@ fix column gives the property that the case relies on.
      - ``unit-cbp`` (``holds``, ``urgent``)
    * - An entry allocated for the path B(k-3) = P, B(k-2) = Q is trained again after B(k) was reached by another path P', Q' that agrees on every in-flight bit.
      - none found
-     - The record carries the tag that was compared, with all path terms, and the merge updates only an entry whose stored tag equals it. The second path computes another tag, so it misses and allocates its own entry, and its update does not touch the first one. A merge that finds no match leaves the row as read, and the row is not written.
+     - The record carries the tag that was compared, with all path terms, and the merge updates only an entry whose stored tag equals it (and, with partitioning on, whose owner equals the record's). The second path computes another tag, so it misses and allocates its own entry, and its update does not touch the first one. A merge that finds no match leaves the row as read, and the row is not written.
      - ``unit-cbp`` (``trained``, ``periodic``, ``aging``: direct lookups against the model, and the count of unchanged rows not written)
    * - Two records for one tagged row arrive back to back, and the second starts while the first is written.
      - none found
      - The second starts from the merged row of the first in the row buffer and does not read the RAM, so it sees the first update.
-     - ``unit-cbp`` (it prints the count, for example 121 in ``steady`` and 995 in ``resets``)
+     - ``unit-cbp`` (it prints the count, for example 121 in ``steady`` and 1,220 in ``resets``)
    * - With partitioning on, a bimodal write by owner A invalidates the other half of the row while a waiting operation of owner B for that half would start in the same cycle.
      - none found
      - An operation on the row just written waits one cycle unless it continues the same half for the same owner, so it sees the cleared half and the new owner, and starts from the initial counters.
-     - ``unit-cbp`` (``reconfig`` 7 and ``mixed`` 10 such waits, where the owner and partitioning change at cold restarts; the count does not separate a change of owner from a change of half)
+     - ``unit-cbp`` (``reconfig`` 12 and ``mixed`` 11 such waits, where the owner and partitioning change at cold restarts; the count does not separate a change of owner from a change of half)
    * - A flush of the tagged tables or the bimodal table arrives while an operation waits behind one in its write.
      - none found
      - The flush clears both, the row buffer and every row-valid flag, and a record older than the flush is discarded by the queue.
-     - ``unit-cbp`` (``reconfig`` 12 and ``mixed`` 9 waiting operations dropped by a flush), ``second04_owner_isolation``
+     - ``unit-cbp`` (``reconfig`` 11 and ``mixed`` 9 waiting operations dropped by a flush), ``second04_owner_isolation``
    * - A cold restart after an owner change is followed by a restore request.
      - none found
      - Unchanged by the new tags: the restore after a cold restart is ignored and every stage is invalid, so no tag computed under the old owner is compared.
      - ``unit-cbp`` (``reconfig``), ``second04_owner_isolation``
+
+Independent review of the indexing change
+-----------------------------------------
+
+The indexing change was reviewed again from the requirements, ``doc/microarchitecture.rst`` and
+``doc/interface.rst`` alone, without the RTL, by working concrete cases. Each finding was then
+checked against the RTL. One of them showed a fault in the design, though not the one the case
+predicted, and the others showed rules that the documents lacked or stated wrongly. Every rule is now in
+``doc/microarchitecture.rst`` ("Checkpoint rows", "Training record of the conditional
+predictor") and, where it is visible at the registers, in ``doc/interface.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 10 35 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - FTQ of 8 with commit held: B(6) stays in the final-selection register, row 6 is never written, and a mispredict of B(6) restores row 6, which still holds an earlier lap or the power-up contents. A second form has the redirect in the one cycle in which row 6 is written.
+     - serious
+     - An unwritten row is never loaded, because each row has a written flag that the entry's advance into the register clears, and a write displaced by the read is done in r+1, so neither form occurs. The case did show another fault. With B(m) still in the register, the live snapshot that replaces the row is one block behind, so X took B(m)'s own lookup and the next three blocks were shifted by one. ``gm_cbp`` now advances its stages from B(m) in the repair cycle, as ``gm_ghm`` and ``gm_ras`` already took their live state. ``gm_btb``, ``gm_ijp`` and ``gm_dip`` still load the live snapshot and are listed in ``doc/known_issues.rst``.
+     - ``unit-cbp`` ``newest`` (before the fix 308 of 2,907 settled lookups differed from the direct lookup with the real in-flight blocks, after it none of 3,140), ``review04_full_ftq_newest_redirect_ftq8``, ``second01_newest_redirect_twice_ftq8``
+   * - After a cold restart for an owner change, row 11 saves invalid stages for C2 and C3 beside valid ones. A mispredict of C1 restores it, and without the valid bits X and its successor take predictions read under the old owner.
+     - none (document)
+     - Every table saves its stage valid bits in the row and restores them with the stages. The checkpoint-row table now lists them.
+     - ``unit-cbp`` ``reconfig`` and ``resets`` (restores after cold restarts, every cycle against the model and settled lookups against direct lookups), ``second04_owner_isolation``. The top-level extension proposed for this case (a mispredict of C1 or C2 after the owner change) was not added.
+   * - With partitioning on, two contexts run one binary. A record of context A carries the tag of context B's entry, and a merge that compares the tag alone moves B's counter.
+     - none (document)
+     - The merge compares the owner as well as the tag with partitioning on, and each record trains under its own owner, so a record queued before an owner change keeps its owner. ``PART_EN`` is the value in effect at the merge, and the text says why that is safe. An allocation may replace an entry of another owner.
+     - ``unit-cbp`` ``owners`` (records cross 152 owner changes, and the second owner runs the same code with every outcome inverted). With the owner compare taken out of the merge, ``owners`` fails and the other 14 tests pass.
+   * - Training recomputes the tag terms from the three committed blocks before B(k), which differs from the lookup after a warm serializing restart, a dropped record and a cold restart.
+     - none (document)
+     - Each record carries the lookup's own row, column and full tag for every table, and the bimodal row and column, and nothing is recomputed. A record whose output stage was invalid trains nothing. A serializing commit releases its entry without a record, so that block's branches before the serializing instruction are not trained, which is left as it is.
+     - ``unit-cbp`` (records built from the RTL's metadata, drops in every test, for example 1,179 in ``resets``, settled lookups against direct lookups). The directed cases proposed for this finding were not added.
+   * - A flush of the tagged tables meets an operation in its write, with another waiting, and the write leaves a row valid after the flush.
+     - none (document)
+     - The flush blocks the write of its cycle, drops both operations, the row buffer and the record in the dispatcher, and clears every row-valid flag, and the clear wins over a write on the same edge.
+     - ``unit-cbp`` ``reconfig`` and ``mixed`` (13 and 15 writes blocked by a flush, 11 and 9 waiting operations dropped, against the model every cycle)
+   * - The work table gives ``gm_cbp`` a column choice by a bit of B(k-1) in cycle k-1, while the text puts that bit into the tag, so a model built from the table has two candidates left for B(k).
+     - minor (document)
+     - The table now gives a tag variant by the bit of B(k-1) for the tagged tables and a column only for the bimodal table, and the text describes the candidates of each cycle.
+     - ``unit-cbp`` direct lookups, whose model follows the text
+   * - The accuracy reference keeps 8 outcomes in table 0 while the design keeps 4, so the ratio compares two predictors that differ in a parameter.
+     - minor (reporting)
+     - See the accuracy figure in README.
+     - ``make accuracy-model``, ``make accuracy``
+
+The review also worked nine cases without a fault: a restore from a written row, the rest of
+block m, a warm serializing restart, a cold restart and reset, training with the compared tag,
+two records to one row back to back, a prediction read in the write cycle of an operation,
+owner changes in the bimodal table, and holds with a BTB tag correction. Its two remarks on
+wording (the hash covers address bits 36:1, and one bit of B(k-2) in table 1 can repeat the
+column bit inside an 8 KB region) needed no change to the design, and the first was taken into
+the text.
