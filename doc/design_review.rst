@@ -204,8 +204,8 @@ Independent review of the indexing change
 The indexing change was reviewed again from the requirements, ``doc/microarchitecture.rst`` and
 ``doc/interface.rst`` alone, without the RTL, by working concrete cases. Each finding was then
 checked against the RTL. One of them showed a fault in the design, though not the one the case
-predicted, and the others showed rules that the documents lacked or stated wrongly. Every rule is now in
-``doc/microarchitecture.rst`` ("Checkpoint rows", "Training record of the conditional
+predicted, and the others showed rules that the documents lacked or stated wrongly. Every rule
+is now in ``doc/microarchitecture.rst`` ("Checkpoint rows", "Training record of the conditional
 predictor") and, where it is visible at the registers, in ``doc/interface.rst``.
 
 .. list-table::
