@@ -575,6 +575,9 @@ Ordering rules
 * An urgent training record may not take a table's prediction port for five cycles after a
   restart is arbitrated, so no training steal stalls the first five blocks.
 
+Checkpoint rows
+~~~~~~~~~~~~~~~
+
 Each table exports its pipeline registers as a snapshot.
 
 .. list-table:: Checkpoint row
@@ -604,9 +607,6 @@ in r, the tables load it at the end of r+1, and X's successor is selected in r+2
 commit that changes the owner, the policy, an enable or a flush restarts cold: the checkpoint
 is ignored and every ahead stage is invalidated, so no prediction read under the old mode
 steers the new one.
-
-Checkpoint rows
-~~~~~~~~~~~~~~~
 
 ``gm_iag_ckpt`` keeps a written flag per row. Reset clears every flag, the advance of a block
 into the final-selection register clears the flag of that block's entry, a restart clears the
@@ -723,8 +723,8 @@ updates reach only entries of their own owner once it is set. Those merged after
 cleared touch tables that are shared anyway. An allocation may replace an entry of another
 owner, because a lookup reads the useful count of such an entry as zero, and a failed
 allocation decrements the useful counts of the entries its lookup read whatever their owner.
-Neither reads or changes another owner's counters, so no entry trained for one owner steers
-another.
+Neither reads or changes the prediction counters of another owner, so no entry trained for one
+owner steers another.
 
 A flush of the tagged tables (``FLUSH.TAGE``) or of the bimodal table (``FLUSH.BIM``) acts in
 the cycle it is applied. In every flushed table it drops the operation in the read or write and
