@@ -68,7 +68,7 @@ are not in the test list yet.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
      - The longest reconfiguration is 25 and 26 cycles. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
    * - Reading of the checkpoint-row rules against ``gm_btb``, ``gm_ijp`` and ``gm_dip``
-     - A redirect of the block still in the final-selection register (the FTQ short of room) finds no checkpoint row, and these three tables load the live snapshot, which is one block behind the row X needs. X is then checked against the BTB entries, the indirect target and the two-ahead decode information read for B(m) itself. The corrected block still comes out right through the tag check and a misfetch, so only bandwidth is lost. ``gm_cbp`` steps its stages from B(m) instead, and the same rule would fix these tables. It has not been measured how often the case occurs on the program set.
+     - A redirect of the block still in the final-selection register (the FTQ short of room) finds no checkpoint row, and these three tables load the live snapshot, which is one block behind the row X needs. X is then checked against the BTB entries, the indirect target and the two-ahead decode information read for B(m) itself. The corrected block still comes out right through the tag check and a misfetch, so only bandwidth is lost. ``gm_cbp`` steps its stages from B(m) instead, and the same rule would fix these tables. A probe build that printed every such step counted 17 in ``random_calls``, 18 in ``random_loops``, 33 in ``second04_owner_isolation`` and 151 in ``restart_fault5_full_ftq``, so the case is not limited to a full FTQ. What it costs these three tables was not measured.
 
 Missed targets
 --------------
