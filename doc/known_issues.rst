@@ -75,6 +75,8 @@ whose walk had faulted. The refetch of its fault lane delivered the upper half a
 instruction, or (seed 7008) a second fault lane 2 bytes late. Each seed is now a row of its own,
 and all seven pass since the straddling instruction is written back to its FTQ entry from a
 fault lane.
+   * - Reading of the checkpoint-row rules against ``gm_btb``, ``gm_ijp`` and ``gm_dip``
+     - A redirect of the block still in the final-selection register (the FTQ short of room) finds no checkpoint row, and these three tables load the live snapshot, which is one block behind the row X needs. X is then checked against the BTB entries, the indirect target and the two-ahead decode information read for B(m) itself. The corrected block still comes out right through the tag check and a misfetch, so only bandwidth is lost. ``gm_cbp`` steps its stages from B(m) instead, and the same rule would fix these tables. A probe build that printed every such step counted 17 in ``random_calls``, 18 in ``random_loops``, 33 in ``second04_owner_isolation`` and 151 in ``restart_fault5_full_ftq``, so the case is not limited to a full FTQ. What it costs these three tables was not measured.
 
 Missed targets
 --------------

@@ -72,6 +72,8 @@ struct TestSpec {
   double reset = 0.0;
   double forge = 0.0;
   bool compact = false;
+  double newest = 0.0;
+  bool owner_swap = false;
 };
 
 struct Position {
@@ -229,6 +231,8 @@ bool Bench::outcome(Branch& b) {
     default: t = uniform() < 0.5;
   }
   ++b.count;
+  // the second owner runs the same code with every outcome inverted
+  if (spec_.owner_swap && (cfg_.owner & 1)) t = !t;
   return t;
 }
 
@@ -327,6 +331,7 @@ bool Bench::run() {
   std::vector<uint32_t> restore_bits;
   gm::CbpSnap restore_snap;
   bool snap_taken = false;
+  bool newest_step = false;
   long drops = 0;
 
   for (int c = 0; c < spec_.cycles; ++c) {
@@ -390,6 +395,7 @@ bool Bench::run() {
     if (redirect_phase == 2) {
       restore_now = true;
       in.restore = true;
+      in.live = newest_step;
       in.restore_snap = restore_snap;
     }
     bool start_restore = false;
@@ -445,6 +451,8 @@ bool Bench::run() {
       set_bits(dut_->gm_ghm_fold, t * fold_w, fold_w, f);
     }
     dut_->gm_iag_restore_p0 = in.restore;
+    dut_->gm_iag_ftq_idx_p0 = unsigned(pos_) & 31u;
+    dut_->gm_iag_rdr_ftq_idx = unsigned(in.live ? pos_ : pos_ - 1) & 31u;
     clear_words(dut_->gm_iag_restore_cbp, int(dut_->gm_unit_snap_w));
     if (in.restore) {
       for (size_t i = 0; i < restore_bits.size(); ++i) dut_->gm_iag_restore_cbp[i] = restore_bits[i];
@@ -562,7 +570,31 @@ bool Bench::run() {
       redirect_phase = 0;
       snap_taken = false;
     }
-    if (start_restore) {
+
+    // the block in the register leaves with its corrected outcome, and X follows it
+    if (restore_now && newest_step) {
+      Issued& is = issued_[pos_];
+      is.pc = in.pc;
+      is.fold = in.fold;
+      is.writes = model_.writes();
+      is.cold_count = colds_ + resets_;
+      int nbits = pick(3);
+      for (int i = 0; i < nbits; ++i) hist_.push_front(uint8_t(pick(2)));
+      while (hist_.size() > 600) hist_.pop_back();
+      cur_ = pick(spec_.blocks);
+      ++pos_;
+      newest_step = false;
+    }
+
+    // a redirect of the block still in the register, whose row was never written
+    if (start_restore && uniform() < spec_.newest) {
+      restore_bits.assign(dut_->gm_cbp_snap_p0.data(),
+                          dut_->gm_cbp_snap_p0.data() + (dut_->gm_unit_snap_w + 31) / 32);
+      restore_snap = model_.snapshot();
+      newest_step = true;
+      redirect_phase = 2;
+      ++restores_;
+    } else if (start_restore) {
       int back = 1 + pick(std::min<int>(4, int(window_.size()) - 1));
       const Position& target = window_[window_.size() - back];
       restore_bits = target.rtl_snap;
@@ -583,12 +615,19 @@ bool Bench::run() {
         restore_snap = window_.back().model_snap;
         redirect_phase = 2;
       }
-      pending_.clear();
-      queue_.clear();
+      // records older than the serializing commit still train, each under its own owner
+      if (!spec_.owner_swap) {
+        pending_.clear();
+        queue_.clear();
+      }
       window_.clear();
       cur_ = pick(spec_.blocks);
       snap_taken = false;
       ++colds_;
+      if (spec_.owner_swap) {
+        cfg_.part_en = uniform() < 0.9;
+        cfg_.owner ^= 1u;
+      }
       if (spec_.toggle_config) {
         if (uniform() < 0.5) cfg_.part_en = !cfg_.part_en;
         if (uniform() < 0.5) cfg_.owner = (cfg_.owner & 0x30) | unsigned(pick(2));
@@ -607,10 +646,12 @@ bool Bench::run() {
               stalls_, trained_, drops, functional_checks_, errors_);
   const gm::CbpModel::Events& events = model_.events();
   std::printf("  %s: training engines: %lu chained on a merged row, %lu unchanged rows not written, "
-              "%lu bimodal waits behind a write to the row, %lu waiting operations dropped by a flush\n",
+              "%lu bimodal waits behind a write to the row, %lu waiting operations dropped by a flush, "
+              "%lu writes blocked by a flush\n",
               spec_.name.c_str(), static_cast<unsigned long>(events.chained),
               static_cast<unsigned long>(events.skipped), static_cast<unsigned long>(events.row_waits),
-              static_cast<unsigned long>(events.flushed_wait));
+              static_cast<unsigned long>(events.flushed_wait),
+              static_cast<unsigned long>(events.flushed_write));
   if (spec_.forge > 0.0) {
     std::printf("  %s: %lu useful agings\n", spec_.name.c_str(),
                 static_cast<unsigned long>(model_.agings()));
@@ -655,6 +696,10 @@ int main(int argc, char** argv) {
       {"mixed", 6, 60000, 96, 0.1, 0.02, 0.03, 0.001, 2, 40, true, 6, 1.0},
       {"aging", 11, 40000, 24, 0.0, 0.0, 0.0, 0.0, 6, 20, false, 4, 1.0, false, 0.0, 0.3},
       {"resets", 10, 30000, 40, 0.05, 0.01, 0.01, 0.001, 6, 30, false, 4, 1.0, false, 0.001},
+      {"newest", 13, 30000, 40, 0.05, 0.0, 0.05, 0.0, 6, 30, false, 6, 1.0, false, 0.0, 0.0, false,
+       0.5},
+      {"owners", 14, 40000, 24, 0.05, 0.0, 0.01, 0.004, 6, 30, false, 4, 1.0, false, 0.0, 0.0, false,
+       0.3, true},
   };
   int passed = 0, failed = 0;
   for (const TestSpec& t : tests) {
