@@ -38,3 +38,19 @@ synth:
 	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(shell nproc) -D GM_SYNTH \
 	  -o $(SYNTH_DIR)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f $(SYNTH_ARGS) > $(SYNTH_DIR)/synth.log 2>&1
 	grep -iE "slack|worst|area|cells" $(SYNTH_DIR)/synth.log | tail -20
+
+# synthesis of one layout unit with its stages kept for the equivalence check
+# $(1) top module, $(2) output folder, $(3) parameters
+PNR_SYNTH_THREADS ?= 3
+define pnr_synth
+	mkdir -p $(2)
+	cd $(2) && DESIGN_NAME=$(1) TMPDIR=/tmp nice -n 5 $(SYNTH) --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(PNR_SYNTH_THREADS) -D GM_SYNTH $(3) \
+	  --stages $(2)/stages --stat $(2)/stat.txt -o $(2)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f > $(2)/synth.log 2>&1
+endef
+
+# equivalence of a routed unit with its RTL; $(1) top, $(2) unit folder, $(3) parameters
+define pnr_equiv
+	GM_ROOT=$(GM_ROOT) $(GM_ROOT)/tools/pnr_equiv.sh $(2) $(1) $(3)
+endef
