@@ -73,3 +73,33 @@ clean:
 # deliberate test bugs, applied to copies
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_TESTS)
+
+# layout of each unit as its own top, from one flow configuration and SDC (syn/)
+FLOW_HOME ?= /opt/orfs/flow
+PNR_BUILD := $(BUILD)/pnr
+PNR_CORES ?= 3
+PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb gm_align gm_ghm gm_ftq
+
+# flow stages of one unit; the netlist comes from synthesis, not from the flow's own
+define pnr_flow
+	nice -n 5 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GM_ROOT)/syn/config.mk \
+	  DESIGN_NAME=$(1) WORK_HOME=$(PNR_BUILD)/$(1)/flow GM_PNR_DIR=$(PNR_BUILD)/$(1) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS_$(1)) $(2)
+endef
+
+.PHONY: pnr pnr-table
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) pnr-table
+
+pnr-table:
+	python3 scripts/pnr_report.py --table $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-%:
+	rm -rf $(PNR_BUILD)/$*
+	mkdir -p $(PNR_BUILD)/$*
+	echo "$(PNR_PARAMS_$*)" > $(PNR_BUILD)/$*/params.txt
+	git rev-parse --short HEAD > $(PNR_BUILD)/$*/commit.txt
+	$(call pnr_synth,$*,$(PNR_BUILD)/$*/synth,$(PNR_PARAMS_$*))
+	$(call pnr_flow,$*,finish) > $(PNR_BUILD)/$*/flow.log 2>&1
+	$(call pnr_equiv,$*,$(PNR_BUILD)/$*,$(PNR_PARAMS_$*))
+	python3 scripts/pnr_report.py $(PNR_BUILD)/$*

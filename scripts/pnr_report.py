@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+"""Check the layout of each unit from the flow's reports; a missing figure fails."""
+import json
+import os
+import re
+import sys
+
+PLATFORM = "asap7"
+CORNERS = ("WC", "BC")
+FIGURES = ["cells", "macros", "area_um2", "die_um", "unrouted_nets"] + [
+    f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold")
+]
+
+
+def read_text(path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        return None
+
+
+def unit_result(unit_dir):
+    unit = os.path.basename(os.path.normpath(unit_dir))
+    flow = os.path.join(unit_dir, "flow")
+    reports = os.path.join(flow, "reports", PLATFORM, unit, "base")
+    logs = os.path.join(flow, "logs", PLATFORM, unit, "base")
+    results = os.path.join(flow, "results", PLATFORM, unit, "base")
+    result = {"unit": unit, "failures": []}
+    failures = result["failures"]
+
+    # synthesis
+    stat = read_text(os.path.join(unit_dir, "synth", "stat.txt"))
+    match = re.search(r"^\s*(\d+)\s+([\d.]+) cells$", stat or "", re.M)
+    if match:
+        result["synth_cells"] = int(match.group(1))
+    else:
+        failures.append("no cell count from synthesis")
+    result["params"] = (read_text(os.path.join(unit_dir, "params.txt")) or "").strip()
+    result["commit"] = (read_text(os.path.join(unit_dir, "commit.txt")) or "").strip()
+
+    # signoff figures of the routed block
+    signoff = read_text(os.path.join(reports, "gm_signoff.rpt"))
+    if signoff is None:
+        failures.append("no signoff report")
+        signoff = ""
+    for line in signoff.splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] in FIGURES:
+            result[words[0]] = words[1]
+    for name in FIGURES:
+        if name not in result:
+            failures.append(f"no figure {name}")
+    for name in FIGURES:
+        if name.endswith(tuple(f"_slack_{corner}" for corner in CORNERS)) and name in result:
+            if float(result[name]) < 0:
+                failures.append(f"{name} {result[name]} ps")
+    if result.get("unrouted_nets", "0") != "0":
+        failures.append(f"{result['unrouted_nets']} unrouted nets")
+
+    # router violations after the last iteration
+    route_log = read_text(os.path.join(logs, "5_2_route.log"))
+    counts = re.findall(r"Number of violations = (\d+)", route_log or "")
+    if route_log is None or "Complete detail routing" not in route_log or not counts:
+        failures.append("no finished detailed route")
+    else:
+        result["drc"] = int(counts[-1])
+        if result["drc"]:
+            failures.append(f"{result['drc']} router DRC violations")
+
+    if not os.path.isfile(os.path.join(results, "6_final.gds")):
+        failures.append("no GDS")
+
+    # equivalence of the routed netlist
+    status = (read_text(os.path.join(unit_dir, "eq", "exit")) or "").strip()
+    result["equivalence"] = {"0": "pass", "": "not run"}.get(status, f"exit {status}")
+    if status != "0":
+        failures.append(f"equivalence {result['equivalence']}")
+    return result
+
+
+def print_table(results):
+    columns = ["unit", "params", "synth_cells", "cells", "area_um2", "macros",
+               "setup_slack_WC", "hold_slack_WC", "setup_slack_BC", "hold_slack_BC",
+               "drc", "unrouted_nets", "equivalence"]
+    print(" | ".join(columns))
+    for result in results:
+        print(" | ".join(str(result.get(column, "-")) or "-" for column in columns))
+
+
+def main():
+    args = sys.argv[1:]
+    if not args:
+        sys.exit("usage: pnr_report.py UNIT_DIR.. | --table BUILD UNIT..")
+    if args and args[0] == "--table":
+        build, units = args[1], args[2:]
+        results = []
+        for unit in units:
+            unit_dir = os.path.join(build, unit)
+            if os.path.isdir(unit_dir):
+                results.append(unit_result(unit_dir))
+            else:
+                results.append({"unit": unit, "failures": ["not run"]})
+        print_table(results)
+    else:
+        results = [unit_result(path) for path in args]
+    failed = False
+    for result in results:
+        for failure in result["failures"]:
+            print(f"FAIL {result['unit']} {failure}")
+            failed = True
+        if not result["failures"]:
+            print(f"PASS {result['unit']}")
+    sys.exit(1 if failed or not results else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,85 @@
+# signoff figures of the routed block, one "name value" line each, read by scripts/pnr_report.py
+namespace eval gm {
+  variable file [open $::env(REPORTS_DIR)/gm_signoff.rpt w]
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+
+  proc figure { name value } {
+    variable file
+    puts $file "$name $value"
+    puts "signoff: $name $value"
+  }
+
+  proc captured { command } {
+    sta::redirect_string_begin
+    uplevel 1 $command
+    return [sta::redirect_string_end]
+  }
+
+  # cells, macros and area, without fill and tap cells
+  set cells 0
+  set macros 0
+  set area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if { [$master isBlock] } {
+      incr macros
+    } elseif { ![string match CORE* [$master getType]]
+               || [$master getType] in {CORE_SPACER CORE_WELLTAP} } {
+      continue
+    } else {
+      incr cells
+    }
+    set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+  }
+  set die [$block getDieArea]
+  figure cells $cells
+  figure macros $macros
+  figure area_um2 [format %.1f $area]
+  figure die_um [format "%.1fx%.1f" [expr { double([$die dx]) / $dbu }] [expr { double([$die dy]) / $dbu }]]
+
+  # signal nets with two or more pins and no wire
+  set unrouted 0
+  foreach net [$block getNets] {
+    if { [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] eq "NULL" } {
+      incr unrouted
+      puts "unrouted net: [$net getName]"
+    }
+  }
+  figure unrouted_nets $unrouted
+
+  # worst slack of each corner and check, in ps
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set text [captured "report_checks -path_delay $delay -scenes $corner -format end \
+        -group_path_count 1 -digits 1"]
+      set worst ""
+      foreach {-> slack} [regexp -all -inline {(-?[0-9.]+) \((?:MET|VIOLATED)\)} $text] {
+        if { $worst eq "" || $slack < $worst } {
+          set worst $slack
+        }
+      }
+      if { $worst ne "" } {
+        figure ${check}_slack_$corner $worst
+      } else {
+        puts "signoff: no $check path at $corner"
+      }
+    }
+  }
+
+  # failing paths with start, end and slack
+  foreach corner $::env(CORNERS) {
+    foreach delay {max min} {
+      puts $gm::file "# failing paths, $delay delay, corner $corner"
+      puts $gm::file [captured "report_checks -path_delay $delay -scenes $corner -slack_max 0 \
+        -group_path_count 10 -endpoint_path_count 1 -digits 1"]
+    }
+  }
+  close $gm::file
+}
