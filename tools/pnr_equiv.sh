@@ -9,7 +9,7 @@ lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 cell_libs="asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-macro_libs="fakeram7_256x256.lib fakeram7_64x256.lib fakeram_256x64.lib fakeram_256x128.lib"
+macros="fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeram_256x128"
 routed=$unit_dir/flow/results/asap7/$top/base/6_final.v
 
 # eqcheck refuses inputs in its working folder, so they lie one folder below
@@ -24,12 +24,17 @@ fi
 cp "$routed" "$work/in/net.v"
 cp -r "$unit_dir/synth/stages" "$work/in/stages"
 
+# macros are compared at their pins, as black boxes of the reference
 lib_args=""
-for lib in $cell_libs $macro_libs; do
+for lib in $cell_libs; do
   lib_args="$lib_args --lib $lib_dir/$lib"
 done
+box_args=""
+for macro in $macros; do
+  box_args="$box_args --blackbox $macro $GM_ROOT/rtl/macros/$macro.v"
+done
 (cd "$work" && gatesyn ref --top "$top" $lib_args -D GM_SYNTH "$@" -o in/ref.v \
-  --findings in/findings.txt -f "$GM_ROOT/rtl/gm_ifu.f") > "$work/ref.log" 2>&1 || {
+  --findings in/findings.txt -f "$GM_ROOT/rtl/gm_ifu.f" $box_args) > "$work/ref.log" 2>&1 || {
   echo "FAIL equivalence $top: reference not written (see $work/ref.log)"
   echo 5 > "$work/exit"
   exit 1
