@@ -27,7 +27,7 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 export MACRO_PLACE_HALO = 2 2
 
 # timing repair
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 40
 export SETUP_SLACK_MARGIN ?= 0
 
 # signoff figures of the routed block
