@@ -103,3 +103,49 @@ pnr-%:
 	$(call pnr_flow,$*,finish) > $(PNR_BUILD)/$*/flow.log 2>&1
 	$(call pnr_equiv,$*,$(PNR_BUILD)/$*,$(PNR_PARAMS_$*))
 	python3 scripts/pnr_report.py $(PNR_BUILD)/$*
+
+# gate-level runs of the synthesized block: one top-level test, and the reset from unknown state
+GATE_BUILD := $(BUILD)/gate
+GATE_TEST ?= smoke_loops
+GATE_CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GATE_MODELS = $(GATE_CELL_MODELS) $(wildcard $(GM_ROOT)/rtl/macros/*.v) $(GM_ROOT)/dv/gate/gm_gate_observe.v
+GATE_ROW = $(shell awk '$$1 == "$(GATE_TEST)"' dv/tests/cases/top_tests.list)
+
+.PHONY: gate gate-top gate-reset
+gate: gate-reset gate-top
+
+$(GATE_BUILD)/synth/netlist.v: $(shell find rtl -name '*.v' -o -name '*.vh') dv/gate/gm_gate_bind.sv syn/gm_ifu.sdc
+	$(call gate_synth,$(GATE_BUILD)/synth)
+
+$(GATE_BUILD)/netlist_probes.v: $(GATE_BUILD)/synth/netlist.v dv/gate/gm_gate_bind.sv scripts/gate_probes.py
+	python3 scripts/gate_probes.py $< dv/gate/gm_gate_bind.sv $@
+
+$(GATE_BUILD)/sim/Vgm_ifu: $(GATE_BUILD)/netlist_probes.v $(DV_TB_SOURCES) $(DV_TB_HEADERS) $(DV_MODEL_SOURCES)
+	mkdir -p $(GATE_BUILD)/sim
+	nice -n 5 $(VERILATE) --cc --exe --build --assert --vpi --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT dv/tb/gm_tb.vlt --top-module gm_ifu \
+	  $< $(GATE_MODELS) -j $(DV_JOBS) -CFLAGS "-std=c++17 -I$(GM_ROOT)/dv/model -I$(GM_ROOT)/dv/tb" \
+	  --Mdir $(GATE_BUILD)/sim/obj -o $(GATE_BUILD)/sim/Vgm_ifu \
+	  $(abspath $(DV_TB_SOURCES)) $(abspath $(DV_MODEL_SOURCES))
+
+# the row of the top-level list, run on the netlist with the default build's sizes
+gate-top: $(GATE_BUILD)/sim/Vgm_ifu dv-model
+	test -n "$(GATE_ROW)"
+	$(MAKE) $(DV_BUILD)/prog/$(word 3,$(GATE_ROW)).elf $(DV_BUILD)/trace/$(word 3,$(GATE_ROW)).trace
+	mkdir -p $(GATE_BUILD)/log
+	nice -n 5 $(GATE_BUILD)/sim/Vgm_ifu --name $(GATE_TEST) --elf $(DV_BUILD)/prog/$(word 3,$(GATE_ROW)).elf \
+	  --trace $(DV_BUILD)/trace/$(word 3,$(GATE_ROW)).trace --btb 4096 --ftq 32 --ras 32 --ways 4 \
+	  $(wordlist 4,100,$(GATE_ROW)) > $(GATE_BUILD)/log/$(GATE_TEST).out 2> $(GATE_BUILD)/log/$(GATE_TEST).log
+	grep -E '^(PASS|FAIL) ' $(GATE_BUILD)/log/$(GATE_TEST).out | tail -1 | grep '^PASS'
+
+# from unknown state through the reset; the run without a reset must fail the same check
+GATE_RESET_RUN = cd $(GATE_BUILD)/reset && nice -n 5 $(SIM_RUN) $(GATE_SIM_FLAGS) +incdir+$(GM_ROOT)/rtl/include \
+  --top gm_gate_reset_tb $(GM_ROOT)/dv/gate/gm_gate_reset_tb.sv $(GATE_BUILD)/synth/netlist.v $(GATE_MODELS)
+gate-reset: $(GATE_BUILD)/synth/netlist.v
+	mkdir -p $(GATE_BUILD)/reset
+	$(GATE_RESET_RUN) > $(GATE_BUILD)/reset/reset.log 2>&1
+	grep '^PASS gate_reset' $(GATE_BUILD)/reset/reset.log
+	! ($(GATE_RESET_RUN) +no_reset > $(GATE_BUILD)/reset/no_reset.log 2>&1)
+	grep '^FAIL gate_reset' $(GATE_BUILD)/reset/no_reset.log

@@ -1,0 +1,20 @@
+// observation points kept for the gate-level testbench
+bind gm_ifu gm_gate_observe #(.W($bits(gm_iag_rdr_valid))) u_observe_rdr_valid (.value(gm_iag_rdr_valid));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_iag_rdr_kind))) u_observe_rdr_kind (.value(gm_iag_rdr_kind));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_iag_rdr_ftq_idx))) u_observe_rdr_ftq_idx (.value(gm_iag_rdr_ftq_idx));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_iag_rdr_fetch_idx))) u_observe_rdr_fetch_idx (.value(gm_iag_rdr_fetch_idx));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_iag_rdr_fetch_offset))) u_observe_rdr_fetch_offset (.value(gm_iag_rdr_fetch_offset));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_icache_fetch_fire_f0))) u_observe_fetch_fire (.value(gm_icache_fetch_fire_f0));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_ftq_fetch_idx_f0))) u_observe_fetch_idx (.value(gm_ftq_fetch_idx_f0));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_ftq_fetch_epoch_f0))) u_observe_fetch_epoch (.value(gm_ftq_fetch_epoch_f0));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_ftq_fetch_offset_f0))) u_observe_fetch_offset (.value(gm_ftq_fetch_offset_f0));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_icache_fetch_pc_f0))) u_observe_fetch_pc (.value(gm_icache_fetch_pc_f0));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_iag_alloc_idx))) u_observe_alloc_idx (.value(gm_iag_alloc_idx));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_ghm_trn_drop))) u_observe_trn_drop (.value(gm_ghm_trn_drop));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_ghm_trn_cbp_valid))) u_observe_trn_cbp_valid (.value(gm_ghm_trn_cbp_valid));
+bind gm_ifu gm_gate_observe #(.W($bits(gm_cbp_trn_ready))) u_observe_trn_ready (.value(gm_cbp_trn_ready));
+bind gm_ghm gm_gate_observe #(.W($bits(gm_ghm_obs_hist))) u_observe_hist (.value(gm_ghm_obs_hist));
+bind gm_ghm gm_gate_observe #(.W($bits(gm_ghm_obs_count))) u_observe_count (.value(gm_ghm_obs_count));
+bind gm_ghm_trnq gm_gate_observe #(.W($bits(gm_ghm_used_t))) u_observe_used (.value(gm_ghm_used_t));
+bind gm_ras gm_gate_observe #(.W($bits(gm_ras_obs_ptr))) u_observe_ptr (.value(gm_ras_obs_ptr));
+bind gm_ras gm_gate_observe #(.W($bits(gm_ras_obs_top))) u_observe_top (.value(gm_ras_obs_top));
