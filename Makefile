@@ -80,6 +80,10 @@ PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 3
 PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb gm_align gm_ghm gm_ftq
 
+# the fetch target queue alone is 150,000 cells at 32 entries, so it is laid out at the
+# smallest shipped size; the other units take their default sizes
+PNR_PARAMS_gm_ftq := -GFTQ_ENTRIES=8 -GFTQ_IDX_W=3
+
 # flow stages of one unit; the netlist comes from synthesis, not from the flow's own
 define pnr_flow
 	nice -n 5 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GM_ROOT)/syn/config.mk \
@@ -95,14 +99,20 @@ pnr-table:
 	python3 scripts/pnr_report.py --table $(PNR_BUILD) $(PNR_UNITS)
 
 pnr-%:
+	$(MAKE) pnr-flow-$*
+	$(MAKE) pnr-equiv-$*
+	python3 scripts/pnr_report.py $(PNR_BUILD)/$*
+
+pnr-flow-%:
 	rm -rf $(PNR_BUILD)/$*
 	mkdir -p $(PNR_BUILD)/$*
 	echo "$(PNR_PARAMS_$*)" > $(PNR_BUILD)/$*/params.txt
 	git rev-parse --short HEAD > $(PNR_BUILD)/$*/commit.txt
 	$(call pnr_synth,$*,$(PNR_BUILD)/$*/synth,$(PNR_PARAMS_$*))
 	$(call pnr_flow,$*,finish) > $(PNR_BUILD)/$*/flow.log 2>&1
+
+pnr-equiv-%:
 	$(call pnr_equiv,$*,$(PNR_BUILD)/$*,$(PNR_PARAMS_$*))
-	python3 scripts/pnr_report.py $(PNR_BUILD)/$*
 
 # gate-level runs of the synthesized block: one top-level test, and the reset from unknown state
 GATE_BUILD := $(BUILD)/gate
