@@ -10,6 +10,7 @@ cell_libs="asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_AO_RVT_SS_nldm_211
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
 macros="fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeram_256x128"
+macro_libs=$(for macro in $macros; do echo "$macro.lib"; done)
 routed=$unit_dir/flow/results/asap7/$top/base/6_final.v
 
 # eqcheck refuses inputs in its working folder, so they lie one folder below
@@ -40,21 +41,33 @@ done
   exit 1
 }
 
+# an x that the reference holds, such as a read past the end of a vector, may take any value
+# in the netlist, so such findings need golden_x: dont_care
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
+  golden_x=dont_care
+  echo "equivalence $top: golden_x dont_care for these findings:"
+  grep -E '^(x|undriven|full_case|parallel_case|warning) ' "$work/in/findings.txt"
+fi
+
+# the macros' Liberty files define them for the reference, the netlist and the stages alike
 {
   echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "  - 'in/ref.v'"
+  echo "  - 'in/net.v'"
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
   echo -n "liberty_files: ["
   sep=""
-  for lib in $cell_libs; do
+  for lib in $cell_libs $macro_libs; do
     echo -n "$sep'$lib_dir/$lib'"
     sep=", "
   done
   echo "]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "reset: {rst_n: 0}"
+  echo "reset_cycles: 2"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
