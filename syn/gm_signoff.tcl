@@ -73,6 +73,26 @@ namespace eval gm {
     }
   }
 
+  # failing ends, and the worst setup path between registers, which no port budget shapes
+  set ends {}
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set text [captured "report_checks -path_delay $delay -scenes $corner -format end \
+        -slack_max 0 -group_path_count 100000 -endpoint_path_count 1"]
+      figure ${check}_failing_ends_$corner [regexp -all {\(VIOLATED\)} $text]
+      lappend ends "# failing ends, $check, corner $corner" $text
+    }
+    set text [captured "report_checks -path_delay max -scenes $corner -from \[all_registers\] \
+      -to \[all_registers\] -format end -group_path_count 1 -digits 1"]
+    if { [regexp {(-?[0-9.]+) \((?:MET|VIOLATED)\)} $text -> slack] } {
+      figure setup_slack_registers_$corner $slack
+    }
+  }
+
+  foreach line $ends {
+    puts $gm::file $line
+  }
+
   # failing paths with start, end and slack
   foreach corner $::env(CORNERS) {
     foreach delay {max min} {
