@@ -33,3 +33,4 @@ export SETUP_SLACK_MARGIN ?= 0
 # signoff figures of the routed block
 export POST_FINAL_REPORT_TCL = $(GM_ROOT)/syn/gm_signoff.tcl
 export POST_CTS_TCL = $(GM_ROOT)/syn/gm_post_cts.tcl
+export POST_GLOBAL_ROUTE_TCL = $(GM_ROOT)/syn/gm_post_grt.tcl
