@@ -92,7 +92,9 @@ define pnr_flow
 endef
 
 .PHONY: pnr pnr-table
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# every unit runs even if one fails; the table then fails the target for any failed unit
+pnr:
+	-$(MAKE) -k $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) pnr-table
 
 pnr-table:
