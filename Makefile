@@ -84,7 +84,7 @@ PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb 
 # smallest shipped size; the other units take their default sizes
 PNR_PARAMS_gm_ftq := -GFTQ_ENTRIES=8 -GFTQ_IDX_W=3
 
-# the final selection has over 1,800 port bits beside eight RAM macros, and its global route
+# the final selection has 6,422 port bits beside eight RAM macros, and its global route
 # ran out of tracks along the die edge at the common utilization, so its core is larger
 PNR_FLOW_ARGS_gm_iag := CORE_UTILIZATION=25
 

@@ -22,7 +22,8 @@ Failing tests
 Weaknesses found outside the suite
 ----------------------------------
 
-These were found by seed sweeps of the top-level tests and are not in the test list yet.
+These were found by seed sweeps of the top-level tests, or by synthesis where the row says so,
+and are not in the test list yet.
 
 .. list-table::
    :header-rows: 1
@@ -34,6 +35,8 @@ These were found by seed sweeps of the top-level tests and are not in the test l
      - After a wrong path that popped four entries and then pushed, the stack top differs from the reference model, which expects an exact stack. A checkpoint of pointer, top and the entry below the top cannot repair a deeper overwrite.
    * - ``vm_sv39`` with walker faults, seeds 302 and 312
      - The model and the design disagree on the address after a return mispredicted to a non-canonical target followed by a refetch. Not analysed yet.
+   * - Synthesis of ``gm_cbp``
+     - ``gm_cbp_train.v`` reads ``gm_cbp_u_all_t[(gm_cbp_prov_t-3'd1)*2+:2]``, which passes the end of the 8-bit vector for a provider number above 4. Simulation gives x there and the netlist any value, so the equivalence check of the routed unit treats that x as a free value. It is harmless only if the provider number never exceeds 4.
 
 Missed targets
 --------------
@@ -54,6 +57,14 @@ Missed targets
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
      - 1.180 times the model, summed over nine programs (``make accuracy``)
      - Ahead indexing alone costs about 12% on the program set in the model itself, measured with the model in ahead mode. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
+   * - Layout timing of ``gm_align``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - worst setup slack -610.8 ps at the slow corner, 133 failing ends (``make pnr``)
+     - The misfetch outputs (``gm_align_mf_target0``, ``gm_align_mf_target1``, ``gm_align_mf_dinfo``, ``gm_align_mf_valid``) are computed in the cycle in which ``gm_ftq_al_straddle_valid`` arrives, through the target adder, so an input-to-output path of about 1.26 ns sits inside the 0.65 ns that the port delays leave. Paths between registers meet.
+   * - Layout timing of ``gm_iag``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - worst setup slack -181.8 ps at the slow corner, 338 failing ends (``make pnr``)
+     - ``gm_ftq_head_idx`` and ``gm_cfg_ser_ftq_idx`` reach ``gm_iag_rdr_fetch_idx``, ``gm_iag_rdr_fetch_offset``, ``gm_iag_ftq_rec_p0``, ``gm_iag_rdr_ras_push_pc`` and ``gm_iag_ras_push_pc_p0`` in the same cycle, through more logic than the 0.65 ns that the port delays leave. ``gm_dip_two_dinfo_p0`` reaches ``gm_iag_pc_q``, ``gm_iag_ftdi_q`` and ``gm_iag_way_q`` 95 ps late. Paths between registers meet.
 
 Not built or not run
 --------------------
@@ -64,8 +75,10 @@ Not built or not run
 
    * - Item
      - Reason
-   * - ``make pnr`` (placement and routing, equivalence of the routed netlist, gate-level run from X)
-     - Not run. It belongs to a release, and the design is not at release state.
+   * - Layout of the whole block
+     - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
+   * - Layout of the fetch target queue at 32 entries
+     - Not run. The unit is 150,265 cells at its default size and is laid out at 8 entries.
    * - Test-plan cover points
      - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
    * - Prefetch probes
