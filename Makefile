@@ -80,7 +80,7 @@ PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 3
 PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb gm_align gm_ghm gm_ftq
 
-# the fetch target queue alone is 150,000 cells at 32 entries, so it is laid out at the
+# the fetch target queue alone is 150,265 cells at 32 entries, so it is laid out at the
 # smallest shipped size; the other units take their default sizes
 PNR_PARAMS_gm_ftq := -GFTQ_ENTRIES=8 -GFTQ_IDX_W=3
 
@@ -95,8 +95,8 @@ define pnr_flow
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS_$(1)) $(2)
 endef
 
-.PHONY: pnr pnr-table
 # every unit runs even if one fails; the table then fails the target for any failed unit
+.PHONY: pnr pnr-table
 pnr:
 	-$(MAKE) -k $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) pnr-table

@@ -27,10 +27,12 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 export MACRO_PLACE_HALO = 2 2
 
 # timing repair
+# Hold aims 40 ps above zero because the extracted parasitics of the routed block left RAM
+# data pins about 20 ps short of the global-route estimate that the repair works on.
 export HOLD_SLACK_MARGIN ?= 40
 export SETUP_SLACK_MARGIN ?= 0
+export POST_CTS_TCL = $(GM_ROOT)/syn/gm_post_cts.tcl
+export POST_GLOBAL_ROUTE_TCL = $(GM_ROOT)/syn/gm_post_grt.tcl
 
 # signoff figures of the routed block
 export POST_FINAL_REPORT_TCL = $(GM_ROOT)/syn/gm_signoff.tcl
-export POST_CTS_TCL = $(GM_ROOT)/syn/gm_post_cts.tcl
-export POST_GLOBAL_ROUTE_TCL = $(GM_ROOT)/syn/gm_post_grt.tcl
