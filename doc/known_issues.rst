@@ -65,6 +65,10 @@ Missed targets
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - worst setup slack -181.8 ps at the slow corner, 338 failing ends (``make pnr``)
      - ``gm_ftq_head_idx`` and ``gm_cfg_ser_ftq_idx`` reach ``gm_iag_rdr_fetch_idx``, ``gm_iag_rdr_fetch_offset``, ``gm_iag_ftq_rec_p0``, ``gm_iag_rdr_ras_push_pc`` and ``gm_iag_ras_push_pc_p0`` in the same cycle, through more logic than the 0.65 ns that the port delays leave. ``gm_dip_two_dinfo_p0`` reaches ``gm_iag_pc_q``, ``gm_iag_ftdi_q`` and ``gm_iag_way_q`` 95 ps late. Paths between registers meet.
+   * - Layout timing of ``gm_ftq`` at 32 entries
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr-flow-gm_ftq PNR_PARAMS_gm_ftq=``)
+     - worst setup slack -13.7 ps at the slow corner, one failing end
+     - ``gm_iag_rdr_ftq_idx`` reaches ``gm_ftq_fetched_q`` of entry 5 13.7 ps late. ``make pnr`` lays the unit out at 8 entries, where it meets timing.
 
 Not built or not run
 --------------------
@@ -77,8 +81,6 @@ Not built or not run
      - Reason
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
-   * - Layout of the fetch target queue at 32 entries
-     - Not run. The unit is 150,265 cells at its default size and is laid out at 8 entries.
    * - Test-plan cover points
      - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
    * - Prefetch probes
