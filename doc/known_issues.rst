@@ -50,6 +50,8 @@ Seed sweep
 
 These were found by seed sweeps of the top-level tests or by reading the compiled programs, and
 are not in the test list yet.
+These were found by seed sweeps of the top-level tests, or by synthesis where the row says so,
+and are not in the test list yet.
 
 .. list-table::
    :header-rows: 1
@@ -77,6 +79,8 @@ and all seven pass since the straddling instruction is written back to its FTQ e
 fault lane.
    * - Reading of the checkpoint-row rules against ``gm_btb``, ``gm_ijp`` and ``gm_dip``
      - A redirect of the block still in the final-selection register (the FTQ short of room) finds no checkpoint row, and these three tables load the live snapshot, which is one block behind the row X needs. X is then checked against the BTB entries, the indirect target and the two-ahead decode information read for B(m) itself. The corrected block still comes out right through the tag check and a misfetch, so only bandwidth is lost. ``gm_cbp`` steps its stages from B(m) instead, and the same rule would fix these tables. A probe build that printed every such step counted 17 in ``random_calls``, 18 in ``random_loops``, 33 in ``second04_owner_isolation`` and 151 in ``restart_fault5_full_ftq``, so the case is not limited to a full FTQ. What it costs these three tables was not measured.
+   * - Synthesis of ``gm_cbp``
+     - ``gm_cbp_train.v`` reads ``gm_cbp_u_all_t[(gm_cbp_prov_t-3'd1)*2+:2]``, which passes the end of the 8-bit vector for a provider number above 4. Simulation gives x there and the netlist any value, so the equivalence check of the routed unit treats that x as a free value. It is harmless only if the provider number never exceeds 4.
 
 Missed targets
 --------------
@@ -128,6 +132,20 @@ in ``long_history``).
    * - ``gm_dip``
      - 3
      - Not analysed.
+     - 1.180 times the model, summed over nine programs (``make accuracy``)
+     - Ahead indexing alone costs about 12% on the program set in the model itself, measured with the model in ahead mode. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
+   * - Layout timing of ``gm_align``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - worst setup slack -610.8 ps at the slow corner, 133 failing ends (``make pnr``)
+     - The misfetch outputs (``gm_align_mf_target0``, ``gm_align_mf_target1``, ``gm_align_mf_dinfo``, ``gm_align_mf_valid``) are computed in the cycle in which ``gm_ftq_al_straddle_valid`` arrives, through the target adder, so an input-to-output path of about 1.26 ns sits inside the 0.65 ns that the port delays leave. Paths between registers meet.
+   * - Layout timing of ``gm_iag``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - worst setup slack -181.8 ps at the slow corner, 338 failing ends (``make pnr``)
+     - ``gm_ftq_head_idx`` and ``gm_cfg_ser_ftq_idx`` reach ``gm_iag_rdr_fetch_idx``, ``gm_iag_rdr_fetch_offset``, ``gm_iag_ftq_rec_p0``, ``gm_iag_rdr_ras_push_pc`` and ``gm_iag_ras_push_pc_p0`` in the same cycle, through more logic than the 0.65 ns that the port delays leave. ``gm_dip_two_dinfo_p0`` reaches ``gm_iag_pc_q``, ``gm_iag_ftdi_q`` and ``gm_iag_way_q`` 95 ps late. Paths between registers meet.
+   * - Layout timing of ``gm_ftq`` at 32 entries
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr-flow-gm_ftq PNR_PARAMS_gm_ftq=``)
+     - worst setup slack -13.7 ps at the slow corner, one failing end
+     - ``gm_iag_rdr_ftq_idx`` reaches ``gm_ftq_fetched_q`` of entry 5 13.7 ps late. ``make pnr`` lays the unit out at 8 entries, where it meets timing.
 
 Not built or not run
 --------------------
@@ -140,6 +158,10 @@ Not built or not run
      - Reason
    * - ``make pnr`` (placement and routing, equivalence of the routed netlist, gate-level run from X)
      - Not run. It belongs to a release, and the design is not at release state.
+   * - Layout of the whole block
+     - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
+   * - Test-plan cover points
+     - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
    * - Prefetch probes
      - The prefetcher probes the cache tags only when no fetch is presented or F1 waits on a miss, which is a subset of the cycles in which F0 leaves the tag RAMs idle.
    * - Indirect predictor training
