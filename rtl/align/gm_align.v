@@ -344,8 +344,11 @@ module gm_align (
   // head actions
   wire gm_align_s3_ready;
   // the check waits for a settled record of its block
+  // A guarded copy reads no record, and its entry may already be committed and released when a
+  // cache miss delays it, so it does not wait.
   wire gm_align_act_ok = gm_align_hv & !gm_align_h_fault & !gm_align_hd_wait_q &
-      gm_ftq_al_settled & (gm_align_hd_post_q | gm_align_guard_hit | gm_align_match);
+      (gm_ftq_al_settled | gm_align_guard_hit) &
+      (gm_align_hd_post_q | gm_align_guard_hit | gm_align_match);
   wire gm_align_act_mf = gm_align_hv & !gm_align_h_fault & !gm_align_hd_wait_q &
       gm_ftq_al_settled & !gm_align_hd_post_q & !gm_align_guard_hit & !gm_align_match;
   wire gm_align_deliver = (gm_align_act_ok | (gm_align_hv & gm_align_h_fault)) &
