@@ -585,6 +585,11 @@ Ordering rules
   that block for a tag correction in the same cycle. ``gm_align`` compares predecode only with a
   settled record, so a block is never checked against the record of an earlier lap or one
   written before its tag correction.
+* A misfetch that moves the exit of entry m later keeps the misfetched block in the check
+  stage, which delivers it to the corrected exit, and fetch resumes at the rest of entry m. That
+  copy delivers nothing and reads no record, so it passes the check stage without waiting for
+  the settled bit. When the copy misses in the cache, entry m can be committed and released
+  before it arrives, and a wait for the bit would then hold the check stage with the FTQ full.
 * In the cycle after B(k) advances, row k of the checkpoint RAM is written. A read in that cycle
   takes the port, and the write stays pending until a later cycle. The source of the restored
   state is given under "Checkpoint rows" below.
