@@ -326,11 +326,12 @@ class Bench {
   void restart(uint64_t seq, uint64_t start);
   void restart_after(Block& b);
   void set_record(int idx);
+  bool kept_done() const;
   void set_window(const Block& b, bool junk);
   bool check_lanes();
   bool check_pd();
   bool fail(const char* what, uint64_t a = 0, uint64_t b = 0) {
-    char buf[256];
+    char buf[512];
     snprintf(buf, sizeof buf, "cycle %llu: %s (%llx, %llx)", (unsigned long long)cycle_, what,
              (unsigned long long)a, (unsigned long long)b);
     error = buf;
@@ -364,7 +365,12 @@ class Bench {
   bool resend_ = false;
   uint64_t resend_seq_ = 0;
   int resend_off_ = 0;
+  bool resend_late_ = false;
+  bool copy_pending_ = false;
+  bool released_ = false;
+  int held_ = 0;
   uint64_t resends_ = 0;
+  uint64_t late_resends_ = 0;
   uint64_t mf_seq_ = 0;
   struct Ftq {
     Dinfo p;
@@ -535,6 +541,12 @@ void Bench::push_expect(const Block& b, int from) {
   }
 }
 
+bool Bench::kept_done() const {
+  for (const Expect& e : expect_)
+    if (e.seq == resend_seq_) return false;
+  return true;
+}
+
 void Bench::set_record(int idx) {
   const Ftq& f = ftq_[idx];
   auto& rec = dut_->gm_ftq_al_rec;
@@ -555,7 +567,12 @@ void Bench::set_record(int idx) {
   put(kFrFault, 1, f.fault);
   dut_->gm_ftq_al_straddle_valid = f.sv;
   dut_->gm_ftq_al_straddle_hw = f.shw;
-  dut_->gm_ftq_al_settled = 1;
+  // once the corrected block has left the decode port its entry can be committed and released,
+  // which clears the settled bit while the copy sent again by the restart still waits
+  bool released = copy_pending_ && idx == static_cast<int>(resend_seq_ % kFtqEntries) &&
+                  f.seq == resend_seq_ && kept_done();
+  released_ = released;
+  dut_->gm_ftq_al_settled = !released;
 }
 
 void Bench::set_window(const Block& b, bool junk) {
@@ -742,7 +759,7 @@ bool Bench::run(int cycles) {
       d.gm_icache_exc_f1 = 0;
       present = true;
       junk = true;
-    } else if (resend_ && rng_() % 2) {
+    } else if (resend_ && (!resend_late_ || kept_done()) && rng_() % 2) {
       // the corrected block sent again by the restart must not be delivered twice
       const Block& b = blocks_[resend_seq_];
       set_window(b, false);
@@ -798,7 +815,9 @@ bool Bench::run(int cycles) {
         --stale_left_;
       } else if (resend_ && junk) {
         resend_ = false;
+        copy_pending_ = true;
         ++resends_;
+        if (resend_late_) ++late_resends_;
       } else if (junk) {
         --junk_left_;
         ++junk_seq_;
@@ -828,6 +847,7 @@ bool Bench::run(int cycles) {
     if (d.gm_iag_rdr_valid) {
       epoch_ = (epoch_ + 1) & 15;
       rdr_next = -1;
+      copy_pending_ = false;
       if (backend) {
         expect_.clear();
         // misfetched block not yet delivered is dropped with everything else
@@ -909,6 +929,7 @@ bool Bench::run(int cycles) {
           resend_ = true;
           resend_seq_ = b.seq;
           resend_off_ = static_cast<int>(rng_() % 16);
+          resend_late_ = rng_() % 2;
         }
         ++misfetches_;
       }
@@ -926,17 +947,24 @@ bool Bench::run(int cycles) {
       rdr_next_idx = mf_idx;
     }
 
+    // the copy drops whole and needs no record, so a released entry must not hold it
+    if (released_ && !fire) {
+      if (++held_ > 200) return fail("copy of a corrected block held by its released entry", rd);
+    } else {
+      held_ = 0;
+    }
+
     // progress
     if (d.gm_ifu_dec_valid && d.gm_ifu_dec_ready) idle_ = 0;
     if (++idle_ > 3000) return fail("no progress");
   }
   if (insts_ < static_cast<uint64_t>(cycles) / 4) return fail("too few instructions", insts_);
-  char buf[256];
+  char buf[512];
   snprintf(buf, sizeof buf,
            "%llu instructions, %llu misfetches, %llu straddles (%llu in a slot, %llu faulting), "
            "%llu refetches (%llu into a straddle, %llu faulting, %llu of them on a 32-bit "
            "instruction, %llu at a line end, %llu at a page end, %llu after a fault that cleared), "
-           "%llu faults, %llu resends",
+           "%llu faults, %llu resends (%llu after the corrected block left the decode port)",
            (unsigned long long)insts_, (unsigned long long)misfetches_,
            (unsigned long long)straddles_, (unsigned long long)straddle_slots_,
            (unsigned long long)straddle_faults_, (unsigned long long)refetches_,
@@ -944,7 +972,7 @@ bool Bench::run(int cycles) {
            (unsigned long long)refetch_faults_wide_, (unsigned long long)refetch_faults_line_end_,
            (unsigned long long)refetch_faults_page_end_, (unsigned long long)refetch_cleared_,
            (unsigned long long)faults_,
-           (unsigned long long)resends_);
+           (unsigned long long)resends_, (unsigned long long)late_resends_);
   stats = buf;
   return true;
 }
