@@ -63,6 +63,11 @@ bool parse(int argc, char **argv, Options &options) {
                       &cbp_indexing().length_offset[1], &cbp_indexing().length_offset[2],
                       &cbp_indexing().length_offset[3]) != 4)
         return false;
+    } else if (key == "--reference-lengths") {
+      if (std::sscanf(value.c_str(), "%d,%d,%d,%d", &cbp_indexing().reference_length[0],
+                      &cbp_indexing().reference_length[1], &cbp_indexing().reference_length[2],
+                      &cbp_indexing().reference_length[3]) != 4)
+        return false;
     } else if (key == "--folds") {
       if (std::sscanf(value.c_str(), "%u,%u,%u", &cbp_indexing().fold_w[0], &cbp_indexing().fold_w[1],
                       &cbp_indexing().fold_w[2]) != 3)

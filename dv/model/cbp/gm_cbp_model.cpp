@@ -156,7 +156,7 @@ std::array<CbpFold, kTables> cbp_fold_history(const std::deque<uint8_t>& newest_
   const CbpIndexing& ix = cbp_indexing();
   std::array<CbpFold, kTables> f{};
   for (int t = 0; t < kTables; ++t) {
-    int length = std::max(0, kLength[t] + (ahead ? ix.length_offset[t] : 0));
+    int length = std::max(0, ahead ? kLength[t] + ix.length_offset[t] : ix.reference_length[t]);
     int n = std::min<int>(length, int(newest_first.size()));
     for (int i = 0; i < n; ++i) {
       if (!newest_first[i]) continue;

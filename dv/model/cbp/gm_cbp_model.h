@@ -38,6 +38,7 @@ struct CbpIndexing {
   unsigned cur1_pos = 2;     // first address bit of the tag bit of B(k)
   unsigned cur_step = 3;     // distance between the address bits of one B(k) bit
   std::array<int, 4> length_offset{{-4, 0, 0, 0}};  // history length change of the ahead lookup
+  std::array<int, 4> reference_length{{8, 32, 128, 512}};  // history lengths of the reference lookup
   std::array<unsigned, 3> fold_w{{kFoldIdxW, kFoldTag1W, kFoldTag2W}};  // fold widths
 };
 
@@ -191,8 +192,8 @@ struct CbpDecoded {
   bool found = false;
 };
 
-// folds of a global history (newest outcome first) for the tables of 8, 32, 128 and 512 outcomes,
-// shortened by the length offsets for the ahead lookup
+// folds of a global history (newest outcome first), over the reference lengths, or for the ahead
+// lookup over 8, 32, 128 and 512 outcomes changed by the length offsets
 std::array<CbpFold, kTables> cbp_fold_history(const std::deque<uint8_t>& newest_first, bool ahead = true);
 
 class CbpModel {
