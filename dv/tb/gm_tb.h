@@ -354,6 +354,8 @@ class Testbench {
   Probe queue_drops_, queue_head_, queue_reads_;
   Probe cbp_record_valid_, cbp_need_, cbp_ready_, cbp_bim_need_, cbp_bim_ready_;
   Probe cbp_trained_slots_, cbp_outcomes_, cbp_directions_;
+  Probe iag_advance_, iag_no_entry_, iag_dinfo_, iag_dinfo_valid_, iag_directions_, iag_taken_;
+  Probe btb_accept_, btb_do_own_, btb_target_check_, btb_found_, btb_merge_, btb_in_predecessor_, btb_busy_;
 
   uint64_t cycle_ = 0;
   std::vector<std::string> errors_;
@@ -392,6 +394,20 @@ class Testbench {
   // took, whatever direction the front end followed
   uint64_t cbp_wrong_slots_ = 0;
   uint64_t cbp_trainings_ = 0;
+  // BTB training: records taken, own-entry operations with their cause, predecessor operations
+  // and cycles with a record held
+  uint64_t btb_records_ = 0;
+  uint64_t btb_own_ops_ = 0;
+  uint64_t btb_target_checks_ = 0;
+  uint64_t btb_misses_ = 0;
+  uint64_t btb_predecessor_ops_ = 0;
+  uint64_t btb_busy_cycles_ = 0;
+  // blocks issued by the address generator without an entry or decode information, and conditional
+  // slots whose taken direction was not followed
+  uint64_t iag_blocks_ = 0;
+  uint64_t iag_no_entry_blocks_ = 0;
+  uint64_t iag_no_dinfo_blocks_ = 0;
+  uint64_t iag_ignored_taken_ = 0;
   uint64_t last_progress_ = 0;
   bool discarding_ = false;
   bool trace_done_ = false;

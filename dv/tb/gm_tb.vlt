@@ -29,3 +29,15 @@ public_flat_rd -module "gm_cbp_train" -var "gm_cbp_op_need_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_op_ready_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_bop_need_t"
 public_flat_rd -module "gm_cbp_train" -var "gm_cbp_bop_ready_t"
+public_flat_rd -module "gm_btb_train" -var "gm_btb_accept"
+public_flat_rd -module "gm_btb_train" -var "gm_btb_in_do_a"
+public_flat_rd -module "gm_btb_train" -var "gm_btb_in_tgt_check"
+public_flat_rd -module "gm_btb_train" -var "gm_btb_in_found"
+public_flat_rd -module "gm_btb_train" -var "gm_btb_merge"
+public_flat_rd -module "gm_btb_train" -var "gm_btb_in_b"
+public_flat_rd -module "gm_btb_train" -var "gm_btb_rec_vld_t_q"
+public_flat_rd -module "gm_iag" -var "gm_iag_noent_q"
+public_flat_rd -module "gm_iag" -var "gm_iag_sel_dinfo"
+public_flat_rd -module "gm_iag" -var "gm_iag_dinfo_valid"
+public_flat_rd -module "gm_iag" -var "gm_iag_sel_hist_taken"
+public_flat_rd -module "gm_ifu" -var "gm_cbp_taken_p0"

@@ -67,6 +67,19 @@ bool Testbench::probes_ready() {
   cbp_trained_slots_ = Probe(top + "u_cbp.u_train.gm_cbp_trn_t");
   cbp_outcomes_ = Probe(top + "u_cbp.u_train.gm_cbp_out_t");
   cbp_directions_ = Probe(top + "u_cbp.u_train.gm_cbp_taken_t");
+  iag_advance_ = Probe(top + "gm_iag_adv_p0");
+  iag_no_entry_ = Probe(top + "u_iag.gm_iag_noent_q");
+  iag_dinfo_ = Probe(top + "u_iag.gm_iag_sel_dinfo");
+  iag_dinfo_valid_ = Probe(top + "u_iag.gm_iag_dinfo_valid");
+  iag_directions_ = Probe(top + "gm_cbp_taken_p0");
+  iag_taken_ = Probe(top + "u_iag.gm_iag_sel_hist_taken");
+  btb_accept_ = Probe(top + "u_btb.u_train.gm_btb_accept");
+  btb_do_own_ = Probe(top + "u_btb.u_train.gm_btb_in_do_a");
+  btb_target_check_ = Probe(top + "u_btb.u_train.gm_btb_in_tgt_check");
+  btb_found_ = Probe(top + "u_btb.u_train.gm_btb_in_found");
+  btb_merge_ = Probe(top + "u_btb.u_train.gm_btb_merge");
+  btb_in_predecessor_ = Probe(top + "u_btb.u_train.gm_btb_in_b");
+  btb_busy_ = Probe(top + "u_btb.u_train.gm_btb_rec_vld_t_q");
   bool ready = true;
   for (const Probe *probe : {&rdr_valid_, &rdr_kind_, &rdr_ftq_idx_, &rdr_fetch_idx_, &rdr_fetch_offset_, &fire_,
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
@@ -76,7 +89,9 @@ bool Testbench::probes_ready() {
                              &block_valid_, &entry_wait_, &other_way_, &entry_free_, &queue_drops_,
                              &queue_head_, &queue_reads_, &cbp_record_valid_, &cbp_need_, &cbp_ready_,
                              &cbp_bim_need_, &cbp_bim_ready_, &cbp_trained_slots_, &cbp_outcomes_,
-                             &cbp_directions_}) {
+                             &cbp_directions_, &iag_advance_, &iag_no_entry_, &iag_dinfo_,
+                             &iag_dinfo_valid_, &iag_directions_, &iag_taken_, &btb_accept_, &btb_do_own_, &btb_target_check_, &btb_found_,
+                             &btb_merge_, &btb_in_predecessor_, &btb_busy_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ready = false;
@@ -296,6 +311,30 @@ void Testbench::sample_and_clock() {
       cbp_wrong_slots_ += (wrong & 1) + ((wrong >> 1) & 1);
     }
     charge_drops();
+    if (btb_accept_.read()) {
+      btb_records_++;
+      if (btb_do_own_.read()) {
+        btb_own_ops_++;
+        btb_target_checks_ += btb_target_check_.read();
+        btb_misses_ += !btb_found_.read();
+      }
+    }
+    btb_predecessor_ops_ += btb_merge_.read() && btb_in_predecessor_.read();
+    btb_busy_cycles_ += btb_busy_.read();
+    if (iag_advance_.read()) {
+      iag_blocks_++;
+      iag_no_entry_blocks_ += iag_no_entry_.read();
+      iag_no_dinfo_blocks_ += !iag_dinfo_valid_.read();
+      uint64_t dinfo = iag_dinfo_.read();
+      uint64_t directions = iag_directions_.read();
+      uint64_t taken = iag_taken_.read();
+      for (int slot = 0; slot < 2; slot++) {
+        uint64_t field = (dinfo >> (8 * slot)) & 0xff;
+        bool conditional = (field >> 7) && ((field >> 4) & 7) == 0;
+        if (conditional && ((directions >> slot) & 1) && !((taken >> slot) & 1) && !(slot == 1 && (taken & 1)))
+          iag_ignored_taken_++;
+      }
+    }
   }
 
   dut_->clk = 1;
@@ -522,6 +561,17 @@ void Testbench::report() {
                (unsigned long long)cbp_table_drops_[0], (unsigned long long)cbp_table_drops_[1],
                (unsigned long long)cbp_table_drops_[2], (unsigned long long)cbp_table_drops_[3],
                (unsigned long long)cbp_table_drops_[4]);
+  std::fprintf(stderr,
+               "%s: BTB training: %llu records, %llu own-entry operations (%llu with a target check, %llu on a "
+               "miss), %llu predecessor operations, %llu cycles with a record held\n",
+               options_.name.c_str(), (unsigned long long)btb_records_, (unsigned long long)btb_own_ops_,
+               (unsigned long long)btb_target_checks_, (unsigned long long)btb_misses_,
+               (unsigned long long)btb_predecessor_ops_, (unsigned long long)btb_busy_cycles_);
+  std::fprintf(stderr,
+               "%s: address generation: %llu blocks, %llu without an entry, %llu without decode information, "
+               "%llu conditional slots predicted taken and not followed\n",
+               options_.name.c_str(), (unsigned long long)iag_blocks_, (unsigned long long)iag_no_entry_blocks_,
+               (unsigned long long)iag_no_dinfo_blocks_, (unsigned long long)iag_ignored_taken_);
   for (size_t i = 1; i < errors_.size(); i++) std::fprintf(stderr, "  %s\n", errors_[i].c_str());
   std::fflush(stderr);
 
