@@ -170,10 +170,12 @@ module gm_btb_train (
       (gm_btb_in_s0[GM_SLOT_VALID_BIT] || gm_btb_in_s1[GM_SLOT_VALID_BIT] ||
        (gm_ghm_trn_btb_rec[GM_TR_REACH_LSB+:GM_REACH_W] == GM_REACH_TAKEN));
 
-  // a taken direct slot whose outcome or exit was wrong may carry a stale target
+  // a taken direct slot whose outcome or exit was wrong may carry a stale target, unless the
+  // record saw the entry's target for it and found it right
   assign gm_btb_in_tgt_check = (((gm_btb_in_rexit == GM_EXIT_SLOT0) && gm_btb_in_s0_direct) ||
       ((gm_btb_in_rexit == GM_EXIT_SLOT1) && gm_btb_in_s1_direct)) &&
-      (gm_ghm_trn_btb_rec[GM_TR_MISP_BIT] || (gm_btb_in_pexit != gm_btb_in_rexit));
+      (gm_ghm_trn_btb_rec[GM_TR_MISP_BIT] || (gm_btb_in_pexit != gm_btb_in_rexit)) &&
+      !gm_ghm_trn_btb_rec[GM_TR_TGTOK_BIT];
   assign gm_btb_in_do_a = gm_btb_in_need && !(gm_btb_in_found && !gm_btb_in_tgt_check &&
       (gm_btb_in_meta[GM_BTB_M_DINFO_LSB+:GM_DINFO_W] == gm_btb_in_pdi));
 
@@ -222,6 +224,13 @@ module gm_btb_train (
   assign gm_btb_p_ftdiv = gm_btb_pst_match ? gm_btb_pst_ftdiv_t_q : gm_btb_p_rec_ftdiv;
   assign gm_btb_p_ways = gm_btb_pst_match ? gm_btb_pst_ways_t_q : gm_btb_p_rec_ways;
 
+  // way that holds the block's own entry
+  reg  gm_btb_a_done_t_q;
+  reg  gm_btb_a_way_t_q;
+  wire gm_btb_c_way;
+
+  assign gm_btb_c_way = gm_btb_a_done_t_q ? gm_btb_a_way_t_q : gm_btb_c_hitway;
+
   // predecessor update
   wire gm_btb_want_ftdi;
   wire gm_btb_want_way;
@@ -238,15 +247,8 @@ module gm_btb_train (
   assign gm_btb_want_ftdi = gm_btb_p_valid && (gm_btb_p_exit == GM_EXIT_FALL) && gm_btb_c_pdiv &&
       !(gm_btb_p_ftdiv && (gm_btb_p_ftdi == gm_btb_c_pdi));
   assign gm_btb_want_way = gm_btb_p_valid && gm_btb_need_entry_t_q && gm_btb_p_exit_ok &&
-      (gm_btb_do_a_t_q || (gm_btb_p_exit_way != gm_btb_c_hitway));
+      (gm_btb_p_exit_way != gm_btb_c_way);
   assign gm_btb_do_b = gm_btb_p_has && (gm_btb_want_ftdi || gm_btb_want_way);
-
-  // way that holds the block's own entry
-  reg  gm_btb_a_done_t_q;
-  reg  gm_btb_a_way_t_q;
-  wire gm_btb_c_way;
-
-  assign gm_btb_c_way = gm_btb_a_done_t_q ? gm_btb_a_way_t_q : gm_btb_c_hitway;
 
   // current operation
   wire gm_btb_in_b;
@@ -492,8 +494,10 @@ module gm_btb_train (
   assign gm_btb_merge = gm_btb_active && ((gm_btb_have_t_q & gm_btb_need) == gm_btb_need) &&
       !gm_btb_w_vld_t_q;
 
+  // the predecessor's way bit is checked against the way the own-entry merge chose, in a cycle
+  // of its own, so a record whose entry stayed in its way needs no predecessor operation
   assign gm_btb_skip_done = gm_btb_rec_vld_t_q && gm_btb_in_b && !gm_btb_do_b;
-  assign gm_btb_done = gm_btb_skip_done || (gm_btb_merge && (gm_btb_in_b || !gm_btb_do_b));
+  assign gm_btb_done = gm_btb_skip_done || (gm_btb_merge && gm_btb_in_b);
 
   // a record is taken only when the previous one finished without a merge, so ready never
   // depends on the prediction side's advance

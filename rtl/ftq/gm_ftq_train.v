@@ -103,6 +103,16 @@ module gm_ftq_train (
 
   assign gm_ftq_misp = (gm_ftq_exit != gm_ftq_pred_exit) || (gm_ftq_next != gm_ftq_pred_next);
 
+  // target of the exit slot as read from the entry, which a misfetch repair replaces
+  wire gm_ftq_tgt_entry;
+  wire gm_ftq_tgt_ok;
+
+  assign gm_ftq_tgt_entry = gm_ftq_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] != GM_DSRC_REDIRECT;
+  assign gm_ftq_tgt_ok = gm_ftq_tgt_entry && (((gm_ftq_exit == GM_EXIT_SLOT0) &&
+      gm_ftq_rec[GM_FR_TGTV_LSB] && (gm_ftq_rec_tgt0 == gm_ftq_tgt0)) ||
+      ((gm_ftq_exit == GM_EXIT_SLOT1) && gm_ftq_rec[GM_FR_TGTV_LSB+1] &&
+      (gm_ftq_rec_tgt1 == gm_ftq_tgt1)));
+
   // record fields
   always @(*) begin
     gm_ftq_trn = {GM_TR_W{1'b0}};
@@ -120,6 +130,7 @@ module gm_ftq_train (
     gm_ftq_trn[GM_TR_TGT1_LSB+:GM_VA_W] = gm_ftq_tgt1;
     gm_ftq_trn[GM_TR_NEXT_LSB+:GM_VA_W] = gm_ftq_next;
     gm_ftq_trn[GM_TR_MISP_BIT] = gm_ftq_misp;
+    gm_ftq_trn[GM_TR_TGTOK_BIT] = gm_ftq_tgt_ok;
     gm_ftq_trn[GM_TR_OWNER_LSB+:GM_OWNER_W] = gm_ftq_rec[GM_FR_OWNER_LSB+:GM_OWNER_W];
     gm_ftq_trn[GM_TR_REACH_LSB+:GM_REACH_W] = gm_ftq_rec[GM_FR_REACH_LSB+:GM_REACH_W];
     gm_ftq_trn[GM_TR_WAYS_LSB+:3] = gm_ftq_rec[GM_FR_WAYS_LSB+:3];

@@ -250,6 +250,8 @@ localparam integer GM_TR_CBPM_LSB = GM_TR_PREV_FTDIV_BIT + 1;
 localparam integer GM_TR_BTBM_LSB = GM_TR_CBPM_LSB + GM_CBP_META_W;
 localparam integer GM_TR_IJPM_LSB = GM_TR_BTBM_LSB + GM_BTB_META_W;
 localparam integer GM_TR_DIPM_LSB = GM_TR_IJPM_LSB + GM_IJP_META_W;
-localparam integer GM_TR_W = GM_TR_DIPM_LSB + GM_DIP_META_W;
+// the exit slot's target at the lookup came from the block's own entry and was right
+localparam integer GM_TR_TGTOK_BIT = GM_TR_DIPM_LSB + GM_DIP_META_W;
+localparam integer GM_TR_W = GM_TR_TGTOK_BIT + 1;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -26,6 +26,7 @@ constexpr uint64_t kVaMask = (1ull << kVa) - 1;
 constexpr int kExitFall = 0;
 constexpr int kExitSlot0 = 1;
 constexpr int kExitSlot1 = 2;
+constexpr uint64_t kDsrcRedirect = 5;
 constexpr int kRdrSerial = 0;
 constexpr int kRdrMispred = 1;
 constexpr int kRdrRefetch = 2;
@@ -385,6 +386,14 @@ class Bench {
     trn.set(layout("GM_TR_TGT1_LSB"), kVa, target[1]);
     trn.set(layout("GM_TR_NEXT_LSB"), kVa, next);
     trn.set(layout("GM_TR_MISP_BIT"), 1, exit != entry.pred_exit || next != entry.pred_next);
+    // the exit slot's target read from the entry, unless a misfetch repair replaced it, was right
+    bool entry_targets = rec.get(layout("GM_FR_DSRC_LSB"), 3) != kDsrcRedirect;
+    for (int slot = 0; slot < 2; ++slot) {
+      bool read = rec.get(layout("GM_FR_TGTV_LSB") + slot, 1);
+      uint64_t seen = rec.get(layout(slot == 0 ? "GM_FR_TGT0_LSB" : "GM_FR_TGT1_LSB"), kVa);
+      if (exit == (slot == 0 ? kExitSlot0 : kExitSlot1) && entry_targets && read && seen == target[slot])
+        trn.set(layout("GM_TR_TGTOK_BIT"), 1, 1);
+    }
     trn.copy(layout("GM_TR_OWNER_LSB"), rec, layout("GM_FR_OWNER_LSB"), 6);
     trn.copy(layout("GM_TR_REACH_LSB"), rec, layout("GM_FR_REACH_LSB"), 2);
     trn.copy(layout("GM_TR_WAYS_LSB"), rec, layout("GM_FR_WAYS_LSB"), 3);
