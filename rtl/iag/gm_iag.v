@@ -545,6 +545,24 @@ module gm_iag (
   assign gm_iag_sq_kind = gm_iag_win_kind;
   assign gm_iag_sq_ftq_idx = gm_iag_win_idx;
 
+  // A conditional slot that the predictor takes has no target without the block's own entry.
+  // Its slot is left out of the record's decode information, so the aligner finds it and the
+  // misfetch repair follows the recorded direction to the predecoded target.
+  wire [1:0] gm_iag_no_target;
+  wire [GM_DINFO_W-1:0] gm_iag_rec_dinfo;
+
+  assign gm_iag_no_target[0] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_en_cond &&
+      gm_cbp_taken_p0[0] && gm_iag_sel_hist_valid[0];
+  assign gm_iag_no_target[1] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_en_cond &&
+      gm_cbp_taken_p0[1] && gm_iag_sel_hist_valid[1];
+  assign gm_iag_rec_dinfo = gm_iag_sel_dinfo & ~{
+    {(GM_DINFO_W - GM_DI_SLOT1_LSB - GM_SLOT_VALID_BIT - 1) {1'b0}},
+    gm_iag_no_target[1],
+    {(GM_DI_SLOT1_LSB - GM_DI_SLOT0_LSB - 1) {1'b0}},
+    gm_iag_no_target[0],
+    {(GM_DI_SLOT0_LSB + GM_SLOT_VALID_BIT) {1'b0}}
+  };
+
   // record of the block in the register
   reg [GM_FR_W-1:0] gm_iag_rec;
   wire [GM_DSRC_W-1:0] gm_iag_dsrc_eff;
@@ -556,7 +574,7 @@ module gm_iag (
   always @(*) begin
     gm_iag_rec = {GM_FR_W{1'b0}};
     gm_iag_rec[GM_FR_PC_LSB+:GM_VA_W] = gm_iag_pc_q;
-    gm_iag_rec[GM_FR_DINFO_LSB+:GM_DINFO_W] = gm_iag_sel_dinfo;
+    gm_iag_rec[GM_FR_DINFO_LSB+:GM_DINFO_W] = gm_iag_rec_dinfo;
     gm_iag_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] = gm_iag_dsrc_eff;
     gm_iag_rec[GM_FR_TAKEN_LSB+:2] = gm_cbp_taken_p0 & {2{gm_iag_en_cond}};
     gm_iag_rec[GM_FR_TGT0_LSB+:GM_VA_W] = gm_iag_target0;

@@ -161,10 +161,10 @@ module gm_iag_repair (
       gm_iag_use_pdi ? gm_ftq_rd_pd_target1 : gm_iag_mrec[GM_FR_TGT1_LSB+:GM_VA_W];
   assign gm_iag_rep_dir_valid = (gm_iag_is_misfetch || gm_iag_use_pdi) ? 2'b11 :
       gm_iag_mrec[GM_FR_TGTV_LSB+:2];
-  assign gm_iag_rep_cond[0] = (gm_iag_is_mispred && gm_ftq_rd_res_valid[0]) ?
-      gm_ftq_rd_res_taken[0] : gm_iag_m_taken[0];
-  assign gm_iag_rep_cond[1] = (gm_iag_is_mispred && gm_ftq_rd_res_valid[1]) ?
-      gm_ftq_rd_res_taken[1] : gm_iag_m_taken[1];
+  // a resolved slot keeps its outcome in every repair, because the record's direction is still
+  // the prediction after a mispredict repair
+  assign gm_iag_rep_cond[0] = gm_ftq_rd_res_valid[0] ? gm_ftq_rd_res_taken[0] : gm_iag_m_taken[0];
+  assign gm_iag_rep_cond[1] = gm_ftq_rd_res_valid[1] ? gm_ftq_rd_res_taken[1] : gm_iag_m_taken[1];
 
   // the resolved slot is forced, and slot 1 resolving means slot 0 fell through
   assign gm_iag_ovr_valid = !gm_iag_is_mispred ? 2'b00 : gm_iag_req_slot_q ? 2'b11 : 2'b01;
