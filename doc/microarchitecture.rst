@@ -111,6 +111,22 @@ stage presents its RAM read again, because RAM output is not held.
      -
      - push or pop of B(k-1) applied, top registered
 
+Path history is a 16-bit shift register in ``gm_ghm`` that takes two bits per block, newest in
+bits 1:0, when the block leaves the final-selection register. The two bits of a block are the
+XOR of its start address bit pairs 2:1, 4:3, 6:5, 8:7 and 10:9, so two blocks whose starts
+differ in one bit between 1 and 10 leave different paths. ``gm_ijp`` forms its 8-bit row and
+6-bit tag from the start address (pc) of B(k-3) and the path history P up to B(k-4):
+
+.. list-table:: Indirect predictor index
+   :header-rows: 1
+
+   * - Field
+     - Bits
+   * - row
+     - pc[8:1] ^ pc[16:9] ^ P[7:0] ^ P[15:8]
+   * - tag
+     - pc[6:1] ^ pc[24:19] ^ P[15:10]
+
 The in-flight bit of an intermediate block is one bit of its start address, taken from
 ``gm_iag_pc_p0`` in the cycle that block is in the final-selection register. Every table and
 every BTB way uses its own bit positions.
@@ -617,8 +633,27 @@ Fetch side
    * - align
      - predecode, straddle join, dinfo check, instruction buffer, decode port
 
-A prefetch reads the tags, valid bits and NRU bits of the set given by its virtual address
-bits 13:6 and allocates its miss there, because a fetch of that address looks in no other set.
+A prefetch probe takes every cycle in which the tag RAMs are free, that is, with no F0 read, no
+F1 re-read and no tag write, so a fetch held in F1 by a full alignment stage or a miss leaves
+the probe its cycles. It reads the tags, valid bits and NRU bits of the set given by its
+virtual address bits 13:6 and allocates its miss there, because a fetch of that address looks
+in no other set. Because the F0 read waits on the F1 decision, the F1 hit also reaches the
+prefetch handshake with the FTQ.
+
+A refetch restarts fetch at the offset it names, which is the last halfword of an instruction.
+When that fetch faults there are no bytes to find the instruction's first halfword in, so
+``gm_align`` keeps, for every FTQ entry, the ends of the 32-bit instructions of the block it
+last delivered from that entry (15 bits per entry). The fault lane takes its PC from them, two
+bytes before the named offset when a 32-bit instruction ends there. The first half of a
+straddling instruction is written back to its FTQ entry by every delivery of the block, a fault
+lane included, so a refetch at offset 0 joins the instruction, or names it in a fault lane,
+even when its earlier fetch faulted on the second page.
+
+A taken mispredict or a serializing restart whose target does not fit the 56-bit internal
+address keeps the full target only in ``gm_iag``, which stops prediction at the faulting block.
+``gm_align`` marks the corrected entry until the next redirect other than a refetch, and a
+refetch that delivers the corrected exit again gives it that full target in
+``gm_ifu_dec_pred_target``.
 
 Training
 --------
@@ -642,8 +677,13 @@ charges each drop to the consumers that still hold the oldest record, and inside
 the tables whose engine held the record being dispatched.
 When the queue is more than half full, or when its oldest record has waited 31 cycles, a table
 may take the prediction's port cycle. The second condition keeps a loop whose rows the
-prediction reads every cycle from starving its own training. A record older than a flush of
-the structure it trains is discarded.
+prediction reads every cycle from starving its own training. ``gm_ijp`` holds the record it
+trains outside the queue, so it also counts its own wait and takes the port after 32 cycles
+without a free one. Its tables are trained only by a record that was mispredicted or not yet
+confident, so warm tables cause no such steal. A record older than a flush of the structure it
+trains is discarded. The records of blocks committed in the cycle of the serializing commit
+reach the queue one cycle after its flush, so the queue also discards for those tables the
+records that arrive in the cycle after a flush.
 
 RAMs
 ----

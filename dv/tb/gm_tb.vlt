@@ -41,3 +41,4 @@ public_flat_rd -module "gm_iag" -var "gm_iag_sel_dinfo"
 public_flat_rd -module "gm_iag" -var "gm_iag_dinfo_valid"
 public_flat_rd -module "gm_iag" -var "gm_iag_sel_hist_taken"
 public_flat_rd -module "gm_ifu" -var "gm_cbp_taken_p0"
+public_flat_rd -module "gm_ifu" -var "gm_btb_hit_p0"

@@ -18,6 +18,7 @@ module gm_align (
     gm_iag_rdr_kind,
     gm_iag_rdr_ftq_idx,
     gm_iag_epoch,
+    gm_iag_rdr_check,
     gm_iag_bad_pc,
     gm_cfg_policy,
     gm_cfg_mode,
@@ -73,6 +74,7 @@ module gm_align (
   input [GM_RDR_W-1:0] gm_iag_rdr_kind;
   input [FTQ_IDX_W-1:0] gm_iag_rdr_ftq_idx;
   input [GM_EPOCH_W-1:0] gm_iag_epoch;
+  input gm_iag_rdr_check;
   input [GM_XLEN-1:0] gm_iag_bad_pc;
   input gm_cfg_policy;
   input [GM_MODE_W-1:0] gm_cfg_mode;
@@ -279,12 +281,63 @@ module gm_align (
     end
   end
 
+  function [GM_XLEN-1:0] extend;
+    input [GM_VA_W-1:0] address;
+    input [GM_MODE_W-1:0] mode;
+    begin
+      case (mode)
+        GM_MODE_SV39: extend = {{(GM_XLEN - 39) {address[38]}}, address[38:0]};
+        GM_MODE_SV48: extend = {{(GM_XLEN - 48) {address[47]}}, address[47:0]};
+        default: extend = {{(GM_XLEN - GM_VA_W) {1'b0}}, address};
+      endcase
+    end
+  endfunction
+
+  // 32-bit instruction ends of each delivered block
+  // A refetch names the last halfword of an instruction and a faulting fetch brings no bytes, so
+  // the fault address of a 32-bit instruction comes from the ends kept at delivery.
+  localparam integer WIDE_W = GM_BLK_HW - 1;
+
+  reg [FTQ_ENTRIES*WIDE_W-1:0] gm_align_wide_q;
+  wire [WIDE_W-1:0] gm_align_h_wide = gm_align_wide_q[gm_align_h_idx*WIDE_W+:WIDE_W];
+
+  // corrected exit to an address that does not fit in 56 bits
+  // The full target of such a mispredict or serializing restart is kept only in gm_iag_bad_pc, so
+  // a refetch that delivers the corrected exit again takes it from there. Prediction stops at the
+  // faulting target, so the entry index is not reused before the next redirect clears the mark.
+  reg gm_align_raw_pend_q;
+  reg gm_align_raw_valid_q;
+  reg [FTQ_IDX_W-1:0] gm_align_raw_idx_q;
+  wire gm_align_raw_fits = gm_iag_bad_pc == extend(gm_iag_bad_pc[GM_VA_W-1:0], gm_cfg_mode);
+  wire gm_align_next_raw = gm_align_raw_valid_q & (gm_align_h_idx == gm_align_raw_idx_q) &
+      !gm_align_h_fault;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_raw_pend_q  <= 1'b0;
+      gm_align_raw_valid_q <= 1'b0;
+      gm_align_raw_idx_q   <= {FTQ_IDX_W{1'b0}};
+    end else begin
+      gm_align_raw_pend_q <= gm_iag_rdr_valid & gm_iag_rdr_check;
+      if (gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH)) begin
+        gm_align_raw_valid_q <= 1'b0;
+        gm_align_raw_idx_q   <= gm_iag_rdr_ftq_idx;
+      end else if (gm_align_raw_pend_q) begin
+        gm_align_raw_valid_q <= !gm_align_raw_fits;
+      end
+    end
+  end
+
   // fault lane
   wire gm_align_fault_join = gm_align_sin & (gm_align_h_off == {GM_HW_OFF_W{1'b0}});
+  wire [GM_BLK_HW-1:0] gm_align_fault_e32 = gm_align_fault_mask &
+      {gm_align_h_wide, gm_align_fault_join};
+  wire gm_align_fault_wide = |gm_align_fault_e32[GM_BLK_HW-1:1];
   wire [GM_VA_W-1:0] gm_align_fault_addr = gm_align_h_pc +
-      {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_h_off, 1'b0};
+      {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_h_off, 1'b0} -
+      {{(GM_VA_W - 2) {1'b0}}, gm_align_fault_wide, 1'b0};
   wire [GM_VA_W-1:0] gm_align_fault_at = gm_align_fault_join ? gm_align_h_pc : gm_align_fault_addr;
-  wire [GM_XLEN-1:0] gm_align_tval = gm_align_p_fault ? gm_iag_bad_pc :
+  wire [GM_XLEN-1:0] gm_align_tval = (gm_align_p_fault | gm_align_next_raw) ? gm_iag_bad_pc :
       {{(GM_XLEN - GM_VA_W) {1'b0}}, gm_align_fault_at};
   wire [3:0] gm_align_cause = (gm_align_h_exc == GM_EXC_PAGE) ? GM_CAUSE_PAGE : GM_CAUSE_ACCESS;
 
@@ -298,6 +351,23 @@ module gm_align (
   wire gm_align_deliver = (gm_align_act_ok | (gm_align_hv & gm_align_h_fault)) &
       gm_align_s3_ready & !gm_iag_rdr_valid;
   wire gm_align_load = gm_align_deliver & (gm_align_h_fault | (gm_align_count != 5'd0));
+
+  // kept with the predecode write-back
+  integer n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_wide_q <= {(FTQ_ENTRIES * WIDE_W) {1'b0}};
+    end else begin
+      for (n = 0; n < FTQ_ENTRIES; n = n + 1) begin
+        if (gm_align_deliver && !gm_align_h_fault && !gm_align_guard_hit &&
+            (gm_align_h_idx == n[FTQ_IDX_W-1:0])) begin
+          gm_align_wide_q[n*WIDE_W+:WIDE_W] <= gm_align_e32[GM_BLK_HW-1:1] &
+              gm_align_endv[GM_BLK_HW-1:1];
+        end
+      end
+    end
+  end
 
   // redirects
   wire gm_align_mf_keep = gm_iag_rdr_valid & (gm_iag_rdr_kind == GM_RDR_MISFETCH) &
@@ -411,16 +481,15 @@ module gm_align (
       gm_align_pd_sv_q <= 1'b0;
       gm_align_pd_shw_q <= 16'd0;
     end else begin
-      // a fault packet that joined a straddling instruction still leaves its first halfword in
-      // the entry, because a refetch of that instruction has no other copy
-      gm_align_pd_valid_q <= gm_align_deliver & !gm_align_guard_hit &
-          (!gm_align_h_fault | gm_align_sin);
+      gm_align_pd_valid_q <= gm_align_deliver & !gm_align_h_fault & !gm_align_guard_hit;
+      // the carried first half is written back for a fault lane too, so a refetch of a
+      // straddling instruction whose second page faulted still joins it
+      gm_align_pd_sv_q <= gm_align_deliver & !gm_align_guard_hit & gm_align_sin;
       if (gm_align_deliver) begin
         gm_align_pd_idx_q <= gm_align_h_idx;
         gm_align_pd_dinfo_q <= gm_align_dinfo;
         gm_align_pd_target0_q <= gm_align_target0;
         gm_align_pd_target1_q <= gm_align_target1;
-        gm_align_pd_sv_q <= gm_align_sin;
         gm_align_pd_shw_q <= gm_align_fhw;
       end
     end
@@ -445,8 +514,7 @@ module gm_align (
       .gm_align_ready(gm_align_s3_ready),
       .gm_align_data(gm_align_h_data),
       .gm_align_fhw(gm_align_fhw),
-      .gm_align_e32          (gm_align_h_fault ? {{(GM_BLK_HW - 1) {1'b0}}, gm_align_fault_join} :
-                                                 gm_align_e32),
+      .gm_align_e32(gm_align_h_fault ? gm_align_fault_e32 : gm_align_e32),
       .gm_align_mask(gm_align_h_fault ? gm_align_fault_mask : gm_align_mask),
       .gm_align_count(gm_align_h_fault ? 5'd1 : gm_align_count),
       .gm_align_slot0_valid(gm_align_s0v & !gm_align_h_fault),
@@ -462,6 +530,7 @@ module gm_align (
       .gm_align_cause(gm_align_cause),
       .gm_align_tval(gm_align_tval),
       .gm_align_pc_raw(gm_align_p_fault),
+      .gm_align_next_raw(gm_align_next_raw),
       .gm_cfg_mode(gm_cfg_mode),
       .gm_ifu_dec_valid(gm_ifu_dec_valid),
       .gm_ifu_dec_ready(gm_ifu_dec_ready),

@@ -20,6 +20,7 @@ module gm_iag (
     gm_iag_rdr_slot,
     gm_iag_rdr_offset,
     gm_iag_rdr_cold,
+    gm_iag_rdr_check,
     gm_iag_rdr_hist_cnt,
     gm_iag_rdr_hist_bits,
     gm_iag_rdr_ras_op,
@@ -131,6 +132,7 @@ module gm_iag (
   output gm_iag_rdr_slot;
   output [GM_HW_OFF_W-1:0] gm_iag_rdr_offset;
   output gm_iag_rdr_cold;
+  output gm_iag_rdr_check;
   output [1:0] gm_iag_rdr_hist_cnt;
   output [1:0] gm_iag_rdr_hist_bits;
   output [GM_RAS_OP_W-1:0] gm_iag_rdr_ras_op;
@@ -634,6 +636,7 @@ module gm_iag (
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W(FTQ_IDX_W)
   ) u_repair (
+      .gm_iag_en_ras(gm_iag_en_ras),
       .gm_iag_ser_wins(gm_iag_ser_wins),
       .gm_iag_is_mispred(gm_iag_is_mispred),
       .gm_iag_is_misfetch(gm_iag_is_misfetch),
@@ -688,6 +691,7 @@ module gm_iag (
   assign gm_iag_rdr_kind = gm_iag_req_kind_q;
   assign gm_iag_rdr_ftq_idx = gm_iag_m;
   assign gm_iag_rdr_cold = gm_iag_cold;
+  assign gm_iag_rdr_check = gm_iag_x_check;
 
   // training steals wait out the restart
   // A table that takes the prediction's port stalls final selection, so an urgent training
