@@ -551,6 +551,9 @@ class Bench {
     memset(&r, 0, sizeof(r));
     r.pc = m.pc;
     r.dinfo = cur_sel.deff;
+    // a conditional slot taken without the block's entry is left out, to force a misfetch
+    for (int s = 0; s < 2; s++)
+      if (((enable >> EN_BTB) & 1) && m.noent && cur_sel.hv[s] && in.cond[s]) r.dinfo &= ~(1u << (7 + 8 * s));
     r.dsrc = dv ? m.dsrc : D_NONE;
     r.taken = in.cond[0] | (in.cond[1] << 1);
     r.tgt[0] = in.tgt[0];
@@ -672,7 +675,7 @@ class Bench {
       in.dirv[1] = (is_mf || use_pdi) ? 1 : ((r.tgtv >> 1) & 1);
       for (int s = 0; s < 2; s++) {
         in.cond[s] = (r.taken >> s) & 1;
-        if (is_mp && ((res_valid[mi] >> s) & 1)) in.cond[s] = (res_taken[mi] >> s) & 1;
+        if ((res_valid[mi] >> s) & 1) in.cond[s] = (res_taken[mi] >> s) & 1;
       }
       // with RAS_EN clear a return has no predicted target, also in the repeated selection
       in.rasv = (enable >> EN_RAS) & 1;
