@@ -95,8 +95,8 @@ Missed targets
      - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.190 times the model, summed over sixteen programs (``make accuracy``)
-     - The model's own ahead lookup is at 1.073 of the model without ahead pipelining (``make accuracy``, ``make accuracy-model``), so the indexing alone is within the limit, and the design is at 1.109 of the model's ahead lookup. The wrong directions of ``gm_cbp`` itself in the records it trained on come to 199.0 MPKI, 1.123 times the model (column "RTL own" of ``make accuracy``). The other 11.9 MPKI that the testbench counts are branches whose direction the front end did not take from the conditional predictor, while the model is fed with exact decode information and always follows its own direction. In ``gm_iag`` a taken direction is followed only for a slot of the block's decode information and only while the block's own BTB entry is in use (``gm_iag_entry_use``), because only that entry holds the targets, so a branch that the BTB does not hold with its target is predicted to fall through whatever the conditional predictor says. Which of these cases dominates on the program set was not analysed. The count also includes the effect of training records dropped while the BTB holds the queue (see below), and of a training delay that differs from the fixed 18 blocks of the model.
+     - 1.128 times the model, summed over sixteen programs (``make accuracy``), against the reference of 8, 32, 128 and 512 outcomes, the stricter of the two references (RTL_FIG4_SHORT against 4, 32, 128 and 512 outcomes)
+     - The model's own ahead lookup is at 1.073 of the reference (``make accuracy-model``), and the design at 1.051 of the ahead lookup (199.9 against 190.2 MPKI). The wrong directions of ``gm_cbp`` in the records it trained on come to 176.5 MPKI (column "RTL own"), but a record dropped by the full training queue is neither trained nor counted there, and the drops gather after mispredicts. With the queue's urgent level (``URGENT_ABOVE`` in ``gm_ghm_trnq``) lowered from 8 to 4 records and the program run as ``make accuracy`` runs it, ``quicksort`` dropped 4,742 records instead of 6,916 and its "RTL own" figure rose from 43.8 to 46.6 MPKI, while its total stayed at 52.6 against 52.5, so the difference between the two columns is mostly the mispredicts of dropped records, and fewer drops alone did not lower the total. The largest excesses over the ahead lookup are ``loops`` (3.9 MPKI), ``graph_search`` (3.0) and ``quicksort`` (1.8). Their cause was not found.
 
 Training records dropped on the program set
 -------------------------------------------
@@ -104,8 +104,7 @@ Training records dropped on the program set
 A record that commits while the 16-entry training queue is full is dropped for every table.
 ``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
 that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
-record being dispatched. Over the sixteen programs 16,716 records were dropped (13,653 of them
-in ``long_history``).
+record being dispatched. Over the sixteen programs 19,197 records were dropped.
 
 .. list-table::
    :header-rows: 1
@@ -114,17 +113,17 @@ in ``long_history``).
    * - Held by
      - Drops
      - Cause
-   * - ``gm_btb``
-     - 16,450
-     - The BTB is the slowest consumer of the queue. Its training was not changed with the conditional predictor's engines.
-   * - ``gm_ijp``
-     - 158
-     - The indirect predictor trains only in cycles that the prediction read leaves free or steals (see below).
    * - ``gm_cbp``
-     - 107
-     - 29 were also charged to a table engine that held an operation and a waiting one (27 to table 0, the first choice for an allocation, one to table 1 and one to the bimodal table). For the others no engine held the record, which leaves the record register, taking one record per cycle against up to two commits per cycle.
+     - 11,880
+     - 11,082 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (6,255 in ``quicksort``, 2,135 in ``graph_search``, 2,125 in ``restart``).
+   * - ``gm_btb``
+     - 6,705
+     - Most are in ``long_history`` (4,498) and ``bytecode`` (1,609). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
+   * - ``gm_ijp``
+     - 609
+     - The indirect predictor trains only in cycles that the prediction read leaves free or steals.
    * - ``gm_dip``
-     - 3
+     - 9
      - Not analysed.
 
 Not built or not run

@@ -358,11 +358,39 @@ reference takes from B(k) itself) are marked.
      - 190.2
      - 177.3
      - 1.073
+   * - Chosen, against a reference of 4, 32, 128 and 512 outcomes
+     - ``--reference-lengths 4,32,128,512``
+     - 190.2
+     - 180.2
+     - 1.055
 
 The chosen configuration is the last row, which is the default of the model and the one the
 RTL implements. The in-flight bits stay single address bits, because an xor of several bits
 gains nothing on this set and adds gates in cycle k-3. Address bits 3 and 2 of B(k) alone
 lower the ahead figure by 0.7 MPKI but raise the reference by as much, so the xor pairs stay.
+
+The reference keeps 8 outcomes in table 0 (``--reference-lengths 8,32,128,512``, the default),
+while the design folds 4. A reference with the design's own lengths mispredicts more on this
+set (180.2 against 177.3 MPKI), so it gives the lower ratio, for the model's ahead lookup as
+for the RTL (see the table below). The accuracy target is claimed against the reference of 8,
+32, 128 and 512 outcomes, which is the stricter of the two and the one ``make accuracy`` uses
+unless ``ACCURACY_MODEL_OPTIONS`` says otherwise.
+
+.. list-table:: Summed conditional MPKI on the sixteen programs against both references
+   :header-rows: 1
+
+   * - Reference lengths
+     - Reference MPKI
+     - Model ahead lookup
+     - RTL (``make accuracy``)
+   * - 8, 32, 128, 512 (default)
+     - 177.3
+     - 190.2 (1.073)
+     - RTL_FIG8
+   * - 4, 32, 128, 512
+     - 180.2
+     - 190.2 (1.055)
+     - RTL_FIG4
 
 Index functions
 ~~~~~~~~~~~~~~~
@@ -456,6 +484,13 @@ region code), the indirect target and the stack top. The same exit selects the s
 the history bits and the predicted BTB way of B(k+1). The record of B(k) is written into its
 FTQ entry at the end of the cycle and holds everything the selection used, so the selection
 of any block in the FTQ can be repeated from its record.
+
+A direct slot can be taken only with the targets of B(k)'s own BTB entry. When a tag correction
+has found no entry for B(k) and the conditional predictor takes one of its conditional slots,
+the block is still predicted to fall through, but the slot is left out of the dinfo written to
+the record. The aligner then finds the slot in the predecoded block and raises a misfetch, and
+the repair follows the recorded direction to the predecoded target. A repair of any kind keeps
+the outcome of every slot that the back end has already resolved.
 
 ``gm_iag`` advances only when the FTQ has room for two more blocks (one is kept for the block
 a redirect creates), no table stalls, no tag correction or target check is pending, and no
@@ -671,6 +706,17 @@ finishes without the port. In the bimodal table an operation on the row just wri
 cycle unless it continues the same half for the same owner, because that write may have taken
 the row for another owner. A record is handed to the engines once every engine it needs has
 its waiting place free.
+
+The ``gm_btb`` engine takes one record at a time and makes up to two read-modify-write
+operations for it, one on the block's own entry and one on the entry of the block before it.
+The own entry is written when the lookup missed, when its dinfo differs from the predecoded one,
+or when the exit slot was a direct branch whose direction or exit was mispredicted. The last
+case is skipped when the record shows that the target of the exit slot came from the block's
+own entry at the lookup and equals the resolved one (``GM_TR_TGTOK_BIT``). The entry before is
+written when its fallthrough-successor dinfo is wrong, or when its way bit for the exit taken
+differs from the way the own entry is in after its operation. That check is made in a cycle
+after the own-entry merge, so a record whose entry kept its way needs no second operation. A
+record that needs neither takes one cycle.
 
 A record that arrives while the queue is full is dropped for every table. The accuracy run
 charges each drop to the consumers that still hold the oldest record, and inside ``gm_cbp`` to
