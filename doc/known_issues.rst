@@ -97,8 +97,8 @@ Missed targets
      - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.128 times the model, summed over sixteen programs (``make accuracy``), against the reference of 8, 32, 128 and 512 outcomes, the stricter of the two references (RTL_FIG4_SHORT against 4, 32, 128 and 512 outcomes)
-     - The model's own ahead lookup is at 1.073 of the reference (``make accuracy-model``), and the design at 1.051 of the ahead lookup (199.9 against 190.2 MPKI). The wrong directions of ``gm_cbp`` in the records it trained on come to 176.5 MPKI (column "RTL own"), but a record dropped by the full training queue is neither trained nor counted there, and the drops gather after mispredicts. With the queue's urgent level (``URGENT_ABOVE`` in ``gm_ghm_trnq``) lowered from 8 to 4 records and the program run as ``make accuracy`` runs it, ``quicksort`` dropped 4,742 records instead of 6,916 and its "RTL own" figure rose from 43.8 to 46.6 MPKI, while its total stayed at 52.6 against 52.5, so the difference between the two columns is mostly the mispredicts of dropped records, and fewer drops alone did not lower the total. The largest excesses over the ahead lookup are ``loops`` (3.9 MPKI), ``graph_search`` (3.0) and ``quicksort`` (1.8). Their cause was not found.
+     - 1.109 times the model with 8, 32, 128 and 512 outcomes of history, summed over sixteen programs (``make accuracy``). This is the stricter of the two references, and the target is claimed against it. Against a model with the design's lengths of 4, 32, 128 and 512 outcomes the ratio is 1.090 (``make accuracy ACCURACY_MODEL_OPTIONS="--reference-lengths 4,32,128,512"``).
+     - The model's own ahead lookup is at 1.073 of the reference (``make accuracy-model``), and the design at 1.033 of the ahead lookup (196.5 against 190.2 MPKI). The wrong directions of ``gm_cbp`` in the records it trained on come to 174.3 MPKI (column "RTL own"), but a record dropped by the full training queue is neither trained nor counted there, and the drops gather after mispredicts. With the queue's urgent level (``URGENT_ABOVE`` in ``gm_ghm_trnq``) raised from 8 to 12 records and the programs run as ``make accuracy`` runs them, ``quicksort`` dropped 9,401 records instead of 5,998, its "RTL own" figure fell from 44.3 to 41.5 MPKI and its total rose from 52.2 to 52.6 MPKI, and ``loops``, ``restart`` and ``graph_search`` also rose. The difference between the two columns is therefore mostly the mispredicts of dropped records. The largest excesses over the ahead lookup are ``graph_search`` (2.8 MPKI), ``loops`` (2.7) and ``quicksort`` (1.5). Their cause was not found.
 
 Training records dropped on the program set
 -------------------------------------------
@@ -106,7 +106,7 @@ Training records dropped on the program set
 A record that commits while the 16-entry training queue is full is dropped for every table.
 ``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
 that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
-record being dispatched. Over the sixteen programs 19,197 records were dropped.
+record being dispatched. Over the sixteen programs 17,398 records were dropped.
 
 .. list-table::
    :header-rows: 1
@@ -116,16 +116,16 @@ record being dispatched. Over the sixteen programs 19,197 records were dropped.
      - Drops
      - Cause
    * - ``gm_cbp``
-     - 11,880
-     - 11,082 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (6,255 in ``quicksort``, 2,135 in ``graph_search``, 2,125 in ``restart``).
+     - 9,304
+     - 8,608 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (5,369 in ``quicksort``, 1,625 in ``restart``, 1,098 in ``graph_search``).
    * - ``gm_btb``
-     - 6,705
-     - Most are in ``long_history`` (4,498) and ``bytecode`` (1,609). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
+     - 7,445
+     - Most are in ``long_history`` (4,706) and ``bytecode`` (2,057). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
    * - ``gm_ijp``
-     - 609
+     - 649
      - The indirect predictor trains only in cycles that the prediction read leaves free or steals.
    * - ``gm_dip``
-     - 9
+     - 7
      - Not analysed.
 
 Not built or not run

@@ -369,7 +369,7 @@ reference takes from B(k) itself) are marked.
      - 180.2
      - 1.055
 
-The chosen configuration is the last row, which is the default of the model and the one the
+The chosen configuration is the row marked "Chosen" without options, the default of the model and the one the
 RTL implements. The in-flight bits stay single address bits, because an xor of several bits
 gains nothing on this set and adds gates in cycle k-3. Address bits 3 and 2 of B(k) alone
 lower the ahead figure by 0.7 MPKI but raise the reference by as much, so the xor pairs stay.
@@ -391,11 +391,11 @@ unless ``ACCURACY_MODEL_OPTIONS`` says otherwise.
    * - 8, 32, 128, 512 (default)
      - 177.3
      - 190.2 (1.073)
-     - RTL_FIG8
+     - 196.5 (1.109)
    * - 4, 32, 128, 512
      - 180.2
      - 190.2 (1.055)
-     - RTL_FIG4
+     - 196.5 (1.090)
 
 Index functions
 ~~~~~~~~~~~~~~~
