@@ -369,10 +369,11 @@ reference takes from B(k) itself) are marked.
      - 180.2
      - 1.055
 
-The chosen configuration is the row marked "Chosen" without options, the default of the model and the one the
-RTL implements. The in-flight bits stay single address bits, because an xor of several bits
-gains nothing on this set and adds gates in cycle k-3. Address bits 3 and 2 of B(k) alone
-lower the ahead figure by 0.7 MPKI but raise the reference by as much, so the xor pairs stay.
+The chosen configuration is the row marked "Chosen" without options, the default of the model
+and the one the RTL implements. The in-flight bits stay single address bits, because an xor of
+several bits gains nothing on this set and adds gates in cycle k-3. Address bits 3 and 2 of
+B(k) alone lower the ahead figure by 0.7 MPKI but raise the reference by as much, so the xor
+pairs stay.
 
 The reference keeps 8 outcomes in table 0 (``--reference-lengths 8,32,128,512``, the default),
 while the design folds 4. A reference with the design's own lengths mispredicts more on this
