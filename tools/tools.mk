@@ -38,3 +38,32 @@ synth:
 	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(shell nproc) -D GM_SYNTH \
 	  -o $(SYNTH_DIR)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f $(SYNTH_ARGS) > $(SYNTH_DIR)/synth.log 2>&1
 	grep -iE "slack|worst|area|cells" $(SYNTH_DIR)/synth.log | tail -20
+
+# synthesis of one layout unit with its stages kept for the equivalence check
+# $(1) top module, $(2) output folder, $(3) parameters
+PNR_SYNTH_THREADS ?= 3
+define pnr_synth
+	mkdir -p $(2)
+	cd $(2) && DESIGN_NAME=$(1) TMPDIR=/tmp nice -n 5 $(SYNTH) --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(PNR_SYNTH_THREADS) -D GM_SYNTH $(3) \
+	  --stages $(2)/stages --stat $(2)/stat.txt -o $(2)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f > $(2)/synth.log 2>&1
+endef
+
+# equivalence of a routed unit with its RTL; $(1) top, $(2) unit folder, $(3) parameters
+define pnr_equiv
+	GM_ROOT=$(GM_ROOT) $(GM_ROOT)/tools/pnr_equiv.sh $(2) $(1) $(3)
+endef
+
+# the block for gate-level runs: the testbench's observation points are read by a black box,
+# so synthesis keeps them, and the modules that hold them keep their hierarchy
+GATE_SIM_FLAGS = -nospecify --timescale 1ps/1ps
+define gate_synth
+	mkdir -p $(1)
+	cd $(1) && DESIGN_NAME=gm_ifu TMPDIR=/tmp nice -n 5 $(SYNTH) --top gm_ifu $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(PNR_SYNTH_THREADS) -D GM_SYNTH \
+	  --keep gm_ifu --keep gm_ghm --keep gm_ghm_trnq --keep gm_ras --blackbox gm_gate_observe \
+	  --stat $(1)/stat.txt -o $(1)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f \
+	  $(GM_ROOT)/dv/gate/gm_gate_observe.v $(GM_ROOT)/dv/gate/gm_gate_bind.sv > $(1)/synth.log 2>&1
+endef
