@@ -413,8 +413,14 @@ module tb_btb;
   // redirect to position x; cold clears the pipeline, otherwise the checkpoint is restored
   task automatic redirect(input int x, input bit cold, input logic [GM_BTB_SNAP_W-1:0] saved,
                           input logic [GM_PATH_W-1:0] saved_path, input bit do_flush = 0,
-                          input bit force_restore = 0);
+                          input bit force_restore = 0, input bit set_owner = 0,
+                          input bit new_part_en = 0, input logic [GM_OWNER_W-1:0] new_owner = '0);
     @(negedge clk);
+    // an owner change takes effect with the cold restart of its serializing commit
+    if (set_owner) begin
+      part_en = new_part_en;
+      owner = new_owner;
+    end
     adv = 1'b0;
     trn_valid = 1'b0;
     urgent = 1'b0;
@@ -591,9 +597,7 @@ module tb_btb;
 
     // partitioning: another owner sees nothing, then learns its own entries
     e0 = errors;
-    part_en = 1;
-    owner = 6'h15;
-    redirect(pos, 1, '0, model_path);
+    redirect(pos, 1, '0, model_path, 0, 0, 1, 1, 6'h15);
     queue.delete();
     expect_cold_misses(3);
     cold_hits = 0;
@@ -610,10 +614,8 @@ module tb_btb;
 
     // a block that jumps to itself trains its own entry as block and as predecessor
     e0 = errors;
-    part_en = 0;
-    owner = 6'h3;
     build_self_loop();
-    redirect(pos, 1, '0, model_path, 1);
+    redirect(pos, 1, '0, model_path, 1, 0, 1, 0, 6'h3);
     queue.delete();
     run_laps(WARM, 0);
     drain();
