@@ -103,6 +103,7 @@ module gm_dip_ret_sva (
     input logic clk,
     input logic rst_n,
     input logic gm_dip_ret_valid_p0,
+    input logic gm_dip_ret_load,
     input logic gm_dip_ret_rd_vld,
     input logic [51:0] gm_dip_ret_rd_e,
     input logic gm_cfg_part_en,
@@ -111,13 +112,24 @@ module gm_dip_ret_sva (
 
   `include "gm_defs.vh"
 
-  // a return-decode hit was read in the cycle before, from a valid entry of that cycle's owner
+  // a return-decode hit was read when it was loaded, from a valid entry of that cycle's owner,
+  // and is otherwise held
   a_ret_hit_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 && $past(
+      gm_dip_ret_load
+  ) |-> $past(
       gm_dip_ret_rd_vld
+  ));
+  a_ret_hit_held :
+  assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 && !$past(
+      gm_dip_ret_load
+  ) |-> $past(
+      gm_dip_ret_valid_p0
   ));
   a_ret_hit_owner :
   assert property (@(posedge clk) disable iff (!rst_n) gm_dip_ret_valid_p0 && $past(
+      gm_dip_ret_load
+  ) && $past(
       gm_cfg_part_en
   ) |-> $past(
       gm_dip_ret_rd_e[GM_DINFO_W+GM_DIP_RET_TAG_W+:GM_OWNER_W]
@@ -158,6 +170,7 @@ bind gm_dip_ret gm_dip_ret_sva u_gm_dip_ret_sva (
     .clk(clk),
     .rst_n(rst_n),
     .gm_dip_ret_valid_p0(gm_dip_ret_valid_p0),
+    .gm_dip_ret_load(gm_dip_restore || gm_dip_adv),
     .gm_dip_ret_rd_vld(gm_dip_ret_vld_q[gm_dip_ret_rd_idx]),
     .gm_dip_ret_rd_e(gm_dip_ret_rd_e),
     .gm_cfg_part_en(gm_cfg_part_en),

@@ -250,7 +250,7 @@ module gm_ifu_cov #(
   c_mispredict_rest_of_block :
   cover property (gm_iag_is_mispred && gm_iag_fix_rest);
   c_request_squashed :
-  cover property (gm_iag_win_valid && gm_iag_win_stale);
+  cover property (gm_iag_win_stale);
   c_noncanonical_target :
   cover property (gm_iag_bad_now);
 
@@ -302,7 +302,7 @@ bind gm_ifu gm_ifu_cov #(
     .gm_iag_tagfix(u_iag.gm_iag_tagfix),
     .gm_iag_req_valid_q(u_iag.gm_iag_req_valid_q),
     .gm_iag_is_mispred(u_iag.gm_iag_is_mispred),
-    .gm_iag_fix_rest(u_iag.gm_iag_fix_rest),
+    .gm_iag_fix_rest(u_iag.u_repair.gm_iag_fix_rest),
     .gm_iag_wait_q(u_iag.gm_iag_wait_q),
     .gm_iag_bad_now(u_iag.gm_iag_bad_now),
     .gm_iag_win_valid(u_iag.u_rdrq.gm_iag_win_valid),

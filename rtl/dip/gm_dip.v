@@ -21,6 +21,7 @@ module gm_dip (
     gm_dip_snap_p0,
     gm_iag_restore_p0,
     gm_iag_restore_dip,
+    gm_iag_restart_pc,
     gm_ghm_trn_dip_valid,
     gm_ghm_trn_dip_rec,
     gm_ghm_trn_urgent,
@@ -54,6 +55,7 @@ module gm_dip (
   output [GM_DIP_SNAP_W-1:0] gm_dip_snap_p0;
   input gm_iag_restore_p0;
   input [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
+  input [GM_VA_W-1:0] gm_iag_restart_pc;
   input gm_ghm_trn_dip_valid;
   input [GM_TR_W-1:0] gm_ghm_trn_dip_rec;
   input gm_ghm_trn_urgent;
@@ -364,9 +366,10 @@ module gm_dip (
       .gm_dip_flush         (gm_dip_flush),
       .gm_dip_cold          (gm_dip_cold),
       .gm_dip_restore       (gm_dip_restore),
+      .gm_dip_adv           (gm_dip_adv),
       .gm_cfg_part_en       (gm_cfg_part_en),
       .gm_cfg_owner         (gm_cfg_owner),
-      .gm_iag_pc_p0         (gm_iag_pc_p0),
+      .gm_iag_restart_pc    (gm_iag_restart_pc),
       .gm_ras_top_p0        (gm_ras_top_p0),
       .gm_dip_ret_valid_p0  (gm_dip_ret_valid_p0),
       .gm_dip_ret_dinfo_p0  (gm_dip_ret_dinfo_p0),

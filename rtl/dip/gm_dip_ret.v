@@ -5,9 +5,10 @@ module gm_dip_ret (
     gm_dip_flush,
     gm_dip_cold,
     gm_dip_restore,
+    gm_dip_adv,
     gm_cfg_part_en,
     gm_cfg_owner,
-    gm_iag_pc_p0,
+    gm_iag_restart_pc,
     gm_ras_top_p0,
     gm_dip_ret_valid_p0,
     gm_dip_ret_dinfo_p0,
@@ -30,9 +31,10 @@ module gm_dip_ret (
   input gm_dip_flush;
   input gm_dip_cold;
   input gm_dip_restore;
+  input gm_dip_adv;
   input gm_cfg_part_en;
   input [GM_OWNER_W-1:0] gm_cfg_owner;
-  input [GM_VA_W-1:0] gm_iag_pc_p0;
+  input [GM_VA_W-1:0] gm_iag_restart_pc;
   input [GM_VA_W-1:0] gm_ras_top_p0;
   output gm_dip_ret_valid_p0;
   output [GM_DINFO_W-1:0] gm_dip_ret_dinfo_p0;
@@ -47,13 +49,15 @@ module gm_dip_ret (
   reg [GM_DINFO_W-1:0] gm_dip_ret_out_dinfo_q;
 
   // lookup: the stack top, or the restart block itself after a restore
+  // The stack top moves once the return's block has advanced, so the result is taken only when
+  // the final-selection register loads a new block and is held while that block waits.
   wire [GM_VA_W-1:0] gm_dip_ret_rd_pc;
   wire [IW-1:0] gm_dip_ret_rd_idx;
   wire [TW-1:0] gm_dip_ret_rd_tag;
   wire [D_W-1:0] gm_dip_ret_rd_e;
   wire gm_dip_ret_rd_hit;
 
-  assign gm_dip_ret_rd_pc = gm_dip_restore ? gm_iag_pc_p0 : gm_ras_top_p0;
+  assign gm_dip_ret_rd_pc = gm_dip_restore ? gm_iag_restart_pc : gm_ras_top_p0;
   assign gm_dip_ret_rd_idx = gm_dip_ret_rd_pc[0+:IW] ^ gm_dip_ret_rd_pc[GM_DIP_RET_IDX_HI_LSB+:IW];
   assign gm_dip_ret_rd_tag = gm_dip_ret_rd_pc[GM_DIP_RET_TAG_LSB+:TW] ^
       {{(TW - GM_VA_W + GM_DIP_RET_TAG_HI_LSB) {1'b0}},
@@ -66,13 +70,17 @@ module gm_dip_ret (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_dip_ret_out_vld_q <= 1'b0;
-    end else begin
-      gm_dip_ret_out_vld_q <= gm_dip_ret_rd_hit && !gm_dip_cold;
+    end else if (gm_dip_cold || !gm_dip_en) begin
+      gm_dip_ret_out_vld_q <= 1'b0;
+    end else if (gm_dip_restore || gm_dip_adv) begin
+      gm_dip_ret_out_vld_q <= gm_dip_ret_rd_hit;
     end
   end
 
   always @(posedge clk) begin
-    gm_dip_ret_out_dinfo_q <= gm_dip_ret_rd_e[GM_DINFO_W-1:0];
+    if (gm_dip_restore || gm_dip_adv) begin
+      gm_dip_ret_out_dinfo_q <= gm_dip_ret_rd_e[GM_DINFO_W-1:0];
+    end
   end
 
   assign gm_dip_ret_valid_p0 = gm_dip_ret_out_vld_q;

@@ -34,6 +34,7 @@ module gm_iag (
     gm_iag_restore_btb,
     gm_iag_restore_ijp,
     gm_iag_restore_dip,
+    gm_iag_restart_pc,
     gm_iag_sq_valid,
     gm_iag_sq_kind,
     gm_iag_sq_ftq_idx,
@@ -145,6 +146,7 @@ module gm_iag (
   output [GM_BTB_SNAP_W-1:0] gm_iag_restore_btb;
   output [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   output [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
+  output [GM_VA_W-1:0] gm_iag_restart_pc;
   output gm_iag_sq_valid;
   output [GM_RDR_W-1:0] gm_iag_sq_kind;
   output [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
@@ -779,6 +781,7 @@ module gm_iag (
   assign gm_iag_restore_btb = gm_iag_restore[GM_CBP_SNAP_W+:GM_BTB_SNAP_W];
   assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];
   assign gm_iag_restore_dip = gm_iag_restore[SNAP_W-GM_DIP_SNAP_W+:GM_DIP_SNAP_W];
+  assign gm_iag_restart_pc = gm_iag_x_pc;
 
   // way of X from the restored row
   // When X was fetched from the request, its address is a register, so its BTB ways are

@@ -213,6 +213,7 @@ module gm_ifu (
   wire [GM_BTB_SNAP_W-1:0] gm_iag_restore_btb;
   wire [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   wire [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
+  wire [GM_VA_W-1:0] gm_iag_restart_pc;
   wire [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
   wire gm_iag_sq_valid;
   wire [GM_RDR_W-1:0] gm_iag_sq_kind;
@@ -430,6 +431,7 @@ module gm_ifu (
       .gm_iag_restore_btb(gm_iag_restore_btb),
       .gm_iag_restore_ijp(gm_iag_restore_ijp),
       .gm_iag_restore_dip(gm_iag_restore_dip),
+      .gm_iag_restart_pc(gm_iag_restart_pc),
       .gm_iag_sq_valid(gm_iag_sq_valid),
       .gm_iag_sq_kind(gm_iag_sq_kind),
       .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
@@ -773,6 +775,7 @@ module gm_ifu (
       .gm_dip_snap_p0(gm_dip_snap_p0),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_dip(gm_iag_restore_dip),
+      .gm_iag_restart_pc(gm_iag_restart_pc),
       .gm_ghm_trn_dip_valid(gm_ghm_trn_dip_valid),
       .gm_ghm_trn_dip_rec(gm_ghm_trn_dip_rec),
       .gm_ghm_trn_urgent(gm_iag_trn_urgent),

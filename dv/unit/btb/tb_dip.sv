@@ -24,6 +24,7 @@ module tb_dip;
   logic [GM_VA_W-1:0] ras_top;
   logic restore;
   logic [GM_DIP_SNAP_W-1:0] restore_dip;
+  logic [GM_VA_W-1:0] restart_pc;
   logic trn_valid;
   logic [GM_TR_W-1:0] trn_rec;
   logic urgent;
@@ -60,6 +61,7 @@ module tb_dip;
       .gm_dip_snap_p0(snap),
       .gm_iag_restore_p0(restore),
       .gm_iag_restore_dip(restore_dip),
+      .gm_iag_restart_pc(restart_pc),
       .gm_ghm_trn_dip_valid(trn_valid),
       .gm_ghm_trn_dip_rec(trn_rec),
       .gm_ghm_trn_urgent(urgent),
@@ -247,17 +249,21 @@ module tb_dip;
     restore = 1'b0;
   endtask
 
-  // the return-decode table answers one cycle after it is given an address
+  // the return-decode table answers one cycle after a block advances with the address on the
+  // stack top, or after a restore with the restart address
   task automatic probe_ret(input logic [GM_VA_W-1:0] a, input bit via_restore, output bit v,
                            output logic [GM_DINFO_W-1:0] d);
     @(negedge clk);
-    adv = 1'b0;
+    adv = !via_restore;
+    valid = 1'b1;
     trn_valid = 1'b0;
     ras_top = via_restore ? 56'h0 : a;
-    pc = via_restore ? a : blk_pc[pos%N];
+    pc = blk_pc[pos%N];
+    restart_pc = via_restore ? a : 56'h0;
     restore = via_restore;
     restore_dip = snap;
     @(negedge clk);
+    adv = 1'b0;
     restore = 1'b0;
     #1;
     v = ret_valid;
@@ -351,6 +357,7 @@ module tb_dip;
     ras_top = '0;
     restore = 0;
     restore_dip = '0;
+    restart_pc = '0;
     trn_valid = 0;
     trn_rec = '0;
     urgent = 0;
@@ -425,6 +432,11 @@ module tb_dip;
     if (hits == 0) fail("return table kept nothing");
     probe_ret(ret_pc[RETS-1], 1, v, d);
     if (!v || d != ret_di[RETS-1]) fail("restore cycle does not read with the block address");
+    // the stack top moves while the return target waits, and the answer stays
+    ras_top = ret_pc[0] + 2;
+    repeat (3) @(negedge clk);
+    #1;
+    if (!ret_valid || ret_dinfo != ret_di[RETS-1]) fail("return answer lost while the block waits");
     probe_ret(ret_pc[RETS-1] + 2, 0, v, d);
     if (v) fail("return table hit an untrained address");
     result("return-decode table", e0);

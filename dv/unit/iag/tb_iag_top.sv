@@ -199,6 +199,7 @@ module tb_iag_top (
   logic [GM_BTB_SNAP_W-1:0] restore_btb;
   logic [GM_IJP_SNAP_W-1:0] restore_ijp;
   logic [GM_DIP_SNAP_W-1:0] restore_dip;
+  logic [GM_VA_W-1:0] restart_pc;
   logic [FTQ_IDX_W-1:0] idx_w;
   logic [FTQ_IDX_W-1:0] wr_idx_w;
   logic [FTQ_IDX_W-1:0] rdr_idx_w;
@@ -276,6 +277,7 @@ module tb_iag_top (
       .gm_iag_restore_btb(restore_btb),
       .gm_iag_restore_ijp(restore_ijp),
       .gm_iag_restore_dip(restore_dip),
+      .gm_iag_restart_pc(restart_pc),
       .gm_iag_sq_valid(sq_valid),
       .gm_iag_sq_kind(sq_kind),
       .gm_iag_sq_ftq_idx(sq_idx_w),
