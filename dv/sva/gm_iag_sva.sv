@@ -27,6 +27,8 @@ module gm_iag_sva #(
     input logic gm_iag_tagfix,
     input logic gm_iag_rdr_restart,
     input logic gm_iag_live_sel,
+    input logic gm_iag_catch_up,
+    input logic gm_iag_tbl_adv_p0,
     input logic gm_iag_wait_q,
     input logic gm_iag_stop_q,
     input logic gm_iag_check_q,
@@ -154,9 +156,14 @@ module gm_iag_sva #(
   squash_before_repair :
   assert property (gm_iag_rdr_valid |-> $past(gm_iag_sq_valid));
 
-  // the tables load row m in the repair cycle, and only after a warm restart
+  // the tables load row m in the repair cycle, and only after a warm restart, unless B(m) is still
+  // in the final-selection register and the tables advance past it instead
   restore_with_restart :
-  assert property (gm_iag_restore_p0 == (gm_iag_rdr_restart && !gm_iag_rdr_cold));
+  assert property (gm_iag_restore_p0 == (gm_iag_rdr_restart && !gm_iag_rdr_cold && !gm_iag_catch_up));
+  catch_up_only_live :
+  assert property (gm_iag_catch_up |-> gm_iag_rdr_restart && gm_iag_live_sel && !gm_iag_adv_p0);
+  tables_advance_with_block :
+  assert property (gm_iag_tbl_adv_p0 |-> gm_iag_adv_p0 || gm_iag_catch_up);
   refetch_keeps_prediction :
   assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_REFETCH |-> !gm_iag_rdr_restart);
   row_read_in_arbitration :
@@ -221,6 +228,8 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_tagfix(gm_iag_tagfix),
     .gm_iag_rdr_restart(gm_iag_rdr_restart),
     .gm_iag_live_sel(gm_iag_live_sel),
+    .gm_iag_catch_up(gm_iag_catch_up),
+    .gm_iag_tbl_adv_p0(gm_iag_tbl_adv_p0),
     .gm_iag_wait_q(gm_iag_wait_q),
     .gm_iag_stop_q(gm_iag_stop_q),
     .gm_iag_check_q(gm_iag_check_q),

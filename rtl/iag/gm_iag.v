@@ -3,6 +3,7 @@ module gm_iag (
     rst_n,
     gm_ifu_reset_pc,
     gm_iag_adv_p0,
+    gm_iag_tbl_adv_p0,
     gm_iag_valid_p0,
     gm_iag_pc_p0,
     gm_iag_ftq_idx_p0,
@@ -115,6 +116,7 @@ module gm_iag (
   input rst_n;
   input [GM_VA_W-1:0] gm_ifu_reset_pc;
   output gm_iag_adv_p0;
+  output gm_iag_tbl_adv_p0;
   output gm_iag_valid_p0;
   output [GM_VA_W-1:0] gm_iag_pc_p0;
   output [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
@@ -675,21 +677,23 @@ module gm_iag (
 
   // training steals wait out the restart
   // A table that takes the prediction's port stalls final selection, so an urgent training
-  // record waits from the repair cycle until the fifth block after a restart is selected.
-  // The wait is at most RESTART_QUIET cycles per restart, so training still drains between them.
+  // record waits from the cycle a request is on the ports until the fifth block after a restart is
+  // selected. A refetch opens the same window, because its blocks can catch up with final
+  // selection. The wait is at most RESTART_QUIET cycles per redirect, so training still drains
+  // between them.
   reg [2:0] gm_iag_quiet_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_quiet_q <= 3'd0;
-    end else if (gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH)) begin
+    end else if (gm_iag_win_valid) begin
       gm_iag_quiet_q <= RESTART_QUIET;
     end else if (gm_iag_quiet_q != 3'd0) begin
       gm_iag_quiet_q <= gm_iag_quiet_q - 1'b1;
     end
   end
 
-  assign gm_iag_trn_urgent = gm_ghm_trn_urgent && (gm_iag_quiet_q == 3'd0);
+  assign gm_iag_trn_urgent = gm_ghm_trn_urgent && (gm_iag_quiet_q == 3'd0) && !gm_iag_port_req;
 
   // restart fetch in the repair cycle
   // The block after a restart is fetched from the registered request while X is selected. X's
@@ -775,8 +779,16 @@ module gm_iag (
 
   // The tables hold in the arbitration and repair cycles, so when row m was not written yet their
   // live state is still that of row m.
+  // A redirect of the block still in the final-selection register finds the tables one block short
+  // of row m, because B(m) never advanced. They advance past B(m) in the repair cycle instead of
+  // loading a row, and row m is written in the cycle after.
+  wire gm_iag_catch_up;
+
+  assign gm_iag_catch_up = gm_iag_rdr_restart && !gm_iag_cold && gm_iag_live_sel &&
+      gm_iag_valid_p0 && !gm_iag_stall;
+  assign gm_iag_tbl_adv_p0 = gm_iag_adv_p0 || gm_iag_catch_up;
   assign gm_iag_restore = gm_iag_live_q ? gm_iag_snap : gm_iag_ckpt_rdata;
-  assign gm_iag_restore_p0 = gm_iag_rdr_restart && !gm_iag_cold;
+  assign gm_iag_restore_p0 = gm_iag_rdr_restart && !gm_iag_cold && !gm_iag_catch_up;
   assign gm_iag_restore_cbp = gm_iag_restore[0+:GM_CBP_SNAP_W];
   assign gm_iag_restore_btb = gm_iag_restore[GM_CBP_SNAP_W+:GM_BTB_SNAP_W];
   assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];

@@ -214,6 +214,7 @@ module gm_ifu (
   wire [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   wire [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
   wire [GM_VA_W-1:0] gm_iag_restart_pc;
+  wire gm_iag_tbl_adv_p0;
   wire [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
   wire gm_iag_sq_valid;
   wire [GM_RDR_W-1:0] gm_iag_sq_kind;
@@ -400,6 +401,7 @@ module gm_ifu (
       .rst_n(gm_ifu_rst_n),
       .gm_ifu_reset_pc(gm_ifu_reset_pc),
       .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_tbl_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
@@ -661,7 +663,7 @@ module gm_ifu (
   ) u_cbp (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
-      .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
@@ -692,7 +694,7 @@ module gm_ifu (
   ) u_btb (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
-      .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
@@ -724,7 +726,7 @@ module gm_ifu (
   ) u_ijp (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
-      .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
@@ -755,7 +757,7 @@ module gm_ifu (
   ) u_dip (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
-      .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),

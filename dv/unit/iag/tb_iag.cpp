@@ -279,7 +279,7 @@ struct Model {
 };
 
 struct Expect {
-  bool valid, adv, wr, rdr, ser_accept, restore, settled;
+  bool valid, adv, tbl_adv, wr, rdr, ser_accept, restore, settled;
   bool sq, fast, urgent;
   int sq_kind, sq_idx;
   u64 fast_pc;
@@ -580,6 +580,8 @@ class Bench {
   u64 x_pc, x_bad;
   int x_reach, x_dsrc, x_way;
   bool cold_now = false;
+  bool catch_up = false;
+  bool port_req_now = false;
   bool tagfix = false;
   bool ckpt_read = false;
   bool x_settle = false;
@@ -606,6 +608,7 @@ class Bench {
     rdr_restart = rdr_any && kind != K_REFETCH;
     m_idx = m.req.idx;
     bool port_req = lanes[0].valid || lanes[1].valid || m.mf.valid || ser_pending;
+    port_req_now = port_req;
     adv = ready && room && !stall && !tagfix && !m.req.valid && !port_req;
     fault_write = has_entry() && m.fault && !m.stop && !rdr_restart;
     cold_now = ser_wins && ser_q_cold;
@@ -616,8 +619,12 @@ class Bench {
     e.epoch = m.epoch;
     e.adv = adv;
     e.bad_pc = m.bad_pc;
-    // the tables load row m in the repair cycle
-    e.restore = rdr_restart && !cold_now;
+    // the tables load row m in the repair cycle, or advance past B(m) when it never left the
+    // final-selection register
+    catch_up = rdr_restart && !cold_now && m_idx == m.idx && m.valid && !m.wait && !m.stop &&
+               valid_p0 && !stall;
+    e.tbl_adv = adv || catch_up;
+    e.restore = rdr_restart && !cold_now && !catch_up;
     x_settle = false;
     x_hits = 0;
     if (e.restore) {
@@ -846,8 +853,9 @@ class Bench {
     } else if (ser_pending) {
       st.ser_drop++;
     }
-    // an urgent training record waits for five cycles after a restart is arbitrated
-    e.urgent = urgent_in && m.quiet == 0;
+    // an urgent training record waits while a request is on the ports and for five cycles after
+    // any redirect is arbitrated
+    e.urgent = urgent_in && m.quiet == 0 && !port_req_now;
     e.sq = port_win_valid;
     e.sq_kind = port_win.kind;
     e.sq_idx = port_win.idx;
@@ -877,7 +885,7 @@ class Bench {
       m.row_pend = false;
     }
     if (port_win_valid) m.epoch = (m.epoch + 1) & 15;
-    if (port_win_valid && port_win.kind != K_REFETCH)
+    if (port_win_valid)
       m.quiet = 5;
     else if (m.quiet)
       m.quiet--;
@@ -948,6 +956,7 @@ class Bench {
     check("idx", top->idx, e.idx);
     check("epoch", top->epoch, e.epoch);
     check("adv", top->adv, e.adv);
+    check("tbl_adv", top->tbl_adv, e.tbl_adv);
     check("alloc_idx", top->alloc_idx, e.alloc);
     check("bad_pc", top->bad_pc, e.bad_pc);
     if (e.adv) {
@@ -1256,7 +1265,7 @@ class Bench {
       int d_m = top->rdr_idx;
       bool d_restore = top->restore;
       u64 rs[4] = {top->rs_cbp, top->rs_btb, top->rs_ijp, top->rs_dip};
-      bool d_adv = top->adv;
+      bool d_adv = top->tbl_adv;
       u64 d_pc = top->pc;
       if (top->wr) {
         int i = top->wr_idx;

@@ -100,6 +100,7 @@ module tb_iag_top (
     input  logic [55:0] ras_top,
     // outputs
     output logic        adv,
+    output logic        tbl_adv,
     output logic        valid,
     output logic [55:0] pc,
     output logic [ 7:0] idx,
@@ -246,6 +247,7 @@ module tb_iag_top (
       .rst_n(rst_n),
       .gm_ifu_reset_pc(reset_pc),
       .gm_iag_adv_p0(adv),
+      .gm_iag_tbl_adv_p0(tbl_adv),
       .gm_iag_valid_p0(valid),
       .gm_iag_pc_p0(pc),
       .gm_iag_ftq_idx_p0(idx_w),
