@@ -68,8 +68,10 @@ Ahead-pipelined prediction
 B(k) is the block in the final-selection register in cycle k. In cycle k ``gm_iag`` chooses
 B(k+1) from inputs that were registered at the start of cycle k, so the selection loop never
 waits for a RAM. ``gm_iag_adv_p0`` is high when B(k+1) enters the register at the end of the
-cycle. Every ahead stage of every table advances with it and holds otherwise, and a holding
-stage presents its RAM read again, because RAM output is not held.
+cycle. Every ahead stage of every table advances with it (the tables take
+``gm_iag_tbl_adv_p0``, which adds the one advance of a redirect described under "Redirects and
+restart") and holds otherwise, and a holding stage presents its RAM read again, because RAM
+output is not held.
 
 .. list-table:: Work done for B(k)
    :header-rows: 1
@@ -250,8 +252,10 @@ from the first source that applies:
 
 1. B(k) was reached by a taken direct branch, a jump or an indirect jump: B(k)'s own BTB
    entry, checked by its partial tag.
-2. B(k) was reached by a return: the return-decode table, read in cycle k-1 with the stack top
-   of cycle k-1.
+2. B(k) was reached by a return: the return-decode table, read in the cycle B(k-1) advances
+   with the stack top of that cycle, or in the repair cycle of a redirect with the restart
+   block's own address. The answer is held while B(k) waits in the final-selection register,
+   because the stack top moves once B(k-1) has advanced.
 3. B(k) is the fallthrough successor of B(k-1) and B(k-1) hit in the BTB: the
    fallthrough-successor dinfo of B(k-1)'s entry.
 4. B(k) is the fallthrough successor of a block without a BTB entry: the two-block-ahead table,
@@ -394,8 +398,15 @@ Ordering rules
 * In the cycle after B(k) advances, row k of the checkpoint RAM is written. A read in that cycle
   takes the port, and the write stays pending until a later cycle. Because the tables hold in
   r and r+1, a row m that was not written yet is taken from their live state.
-* An urgent training record may not take a table's prediction port for five cycles after a
-  restart is arbitrated, so no training steal stalls the first five blocks.
+* B(m) can be fetched, delivered and redirected while it still waits in the final-selection
+  register (the FTQ has no room for its successor). The tables have then never advanced past
+  B(m), and their live state is that of row m-1. In r+1 they advance once with B(m)'s address
+  instead of loading a row (``gm_iag_tbl_adv_p0``), which brings them to row m, and row m is
+  written in the cycle after. The history and the stack take this advance from the repair alone.
+  If a table stalls in r+1, the live state is loaded as before.
+* An urgent training record may not take a table's prediction port while a request is on the
+  ports, nor for five cycles after any redirect is arbitrated, a refetch included, so no training
+  steal stalls the first five blocks.
 
 Each table exports its pipeline registers as a snapshot.
 

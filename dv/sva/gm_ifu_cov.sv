@@ -306,7 +306,9 @@ bind gm_ifu gm_ifu_cov #(
     .gm_iag_wait_q(u_iag.gm_iag_wait_q),
     .gm_iag_bad_now(u_iag.gm_iag_bad_now),
     .gm_iag_win_valid(u_iag.u_rdrq.gm_iag_win_valid),
-    .gm_iag_win_stale(u_iag.u_rdrq.gm_iag_win_stale),
+    .gm_iag_win_stale((|(u_iag.u_rdrq.gm_iag_lane_raw & ~u_iag.u_rdrq.gm_iag_lane_req)) ||
+                      (gm_ifu_ser_valid && !u_iag.u_rdrq.gm_iag_ser_req) ||
+                      (u_iag.u_rdrq.gm_iag_mf_q && !u_iag.u_rdrq.gm_iag_mf_req)),
     .gm_iag_dsrc_eff(u_iag.gm_iag_dsrc_eff),
     .gm_iag_entry_valid(u_iag.gm_iag_entry_valid),
     .gm_iag_dinfo(u_iag.gm_iag_dinfo),

@@ -278,12 +278,6 @@ module gm_iag_rdrq (
   assign gm_iag_any_kind = gm_iag_ser_wins ? GM_RDR_SERIAL : gm_iag_mf_wins ? GM_RDR_MISFETCH :
       (gm_iag_lane_kind[gm_iag_lane] == GM_RES_REFETCH) ? GM_RDR_REFETCH : GM_RDR_MISPRED;
 
-  // a request on the ports dropped behind the guard or the applied redirect
-  wire gm_iag_win_stale;
-
-  assign gm_iag_win_stale = (|(gm_iag_lane_raw & ~gm_iag_lane_req)) ||
-      (gm_ifu_ser_valid && !gm_iag_ser_req) || (gm_iag_mf_q && !gm_iag_mf_req);
-
   assign gm_iag_win_valid = gm_iag_any;
   assign gm_iag_win_kind = gm_iag_any_kind;
   assign gm_iag_win_idx = gm_iag_any_idx;
