@@ -20,6 +20,8 @@ Failing tests
      - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 258 of 305 redirects on warm tables meet it, at 64 entries 303 of 350.
    * - ``accuracy``
      - The accuracy target is missed (see below).
+   * - ``walker_faults``
+     - A 32-bit jump straddles the page boundary at 0x40403000 and the walk of the second page faults. After the refetch that follows the fault, the block is delivered from 0x40403000 instead of the straddling instruction at 0x40402ffe, so the path leaves the trace. The design before the conditional predictor's indexing change fails the same way on 16 of seeds 1 to 60 of this row (``vm_sv39 --walk-faults 4``), as the design after it does. The changed predictions move seed 24 onto such a case. The refetch of a straddling instruction after a fault is not analysed yet.
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds. The table of 512 outcomes does work elsewhere, because the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
    * - ``table_indirect_aligned``
@@ -43,8 +45,8 @@ Failing tests
    * - ``coverage``
      - Line and branch coverage meet the target, but two cover points of ``doc/test_plan.rst`` are never hit and no testbench option produces them (see below), so ``make coverage`` fails. It is listed as known because the points are kept until a test reaches them.
 
-Weaknesses found outside the suite
-----------------------------------
+Seed sweep
+----------
 
 These were found by seed sweeps of the top-level tests or by reading the compiled programs, and
 are not in the test list yet.
@@ -65,6 +67,14 @@ are not in the test list yet.
      - 536 misfetches on warm code over about 1,500 conditional mispredicts, 29 of them on the corrected block and 311 later in an epoch begun by a back-end redirect. The first is the block after a return. The same check finds none on ``restart_kinds`` without redirects, so the misfetches follow redirects and stalls. They cost fetch bandwidth, and no instruction is lost or repeated.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
      - The longest reconfiguration is 25 and 26 cycles. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
+Every top-level test with random stimulus options (33 rows, the measurements left out) was run
+once more with seeds 7001 to 7020, 660 runs, on the RTL before the fault-lane correction for
+refetches was merged. 653 passed. The 7 failures were all ``walker_faults`` (seeds 7006, 7008,
+7010, 7011, 7015, 7016 and 7018) at a 32-bit instruction that straddles a page end into a page
+whose walk had faulted. The refetch of its fault lane delivered the upper half alone as a 16-bit
+instruction, or (seed 7008) a second fault lane 2 bytes late. Each seed is now a row of its own,
+and all seven pass since the straddling instruction is written back to its FTQ entry from a
+fault lane.
 
 Missed targets
 --------------
@@ -81,10 +91,41 @@ Missed targets
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
      - corrected block after 1.00 cycles for all 1,125 redirects, 2.73 bubbles in five blocks; 272 of the 330 redirects on warm tables with a free entry and a ready cache meet the target (``make test-top``, ``review08_restart_per_kind``)
      - The corrected block reaches the cache in the next cycle for every kind. On warm tables a redirect misses the target when a tag correction repeats the selection of X's successor, whose BTB way was mispredicted, or of X itself after a not-taken slot-0 branch whose block goes on, because X is then selected in the repair cycle from a late address and its way is not settled there. A refetch misses when a training record takes a table port, because a refetch does not hold urgent training. The test program redirects about every seven cycles, so most redirects see a BTB miss, a misfetch or a cache miss in their first five blocks, which the target's conditions exclude. The test prints the idle cycles per kind and cause.
+     - 2.00 cycles to the corrected block, 3.97 bubbles in five blocks, over 1,453 redirects (``make test-top``, ``review08_restart_per_kind``)
+     - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.216 times the model, summed over sixteen programs (``make accuracy``)
-     - Ahead indexing alone costs about 11% on the program set in the model itself, measured with the model in ahead mode. The rest comes from training records dropped when the queue is full, wrong-path effects and the training delay of the hardware.
+     - 1.190 times the model, summed over sixteen programs (``make accuracy``)
+     - The model's own ahead lookup is at 1.073 of the model without ahead pipelining (``make accuracy``, ``make accuracy-model``), so the indexing alone is within the limit, and the design is at 1.109 of the model's ahead lookup. The wrong directions of ``gm_cbp`` itself in the records it trained on come to 199.0 MPKI, 1.123 times the model (column "RTL own" of ``make accuracy``). The other 11.9 MPKI that the testbench counts are branches whose direction the front end did not take from the conditional predictor, while the model is fed with exact decode information and always follows its own direction. In ``gm_iag`` a taken direction is followed only for a slot of the block's decode information and only while the block's own BTB entry is in use (``gm_iag_entry_use``), because only that entry holds the targets, so a branch that the BTB does not hold with its target is predicted to fall through whatever the conditional predictor says. Which of these cases dominates on the program set was not analysed. The count also includes the effect of training records dropped while the BTB holds the queue (see below), and of a training delay that differs from the fixed 18 blocks of the model.
+
+Training records dropped on the program set
+-------------------------------------------
+
+A record that commits while the 16-entry training queue is full is dropped for every table.
+``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
+that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
+record being dispatched. Over the sixteen programs 16,716 records were dropped (13,653 of them
+in ``long_history``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Held by
+     - Drops
+     - Cause
+   * - ``gm_btb``
+     - 16,450
+     - The BTB is the slowest consumer of the queue. Its training was not changed with the conditional predictor's engines.
+   * - ``gm_ijp``
+     - 158
+     - The indirect predictor trains only in cycles that the prediction read leaves free or steals (see below).
+   * - ``gm_cbp``
+     - 107
+     - 29 were also charged to a table engine that held an operation and a waiting one (27 to table 0, the first choice for an allocation, one to table 1 and one to the bimodal table). For the others no engine held the record, which leaves the record register, taking one record per cycle against up to two commits per cycle.
+   * - ``gm_dip``
+     - 3
+     - Not analysed.
 
 Not built or not run
 --------------------
@@ -106,8 +147,14 @@ Not built or not run
    * - Indirect predictor training
      - ``gm_ijp`` has one RAM port and trains only in cycles that the prediction read leaves free or steals, so a hot row can delay its training.
    * - Predictions for two successors of one block
-     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters.
+     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
    * - Fault address after a refetch into a block
      - A fault packet for a refetch that starts in the middle of a block reports the address of the named offset. When the instruction there is 32 bits wide, its first halfword is 2 bytes earlier.
+   * - Stack top after a redirect
+     - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 523 of 998 checks, in ``callret_apb_changes_small_504`` in 340 of 7,037. The pointer is compared after every redirect.
+   * - Test-plan cover points
+     - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
+   * - Predictions for two successors of one block
+     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters.
    * - Waived mutants m26 and m27
      - No input sequence tells them apart from the design (see ``dv/mutants_waived.txt``). The equivalence runs were made on generated copies that are not kept in the repository.

@@ -85,8 +85,8 @@ output is not held.
    * - ``gm_cbp``
      - address of B(k-4), history up to B(k-5)
      - index and tag hash, RAM address
-     - rows out, column by a bit of B(k-3)
-     - column by a bit of B(k-2), tag compare
+     - rows out, column half by a bit of B(k-3), hash of B(k-3) into the tag, tag compare
+     - column by a bit of B(k-2), hash of B(k-2) into two tag bits
      - column by a bit of B(k-1), provider and alternate, register
    * - ``gm_btb``, ``gm_ijp``
      - address of B(k-3), path history
@@ -113,6 +113,22 @@ output is not held.
      -
      - push or pop of B(k-1) applied, top registered
 
+Path history is a 16-bit shift register in ``gm_ghm`` that takes two bits per block, newest in
+bits 1:0, when the block leaves the final-selection register. The two bits of a block are the
+XOR of its start address bit pairs 2:1, 4:3, 6:5, 8:7 and 10:9, so two blocks whose starts
+differ in one bit between 1 and 10 leave different paths. ``gm_ijp`` forms its 8-bit row and
+6-bit tag from the start address (pc) of B(k-3) and the path history P up to B(k-4):
+
+.. list-table:: Indirect predictor index
+   :header-rows: 1
+
+   * - Field
+     - Bits
+   * - row
+     - pc[8:1] ^ pc[16:9] ^ P[7:0] ^ P[15:8]
+   * - tag
+     - pc[6:1] ^ pc[24:19] ^ P[15:10]
+
 The in-flight bit of an intermediate block is one bit of its start address, taken from
 ``gm_iag_pc_p0`` in the cycle that block is in the final-selection register. Every table and
 every BTB way uses its own bit positions.
@@ -130,7 +146,7 @@ every BTB way uses its own bit positions.
      - 3
      - 5
      - 3 xor 6, 2 xor 5
-   * - ``gm_cbp`` table 0 (8 outcomes)
+   * - ``gm_cbp`` table 0 (4 outcomes)
      - 2
      - 4
      - 1
@@ -177,8 +193,181 @@ Each table also keeps four candidates until cycle k, where two bits of B(k) itse
 This makes the prediction depend on the block it is for: two successors of one block, which
 share every earlier index bit, read different counters unless they agree on both bits.
 
+The whole start addresses of B(k-3) and B(k-2) enter the partial tag of every tagged table
+as well, so an entry written for one path into B(k) does not hit for another path that agrees
+on the in-flight bits. Both use the hash h = pc[12:1] xor pc[24:13] xor pc[36:25]. In cycle
+k-3, h of B(k-3) rotated left by 5 is xored into the whole tag before the compare, which leaves
+the RAM output path as it was because h comes from a register. Two tag bits per table are
+left out of that compare, and each candidate carries the difference of its stored tag on those
+bits to cycle k-2, where it is matched against the same two bits of h of B(k-2) rotated left
+by 9. The tag written at training is the tag with all of these terms, so it is compared exactly
+as the lookup compares it.
+
+.. list-table:: Partial tag bits of the tagged tables
+   :header-rows: 1
+
+   * - Table
+     - bit of B(k-1)
+     - second bit of B(k)
+     - bits of the B(k-2) hash
+   * - 0
+     - 0
+     - 1
+     - 2, 3
+   * - 1
+     - 3
+     - 4
+     - 0, 1
+   * - 2
+     - 6
+     - 7
+     - 0, 1
+   * - 3
+     - 9
+     - 10
+     - 0, 1
+
+The history lengths are 4, 32, 128 and 512 outcomes. The shortest table folds 4 outcomes and
+not 8, because the lookup already starts four blocks early and the in-flight bits stand for
+the newest outcomes. The model that the accuracy target refers to indexes from B(k) itself
+with history up to B(k-1) and keeps 8 outcomes for that table.
+
+Indexing study
+~~~~~~~~~~~~~~
+
+The configurations below were tried in the model, each as an option of
+``make accuracy-model ACCURACY_MODEL_OPTIONS=...`` (the same options apply to ``make accuracy``).
+The ratio is the summed conditional MPKI of the model's ahead lookup over that of the
+reference lookup on the sixteen programs of ``ACCURACY_PROGRAMS``, with 18 blocks of training
+delay. Options that change the reference as well (in-flight and current bits, which the
+reference takes from B(k) itself) are marked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Options
+     - Ahead MPKI
+     - Reference MPKI
+     - Ratio
+   * - Before the study: one raw address bit per in-flight block, no path hash, 8 outcomes in table 0
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0``
+     - 197.1
+     - 177.3
+     - 1.112
+   * - In-flight bit as the xor of two address bits (six apart), reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --fly-terms 2``
+     - 196.8
+     - 176.9
+     - 1.112
+   * - In-flight bit as the xor of three address bits, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --fly-terms 3``
+     - 196.8
+     - 176.9
+     - 1.112
+   * - In-flight bits one address bit higher, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --fly-shift 1``
+     - 197.3
+     - 177.3
+     - 1.113
+   * - Hash of B(k-3) over the whole partial tag
+     - ``--path2 0 --offsets 0,0,0,0``
+     - 196.2
+     - 177.3
+     - 1.107
+   * - Hash of B(k-3), and of B(k-2) on two tag bits
+     - ``--offsets 0,0,0,0``
+     - 196.0
+     - 177.3
+     - 1.106
+   * - Hash of B(k-3), and of B(k-2) on four tag bits
+     - ``--path2 4 --offsets 0,0,0,0``
+     - 196.0
+     - 177.3
+     - 1.106
+   * - Hash of B(k-3), and of B(k-2) on the ten free tag bits
+     - ``--path2 10 --offsets 0,0,0,0``
+     - 196.1
+     - 177.3
+     - 1.106
+   * - Bits of B(k): address bits 3 and 2 alone, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --cur-terms 1``
+     - 193.4
+     - 177.9
+     - 1.087
+   * - Bits of B(k): address bits 1 and 3, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --cur-terms 1 --cur0 1 --cur1 3``
+     - 194.2
+     - 178.4
+     - 1.088
+   * - Bits of B(k): xor of three address bits each, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --cur-terms 3``
+     - 197.6
+     - 177.3
+     - 1.115
+   * - Every history 4 outcomes shorter
+     - ``--path3 0 --path2 0 --offsets -4,-4,-4,-4``
+     - 191.4
+     - 177.3
+     - 1.079
+   * - Table 0 history of 6 outcomes
+     - ``--path3 0 --path2 0 --offsets -2,0,0,0``
+     - 193.4
+     - 177.3
+     - 1.091
+   * - Table 0 history of 4 outcomes
+     - ``--path3 0 --path2 0 --offsets -4,0,0,0``
+     - 191.3
+     - 177.3
+     - 1.079
+   * - Table 0 history of 2 outcomes
+     - ``--path3 0 --path2 0 --offsets -6,0,0,0``
+     - 195.0
+     - 177.3
+     - 1.100
+   * - Tables 0 and 1 4 outcomes shorter
+     - ``--path3 0 --path2 0 --offsets -4,-4,0,0``
+     - 191.4
+     - 177.3
+     - 1.079
+   * - Tag folds of 11 and 12 bits swapped, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --folds 10,11,12``
+     - 197.2
+     - 177.5
+     - 1.111
+   * - Index fold of 9 bits, reference changes
+     - ``--path3 0 --path2 0 --offsets 0,0,0,0 --folds 9,12,11``
+     - 196.6
+     - 176.5
+     - 1.114
+   * - Table 0 of 4 outcomes and the hash of B(k-3)
+     - ``--path2 0``
+     - 190.6
+     - 177.3
+     - 1.075
+   * - Chosen configuration with xor of two bits per in-flight bit, reference changes
+     - ``--fly-terms 2``
+     - 189.9
+     - 177.0
+     - 1.073
+   * - Chosen configuration with address bits 3 and 2 of B(k), reference changes
+     - ``--cur-terms 1``
+     - 189.5
+     - 177.9
+     - 1.065
+   * - Chosen: table 0 of 4 outcomes, hashes of B(k-3) (whole tag) and B(k-2) (two bits)
+     - (defaults)
+     - 190.2
+     - 177.3
+     - 1.073
+
+The chosen configuration is the last row, which is the default of the model and the one the
+RTL implements. The in-flight bits stay single address bits, because an xor of several bits
+gains nothing on this set and adds gates in cycle k-3. Address bits 3 and 2 of B(k) alone
+lower the ahead figure by 0.7 MPKI but raise the reference by as much, so the xor pairs stay.
+
 Index functions
-^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~
 
 Each table read ahead takes one row, picks an entry of it by the in-flight bits and checks a
 partial tag. In the table below a is the start address of the named block and p is the path
@@ -376,7 +565,7 @@ pointer, the top and the entry below the top saved for B(m), writes both entries
 applies B(m)'s corrected operation.
 
 Ordering rules
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 * A resolve or serializing request whose point is strictly younger than the point of the
   redirect applied in its cycle is dropped. The point of the last applied redirect keeps this
@@ -417,8 +606,8 @@ Each table exports its pipeline registers as a snapshot.
      - Bits
      - Contents
    * - ``gm_cbp``
-     - 901
-     - registered predictions and metadata, last-stage and middle-stage candidates, read address and tags
+     - 933
+     - registered predictions and metadata, last-stage and middle-stage candidates with their tag differences on the B(k-2) hash bits, read address and tags
    * - ``gm_btb``
      - 687
      - registered entries of both ways, last-stage columns, read rows
@@ -428,6 +617,13 @@ Each table exports its pipeline registers as a snapshot.
    * - ``gm_dip``
      - 40
      - registered two-ahead output, read index
+
+The row is 1,882 bits and is stored in eight 64x256 macros. In the cycle B(m+1) is in the
+final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
+RAM. On a redirect of entry m in cycle r, row m is read in r, the tables load it at the end of
+r+1, and X's successor is selected in r+2. A serializing commit that changes the owner, the
+policy, an enable or a flush restarts cold: the checkpoint is ignored and every ahead stage is
+invalidated, so no prediction read under the old mode steers the new one.
 
 The row is 1,850 bits and is stored in eight 64x256 macros. A serializing commit that changes
 the owner, the policy, an enable or a flush restarts cold: the checkpoint is ignored and every
@@ -448,8 +644,27 @@ Fetch side
    * - align
      - predecode, straddle join, dinfo check, instruction buffer, decode port
 
-A prefetch reads the tags, valid bits and NRU bits of the set given by its virtual address
-bits 13:6 and allocates its miss there, because a fetch of that address looks in no other set.
+A prefetch probe takes every cycle in which the tag RAMs are free, that is, with no F0 read, no
+F1 re-read and no tag write, so a fetch held in F1 by a full alignment stage or a miss leaves
+the probe its cycles. It reads the tags, valid bits and NRU bits of the set given by its
+virtual address bits 13:6 and allocates its miss there, because a fetch of that address looks
+in no other set. Because the F0 read waits on the F1 decision, the F1 hit also reaches the
+prefetch handshake with the FTQ.
+
+A refetch restarts fetch at the offset it names, which is the last halfword of an instruction.
+When that fetch faults there are no bytes to find the instruction's first halfword in, so
+``gm_align`` keeps, for every FTQ entry, the ends of the 32-bit instructions of the block it
+last delivered from that entry (15 bits per entry). The fault lane takes its PC from them, two
+bytes before the named offset when a 32-bit instruction ends there. The first half of a
+straddling instruction is written back to its FTQ entry by every delivery of the block, a fault
+lane included, so a refetch at offset 0 joins the instruction, or names it in a fault lane,
+even when its earlier fetch faulted on the second page.
+
+A taken mispredict or a serializing restart whose target does not fit the 56-bit internal
+address keeps the full target only in ``gm_iag``, which stops prediction at the faulting block.
+``gm_align`` marks the corrected entry until the next redirect other than a refetch, and a
+refetch that delivers the corrected exit again gives it that full target in
+``gm_ifu_dec_pred_target``.
 
 Training
 --------
@@ -458,10 +673,28 @@ Every committed block becomes a training record in a 16-entry commit-ordered que
 ``gm_ghm``. Each table consumes records at its own pace and updates its rows by
 read-modify-write through its single RAM port on a bank that the prediction reads leave free.
 A record that targets a row already being modified by an older record takes the merged row.
+
+In ``gm_cbp`` each tagged table and the bimodal table have an engine that holds one operation
+in its read or write and one waiting behind it. The waiting operation starts its read in the
+cycle after the write of the one before, so an engine finishes an operation every second port
+cycle. A row whose merged value equals the value read is not written back, and the operation
+finishes without the port. In the bimodal table an operation on the row just written waits one
+cycle unless it continues the same half for the same owner, because that write may have taken
+the row for another owner. A record is handed to the engines once every engine it needs has
+its waiting place free.
+
+A record that arrives while the queue is full is dropped for every table. The accuracy run
+charges each drop to the consumers that still hold the oldest record, and inside ``gm_cbp`` to
+the tables whose engine held the record being dispatched.
 When the queue is more than half full, or when its oldest record has waited 31 cycles, a table
 may take the prediction's port cycle. The second condition keeps a loop whose rows the
-prediction reads every cycle from starving its own training. A record older than a flush of
-the structure it trains is discarded.
+prediction reads every cycle from starving its own training. ``gm_ijp`` holds the record it
+trains outside the queue, so it also counts its own wait and takes the port after 32 cycles
+without a free one. Its tables are trained only by a record that was mispredicted or not yet
+confident, so warm tables cause no such steal. A record older than a flush of the structure it
+trains is discarded. The records of blocks committed in the cycle of the serializing commit
+reach the queue one cycle after its flush, so the queue also discards for those tables the
+records that arrive in the cycle after a flush.
 
 RAMs
 ----

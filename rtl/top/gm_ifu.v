@@ -168,6 +168,7 @@ module gm_ifu (
   wire [GM_XLEN-1:0] gm_cfg_ser_pc;
   wire gm_cfg_ser_cold;
   wire [GM_EN_W-1:0] gm_cfg_enable;
+  wire gm_cfg_pf_en;
   wire gm_cfg_policy;
   wire gm_cfg_part_en;
   wire [GM_OWNER_W-1:0] gm_cfg_owner;
@@ -199,6 +200,7 @@ module gm_ifu (
   wire gm_iag_rdr_slot;
   wire [GM_HW_OFF_W-1:0] gm_iag_rdr_offset;
   wire gm_iag_rdr_cold;
+  wire gm_iag_rdr_check;
   wire [1:0] gm_iag_rdr_hist_cnt;
   wire [1:0] gm_iag_rdr_hist_bits;
   wire [GM_RAS_OP_W-1:0] gm_iag_rdr_ras_op;
@@ -373,6 +375,7 @@ module gm_ifu (
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
       .gm_iag_rdr_kind(gm_iag_rdr_kind),
       .gm_cfg_enable(gm_cfg_enable),
+      .gm_cfg_pf_en(gm_cfg_pf_en),
       .gm_cfg_policy(gm_cfg_policy),
       .gm_cfg_part_en(gm_cfg_part_en),
       .gm_cfg_owner(gm_cfg_owner),
@@ -419,6 +422,7 @@ module gm_ifu (
       .gm_iag_rdr_slot(gm_iag_rdr_slot),
       .gm_iag_rdr_offset(gm_iag_rdr_offset),
       .gm_iag_rdr_cold(gm_iag_rdr_cold),
+      .gm_iag_rdr_check(gm_iag_rdr_check),
       .gm_iag_rdr_hist_cnt(gm_iag_rdr_hist_cnt),
       .gm_iag_rdr_hist_bits(gm_iag_rdr_hist_bits),
       .gm_iag_rdr_ras_op(gm_iag_rdr_ras_op),
@@ -818,6 +822,7 @@ module gm_ifu (
       .gm_itlb_pf_hit(gm_itlb_pf_hit),
       .gm_itlb_pf_ppn(gm_itlb_pf_ppn),
       .gm_cfg_enable(gm_cfg_enable),
+      .gm_cfg_pf_en(gm_cfg_pf_en),
       .gm_cfg_fencei(gm_cfg_fencei),
       .gm_cfg_priv(gm_cfg_priv),
       .gm_icache_valid_f1(gm_icache_valid_f1),
@@ -910,6 +915,7 @@ module gm_ifu (
       .gm_iag_rdr_kind(gm_iag_sq_kind),
       .gm_iag_rdr_ftq_idx(gm_iag_sq_ftq_idx),
       .gm_iag_epoch(gm_iag_epoch),
+      .gm_iag_rdr_check(gm_iag_rdr_check),
       .gm_iag_bad_pc(gm_iag_bad_pc),
       .gm_cfg_policy(gm_cfg_policy),
       .gm_cfg_mode(gm_cfg_mode),
