@@ -151,6 +151,7 @@ struct CbpInputs {
   unsigned flush = 0;
   std::array<CbpFold, kTables> fold{};
   bool restore = false;
+  bool live = false;  // the redirected block is the one in the final-selection register
   CbpSnap restore_snap;
   bool trn_valid = false;
   CbpRecord rec;
@@ -214,6 +215,7 @@ class CbpModel {
     uint64_t skipped = 0;       // a merged row equal to the row read, not written
     uint64_t row_waits = 0;     // a bimodal operation held a cycle behind a write to its row
     uint64_t flushed_wait = 0;  // a flush that dropped a waiting operation
+    uint64_t flushed_write = 0;  // a flush that blocked the write of an operation
   };
   const Events& events() const { return events_; }
   uint64_t agings() const { return agings_; }
