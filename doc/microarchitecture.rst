@@ -592,9 +592,9 @@ Ordering rules
 * In the cycle after B(k) advances, row k of the checkpoint RAM is written. A read in that cycle
   takes the port, and the write stays pending until a later cycle. The source of the restored
   state is given under "Checkpoint rows" below.
-* An urgent training record may not take a table's prediction port while a request is on the
-  ports, nor for five cycles after any redirect is arbitrated, a refetch included, so no training
-  steal stalls the first five blocks.
+* An urgent training record may not take a table's prediction port for five cycles after any
+  redirect is arbitrated, a refetch included, so no training steal stalls the first five blocks.
+  A steal can still take a read in the arbitration cycle.
 
 Checkpoint rows
 ~~~~~~~~~~~~~~~

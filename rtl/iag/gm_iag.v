@@ -681,9 +681,8 @@ module gm_iag (
 
   // training steals wait out the restart
   // A table that takes the prediction's port stalls final selection, so an urgent training
-  // record waits from the cycle a request is on the ports until the fifth block after a restart is
-  // selected. A refetch opens the same window, because its blocks can catch up with final
-  // selection. The wait is at most RESTART_QUIET cycles per redirect, so training still drains
+  // record waits from the repair cycle until the fifth block after a restart is selected. A
+  // refetch opens the same window, because its blocks can catch up with final selection. The wait is at most RESTART_QUIET cycles per redirect, so training still drains
   // between them.
   reg [2:0] gm_iag_quiet_q;
 
@@ -697,7 +696,7 @@ module gm_iag (
     end
   end
 
-  assign gm_iag_trn_urgent = gm_ghm_trn_urgent && (gm_iag_quiet_q == 3'd0) && !gm_iag_port_req;
+  assign gm_iag_trn_urgent = gm_ghm_trn_urgent && (gm_iag_quiet_q == 3'd0);
 
   // restart fetch in the repair cycle
   // The block after a restart is fetched from the registered request while X is selected. X's

@@ -581,7 +581,6 @@ class Bench {
   int x_reach, x_dsrc, x_way;
   bool cold_now = false;
   bool catch_up = false;
-  bool port_req_now = false;
   bool tagfix = false;
   bool ckpt_read = false;
   bool x_settle = false;
@@ -608,7 +607,6 @@ class Bench {
     rdr_restart = rdr_any && kind != K_REFETCH;
     m_idx = m.req.idx;
     bool port_req = lanes[0].valid || lanes[1].valid || m.mf.valid || ser_pending;
-    port_req_now = port_req;
     adv = ready && room && !stall && !tagfix && !m.req.valid && !port_req;
     fault_write = has_entry() && m.fault && !m.stop && !rdr_restart;
     cold_now = ser_wins && ser_q_cold;
@@ -854,9 +852,8 @@ class Bench {
     } else if (ser_pending) {
       st.ser_drop++;
     }
-    // an urgent training record waits while a request is on the ports and for five cycles after
-    // any redirect is arbitrated
-    e.urgent = urgent_in && m.quiet == 0 && !port_req_now;
+    // an urgent training record waits for five cycles after any redirect is arbitrated
+    e.urgent = urgent_in && m.quiet == 0;
     e.sq = port_win_valid;
     e.sq_kind = port_win.kind;
     e.sq_idx = port_win.idx;
