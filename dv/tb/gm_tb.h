@@ -278,7 +278,7 @@ struct HistoryCheck {
 };
 
 struct ApbAccess {
-  enum Expect { fixed, active_ctrl, active_mode, flush_pending, reconf_cycles };
+  enum Expect { fixed, active_ctrl, active_mode, flush_pending, reconf_cycles, change_pending };
   Expect expect_kind = fixed;
   bool expect_error = false;
   bool write = false;

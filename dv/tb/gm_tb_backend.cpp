@@ -108,8 +108,9 @@ void Testbench::schedule_changes() {
     }
     ApbAccess status;
     status.address = kRegStatus;
-    status.expect = 1;
-    status.expect_mask = (ctrl_pending_ != ctrl_active_ || context_pending_ != context_active_ || flush_pending_) ? 1 : 0;
+    // a serializing commit of the program may apply the change before the read, so the
+    // expectation is taken when the read completes
+    status.expect_kind = ApbAccess::change_pending;
     status.what = "STATUS.CHANGE_PENDING after a pending write";
     apb_queue_.push_back(status);
     want_synthetic_ser_ = true;

@@ -367,6 +367,11 @@ void Testbench::sample_and_clock() {
         case ApbAccess::reconf_cycles:
           apb_current_.expect = uint32_t(last_reconfig_);
           break;
+        case ApbAccess::change_pending:
+          apb_current_.expect = 1;
+          apb_current_.expect_mask =
+              (ctrl_pending_ != ctrl_active_ || context_pending_ != context_active_ || flush_pending_) ? 1 : 0;
+          break;
         default:
           break;
       }
