@@ -17,33 +17,15 @@ Failing tests
    * - ``review08_restart_per_kind``
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
-     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 258 of 305 redirects on warm tables meet it, at 64 entries 303 of 350.
+     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 879 of 949 redirects on warm tables meet it, at 64 entries 449 of 483.
    * - ``accuracy``
      - The accuracy target is missed (see below).
-   * - ``walker_faults``
-     - A 32-bit jump straddles the page boundary at 0x40403000 and the walk of the second page faults. After the refetch that follows the fault, the block is delivered from 0x40403000 instead of the straddling instruction at 0x40402ffe, so the path leaves the trace. The design before the conditional predictor's indexing change fails the same way on 16 of seeds 1 to 60 of this row (``vm_sv39 --walk-faults 4``), as the design after it does. The changed predictions move seed 24 onto such a case. The refetch of a straddling instruction after a fault is not analysed yet.
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds. The table of 512 outcomes does work elsewhere, because the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
-   * - ``table_indirect_aligned``
-     - Eight indirect targets 256 bytes apart, which differ only in address bits 8 to 10, are not told apart. After warm-up 597 of 599 jumps mispredict against a bound of 75. The same cycle with targets that differ in bits 2 to 10 (``table_indirect_cycle``) has none. The specification does not give the bits that enter the path history.
-   * - ``deep_recursion_default``, ``deep_recursion_large``
-     - Past the stack depth the design stops predicting returns (at 32 entries, 31 of the first 301 returns are predicted and the rest are delivered as not taken), while the reference model keeps a circular stack. The stack top checked after a return mispredict therefore differs from the model. The specification does not say what the stack does on overflow. With the stack check skipped (``--skip-history``) the default build makes 1,630 return mispredicts, exactly the bound that holds for any overflow policy.
-   * - ``restart_kind_mispredict_taken``
-     - The restart target is missed. Over 549 warm taken mispredicts the corrected block reaches the cache in r + 2 and the five blocks take one bubble. The five blocks are the architectural ones.
-   * - ``restart_kind_mispredict_nottaken``
-     - The restart target is missed. Over 544 warm slot 0 mispredicts resolved not taken the rest of the block reaches the cache in r + 2, with no bubble after it.
-   * - ``restart_kind_refetch``
-     - The restart target is missed. Over 441 warm refetches the refetched block reaches the cache in r + 2, with no bubble after it.
+   * - ``walker_faults_refetch_mispredicted_302``, ``walker_faults_refetch_mispredicted_312``
+     - The model and the design disagree on the address after a return mispredicted to a non-canonical target followed by a refetch. The design delivers 0x100000080000000, and the model continues at 0x80000000. The rows fail the same way on the tree without the restart changes of this branch. Not analysed yet.
    * - ``restart_kind_serialize``
-     - The restart target is missed. After a serializing commit that carries no command and changes no mode, the restart block reaches the cache in r + 2 and the third block after it misfetches on every occurrence, although the kernel has no misfetch on warm code without redirects. The specification restarts such a commit from the checkpoint, so the third block should be predicted right.
-   * - ``restart_fault2_stall``
-     - A mispredict presented while commits are held and the prediction side waits for a free entry is followed by a misfetch of the corrected block or of a block soon after it (a jump target, a call target or the block after a return, all warm). Without redirects the kernel has no misfetch on warm code. No instruction is lost or repeated.
-   * - ``restart_fault2_refetch``
-     - After refetches the block at a return target misfetches on warm code (50 times in the run). A refetch must leave the prediction side untouched, and without refetches the kernel has no misfetch on warm code. No instruction is lost or repeated.
-   * - ``restart_fault2_small``
-     - At FTQ 8 the block at a return target misfetches on warm code whenever the prediction side has waited for a free entry, with or without redirects (about 300 times in the run). No instruction is lost or repeated.
-   * - ``restart_fault1_misfetch_small``
-     - The stimulus falls short. At FTQ 8 only 35 redirects are presented one cycle before a pending misfetch, against the 50 the row requires, because a single block of the program misfetches (5 cycles from fetch to misfetch). No check of the design fails. The row was first run on the tree in which the cover checker builds again, and it has not been analysed further.
+     - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m) and was never the start of a block. The specification fetches it as a block X of its own under entry m+1 and takes X's prediction from X's own BTB entry in the restored row m, so the first commit that restarts at an address finds no entry, X falls through, and its misfetch is raised while the fourth of the five blocks is due. Training then keeps X's entry beside that of B(m+1) in the same row, and a later commit at the same address is predicted while the entry stays. With ``--keep-going`` 17 of the 94 commits of the run end in such a misfetch, and 14 of the 16 other warm ones meet the restart target. Predicting X from B(m)'s record would need the tables one block behind row m and X's outcomes in the history only after the redirect, which the specified chain does not provide.
 
 Seed sweep
 ----------
@@ -59,14 +41,13 @@ are not in the test list yet.
      - Finding
    * - ``callret`` with random register changes, seed 504
      - After a wrong path that popped four entries and then pushed, the stack top differs from the reference model, which expects an exact stack. A checkpoint of pointer, top and the entry below the top cannot repair a deeper overwrite.
-   * - ``vm_sv39`` with walker faults, seeds 302 and 312
-     - The model and the design disagree on the address after a return mispredicted to a non-canonical target followed by a refetch. Not analysed yet.
    * - ``calls`` at ``-O2``
      - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``) and never past the stack. ``deep_recursion`` recurses 300 to 305 levels.
    * - ``restart_random`` with the warm-misfetch check (``--no-warm-misfetch``), seed 151
-     - 536 misfetches on warm code over about 1,500 conditional mispredicts, 29 of them on the corrected block and 311 later in an epoch begun by a back-end redirect. The first is the block after a return. The same check finds none on ``restart_kinds`` without redirects, so the misfetches follow redirects and stalls. They cost fetch bandwidth, and no instruction is lost or repeated.
+     - 15 misfetches on warm code, one of them on the corrected block and 6 later in an epoch begun by a back-end redirect. The first is the block at 0x80000080. The same check finds none on ``restart_kinds`` with or without redirects. They cost fetch bandwidth, and no instruction is lost or repeated.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
      - The longest reconfiguration is 25 and 26 cycles. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
+
 Every top-level test with random stimulus options (33 rows, the measurements left out) was run
 once more with seeds 7001 to 7020, 660 runs, on the RTL before the fault-lane correction for
 refetches was merged. 653 passed. The 7 failures were all ``walker_faults`` (seeds 7006, 7008,
@@ -75,8 +56,6 @@ whose walk had faulted. The refetch of its fault lane delivered the upper half a
 instruction, or (seed 7008) a second fault lane 2 bytes late. Each seed is now a row of its own,
 and all seven pass since the straddling instruction is written back to its FTQ entry from a
 fault lane.
-   * - Reading of the checkpoint-row rules against ``gm_btb``, ``gm_ijp`` and ``gm_dip``
-     - A redirect of the block still in the final-selection register (the FTQ short of room) finds no checkpoint row, and these three tables load the live snapshot, which is one block behind the row X needs. X is then checked against the BTB entries, the indirect target and the two-ahead decode information read for B(m) itself. The corrected block still comes out right through the tag check and a misfetch, so only bandwidth is lost. ``gm_cbp`` steps its stages from B(m) instead, and the same rule would fix these tables. A probe build that printed every such step counted 17 in ``random_calls``, 18 in ``random_loops``, 33 in ``second04_owner_isolation`` and 151 in ``restart_fault5_full_ftq``, so the case is not limited to a full FTQ. What it costs these three tables was not measured.
 
 Missed targets
 --------------
@@ -91,10 +70,8 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles for all 1,125 redirects, 2.73 bubbles in five blocks; 272 of the 330 redirects on warm tables with a free entry and a ready cache meet the target (``make test-top``, ``review08_restart_per_kind``)
-     - The corrected block reaches the cache in the next cycle for every kind. On warm tables a redirect misses the target when a tag correction repeats the selection of X's successor, whose BTB way was mispredicted, or of X itself after a not-taken slot-0 branch whose block goes on, because X is then selected in the repair cycle from a late address and its way is not settled there. A refetch misses when a training record takes a table port, because a refetch does not hold urgent training. The test program redirects about every seven cycles, so most redirects see a BTB miss, a misfetch or a cache miss in their first five blocks, which the target's conditions exclude. The test prints the idle cycles per kind and cause.
-     - 2.00 cycles to the corrected block, 3.97 bubbles in five blocks, over 1,453 redirects (``make test-top``, ``review08_restart_per_kind``)
-     - The resolve port is registered before the redirect is arbitrated, so the corrected block enters the final-selection register one cycle later than the plan's chain, and the cycle after it is spent on the checkpoint restore. Removing the port register puts the port delay, the age arbitration, the FTQ read and the repeated selection in one cycle.
+     - corrected block after 1.00 cycles for all 1,508 redirects, 2.35 bubbles in five blocks; 681 of the 725 redirects on warm tables with a free entry and a ready cache meet the target (``make test-top``, ``review08_restart_per_kind``)
+     - The corrected block reaches the cache in the next cycle for every kind, and every return mispredict and all but one refetch meet the target. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so any tag correction in its next blocks misses the target. The tag corrections come from the BTB way that a block's entry predicts for its successor, and the same transitions are corrected in runs without redirects (0x80000068 to 0x80000076 of the restart program on every pass), so the way training of ``gm_btb`` decides most of the figure. The other misses see a table stall in the same blocks. The test program redirects about every seven cycles, so most redirects see a BTB miss, a misfetch or a cache miss in their first five blocks, which the target's conditions exclude. The test prints the idle cycles per kind and cause.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
      - 1.190 times the model, summed over sixteen programs (``make accuracy``)
