@@ -30,8 +30,8 @@ Failing tests
 Seed sweep
 ----------
 
-These were found by seed sweeps of the top-level tests or by reading the compiled programs, and
-are not in the test list yet.
+These were found by seed sweeps of the top-level tests, or by synthesis where the row says so,
+and are not in the test list yet.
 
 .. list-table::
    :header-rows: 1
@@ -47,6 +47,8 @@ are not in the test list yet.
      - 15 misfetches on warm code, one of them on the corrected block and 6 later in an epoch begun by a back-end redirect. The first is the block at 0x80000080. The same check finds none on ``restart_kinds`` with or without redirects. They cost fetch bandwidth, and no instruction is lost or repeated.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
      - The longest reconfiguration is 25 and 26 cycles. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
+   * - Synthesis of ``gm_cbp``
+     - ``gm_cbp_train.v`` reads ``gm_cbp_u_all_t[(gm_cbp_prov_t-3'd1)*2+:2]``, which passes the end of the 8-bit vector for a provider number above 4. Simulation gives x there and the netlist any value, so the equivalence check of the routed unit treats that x as a free value. It is harmless only if the provider number never exceeds 4.
 
 Every top-level test with random stimulus options (33 rows, the measurements left out) was run
 once more with seeds 7001 to 7020, 660 runs, on the RTL before the fault-lane correction for
@@ -76,6 +78,18 @@ Missed targets
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
      - 1.190 times the model, summed over sixteen programs (``make accuracy``)
      - The model's own ahead lookup is at 1.073 of the model without ahead pipelining (``make accuracy``, ``make accuracy-model``), so the indexing alone is within the limit, and the design is at 1.109 of the model's ahead lookup. The wrong directions of ``gm_cbp`` itself in the records it trained on come to 199.0 MPKI, 1.123 times the model (column "RTL own" of ``make accuracy``). The other 11.9 MPKI that the testbench counts are branches whose direction the front end did not take from the conditional predictor, while the model is fed with exact decode information and always follows its own direction. In ``gm_iag`` a taken direction is followed only for a slot of the block's decode information and only while the block's own BTB entry is in use (``gm_iag_entry_use``), because only that entry holds the targets, so a branch that the BTB does not hold with its target is predicted to fall through whatever the conditional predictor says. Which of these cases dominates on the program set was not analysed. The count also includes the effect of training records dropped while the BTB holds the queue (see below), and of a training delay that differs from the fixed 18 blocks of the model.
+   * - Layout timing of ``gm_align``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - worst setup slack -610.8 ps at the slow corner, 133 failing ends (``make pnr``)
+     - The misfetch outputs (``gm_align_mf_target0``, ``gm_align_mf_target1``, ``gm_align_mf_dinfo``, ``gm_align_mf_valid``) are computed in the cycle in which ``gm_ftq_al_straddle_valid`` arrives, through the target adder, so an input-to-output path of about 1.26 ns sits inside the 0.65 ns that the port delays leave. Paths between registers meet.
+   * - Layout timing of ``gm_iag``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - worst setup slack -181.8 ps at the slow corner, 338 failing ends (``make pnr``)
+     - ``gm_ftq_head_idx`` and ``gm_cfg_ser_ftq_idx`` reach ``gm_iag_rdr_fetch_idx``, ``gm_iag_rdr_fetch_offset``, ``gm_iag_ftq_rec_p0``, ``gm_iag_rdr_ras_push_pc`` and ``gm_iag_ras_push_pc_p0`` in the same cycle, through more logic than the 0.65 ns that the port delays leave. ``gm_dip_two_dinfo_p0`` reaches ``gm_iag_pc_q``, ``gm_iag_ftdi_q`` and ``gm_iag_way_q`` 95 ps late. Paths between registers meet.
+   * - Layout timing of ``gm_ftq`` at 32 entries
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr-flow-gm_ftq PNR_PARAMS_gm_ftq=``)
+     - worst setup slack -13.7 ps at the slow corner, one failing end
+     - ``gm_iag_rdr_ftq_idx`` reaches ``gm_ftq_fetched_q`` of entry 5 13.7 ps late. ``make pnr`` lays the unit out at 8 entries, where it meets timing.
 
 Training records dropped on the program set
 -------------------------------------------
@@ -117,6 +131,10 @@ Not built or not run
      - Reason
    * - ``make pnr`` (placement and routing, equivalence of the routed netlist, gate-level run from X)
      - Not run. It belongs to a release, and the design is not at release state.
+   * - Layout of the whole block
+     - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
+   * - Test-plan cover points
+     - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
    * - Prefetch probes
      - The prefetcher probes the cache tags only when no fetch is presented or F1 waits on a miss, which is a subset of the cycles in which F0 leaves the tag RAMs idle.
    * - Indirect predictor training
@@ -127,9 +145,5 @@ Not built or not run
      - A fault packet for a refetch that starts in the middle of a block reports the address of the named offset. When the instruction there is 32 bits wide, its first halfword is 2 bytes earlier.
    * - Stack top after a redirect
      - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 523 of 998 checks, in ``callret_apb_changes_small_504`` in 340 of 7,037. The pointer is compared after every redirect.
-   * - Test-plan cover points
-     - Line and branch coverage is measured (``make coverage``), but the test plan has no named cover points yet.
-   * - Predictions for two successors of one block
-     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters.
    * - Waived mutants m26 and m27
      - No input sequence tells them apart from the design (see ``dv/mutants_waived.txt``). The equivalence runs were made on generated copies that are not kept in the repository.
