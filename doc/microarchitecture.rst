@@ -68,8 +68,10 @@ Ahead-pipelined prediction
 B(k) is the block in the final-selection register in cycle k. In cycle k ``gm_iag`` chooses
 B(k+1) from inputs that were registered at the start of cycle k, so the selection loop never
 waits for a RAM. ``gm_iag_adv_p0`` is high when B(k+1) enters the register at the end of the
-cycle. Every ahead stage of every table advances with it and holds otherwise, and a holding
-stage presents its RAM read again, because RAM output is not held.
+cycle. Every ahead stage of every table advances with it (the tables take
+``gm_iag_tbl_adv_p0``, which adds the one advance of a redirect described under "Redirects and
+restart") and holds otherwise, and a holding stage presents its RAM read again, because RAM
+output is not held.
 
 .. list-table:: Work done for B(k)
    :header-rows: 1
@@ -473,8 +475,10 @@ from the first source that applies:
 
 1. B(k) was reached by a taken direct branch, a jump or an indirect jump: B(k)'s own BTB
    entry, checked by its partial tag.
-2. B(k) was reached by a return: the return-decode table, read in cycle k-1 with the stack top
-   of cycle k-1.
+2. B(k) was reached by a return: the return-decode table, read in the cycle B(k-1) advances
+   with the stack top of that cycle, or in the repair cycle of a redirect with the restart
+   block's own address. The answer is held while B(k) waits in the final-selection register,
+   because the stack top moves once B(k-1) has advanced.
 3. B(k) is the fallthrough successor of B(k-1) and B(k-1) hit in the BTB: the
    fallthrough-successor dinfo of B(k-1)'s entry.
 4. B(k) is the fallthrough successor of a block without a BTB entry: the two-block-ahead table,
@@ -629,8 +633,9 @@ Ordering rules
 * In the cycle after B(k) advances, row k of the checkpoint RAM is written. A read in that cycle
   takes the port, and the write stays pending until a later cycle. The source of the restored
   state is given under "Checkpoint rows" below.
-* An urgent training record may not take a table's prediction port for five cycles after a
-  restart is arbitrated, so no training steal stalls the first five blocks.
+* An urgent training record may not take a table's prediction port for five cycles after any
+  redirect is arbitrated, a refetch included, so no training steal stalls the first five blocks.
+  A steal can still take a read in the arbitration cycle.
 
 Checkpoint rows
 ~~~~~~~~~~~~~~~
@@ -684,18 +689,21 @@ reach a table. For a redirect of entry m the restored state comes from one of th
    * - B(m) still in the final-selection register (it never advanced, because the FTQ had no
        room for two more blocks)
      - no row exists. ``gm_ghm`` and ``gm_ras`` take their live state before B(m) and apply
-       B(m)'s corrected outcome. ``gm_cbp`` advances its stages in r+1 from B(m), which is still
-       in the register, exactly as a normal advance, with the folded history up to B(m-1) that
-       ``gm_ghm`` presents until the end of r+1. ``gm_btb``, ``gm_ijp`` and ``gm_dip`` load the
-       live snapshot (see ``doc/known_issues.rst``)
+       B(m)'s corrected outcome. Every table advances its stages in r+1 from B(m), which is still
+       in the register, exactly as a normal advance (``gm_iag_tbl_adv_p0`` high,
+       ``gm_iag_restore_p0`` low), with the folded history and path up to B(m-1) that ``gm_ghm``
+       presents until the end of r+1. No output stage of row m exists in r+1 to settle X's BTB
+       way, so X may need a tag correction. If a table stalls in r+1, the tables are given the
+       live snapshot instead, and ``gm_cbp`` advances its own stages as described below
 
 The live snapshot in the last case is one position behind row m: its output stage holds B(m)'s
-own lookup. ``gm_cbp`` recognizes the case in r+1 when ``gm_iag_restore_p0`` and
-``gm_iag_valid_p0`` are high and ``gm_iag_ftq_idx_p0`` equals ``gm_iag_rdr_ftq_idx``, the
-condition that ``gm_ghm`` and ``gm_ras`` use for their live state. If a training steal took a
-prediction read in r, the rows for B(m+3) are lost, and that block leaves the step with an
-invalid lookup stage, so it gets no prediction from ``gm_cbp`` and trains nothing. In every case
-row m is written again in r+2 from the state the tables then hold.
+own lookup, so it is loaded only when a table stalls in r+1. ``gm_cbp`` recognizes that case
+in r+1 when ``gm_iag_restore_p0`` and ``gm_iag_valid_p0`` are high and ``gm_iag_ftq_idx_p0``
+equals ``gm_iag_rdr_ftq_idx``, the condition that ``gm_ghm`` and ``gm_ras`` use for their live
+state. If a training steal took a prediction read in r, the rows for B(m+3) are lost, and that
+block leaves the step with an invalid lookup stage, so it gets no prediction from ``gm_cbp``
+and trains nothing. In every case row m is written again in r+2 from the state the tables then
+hold.
 
 Every stage of every table carries its own valid bit in the snapshot, and a restore loads these
 bits with the stages. A row written in the first four blocks after a reset or a cold restart

@@ -100,6 +100,7 @@ module tb_iag_top (
     input  logic [55:0] ras_top,
     // outputs
     output logic        adv,
+    output logic        tbl_adv,
     output logic        valid,
     output logic [55:0] pc,
     output logic [ 7:0] idx,
@@ -199,6 +200,7 @@ module tb_iag_top (
   logic [GM_BTB_SNAP_W-1:0] restore_btb;
   logic [GM_IJP_SNAP_W-1:0] restore_ijp;
   logic [GM_DIP_SNAP_W-1:0] restore_dip;
+  logic [GM_VA_W-1:0] restart_pc;
   logic [FTQ_IDX_W-1:0] idx_w;
   logic [FTQ_IDX_W-1:0] wr_idx_w;
   logic [FTQ_IDX_W-1:0] rdr_idx_w;
@@ -245,6 +247,7 @@ module tb_iag_top (
       .rst_n(rst_n),
       .gm_ifu_reset_pc(reset_pc),
       .gm_iag_adv_p0(adv),
+      .gm_iag_tbl_adv_p0(tbl_adv),
       .gm_iag_valid_p0(valid),
       .gm_iag_pc_p0(pc),
       .gm_iag_ftq_idx_p0(idx_w),
@@ -276,6 +279,7 @@ module tb_iag_top (
       .gm_iag_restore_btb(restore_btb),
       .gm_iag_restore_ijp(restore_ijp),
       .gm_iag_restore_dip(restore_dip),
+      .gm_iag_restart_pc(restart_pc),
       .gm_iag_sq_valid(sq_valid),
       .gm_iag_sq_kind(sq_kind),
       .gm_iag_sq_ftq_idx(sq_idx_w),
