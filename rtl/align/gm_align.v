@@ -305,21 +305,27 @@ module gm_align (
   // The full target of such a mispredict or serializing restart is kept only in gm_iag_bad_pc, so
   // a refetch that delivers the corrected exit again takes it from there. Prediction stops at the
   // faulting target, so the entry index is not reused before the next redirect clears the mark.
+  // The squash comes in the arbitration cycle r, gm_iag_rdr_check with the repair in r+1, and
+  // gm_iag_bad_pc holds the target from r+2.
+  reg gm_align_raw_arm_q;
   reg gm_align_raw_pend_q;
   reg gm_align_raw_valid_q;
   reg [FTQ_IDX_W-1:0] gm_align_raw_idx_q;
   wire gm_align_raw_fits = gm_iag_bad_pc == extend(gm_iag_bad_pc[GM_VA_W-1:0], gm_cfg_mode);
   wire gm_align_next_raw = gm_align_raw_valid_q & (gm_align_h_idx == gm_align_raw_idx_q) &
       !gm_align_h_fault;
+  wire gm_align_raw_clear = gm_iag_rdr_valid & (gm_iag_rdr_kind != GM_RDR_REFETCH);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      gm_align_raw_arm_q   <= 1'b0;
       gm_align_raw_pend_q  <= 1'b0;
       gm_align_raw_valid_q <= 1'b0;
       gm_align_raw_idx_q   <= {FTQ_IDX_W{1'b0}};
     end else begin
-      gm_align_raw_pend_q <= gm_iag_rdr_valid & gm_iag_rdr_check;
-      if (gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH)) begin
+      gm_align_raw_arm_q  <= gm_align_raw_clear;
+      gm_align_raw_pend_q <= gm_align_raw_arm_q & gm_iag_rdr_check & !gm_align_raw_clear;
+      if (gm_align_raw_clear) begin
         gm_align_raw_valid_q <= 1'b0;
         gm_align_raw_idx_q   <= gm_iag_rdr_ftq_idx;
       end else if (gm_align_raw_pend_q) begin
