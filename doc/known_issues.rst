@@ -20,12 +20,8 @@ Failing tests
      - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 258 of 305 redirects on warm tables meet it, at 64 entries 303 of 350.
    * - ``accuracy``
      - The accuracy target is missed (see below).
-   * - ``walker_faults``
-     - A 32-bit jump straddles the page boundary at 0x40403000 and the walk of the second page faults. After the refetch that follows the fault, the block is delivered from 0x40403000 instead of the straddling instruction at 0x40402ffe, so the path leaves the trace. The design before the conditional predictor's indexing change fails the same way on 16 of seeds 1 to 60 of this row (``vm_sv39 --walk-faults 4``), as the design after it does. The changed predictions move seed 24 onto such a case. The refetch of a straddling instruction after a fault is not analysed yet.
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds. The table of 512 outcomes does work elsewhere, because the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
-   * - ``table_indirect_aligned``
-     - Eight indirect targets 256 bytes apart, which differ only in address bits 8 to 10, are not told apart. After warm-up 597 of 599 jumps mispredict against a bound of 75. The same cycle with targets that differ in bits 2 to 10 (``table_indirect_cycle``) has none. The specification does not give the bits that enter the path history.
    * - ``deep_recursion_default``, ``deep_recursion_large``
      - Past the stack depth the design stops predicting returns (at 32 entries, 31 of the first 301 returns are predicted and the rest are delivered as not taken), while the reference model keeps a circular stack. The stack top checked after a return mispredict therefore differs from the model. The specification does not say what the stack does on overflow. With the stack check skipped (``--skip-history``) the default build makes 1,630 return mispredicts, exactly the bound that holds for any overflow policy.
    * - ``restart_kind_mispredict_taken``
