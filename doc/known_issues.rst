@@ -22,8 +22,6 @@ Failing tests
      - The accuracy target is missed (see below).
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50. That is the count a predictor with at most 128 outcomes of history must make, one loop exit per round and every other repeated test. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds. The table of 512 outcomes does work elsewhere, because the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
-   * - ``deep_recursion_default``, ``deep_recursion_large``
-     - Past the stack depth the design stops predicting returns (at 32 entries, 31 of the first 301 returns are predicted and the rest are delivered as not taken), while the reference model keeps a circular stack. The stack top checked after a return mispredict therefore differs from the model. The specification does not say what the stack does on overflow. With the stack check skipped (``--skip-history``) the default build makes 1,630 return mispredicts, exactly the bound that holds for any overflow policy.
    * - ``restart_kind_mispredict_taken``
      - The restart target is missed. Over 549 warm taken mispredicts the corrected block reaches the cache in r + 2 and the five blocks take one bubble. The five blocks are the architectural ones.
    * - ``restart_kind_mispredict_nottaken``
