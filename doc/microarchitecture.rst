@@ -68,8 +68,10 @@ Ahead-pipelined prediction
 B(k) is the block in the final-selection register in cycle k. In cycle k ``gm_iag`` chooses
 B(k+1) from inputs that were registered at the start of cycle k, so the selection loop never
 waits for a RAM. ``gm_iag_adv_p0`` is high when B(k+1) enters the register at the end of the
-cycle. Every ahead stage of every table advances with it and holds otherwise, and a holding
-stage presents its RAM read again, because RAM output is not held.
+cycle. Every ahead stage of every table advances with it (the tables take
+``gm_iag_tbl_adv_p0``, which adds the one advance of a redirect described under "Redirects and
+restart") and holds otherwise, and a holding stage presents its RAM read again, because RAM
+output is not held.
 
 .. list-table:: Work done for B(k)
    :header-rows: 1
@@ -363,11 +365,40 @@ reference takes from B(k) itself) are marked.
      - 190.2
      - 177.3
      - 1.073
+   * - Chosen, against a reference of 4, 32, 128 and 512 outcomes
+     - ``--reference-lengths 4,32,128,512``
+     - 190.2
+     - 180.2
+     - 1.055
 
-The chosen configuration is the last row, which is the default of the model and the one the
-RTL implements. The in-flight bits stay single address bits, because an xor of several bits
-gains nothing on this set and adds gates in cycle k-3. Address bits 3 and 2 of B(k) alone
-lower the ahead figure by 0.7 MPKI but raise the reference by as much, so the xor pairs stay.
+The chosen configuration is the row marked "Chosen" without options, the default of the model
+and the one the RTL implements. The in-flight bits stay single address bits, because an xor of
+several bits gains nothing on this set and adds gates in cycle k-3. Address bits 3 and 2 of
+B(k) alone lower the ahead figure by 0.7 MPKI but raise the reference by as much, so the xor
+pairs stay.
+
+The reference keeps 8 outcomes in table 0 (``--reference-lengths 8,32,128,512``, the default),
+while the design folds 4. A reference with the design's own lengths mispredicts more on this
+set (180.2 against 177.3 MPKI), so it gives the lower ratio, for the model's ahead lookup as
+for the RTL (see the table below). The accuracy target is claimed against the reference of 8,
+32, 128 and 512 outcomes, which is the stricter of the two and the one ``make accuracy`` uses
+unless ``ACCURACY_MODEL_OPTIONS`` says otherwise.
+
+.. list-table:: Summed conditional MPKI on the sixteen programs against both references
+   :header-rows: 1
+
+   * - Reference lengths
+     - Reference MPKI
+     - Model ahead lookup
+     - RTL (``make accuracy``)
+   * - 8, 32, 128, 512 (default)
+     - 177.3
+     - 190.2 (1.073)
+     - 196.5 (1.109)
+   * - 4, 32, 128, 512
+     - 180.2
+     - 190.2 (1.055)
+     - 196.5 (1.090)
 
 Index functions
 ~~~~~~~~~~~~~~~
@@ -444,8 +475,10 @@ from the first source that applies:
 
 1. B(k) was reached by a taken direct branch, a jump or an indirect jump: B(k)'s own BTB
    entry, checked by its partial tag.
-2. B(k) was reached by a return: the return-decode table, read in cycle k-1 with the stack top
-   of cycle k-1.
+2. B(k) was reached by a return: the return-decode table, read in the cycle B(k-1) advances
+   with the stack top of that cycle, or in the repair cycle of a redirect with the restart
+   block's own address. The answer is held while B(k) waits in the final-selection register,
+   because the stack top moves once B(k-1) has advanced.
 3. B(k) is the fallthrough successor of B(k-1) and B(k-1) hit in the BTB: the
    fallthrough-successor dinfo of B(k-1)'s entry.
 4. B(k) is the fallthrough successor of a block without a BTB entry: the two-block-ahead table,
@@ -461,6 +494,13 @@ region code), the indirect target and the stack top. The same exit selects the s
 the history bits and the predicted BTB way of B(k+1). The record of B(k) is written into its
 FTQ entry at the end of the cycle and holds everything the selection used, so the selection
 of any block in the FTQ can be repeated from its record.
+
+A direct slot can be taken only with the targets of B(k)'s own BTB entry. When a tag correction
+has found no entry for B(k) and the conditional predictor takes one of its conditional slots,
+the block is still predicted to fall through, but the slot is left out of the dinfo written to
+the record. The aligner then finds the slot in the predecoded block and raises a misfetch, and
+the repair follows the recorded direction to the predecoded target. A repair of any kind keeps
+the outcome of every slot that the back end has already resolved.
 
 ``gm_iag`` advances only when the FTQ has room for two more blocks (one is kept for the block
 a redirect creates), no table stalls, no tag correction or target check is pending, and no
@@ -585,11 +625,17 @@ Ordering rules
   that block for a tag correction in the same cycle. ``gm_align`` compares predecode only with a
   settled record, so a block is never checked against the record of an earlier lap or one
   written before its tag correction.
+* A misfetch that moves the exit of entry m later keeps the misfetched block in the check
+  stage, which delivers it to the corrected exit, and fetch resumes at the rest of entry m. That
+  copy delivers nothing and reads no record, so it passes the check stage without waiting for
+  the settled bit. When the copy misses in the cache, entry m can be committed and released
+  before it arrives, and a wait for the bit would then hold the check stage with the FTQ full.
 * In the cycle after B(k) advances, row k of the checkpoint RAM is written. A read in that cycle
   takes the port, and the write stays pending until a later cycle. The source of the restored
   state is given under "Checkpoint rows" below.
-* An urgent training record may not take a table's prediction port for five cycles after a
-  restart is arbitrated, so no training steal stalls the first five blocks.
+* An urgent training record may not take a table's prediction port for five cycles after any
+  redirect is arbitrated, a refetch included, so no training steal stalls the first five blocks.
+  A steal can still take a read in the arbitration cycle.
 
 Checkpoint rows
 ~~~~~~~~~~~~~~~
@@ -643,18 +689,21 @@ reach a table. For a redirect of entry m the restored state comes from one of th
    * - B(m) still in the final-selection register (it never advanced, because the FTQ had no
        room for two more blocks)
      - no row exists. ``gm_ghm`` and ``gm_ras`` take their live state before B(m) and apply
-       B(m)'s corrected outcome. ``gm_cbp`` advances its stages in r+1 from B(m), which is still
-       in the register, exactly as a normal advance, with the folded history up to B(m-1) that
-       ``gm_ghm`` presents until the end of r+1. ``gm_btb``, ``gm_ijp`` and ``gm_dip`` load the
-       live snapshot (see ``doc/known_issues.rst``)
+       B(m)'s corrected outcome. Every table advances its stages in r+1 from B(m), which is still
+       in the register, exactly as a normal advance (``gm_iag_tbl_adv_p0`` high,
+       ``gm_iag_restore_p0`` low), with the folded history and path up to B(m-1) that ``gm_ghm``
+       presents until the end of r+1. No output stage of row m exists in r+1 to settle X's BTB
+       way, so X may need a tag correction. If a table stalls in r+1, the tables are given the
+       live snapshot instead, and ``gm_cbp`` advances its own stages as described below
 
 The live snapshot in the last case is one position behind row m: its output stage holds B(m)'s
-own lookup. ``gm_cbp`` recognizes the case in r+1 when ``gm_iag_restore_p0`` and
-``gm_iag_valid_p0`` are high and ``gm_iag_ftq_idx_p0`` equals ``gm_iag_rdr_ftq_idx``, the
-condition that ``gm_ghm`` and ``gm_ras`` use for their live state. If a training steal took a
-prediction read in r, the rows for B(m+3) are lost, and that block leaves the step with an
-invalid lookup stage, so it gets no prediction from ``gm_cbp`` and trains nothing. In every case
-row m is written again in r+2 from the state the tables then hold.
+own lookup, so it is loaded only when a table stalls in r+1. ``gm_cbp`` recognizes that case
+in r+1 when ``gm_iag_restore_p0`` and ``gm_iag_valid_p0`` are high and ``gm_iag_ftq_idx_p0``
+equals ``gm_iag_rdr_ftq_idx``, the condition that ``gm_ghm`` and ``gm_ras`` use for their live
+state. If a training steal took a prediction read in r, the rows for B(m+3) are lost, and that
+block leaves the step with an invalid lookup stage, so it gets no prediction from ``gm_cbp``
+and trains nothing. In every case row m is written again in r+2 from the state the tables then
+hold.
 
 Every stage of every table carries its own valid bit in the snapshot, and a restore loads these
 bits with the stages. A row written in the first four blocks after a reset or a cold restart
@@ -714,6 +763,17 @@ finishes without the port. In the bimodal table an operation on the row just wri
 cycle unless it continues the same half for the same owner, because that write may have taken
 the row for another owner. A record is handed to the engines once every engine it needs has
 its waiting place free.
+
+The ``gm_btb`` engine takes one record at a time and makes up to two read-modify-write
+operations for it, one on the block's own entry and one on the entry of the block before it.
+The own entry is written when the lookup missed, when its dinfo differs from the predecoded one,
+or when the exit slot was a direct branch whose direction or exit was mispredicted. The last
+case is skipped when the record shows that the target of the exit slot came from the block's
+own entry at the lookup and equals the resolved one (``GM_TR_TGTOK_BIT``). The entry before is
+written when its fallthrough-successor dinfo is wrong, or when its way bit for the exit taken
+differs from the way the own entry is in after its operation. That check is made in a cycle
+after the own-entry merge, so a record whose entry kept its way needs no second operation. A
+record that needs neither takes one cycle.
 
 A record that arrives while the queue is full is dropped for every table. The accuracy run
 charges each drop to the consumers that still hold the oldest record, and inside ``gm_cbp`` to

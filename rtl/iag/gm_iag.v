@@ -3,6 +3,7 @@ module gm_iag (
     rst_n,
     gm_ifu_reset_pc,
     gm_iag_adv_p0,
+    gm_iag_tbl_adv_p0,
     gm_iag_valid_p0,
     gm_iag_pc_p0,
     gm_iag_ftq_idx_p0,
@@ -35,6 +36,7 @@ module gm_iag (
     gm_iag_restore_btb,
     gm_iag_restore_ijp,
     gm_iag_restore_dip,
+    gm_iag_restart_pc,
     gm_iag_sq_valid,
     gm_iag_sq_kind,
     gm_iag_sq_ftq_idx,
@@ -115,6 +117,7 @@ module gm_iag (
   input rst_n;
   input [GM_VA_W-1:0] gm_ifu_reset_pc;
   output gm_iag_adv_p0;
+  output gm_iag_tbl_adv_p0;
   output gm_iag_valid_p0;
   output [GM_VA_W-1:0] gm_iag_pc_p0;
   output [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
@@ -147,6 +150,7 @@ module gm_iag (
   output [GM_BTB_SNAP_W-1:0] gm_iag_restore_btb;
   output [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   output [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
+  output [GM_VA_W-1:0] gm_iag_restart_pc;
   output gm_iag_sq_valid;
   output [GM_RDR_W-1:0] gm_iag_sq_kind;
   output [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
@@ -547,6 +551,24 @@ module gm_iag (
   assign gm_iag_sq_kind = gm_iag_win_kind;
   assign gm_iag_sq_ftq_idx = gm_iag_win_idx;
 
+  // A conditional slot that the predictor takes has no target without the block's own entry.
+  // Its slot is left out of the record's decode information, so the aligner finds it and the
+  // misfetch repair follows the recorded direction to the predecoded target.
+  wire [1:0] gm_iag_no_target;
+  wire [GM_DINFO_W-1:0] gm_iag_rec_dinfo;
+
+  assign gm_iag_no_target[0] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_en_cond &&
+      gm_cbp_taken_p0[0] && gm_iag_sel_hist_valid[0];
+  assign gm_iag_no_target[1] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_en_cond &&
+      gm_cbp_taken_p0[1] && gm_iag_sel_hist_valid[1];
+  assign gm_iag_rec_dinfo = gm_iag_sel_dinfo & ~{
+    {(GM_DINFO_W - GM_DI_SLOT1_LSB - GM_SLOT_VALID_BIT - 1) {1'b0}},
+    gm_iag_no_target[1],
+    {(GM_DI_SLOT1_LSB - GM_DI_SLOT0_LSB - 1) {1'b0}},
+    gm_iag_no_target[0],
+    {(GM_DI_SLOT0_LSB + GM_SLOT_VALID_BIT) {1'b0}}
+  };
+
   // record of the block in the register
   reg [GM_FR_W-1:0] gm_iag_rec;
   wire [GM_DSRC_W-1:0] gm_iag_dsrc_eff;
@@ -558,7 +580,7 @@ module gm_iag (
   always @(*) begin
     gm_iag_rec = {GM_FR_W{1'b0}};
     gm_iag_rec[GM_FR_PC_LSB+:GM_VA_W] = gm_iag_pc_q;
-    gm_iag_rec[GM_FR_DINFO_LSB+:GM_DINFO_W] = gm_iag_sel_dinfo;
+    gm_iag_rec[GM_FR_DINFO_LSB+:GM_DINFO_W] = gm_iag_rec_dinfo;
     gm_iag_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] = gm_iag_dsrc_eff;
     gm_iag_rec[GM_FR_TAKEN_LSB+:2] = gm_cbp_taken_p0 & {2{gm_iag_en_cond}};
     gm_iag_rec[GM_FR_TGT0_LSB+:GM_VA_W] = gm_iag_target0;
@@ -677,14 +699,15 @@ module gm_iag (
 
   // training steals wait out the restart
   // A table that takes the prediction's port stalls final selection, so an urgent training
-  // record waits from the repair cycle until the fifth block after a restart is selected.
-  // The wait is at most RESTART_QUIET cycles per restart, so training still drains between them.
+  // record waits from the repair cycle until the fifth block after a restart is selected. A
+  // refetch opens the same window, because its blocks can catch up with final selection. The wait is at most RESTART_QUIET cycles per redirect, so training still drains
+  // between them.
   reg [2:0] gm_iag_quiet_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_quiet_q <= 3'd0;
-    end else if (gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH)) begin
+    end else if (gm_iag_win_valid) begin
       gm_iag_quiet_q <= RESTART_QUIET;
     end else if (gm_iag_quiet_q != 3'd0) begin
       gm_iag_quiet_q <= gm_iag_quiet_q - 1'b1;
@@ -777,12 +800,21 @@ module gm_iag (
 
   // The tables hold in the arbitration and repair cycles, so when row m was not written yet their
   // live state is still that of row m.
+  // A redirect of the block still in the final-selection register finds the tables one block short
+  // of row m, because B(m) never advanced. They advance past B(m) in the repair cycle instead of
+  // loading a row, and row m is written in the cycle after.
+  wire gm_iag_catch_up;
+
+  assign gm_iag_catch_up = gm_iag_rdr_restart && !gm_iag_cold && gm_iag_live_sel &&
+      gm_iag_valid_p0 && !gm_iag_stall;
+  assign gm_iag_tbl_adv_p0 = gm_iag_adv_p0 || gm_iag_catch_up;
   assign gm_iag_restore = gm_iag_live_q ? gm_iag_snap : gm_iag_ckpt_rdata;
-  assign gm_iag_restore_p0 = gm_iag_rdr_restart && !gm_iag_cold;
+  assign gm_iag_restore_p0 = gm_iag_rdr_restart && !gm_iag_cold && !gm_iag_catch_up;
   assign gm_iag_restore_cbp = gm_iag_restore[0+:GM_CBP_SNAP_W];
   assign gm_iag_restore_btb = gm_iag_restore[GM_CBP_SNAP_W+:GM_BTB_SNAP_W];
   assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];
   assign gm_iag_restore_dip = gm_iag_restore[SNAP_W-GM_DIP_SNAP_W+:GM_DIP_SNAP_W];
+  assign gm_iag_restart_pc = gm_iag_x_pc;
 
   // way of X from the restored row
   // When X was fetched from the request, its address is a register, so its BTB ways are

@@ -215,6 +215,8 @@ module gm_ifu (
   wire [GM_BTB_SNAP_W-1:0] gm_iag_restore_btb;
   wire [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   wire [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
+  wire [GM_VA_W-1:0] gm_iag_restart_pc;
+  wire gm_iag_tbl_adv_p0;
   wire [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
   wire gm_iag_sq_valid;
   wire [GM_RDR_W-1:0] gm_iag_sq_kind;
@@ -402,6 +404,7 @@ module gm_ifu (
       .rst_n(gm_ifu_rst_n),
       .gm_ifu_reset_pc(gm_ifu_reset_pc),
       .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_tbl_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
@@ -434,6 +437,7 @@ module gm_ifu (
       .gm_iag_restore_btb(gm_iag_restore_btb),
       .gm_iag_restore_ijp(gm_iag_restore_ijp),
       .gm_iag_restore_dip(gm_iag_restore_dip),
+      .gm_iag_restart_pc(gm_iag_restart_pc),
       .gm_iag_sq_valid(gm_iag_sq_valid),
       .gm_iag_sq_kind(gm_iag_sq_kind),
       .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
@@ -663,7 +667,7 @@ module gm_ifu (
   ) u_cbp (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
-      .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
@@ -696,7 +700,7 @@ module gm_ifu (
   ) u_btb (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
-      .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
@@ -728,7 +732,7 @@ module gm_ifu (
   ) u_ijp (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
-      .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
@@ -759,7 +763,7 @@ module gm_ifu (
   ) u_dip (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
-      .gm_iag_adv_p0(gm_iag_adv_p0),
+      .gm_iag_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
@@ -779,6 +783,7 @@ module gm_ifu (
       .gm_dip_snap_p0(gm_dip_snap_p0),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_dip(gm_iag_restore_dip),
+      .gm_iag_restart_pc(gm_iag_restart_pc),
       .gm_ghm_trn_dip_valid(gm_ghm_trn_dip_valid),
       .gm_ghm_trn_dip_rec(gm_ghm_trn_dip_rec),
       .gm_ghm_trn_urgent(gm_iag_trn_urgent),

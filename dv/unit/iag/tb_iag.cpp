@@ -279,7 +279,7 @@ struct Model {
 };
 
 struct Expect {
-  bool valid, adv, wr, rdr, ser_accept, restore, settled;
+  bool valid, adv, tbl_adv, wr, rdr, ser_accept, restore, settled;
   bool sq, fast, urgent;
   int sq_kind, sq_idx;
   u64 fast_pc;
@@ -551,6 +551,9 @@ class Bench {
     memset(&r, 0, sizeof(r));
     r.pc = m.pc;
     r.dinfo = cur_sel.deff;
+    // a conditional slot taken without the block's entry is left out, to force a misfetch
+    for (int s = 0; s < 2; s++)
+      if (((enable >> EN_BTB) & 1) && m.noent && cur_sel.hv[s] && in.cond[s]) r.dinfo &= ~(1u << (7 + 8 * s));
     r.dsrc = dv ? m.dsrc : D_NONE;
     r.taken = in.cond[0] | (in.cond[1] << 1);
     r.tgt[0] = in.tgt[0];
@@ -580,6 +583,7 @@ class Bench {
   u64 x_pc, x_bad;
   int x_reach, x_dsrc, x_way;
   bool cold_now = false;
+  bool catch_up = false;
   bool tagfix = false;
   bool ckpt_read = false;
   bool x_settle = false;
@@ -616,8 +620,12 @@ class Bench {
     e.epoch = m.epoch;
     e.adv = adv;
     e.bad_pc = m.bad_pc;
-    // the tables load row m in the repair cycle
-    e.restore = rdr_restart && !cold_now;
+    // the tables load row m in the repair cycle, or advance past B(m) when it never left the
+    // final-selection register
+    catch_up = rdr_restart && !cold_now && m_idx == m.idx && m.valid && !m.wait && !m.stop &&
+               valid_p0 && !stall;
+    e.tbl_adv = adv || catch_up;
+    e.restore = rdr_restart && !cold_now && !catch_up;
     x_settle = false;
     x_hits = 0;
     if (e.restore) {
@@ -672,7 +680,7 @@ class Bench {
       in.dirv[1] = (is_mf || use_pdi) ? 1 : ((r.tgtv >> 1) & 1);
       for (int s = 0; s < 2; s++) {
         in.cond[s] = (r.taken >> s) & 1;
-        if (is_mp && ((res_valid[mi] >> s) & 1)) in.cond[s] = (res_taken[mi] >> s) & 1;
+        if ((res_valid[mi] >> s) & 1) in.cond[s] = (res_taken[mi] >> s) & 1;
       }
       // with RAS_EN clear a return has no predicted target, also in the repeated selection
       in.rasv = (enable >> EN_RAS) & 1;
@@ -847,7 +855,7 @@ class Bench {
     } else if (ser_pending) {
       st.ser_drop++;
     }
-    // an urgent training record waits for five cycles after a restart is arbitrated
+    // an urgent training record waits for five cycles after any redirect is arbitrated
     e.urgent = urgent_in && m.quiet == 0;
     e.sq = port_win_valid;
     e.sq_kind = port_win.kind;
@@ -878,7 +886,7 @@ class Bench {
       m.row_pend = false;
     }
     if (port_win_valid) m.epoch = (m.epoch + 1) & 15;
-    if (port_win_valid && port_win.kind != K_REFETCH)
+    if (port_win_valid)
       m.quiet = 5;
     else if (m.quiet)
       m.quiet--;
@@ -949,6 +957,7 @@ class Bench {
     check("idx", top->idx, e.idx);
     check("epoch", top->epoch, e.epoch);
     check("adv", top->adv, e.adv);
+    check("tbl_adv", top->tbl_adv, e.tbl_adv);
     check("alloc_idx", top->alloc_idx, e.alloc);
     check("bad_pc", top->bad_pc, e.bad_pc);
     if (e.adv) {
@@ -1257,7 +1266,7 @@ class Bench {
       int d_m = top->rdr_idx;
       bool d_restore = top->restore;
       u64 rs[4] = {top->rs_cbp, top->rs_btb, top->rs_ijp, top->rs_dip};
-      bool d_adv = top->adv;
+      bool d_adv = top->tbl_adv;
       u64 d_pc = top->pc;
       if (top->wr) {
         int i = top->wr_idx;
