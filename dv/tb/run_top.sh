@@ -13,9 +13,9 @@ if [ -n "$results" ]; then
   : >"$results"
 fi
 timeout_seconds=${DV_TEST_TIMEOUT:-600}
+# rows run side by side, each on one core
+jobs=${DV_TEST_JOBS:-$(($(nproc) > 1 ? $(nproc) / 2 : 1))}
 mkdir -p "$build/log"
-passed=0
-failed=0
 
 declare -A config_args=(
   [default]="--btb 4096 --ftq 32 --ras 32 --ways 4"
@@ -23,46 +23,68 @@ declare -A config_args=(
   [large]="--btb 8192 --ftq 64 --ras 64 --ways 8"
 )
 
-record() {
-  local line=$1
-  echo "$line"
-  if [ -n "$results" ]; then
-    local verdict=${line%% *}
-    local rest=${line#* }
-    echo "$verdict ${rest/: / }" >>"$results"
-  fi
-  case "$line" in
-    PASS*) passed=$((passed + 1)) ;;
-    *) failed=$((failed + 1)) ;;
-  esac
-}
-
-while read -r name config program args; do
-  case "$name" in ''|'#'*) continue ;; esac
-  elf="$build/prog/$program.elf"
-  trace="$build/trace/$program.trace"
-  log="$build/log/$name.log"
+# one row: its verdict line goes to LOG.verdict
+run_row() {
+  local name=$1 config=$2 program=$3 args=$4
+  local elf="$build/prog/$program.elf"
+  local trace="$build/trace/$program.trace"
+  local log="$build/log/$name.log"
+  local command
   if [ "$config" = "model" ]; then
     command=("$build/bin/gm_refmodel" --name "$name" --elf "$elf" --trace "$trace" $args)
   else
-    [ "$model_only" = 1 ] && continue
     command=("$build/sim_$config/Vgm_ifu" --name "$name" --elf "$elf" --trace "$trace" ${config_args[$config]} $args
       --coverage-file "$build/log/$name.coverage.dat")
   fi
   if [ ! -x "${command[0]}" ]; then
-    record "FAIL $name: ${command[0]} was not built"
-    continue
+    echo "FAIL $name: ${command[0]} was not built" >"$log.verdict"
+    return
   fi
   timeout "$timeout_seconds" "${command[@]}" >"$log.out" 2>"$log"
-  status=$?
+  local status=$?
+  local line
   line=$(grep -E '^(PASS|FAIL) ' "$log.out" | tail -1)
   if [ -z "$line" ]; then
     line="FAIL $name: exit status $status without a verdict (see $log)"
   elif [ $status -ne 0 ] && [ "${line%% *}" = PASS ]; then
     line="FAIL $name: exit status $status"
   fi
-  record "$line"
+  echo "$line" >"$log.verdict"
+}
+
+names=()
+running=0
+while read -r name config program args; do
+  case "$name" in ''|'#'*) continue ;; esac
+  [ "$config" != "model" ] && [ "$model_only" = 1 ] && continue
+  names+=("$name")
+  rm -f "$build/log/$name.log.verdict"
+  run_row "$name" "$config" "$program" "$args" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
 done <"$list"
+wait
+
+# verdicts in list order
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  line=$(cat "$build/log/$name.log.verdict" 2>/dev/null)
+  [ -n "$line" ] || line="FAIL $name: no verdict was written"
+  echo "$line"
+  if [ -n "$results" ]; then
+    verdict=${line%% *}
+    rest=${line#* }
+    echo "$verdict ${rest/: / }" >>"$results"
+  fi
+  case "$line" in
+    PASS*) passed=$((passed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
