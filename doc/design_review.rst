@@ -218,7 +218,7 @@ predictor") and, where it is visible at the registers, in ``doc/interface.rst``.
      - Test or run
    * - FTQ of 8 with commit held: B(6) stays in the final-selection register, row 6 is never written, and a mispredict of B(6) restores row 6, which still holds an earlier lap or the power-up contents. A second form has the redirect in the one cycle in which row 6 is written.
      - serious
-     - An unwritten row is never loaded, because each row has a written flag that the entry's advance into the register clears, and a write displaced by the read is done in r+1, so neither form occurs. The case did show another fault. With B(m) still in the register, the live snapshot that replaces the row is one block behind, so X took B(m)'s own lookup and the next three blocks were shifted by one. ``gm_cbp`` now advances its stages from B(m) in the repair cycle, as ``gm_ghm`` and ``gm_ras`` already took their live state. ``gm_btb``, ``gm_ijp`` and ``gm_dip`` still load the live snapshot and are listed in ``doc/known_issues.rst``.
+     - An unwritten row is never loaded, because each row has a written flag that the entry's advance into the register clears, and a write displaced by the read is done in r+1, so neither form occurs. The case did show another fault. With B(m) still in the register, the live snapshot that replaces the row is one block behind, so X took B(m)'s own lookup and the next three blocks were shifted by one. ``gm_cbp`` now advances its stages from B(m) in the repair cycle, as ``gm_ghm`` and ``gm_ras`` already took their live state. ``gm_btb``, ``gm_ijp`` and ``gm_dip`` now advance once in the repair cycle as well, driven by ``gm_iag_tbl_adv_p0``, instead of loading the live snapshot.
      - ``unit-cbp`` ``newest``, which compares settled lookups with a direct lookup from the real in-flight blocks (308 mismatches in 2,907 lookups before the fix, none in 3,140 after it), ``review04_full_ftq_newest_redirect_ftq8``, ``second01_newest_redirect_twice_ftq8``
    * - After a cold restart for an owner change, row 11 saves invalid stages for C2 and C3 beside valid ones. A mispredict of C1 restores it, and without the valid bits X and its successor take predictions read under the old owner.
      - none (document)
