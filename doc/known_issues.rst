@@ -74,8 +74,8 @@ Missed targets
      - The corrected block reaches the cache in the next cycle for every kind, and every warm return mispredict and refetch meets the target. A redirect counts as warm when none of its first five blocks saw a BTB miss, a misfetch, a full queue or a cache that was not ready, and the test prints the figure with and without that condition. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so any tag correction in its next blocks misses the target. The tag corrections come from the BTB way that a block's entry predicts for its successor, and the same transitions are corrected in runs without redirects, so the way training of ``gm_btb`` decides most of the remaining misses. The others see a table stall in the same blocks. Two design attempts were made.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.109 times the model with 8, 32, 128 and 512 outcomes of history, summed over sixteen programs (``make accuracy``). This is the stricter of the two references, and the target is claimed against it. Against a model with the design's lengths of 4, 32, 128 and 512 outcomes the ratio is 1.090 (``make accuracy ACCURACY_MODEL_OPTIONS="--reference-lengths 4,32,128,512"``).
-     - The model's own ahead lookup is at 1.073 of the reference (``make accuracy-model``), and the design at 1.033 of the ahead lookup (196.5 against 190.2 MPKI). The wrong directions of ``gm_cbp`` in the records it trained on come to 174.3 MPKI, but a record dropped by the full training queue is neither trained nor counted there, and the drops gather after mispredicts (see below). The largest excesses over the ahead lookup are ``graph_search`` (2.8 MPKI), ``loops`` (2.7) and ``quicksort`` (1.5), and their cause was not found. Two design attempts were made.
+     - 1.118 times the model with 8, 32, 128 and 512 outcomes of history, summed over sixteen programs (``make accuracy``). This is the stricter of the two references, and the target is claimed against it. Against a model with the design's lengths of 4, 32, 128 and 512 outcomes the ratio was 1.090 (``make accuracy ACCURACY_MODEL_OPTIONS="--reference-lengths 4,32,128,512"``) on the tree before the last restart and fetch-side merges, which raised the figure against the stricter reference from 1.109 to 1.118, and it was not measured again.
+     - The model's own ahead lookup is at 1.073 of the reference (``make accuracy-model``), and the design at 1.042 of the ahead lookup (198.1 against 190.2 MPKI). The wrong directions of ``gm_cbp`` in the records it trained on come to 175.2 MPKI, but a record dropped by the full training queue is neither trained nor counted there, and the drops gather after mispredicts (see below). The largest excesses over the ahead lookup are ``graph_search`` (2.8 MPKI), ``loops`` (2.7) and ``quicksort`` (1.5), and their cause was not found. Two design attempts were made.
    * - Layout timing of ``gm_align``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - worst setup slack -610.8 ps at the slow corner, 133 failing ends (``make pnr``, RTL of commit ``eb0463e``)
@@ -95,7 +95,7 @@ Training records dropped on the program set
 A record that commits while the 16-entry training queue is full is dropped for every table.
 ``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
 that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
-record being dispatched. Over the sixteen programs 17,398 records were dropped.
+record being dispatched. Over the sixteen programs 16,572 records were dropped.
 
 .. list-table::
    :header-rows: 1
@@ -105,16 +105,16 @@ record being dispatched. Over the sixteen programs 17,398 records were dropped.
      - Drops
      - Cause
    * - ``gm_cbp``
-     - 9,304
-     - 8,608 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (5,369 in ``quicksort``, 1,625 in ``restart``, 1,098 in ``graph_search``).
+     - 9,162
+     - 8,474 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (5,783 in ``quicksort``, 1,136 in ``graph_search``, 1,103 in ``restart``).
    * - ``gm_btb``
-     - 7,445
-     - Most are in ``long_history`` (4,706) and ``bytecode`` (2,057). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
+     - 7,057
+     - Most are in ``long_history`` (5,040) and ``bytecode`` (1,389). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
    * - ``gm_ijp``
-     - 649
+     - 347
      - The indirect predictor trains in cycles that the prediction read leaves free, steals a cycle when the queue is urgent, and steals after 32 waiting cycles.
    * - ``gm_dip``
-     - 7
+     - 6
      - Not analysed.
 
 Not built or not run

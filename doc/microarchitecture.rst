@@ -394,11 +394,14 @@ unless ``ACCURACY_MODEL_OPTIONS`` says otherwise.
    * - 8, 32, 128, 512 (default)
      - 177.3
      - 190.2 (1.073)
-     - 196.5 (1.109)
+     - 196.5 (1.109), 198.1 (1.118) on the final tree
    * - 4, 32, 128, 512
      - 180.2
      - 190.2 (1.055)
-     - 196.5 (1.090)
+     - 196.5 (1.090), not measured on the final tree
+
+The RTL figures of the first column set were measured before the last restart and fetch-side
+changes were merged, and the final tree was measured against the default reference only.
 
 Index functions
 ~~~~~~~~~~~~~~~
