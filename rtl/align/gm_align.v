@@ -281,17 +281,7 @@ module gm_align (
     end
   end
 
-  function [GM_XLEN-1:0] extend;
-    input [GM_VA_W-1:0] address;
-    input [GM_MODE_W-1:0] mode;
-    begin
-      case (mode)
-        GM_MODE_SV39: extend = {{(GM_XLEN - 39) {address[38]}}, address[38:0]};
-        GM_MODE_SV48: extend = {{(GM_XLEN - 48) {address[47]}}, address[47:0]};
-        default: extend = {{(GM_XLEN - GM_VA_W) {1'b0}}, address};
-      endcase
-    end
-  endfunction
+  `include "gm_va_func.vh"
 
   // 32-bit instruction ends of each delivered block
   // A refetch names the last halfword of an instruction and a faulting fetch brings no bytes, so

@@ -116,17 +116,7 @@ module gm_iag_repair (
     end
   endfunction
 
-  function way_bit;
-    input [2:0] ways;
-    input [GM_EXIT_W-1:0] exit_code;
-    begin
-      case (exit_code)
-        GM_EXIT_SLOT0: way_bit = ways[GM_BTBE_WAY_SLOT0];
-        GM_EXIT_SLOT1: way_bit = ways[GM_BTBE_WAY_SLOT1];
-        default: way_bit = ways[GM_BTBE_WAY_FALL];
-      endcase
-    end
-  endfunction
+  `include "gm_iag_func.vh"
 
   // record of entry m: the block in the register has none written yet
   wire [GM_FR_W-1:0] gm_iag_mrec;
