@@ -51,6 +51,9 @@ $(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_tes
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(DV_TARGET_FLAGS) $< -o $@
 
+# the shorter-span kernel is the long one with other values
+$(DV_BUILD)/prog/mid_pattern.elf: $(DV_CASES)/long_pattern.S
+
 $(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.c $(DV_CASES)/gm_crt.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_test.ld
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(DV_TARGET_FLAGS) $(DV_C_FLAGS) $(DV_CASES)/gm_crt.S $< -o $@

@@ -1,7 +1,10 @@
 #include "gm_test.h"
 
+// the same kernel with a shorter span includes this file with its own values
+#ifndef SPAN
 #define ROUNDS 300
 #define SPAN 200
+#endif
 
   gm_boot
   li s0, ROUNDS
