@@ -310,6 +310,7 @@ class Testbench {
   void after_edge();
 
   void drive_resolve();
+  void present_dropped_serialize(unsigned ftq_idx, unsigned offset, const char *what);
   void drive_commit();
   void drive_serialize();
   void drive_apb();

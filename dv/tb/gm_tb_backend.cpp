@@ -241,6 +241,25 @@ void Testbench::drive_serialize() {
   }
 }
 
+// a fence.i with a change to user mode that the age rule must drop, and a read of RECONFIGS that shows it was
+void Testbench::present_dropped_serialize(unsigned ftq_idx, unsigned offset, const char *what) {
+  dut_->gm_ifu_ser_valid = 1;
+  dut_->gm_ifu_ser_ftq_idx = ftq_idx;
+  dut_->gm_ifu_ser_offset = offset;
+  dut_->gm_ifu_ser_pc = steps_.front().pc;
+  dut_->gm_ifu_ser_priv = 0;
+  dut_->gm_ifu_ser_satp_mode = 0;
+  dut_->gm_ifu_ser_asid = 0;
+  dut_->gm_ifu_ser_cmd = kCommandFenceI;
+  dut_->gm_ifu_ser_sfence_addr_valid = 0;
+  dut_->gm_ifu_ser_sfence_asid_valid = 0;
+  ApbAccess read;
+  read.address = kRegReconfigs;
+  read.capture_reconfigs = true;
+  read.what = what;
+  apb_queue_.push_back(read);
+}
+
 void Testbench::drive_resolve() {
   if (dut_->gm_ifu_ser_valid) return;
   // age rule, a younger serializing commit in the cycle a redirect is applied: a fence.i with a change to user mode
@@ -249,21 +268,8 @@ void Testbench::drive_resolve() {
   if ((options_.age_test & 16) && request_.active && !request_.serialize && request_.presented + 1 == cycle_ &&
       request_.offset < 15 && !blocks_.empty() && blocks_.front().ftq_idx == request_.ftq_idx &&
       !blocks_.front().released) {
-    dut_->gm_ifu_ser_valid = 1;
-    dut_->gm_ifu_ser_ftq_idx = request_.ftq_idx;
-    dut_->gm_ifu_ser_offset = request_.offset + 1;
-    dut_->gm_ifu_ser_pc = steps_.front().pc;
-    dut_->gm_ifu_ser_priv = 0;
-    dut_->gm_ifu_ser_satp_mode = 0;
-    dut_->gm_ifu_ser_asid = 0;
-    dut_->gm_ifu_ser_cmd = kCommandFenceI;
-    dut_->gm_ifu_ser_sfence_addr_valid = 0;
-    dut_->gm_ifu_ser_sfence_asid_valid = 0;
-    ApbAccess read;
-    read.address = kRegReconfigs;
-    read.capture_reconfigs = true;
-    read.what = "RECONFIGS after a dropped younger serializing commit";
-    apb_queue_.push_back(read);
+    present_dropped_serialize(request_.ftq_idx, request_.offset + 1,
+                              "RECONFIGS after a dropped younger serializing commit");
     younger_serializing_++;
     note("younger serializing commit presented for entry %u offset %u, to be dropped", request_.ftq_idx,
          request_.offset + 1);
@@ -343,21 +349,7 @@ void Testbench::drive_resolve() {
       // age rule, older redirect in the same cycle: a serializing commit later in the same entry must be dropped
       bool oldest = !blocks_.empty() && blocks_.front().id == resolve.block;
       if ((options_.age_test & 1) && oldest && resolve.offset < 15 && !dut_->gm_ifu_ser_valid) {
-        dut_->gm_ifu_ser_valid = 1;
-        dut_->gm_ifu_ser_ftq_idx = resolve.ftq_idx;
-        dut_->gm_ifu_ser_offset = resolve.offset + 1;
-        dut_->gm_ifu_ser_pc = steps_.front().pc;
-        dut_->gm_ifu_ser_priv = 0;
-        dut_->gm_ifu_ser_satp_mode = 0;
-        dut_->gm_ifu_ser_asid = 0;
-        dut_->gm_ifu_ser_cmd = kCommandFenceI;
-        dut_->gm_ifu_ser_sfence_addr_valid = 0;
-        dut_->gm_ifu_ser_sfence_asid_valid = 0;
-            ApbAccess read;
-        read.address = kRegReconfigs;
-        read.capture_reconfigs = true;
-        read.what = "RECONFIGS after a dropped serializing commit";
-        apb_queue_.push_back(read);
+        present_dropped_serialize(resolve.ftq_idx, resolve.offset + 1, "RECONFIGS after a dropped serializing commit");
       }
 
       // a refetch of the same instruction in the same cycle yields to the mispredict
