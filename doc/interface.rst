@@ -370,6 +370,14 @@ it too. A block whose predicted exit is a call or an indirect call pushes the ad
 that instruction. A block whose predicted exit is a return is predicted to the top entry and
 pops it. The pointer wraps, so a push into a full stack overwrites the oldest entry.
 
+The stack counts its entries up to ``RAS_ENTRIES``. It is filled once the count reaches
+``RAS_ENTRIES``, on the predicted path or on one squashed later, because every entry then
+holds an address. A filled stack predicts every return to its top entry, whatever the count,
+and stays filled until it is cleared by reset, a flush or an owner change. A stack that has not filled
+predicts a return only while its count is above zero, and a return that finds the count at
+zero has no predicted target. A repair sets the count back with the pointer and leaves the
+filled state as it is.
+
 A mispredict, misfetch or serializing commit of block B repairs the stack. The pointer, the
 top entry and the entry below the top are set back to their values from before B was
 predicted, and B's corrected operation is then applied. Deeper entries are not repaired. An
