@@ -73,9 +73,12 @@ module gm_align_sva #(
   a_buffer_depth :
   assert property (@(posedge clk) disable iff (!rst_n) gm_align_buf_count_q <= 6'd32);
 
-  // one misfetch request per block, answered by a redirect
+  // one misfetch request per block, presented while its block waits and answered by a redirect
+  a_mf_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_align_mf_valid |-> gm_align_hd_wait_q && gm_align_cnt_q != 2'd0);
   a_mf_once :
-  assert property (@(posedge clk) disable iff (!rst_n) gm_align_mf_valid |-> !gm_align_hd_wait_q);
+  assert property (@(posedge clk) disable iff (!rst_n) gm_align_mf_valid |=> !gm_align_mf_valid);
   a_mf_answered :
   assert property (@(posedge clk) disable iff (!rst_n) gm_align_mf_valid |=> gm_iag_rdr_valid);
 

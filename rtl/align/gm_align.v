@@ -138,6 +138,12 @@ module gm_align (
   reg [GM_VA_W-1:0] gm_align_cy_pc_q;
   reg [15:0] gm_align_cy_hw_q;
 
+  reg gm_align_mf_valid_q;
+  reg [FTQ_IDX_W-1:0] gm_align_mf_idx_q;
+  reg [GM_DINFO_W-1:0] gm_align_mf_dinfo_q;
+  reg [GM_VA_W-1:0] gm_align_mf_target0_q;
+  reg [GM_VA_W-1:0] gm_align_mf_target1_q;
+
   reg gm_align_pd_valid_q;
   reg [FTQ_IDX_W-1:0] gm_align_pd_idx_q;
   reg [GM_DINFO_W-1:0] gm_align_pd_dinfo_q;
@@ -373,11 +379,35 @@ module gm_align (
       gm_align_hv & gm_align_hd_wait_q & (gm_iag_rdr_ftq_idx == gm_align_h_idx);
   wire gm_align_flush = gm_iag_rdr_valid & !gm_align_mf_keep;
 
-  assign gm_align_mf_valid   = gm_align_act_mf & !gm_iag_rdr_valid;
-  assign gm_align_mf_ftq_idx = gm_align_h_idx;
-  assign gm_align_mf_dinfo   = gm_align_dinfo;
-  assign gm_align_mf_target0 = gm_align_target0;
-  assign gm_align_mf_target1 = gm_align_target1;
+  wire gm_align_mf_raise = gm_align_act_mf & !gm_iag_rdr_valid;
+
+  // misfetch request
+  // The request is registered and presented one cycle after the check, because the check and
+  // its target adders leave no time after the FTQ read for an output in the same cycle. A
+  // redirect in the presenting cycle suppresses it, as it flushes the waiting block.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_align_mf_valid_q   <= 1'b0;
+      gm_align_mf_idx_q     <= {FTQ_IDX_W{1'b0}};
+      gm_align_mf_dinfo_q   <= {GM_DINFO_W{1'b0}};
+      gm_align_mf_target0_q <= {GM_VA_W{1'b0}};
+      gm_align_mf_target1_q <= {GM_VA_W{1'b0}};
+    end else begin
+      gm_align_mf_valid_q <= gm_align_mf_raise;
+      if (gm_align_mf_raise) begin
+        gm_align_mf_idx_q     <= gm_align_h_idx;
+        gm_align_mf_dinfo_q   <= gm_align_dinfo;
+        gm_align_mf_target0_q <= gm_align_target0;
+        gm_align_mf_target1_q <= gm_align_target1;
+      end
+    end
+  end
+
+  assign gm_align_mf_valid   = gm_align_mf_valid_q & !gm_iag_rdr_valid;
+  assign gm_align_mf_ftq_idx = gm_align_mf_idx_q;
+  assign gm_align_mf_dinfo   = gm_align_mf_dinfo_q;
+  assign gm_align_mf_target0 = gm_align_mf_target0_q;
+  assign gm_align_mf_target1 = gm_align_mf_target1_q;
 
   // check stage queue
   always @(posedge clk) begin
@@ -431,7 +461,7 @@ module gm_align (
       if (gm_align_mf_keep) begin
         gm_align_hd_wait_q <= 1'b0;
         gm_align_hd_post_q <= 1'b1;
-      end else if (gm_align_mf_valid) begin
+      end else if (gm_align_mf_raise) begin
         gm_align_hd_wait_q <= 1'b1;
       end
     end
