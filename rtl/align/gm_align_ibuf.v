@@ -335,6 +335,11 @@ module gm_align_ibuf (
   reg [B_W-1:0] gm_align_blk;
   reg [GM_VA_W-1:0] gm_align_pc56;
   reg [GM_VA_W-1:0] gm_align_seq56;
+  reg [GM_VA_W-7:0] gm_align_line;
+  reg [GM_VA_W-7:0] gm_align_line_up;
+  reg [GM_VA_W-7:0] gm_align_line_down;
+  reg [7:0] gm_align_pc_low;
+  reg [6:0] gm_align_seq_low;
   integer out_lane;
   always @(*) begin
     gm_align_out_cause = 4'd0;
@@ -342,10 +347,26 @@ module gm_align_ibuf (
     for (out_lane = 0; out_lane < LANES; out_lane = out_lane + 1) begin
       gm_align_ent = gm_align_lane[E_W*out_lane+:E_W];
       gm_align_blk = gm_align_lane_blk[B_W*out_lane+:B_W];
-      gm_align_pc56 = gm_align_blk[B_START+:GM_VA_W] +
-          {{(GM_VA_W - GM_HW_OFF_W - 1) {1'b0}}, gm_align_ent[E_OFF+:GM_HW_OFF_W], 1'b0} -
-          (gm_align_ent[E_RVC] ? 56'd0 : 56'd2);
-      gm_align_seq56 = gm_align_pc56 + (gm_align_ent[E_RVC] ? 56'd2 : 56'd4);
+
+      // carry select on the line number
+      // The offset moves the address by less than a line, so only the low six bits are added and
+      // the line number is taken as it is, one up or one down. This keeps a full adder off the
+      // path from the buffer pointers to the port registers.
+      gm_align_line = gm_align_blk[B_START+6+:GM_VA_W-6];
+      gm_align_line_up = gm_align_line + 1'b1;
+      gm_align_line_down = gm_align_line - 1'b1;
+      gm_align_pc_low = {2'b00, gm_align_blk[B_START+:6]} +
+          {3'b000, gm_align_ent[E_OFF+:GM_HW_OFF_W], 1'b0} - (gm_align_ent[E_RVC] ? 8'd0 : 8'd2);
+      gm_align_seq_low = {1'b0, gm_align_blk[B_START+:6]} +
+          {2'b00, gm_align_ent[E_OFF+:GM_HW_OFF_W], 1'b0} + 7'd2;
+      gm_align_pc56 = {
+        gm_align_pc_low[7] ? gm_align_line_down : gm_align_pc_low[6] ? gm_align_line_up :
+            gm_align_line,
+        gm_align_pc_low[5:0]
+      };
+      gm_align_seq56 = {
+        gm_align_seq_low[6] ? gm_align_line_up : gm_align_line, gm_align_seq_low[5:0]
+      };
       gm_align_out_pc[GM_XLEN*out_lane+:GM_XLEN] = gm_align_blk[B_RAW] ?
           gm_align_blk[B_TVAL+:GM_XLEN] : extend(gm_align_pc56, gm_cfg_mode);
       gm_align_out_target[GM_XLEN*out_lane+:GM_XLEN] = !gm_align_ent[E_TAKEN] ?
