@@ -615,10 +615,10 @@ Ordering rules
   redirect applied in its cycle is dropped. The point of the last applied redirect keeps this
   effect until the decode port takes an instruction, because until then a younger request can
   only name an instruction of the squashed path, whose entry index the new path may reuse.
-* ``gm_align`` raises a misfetch for one cycle. It is registered and arbitrated in the next
-  cycle, and is dropped unless it is strictly older than the redirect applied in that cycle. A
-  squash suppresses the misfetch of its own cycle, so a misfetch never names a block of an older
-  epoch.
+* ``gm_align`` presents a misfetch for one cycle, in the cycle after the check that found it
+  (see "Alignment"). ``gm_iag_rdrq`` registers it and arbitrates it in the next cycle, and drops
+  it unless it is strictly older than the redirect applied in that cycle. A squash suppresses
+  the misfetch presented in its own cycle, so a misfetch never names a block of an older epoch.
 * When X is the block fetched in r+1, its address is a register in r+1, so its partial tag is
   compared there with both BTB ways of the output stage of row m. X enters the final-selection
   register with the way that hits, or marked as having no entry when neither hits, and needs no
@@ -734,6 +734,43 @@ the probe its cycles. It reads the tags, valid bits and NRU bits of the set give
 virtual address bits 13:6 and allocates its miss there, because a fetch of that address looks
 in no other set. Because the F0 read waits on the F1 decision, the F1 hit also reaches the
 prefetch handshake with the FTQ.
+
+Alignment
+~~~~~~~~~
+
+The rotated cache window is predecoded as it arrives and enters a two-entry check queue in
+``gm_align``. The head of the queue reads its FTQ record at ``gm_align_ftq_rd_idx`` in the same
+cycle and is checked against it. The check finds the instruction ends (with the carried first
+half of a straddling instruction when there is one), builds the dinfo that the fetch-block
+policy gives the block, compares it with the predicted dinfo up to the predicted exit, and adds
+the direct targets of both slots. A block whose record is settled and agrees is handed to the
+instruction buffer in that cycle, and its dinfo, targets and carried half are written back to
+its FTQ entry in the next.
+
+A block that disagrees raises a misfetch and waits at the head. The request is registered and
+presented on ``gm_align_mf_*`` one cycle after the check. The check and its target adders fill
+most of the cycle that follows the FTQ read, so a request driven straight from them would miss
+the output budget of the unit. Registering it adds one cycle to every misfetch.
+
+.. list-table:: Misfetch of a block checked in cycle c
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - c
+     - the settled record disagrees with predecode. The corrected dinfo and both targets are
+       registered, and the block waits at the head
+   * - c+1
+     - the request is presented and ``gm_iag_rdrq`` registers it. A redirect applied in c+1
+       flushes the block and suppresses the request
+   * - c+2
+     - arbitration (cycle r of the restart pipeline). When the misfetch is applied, the block
+       stays at the head, marked to be delivered to its corrected exit. An older redirect
+       applied instead flushes it
+   * - c+3
+     - the repair writes the corrected record and settles it
+   * - c+4
+     - the block can be delivered to its corrected exit, and X is at F0
 
 A refetch restarts fetch at the offset it names, which is the last halfword of an instruction.
 When that fetch faults there are no bytes to find the instruction's first halfword in, so
