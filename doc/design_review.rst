@@ -151,6 +151,10 @@ documents before it was built, and each fault below is a requirement of the rede
      - serious
      - The corrected block is fetched early only when its entry is free. Otherwise X waits in the final-selection register.
      - ``restart_fault5_full_ftq_small``, ``restart_fault5_full_ftq_calls_small``, ``restart_fault5_full_ftq``, ``review04_full_ftq_newest_redirect_ftq8``, ``second01_newest_redirect_twice_ftq8``, ``fast_needs_entry`` in the ``gm_iag`` checker
+   * - The misfetch request is registered for timing and presented one cycle after the check. A back-end redirect applied in that cycle flushes the waiting block, yet ``gm_iag_rdrq`` still registers the request, checks it only against the redirect of its own arbitration cycle, and restarts fetch at an entry of the squashed path.
+     - serious
+     - A redirect in the presenting cycle suppresses the request, as a squash did for the request taken straight from the check, and the block waits at the head of the check stage until its misfetch redirect or a flush.
+     - ``unit-align``, whose 12 runs all fail with the suppression taken out, ``restart_fault1_misfetch``, ``restart_fault1_misfetch_small``
 
 Indexing change of the conditional predictor
 --------------------------------------------
