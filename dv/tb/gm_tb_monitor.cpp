@@ -207,6 +207,9 @@ void Testbench::observe_redirect(const Observation &seen) {
       refetch_mispredicted_pending_ = true;
       refetch_mispredicted_step_ = request_.step;
     }
+    // the rest of a block after a not-taken mispredict may exit through a slot that the repair
+    // takes from the block's predecode
+    if (request_.kind == kMispredict && !request_.taken) misfetched_.insert(ftq_idx);
     event.kind = request_.kind == kRefetch ? FetchModel::Kind::refetch : FetchModel::Kind::mispredict;
     event.pc = request_.pc;
     event.taken = request_.taken;
