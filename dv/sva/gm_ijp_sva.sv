@@ -10,7 +10,7 @@ module gm_ijp_sva (
     input logic [2:0] gm_ijp_valid_q,
     input logic gm_ijp_steal_q,
     input logic gm_ijp_miss_q,
-    input logic [4:0] gm_ijp_wait_cnt_q,
+    input logic gm_ijp_wait_expired,
     input logic gm_ijp_wait,
     input logic gm_ghm_trn_urgent,
     input logic gm_ijp_trn_go,
@@ -44,7 +44,7 @@ module gm_ijp_sva (
   a_stall_source :
   assert property (gm_ijp_stall_p0 |-> gm_ijp_steal_q || gm_ijp_miss_q);
   a_steal_only_urgent :
-  assert property (gm_ijp_steal_q |-> $past(gm_ghm_trn_urgent || (gm_ijp_wait_cnt_q == 5'd31)));
+  assert property (gm_ijp_steal_q |-> $past(gm_ghm_trn_urgent || gm_ijp_wait_expired));
 
   // a training access waits at most 32 cycles for the port, a restore aside
   logic [5:0] wait_run;

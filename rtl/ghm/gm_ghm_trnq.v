@@ -179,20 +179,22 @@ module gm_ghm_trnq (
 
   // the oldest record also becomes urgent after waiting too long, because the prediction read of
   // a hot row can keep its bank busy for as long as the loop runs and the queue then never fills
-  localparam [4:0] WAIT_LIMIT = 5'd31;
-  reg [4:0] gm_ghm_wait_t_q;
+  localparam integer WAIT_LIMIT = 31;
+  wire gm_ghm_wait_t;
+  wire gm_ghm_wait_expired_t;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_ghm_wait_t_q <= 5'd0;
-    end else if (gm_ghm_used_t == {PTR_W{1'b0}} || gm_ghm_min_t != {PTR_W{1'b0}}) begin
-      gm_ghm_wait_t_q <= 5'd0;
-    end else if (gm_ghm_wait_t_q != WAIT_LIMIT) begin
-      gm_ghm_wait_t_q <= gm_ghm_wait_t_q + 5'd1;
-    end
-  end
+  assign gm_ghm_wait_t = (gm_ghm_used_t != {PTR_W{1'b0}}) && (gm_ghm_min_t == {PTR_W{1'b0}});
 
-  assign gm_ghm_trn_urgent = (gm_ghm_used_t > URGENT_ABOVE) || (gm_ghm_wait_t_q == WAIT_LIMIT);
+  gm_wait_timer #(
+      .LIMIT(WAIT_LIMIT)
+  ) u_wait_timer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .gm_wait        (gm_ghm_wait_t),
+      .gm_wait_expired(gm_ghm_wait_expired_t)
+  );
+
+  assign gm_ghm_trn_urgent = (gm_ghm_used_t > URGENT_ABOVE) || gm_ghm_wait_expired_t;
   assign gm_ghm_trn_drop   = gm_ghm_drop_t_q;
 
 endmodule

@@ -219,7 +219,6 @@ module gm_ijp (
   reg [GM_OWNER_W-1:0] gm_ijp_row_owner_q[0:ROWS-1];
   reg gm_ijp_steal_q;
   reg gm_ijp_miss_q;
-  reg [4:0] gm_ijp_wait_cnt_q;
   reg [RAM_W-1:0] gm_ijp_merged;
   wire [RAM_W-1:0] gm_ijp_rdata;
   wire [ROW_W-1:0] gm_ijp_new_row;
@@ -230,6 +229,7 @@ module gm_ijp (
   wire gm_ijp_grant;
   wire gm_ijp_trn_go;
   wire gm_ijp_wait;
+  wire gm_ijp_wait_expired;
 
   assign gm_ijp_new_row = gm_ijp_meta_t[GM_IJP_META_ROW_LSB+:ROW_W];
   assign gm_ijp_new_reset = !gm_ijp_row_valid_q[gm_ijp_new_row] ||
@@ -268,15 +268,14 @@ module gm_ijp (
 
   // The held record is no longer in the training queue, so its age never makes the queue urgent,
   // and a hot row read every cycle would keep it waiting. It steals after its own wait limit.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_ijp_wait_cnt_q <= 5'd0;
-    end else if (!gm_ijp_wait) begin
-      gm_ijp_wait_cnt_q <= 5'd0;
-    end else if (gm_ijp_wait_cnt_q != GM_IJP_WAIT_LIMIT) begin
-      gm_ijp_wait_cnt_q <= gm_ijp_wait_cnt_q + 5'd1;
-    end
-  end
+  gm_wait_timer #(
+      .LIMIT(GM_IJP_WAIT_LIMIT)
+  ) u_wait_timer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .gm_wait        (gm_ijp_wait),
+      .gm_wait_expired(gm_ijp_wait_expired)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,9 +292,8 @@ module gm_ijp (
       gm_ijp_miss_q <= 1'b0;
     end else begin
       gm_ijp_state_q <= gm_ijp_state_next;
-      gm_ijp_steal_q <= gm_ijp_wait &&
-          (gm_ghm_trn_urgent || (gm_ijp_wait_cnt_q == GM_IJP_WAIT_LIMIT));
-      gm_ijp_miss_q <= gm_ijp_trn_go && gm_ijp_pred_read;
+      gm_ijp_steal_q <= gm_ijp_wait && (gm_ghm_trn_urgent || gm_ijp_wait_expired);
+      gm_ijp_miss_q  <= gm_ijp_trn_go && gm_ijp_pred_read;
       if (gm_ijp_flush) begin
         gm_ijp_buf_valid_q <= 1'b0;
         gm_ijp_row_valid_q <= {ROWS{1'b0}};

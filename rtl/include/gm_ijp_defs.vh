@@ -5,7 +5,7 @@ localparam integer GM_IJP_TGT_W = 55;
 localparam integer GM_IJP_COLS = 4;
 
 // port cycles a training access waits before it takes the prediction's cycle
-localparam [4:0] GM_IJP_WAIT_LIMIT = 5'd31;
+localparam integer GM_IJP_WAIT_LIMIT = 31;
 
 // entry {valid, confidence, tag, target bits 55:1}, owner kept per row
 localparam integer GM_IJP_ENT_TGT_LSB = 0;

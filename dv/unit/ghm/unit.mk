@@ -9,6 +9,7 @@ UNIT_GHM_SOURCES := \
   $(GM_ROOT)/rtl/common/gm_ram_sp.v \
   $(GM_ROOT)/rtl/common/gm_ram_sp_flops.v \
   $(GM_ROOT)/rtl/common/gm_ram_sp_tiled.v \
+  $(GM_ROOT)/rtl/common/gm_wait_timer.v \
   $(GM_ROOT)/dv/sva/gm_ghm_sva.sv \
   $(GM_ROOT)/dv/unit/ghm/tb_ghm.cpp
 UNIT_GHM_FLAGS := --cc --exe --build -j 0 --assert --public-flat-rw --top-module gm_ghm \
