@@ -95,11 +95,9 @@ def draw(count, kind=None):
         handle.write(HEADER + "\n".join(rows) + "\n")
 
 
-def run_one(row):
+def apply(row, copy):
+    """Apply one row to the file in the copy; return the line number used, or None when it is gone."""
     ident, unit, path, number, kind, old, new, test = row.split("\t")
-    copy = os.path.join(ROOT, "build", "mutant", ident)
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(copy, path)
     text = open(target).read().splitlines(keepends=True)
     index = int(number) - 1
@@ -107,11 +105,20 @@ def run_one(row):
         # the line may have moved since the draw; take the nearest line that holds the same text
         places = [i for i, t in enumerate(text) if t.split("//")[0].strip() == old]
         if not places:
-            return f"FAIL {ident} drawn line {path}:{number} is gone and the row must leave the table"
+            return None
         index = min(places, key=lambda i: abs(i - (int(number) - 1)))
-    line = text[index]
-    text[index] = line.replace(old, new, 1)
+    text[index] = text[index].replace(old, new, 1)
     open(target, "w").writelines(text)
+    return index + 1
+
+
+def run_one(row):
+    ident, unit, path, number, kind, old, new, test = row.split("\t")
+    copy = os.path.join(ROOT, "build", "mutant", ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    if apply(row, copy) is None:
+        return f"FAIL {ident} drawn line {path}:{number} is gone and the row must leave the table"
     env = dict(os.environ, GM_ROOT=copy)
     try:
         proc = subprocess.run(["make", "-C", copy, test, f"BUILD={copy}/build"], env=env,
@@ -128,6 +135,19 @@ def run_one(row):
     if not re.search(r"\d+ passed, \d+ failed", log):
         return f"FAIL {ident} did not build or run, which is no kill"
     return f"PASS {ident} killed by {test}"
+
+
+def copy_rtl(ident, folder):
+    """Write the RTL with one row applied to folder/rtl, for a proof against the design."""
+    rows = [r for r in open(TABLE).read().splitlines()[2:] if r.split("\t")[0] == ident]
+    if not rows:
+        sys.exit(f"no row {ident} in the mutant table")
+    shutil.rmtree(os.path.join(folder, "rtl"), ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
+    number = apply(rows[0], folder)
+    if number is None:
+        sys.exit(f"the drawn line of {ident} is gone")
+    print(f"{ident}: {rows[0].split(chr(9))[2]}:{number}")
 
 
 def run(tests):
@@ -151,5 +171,7 @@ if __name__ == "__main__":
         draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else None)
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         run(sys.argv[2:])
+    elif len(sys.argv) == 4 and sys.argv[1] == "copy":
+        copy_rtl(sys.argv[2], sys.argv[3])
     else:
-        sys.exit("usage: mutants.py draw N [control|data] | run [passing test target ...]")
+        sys.exit("usage: mutants.py draw N [control|data] | run [passing test target ...] | copy ID FOLDER")
