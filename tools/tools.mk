@@ -50,6 +50,9 @@ define pnr_synth
 	  --stages $(2)/stages --stat $(2)/stat.txt -o $(2)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f > $(2)/synth.log 2>&1
 endef
 
+# equivalence from reset of one mutant table row with the design
+MUTANT_EQUIV = $(GM_ROOT)/tools/mutant_equiv.sh
+
 # equivalence of a routed unit with its RTL; $(1) top, $(2) unit folder, $(3) parameters
 define pnr_equiv
 	GM_ROOT=$(GM_ROOT) $(GM_ROOT)/tools/pnr_equiv.sh $(2) $(1) $(3)
