@@ -77,6 +77,19 @@ clean:
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_TESTS)
 
+# waived mutants, each proved equal to the design from reset; m26 changes the write data at a RAM
+# macro pin while the macro is not written, which the equivalence check counts as a difference,
+# so it is proved by a miter that compares write data only where it is written
+MUTANT_EQUIV_CHECKS := m27
+MUTANT_MITERS := m26
+.PHONY: mutants-equiv
+mutants-equiv:
+	@mkdir -p $(BUILD)/results
+	@{ for id in $(MUTANT_EQUIV_CHECKS); do $(MUTANT_EQUIV) $$id; done; \
+	  for id in $(MUTANT_MITERS); do python3 dv/formal/run_miter.py $$id; done; } > $(BUILD)/results/mutants_equiv.txt
+	@cat $(BUILD)/results/mutants_equiv.txt
+	@test -s $(BUILD)/results/mutants_equiv.txt && ! grep -qv '^PASS' $(BUILD)/results/mutants_equiv.txt
+
 # layout of each unit as its own top, from one flow configuration and SDC (syn/)
 FLOW_HOME ?= /opt/orfs/flow
 PNR_BUILD := $(BUILD)/pnr

@@ -135,4 +135,4 @@ Not built or not run
    * - Gate-level tests
      - Only ``smoke_loops`` and the reset from an unknown state were run on the synthesized block (``make gate``), on the RTL of commit ``eb0463e``.
    * - Waived mutants m26 and m27
-     - No input sequence tells them apart from the design (see ``dv/mutants_waived.txt``). The equivalence runs were made on generated copies that are not kept in the repository, and they were not repeated on the current RTL.
+     - No input sequence tells them apart from the design (see ``dv/mutants_waived.txt``). Both are proved on the current RTL by ``make mutants-equiv``, which applies each row to a copy of the RTL. m27 is proved by the equivalence check of ``gm_cfg`` from reset. m26 is proved by a miter of ``gm_cbp_bim`` against its mutated copy (unbounded, k-induction of depth 1, 646 s on a loaded machine), because the equivalence check compares the write data pins of the RAM macros also in cycles without a write and reports m26 as different there.

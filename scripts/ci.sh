@@ -95,6 +95,10 @@ make formal >build/ci/formal.log 2>&1
 tally build/results/formal.txt
 check accuracy make accuracy
 
+rm -f build/results/mutants_equiv.txt
+make mutants-equiv >build/ci/mutants-equiv.log 2>&1
+tally build/results/mutants_equiv.txt
+
 rm -f build/results/mutants.txt
 make mutants MUTANT_TESTS="$mutant_tests" >build/ci/mutants.log 2>&1
 grep '^SKIP' build/ci/mutants.log
