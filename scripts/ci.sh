@@ -93,10 +93,12 @@ check coverage make coverage
 rm -f build/results/formal.txt
 make formal >build/ci/formal.log 2>&1
 tally build/results/formal.txt
-check accuracy make accuracy
-
+# the proofs of the waived mutants run beside the accuracy set
 rm -f build/results/mutants_equiv.txt
-make mutants-equiv >build/ci/mutants-equiv.log 2>&1
+make mutants-equiv >build/ci/mutants-equiv.log 2>&1 &
+equiv_pid=$!
+check accuracy make accuracy
+wait "$equiv_pid"
 tally build/results/mutants_equiv.txt
 
 rm -f build/results/mutants.txt
