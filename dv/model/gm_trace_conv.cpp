@@ -24,6 +24,12 @@ static std::unordered_map<uint64_t, uint32_t> physical_bits;
 static bool started = false;
 static uint64_t entry = 0;
 static uint64_t emitted = 0;
+static unsigned self_jumps = 0;
+static bool ended = false;
+
+// A program ends in a jump to itself after its store to the exit device, and the emulator stops
+// after a varying number of those jumps, so the trace keeps only the first.
+static const unsigned kSelfJumps = 1;
 static gm::Image image;
 
 static unsigned field(uint32_t bits, unsigned high, unsigned low) { return (bits >> low) & ((1u << (high - low + 1)) - 1); }
@@ -63,6 +69,14 @@ static void flush(Pending &pending) {
     bool stack_relative = (bits & 3) == 2 && (funct3 == 6 || funct3 == 7);
     rs1 = stack_relative ? 2 : 8 + field(bits, 9, 7);
     rs2 = stack_relative ? field(bits, 6, 2) : 8 + field(bits, 4, 2);
+  }
+  if (ended) return;
+  if (bits == 0x0000006fu || bits == 0xa001u) {
+    self_jumps++;
+    if (self_jumps > kSelfJumps) {
+      ended = true;
+      return;
+    }
   }
   std::printf("I %llx %x %llx %x %llx %llx\n", (unsigned long long)pending.pc, pending.priv,
               (unsigned long long)pending.satp, bits, (unsigned long long)pending.regs[rs1],
@@ -140,7 +154,7 @@ int main(int argc, char **argv) {
       const char *cause = std::strstr(text, "cause:");
       const char *epc = std::strstr(text, "epc:");
       const char *tval = std::strstr(text, "tval:");
-      if (started && cause && epc && tval) {
+      if (started && !ended && cause && epc && tval) {
         std::printf("T %llx %llx %llx\n", std::strtoull(cause + 6, nullptr, 16), std::strtoull(epc + 4, nullptr, 16),
                     std::strtoull(tval + 5, nullptr, 16));
       }
