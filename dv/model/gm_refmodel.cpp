@@ -15,6 +15,9 @@ void StackState::reset(unsigned size) {
   known.assign(size, false);
   written.assign(size, 0);
   pointer = 0;
+  count = 0;
+  filled = false;
+  may_fill = false;
 }
 
 void StackState::push(uint64_t value, uint64_t generation) {
@@ -23,11 +26,14 @@ void StackState::push(uint64_t value, uint64_t generation) {
   known[pointer % size] = true;
   written[pointer % size] = generation;
   pointer = (pointer + 1) % size;
+  if (count < size) count++;
+  if (count == size) filled = true;
 }
 
 void StackState::pop() {
   unsigned size = entries.size();
   pointer = (pointer + size - 1) % size;
+  if (count) count--;
 }
 
 bool StackState::top_known() const {
@@ -118,6 +124,7 @@ void FetchModel::reset(uint64_t reset_pc) {
   repairs_ = 0;
   clobbered_.assign(config_.ras_entries, 0);
   replayed_.clear();
+  stack_known_ = true;
 }
 
 // a repair puts back only the pointer, the top and the entry below it, so a deeper entry may hold what a squashed
@@ -140,8 +147,56 @@ void FetchModel::settle_known(StackState &stack) const {
     if (stack.written[index] < clobbered_[index]) stack.known[index] = false;
 }
 
+// stack after every block delivered so far, the open one included
+StackState FetchModel::latest_stack() const {
+  StackState stack = stack_;
+  if (!blocks_.empty() && !blocks_.back().closed) {
+    uint64_t history = 0;
+    uint64_t count = 0;
+    apply_block(blocks_.back(), history, count, stack);
+  }
+  return stack;
+}
+
+// the filled state survives a repair. Blocks that were predicted but never delivered may have pushed too, up to one
+// per FTQ entry and one in final selection, so a squash near the depth leaves the filled state open.
+void FetchModel::keep_filled(StackState &stack, const StackState &latest, bool squashed) const {
+  stack.filled = stack.filled || latest.filled;
+  stack.may_fill = stack.may_fill || latest.may_fill;
+  if (squashed && latest.count + config_.ftq_entries + 2 >= stack.entries.size()) stack.may_fill = true;
+}
+
+// a return is predicted to the top entry while the stack holds entries or has filled, and has no target otherwise
+std::string FetchModel::check_return(const Block &block, const Lane &lane) {
+  if (!config_.check_returns || !config_.stack_enabled || !stack_known_) return "";
+  StackState stack = block.stack_before;
+  settle_known(stack);
+  std::string where = " at pc " + hex(lane.pc) + " (ftq " + std::to_string(lane.ftq_idx) + ", count " +
+                      std::to_string(stack.count) + (stack.filled ? ", filled)" : stack.may_fill ? ", may have filled)" : ")");
+  if (stack.count > 0 || stack.filled) {
+    if (stack.count > 0)
+      return_checks_.with_entries++;
+    else
+      return_checks_.filled_empty++;
+    if (!lane.pred_taken) return "return has no predicted target" + where;
+  } else if (!stack.may_fill) {
+    return_checks_.empty++;
+    if (lane.pred_taken) return "return predicted to " + hex(lane.pred_target) + " from a stack that never filled" + where;
+  } else {
+    return_checks_.unknown++;
+  }
+  uint64_t mask = (1ull << 56) - 1;
+  if (lane.pred_taken && stack.top_known()) {
+    return_checks_.targets++;
+    if ((lane.pred_target ^ stack.top()) & mask)
+      return "return predicted to " + hex(lane.pred_target) + " but the top entry holds " + hex(stack.top()) + where;
+  }
+  return "";
+}
+
 FetchModel::Block &FetchModel::open_block(unsigned ftq_idx, uint64_t start) {
   if (stack_repair_pending_) {
+    keep_filled(stack_, stack_, true);
     repair_stack(stack_);
     stack_repair_pending_ = false;
   }
@@ -237,6 +292,10 @@ std::string FetchModel::add_entry(Block &block, const Lane &lane, const Insn &in
   }
 
   block.ctis++;
+  if (pops(insn.cti)) {
+    std::string error = check_return(block, lane);
+    if (!error.empty()) return error;
+  }
   unsigned slot = 1;
   if (!config_.no_bypass && block.ctis == 1 && insn.cti == Cti::cond) slot = 0;
   if (!lane.slot_valid || lane.slot != slot)
@@ -310,9 +369,14 @@ std::string FetchModel::redirect(const Redirect &event) {
     }
     return "redirect names ftq entry " + std::to_string(event.ftq_idx) + ", which delivered nothing";
   }
+  StackState latest = latest_stack();
   if (event.kind != Kind::refetch) {
+    keep_filled(block->stack_before, latest, true);
     repair_stack(block->stack_before);
     block->generation = repairs_;
+  } else {
+    // a block fetched again keeps its old prediction, which may come from before a younger block filled the stack
+    block->stack_before.may_fill = block->stack_before.may_fill || latest.filled || latest.may_fill;
   }
   reopen(*block);
   if (event.kind != Kind::refetch) replayed_.clear();
@@ -357,7 +421,10 @@ std::string FetchModel::redirect(const Redirect &event) {
         history_ = 0;
         count_ = 0;
       }
-      if (event.clear_stack) stack_.reset(config_.ras_entries);
+      if (event.clear_stack) {
+        stack_.reset(config_.ras_entries);
+        if (config_.stack_enabled) stack_known_ = true;
+      }
       expected_pc_ = event.target;
       break;
     default:

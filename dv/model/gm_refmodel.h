@@ -16,6 +16,7 @@ struct ModelConfig {
   unsigned ras_entries = 32;
   bool no_bypass = false;
   bool stack_enabled = true;
+  bool check_returns = false;
 };
 
 struct Lane {
@@ -38,6 +39,9 @@ struct StackState {
   std::vector<bool> known;
   std::vector<uint64_t> written;
   unsigned pointer = 0;
+  unsigned count = 0;
+  bool filled = false;
+  bool may_fill = false;
 
   void reset(unsigned size);
   void push(uint64_t value, uint64_t generation = 0);
@@ -78,6 +82,7 @@ class FetchModel {
   void configure(bool no_bypass, bool stack_enabled) {
     config_.no_bypass = no_bypass;
     config_.stack_enabled = stack_enabled;
+    if (!stack_enabled) stack_known_ = false;
   }
   std::string deliver(const Lane &lane);
 
@@ -98,6 +103,15 @@ class FetchModel {
   uint64_t sequence() const { return sequence_; }
 
   uint64_t delivered() const { return delivered_; }
+
+  struct ReturnChecks {
+    uint64_t with_entries = 0;
+    uint64_t filled_empty = 0;
+    uint64_t empty = 0;
+    uint64_t unknown = 0;
+    uint64_t targets = 0;
+  };
+  const ReturnChecks &return_checks() const { return return_checks_; }
 
  private:
   struct Entry {
@@ -132,6 +146,9 @@ class FetchModel {
   void reopen(Block &block);
   void repair_stack(StackState &stack);
   void settle_known(StackState &stack) const;
+  StackState latest_stack() const;
+  void keep_filled(StackState &stack, const StackState &latest, bool squashed) const;
+  std::string check_return(const Block &block, const Lane &lane);
   Block &open_block(unsigned ftq_idx, uint64_t start);
   std::string add_entry(Block &block, const Lane &lane, const Insn &insn);
 
@@ -147,6 +164,8 @@ class FetchModel {
   uint64_t repairs_ = 0;
   std::vector<uint64_t> clobbered_;
   std::map<unsigned, uint64_t> replayed_;
+  bool stack_known_ = true;
+  ReturnChecks return_checks_;
   uint64_t delivered_ = 0;
   uint64_t sequence_ = 0;
 };
