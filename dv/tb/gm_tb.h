@@ -107,6 +107,8 @@ struct Options {
   bool no_warm_misfetch = false;
   unsigned misfetch_race = 0;
   unsigned min_injections = 0;
+  unsigned min_filled_returns = 0;
+  unsigned min_empty_returns = 0;
 };
 
 struct Record {

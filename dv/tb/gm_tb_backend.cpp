@@ -319,7 +319,8 @@ void Testbench::drive_resolve() {
       conditional_mispredicts_++;
       if (resolve.pred_taken && resolve.taken) conditional_wrong_target_++;
     }
-    if (resolve.kind == kMispredict && resolve.step >= options_.warmup) {
+    // an injected mispredict carries the architectural outcome, so it is not the design's own
+    if (resolve.kind == kMispredict && !injected && resolve.step >= options_.warmup) {
       late_mispredicts_[cti_name(decode(steps_[resolve.step].bits).cti)]++;
       late_mispredicts_["any"]++;
     }

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
+#include <cstring>
 #include <string>
 #include <vector>
 
@@ -481,6 +482,7 @@ int Testbench::run() {
   ModelConfig config;
   config.ftq_entries = options_.ftq_entries;
   config.ras_entries = options_.ras_entries;
+  config.check_returns = true;
   model_.reset(new FetchModel(config));
 
   // a falling reset edge before the first clock clears every flop before it is sampled; the first evaluation
@@ -610,6 +612,19 @@ void Testbench::report() {
     std::snprintf(figure, sizeof figure, "after step %llu: %s", (unsigned long long)options_.warmup, counts.c_str());
   }
 
+  // returns that find the count at zero, by the filled state the model knows
+  const FetchModel::ReturnChecks &returns = model_->return_checks();
+  if (options_.min_filled_returns || options_.min_empty_returns) {
+    size_t used = std::strlen(figure);
+    std::snprintf(figure + used, sizeof figure - used,
+                  "%s%llu returns checked at count zero on a filled stack (at least %u), %llu on a stack known not to "
+                  "have filled (at least %u)",
+                  used ? "; " : "", (unsigned long long)returns.filled_empty, options_.min_filled_returns,
+                  (unsigned long long)returns.empty, options_.min_empty_returns);
+    if (returns.filled_empty < options_.min_filled_returns || returns.empty < options_.min_empty_returns)
+      target_met = false;
+  }
+
   if (options_.age_test & 16) {
     std::snprintf(figure, sizeof figure, "%llu younger serializing commits presented in the cycle a redirect is applied",
                   (unsigned long long)younger_serializing_);
@@ -648,6 +663,12 @@ void Testbench::report() {
                (unsigned long long)committed_instructions_, (unsigned long long)committed_conditionals_,
                (unsigned long long)conditional_mispredicts_, (unsigned long long)conditional_wrong_target_, mpki,
                occupancy, queued, (unsigned long long)training_drops_, (unsigned long long)cbp_trainings_);
+  std::fprintf(stderr,
+               "%s: returns checked against the stack: %llu with entries, %llu at count zero after filling, %llu at "
+               "count zero before filling, %llu at count zero that may have filled, %llu targets compared with the top\n",
+               options_.name.c_str(), (unsigned long long)returns.with_entries,
+               (unsigned long long)returns.filled_empty, (unsigned long long)returns.empty,
+               (unsigned long long)returns.unknown, (unsigned long long)returns.targets);
   double own = committed_instructions_ ? 1000.0 * double(cbp_wrong_slots_) / double(committed_instructions_) : 0;
   std::fprintf(stderr,
                "%s: %llu trained slots with a wrong direction from the conditional predictor, its own MPKI %.3f\n",
@@ -812,6 +833,8 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--streaming") options.streaming = std::stoul(value);
     else if (key == "--misfetch-race") options.misfetch_race = std::stoul(value);
     else if (key == "--min-injections") options.min_injections = std::stoul(value);
+    else if (key == "--min-filled-returns") options.min_filled_returns = std::stoul(value);
+    else if (key == "--min-empty-returns") options.min_empty_returns = std::stoul(value);
     else if (key == "--warmup") options.warmup = std::stoull(value);
     else if (key == "--bound") {
       size_t equals = value.find('=');
