@@ -57,6 +57,7 @@ module gm_ras (
   reg [RAS_IDX_W-1:0] gm_ras_ptr_q;
   reg [RAS_CNT_W-1:0] gm_ras_count_q;
   reg [GM_VA_W-1:0] gm_ras_top_q;
+  reg gm_ras_filled_q;
   reg gm_ras_valid_q;
 
   wire [RAS_ENTRIES*GM_VA_W-1:0] gm_ras_stack;
@@ -81,6 +82,7 @@ module gm_ras (
   reg [RAS_IDX_W-1:0] gm_ras_ptr_d;
   reg [RAS_CNT_W-1:0] gm_ras_count_d;
   reg [GM_VA_W-1:0] gm_ras_top_d;
+  wire gm_ras_filled_d;
   reg gm_ras_op_we;
   reg [RAS_IDX_W-1:0] gm_ras_op_waddr;
 
@@ -158,23 +160,31 @@ module gm_ras (
     endcase
   end
 
+  // filled flag
+  // The flag is not checkpointed, and only reset or a flush clears it. Once the count has reached
+  // RAS_ENTRIES on any path every slot holds an address, so a return at count zero still has one.
+  assign gm_ras_filled_d = gm_ras_filled_q || (gm_ras_count_d == RAS_ENTRIES[RAS_CNT_W-1:0]);
+
   // pointer, count, top
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gm_ras_ptr_q   <= {RAS_IDX_W{1'b0}};
-      gm_ras_count_q <= {RAS_CNT_W{1'b0}};
-      gm_ras_top_q   <= {GM_VA_W{1'b0}};
-      gm_ras_valid_q <= 1'b0;
+      gm_ras_ptr_q    <= {RAS_IDX_W{1'b0}};
+      gm_ras_count_q  <= {RAS_CNT_W{1'b0}};
+      gm_ras_top_q    <= {GM_VA_W{1'b0}};
+      gm_ras_filled_q <= 1'b0;
+      gm_ras_valid_q  <= 1'b0;
     end else if (gm_ras_flush) begin
-      gm_ras_ptr_q   <= {RAS_IDX_W{1'b0}};
-      gm_ras_count_q <= {RAS_CNT_W{1'b0}};
-      gm_ras_top_q   <= {GM_VA_W{1'b0}};
-      gm_ras_valid_q <= 1'b0;
+      gm_ras_ptr_q    <= {RAS_IDX_W{1'b0}};
+      gm_ras_count_q  <= {RAS_CNT_W{1'b0}};
+      gm_ras_top_q    <= {GM_VA_W{1'b0}};
+      gm_ras_filled_q <= 1'b0;
+      gm_ras_valid_q  <= 1'b0;
     end else begin
-      gm_ras_ptr_q   <= gm_ras_ptr_d;
-      gm_ras_count_q <= gm_ras_count_d;
-      gm_ras_top_q   <= gm_ras_top_d;
-      gm_ras_valid_q <= (gm_ras_count_d != {RAS_CNT_W{1'b0}});
+      gm_ras_ptr_q    <= gm_ras_ptr_d;
+      gm_ras_count_q  <= gm_ras_count_d;
+      gm_ras_top_q    <= gm_ras_top_d;
+      gm_ras_filled_q <= gm_ras_filled_d;
+      gm_ras_valid_q  <= gm_ras_filled_d || (gm_ras_count_d != {RAS_CNT_W{1'b0}});
     end
   end
 
