@@ -18,6 +18,7 @@ module gm_ras_sva #(
     input logic [55:0] gm_ras_top_p0,
     input logic [RAS_IDX_W-1:0] gm_ras_ptr_q,
     input logic [RAS_CNT_W-1:0] gm_ras_count_q,
+    input logic gm_ras_filled_q,
     input logic [6:0] gm_ras_obs_ptr,
     input logic [55:0] gm_ras_obs_top
 );
@@ -47,15 +48,32 @@ module gm_ras_sva #(
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(gm_ras_count_q) <= RAS_ENTRIES);
 
-  // valid follows count and enable
+  // valid follows count, filled and enable
   a_valid_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gm_ras_valid_p0 == ((gm_ras_count_q != 0) && gm_cfg_enable[EN_RAS]));
+      gm_ras_valid_p0 == ((gm_ras_count_q != 0 || gm_ras_filled_q) && gm_cfg_enable[EN_RAS]));
+
+  // filled rule
+  a_filled_at_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(gm_ras_count_q) == RAS_ENTRIES |-> gm_ras_filled_q);
+
+  a_filled_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gm_ras_filled_q ##1 gm_ras_filled_q |-> 32'(gm_ras_count_q) == RAS_ENTRIES);
+
+  a_filled_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_ras_filled_q && !gm_cfg_flush[FL_RAS] |=> gm_ras_filled_q);
+
+  a_filled_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_ras_filled_q && gm_cfg_enable[EN_RAS] |-> gm_ras_valid_p0);
 
   // flush empties the stack
   a_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gm_cfg_flush[FL_RAS] |=> (gm_ras_count_q == 0) && (gm_ras_ptr_q == 0));
+      gm_cfg_flush[FL_RAS] |=> (gm_ras_count_q == 0) && (gm_ras_ptr_q == 0) && !gm_ras_filled_q);
 
   // idle holds
   a_hold :
@@ -105,7 +123,8 @@ module gm_ras_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (gm_ras_obs_ptr == 7'(gm_ras_ptr_q)) && (gm_ras_obs_top == gm_ras_top_p0));
 
-  // stack operations and occupancy; a return on an empty stack is not taken, so it never pops
+  // stack operations and occupancy
+  // A return on an empty stack that has not filled is not taken, so it never pops.
   wire advancing = plain && gm_iag_adv_p0 && gm_cfg_enable[EN_RAS];
   logic [1:0] level;
 
@@ -124,6 +143,11 @@ module gm_ras_sva #(
   c_overflow_wrap :
   cover property (@(posedge clk) disable iff (!rst_n)
       advancing && gm_iag_ras_op_p0 == OP_PUSH && 32'(gm_ras_count_q) == RAS_ENTRIES);
+
+  // a return past the depth of a filled stack
+  c_return_past_depth :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      advancing && gm_iag_ras_op_p0 == OP_POP && gm_ras_filled_q && gm_ras_count_q == 0);
 
   // a call and its return in consecutive blocks
   logic last_push_q;
@@ -164,6 +188,7 @@ bind gm_ras gm_ras_sva #(
     .gm_ras_top_p0(gm_ras_top_p0),
     .gm_ras_ptr_q(gm_ras_ptr_q),
     .gm_ras_count_q(gm_ras_count_q),
+    .gm_ras_filled_q(gm_ras_filled_q),
     .gm_ras_obs_ptr(gm_ras_obs_ptr),
     .gm_ras_obs_top(gm_ras_obs_top)
 );

@@ -31,8 +31,8 @@ constexpr int kEnRas = 4;
 constexpr int kFlRas = 4;
 
 // Return stack as the specification describes it: a circular array, a pointer to the next free slot,
-// a count of valid entries, and per-block checkpoints of pointer, count, top value and the value
-// below the top.
+// a count of valid entries, a filled flag that no checkpoint holds, and per-block checkpoints of
+// pointer, count, top value and the value below the top.
 struct RasModel {
   struct Checkpoint {
     int ptr = 0;
@@ -45,6 +45,7 @@ struct RasModel {
   std::vector<Checkpoint> saved = std::vector<Checkpoint>(FTQ_N);
   int ptr = 0;
   int count = 0;
+  bool filled = false;
   uint64_t top = 0;
 
   static int wrap(int value) { return ((value % RAS_N) + RAS_N) % RAS_N; }
@@ -52,8 +53,11 @@ struct RasModel {
   void reset() {
     ptr = 0;
     count = 0;
+    filled = false;
     top = 0;
   }
+
+  bool predicts() const { return filled || count > 0; }
 
   void apply(int op, uint64_t pc) {
     switch (op) {
@@ -76,6 +80,7 @@ struct RasModel {
       default:
         break;
     }
+    if (count == RAS_N) filled = true;
   }
 
   Checkpoint live() const { return Checkpoint{ptr, count, top, slots[wrap(ptr - 2)]}; }
@@ -86,6 +91,7 @@ struct RasModel {
     top = state.top;
     slots[wrap(ptr - 1)] = top;
     slots[wrap(ptr - 2)] = state.below;
+    if (count == RAS_N) filled = true;
   }
 };
 
@@ -156,7 +162,7 @@ struct Bench {
 
   void compare() {
     dut->eval();
-    bool want_valid = enabled && model.count > 0;
+    bool want_valid = enabled && model.predicts();
     expect(dut->gm_ras_valid_p0 == want_valid, "valid", dut->gm_ras_valid_p0, want_valid);
     if (want_valid) {
       expect(dut->gm_ras_top_p0 == model.top, "top", dut->gm_ras_top_p0, model.top);
@@ -231,15 +237,72 @@ bool test_overflow_wrap(Bench& bench, uint32_t) {
   }
   bench.expect(bench.dut->gm_ras_top_p0 == uint64_t(0x1000 + 4 * (total - 1)), "newest",
                bench.dut->gm_ras_top_p0, 0x1000 + 4 * (total - 1));
-  for (int i = 0; i < RAS_N; ++i) {
-    uint64_t want = 0x1000 + 4 * (total - 1 - i);
+  // a filled stack keeps predicting past its count, round the ring
+  for (int i = 0; i < 2 * RAS_N + 3; ++i) {
+    uint64_t want = 0x1000 + 4 * (total - 1 - i % RAS_N);
     bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == want, "unwind",
                  bench.dut->gm_ras_top_p0, want);
     bench.advance(idx, kOpPop, 0);
     idx = (idx + 1) % FTQ_N;
   }
-  bench.expect(!bench.dut->gm_ras_valid_p0, "empty after capacity pops", bench.dut->gm_ras_valid_p0,
-               0);
+  return bench.errors == 0;
+}
+
+// Filled on a squashed path, kept through the repair, cleared by a flush and by reset.
+bool test_filled(Bench& bench, uint32_t) {
+  int idx = 0;
+  auto step = [&](int op, uint64_t pc) {
+    bench.advance(idx, op, pc);
+    idx = (idx + 1) % FTQ_N;
+  };
+
+  // one short of the depth never fills
+  for (int i = 0; i < RAS_N - 1; ++i) step(kOpPush, 0x2000 + 4 * i);
+  for (int i = 0; i < RAS_N - 1; ++i) step(kOpPop, 0);
+  bench.expect(!bench.dut->gm_ras_valid_p0, "unfilled at zero", bench.dut->gm_ras_valid_p0, 0);
+  step(kOpPop, 0);
+  bench.expect(!bench.dut->gm_ras_valid_p0, "unfilled past zero", bench.dut->gm_ras_valid_p0, 0);
+  step(kOpPush, 0x2ff0);
+  step(kOpPop, 0);
+
+  // the last push lands on a path that is squashed
+  for (int i = 0; i < RAS_N - 1; ++i) step(kOpPush, 0x3000 + 4 * i);
+  int wrong = idx;
+  step(kOpPush, 0x3ee0);
+  bench.hold(idx);
+  bench.redirect(kRdrMispred, wrong, kOpNone, 0, idx);
+  idx = (wrong + 1) % FTQ_N;
+  bench.expect(bench.dut->gm_ras_top_p0 == uint64_t(0x3000 + 4 * (RAS_N - 2)), "repaired top",
+               bench.dut->gm_ras_top_p0, 0x3000 + 4 * (RAS_N - 2));
+  for (int i = 0; i < RAS_N - 1; ++i) step(kOpPop, 0);
+  bench.expect(bench.dut->gm_ras_valid_p0, "filled at zero", bench.dut->gm_ras_valid_p0, 1);
+  bench.expect(bench.dut->gm_ras_top_p0 == 0x3ee0, "squashed slot", bench.dut->gm_ras_top_p0, 0x3ee0);
+  step(kOpPop, 0);
+
+  // a repair to a lower count leaves the flag set
+  step(kOpPush, 0x4000);
+  int lower = idx;
+  step(kOpPop, 0);
+  step(kOpPop, 0);
+  bench.redirect(kRdrMisfetch, lower, kOpPop, 0, idx);
+  idx = (lower + 1) % FTQ_N;
+  step(kOpPop, 0);
+  bench.expect(bench.dut->gm_ras_valid_p0, "filled after repair", bench.dut->gm_ras_valid_p0, 1);
+
+  // flush and reset clear it
+  bench.flush();
+  bench.expect(!bench.dut->gm_ras_valid_p0, "flushed", bench.dut->gm_ras_valid_p0, 0);
+  step(kOpPop, 0);
+  bench.expect(!bench.dut->gm_ras_valid_p0, "flushed past zero", bench.dut->gm_ras_valid_p0, 0);
+  for (int i = 0; i < RAS_N; ++i) step(kOpPush, 0x5000 + 4 * i);
+  for (int i = 0; i < RAS_N + 1; ++i) step(kOpPop, 0);
+  bench.expect(bench.dut->gm_ras_valid_p0, "filled again", bench.dut->gm_ras_valid_p0, 1);
+  bench.reset();
+  bench.hold(0);
+  bench.expect(!bench.dut->gm_ras_valid_p0, "reset", bench.dut->gm_ras_valid_p0, 0);
+  idx = 0;
+  step(kOpPop, 0);
+  bench.expect(!bench.dut->gm_ras_valid_p0, "reset past zero", bench.dut->gm_ras_valid_p0, 0);
   return bench.errors == 0;
 }
 
@@ -432,6 +495,7 @@ int main(int argc, char** argv) {
   };
   const Case cases[] = {
       {"overflow_wrap", test_overflow_wrap, 0}, {"underflow", test_underflow, 0},
+      {"filled", test_filled, 0},
       {"repair", test_repair, 0},               {"flush_disable", test_flush_disable, 0},
       {"reset_mid_traffic", test_reset_mid_traffic, 0},
       {"architectural_1", test_architectural, 7}, {"architectural_2", test_architectural, 8},
