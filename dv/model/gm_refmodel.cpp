@@ -1,5 +1,6 @@
 #include "gm_refmodel.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace gm {
@@ -121,10 +122,12 @@ void FetchModel::reset(uint64_t reset_pc) {
   chain_known_ = true;
   fault_pending_ = false;
   stack_repair_pending_ = false;
+  squash_may_fill_ = false;
   repairs_ = 0;
   clobbered_.assign(config_.ras_entries, 0);
   replayed_.clear();
   stack_known_ = true;
+  cleared_at_ = cycle_;
 }
 
 // a repair puts back only the pointer, the top and the entry below it, so a deeper entry may hold what a squashed
@@ -158,12 +161,18 @@ StackState FetchModel::latest_stack() const {
   return stack;
 }
 
-// the filled state survives a repair. Blocks that were predicted but never delivered may have pushed too, up to one
-// per FTQ entry and one in final selection, so a squash near the depth leaves the filled state open.
+// the filled state survives a repair. Blocks that were predicted but never delivered may have pushed too, so a squash
+// leaves the filled state open when those pushes can reach the depth. There are at most one such block per FTQ entry
+// and one in final selection, and final selection picks at most one block a cycle since the stack was cleared.
+bool FetchModel::may_reach_depth(const StackState &latest) const {
+  uint64_t reach = latest.count + config_.ftq_entries + 2;
+  if (cycle_known_) reach = std::min<uint64_t>(reach, cycle_ - cleared_at_ + 1);
+  return reach >= latest.entries.size();
+}
+
 void FetchModel::keep_filled(StackState &stack, const StackState &latest, bool squashed) const {
   stack.filled = stack.filled || latest.filled;
-  stack.may_fill = stack.may_fill || latest.may_fill;
-  if (squashed && latest.count + config_.ftq_entries + 2 >= stack.entries.size()) stack.may_fill = true;
+  stack.may_fill = stack.may_fill || latest.may_fill || (squashed && may_reach_depth(latest));
 }
 
 // a return is predicted to the top entry while the stack holds entries or has filled, and has no target otherwise
@@ -196,7 +205,9 @@ std::string FetchModel::check_return(const Block &block, const Lane &lane) {
 
 FetchModel::Block &FetchModel::open_block(unsigned ftq_idx, uint64_t start) {
   if (stack_repair_pending_) {
-    keep_filled(stack_, stack_, true);
+    keep_filled(stack_, stack_, false);
+    stack_.may_fill = stack_.may_fill || squash_may_fill_;
+    squash_may_fill_ = false;
     repair_stack(stack_);
     stack_repair_pending_ = false;
   }
@@ -355,11 +366,14 @@ std::string FetchModel::deliver(const Lane &lane) {
 std::string FetchModel::redirect(const Redirect &event) {
   fault_pending_ = false;
   if (event.kind == Kind::misfetch) {
+    // the misfetched block is delivered later, but the squash happens now
+    squash_may_fill_ = squash_may_fill_ || may_reach_depth(latest_stack());
     stack_repair_pending_ = true;
     replayed_.clear();
     return "";
   }
   stack_repair_pending_ = false;
+  squash_may_fill_ = false;
 
   Block *block = youngest(event.ftq_idx);
   if (!block) {
@@ -423,6 +437,7 @@ std::string FetchModel::redirect(const Redirect &event) {
       }
       if (event.clear_stack) {
         stack_.reset(config_.ras_entries);
+        cleared_at_ = cycle_;
         if (config_.stack_enabled) stack_known_ = true;
       }
       expected_pc_ = event.target;

@@ -101,6 +101,10 @@ class FetchModel {
   bool settled(unsigned ftq_idx, uint64_t min_sequence = 0) const;
   Expected expected_after(unsigned ftq_idx, uint64_t min_sequence = 0) const;
   uint64_t sequence() const { return sequence_; }
+  void set_cycle(uint64_t cycle) {
+    cycle_ = cycle;
+    cycle_known_ = true;
+  }
 
   uint64_t delivered() const { return delivered_; }
 
@@ -147,6 +151,7 @@ class FetchModel {
   void repair_stack(StackState &stack);
   void settle_known(StackState &stack) const;
   StackState latest_stack() const;
+  bool may_reach_depth(const StackState &latest) const;
   void keep_filled(StackState &stack, const StackState &latest, bool squashed) const;
   std::string check_return(const Block &block, const Lane &lane);
   Block &open_block(unsigned ftq_idx, uint64_t start);
@@ -161,10 +166,14 @@ class FetchModel {
   bool chain_known_ = false;
   bool fault_pending_ = false;
   bool stack_repair_pending_ = false;
+  bool squash_may_fill_ = false;
   uint64_t repairs_ = 0;
   std::vector<uint64_t> clobbered_;
   std::map<unsigned, uint64_t> replayed_;
   bool stack_known_ = true;
+  uint64_t cycle_ = 0;
+  bool cycle_known_ = false;
+  uint64_t cleared_at_ = 0;
   ReturnChecks return_checks_;
   uint64_t delivered_ = 0;
   uint64_t sequence_ = 0;

@@ -1,0 +1,2 @@
+#define DEPTH 8
+#include "ras_fill.S"
