@@ -71,6 +71,7 @@ struct Options {
   bool refetch_straddle = false;
   unsigned apb_changes = 0;
   bool policy_changes = false;
+  bool stack_clears = false;
   bool partition = false;
   unsigned axi_errors = 0;
   unsigned walk_faults = 0;
@@ -423,6 +424,7 @@ class Testbench {
   uint64_t conditional_mispredicts_ = 0;
   uint64_t conditional_wrong_target_ = 0;
   std::map<std::string, uint64_t> late_mispredicts_;
+  std::set<size_t> mispredicted_steps_;
   uint64_t occupancy_sum_ = 0;
   uint64_t occupancy_samples_ = 0;
   uint64_t queue_sum_ = 0;

@@ -73,6 +73,8 @@ void Testbench::schedule_changes() {
   if (options_.apb_changes && !want_synthetic_ser_ && apb_queue_.empty() && random_.chance(options_.apb_changes)) {
     uint32_t ctrl = ctrl_pending_;
     unsigned choice = random_.range(0, 3);
+    // only changes that clear the stack: a new context or a stack flush
+    if (options_.stack_clears) choice = random_.range(2, 3);
     if (choice == 0) ctrl ^= 1u << random_.range(0, 6);
     if (choice == 1 && options_.policy_changes) ctrl ^= kCtrlPolicy;
     if (options_.partition || options_.fresh_owner || options_.owners) ctrl |= kCtrlPartition;
@@ -90,6 +92,7 @@ void Testbench::schedule_changes() {
     if (choice == 2) {
       write.address = kRegContext;
       write.data = options_.fresh_owner ? ++fresh_context_ : random_.range(0, 15);
+      if (options_.stack_clears) write.data = (context_pending_ + random_.range(1, 15)) & 15;
       if (options_.owners) {
         static const unsigned privileges[kOwners] = {3, 1, 0, 0};
         static const unsigned contexts[kOwners] = {0, 5, 5, 10};
@@ -102,10 +105,11 @@ void Testbench::schedule_changes() {
     }
     if (choice == 3) {
       write.address = kRegFlush;
-      write.data = random_.range(1, 0x1ff);
+      write.data = options_.stack_clears ? kFlushRas : random_.range(1, 0x1ff);
       flush_pending_ |= write.data;
       apb_queue_.push_back(write);
     }
+    note("mode change queued: ctrl %03x, context %u, flushes %03x", ctrl_pending_, context_pending_, flush_pending_);
     ApbAccess status;
     status.address = kRegStatus;
     // a serializing commit of the program may apply the change before the read, so the
@@ -319,8 +323,10 @@ void Testbench::drive_resolve() {
       conditional_mispredicts_++;
       if (resolve.pred_taken && resolve.taken) conditional_wrong_target_++;
     }
-    // an injected mispredict carries the architectural outcome, so it is not the design's own
-    if (resolve.kind == kMispredict && !injected && resolve.step >= options_.warmup) {
+    // an injected mispredict carries the architectural outcome, so it is not the design's own. An instruction that
+    // an older redirect squashed after its mispredict can be mispredicted again, and it is counted once.
+    if (resolve.kind == kMispredict && !injected && resolve.step >= options_.warmup &&
+        mispredicted_steps_.insert(resolve.step).second) {
       late_mispredicts_[cti_name(decode(steps_[resolve.step].bits).cti)]++;
       late_mispredicts_["any"]++;
     }

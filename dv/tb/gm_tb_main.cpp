@@ -156,6 +156,7 @@ void Testbench::restart_program() {
   model_->configure(false, true);
   written_.clear();
   stack_unspecified_ = false;
+  mispredicted_steps_.clear();
   fetch_epoch_known_ = false;
   expect_restart_fetch_ = false;
   first_fetch_ = true;
@@ -263,6 +264,7 @@ void Testbench::hard_reset(unsigned cycles) {
 }
 
 void Testbench::sample_and_clock() {
+  model_->set_cycle(cycle_);
   dut_->clk = 0;
   dut_->eval();
   context_->timeInc(1);
@@ -718,6 +720,10 @@ bool parse(int argc, char **argv, Options &options) {
     if (key.rfind("+", 0) == 0) continue;
     if (key == "--policy-changes") {
       options.policy_changes = true;
+      continue;
+    }
+    if (key == "--stack-clears") {
+      options.stack_clears = true;
       continue;
     }
     if (key == "--partition") {
