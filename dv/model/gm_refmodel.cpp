@@ -178,6 +178,8 @@ void FetchModel::keep_filled(StackState &stack, const StackState &latest, bool s
 // a return is predicted to the top entry while the stack holds entries or has filled, and has no target otherwise
 std::string FetchModel::check_return(const Block &block, const Lane &lane) {
   if (!config_.check_returns || !config_.stack_enabled || !stack_known_) return "";
+  // a block fetched again after its return was resolved keeps the resolved target
+  if (block.resolved && block.resolved_pc == lane.pc) return "";
   StackState stack = block.stack_before;
   settle_known(stack);
   std::string where = " at pc " + hex(lane.pc) + " (ftq " + std::to_string(lane.ftq_idx) + ", count " +
@@ -417,6 +419,8 @@ std::string FetchModel::redirect(const Redirect &event) {
   switch (event.kind) {
     case Kind::mispredict: {
       const Entry &point = block->entries.back();
+      block->resolved = true;
+      block->resolved_pc = point.pc;
       bool slot0 = !config_.no_bypass && block->ctis == 1 && point.cti == Cti::cond;
       block->ends = event.taken || !slot0;
       expected_pc_ = event.taken ? event.target : point.pc + point.length;

@@ -136,6 +136,8 @@ class FetchModel {
     bool closed = false;
     bool clears_history = false;
     bool clears_stack = false;
+    bool resolved = false;
+    uint64_t resolved_pc = 0;
     std::vector<Entry> entries;
     uint64_t history_before = 0;
     uint64_t count_before = 0;
