@@ -1,5 +1,7 @@
 typedef unsigned long word;
 
+// every descent fills the stack, so only its return to main and main's own return at the end can
+// miss their predictions, which gives at most DESCENTS + 1 mispredicted returns
 #define DEPTH 300
 #define DESCENTS 6
 

@@ -3,6 +3,8 @@
 #ifndef DEPTH
 #define DEPTH 32
 #endif
+// a round mispredicts at most three returns: the return to round, whose entry the squashed path
+// may overwrite, the return with nothing pushed, and the first return in user mode
 #ifndef ROUNDS
 #define ROUNDS 12
 #endif
@@ -43,8 +45,8 @@ user:
 user_ecall:
   ecall
 
-  # The ecall traps without a change of owner. The block it starts is fetched past it and pushes,
-  # so at the deepest level the count reaches DEPTH on the path that the trap squashes.
+  # the ecall traps without a change of owner, but its block is predicted on to the call. At the
+  # deepest level that push takes the count to DEPTH on a path that the trap squashes.
   .balign 64
 climb:
   ecall
