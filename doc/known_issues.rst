@@ -43,8 +43,6 @@ not rows of the test list.
      - The longest reconfiguration is 25 and 26 cycles, counted to the fetch of the restart block. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
    * - ``calls`` at ``-O2``
      - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``) and never past the stack. ``deep_recursion`` recurses 300 to 305 levels.
-   * - Return stack past its depth
-     - A push into a full stack overwrites the oldest entry and the pointer wraps, but the stack keeps a count of valid entries, so after as many returns as it has entries a further return has no predicted target. Deep recursion of one call site then mispredicts every return past the depth (``deep_recursion_default`` passes its bound, which holds for any overflow policy).
    * - Stack top after a redirect
      - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 523 of 998 checks, in ``callret_apb_changes_small_504`` in 340 of 7,037. The pointer is compared after every redirect.
    * - Predictions for two successors of one block

@@ -509,6 +509,53 @@ the outcome of every slot that the back end has already resolved.
 a redirect creates), no table stalls, no tag correction or target check is pending, and no
 redirect request is on the ports or being applied.
 
+Return stack
+------------
+
+``gm_ras`` holds ``RAS_ENTRIES`` return addresses in flops, addressed by a pointer to the next
+free slot. The top entry is also kept in a register of its own, which drives
+``gm_ras_top_p0`` straight from a flop. ``gm_dip`` indexes its return table with it in cycle
+k-1 and ``gm_iag`` selects it in cycle k. The operation of B(k-1) (push, pop or pop-push) is
+applied at the end of cycle k-1, and the new top, count and valid flag are computed from the
+next-state values in the same cycle, so none of them adds logic after the flop.
+
+.. list-table:: Return stack state
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Contents
+   * - ``gm_ras_ptr_q``
+     - log2 ``RAS_ENTRIES``
+     - next free slot, wraps in both directions
+   * - ``gm_ras_count_q``
+     - log2 ``RAS_ENTRIES`` + 1
+     - entries pushed and not popped, held at ``RAS_ENTRIES`` by a push and at zero by a pop
+   * - ``gm_ras_top_q``
+     - 56
+     - copy of the slot below the pointer
+   * - ``gm_ras_filled_q``
+     - 1
+     - set once the count has reached ``RAS_ENTRIES``
+   * - ``gm_ras_valid_q``
+     - 1
+     - filled flag or count above zero, gated with ``RAS_EN`` at the output
+   * - checkpoint per FTQ entry
+     - 2 x 56 + count + pointer
+     - top, entry below the top, count and pointer from before the block's own operation
+
+Reset and a flush of the stack clear the pointer, the count, the top and the filled flag. An
+owner change reaches the stack as that flush. The stack entries and the checkpoints are not
+reset, because no prediction reads a slot that has not been written since reset or the last
+flush.
+
+The filled flag is set in the cycle the next count equals ``RAS_ENTRIES``, on any path, and
+stays set until reset or a flush. From then on every slot holds an address, so the valid flag
+stays high and a pop at a count of zero wraps the pointer and predicts the slot below it. Deep
+recursion of one call site, whose return addresses are all the same, is then predicted past
+the depth of the stack. The flag is not part of the checkpoints, so a repair restores the count
+with the pointer and leaves the flag as it is.
+
 Redirects and restart
 ---------------------
 

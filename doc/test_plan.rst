@@ -197,6 +197,9 @@ Unit points
    * - ``gm_ras_sva.c_overflow_wrap``
      - push on a full stack, which wraps over the oldest entry
      - ``deep_recursion_small_stack``
+   * - ``gm_ras_sva.c_return_past_depth``
+     - return on a filled stack whose count is zero
+     - ``deep_recursion_default``
    * - ``cg_ras_op.op.*``, ``cg_ras_op.depth.*``
      - push and pop, and blocks advancing with the stack empty and full
      - ``random_calls``, ``deep_recursion_small_stack``
