@@ -1,5 +1,6 @@
 #include "gm_refmodel.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace gm {
@@ -15,6 +16,9 @@ void StackState::reset(unsigned size) {
   known.assign(size, false);
   written.assign(size, 0);
   pointer = 0;
+  count = 0;
+  filled = false;
+  may_fill = false;
 }
 
 void StackState::push(uint64_t value, uint64_t generation) {
@@ -23,11 +27,14 @@ void StackState::push(uint64_t value, uint64_t generation) {
   known[pointer % size] = true;
   written[pointer % size] = generation;
   pointer = (pointer + 1) % size;
+  if (count < size) count++;
+  if (count == size) filled = true;
 }
 
 void StackState::pop() {
   unsigned size = entries.size();
   pointer = (pointer + size - 1) % size;
+  if (count) count--;
 }
 
 bool StackState::top_known() const {
@@ -115,9 +122,12 @@ void FetchModel::reset(uint64_t reset_pc) {
   chain_known_ = true;
   fault_pending_ = false;
   stack_repair_pending_ = false;
+  squash_may_fill_ = false;
   repairs_ = 0;
   clobbered_.assign(config_.ras_entries, 0);
   replayed_.clear();
+  stack_known_ = true;
+  cleared_at_ = cycle_;
 }
 
 // a repair puts back only the pointer, the top and the entry below it, so a deeper entry may hold what a squashed
@@ -140,8 +150,64 @@ void FetchModel::settle_known(StackState &stack) const {
     if (stack.written[index] < clobbered_[index]) stack.known[index] = false;
 }
 
+// stack after every block delivered so far, the open one included
+StackState FetchModel::latest_stack() const {
+  StackState stack = stack_;
+  if (!blocks_.empty() && !blocks_.back().closed) {
+    uint64_t history = 0;
+    uint64_t count = 0;
+    apply_block(blocks_.back(), history, count, stack);
+  }
+  return stack;
+}
+
+// the filled state survives a repair. Blocks that were predicted but never delivered may have pushed too, so a squash
+// leaves the filled state open when those pushes can reach the depth. There are at most one such block per FTQ entry
+// and one in final selection, and final selection picks at most one block a cycle since the stack was cleared.
+bool FetchModel::may_reach_depth(const StackState &latest) const {
+  uint64_t reach = latest.count + config_.ftq_entries + 2;
+  if (cycle_known_) reach = std::min<uint64_t>(reach, cycle_ - cleared_at_ + 1);
+  return reach >= latest.entries.size();
+}
+
+void FetchModel::keep_filled(StackState &stack, const StackState &latest, bool squashed) const {
+  stack.filled = stack.filled || latest.filled;
+  stack.may_fill = stack.may_fill || latest.may_fill || (squashed && may_reach_depth(latest));
+}
+
+// a return is predicted to the top entry while the stack holds entries or has filled, and has no target otherwise
+std::string FetchModel::check_return(const Block &block, const Lane &lane) {
+  if (!config_.check_returns || !config_.stack_enabled || !stack_known_) return "";
+  StackState stack = block.stack_before;
+  settle_known(stack);
+  std::string where = " at pc " + hex(lane.pc) + " (ftq " + std::to_string(lane.ftq_idx) + ", count " +
+                      std::to_string(stack.count) + (stack.filled ? ", filled)" : stack.may_fill ? ", may have filled)" : ")");
+  if (stack.count > 0 || stack.filled) {
+    if (stack.count > 0)
+      return_checks_.with_entries++;
+    else
+      return_checks_.filled_empty++;
+    if (!lane.pred_taken) return "return has no predicted target" + where;
+  } else if (!stack.may_fill) {
+    return_checks_.empty++;
+    if (lane.pred_taken) return "return predicted to " + hex(lane.pred_target) + " from a stack that never filled" + where;
+  } else {
+    return_checks_.unknown++;
+  }
+  uint64_t mask = (1ull << 56) - 1;
+  if (lane.pred_taken && stack.top_known()) {
+    return_checks_.targets++;
+    if ((lane.pred_target ^ stack.top()) & mask)
+      return "return predicted to " + hex(lane.pred_target) + " but the top entry holds " + hex(stack.top()) + where;
+  }
+  return "";
+}
+
 FetchModel::Block &FetchModel::open_block(unsigned ftq_idx, uint64_t start) {
   if (stack_repair_pending_) {
+    keep_filled(stack_, stack_, false);
+    stack_.may_fill = stack_.may_fill || squash_may_fill_;
+    squash_may_fill_ = false;
     repair_stack(stack_);
     stack_repair_pending_ = false;
   }
@@ -237,6 +303,10 @@ std::string FetchModel::add_entry(Block &block, const Lane &lane, const Insn &in
   }
 
   block.ctis++;
+  if (pops(insn.cti)) {
+    std::string error = check_return(block, lane);
+    if (!error.empty()) return error;
+  }
   unsigned slot = 1;
   if (!config_.no_bypass && block.ctis == 1 && insn.cti == Cti::cond) slot = 0;
   if (!lane.slot_valid || lane.slot != slot)
@@ -296,11 +366,14 @@ std::string FetchModel::deliver(const Lane &lane) {
 std::string FetchModel::redirect(const Redirect &event) {
   fault_pending_ = false;
   if (event.kind == Kind::misfetch) {
+    // the misfetched block is delivered later, but the squash happens now
+    squash_may_fill_ = squash_may_fill_ || may_reach_depth(latest_stack());
     stack_repair_pending_ = true;
     replayed_.clear();
     return "";
   }
   stack_repair_pending_ = false;
+  squash_may_fill_ = false;
 
   Block *block = youngest(event.ftq_idx);
   if (!block) {
@@ -310,9 +383,14 @@ std::string FetchModel::redirect(const Redirect &event) {
     }
     return "redirect names ftq entry " + std::to_string(event.ftq_idx) + ", which delivered nothing";
   }
+  StackState latest = latest_stack();
   if (event.kind != Kind::refetch) {
+    keep_filled(block->stack_before, latest, true);
     repair_stack(block->stack_before);
     block->generation = repairs_;
+  } else {
+    // a block fetched again keeps its old prediction, which may come from before a younger block filled the stack
+    block->stack_before.may_fill = block->stack_before.may_fill || latest.filled || latest.may_fill;
   }
   reopen(*block);
   if (event.kind != Kind::refetch) replayed_.clear();
@@ -357,7 +435,11 @@ std::string FetchModel::redirect(const Redirect &event) {
         history_ = 0;
         count_ = 0;
       }
-      if (event.clear_stack) stack_.reset(config_.ras_entries);
+      if (event.clear_stack) {
+        stack_.reset(config_.ras_entries);
+        cleared_at_ = cycle_;
+        if (config_.stack_enabled) stack_known_ = true;
+      }
       expected_pc_ = event.target;
       break;
     default:

@@ -71,6 +71,7 @@ struct Options {
   bool refetch_straddle = false;
   unsigned apb_changes = 0;
   bool policy_changes = false;
+  bool stack_clears = false;
   bool partition = false;
   unsigned axi_errors = 0;
   unsigned walk_faults = 0;
@@ -107,6 +108,8 @@ struct Options {
   bool no_warm_misfetch = false;
   unsigned misfetch_race = 0;
   unsigned min_injections = 0;
+  unsigned min_filled_returns = 0;
+  unsigned min_empty_returns = 0;
 };
 
 struct Record {
@@ -421,6 +424,7 @@ class Testbench {
   uint64_t conditional_mispredicts_ = 0;
   uint64_t conditional_wrong_target_ = 0;
   std::map<std::string, uint64_t> late_mispredicts_;
+  std::set<size_t> mispredicted_steps_;
   uint64_t occupancy_sum_ = 0;
   uint64_t occupancy_samples_ = 0;
   uint64_t queue_sum_ = 0;
