@@ -16,6 +16,7 @@ module gm_ras_sva #(
     input logic [8:0] gm_cfg_flush,
     input logic gm_ras_valid_p0,
     input logic [55:0] gm_ras_top_p0,
+    input logic gm_ras_rdr_valid,
     input logic [RAS_IDX_W-1:0] gm_ras_ptr_q,
     input logic [RAS_CNT_W-1:0] gm_ras_count_q,
     input logic gm_ras_filled_q,
@@ -69,6 +70,15 @@ module gm_ras_sva #(
   a_filled_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       gm_ras_filled_q && gm_cfg_enable[EN_RAS] |-> gm_ras_valid_p0);
+
+  // a repair predicts a return only from an enabled stack, and always from a filled one
+  a_rdr_valid_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_ras_rdr_valid |-> gm_cfg_enable[EN_RAS]);
+
+  a_rdr_valid_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_ras_filled_q && gm_cfg_enable[EN_RAS] |-> gm_ras_rdr_valid);
 
   // flush empties the stack
   a_flush :
@@ -186,6 +196,7 @@ bind gm_ras gm_ras_sva #(
     .gm_cfg_flush(gm_cfg_flush),
     .gm_ras_valid_p0(gm_ras_valid_p0),
     .gm_ras_top_p0(gm_ras_top_p0),
+    .gm_ras_rdr_valid(gm_ras_rdr_valid),
     .gm_ras_ptr_q(gm_ras_ptr_q),
     .gm_ras_count_q(gm_ras_count_q),
     .gm_ras_filled_q(gm_ras_filled_q),

@@ -18,7 +18,8 @@ module gm_ras (
     gm_cfg_enable,
     gm_cfg_flush,
     gm_ras_valid_p0,
-    gm_ras_top_p0
+    gm_ras_top_p0,
+    gm_ras_rdr_valid
 );
 
   `include "gm_defs.vh"
@@ -52,6 +53,7 @@ module gm_ras (
   input [GM_FL_W-1:0] gm_cfg_flush;
   output gm_ras_valid_p0;
   output [GM_VA_W-1:0] gm_ras_top_p0;
+  output gm_ras_rdr_valid;
 
   // speculative state
   reg [RAS_IDX_W-1:0] gm_ras_ptr_q;
@@ -68,6 +70,7 @@ module gm_ras (
   wire gm_ras_restore;
   wire gm_ras_live;
   wire [RAS_CKPT_W-1:0] gm_ras_ckpt_rd;
+  wire [RAS_CNT_W-1:0] gm_ras_rdr_count;
   wire [RAS_IDX_W-1:0] gm_ras_base_ptr;
   wire [RAS_CNT_W-1:0] gm_ras_base_count;
   wire [GM_VA_W-1:0] gm_ras_base_top;
@@ -100,11 +103,11 @@ module gm_ras (
   // cycle, because a later redirect may name the block again.
   assign gm_ras_live = gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
   assign gm_ras_ckpt_rd = gm_ras_ckpt[gm_iag_rdr_ftq_idx*RAS_CKPT_W+:RAS_CKPT_W];
+  assign gm_ras_rdr_count = gm_ras_live ? gm_ras_count_q : gm_ras_ckpt_rd[RAS_IDX_W+:RAS_CNT_W];
 
   assign gm_ras_base_ptr = (gm_ras_restore && !gm_ras_live) ?
       gm_ras_ckpt_rd[RAS_IDX_W-1:0] : gm_ras_ptr_q;
-  assign gm_ras_base_count = (gm_ras_restore && !gm_ras_live) ?
-      gm_ras_ckpt_rd[RAS_IDX_W+:RAS_CNT_W] : gm_ras_count_q;
+  assign gm_ras_base_count = gm_ras_restore ? gm_ras_rdr_count : gm_ras_count_q;
   assign gm_ras_base_top = (gm_ras_restore && !gm_ras_live) ?
       gm_ras_ckpt_rd[RAS_IDX_W+RAS_CNT_W+:GM_VA_W] : gm_ras_top_q;
 
@@ -228,6 +231,11 @@ module gm_ras (
 
   assign gm_ras_top_p0 = gm_ras_top_q;
   assign gm_ras_valid_p0 = gm_ras_valid_q && gm_ras_enable;
+
+  // The repeated selection of a redirect predicts a return from the state before B(m), so it
+  // takes the validity of the restored count here rather than that of the live top.
+  assign gm_ras_rdr_valid = gm_ras_enable &&
+      (gm_ras_filled_q || (gm_ras_rdr_count != {RAS_CNT_W{1'b0}}));
 
   // debug observation
   assign gm_ras_obs_ptr = {{(RAS_OBS_W - RAS_IDX_W) {1'b0}}, gm_ras_ptr_q};

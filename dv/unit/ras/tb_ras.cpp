@@ -209,6 +209,14 @@ struct Bench {
     dut->gm_iag_rdr_ftq_idx = m;
     dut->gm_iag_rdr_ras_op = op;
     dut->gm_iag_rdr_ras_push_pc = pc & kVaMask;
+
+    // the repeated selection asks whether the state before block m holds a target
+    const RasModel::Checkpoint& base = m == register_idx ? model.live() : model.saved[m];
+    bool want_rdr_valid = enabled && (model.filled || base.count > 0);
+    dut->eval();
+    expect(dut->gm_ras_rdr_valid == want_rdr_valid, "redirect valid", dut->gm_ras_rdr_valid,
+           want_rdr_valid);
+
     if (kind != kRdrRefetch) {
       model.restore(m == register_idx ? model.live() : model.saved[m]);
       if (enabled) model.apply(op, pc & kVaMask);
