@@ -105,7 +105,8 @@ module gm_iag (
     gm_dip_snap_p0,
     gm_dip_stall_p0,
     gm_ras_valid_p0,
-    gm_ras_top_p0
+    gm_ras_top_p0,
+    gm_ras_rdr_valid
 );
 
   `include "gm_defs.vh"
@@ -220,6 +221,7 @@ module gm_iag (
   input gm_dip_stall_p0;
   input gm_ras_valid_p0;
   input [GM_VA_W-1:0] gm_ras_top_p0;
+  input gm_ras_rdr_valid;
 
   localparam integer SNAP_W = GM_CBP_SNAP_W + GM_BTB_SNAP_W + GM_IJP_SNAP_W + GM_DIP_SNAP_W;
   localparam [FTQ_IDX_W-1:0] IDX_LAST = FTQ_ENTRIES[FTQ_IDX_W-1:0] - 1'b1;
@@ -631,6 +633,7 @@ module gm_iag (
       .FTQ_IDX_W(FTQ_IDX_W)
   ) u_repair (
       .gm_iag_en_ras(gm_iag_en_ras),
+      .gm_ras_rdr_valid(gm_ras_rdr_valid),
       .gm_iag_ser_wins(gm_iag_ser_wins),
       .gm_iag_is_mispred(gm_iag_is_mispred),
       .gm_iag_is_misfetch(gm_iag_is_misfetch),

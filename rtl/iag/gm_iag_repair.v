@@ -1,5 +1,6 @@
 module gm_iag_repair (
     gm_iag_en_ras,
+    gm_ras_rdr_valid,
     gm_iag_ser_wins,
     gm_iag_is_mispred,
     gm_iag_is_misfetch,
@@ -53,6 +54,7 @@ module gm_iag_repair (
   parameter integer FTQ_IDX_W = 5;
 
   input gm_iag_en_ras;
+  input gm_ras_rdr_valid;
   input gm_iag_ser_wins;
   input gm_iag_is_mispred;
   input gm_iag_is_misfetch;
@@ -182,7 +184,7 @@ module gm_iag_repair (
       .gm_iag_dir_valid(gm_iag_rep_dir_valid),
       .gm_iag_target0(gm_iag_rep_target0),
       .gm_iag_target1(gm_iag_rep_target1),
-      .gm_iag_ras_valid(gm_iag_en_ras),
+      .gm_iag_ras_valid(gm_iag_en_ras && gm_ras_rdr_valid),
       .gm_iag_ras_top(gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W]),
       .gm_iag_ind_valid(gm_iag_mrec[GM_FR_IJPV_BIT]),
       .gm_iag_ind_target(gm_iag_mrec[GM_FR_IJP_LSB+:GM_VA_W]),

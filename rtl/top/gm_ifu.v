@@ -264,6 +264,7 @@ module gm_ifu (
   wire [GM_TR_W-1:0] gm_ghm_trn_dip_rec;
   wire gm_ras_valid_p0;
   wire [GM_VA_W-1:0] gm_ras_top_p0;
+  wire gm_ras_rdr_valid;
   wire [1:0] gm_cbp_taken_p0;
   wire gm_cbp_stall_p0;
   wire [GM_CBP_META_W-1:0] gm_cbp_meta_p0;
@@ -506,7 +507,8 @@ module gm_ifu (
       .gm_dip_snap_p0(gm_dip_snap_p0),
       .gm_dip_stall_p0(gm_dip_stall_p0),
       .gm_ras_valid_p0(gm_ras_valid_p0),
-      .gm_ras_top_p0(gm_ras_top_p0)
+      .gm_ras_top_p0(gm_ras_top_p0),
+      .gm_ras_rdr_valid(gm_ras_rdr_valid)
   );
 
   // fetch target queue
@@ -657,7 +659,8 @@ module gm_ifu (
       .gm_cfg_enable(gm_cfg_enable),
       .gm_cfg_flush(gm_cfg_flush),
       .gm_ras_valid_p0(gm_ras_valid_p0),
-      .gm_ras_top_p0(gm_ras_top_p0)
+      .gm_ras_top_p0(gm_ras_top_p0),
+      .gm_ras_rdr_valid(gm_ras_rdr_valid)
   );
 
   // conditional predictor

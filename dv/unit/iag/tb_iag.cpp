@@ -229,6 +229,7 @@ struct Tables {
   u32 twod;
   int rasv;
   u64 ras;
+  int rdr_rasv;
   int stall[4];
 };
 
@@ -425,6 +426,7 @@ class Bench {
     t.twod = rand_dinfo(mix(sd, 7), (mix(sd, 8) & 7) != 0, pc);
     t.rasv = (int)((ras_seed & 7) != 0);
     t.ras = (mix(ras_seed, 9) & 0xFFFFFFFFFEULL);
+    t.rdr_rasv = (int)((mix(ras_seed, 10) & 3) != 0);
     for (int k = 0; k < 4; k++) t.stall[k] = warm ? 0 : stall_next[k];
     if (warm) t.hit = 3;
   }
@@ -457,6 +459,7 @@ class Bench {
     top->two_dinfo = t.twod;
     top->ras_valid = t.rasv;
     top->ras_top = t.ras;
+    top->ras_rdr_valid = t.rdr_rasv;
     top->cbp_stall = t.stall[0];
     top->btb_stall = t.stall[1];
     top->ijp_stall = t.stall[2];
@@ -682,8 +685,9 @@ class Bench {
         in.cond[s] = (r.taken >> s) & 1;
         if ((res_valid[mi] >> s) & 1) in.cond[s] = (res_taken[mi] >> s) & 1;
       }
-      // with RAS_EN clear a return has no predicted target, also in the repeated selection
-      in.rasv = (enable >> EN_RAS) & 1;
+      // the stack reports whether its state before B(m) holds a target, and RAS_EN clear
+      // leaves a return without one
+      in.rasv = ((enable >> EN_RAS) & 1) && tab.rdr_rasv;
       in.ras = r.ras;
       in.ijv = r.ijpv;
       in.ijt = r.ijp;

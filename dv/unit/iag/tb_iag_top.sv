@@ -98,6 +98,7 @@ module tb_iag_top (
     input  logic        dip_stall,
     input  logic        ras_valid,
     input  logic [55:0] ras_top,
+    input  logic        ras_rdr_valid,
     // outputs
     output logic        adv,
     output logic        tbl_adv,
@@ -348,7 +349,8 @@ module tb_iag_top (
       .gm_dip_snap_p0(GM_DIP_SNAP_W'(fill(dip_seed))),
       .gm_dip_stall_p0(dip_stall),
       .gm_ras_valid_p0(ras_valid),
-      .gm_ras_top_p0(ras_top)
+      .gm_ras_top_p0(ras_top),
+      .gm_ras_rdr_valid(ras_rdr_valid)
   );
 
   assign idx = 8'(idx_w);
