@@ -556,6 +556,13 @@ recursion of one call site, whose return addresses are all the same, is then pre
 the depth of the stack. The flag is not part of the checkpoints, so a repair restores the count
 with the pointer and leaves the flag as it is.
 
+A redirect repeats the selection of B(m) from its record, which holds the stack top but not
+whether it was valid. ``gm_ras`` therefore drives ``gm_ras_rdr_valid`` in the redirect cycle
+from the count saved for entry m (the live count when B(m) is still in the final-selection
+register) and the filled flag, and ``gm_iag`` predicts a return of the corrected block only
+while it is high. A return found by a misfetch right after a flush then falls through, as it
+would have in the original selection.
+
 Redirects and restart
 ---------------------
 
