@@ -45,6 +45,8 @@ not rows of the test list.
      - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``) and never past the stack. ``deep_recursion`` recurses 300 to 305 levels.
    * - Stack top after a redirect
      - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 523 of 998 checks, in ``callret_apb_changes_small_504`` in 340 of 7,037. The pointer is compared after every redirect.
+   * - Length of the program traces
+     - A program ends with a store to the exit device and a jump to itself, and QEMU stops after a varying number of those jumps (4 and 115 in two builds of the ``restart_kinds`` trace, otherwise equal). The testbench places its injections and measurement windows relative to the length of the trace, so a rebuilt trace can change the stimulus of a row. With one simulator build, ``restart_kind_mispredict_taken`` passes on the shorter trace and fails on the longer one at a redirect whose next blocks reach that final loop.
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
 
