@@ -207,7 +207,6 @@ std::string FetchModel::check_return(const Block &block, const Lane &lane) {
 
 FetchModel::Block &FetchModel::open_block(unsigned ftq_idx, uint64_t start) {
   if (stack_repair_pending_) {
-    keep_filled(stack_, stack_, false);
     stack_.may_fill = stack_.may_fill || squash_may_fill_;
     squash_may_fill_ = false;
     repair_stack(stack_);
