@@ -182,8 +182,9 @@ std::string FetchModel::check_return(const Block &block, const Lane &lane) {
   if (block.resolved && block.resolved_pc == lane.pc) return "";
   StackState stack = block.stack_before;
   settle_known(stack);
+  const char *state = stack.filled ? ", filled)" : stack.may_fill ? ", may have filled)" : ")";
   std::string where = " at pc " + hex(lane.pc) + " (ftq " + std::to_string(lane.ftq_idx) + ", count " +
-                      std::to_string(stack.count) + (stack.filled ? ", filled)" : stack.may_fill ? ", may have filled)" : ")");
+                      std::to_string(stack.count) + state;
   if (stack.count > 0 || stack.filled) {
     if (stack.count > 0)
       return_checks_.with_entries++;
@@ -192,7 +193,8 @@ std::string FetchModel::check_return(const Block &block, const Lane &lane) {
     if (!lane.pred_taken) return "return has no predicted target" + where;
   } else if (!stack.may_fill) {
     return_checks_.empty++;
-    if (lane.pred_taken) return "return predicted to " + hex(lane.pred_target) + " from a stack that never filled" + where;
+    if (lane.pred_taken)
+      return "return predicted to " + hex(lane.pred_target) + " from a stack that never filled" + where;
   } else {
     return_checks_.unknown++;
   }

@@ -666,8 +666,9 @@ void Testbench::report() {
                (unsigned long long)conditional_mispredicts_, (unsigned long long)conditional_wrong_target_, mpki,
                occupancy, queued, (unsigned long long)training_drops_, (unsigned long long)cbp_trainings_);
   std::fprintf(stderr,
-               "%s: returns checked against the stack: %llu with entries, %llu at count zero after filling, %llu at "
-               "count zero before filling, %llu at count zero that may have filled, %llu targets compared with the top\n",
+               "%s: returns checked against the stack: %llu with entries, %llu at count zero after filling, %llu "
+               "at count zero before filling, %llu at count zero that may have filled, %llu targets compared with "
+               "the top\n",
                options_.name.c_str(), (unsigned long long)returns.with_entries,
                (unsigned long long)returns.filled_empty, (unsigned long long)returns.empty,
                (unsigned long long)returns.unknown, (unsigned long long)returns.targets);
