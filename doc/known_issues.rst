@@ -47,8 +47,6 @@ not rows of the test list.
      - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 523 of 998 checks, in ``callret_apb_changes_small_504`` in 340 of 7,037. The pointer is compared after every redirect.
    * - Returns at count zero
      - The reference model checks every delivered return against the count and the filled state of the stack. A squashed path can fill the stack with blocks that were selected but never delivered, so after a squash the model leaves a return at count zero unchecked while those blocks could have reached the depth. It assumes at most two such blocks more than there are FTQ entries, and at most one for each cycle since the stack was last cleared. In the logs of ``make test-top``, ``ras_filled_apb_clear_small`` leaves 1,332 of 1,836 returns at count zero unchecked and ``ras_filled_apb_clear`` 1,216 of 1,695. The predicted target is compared only while the top entry is known, as for the stack top above (108 of 1,862 returns in ``ras_filled_recursion``).
-   * - Length of the program traces
-     - A program ends with a store to the exit device and a jump to itself, and QEMU stops after a varying number of those jumps (4 and 115 in two builds of the ``restart_kinds`` trace, otherwise equal). The testbench places its injections and measurement windows relative to the length of the trace, so a rebuilt trace can change the stimulus of a row. With one simulator build, ``restart_kind_mispredict_taken`` passes on the shorter trace and fails on the longer one at a redirect whose next blocks reach that final loop.
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
 
