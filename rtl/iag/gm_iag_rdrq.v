@@ -220,61 +220,88 @@ module gm_iag_rdrq (
     end
   endgenerate
 
-  // oldest of the two lanes, lane 0 on a tie
-  wire gm_iag_lane1_wins;
-  wire gm_iag_lane_any;
-  wire gm_iag_lane;
-  wire [FTQ_IDX_W-1:0] gm_iag_best_idx;
-  wire [GM_HW_OFF_W-1:0] gm_iag_best_off;
+  // pairwise ages
+  // Every pair of candidates is compared at once, and the winner is taken from the results,
+  // so no comparison waits for the outcome of another.
+  wire gm_iag_l1_l0;
+  wire gm_iag_mf_l0;
+  wire gm_iag_mf_l1;
+  wire gm_iag_l0_ser;
+  wire gm_iag_l1_ser;
+  wire gm_iag_mf_ser;
 
-  assign gm_iag_lane1_wins = gm_iag_lane_req[1] && (!gm_iag_lane_req[0] || older(
+  assign gm_iag_l1_l0 = older(
       gm_iag_lane_idx[1],
       gm_iag_lane_off[1],
       gm_iag_lane_idx[0],
       gm_iag_lane_off[0],
       gm_ftq_head_idx
-  ));
-  assign gm_iag_lane_any = |gm_iag_lane_req;
-  assign gm_iag_lane = gm_iag_lane1_wins;
-  assign gm_iag_best_idx = gm_iag_lane1_wins ? gm_iag_lane_idx[1] : gm_iag_lane_idx[0];
-  assign gm_iag_best_off = gm_iag_lane1_wins ? gm_iag_lane_off[1] : gm_iag_lane_off[0];
+  );
+  assign gm_iag_mf_l0 = older(
+      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_lane_idx[0], gm_iag_lane_off[0], gm_ftq_head_idx
+  );
+  assign gm_iag_mf_l1 = older(
+      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_lane_idx[1], gm_iag_lane_off[1], gm_ftq_head_idx
+  );
+  assign gm_iag_l0_ser = older(
+      gm_iag_lane_idx[0], gm_iag_lane_off[0], gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
+  );
+  assign gm_iag_l1_ser = older(
+      gm_iag_lane_idx[1], gm_iag_lane_off[1], gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
+  );
+  assign gm_iag_mf_ser = older(
+      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
+  );
 
   // the pending misfetch names the start of its block
   wire gm_iag_mf_req;
-  wire gm_iag_mf_wins;
-  wire gm_iag_rm_valid;
-  wire [FTQ_IDX_W-1:0] gm_iag_rm_idx;
-  wire [GM_HW_OFF_W-1:0] gm_iag_rm_off;
 
   assign gm_iag_mf_req = gm_iag_mf_q && (!gm_iag_req_valid_q || older(
       gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ftq_head_idx
   ));
-  assign gm_iag_mf_wins = gm_iag_mf_req && (!gm_iag_lane_any || older(
-      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_best_idx, gm_iag_best_off, gm_ftq_head_idx
-  ));
-  assign gm_iag_rm_valid = gm_iag_lane_any || gm_iag_mf_req;
-  assign gm_iag_rm_idx = gm_iag_mf_wins ? gm_iag_mf_idx_q : gm_iag_best_idx;
-  assign gm_iag_rm_off = gm_iag_mf_wins ? {GM_HW_OFF_W{1'b0}} : gm_iag_best_off;
 
-  // the serializing commit wins unless a resolve or misfetch is strictly older
   wire gm_iag_ser_req;
-  wire gm_iag_ser_wins;
 
   assign gm_iag_ser_req = gm_ifu_ser_valid && !(gm_iag_guard && older(
       gm_iag_guard_idx, gm_iag_guard_off, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
   ));
-  assign gm_iag_ser_wins = gm_iag_ser_req && (!gm_iag_rm_valid || !older(
-      gm_iag_rm_idx, gm_iag_rm_off, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
-  ));
+
+  // winner
+  // Lane 0 wins a tie between the lanes. The misfetch must be strictly older than both lanes,
+  // and the serializing commit wins unless another request is strictly older.
+  wire gm_iag_lane1_wins;
+  wire gm_iag_lane_any;
+  wire gm_iag_lane;
+  wire gm_iag_mf_wins;
+  wire gm_iag_ser_wins;
+  wire gm_iag_mf_sel;
+  wire gm_iag_lane0_sel;
+  wire gm_iag_lane1_sel;
+
+  assign gm_iag_lane1_wins = gm_iag_lane_req[1] && (!gm_iag_lane_req[0] || gm_iag_l1_l0);
+  assign gm_iag_lane_any = |gm_iag_lane_req;
+  assign gm_iag_lane = gm_iag_lane1_wins;
+  assign gm_iag_mf_wins = gm_iag_mf_req && (!gm_iag_lane_req[0] || gm_iag_mf_l0) &&
+      (!gm_iag_lane_req[1] || gm_iag_mf_l1);
+  assign gm_iag_ser_wins = gm_iag_ser_req && !(gm_iag_lane_req[0] && gm_iag_l0_ser) &&
+      !(gm_iag_lane_req[1] && gm_iag_l1_ser) && !(gm_iag_mf_req && gm_iag_mf_ser);
+  assign gm_iag_mf_sel = !gm_iag_ser_wins && gm_iag_mf_wins;
+  assign gm_iag_lane1_sel = !gm_iag_ser_wins && !gm_iag_mf_wins && gm_iag_lane1_wins;
+  assign gm_iag_lane0_sel = !gm_iag_ser_wins && !gm_iag_mf_wins && !gm_iag_lane1_wins;
 
   wire gm_iag_any;
   wire [FTQ_IDX_W-1:0] gm_iag_any_idx;
   wire [GM_HW_OFF_W-1:0] gm_iag_any_off;
   wire [GM_RDR_W-1:0] gm_iag_any_kind;
 
-  assign gm_iag_any = gm_iag_rm_valid || gm_iag_ser_req;
-  assign gm_iag_any_idx = gm_iag_ser_wins ? gm_ifu_ser_ftq_idx : gm_iag_rm_idx;
-  assign gm_iag_any_off = gm_iag_ser_wins ? gm_ifu_ser_offset : gm_iag_rm_off;
+  assign gm_iag_any = gm_iag_lane_any || gm_iag_mf_req || gm_iag_ser_req;
+  assign gm_iag_any_idx = ({FTQ_IDX_W{gm_iag_ser_wins}} & gm_ifu_ser_ftq_idx) |
+      ({FTQ_IDX_W{gm_iag_mf_sel}} & gm_iag_mf_idx_q) |
+      ({FTQ_IDX_W{gm_iag_lane1_sel}} & gm_iag_lane_idx[1]) |
+      ({FTQ_IDX_W{gm_iag_lane0_sel}} & gm_iag_lane_idx[0]);
+  assign gm_iag_any_off = ({GM_HW_OFF_W{gm_iag_ser_wins}} & gm_ifu_ser_offset) |
+      ({GM_HW_OFF_W{gm_iag_lane1_sel}} & gm_iag_lane_off[1]) |
+      ({GM_HW_OFF_W{gm_iag_lane0_sel}} & gm_iag_lane_off[0]);
   assign gm_iag_any_kind = gm_iag_ser_wins ? GM_RDR_SERIAL : gm_iag_mf_wins ? GM_RDR_MISFETCH :
       (gm_iag_lane_kind[gm_iag_lane] == GM_RES_REFETCH) ? GM_RDR_REFETCH : GM_RDR_MISPRED;
 
@@ -308,8 +335,16 @@ module gm_iag_rdrq (
       canonical(gm_iag_lane_target[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv))) ||
       ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm &&
       canonical(gm_ifu_ser_pc[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv));
-  assign gm_iag_fast_pc = (gm_iag_any_kind == GM_RDR_SERIAL) ? gm_ifu_ser_pc[GM_VA_W-1:0] :
-      gm_iag_lane_taken ? gm_iag_lane_target[GM_VA_W-1:0] : gm_iag_lane_after[gm_iag_lane];
+  // each lane's address is ready before the winner is known
+  wire [GM_VA_W-1:0] gm_iag_lane_fast_pc[0:1];
+
+  assign gm_iag_lane_fast_pc[0] = gm_ifu_res_taken[0] ? gm_ifu_res_target[GM_VA_W-1:0] :
+      gm_iag_lane_after[0];
+  assign gm_iag_lane_fast_pc[1] = gm_ifu_res_taken[1] ?
+      gm_ifu_res_target[GM_XLEN+:GM_VA_W] : gm_iag_lane_after[1];
+  assign gm_iag_fast_pc = ({GM_VA_W{gm_iag_ser_wins}} & gm_ifu_ser_pc[GM_VA_W-1:0]) |
+      ({GM_VA_W{!gm_iag_ser_wins && gm_iag_lane1_wins}} & gm_iag_lane_fast_pc[1]) |
+      ({GM_VA_W{!gm_iag_ser_wins && !gm_iag_lane1_wins}} & gm_iag_lane_fast_pc[0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
