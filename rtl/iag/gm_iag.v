@@ -304,17 +304,30 @@ module gm_iag (
   reg [GM_XLEN-1:0] gm_iag_bad_pc_q;
 
   // structure enables
-  wire gm_iag_en_cond;
-  wire gm_iag_en_btb;
-  wire gm_iag_en_ijp;
-  wire gm_iag_en_ras;
-  wire gm_iag_en_dip;
+  // The enables are taken one cycle late, so no port path starts at them. They change only at a
+  // serializing commit, which restarts cold, and X enters final selection without decode
+  // information in that cycle, so no selection uses the stale value.
+  reg gm_iag_en_cond;
+  reg gm_iag_en_btb;
+  reg gm_iag_en_ijp;
+  reg gm_iag_en_ras;
+  reg gm_iag_en_dip;
 
-  assign gm_iag_en_cond = gm_cfg_enable[GM_EN_BIM] || gm_cfg_enable[GM_EN_TAGE];
-  assign gm_iag_en_btb  = gm_cfg_enable[GM_EN_BTB];
-  assign gm_iag_en_ijp  = gm_cfg_enable[GM_EN_IJP];
-  assign gm_iag_en_ras  = gm_cfg_enable[GM_EN_RAS];
-  assign gm_iag_en_dip  = gm_cfg_enable[GM_EN_DIP];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_en_cond <= 1'b0;
+      gm_iag_en_btb  <= 1'b0;
+      gm_iag_en_ijp  <= 1'b0;
+      gm_iag_en_ras  <= 1'b0;
+      gm_iag_en_dip  <= 1'b0;
+    end else begin
+      gm_iag_en_cond <= gm_cfg_enable[GM_EN_BIM] || gm_cfg_enable[GM_EN_TAGE];
+      gm_iag_en_btb  <= gm_cfg_enable[GM_EN_BTB];
+      gm_iag_en_ijp  <= gm_cfg_enable[GM_EN_IJP];
+      gm_iag_en_ras  <= gm_cfg_enable[GM_EN_RAS];
+      gm_iag_en_dip  <= gm_cfg_enable[GM_EN_DIP];
+    end
+  end
 
   // block state
   wire gm_iag_bad_now;
@@ -395,6 +408,9 @@ module gm_iag (
   // final selection
   wire [GM_EXIT_W-1:0] gm_iag_sel_exit;
   wire [GM_VA_W-1:0] gm_iag_sel_next;
+  wire [GM_VA_W-1:0] gm_iag_sel_next_slot0;
+  wire [GM_VA_W-1:0] gm_iag_sel_next_slot1;
+  wire [GM_VA_W-1:0] gm_iag_sel_next_fall;
   wire [GM_TYPE_W-1:0] gm_iag_sel_type;
   wire [GM_RAS_OP_W-1:0] gm_iag_sel_ras_op;
   wire [GM_VA_W-1:0] gm_iag_sel_push;
@@ -419,7 +435,9 @@ module gm_iag (
       .gm_iag_ovr_taken(2'b00),
       .gm_iag_ovr_target(gm_ijp_target_p0),
       .gm_iag_exit(gm_iag_sel_exit),
-      .gm_iag_next_pc(gm_iag_sel_next),
+      .gm_iag_next_slot0(gm_iag_sel_next_slot0),
+      .gm_iag_next_slot1(gm_iag_sel_next_slot1),
+      .gm_iag_next_fall(gm_iag_sel_next_fall),
       .gm_iag_exit_type(gm_iag_sel_type),
       .gm_iag_ras_op(gm_iag_sel_ras_op),
       .gm_iag_push_pc(gm_iag_sel_push),
@@ -427,6 +445,11 @@ module gm_iag (
       .gm_iag_hist_taken(gm_iag_sel_hist_taken),
       .gm_iag_dinfo_eff(gm_iag_sel_dinfo)
   );
+
+  // the exit bits are one-hot, so they select in a single and-or level
+  assign gm_iag_sel_next = ({GM_VA_W{gm_iag_sel_exit[0]}} & gm_iag_sel_next_slot0) |
+      ({GM_VA_W{gm_iag_sel_exit[1]}} & gm_iag_sel_next_slot1) |
+      ({GM_VA_W{gm_iag_sel_exit == GM_EXIT_FALL}} & gm_iag_sel_next_fall);
 
   // partial-tag check where the entry matters
   wire gm_iag_sel_need_entry;
@@ -617,6 +640,7 @@ module gm_iag (
   wire gm_iag_x_free;
   wire gm_iag_x_check;
   wire [GM_VA_W-1:0] gm_iag_x_pc;
+  wire [GM_VA_W-1:0] gm_iag_x_ret_pc;
   wire gm_iag_x_way;
   wire [GM_REACH_W-1:0] gm_iag_x_reach;
   wire [GM_DSRC_W-1:0] gm_iag_x_dsrc;
@@ -625,6 +649,17 @@ module gm_iag (
 
   assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_valid_q && !gm_iag_wait_q &&
       !gm_iag_stop_q;
+
+  // live record from the arbitration cycle
+  // Final selection holds while a request is on the ports, so a block redirected in the register
+  // is repaired from the record it wrote in cycle r. This keeps the table outputs off the repair.
+  reg [GM_FR_W-1:0] gm_iag_live_rec_q;
+
+  always @(posedge clk) begin
+    if (gm_iag_port_req) begin
+      gm_iag_live_rec_q <= gm_iag_rec;
+    end
+  end
 
   gm_iag_repair #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
@@ -637,7 +672,7 @@ module gm_iag (
       .gm_iag_is_refetch(gm_iag_is_refetch),
       .gm_iag_m(gm_iag_m),
       .gm_iag_live_sel(gm_iag_live_sel),
-      .gm_iag_live_rec(gm_iag_rec),
+      .gm_iag_live_rec(gm_iag_live_rec_q),
       .gm_iag_req_offset_q(gm_iag_req_offset_q),
       .gm_iag_req_slot_q(gm_iag_req_slot_q),
       .gm_iag_req_taken_q(gm_iag_req_taken_q),
@@ -671,6 +706,7 @@ module gm_iag (
       .gm_iag_x_free(gm_iag_x_free),
       .gm_iag_x_check(gm_iag_x_check),
       .gm_iag_x_pc(gm_iag_x_pc),
+      .gm_iag_x_ret_pc(gm_iag_x_ret_pc),
       .gm_iag_x_way(gm_iag_x_way),
       .gm_iag_x_reach(gm_iag_x_reach),
       .gm_iag_x_dsrc(gm_iag_x_dsrc),
@@ -741,8 +777,32 @@ module gm_iag (
   assign gm_iag_ftq_wr_p0 = gm_iag_rdr_restart || gm_iag_fault_write ||
       (gm_iag_valid_p0 && !gm_iag_released);
   assign gm_iag_ftq_wr_idx_p0 = gm_iag_rdr_restart ? gm_iag_m : gm_iag_idx_q;
-  assign gm_iag_ftq_rec_p0 = gm_iag_rdr_restart ? gm_iag_fix_rec :
-      gm_iag_fault_q ? gm_iag_fault_rec : gm_iag_rec;
+  // the selects are registers, so the late live record meets them in one and-or level
+  wire gm_iag_wr_fix;
+  wire gm_iag_wr_fault;
+  wire gm_iag_wr_live;
+
+  assign gm_iag_wr_fix = gm_iag_rdr_restart;
+  assign gm_iag_wr_fault = !gm_iag_rdr_restart && gm_iag_fault_q;
+  assign gm_iag_wr_live = !gm_iag_rdr_restart && !gm_iag_fault_q;
+  localparam integer NEXT_HI = GM_FR_NEXT_LSB + GM_VA_W;
+
+  assign gm_iag_ftq_rec_p0[GM_FR_NEXT_LSB-1:0] =
+      ({GM_FR_NEXT_LSB{gm_iag_wr_fix}} & gm_iag_fix_rec[GM_FR_NEXT_LSB-1:0]) |
+      ({GM_FR_NEXT_LSB{gm_iag_wr_fault}} & gm_iag_fault_rec[GM_FR_NEXT_LSB-1:0]) |
+      ({GM_FR_NEXT_LSB{gm_iag_wr_live}} & gm_iag_rec[GM_FR_NEXT_LSB-1:0]);
+  assign gm_iag_ftq_rec_p0[GM_FR_W-1:NEXT_HI] =
+      ({(GM_FR_W - NEXT_HI) {gm_iag_wr_fix}} & gm_iag_fix_rec[GM_FR_W-1:NEXT_HI]) |
+      ({(GM_FR_W - NEXT_HI) {gm_iag_wr_fault}} & gm_iag_fault_rec[GM_FR_W-1:NEXT_HI]) |
+      ({(GM_FR_W - NEXT_HI) {gm_iag_wr_live}} & gm_iag_rec[GM_FR_W-1:NEXT_HI]);
+
+  // the next address of the live record is chosen by the exit bits in the same level
+  assign gm_iag_ftq_rec_p0[GM_FR_NEXT_LSB+:GM_VA_W] =
+      ({GM_VA_W{gm_iag_wr_fix}} & gm_iag_fix_rec[GM_FR_NEXT_LSB+:GM_VA_W]) |
+      ({GM_VA_W{gm_iag_wr_fault}} & gm_iag_fault_rec[GM_FR_NEXT_LSB+:GM_VA_W]) |
+      ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[0]}} & gm_iag_sel_next_slot0) |
+      ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[1]}} & gm_iag_sel_next_slot1) |
+      ({GM_VA_W{gm_iag_wr_live && (gm_iag_sel_exit == GM_EXIT_FALL)}} & gm_iag_sel_next_fall);
 
   // a record written before its tag correction is not final, and the check stage waits for it
   assign gm_iag_ftq_wr_settled = gm_iag_rdr_restart || gm_iag_fault_q || !gm_iag_tagfix;
@@ -804,7 +864,8 @@ module gm_iag (
   assign gm_iag_restore_btb = gm_iag_restore[GM_CBP_SNAP_W+:GM_BTB_SNAP_W];
   assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];
   assign gm_iag_restore_dip = gm_iag_restore[SNAP_W-GM_DIP_SNAP_W+:GM_DIP_SNAP_W];
-  assign gm_iag_restart_pc = gm_iag_x_pc;
+  // the return table only serves an X reached by a return, so it is given that address alone
+  assign gm_iag_restart_pc = gm_iag_x_ret_pc;
 
   // way of X from the restored row
   // When X was fetched from the request, its address is a register, so its BTB ways are

@@ -15,7 +15,9 @@ module gm_iag_exit (
     gm_iag_ovr_taken,
     gm_iag_ovr_target,
     gm_iag_exit,
-    gm_iag_next_pc,
+    gm_iag_next_slot0,
+    gm_iag_next_slot1,
+    gm_iag_next_fall,
     gm_iag_exit_type,
     gm_iag_ras_op,
     gm_iag_push_pc,
@@ -42,7 +44,9 @@ module gm_iag_exit (
   input [1:0] gm_iag_ovr_taken;
   input [GM_VA_W-1:0] gm_iag_ovr_target;
   output [GM_EXIT_W-1:0] gm_iag_exit;
-  output [GM_VA_W-1:0] gm_iag_next_pc;
+  output [GM_VA_W-1:0] gm_iag_next_slot0;
+  output [GM_VA_W-1:0] gm_iag_next_slot1;
+  output [GM_VA_W-1:0] gm_iag_next_fall;
   output [GM_TYPE_W-1:0] gm_iag_exit_type;
   output [GM_RAS_OP_W-1:0] gm_iag_ras_op;
   output [GM_VA_W-1:0] gm_iag_push_pc;
@@ -65,8 +69,10 @@ module gm_iag_exit (
   wire [1:0] gm_iag_can_take;
   wire [1:0] gm_iag_take;
   wire [GM_VA_W-1:0] gm_iag_slot_target[0:1];
-  wire [5:0] gm_iag_fall_sum;
-  wire [5:0] gm_iag_push_sum[0:1];
+  wire [4:0] gm_iag_fall_sum;
+  wire gm_iag_fall_carry;
+  wire [1:0] gm_iag_push_carry;
+  wire [4:0] gm_iag_push_sum[0:1];
   wire [GM_VA_W-1:0] gm_iag_fall_pc;
   wire [GM_VA_W-1:0] gm_iag_slot_push[0:1];
   wire gm_iag_exit0;
@@ -107,9 +113,10 @@ module gm_iag_exit (
           gm_iag_is_ret[s] ? gm_iag_ras_top : gm_iag_ind_target;
 
       // return address after the slot
-      assign gm_iag_push_sum[s] = {1'b0, gm_iag_pc[5:1]} + {2'b00, gm_iag_slot_off[s]} + 6'd1;
+      assign gm_iag_push_sum[s] = gm_iag_pc[5:1] + {1'b0, gm_iag_slot_off[s]} + 5'd1;
+      assign gm_iag_push_carry[s] = gm_iag_pc[5] && (gm_iag_slot_off[s] >= gm_iag_limit);
       assign gm_iag_slot_push[s] = {
-        gm_iag_push_sum[s][5] ? gm_iag_line_inc : gm_iag_pc[GM_VA_W-1:6],
+        gm_iag_push_carry[s] ? gm_iag_line_inc : gm_iag_pc[GM_VA_W-1:6],
         gm_iag_push_sum[s][4:0],
         1'b0
       };
@@ -117,17 +124,22 @@ module gm_iag_exit (
   endgenerate
 
   // fallthrough
-  assign gm_iag_fall_sum = {1'b0, gm_iag_pc[5:1]} + {2'b00, gm_iag_end} + 6'd1;
+  // A block that reaches the line end is the only one whose sum carries, because the end never
+  // passes the limit. The carry is therefore taken from a compare with the limit, ahead of the add.
+  assign gm_iag_fall_sum = gm_iag_pc[5:1] + {1'b0, gm_iag_end} + 5'd1;
+  assign gm_iag_fall_carry = gm_iag_pc[5] &&
+      (!gm_iag_dinfo_valid || (gm_iag_end_raw >= gm_iag_limit));
   assign gm_iag_fall_pc = {
-    gm_iag_fall_sum[5] ? gm_iag_line_inc : gm_iag_pc[GM_VA_W-1:6], gm_iag_fall_sum[4:0], 1'b0
+    gm_iag_fall_carry ? gm_iag_line_inc : gm_iag_pc[GM_VA_W-1:6], gm_iag_fall_sum[4:0], 1'b0
   };
 
   // exit
   assign gm_iag_exit0 = gm_iag_take[0];
   assign gm_iag_exit1 = !gm_iag_take[0] && gm_iag_take[1];
   assign gm_iag_exit = gm_iag_exit0 ? GM_EXIT_SLOT0 : gm_iag_exit1 ? GM_EXIT_SLOT1 : GM_EXIT_FALL;
-  assign gm_iag_next_pc = gm_iag_exit0 ? gm_iag_slot_target[0] :
-      gm_iag_exit1 ? gm_iag_slot_target[1] : gm_iag_fall_pc;
+  assign gm_iag_next_slot0 = gm_iag_slot_target[0];
+  assign gm_iag_next_slot1 = gm_iag_slot_target[1];
+  assign gm_iag_next_fall = gm_iag_fall_pc;
   assign gm_iag_exit_type = gm_iag_exit0 ? gm_iag_slot_type[0] : gm_iag_slot_type[1];
 
   // return stack operation of the exit

@@ -40,6 +40,7 @@ module gm_iag_repair (
     gm_iag_x_free,
     gm_iag_x_check,
     gm_iag_x_pc,
+    gm_iag_x_ret_pc,
     gm_iag_x_way,
     gm_iag_x_reach,
     gm_iag_x_dsrc,
@@ -93,6 +94,7 @@ module gm_iag_repair (
   output gm_iag_x_free;
   output gm_iag_x_check;
   output [GM_VA_W-1:0] gm_iag_x_pc;
+  output [GM_VA_W-1:0] gm_iag_x_ret_pc;
   output gm_iag_x_way;
   output [GM_REACH_W-1:0] gm_iag_x_reach;
   output reg [GM_DSRC_W-1:0] gm_iag_x_dsrc;
@@ -144,13 +146,20 @@ module gm_iag_repair (
   wire [1:0] gm_iag_ovr_valid;
   wire [1:0] gm_iag_ovr_taken;
 
+  // the valid bit of the predecode arrives late, so it selects in the last and-or level
+  wire gm_iag_use_rec;
+
   assign gm_iag_use_pdi = (gm_iag_is_mispred || gm_iag_ser_wins) && gm_ftq_rd_pdi_valid;
-  assign gm_iag_rep_dinfo = gm_iag_is_misfetch ? gm_iag_req_dinfo_q :
-      gm_iag_use_pdi ? gm_ftq_rd_pdi : gm_iag_m_dinfo;
-  assign gm_iag_rep_target0 = gm_iag_is_misfetch ? gm_iag_req_target0_q :
-      gm_iag_use_pdi ? gm_ftq_rd_pd_target0 : gm_iag_mrec[GM_FR_TGT0_LSB+:GM_VA_W];
-  assign gm_iag_rep_target1 = gm_iag_is_misfetch ? gm_iag_req_target1_q :
-      gm_iag_use_pdi ? gm_ftq_rd_pd_target1 : gm_iag_mrec[GM_FR_TGT1_LSB+:GM_VA_W];
+  assign gm_iag_use_rec = !gm_iag_is_misfetch && !gm_iag_use_pdi;
+  assign gm_iag_rep_dinfo = ({GM_DINFO_W{gm_iag_is_misfetch}} & gm_iag_req_dinfo_q) |
+      ({GM_DINFO_W{gm_iag_use_pdi}} & gm_ftq_rd_pdi) |
+      ({GM_DINFO_W{gm_iag_use_rec}} & gm_iag_m_dinfo);
+  assign gm_iag_rep_target0 = ({GM_VA_W{gm_iag_is_misfetch}} & gm_iag_req_target0_q) |
+      ({GM_VA_W{gm_iag_use_pdi}} & gm_ftq_rd_pd_target0) |
+      ({GM_VA_W{gm_iag_use_rec}} & gm_iag_mrec[GM_FR_TGT0_LSB+:GM_VA_W]);
+  assign gm_iag_rep_target1 = ({GM_VA_W{gm_iag_is_misfetch}} & gm_iag_req_target1_q) |
+      ({GM_VA_W{gm_iag_use_pdi}} & gm_ftq_rd_pd_target1) |
+      ({GM_VA_W{gm_iag_use_rec}} & gm_iag_mrec[GM_FR_TGT1_LSB+:GM_VA_W]);
   assign gm_iag_rep_dir_valid = (gm_iag_is_misfetch || gm_iag_use_pdi) ? 2'b11 :
       gm_iag_mrec[GM_FR_TGTV_LSB+:2];
   // a resolved slot keeps its outcome in every repair, because the record's direction is still
@@ -165,7 +174,9 @@ module gm_iag_repair (
 
   // repeated selection
   wire [GM_EXIT_W-1:0] gm_iag_rep_exit;
-  wire [GM_VA_W-1:0] gm_iag_rep_next;
+  wire [GM_VA_W-1:0] gm_iag_rep_next_slot0;
+  wire [GM_VA_W-1:0] gm_iag_rep_next_slot1;
+  wire [GM_VA_W-1:0] gm_iag_rep_next_fall;
   wire [GM_TYPE_W-1:0] gm_iag_rep_type;
   wire [GM_RAS_OP_W-1:0] gm_iag_rep_ras_op;
   wire [GM_VA_W-1:0] gm_iag_rep_push;
@@ -190,7 +201,9 @@ module gm_iag_repair (
       .gm_iag_ovr_taken(gm_iag_ovr_taken),
       .gm_iag_ovr_target(gm_iag_req_target_q),
       .gm_iag_exit(gm_iag_rep_exit),
-      .gm_iag_next_pc(gm_iag_rep_next),
+      .gm_iag_next_slot0(gm_iag_rep_next_slot0),
+      .gm_iag_next_slot1(gm_iag_rep_next_slot1),
+      .gm_iag_next_fall(gm_iag_rep_next_fall),
       .gm_iag_exit_type(gm_iag_rep_type),
       .gm_iag_ras_op(gm_iag_rep_ras_op),
       .gm_iag_push_pc(gm_iag_rep_push),
@@ -211,7 +224,7 @@ module gm_iag_repair (
 
   // corrected block
   reg [GM_EXIT_W-1:0] gm_iag_fix_exit;
-  reg [GM_VA_W-1:0] gm_iag_fix_next;
+  wire [GM_VA_W-1:0] gm_iag_fix_next;
   reg [1:0] gm_iag_fix_hist_valid;
   reg [1:0] gm_iag_fix_hist_taken;
   reg [GM_RAS_OP_W-1:0] gm_iag_fix_ras_op;
@@ -235,11 +248,15 @@ module gm_iag_repair (
       gm_iag_rep_dinfo_eff[GM_DI_END_LSB+:GM_HW_OFF_W]
   );
 
+  assign gm_iag_fix_next = ({GM_VA_W{gm_iag_ser_wins}} & gm_cfg_ser_pc) |
+      ({GM_VA_W{!gm_iag_ser_wins && gm_iag_rep_exit[0]}} & gm_iag_rep_next_slot0) |
+      ({GM_VA_W{!gm_iag_ser_wins && gm_iag_rep_exit[1]}} & gm_iag_rep_next_slot1) |
+      ({GM_VA_W{!gm_iag_ser_wins && (gm_iag_rep_exit == GM_EXIT_FALL)}} & gm_iag_rep_next_fall);
+
   // A mispredict takes the rest of its block from the resolve port's own decision, made from
   // the block start and the offset alone, so the fetch in the next cycle and this record agree.
   always @(*) begin
     gm_iag_fix_exit = gm_iag_rep_exit;
-    gm_iag_fix_next = gm_iag_rep_next;
     gm_iag_fix_hist_valid = gm_iag_rep_hist_valid;
     gm_iag_fix_hist_taken = gm_iag_rep_hist_taken;
     gm_iag_fix_ras_op = gm_iag_rep_ras_op;
@@ -249,7 +266,6 @@ module gm_iag_repair (
     gm_iag_fix_rest_offset = gm_iag_req_offset_q;
     if (gm_iag_ser_wins) begin
       gm_iag_fix_exit = GM_EXIT_FALL;
-      gm_iag_fix_next = gm_cfg_ser_pc;
       gm_iag_fix_hist_valid = gm_iag_ser_hist_valid;
       gm_iag_fix_hist_taken = 2'b00;
       gm_iag_fix_ras_op = GM_RAS_NONE;
@@ -277,6 +293,9 @@ module gm_iag_repair (
   assign gm_iag_x_free = gm_iag_m_next != gm_ftq_head_idx;
   assign gm_iag_x_check = gm_iag_ser_wins || (gm_iag_is_mispred && gm_iag_req_taken_q);
   assign gm_iag_x_pc = gm_iag_fix_next;
+  // a taken resolve forces its own target, any other return exit takes the recorded stack top
+  assign gm_iag_x_ret_pc = (gm_iag_is_mispred && gm_iag_req_taken_q) ? gm_iag_req_target_q :
+      gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W];
   assign gm_iag_x_way = gm_iag_ser_wins ? 1'b0 :
       way_bit(gm_iag_mrec[GM_FR_WAYS_LSB+:3], gm_iag_fix_exit);
   assign gm_iag_x_reach = gm_iag_ser_wins ? GM_REACH_RESTART :
