@@ -270,17 +270,6 @@ module gm_iag (
 
   `include "gm_iag_func.vh"
 
-  function noncanonical;
-    input [GM_XLEN-1:38] pc;
-    input [GM_MODE_W-1:0] mode;
-    input [GM_PRIV_W-1:0] priv;
-    begin
-      if ((priv == GM_PRIV_M) || (mode == GM_MODE_BARE)) noncanonical = |pc[GM_XLEN-1:GM_VA_W];
-      else if (mode == GM_MODE_SV39) noncanonical = !((&pc[63:38]) || !(|pc[63:38]));
-      else noncanonical = !((&pc[63:47]) || !(|pc[63:47]));
-    end
-  endfunction
-
   // final-selection register
   reg gm_iag_boot_q;
   reg gm_iag_valid_q;
@@ -334,7 +323,7 @@ module gm_iag (
   wire gm_iag_has_entry;
   wire gm_iag_stall;
 
-  assign gm_iag_bad_now = gm_iag_check_q && noncanonical(
+  assign gm_iag_bad_now = gm_iag_check_q && !canonical(
       gm_iag_bad_pc_q[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W]
   );
   assign gm_iag_has_entry = gm_iag_valid_q && !gm_iag_wait_q;

@@ -111,16 +111,7 @@ module gm_iag_rdrq (
     end
   endfunction
 
-  function canonical;
-    input [GM_XLEN-1:38] pc;
-    input [GM_MODE_W-1:0] mode;
-    input [GM_PRIV_W-1:0] priv;
-    begin
-      if ((priv == GM_PRIV_M) || (mode == GM_MODE_BARE)) canonical = !(|pc[GM_XLEN-1:GM_VA_W]);
-      else if (mode == GM_MODE_SV39) canonical = (&pc[63:38]) || !(|pc[63:38]);
-      else canonical = (&pc[63:47]) || !(|pc[63:47]);
-    end
-  endfunction
+  `include "gm_iag_func.vh"
 
   // pending misfetch
   // The check stage raises a misfetch for one cycle. It is registered first, because the squash
