@@ -443,8 +443,10 @@ on the blocks before B(k), and of the two only ``gm_btb`` checks bits of B(k) it
      - t[30:6] xor t[55:31]
 
 Shorter fields are zero-extended before the xor, so p[15:9] enters way-0 row bits 6:0 and
-r(a[18:10]) puts a[18] in row bit 0. For the return table t is the stack top, or the restart
-block's own address in the cycle a checkpoint is restored.
+r(a[18:10]) puts a[18] in row bit 0. For the return table t is the stack top, or, in the cycle a
+checkpoint is restored, the address of a restart block reached by a return. That address is the
+resolved target of a taken mispredict and otherwise the stack top recorded with B(m). The
+answer is not used for a restart block reached any other way.
 
 At other BTB sizes each way has R = log2(BTB_ENTRIES/8) row bits (7 at 1,024 entries, 10 at
 8,192). The address fields become a[R:1], a[2R:R+1] and a[3R:2R+1], and p and q are each
@@ -504,6 +506,10 @@ the block is still predicted to fall through, but the slot is left out of the di
 the record. The aligner then finds the slot in the predecoded block and raises a misfetch, and
 the repair follows the recorded direction to the predecoded target. A repair of any kind keeps
 the outcome of every slot that the back end has already resolved.
+
+The structure enables of ``gm_cfg_enable`` are registered in ``gm_iag`` and act one cycle
+after ``gm_cfg``. They change only at a serializing commit, which restarts cold, and X then
+enters final selection without dinfo, so the late copy never steers a selection.
 
 ``gm_iag`` advances only when the FTQ has room for two more blocks (one is kept for the block
 a redirect creates), no table stalls, no tag correction or target check is pending, and no
@@ -595,6 +601,11 @@ r from the block start of each resolve lane, which the FTQ reads by the lane's i
 address in r+1 comes straight from a register. The rest of the block exists when the branch is
 in slot 0, its offset is below 15 and the sum has no carry. The repair uses the same decision, so
 the fetch and the corrected record agree.
+
+When B(m) is still in the final-selection register, its record is taken from a register that
+holds the record written in cycle r. Final selection and the tables hold while a request is on
+the ports, so this equals the record the block would write in r+1, and no table output reaches
+the repair outputs in the same cycle.
 
 The block of r+1 needs X's entry when it is X. When X's entry is the uncommitted head (the
 reserve entry is already in use), nothing is fetched in r+1 and X waits in the final-selection
