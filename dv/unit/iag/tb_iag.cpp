@@ -335,6 +335,8 @@ class Bench {
   // configuration
   int enable = 0x7f, policy = 0, owner = 0x30, mode = MODE_BARE;
   int next_enable = 0x7f, next_owner = 0x30, next_mode = MODE_BARE;
+  // final selection registers the enables, so they act one cycle after the port
+  int enable_late = 0;
 
   // stimulus knobs
   int rdr_rate;
@@ -511,6 +513,7 @@ class Bench {
 
   // block record and selection of the block in the register
   Rec cur_rec;
+  Rec live_rec_q;
   SelOut cur_sel;
   bool cur_tagfix = false, cur_hit_other = false, cur_entry_valid = false;
 
@@ -519,15 +522,15 @@ class Bench {
     int w = m.way;
     int hit_pred = (t.hit >> w) & 1;
     cur_hit_other = (t.hit >> (1 - w)) & 1;
-    bool entry_use = !m.noent && ((enable >> EN_BTB) & 1);
+    bool entry_use = !m.noent && ((enable_late >> EN_BTB) & 1);
     cur_entry_valid = entry_use && hit_pred;
     bool dv = false;
     u32 d = 0;
     switch (m.dsrc) {
       case D_OWN: dv = entry_use; d = t.w_dinfo[w]; break;
-      case D_RET: dv = t.retv && ((enable >> EN_DIP) & 1); d = t.retd; break;
+      case D_RET: dv = t.retv && ((enable_late >> EN_DIP) & 1); d = t.retd; break;
       case D_FTSUCC: dv = m.ftdiv; d = m.ftdi; break;
-      case D_TWO: dv = t.twov && ((enable >> EN_DIP) & 1); d = t.twod; break;
+      case D_TWO: dv = t.twov && ((enable_late >> EN_DIP) & 1); d = t.twod; break;
       default: dv = false;
     }
     SelIn in;
@@ -540,9 +543,9 @@ class Bench {
     in.dirv[0] = in.dirv[1] = entry_use;
     in.tgt[0] = expand_target(m.pc, t.w_tgt[w][0]);
     in.tgt[1] = expand_target(m.pc, t.w_tgt[w][1]);
-    in.rasv = t.rasv && ((enable >> EN_RAS) & 1);
+    in.rasv = t.rasv && ((enable_late >> EN_RAS) & 1);
     in.ras = t.ras;
-    in.ijv = t.ijpv && ((enable >> EN_IJP) & 1);
+    in.ijv = t.ijpv && ((enable_late >> EN_IJP) & 1);
     in.ijt = t.ijpt;
     cur_sel = select_block(in);
     bool matters = (m.dsrc == D_OWN || needs_entry(cur_sel.deff, in.cond)) && entry_use && !m.fixed;
@@ -553,7 +556,7 @@ class Bench {
     r.dinfo = cur_sel.deff;
     // a conditional slot taken without the block's entry is left out, to force a misfetch
     for (int s = 0; s < 2; s++)
-      if (((enable >> EN_BTB) & 1) && m.noent && cur_sel.hv[s] && in.cond[s]) r.dinfo &= ~(1u << (7 + 8 * s));
+      if (((enable_late >> EN_BTB) & 1) && m.noent && cur_sel.hv[s] && in.cond[s]) r.dinfo &= ~(1u << (7 + 8 * s));
     r.dsrc = dv ? m.dsrc : D_NONE;
     r.taken = in.cond[0] | (in.cond[1] << 1);
     r.tgt[0] = in.tgt[0];
@@ -563,7 +566,7 @@ class Bench {
     r.ijpv = in.ijv;
     r.ras = t.ras;
     r.ways = cur_entry_valid ? t.w_ways[w] : 0;
-    r.btbhit = ((enable >> EN_BTB) & 1) ? t.hit : 0;
+    r.btbhit = ((enable_late >> EN_BTB) & 1) ? t.hit : 0;
     r.ftdi = t.w_ftdi[w];
     r.ftdiv = cur_entry_valid && t.w_ftdiv[w];
     r.exit = cur_sel.exit;
@@ -597,7 +600,7 @@ class Bench {
     int priv = (owner >> 4) & 3;
     bad_now = m.check && non_canonical(m.bad_pc, mode, priv);
     bool valid_p0 = has_entry() && !m.fault && !m.stop && !bad_now;
-    int cond_en = ((enable >> EN_BIM) & 1) || ((enable >> EN_TAGE) & 1);
+    int cond_en = ((enable_late >> EN_BIM) & 1) || ((enable_late >> EN_TAGE) & 1);
     select_current(cond_en);
     bool ready = has_entry() && !m.fault && !m.stop && !m.check;
     tagfix = ready && cur_tagfix;
@@ -636,7 +639,7 @@ class Bench {
       int pw = top->btb_p_w, tl = top->btb_tag_lsb, vb = top->btb_vld_bit;
       u64 pc = m.req.fast_pc;
       int tag = (int)(((pc >> 1) ^ (pc >> 13)) & 0xfff);
-      bool look = bit(vb) && ((enable >> EN_BTB) & 1);
+      bool look = bit(vb) && ((enable_late >> EN_BTB) & 1);
       for (int w = 0; w < 2; w++) {
         int et = 0;
         for (int k = 0; k < 12; k++) et |= bit(w * pw + tl + k) << k;
@@ -665,7 +668,7 @@ class Bench {
       e.rdr_kind = kind;
       e.rdr_idx = mi;
       live_sel = mi == m.idx && m.valid && !m.wait && !m.stop;
-      Rec r = live_sel ? cur_rec : ftq[mi];
+      Rec r = live_sel ? live_rec_q : ftq[mi];
       if (!live_sel) r.meta = ftq[mi].meta;
       bool is_mp = kind == K_MISPRED, is_mf = kind == K_MISFETCH;
       bool use_pdi = (is_mp || kind == K_SERIAL) && pdi_valid[mi];
@@ -683,7 +686,7 @@ class Bench {
         if ((res_valid[mi] >> s) & 1) in.cond[s] = (res_taken[mi] >> s) & 1;
       }
       // with RAS_EN clear a return has no predicted target, also in the repeated selection
-      in.rasv = (enable >> EN_RAS) & 1;
+      in.rasv = (enable_late >> EN_RAS) & 1;
       in.ras = r.ras;
       in.ijv = r.ijpv;
       in.ijt = r.ijp;
@@ -861,6 +864,8 @@ class Bench {
     e.sq_kind = port_win.kind;
     e.sq_idx = port_win.idx;
     ckpt_read = port_win_valid && port_win.kind != K_REFETCH;
+    // the repair of the block in the register takes the record of the arbitration cycle
+    if (port_req) live_rec_q = cur_rec;
   }
 
   u64 seeds_now[4];
@@ -1163,12 +1168,14 @@ class Bench {
   }
 
   void tick() {
+    int sampled = top->rst_n ? (int)top->cfg_enable : 0;
     top->clk = 0;
     top->eval();
     Verilated::timeInc(1);
     top->clk = 1;
     top->eval();
     Verilated::timeInc(1);
+    enable_late = sampled;
   }
 
   // ---- one run ----
