@@ -596,7 +596,6 @@ module gm_iag (
     gm_iag_rec[GM_FR_FTDI_LSB+:GM_DINFO_W] = gm_iag_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W];
     gm_iag_rec[GM_FR_FTDIV_BIT] = gm_iag_next_ftdi_valid;
     gm_iag_rec[GM_FR_EXIT_LSB+:GM_EXIT_W] = gm_iag_sel_exit;
-    gm_iag_rec[GM_FR_NEXT_LSB+:GM_VA_W] = gm_iag_sel_next;
     gm_iag_rec[GM_FR_OWNER_LSB+:GM_OWNER_W] = gm_cfg_owner;
     gm_iag_rec[GM_FR_FAULT_BIT] = 1'b0;
     gm_iag_rec[GM_FR_REACH_LSB+:GM_REACH_W] = gm_iag_reach_q;
@@ -639,17 +638,6 @@ module gm_iag (
   assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_valid_q && !gm_iag_wait_q &&
       !gm_iag_stop_q;
 
-  // live record from the arbitration cycle
-  // Final selection holds while a request is on the ports, so a block redirected in the register
-  // is repaired from the record it wrote in cycle r. This keeps the table outputs off the repair.
-  reg [GM_FR_W-1:0] gm_iag_live_rec_q;
-
-  always @(posedge clk) begin
-    if (gm_iag_port_req) begin
-      gm_iag_live_rec_q <= gm_iag_rec;
-    end
-  end
-
   gm_iag_repair #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
       .FTQ_IDX_W(FTQ_IDX_W)
@@ -660,8 +648,6 @@ module gm_iag (
       .gm_iag_is_misfetch(gm_iag_is_misfetch),
       .gm_iag_is_refetch(gm_iag_is_refetch),
       .gm_iag_m(gm_iag_m),
-      .gm_iag_live_sel(gm_iag_live_sel),
-      .gm_iag_live_rec(gm_iag_live_rec_q),
       .gm_iag_req_offset_q(gm_iag_req_offset_q),
       .gm_iag_req_slot_q(gm_iag_req_slot_q),
       .gm_iag_req_taken_q(gm_iag_req_taken_q),
@@ -774,24 +760,18 @@ module gm_iag (
   assign gm_iag_wr_fix = gm_iag_rdr_restart;
   assign gm_iag_wr_fault = !gm_iag_rdr_restart && gm_iag_fault_q;
   assign gm_iag_wr_live = !gm_iag_rdr_restart && !gm_iag_fault_q;
-  localparam integer NEXT_HI = GM_FR_NEXT_LSB + GM_VA_W;
 
-  assign gm_iag_ftq_rec_p0[GM_FR_NEXT_LSB-1:0] =
-      ({GM_FR_NEXT_LSB{gm_iag_wr_fix}} & gm_iag_fix_rec[GM_FR_NEXT_LSB-1:0]) |
-      ({GM_FR_NEXT_LSB{gm_iag_wr_fault}} & gm_iag_fault_rec[GM_FR_NEXT_LSB-1:0]) |
-      ({GM_FR_NEXT_LSB{gm_iag_wr_live}} & gm_iag_rec[GM_FR_NEXT_LSB-1:0]);
-  assign gm_iag_ftq_rec_p0[GM_FR_W-1:NEXT_HI] =
-      ({(GM_FR_W - NEXT_HI) {gm_iag_wr_fix}} & gm_iag_fix_rec[GM_FR_W-1:NEXT_HI]) |
-      ({(GM_FR_W - NEXT_HI) {gm_iag_wr_fault}} & gm_iag_fault_rec[GM_FR_W-1:NEXT_HI]) |
-      ({(GM_FR_W - NEXT_HI) {gm_iag_wr_live}} & gm_iag_rec[GM_FR_W-1:NEXT_HI]);
+  // The next address of the live record is merged here and chosen by the exit bits in the same
+  // level, so the record itself leaves that field clear.
+  wire [GM_VA_W-1:0] gm_iag_live_next;
 
-  // the next address of the live record is chosen by the exit bits in the same level
-  assign gm_iag_ftq_rec_p0[GM_FR_NEXT_LSB+:GM_VA_W] =
-      ({GM_VA_W{gm_iag_wr_fix}} & gm_iag_fix_rec[GM_FR_NEXT_LSB+:GM_VA_W]) |
-      ({GM_VA_W{gm_iag_wr_fault}} & gm_iag_fault_rec[GM_FR_NEXT_LSB+:GM_VA_W]) |
-      ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[0]}} & gm_iag_sel_next_slot0) |
-      ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[1]}} & gm_iag_sel_next_slot1) |
-      ({GM_VA_W{gm_iag_wr_live && (gm_iag_sel_exit == GM_EXIT_FALL)}} & gm_iag_sel_next_fall);
+  assign gm_iag_live_next = ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[0]}} &
+      gm_iag_sel_next_slot0) | ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[1]}} &
+      gm_iag_sel_next_slot1) | ({GM_VA_W{gm_iag_wr_live && (gm_iag_sel_exit == GM_EXIT_FALL)}} &
+      gm_iag_sel_next_fall);
+  assign gm_iag_ftq_rec_p0 = ({GM_FR_W{gm_iag_wr_fix}} & gm_iag_fix_rec) |
+      ({GM_FR_W{gm_iag_wr_fault}} & gm_iag_fault_rec) | ({GM_FR_W{gm_iag_wr_live}} & gm_iag_rec) |
+      ({{(GM_FR_W - GM_FR_NEXT_LSB - GM_VA_W) {1'b0}}, gm_iag_live_next, {GM_FR_NEXT_LSB{1'b0}}});
 
   // a record written before its tag correction is not final, and the check stage waits for it
   assign gm_iag_ftq_wr_settled = gm_iag_rdr_restart || gm_iag_fault_q || !gm_iag_tagfix;

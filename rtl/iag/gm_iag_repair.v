@@ -5,8 +5,6 @@ module gm_iag_repair (
     gm_iag_is_misfetch,
     gm_iag_is_refetch,
     gm_iag_m,
-    gm_iag_live_sel,
-    gm_iag_live_rec,
     gm_iag_req_offset_q,
     gm_iag_req_slot_q,
     gm_iag_req_taken_q,
@@ -59,8 +57,6 @@ module gm_iag_repair (
   input gm_iag_is_misfetch;
   input gm_iag_is_refetch;
   input [FTQ_IDX_W-1:0] gm_iag_m;
-  input gm_iag_live_sel;
-  input [GM_FR_W-1:0] gm_iag_live_rec;
   input [GM_HW_OFF_W-1:0] gm_iag_req_offset_q;
   input gm_iag_req_slot_q;
   input gm_iag_req_taken_q;
@@ -120,7 +116,9 @@ module gm_iag_repair (
 
   `include "gm_iag_func.vh"
 
-  // record of entry m: the block in the register has none written yet
+  // record of entry m
+  // A block still in the final-selection register rewrites its record in every cycle it is
+  // valid, so the record read in the repair cycle is the one it wrote in the arbitration cycle.
   wire [GM_FR_W-1:0] gm_iag_mrec;
   wire [GM_VA_W-1:1] gm_iag_m_pc;
   wire [GM_DINFO_W-1:0] gm_iag_m_dinfo;
@@ -128,7 +126,7 @@ module gm_iag_repair (
   wire [GM_EXIT_W-1:0] gm_iag_m_exit;
   wire [LINE_W-1:0] gm_iag_m_line_inc;
 
-  assign gm_iag_mrec = gm_iag_live_sel ? gm_iag_live_rec : gm_ftq_rd_rec;
+  assign gm_iag_mrec = gm_ftq_rd_rec;
   assign gm_iag_m_pc = gm_iag_mrec[GM_FR_PC_LSB+1+:GM_VA_W-1];
   assign gm_iag_m_dinfo = gm_iag_mrec[GM_FR_DINFO_LSB+:GM_DINFO_W];
   assign gm_iag_m_taken = gm_iag_mrec[GM_FR_TAKEN_LSB+:2];

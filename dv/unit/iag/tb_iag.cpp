@@ -513,7 +513,6 @@ class Bench {
 
   // block record and selection of the block in the register
   Rec cur_rec;
-  Rec live_rec_q;
   SelOut cur_sel;
   bool cur_tagfix = false, cur_hit_other = false, cur_entry_valid = false;
 
@@ -668,8 +667,8 @@ class Bench {
       e.rdr_kind = kind;
       e.rdr_idx = mi;
       live_sel = mi == m.idx && m.valid && !m.wait && !m.stop;
-      Rec r = live_sel ? live_rec_q : ftq[mi];
-      if (!live_sel) r.meta = ftq[mi].meta;
+      // a block still in the register wrote its record in the arbitration cycle
+      Rec r = ftq[mi];
       bool is_mp = kind == K_MISPRED, is_mf = kind == K_MISFETCH;
       bool use_pdi = (is_mp || kind == K_SERIAL) && pdi_valid[mi];
       SelIn in;
@@ -777,7 +776,7 @@ class Bench {
       e.wr_idx = m_idx;
       e.rec = fix_rec;
       e.rec_full = true;
-      e.meta_live = live_sel;
+      e.meta_live = false;
     } else if (fault_write) {
       e.wr_idx = m.idx;
       memset(&e.rec, 0, sizeof(e.rec));
@@ -864,8 +863,6 @@ class Bench {
     e.sq_kind = port_win.kind;
     e.sq_idx = port_win.idx;
     ckpt_read = port_win_valid && port_win.kind != K_REFETCH;
-    // the repair of the block in the register takes the record of the arbitration cycle
-    if (port_req) live_rec_q = cur_rec;
   }
 
   u64 seeds_now[4];
