@@ -602,10 +602,10 @@ address in r+1 comes straight from a register. The rest of the block exists when
 in slot 0, its offset is below 15 and the sum has no carry. The repair uses the same decision, so
 the fetch and the corrected record agree.
 
-When B(m) is still in the final-selection register, its record is taken from a register that
-holds the record written in cycle r. Final selection and the tables hold while a request is on
-the ports, so this equals the record the block would write in r+1, and no table output reaches
-the repair outputs in the same cycle.
+When B(m) is still in the final-selection register, its record is read from entry m like any
+other. The block rewrites its record in every cycle it is valid, so entry m holds the record of
+cycle r, and no table output reaches the repair outputs in the same cycle. A tag correction
+made in cycle r is not seen by the repair.
 
 The block of r+1 needs X's entry when it is X. When X's entry is the uncommitted head (the
 reserve entry is already in use), nothing is fetched in r+1 and X waits in the final-selection
