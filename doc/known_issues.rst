@@ -82,8 +82,8 @@ Missed targets
      - The misfetch outputs (``gm_align_mf_target0``, ``gm_align_mf_target1``, ``gm_align_mf_dinfo``, ``gm_align_mf_valid``) are computed in the cycle in which ``gm_ftq_al_straddle_valid`` arrives, through the target adder, so an input-to-output path of about 1.26 ns sits inside the 0.65 ns that the port delays leave. Paths between registers meet. One layout attempt was made.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - worst setup slack -181.8 ps at the slow corner, 338 failing ends (``make pnr``, RTL of commit ``eb0463e``)
-     - ``gm_ftq_head_idx`` and ``gm_cfg_ser_ftq_idx`` reach ``gm_iag_rdr_fetch_idx``, ``gm_iag_rdr_fetch_offset``, ``gm_iag_ftq_rec_p0``, ``gm_iag_rdr_ras_push_pc`` and ``gm_iag_ras_push_pc_p0`` in the same cycle, through more logic than the 0.65 ns that the port delays leave. ``gm_dip_two_dinfo_p0`` reaches ``gm_iag_pc_q``, ``gm_iag_ftdi_q`` and ``gm_iag_way_q`` 95 ps late. Paths between registers meet. The restart chain has changed these paths since, and the unit was not laid out again. One layout attempt was made.
+     - worst setup slack -32.4 ps at the slow corner, 15 failing ends (``make pnr-gm_iag``, RTL of commit ``5eef98d``)
+     - Thirteen bits of ``gm_iag_fast_pc_q`` in ``gm_iag_rdrq`` miss by up to 32.4 ps. They hold the restart address, whose line number is incremented in the arbitration cycle from ``gm_ftq_res_pc`` when a not-taken branch ends at a line end. Synthesis builds that increment as a ripple, and the hold buffers of the short paths from the same ports lie on it. Two bits of the next address in ``gm_iag_ftq_rec_p0`` miss by up to 4.6 ps. Hold, the fast corner, routing and the equivalence check pass. A variant that increments the line in the repair cycle met every output port but missed 27 register ends by up to 53.6 ps on other port paths, and was not kept. Two design attempts were made.
    * - Layout timing of ``gm_ftq`` at 32 entries
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr-flow-gm_ftq PNR_PARAMS_gm_ftq=``)
      - worst setup slack -13.7 ps at the slow corner, one failing end (RTL of commit ``eb0463e``)
