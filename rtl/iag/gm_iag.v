@@ -293,9 +293,9 @@ module gm_iag (
   reg [GM_XLEN-1:0] gm_iag_bad_pc_q;
 
   // structure enables
-  // The enables are taken one cycle late, so no port path starts at them. They change only at a
+  // The enables are registered to keep them off the port paths. They change only at a
   // serializing commit, which restarts cold, and X enters final selection without decode
-  // information in that cycle, so no selection uses the stale value.
+  // information in that cycle. No selection uses the stale value.
   reg gm_iag_en_cond;
   reg gm_iag_en_btb;
   reg gm_iag_en_ijp;
@@ -435,7 +435,7 @@ module gm_iag (
       .gm_iag_dinfo_eff(gm_iag_sel_dinfo)
   );
 
-  // the exit bits are one-hot, so they select in a single and-or level
+  // one-hot exit bits select in one and-or level
   assign gm_iag_sel_next = ({GM_VA_W{gm_iag_sel_exit[0]}} & gm_iag_sel_next_slot0) |
       ({GM_VA_W{gm_iag_sel_exit[1]}} & gm_iag_sel_next_slot1) |
       ({GM_VA_W{gm_iag_sel_exit == GM_EXIT_FALL}} & gm_iag_sel_next_fall);
@@ -752,7 +752,7 @@ module gm_iag (
   assign gm_iag_ftq_wr_p0 = gm_iag_rdr_restart || gm_iag_fault_write ||
       (gm_iag_valid_p0 && !gm_iag_released);
   assign gm_iag_ftq_wr_idx_p0 = gm_iag_rdr_restart ? gm_iag_m : gm_iag_idx_q;
-  // the selects are registers, so the late live record meets them in one and-or level
+  // record write selects
   wire gm_iag_wr_fix;
   wire gm_iag_wr_fault;
   wire gm_iag_wr_live;
@@ -762,7 +762,7 @@ module gm_iag (
   assign gm_iag_wr_live = !gm_iag_rdr_restart && !gm_iag_fault_q;
 
   // The next address of the live record is merged here and chosen by the exit bits in the same
-  // level, so the record itself leaves that field clear.
+  // level. The record itself leaves that field clear.
   wire [GM_VA_W-1:0] gm_iag_live_next;
 
   assign gm_iag_live_next = ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[0]}} &
@@ -833,7 +833,7 @@ module gm_iag (
   assign gm_iag_restore_btb = gm_iag_restore[GM_CBP_SNAP_W+:GM_BTB_SNAP_W];
   assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];
   assign gm_iag_restore_dip = gm_iag_restore[SNAP_W-GM_DIP_SNAP_W+:GM_DIP_SNAP_W];
-  // the return table only serves an X reached by a return, so it is given that address alone
+  // the return table is read only for an X reached by a return
   assign gm_iag_restart_pc = gm_iag_x_ret_pc;
 
   // way of X from the restored row

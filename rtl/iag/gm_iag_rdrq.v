@@ -212,8 +212,8 @@ module gm_iag_rdrq (
   endgenerate
 
   // pairwise ages
-  // Every pair of candidates is compared at once, and the winner is taken from the results,
-  // so no comparison waits for the outcome of another.
+  // Every pair of candidates is compared at once, and no comparison waits for the outcome of
+  // another.
   wire gm_iag_l1_l0;
   wire gm_iag_mf_l0;
   wire gm_iag_mf_l1;

@@ -118,7 +118,7 @@ module gm_iag_repair (
 
   // record of entry m
   // A block still in the final-selection register rewrites its record in every cycle it is
-  // valid, so the record read in the repair cycle is the one it wrote in the arbitration cycle.
+  // valid. The record read in the repair cycle is the one it wrote in the arbitration cycle.
   wire [GM_FR_W-1:0] gm_iag_mrec;
   wire [GM_VA_W-1:1] gm_iag_m_pc;
   wire [GM_DINFO_W-1:0] gm_iag_m_dinfo;
@@ -144,7 +144,7 @@ module gm_iag_repair (
   wire [1:0] gm_iag_ovr_valid;
   wire [1:0] gm_iag_ovr_taken;
 
-  // the valid bit of the predecode arrives late, so it selects in the last and-or level
+  // the late predecode valid selects in the last and-or level
   wire gm_iag_use_rec;
 
   assign gm_iag_use_pdi = (gm_iag_is_mispred || gm_iag_ser_wins) && gm_ftq_rd_pdi_valid;
