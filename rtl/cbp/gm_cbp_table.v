@@ -176,16 +176,32 @@ module gm_cbp_table (
   assign gm_cbp_base = (gm_cbp_state_q == ST_CAPTURE) ? gm_cbp_rdata_op : gm_cbp_buf_q;
 
   // merge straight from the macro in the cycle its data returns, to save a cycle per update
-  gm_cbp_merge u_merge (
+  // The row is merged both with and without the owner check, and the partition enable picks
+  // one after the row compare, because the enable arrives late from its port.
+  wire [RAM_W-1:0] gm_cbp_merged_open;
+  wire [RAM_W-1:0] gm_cbp_merged_owned;
+
+  gm_cbp_merge u_merge_open (
       .gm_cbp_row_t   (gm_cbp_base),
       .gm_cbp_op_t    (gm_cbp_op_q[GM_CBP_OP_W-1:GM_CBP_OP_COL_LSB]),
       .gm_cbp_uvalid_t(gm_cbp_row_uvalid_q[gm_cbp_op_row]),
-      .gm_cfg_part_en (gm_cfg_part_en),
-      .gm_cbp_merged_t(gm_cbp_merged)
+      .gm_cfg_part_en (1'b0),
+      .gm_cbp_merged_t(gm_cbp_merged_open)
   );
 
+  gm_cbp_merge u_merge_owned (
+      .gm_cbp_row_t   (gm_cbp_base),
+      .gm_cbp_op_t    (gm_cbp_op_q[GM_CBP_OP_W-1:GM_CBP_OP_COL_LSB]),
+      .gm_cbp_uvalid_t(gm_cbp_row_uvalid_q[gm_cbp_op_row]),
+      .gm_cfg_part_en (1'b1),
+      .gm_cbp_merged_t(gm_cbp_merged_owned)
+  );
+
+  assign gm_cbp_merged = gm_cfg_part_en ? gm_cbp_merged_owned : gm_cbp_merged_open;
+
   // a row that the merge leaves as it was read is not written back
-  assign gm_cbp_same = gm_cbp_writing && (gm_cbp_merged == gm_cbp_base);
+  assign gm_cbp_same = gm_cbp_writing && (gm_cfg_part_en ? (gm_cbp_merged_owned == gm_cbp_base) :
+      (gm_cbp_merged_open == gm_cbp_base));
   assign gm_cbp_port_need = (gm_cbp_state_q == ST_READ) || (gm_cbp_writing && !gm_cbp_same);
   assign gm_cbp_conflict = gm_cbp_pred_read && (gm_cbp_pred_row[ROW_W-1] == gm_cbp_op_row[ROW_W-1]);
   assign gm_cbp_grant = !gm_cbp_conflict || (gm_cbp_steal_q && !gm_iag_restore_p0);

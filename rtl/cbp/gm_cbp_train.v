@@ -50,6 +50,7 @@ module gm_cbp_train (
   reg gm_cbp_rec_valid_q;
   reg [KEEP_W-1:0] gm_cbp_rec_q;
   reg [GM_CBP_AGE_W-1:0] gm_cbp_age_q;
+  wire gm_cbp_engines_ready;
   wire gm_cbp_dispatch;
 
   assign gm_cbp_trn_ready = rst_n && (!gm_cbp_rec_valid_q || gm_cbp_dispatch);
@@ -57,21 +58,27 @@ module gm_cbp_train (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_cbp_rec_valid_q <= 1'b0;
-      gm_cbp_rec_q <= {KEEP_W{1'b0}};
     end else if (gm_cbp_flush_t) begin
       gm_cbp_rec_valid_q <= 1'b0;
     end else if (gm_cbp_trn_ready) begin
       gm_cbp_rec_valid_q <= gm_ghm_trn_cbp_valid;
-      if (gm_ghm_trn_cbp_valid) begin
-        gm_cbp_rec_q <= {
-          gm_ghm_trn_cbp_rec[GM_TR_CBPM_LSB+:GM_CBP_META_W],
-          gm_ghm_trn_cbp_rec[GM_TR_RTAKEN_LSB+:2],
-          gm_ghm_trn_cbp_rec[GM_TR_RVALID_LSB+:2],
-          gm_ghm_trn_cbp_rec[GM_TR_PDIV_BIT],
-          gm_ghm_trn_cbp_rec[GM_TR_PDI_LSB+:GM_DINFO_W],
-          gm_ghm_trn_cbp_rec[GM_TR_OWNER_LSB+:GM_OWNER_W]
-        };
-      end
+    end
+  end
+
+  // A flush clears the valid bit, and the record is then never read, so the record load leaves
+  // the flush out to keep that port off its enable.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cbp_rec_q <= {KEEP_W{1'b0}};
+    end else if (gm_ghm_trn_cbp_valid && (!gm_cbp_rec_valid_q || gm_cbp_engines_ready)) begin
+      gm_cbp_rec_q <= {
+        gm_ghm_trn_cbp_rec[GM_TR_CBPM_LSB+:GM_CBP_META_W],
+        gm_ghm_trn_cbp_rec[GM_TR_RTAKEN_LSB+:2],
+        gm_ghm_trn_cbp_rec[GM_TR_RVALID_LSB+:2],
+        gm_ghm_trn_cbp_rec[GM_TR_PDIV_BIT],
+        gm_ghm_trn_cbp_rec[GM_TR_PDI_LSB+:GM_DINFO_W],
+        gm_ghm_trn_cbp_rec[GM_TR_OWNER_LSB+:GM_OWNER_W]
+      };
     end
   end
 
@@ -249,9 +256,9 @@ module gm_cbp_train (
   };
 
   // dispatch once every engine that gets an operation is idle
-  assign gm_cbp_dispatch = gm_cbp_rec_valid_q && !gm_cbp_flush_t &&
-      ((gm_cbp_op_need_t & ~gm_cbp_op_ready_t) == {GM_CBP_TABLES{1'b0}}) &&
-      (!gm_cbp_bop_need_t || gm_cbp_bop_ready_t);
+  assign gm_cbp_engines_ready = ((gm_cbp_op_need_t & ~gm_cbp_op_ready_t) == {GM_CBP_TABLES{1'b0}})
+      && (!gm_cbp_bop_need_t || gm_cbp_bop_ready_t);
+  assign gm_cbp_dispatch = gm_cbp_rec_valid_q && !gm_cbp_flush_t && gm_cbp_engines_ready;
   assign gm_cbp_bop_valid_t = gm_cbp_dispatch && gm_cbp_bop_need_t;
   assign gm_cbp_op_valid_t = gm_cbp_dispatch ? gm_cbp_op_need_t : {GM_CBP_TABLES{1'b0}};
 
