@@ -216,9 +216,7 @@ module gm_ftq (
   wire gm_ftq_ser_commit;
   wire [1:0] gm_ftq_commits;
   wire [FTQ_IDX_W-1:0] gm_ftq_head_next;
-  wire gm_ftq_rdr_wrap;
-  wire [FTQ_ENTRIES-1:0] gm_ftq_rdr_above;
-  wire [FTQ_ENTRIES-1:0] gm_ftq_head_below;
+  wire [FTQ_IDX_W-1:0] gm_ftq_rdr_age;
 
   wire [FTQ_IDX_W-1:0] gm_ftq_used_raw;
   wire gm_ftq_full;
@@ -242,7 +240,6 @@ module gm_ftq (
   wire [GM_VA_W-1:0] gm_ftq_p_pc;
   wire [FTQ_LINE_W-1:0] gm_ftq_p_line;
   wire gm_ftq_p_fault;
-  wire gm_ftq_p_same_fetch;
   wire gm_ftq_p_same;
   wire gm_ftq_p_skip;
   wire gm_ftq_pf_fire;
@@ -271,15 +268,8 @@ module gm_ftq (
       + {1'b0, gm_ftq_ser_commit};
   assign gm_ftq_head_next = gm_ftq_head_q + {{(FTQ_IDX_W - 2) {1'b0}}, gm_ftq_commits};
   assign gm_ftq_rdr_free = gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH);
+  assign gm_ftq_rdr_age = gm_iag_rdr_ftq_idx - gm_ftq_head_q;
   assign gm_ftq_wr_fresh = !(gm_iag_rdr_valid && (gm_iag_ftq_wr_idx_p0 == gm_iag_rdr_ftq_idx));
-
-  // squash masks
-  // The entries younger than a redirect are those above its index or below the head, and only
-  // those in both ranges when the index lies below the head. Decoding the masks in place of an
-  // age subtract keeps the redirect index a few gates from the entry flags.
-  assign gm_ftq_rdr_above = {{(FTQ_ENTRIES - 1) {1'b1}}, 1'b0} << gm_iag_rdr_ftq_idx;
-  assign gm_ftq_head_below = ~({FTQ_ENTRIES{1'b1}} << gm_ftq_head_q);
-  assign gm_ftq_rdr_wrap = gm_iag_rdr_ftq_idx < gm_ftq_head_q;
 
   // occupancy
   // Indices equal at allocation and head mean empty or full, and the head entry's valid bit
@@ -351,14 +341,10 @@ module gm_ftq (
   assign gm_ftq_p_cand = !gm_ftq_p_behind && (gm_ftq_pdist_q < gm_ftq_used)
       && gm_ftq_ent_valid[gm_ftq_pptr_q];
   // Nothing has been requested yet after a redirect, so the block right after the fetch point is
-  // compared with the block being fetched. Each fetch source is compared before the select,
-  // which keeps the line compare off the path from the fetch source ports to gm_ftq_pf_valid.
-  assign gm_ftq_p_same_fetch = gm_iag_rdr_valid ?
-      (gm_ftq_p_line == gm_iag_fast_pc[GM_VA_W-1:6]) : gm_ftq_src_entry_f0 ?
-      (gm_ftq_p_line == gm_ftq_f_rec[GM_FR_PC_LSB+6+:FTQ_LINE_W]) :
-      (gm_ftq_p_line == gm_iag_pc_p0[GM_VA_W-1:6]);
+  // compared with the block being fetched.
   assign gm_ftq_p_same = gm_ftq_pf_last_valid_q ? (gm_ftq_p_line == gm_ftq_pf_last_line_q) :
-      (gm_ftq_fetch_valid_f0 && (gm_ftq_pdist_q == gm_ftq_fdist_q + 1'b1) && gm_ftq_p_same_fetch);
+      (gm_ftq_fetch_valid_f0 && (gm_ftq_pdist_q == gm_ftq_fdist_q + 1'b1)
+      && (gm_ftq_p_line == gm_ftq_fetch_pc_f0[GM_VA_W-1:6]));
   assign gm_ftq_p_skip = gm_ftq_p_cand && (gm_ftq_p_same || gm_ftq_p_fault);
   assign gm_ftq_pf_valid = gm_ftq_p_cand && !gm_ftq_p_same && !gm_ftq_p_fault
       && (gm_ftq_pf_lines_q < FTQ_PF_LINES[2:0]);
@@ -429,8 +415,7 @@ module gm_ftq (
       localparam [FTQ_IDX_W-1:0] ENTRY = gi;
 
       wire wr;
-      wire retire;
-      wire squash;
+      wire free;
       wire fetch_set;
       wire pf_set;
       wire pd_wr;
@@ -438,14 +423,10 @@ module gm_ftq (
       wire [1:0] res_wr;
 
       assign wr = gm_iag_ftq_wr_p0 && (gm_iag_ftq_wr_idx_p0 == ENTRY);
-      assign retire = (gm_ftq_cmt_valid_q[0] && (gm_ftq_cmt_idx_q[0+:FTQ_IDX_W] == ENTRY))
+      assign free = (gm_ftq_cmt_valid_q[0] && (gm_ftq_cmt_idx_q[0+:FTQ_IDX_W] == ENTRY))
           || (gm_ftq_cmt_valid_q[1] && (gm_ftq_cmt_idx_q[FTQ_IDX_W+:FTQ_IDX_W] == ENTRY))
-          || (gm_ftq_ser_commit && (gm_cfg_ser_ftq_idx == ENTRY));
-
-      // squash by position
-      assign squash = gm_ftq_rdr_free && (gm_ftq_rdr_wrap ?
-          (gm_ftq_rdr_above[gi] && gm_ftq_head_below[gi]) :
-          (gm_ftq_rdr_above[gi] || gm_ftq_head_below[gi]));
+          || (gm_ftq_ser_commit && (gm_cfg_ser_ftq_idx == ENTRY))
+          || (gm_ftq_rdr_free && (ENTRY - gm_ftq_head_q > gm_ftq_rdr_age));
       assign fetch_set = gm_ftq_fire_f0 && (gm_ftq_fptr_q == ENTRY);
       assign pf_set = gm_ftq_pf_fire && (gm_ftq_pptr_q == ENTRY);
       assign pd_wr = gm_align_pd_valid && (gm_align_pd_idx == ENTRY);
@@ -455,7 +436,7 @@ module gm_ftq (
       assign res_wr[1] = gm_ftq_res_valid_q[1] && gm_ftq_ent_valid[gi]
           && (gm_ftq_res_idx_q[FTQ_IDX_W+:FTQ_IDX_W] == ENTRY);
 
-      assign gm_ftq_ent_free[gi] = retire || squash;
+      assign gm_ftq_ent_free[gi] = free;
 
       gm_ftq_entry u_entry (
           .clk(clk),
@@ -463,8 +444,7 @@ module gm_ftq (
           .gm_ftq_wr(wr),
           .gm_ftq_wr_fresh(gm_ftq_wr_fresh),
           .gm_ftq_wr_rec(gm_iag_ftq_rec_p0),
-          .gm_ftq_retire(retire),
-          .gm_ftq_squash(squash),
+          .gm_ftq_free(free),
           .gm_ftq_fetch_set(fetch_set),
           .gm_ftq_fetch_clear(gm_iag_rdr_valid),
           .gm_ftq_pf_set(pf_set),

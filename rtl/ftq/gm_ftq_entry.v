@@ -4,8 +4,7 @@ module gm_ftq_entry (
     gm_ftq_wr,
     gm_ftq_wr_fresh,
     gm_ftq_wr_rec,
-    gm_ftq_retire,
-    gm_ftq_squash,
+    gm_ftq_free,
     gm_ftq_fetch_set,
     gm_ftq_fetch_clear,
     gm_ftq_pf_set,
@@ -46,8 +45,7 @@ module gm_ftq_entry (
   input gm_ftq_wr;
   input gm_ftq_wr_fresh;
   input [GM_FR_W-1:0] gm_ftq_wr_rec;
-  input gm_ftq_retire;
-  input gm_ftq_squash;
+  input gm_ftq_free;
   input gm_ftq_fetch_set;
   input gm_ftq_fetch_clear;
   input gm_ftq_pf_set;
@@ -103,36 +101,20 @@ module gm_ftq_entry (
   integer tlane;
 
   // status flags
-  // A retire or squash in the same cycle beats every set. A squash comes only with a redirect,
-  // which clears the fetched and prefetch marks anyway, so those two leave it out.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_ftq_fetched_q <= 1'b0;
-      gm_ftq_pf_q <= 1'b0;
-    end else begin
-      if (gm_ftq_retire || gm_ftq_fetch_clear) begin
-        gm_ftq_fetched_q <= 1'b0;
-      end else if (gm_ftq_fetch_set) begin
-        gm_ftq_fetched_q <= 1'b1;
-      end
-
-      if (gm_ftq_retire || gm_ftq_pf_clear) begin
-        gm_ftq_pf_q <= 1'b0;
-      end else if (gm_ftq_pf_set) begin
-        gm_ftq_pf_q <= 1'b1;
-      end
-    end
-  end
-
+  // A free in the same cycle beats every set, because the block that set it was squashed or retired.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_ftq_valid_q <= 1'b0;
+      gm_ftq_fetched_q <= 1'b0;
+      gm_ftq_pf_q <= 1'b0;
       gm_ftq_pdi_valid_q <= 1'b0;
       gm_ftq_st_valid_q <= 1'b0;
       gm_ftq_res_valid_q <= 2'b00;
       gm_ftq_res_tk_q <= 2'b00;
-    end else if (gm_ftq_retire || gm_ftq_squash) begin
+    end else if (gm_ftq_free) begin
       gm_ftq_valid_q <= 1'b0;
+      gm_ftq_fetched_q <= 1'b0;
+      gm_ftq_pf_q <= 1'b0;
       gm_ftq_pdi_valid_q <= 1'b0;
       gm_ftq_st_valid_q <= 1'b0;
       gm_ftq_res_valid_q <= 2'b00;
@@ -140,6 +122,18 @@ module gm_ftq_entry (
     end else begin
       if (gm_ftq_wr) begin
         gm_ftq_valid_q <= 1'b1;
+      end
+
+      if (gm_ftq_fetch_clear) begin
+        gm_ftq_fetched_q <= 1'b0;
+      end else if (gm_ftq_fetch_set) begin
+        gm_ftq_fetched_q <= 1'b1;
+      end
+
+      if (gm_ftq_pf_clear) begin
+        gm_ftq_pf_q <= 1'b0;
+      end else if (gm_ftq_pf_set) begin
+        gm_ftq_pf_q <= 1'b1;
       end
 
       if (gm_ftq_pd_wr) begin
