@@ -83,10 +83,6 @@ PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 3
 PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb gm_align gm_ghm gm_ftq
 
-# the fetch target queue alone is 150,265 cells at 32 entries, so it is laid out at the
-# smallest shipped size; the other units take their default sizes
-PNR_PARAMS_gm_ftq := -GFTQ_ENTRIES=8 -GFTQ_IDX_W=3
-
 # the final selection has 6,422 port bits beside eight RAM macros, and its global route
 # ran out of tracks along the die edge at the common utilization, so its core is larger
 PNR_FLOW_ARGS_gm_iag := CORE_UTILIZATION=25
