@@ -713,6 +713,20 @@ bits with the stages. A row written in the first four blocks after a reset or a 
 therefore restores those stages as invalid, and no lookup of the old mode reaches X or its
 successors through a later redirect.
 
+Fetch target queue
+------------------
+
+Each FTQ entry holds the record of one block from the cycle final selection writes it until its
+commit, together with its valid, fetched and prefetched flags, the predecode that ``gm_align``
+writes back, the resolved outcome of each slot and the original prediction kept for training.
+Entries are allocated in index order. The head moves past the entries named on the commit port
+and past the entry of an accepted serializing commit, and those entries are released.
+
+A redirect other than a refetch releases every entry younger than its entry m in the same
+cycle. Ages count from the head h, so entry e is younger when (e - h) mod N is greater than
+(m - h) mod N, where N is the number of entries. Any redirect, a refetch included, clears the
+fetched and prefetched flags of all entries.
+
 Fetch side
 ----------
 
