@@ -194,18 +194,23 @@ module gm_ras (
   // stack entries
   // A restore rewrites the restored top slot and the one below it, which repairs slots
   // overwritten on the wrong path. The operation's own write takes precedence (pop-push onto
-  // the restored top).
+  // the restored top). A flush clears every slot, because a filled stack predicts from slots
+  // that no push has written since, and an old owner's addresses must not reach them.
   genvar gi;
   generate
     for (gi = 0; gi < RAS_ENTRIES; gi = gi + 1) begin : g_stack
       reg [GM_VA_W-1:0] value_q;
 
-      always @(posedge clk) begin
-        if (!gm_ras_flush && gm_ras_op_we && (gm_ras_op_waddr == gi)) begin
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          value_q <= {GM_VA_W{1'b0}};
+        end else if (gm_ras_flush) begin
+          value_q <= {GM_VA_W{1'b0}};
+        end else if (gm_ras_op_we && (gm_ras_op_waddr == gi)) begin
           value_q <= gm_ras_push_pc;
-        end else if (!gm_ras_flush && gm_ras_restore && (gm_ras_base_top_idx == gi)) begin
+        end else if (gm_ras_restore && (gm_ras_base_top_idx == gi)) begin
           value_q <= gm_ras_base_top;
-        end else if (!gm_ras_flush && gm_ras_restore && (gm_ras_base_below_idx == gi)) begin
+        end else if (gm_ras_restore && (gm_ras_base_below_idx == gi)) begin
           value_q <= gm_ras_base_below;
         end
       end

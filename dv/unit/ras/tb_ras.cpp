@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdlib>
 #include <cstdio>
@@ -50,11 +51,13 @@ struct RasModel {
 
   static int wrap(int value) { return ((value % RAS_N) + RAS_N) % RAS_N; }
 
+  // reset and a flush clear every slot
   void reset() {
     ptr = 0;
     count = 0;
     filled = false;
     top = 0;
+    std::fill(slots.begin(), slots.end(), 0);
   }
 
   bool predicts() const { return filled || count > 0; }
