@@ -24,6 +24,7 @@ module gm_align (
     gm_cfg_mode,
     gm_align_mf_valid,
     gm_align_mf_ftq_idx,
+    gm_align_mf_offset,
     gm_align_mf_dinfo,
     gm_align_mf_target0,
     gm_align_mf_target1,
@@ -80,6 +81,7 @@ module gm_align (
   input [GM_MODE_W-1:0] gm_cfg_mode;
   output gm_align_mf_valid;
   output [FTQ_IDX_W-1:0] gm_align_mf_ftq_idx;
+  output [GM_HW_OFF_W-1:0] gm_align_mf_offset;
   output [GM_DINFO_W-1:0] gm_align_mf_dinfo;
   output [GM_VA_W-1:0] gm_align_mf_target0;
   output [GM_VA_W-1:0] gm_align_mf_target1;
@@ -140,6 +142,7 @@ module gm_align (
 
   reg gm_align_mf_valid_q;
   reg [FTQ_IDX_W-1:0] gm_align_mf_idx_q;
+  reg [GM_HW_OFF_W-1:0] gm_align_mf_offset_q;
   reg [GM_DINFO_W-1:0] gm_align_mf_dinfo_q;
   reg [GM_VA_W-1:0] gm_align_mf_target0_q;
   reg [GM_VA_W-1:0] gm_align_mf_target1_q;
@@ -394,6 +397,7 @@ module gm_align (
     if (!rst_n) begin
       gm_align_mf_valid_q   <= 1'b0;
       gm_align_mf_idx_q     <= {FTQ_IDX_W{1'b0}};
+      gm_align_mf_offset_q  <= {GM_HW_OFF_W{1'b0}};
       gm_align_mf_dinfo_q   <= {GM_DINFO_W{1'b0}};
       gm_align_mf_target0_q <= {GM_VA_W{1'b0}};
       gm_align_mf_target1_q <= {GM_VA_W{1'b0}};
@@ -401,6 +405,7 @@ module gm_align (
       gm_align_mf_valid_q <= gm_align_mf_raise;
       if (gm_align_mf_raise) begin
         gm_align_mf_idx_q     <= gm_align_h_idx;
+        gm_align_mf_offset_q  <= gm_align_h_off;
         gm_align_mf_dinfo_q   <= gm_align_dinfo;
         gm_align_mf_target0_q <= gm_align_target0;
         gm_align_mf_target1_q <= gm_align_target1;
@@ -410,6 +415,7 @@ module gm_align (
 
   assign gm_align_mf_valid   = gm_align_mf_valid_q & !gm_iag_rdr_valid;
   assign gm_align_mf_ftq_idx = gm_align_mf_idx_q;
+  assign gm_align_mf_offset  = gm_align_mf_offset_q;
   assign gm_align_mf_dinfo   = gm_align_mf_dinfo_q;
   assign gm_align_mf_target0 = gm_align_mf_target0_q;
   assign gm_align_mf_target1 = gm_align_mf_target1_q;

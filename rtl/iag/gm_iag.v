@@ -61,6 +61,7 @@ module gm_iag (
     gm_ifu_dec_ready,
     gm_align_mf_valid,
     gm_align_mf_ftq_idx,
+    gm_align_mf_offset,
     gm_align_mf_dinfo,
     gm_align_mf_target0,
     gm_align_mf_target1,
@@ -176,6 +177,7 @@ module gm_iag (
   input gm_ifu_dec_ready;
   input gm_align_mf_valid;
   input [FTQ_IDX_W-1:0] gm_align_mf_ftq_idx;
+  input [GM_HW_OFF_W-1:0] gm_align_mf_offset;
   input [GM_DINFO_W-1:0] gm_align_mf_dinfo;
   input [GM_VA_W-1:0] gm_align_mf_target0;
   input [GM_VA_W-1:0] gm_align_mf_target1;
@@ -502,6 +504,7 @@ module gm_iag (
       .gm_cfg_priv(gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W]),
       .gm_align_mf_valid(gm_align_mf_valid),
       .gm_align_mf_ftq_idx(gm_align_mf_ftq_idx),
+      .gm_align_mf_offset(gm_align_mf_offset),
       .gm_align_mf_dinfo(gm_align_mf_dinfo),
       .gm_align_mf_target0(gm_align_mf_target0),
       .gm_align_mf_target1(gm_align_mf_target1),

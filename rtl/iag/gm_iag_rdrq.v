@@ -19,6 +19,7 @@ module gm_iag_rdrq (
     gm_cfg_priv,
     gm_align_mf_valid,
     gm_align_mf_ftq_idx,
+    gm_align_mf_offset,
     gm_align_mf_dinfo,
     gm_align_mf_target0,
     gm_align_mf_target1,
@@ -69,6 +70,7 @@ module gm_iag_rdrq (
   input [GM_PRIV_W-1:0] gm_cfg_priv;
   input gm_align_mf_valid;
   input [FTQ_IDX_W-1:0] gm_align_mf_ftq_idx;
+  input [GM_HW_OFF_W-1:0] gm_align_mf_offset;
   input [GM_DINFO_W-1:0] gm_align_mf_dinfo;
   input [GM_VA_W-1:0] gm_align_mf_target0;
   input [GM_VA_W-1:0] gm_align_mf_target1;
@@ -118,6 +120,7 @@ module gm_iag_rdrq (
   // it causes reaches the check stage in the cycle it is arbitrated.
   reg gm_iag_mf_q;
   reg [FTQ_IDX_W-1:0] gm_iag_mf_idx_q;
+  reg [GM_HW_OFF_W-1:0] gm_iag_mf_off_q;
   reg [GM_DINFO_W-1:0] gm_iag_mf_dinfo_q;
   reg [GM_VA_W-1:0] gm_iag_mf_target0_q;
   reg [GM_VA_W-1:0] gm_iag_mf_target1_q;
@@ -126,10 +129,12 @@ module gm_iag_rdrq (
     if (!rst_n) begin
       gm_iag_mf_q <= 1'b0;
       gm_iag_mf_idx_q <= {FTQ_IDX_W{1'b0}};
+      gm_iag_mf_off_q <= {GM_HW_OFF_W{1'b0}};
     end else begin
       gm_iag_mf_q <= gm_align_mf_valid;
       if (gm_align_mf_valid) begin
         gm_iag_mf_idx_q <= gm_align_mf_ftq_idx;
+        gm_iag_mf_off_q <= gm_align_mf_offset;
       end
     end
   end
@@ -148,16 +153,17 @@ module gm_iag_rdrq (
   // an instruction of the squashed path whose entry index the new path may already reuse. A
   // misfetch is checked only against the redirect applied in its cycle, because it is raised
   // before delivery and only for a block of the current epoch.
+  // The held point is the oldest applied since the decode port last took an instruction, so a
+  // misfetch of a younger block never lets squashed requests between the two points through.
+  // Both points are compared with each request side by side.
   reg gm_iag_guard_q;
   reg [FTQ_IDX_W-1:0] gm_iag_guard_idx_q;
   reg [GM_HW_OFF_W-1:0] gm_iag_guard_off_q;
-  wire gm_iag_guard;
-  wire [FTQ_IDX_W-1:0] gm_iag_guard_idx;
-  wire [GM_HW_OFF_W-1:0] gm_iag_guard_off;
+  wire gm_iag_guard_keep;
 
-  assign gm_iag_guard = gm_iag_req_valid_q || gm_iag_guard_q;
-  assign gm_iag_guard_idx = gm_iag_req_valid_q ? gm_iag_req_idx_q : gm_iag_guard_idx_q;
-  assign gm_iag_guard_off = gm_iag_req_valid_q ? gm_iag_req_offset_q : gm_iag_guard_off_q;
+  assign gm_iag_guard_keep = gm_iag_guard_q && older(
+      gm_iag_guard_idx_q, gm_iag_guard_off_q, gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ftq_head_idx
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,8 +172,10 @@ module gm_iag_rdrq (
       gm_iag_guard_off_q <= {GM_HW_OFF_W{1'b0}};
     end else if (gm_iag_req_valid_q) begin
       gm_iag_guard_q <= 1'b1;
-      gm_iag_guard_idx_q <= gm_iag_req_idx_q;
-      gm_iag_guard_off_q <= gm_iag_req_offset_q;
+      if (!gm_iag_guard_keep) begin
+        gm_iag_guard_idx_q <= gm_iag_req_idx_q;
+        gm_iag_guard_off_q <= gm_iag_req_offset_q;
+      end
     end else if (gm_ifu_dec_valid && gm_ifu_dec_ready) begin
       gm_iag_guard_q <= 1'b0;
     end
@@ -192,8 +200,14 @@ module gm_iag_rdrq (
       assign gm_iag_lane_kind[l] = gm_ifu_res_kind[l*GM_RES_W+:GM_RES_W];
       assign gm_iag_lane_raw[l] = gm_ifu_res_valid[l] &&
           ((gm_iag_lane_kind[l] == GM_RES_MISPREDICT) || (gm_iag_lane_kind[l] == GM_RES_REFETCH));
-      assign gm_iag_lane_req[l] = gm_iag_lane_raw[l] && !(gm_iag_guard && older(
-          gm_iag_guard_idx, gm_iag_guard_off, gm_iag_lane_idx[l], gm_iag_lane_off[l], gm_ftq_head_idx
+      assign gm_iag_lane_req[l] = gm_iag_lane_raw[l] && !(gm_iag_guard_q && older(
+          gm_iag_guard_idx_q,
+          gm_iag_guard_off_q,
+          gm_iag_lane_idx[l],
+          gm_iag_lane_off[l],
+          gm_ftq_head_idx
+      )) && !(gm_iag_req_valid_q && older(
+          gm_iag_req_idx_q, gm_iag_req_offset_q, gm_iag_lane_idx[l], gm_iag_lane_off[l], gm_ftq_head_idx
       ));
 
       // address after the instruction, and whether it is still inside the block
@@ -229,10 +243,10 @@ module gm_iag_rdrq (
       gm_ftq_head_idx
   );
   assign gm_iag_mf_l0 = older(
-      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_lane_idx[0], gm_iag_lane_off[0], gm_ftq_head_idx
+      gm_iag_mf_idx_q, gm_iag_mf_off_q, gm_iag_lane_idx[0], gm_iag_lane_off[0], gm_ftq_head_idx
   );
   assign gm_iag_mf_l1 = older(
-      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_lane_idx[1], gm_iag_lane_off[1], gm_ftq_head_idx
+      gm_iag_mf_idx_q, gm_iag_mf_off_q, gm_iag_lane_idx[1], gm_iag_lane_off[1], gm_ftq_head_idx
   );
   assign gm_iag_l0_ser = older(
       gm_iag_lane_idx[0], gm_iag_lane_off[0], gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
@@ -241,20 +255,22 @@ module gm_iag_rdrq (
       gm_iag_lane_idx[1], gm_iag_lane_off[1], gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
   );
   assign gm_iag_mf_ser = older(
-      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
+      gm_iag_mf_idx_q, gm_iag_mf_off_q, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
   );
 
   // the pending misfetch names the start of its block
   wire gm_iag_mf_req;
 
   assign gm_iag_mf_req = gm_iag_mf_q && (!gm_iag_req_valid_q || older(
-      gm_iag_mf_idx_q, {GM_HW_OFF_W{1'b0}}, gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ftq_head_idx
+      gm_iag_mf_idx_q, gm_iag_mf_off_q, gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ftq_head_idx
   ));
 
   wire gm_iag_ser_req;
 
-  assign gm_iag_ser_req = gm_ifu_ser_valid && !(gm_iag_guard && older(
-      gm_iag_guard_idx, gm_iag_guard_off, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
+  assign gm_iag_ser_req = gm_ifu_ser_valid && !(gm_iag_guard_q && older(
+      gm_iag_guard_idx_q, gm_iag_guard_off_q, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
+  )) && !(gm_iag_req_valid_q && older(
+      gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
   ));
 
   // winner
@@ -291,6 +307,7 @@ module gm_iag_rdrq (
       ({FTQ_IDX_W{gm_iag_lane1_sel}} & gm_iag_lane_idx[1]) |
       ({FTQ_IDX_W{gm_iag_lane0_sel}} & gm_iag_lane_idx[0]);
   assign gm_iag_any_off = ({GM_HW_OFF_W{gm_iag_ser_wins}} & gm_ifu_ser_offset) |
+      ({GM_HW_OFF_W{gm_iag_mf_sel}} & gm_iag_mf_off_q) |
       ({GM_HW_OFF_W{gm_iag_lane1_sel}} & gm_iag_lane_off[1]) |
       ({GM_HW_OFF_W{gm_iag_lane0_sel}} & gm_iag_lane_off[0]);
   assign gm_iag_any_kind = gm_iag_ser_wins ? GM_RDR_SERIAL : gm_iag_mf_wins ? GM_RDR_MISFETCH :

@@ -316,6 +316,7 @@ module gm_ifu (
   wire [FTQ_IDX_W-1:0] gm_align_ftq_rd_idx;
   wire gm_align_mf_valid;
   wire [FTQ_IDX_W-1:0] gm_align_mf_ftq_idx;
+  wire [GM_HW_OFF_W-1:0] gm_align_mf_offset;
   wire [GM_DINFO_W-1:0] gm_align_mf_dinfo;
   wire [GM_VA_W-1:0] gm_align_mf_target0;
   wire [GM_VA_W-1:0] gm_align_mf_target1;
@@ -463,6 +464,7 @@ module gm_ifu (
       .gm_ifu_dec_ready(gm_ifu_dec_ready),
       .gm_align_mf_valid(gm_align_mf_valid),
       .gm_align_mf_ftq_idx(gm_align_mf_ftq_idx),
+      .gm_align_mf_offset(gm_align_mf_offset),
       .gm_align_mf_dinfo(gm_align_mf_dinfo),
       .gm_align_mf_target0(gm_align_mf_target0),
       .gm_align_mf_target1(gm_align_mf_target1),
@@ -926,6 +928,7 @@ module gm_ifu (
       .gm_cfg_mode(gm_cfg_mode),
       .gm_align_mf_valid(gm_align_mf_valid),
       .gm_align_mf_ftq_idx(gm_align_mf_ftq_idx),
+      .gm_align_mf_offset(gm_align_mf_offset),
       .gm_align_mf_dinfo(gm_align_mf_dinfo),
       .gm_align_mf_target0(gm_align_mf_target0),
       .gm_align_mf_target1(gm_align_mf_target1),

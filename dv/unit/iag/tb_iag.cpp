@@ -805,14 +805,15 @@ class Bench {
 
     // arbitration as the requests arrive
     // Resolve and serializing requests strictly behind the point of the redirect applied in this
-    // cycle, or of the last one while its epoch has delivered nothing, are dropped. The pending
-    // misfetch is checked against the redirect of this cycle only.
-    bool guard = m.req.valid || m.guard;
-    int gi = m.req.valid ? m.req.idx : m.guard_idx;
-    int go = m.req.valid ? m.req.off : m.guard_off;
+    // cycle, or behind the oldest point applied since the decode port last took an instruction,
+    // are dropped. The pending misfetch is checked against the redirect of this cycle only.
+    auto behind = [&](int idx, int off) {
+      return (m.guard && older(m.guard_idx, m.guard_off, idx, off, head_now)) ||
+             (m.req.valid && older(m.req.idx, m.req.off, idx, off, head_now));
+    };
     bool lreq[2];
     for (int l = 0; l < 2; l++) {
-      lreq[l] = lanes[l].valid && !(guard && older(gi, go, lanes[l].idx, lanes[l].off, head_now));
+      lreq[l] = lanes[l].valid && !behind(lanes[l].idx, lanes[l].off);
       if (lanes[l].valid && !lreq[l]) st.stale++;
     }
     int bl = (lreq[1] && (!lreq[0] || older(lanes[1].idx, lanes[1].off, lanes[0].idx, lanes[0].off, head_now))) ? 1 : 0;
@@ -823,7 +824,7 @@ class Bench {
     bool rm_valid = lane_any || mf_req;
     int rm_idx = mf_wins ? m.mf.idx : best.idx;
     int rm_off = mf_wins ? 0 : best.off;
-    bool ser_req = ser_pending && !(guard && older(gi, go, ser.idx, ser.off, head_now));
+    bool ser_req = ser_pending && !behind(ser.idx, ser.off);
     bool ser_port_wins = ser_req && (!rm_valid || !older(rm_idx, rm_off, ser.idx, ser.off, head_now));
     port_win_valid = rm_valid || ser_req;
     memset(&port_win, 0, sizeof(port_win));
@@ -944,9 +945,11 @@ class Bench {
     }
     // the guard holds the last applied point until the decode port takes something
     if (m.req.valid) {
+      if (!(m.guard && older(m.guard_idx, m.guard_off, m.req.idx, m.req.off, head_now))) {
+        m.guard_idx = m.req.idx;
+        m.guard_off = m.req.off;
+      }
       m.guard = true;
-      m.guard_idx = m.req.idx;
-      m.guard_off = m.req.off;
     } else if (dec_fire) {
       m.guard = false;
     }
