@@ -566,6 +566,7 @@ class Testbench {
   std::deque<RecentCommit> recent_commits_;
   std::set<unsigned> misfetched_;
   std::set<uint32_t> owners_seen_;
+  std::set<unsigned> owners_picked_ = {0};
   uint64_t owner_switches_ = 0;
   uint64_t owner_checked_ = 0;
   uint64_t btb_off_transfers_ = 0;

@@ -94,6 +94,9 @@ void Testbench::schedule_changes() {
         static const unsigned privileges[kOwners] = {3, 1, 0, 0};
         static const unsigned contexts[kOwners] = {0, 5, 5, 10};
         unsigned pick = random_.range(0, kOwners - 1);
+        // owners not yet chosen go first, so that a few switches still reach all four
+        while (owners_picked_.size() < kOwners && owners_picked_.count(pick)) pick = (pick + 1) % kOwners;
+        owners_picked_.insert(pick);
         owner_priv_ = privileges[pick];
         write.data = contexts[pick];
       }
