@@ -50,12 +50,20 @@ not rows of the test list.
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
 
-Every top-level test with random stimulus options (33 rows, the measurements left out) was run
-once more with seeds 7001 to 7020, 660 runs, on the RTL before the fault-lane correction for
-refetches was merged. 653 passed. The 7 failures were all ``walker_faults`` (seeds 7006, 7008,
-7010, 7011, 7015, 7016 and 7018) at a 32-bit instruction that straddles a page end into a page
-whose walk had faulted. Each seed is now a row of its own, and all seven pass. The sweep was not
-repeated on the final RTL.
+The top-level rows were run again with seeds 7101 to 7110 on commit ``7f47ab8``, each row at its
+own build and with only its seed changed. The model rows and the rows with ``--measure`` were
+left out, and so were the six ``table_`` rows, ``smoke_loops``, ``second05_sfence_512g`` and
+``second06_non_canonical_pc``, which have no random stimulus option, and ``reset_outputs_quiet``,
+which checks the ports over its first 400 cycles. Rows that differ from another only in their seed (``walker_faults_302``, ``walker_faults_312``,
+the seven ``walker_faults_70NN`` rows and ``walker_faults_refetch_mispredicted_312``) were run
+once as the row they repeat. That makes 62 rows (38 at the default build, 19 at the small and 5
+at the large) and 620 runs, of which 618 passed. The two failures were ``owner_isolation`` with
+seed 7110 and ``owner_isolation_small`` with seed 7101. Both ran the whole trace with every
+checked prediction correct for its owner, but the random choice of owner never chose one of the
+four, so the test failed its own count of active owners. The testbench now chooses an owner not
+yet chosen first. Both seeds are rows of their own (``owner_isolation_7110`` and
+``owner_isolation_small_7101``) and pass, and the three ``owner_isolation`` rows pass at their
+own seeds and at the ten sweep seeds with the changed testbench. No design fault was found.
 
 Missed targets
 --------------
