@@ -20,6 +20,8 @@ Failing tests
      - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 808 of 856 redirects on warm tables meet it, at 64 entries 400 of 439.
    * - ``restart_kind_serialize``
      - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m) and was never the start of a block. It is fetched as a block X of its own, predicted from X's own BTB entry in the restored row m, so the first commit that restarts at an address finds no entry, X falls through, and its misfetch is raised while the fourth or fifth of the five blocks is due. A later commit at the same address is predicted while the entry stays. Predicting X from B(m)'s record would need the tables one block behind row m and X's outcomes in the history only after the redirect, which the specified chain does not provide.
+   * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
+     - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed.
    * - ``accuracy``
      - The accuracy target is missed (see below).
    * - ``table_long_history``
@@ -50,20 +52,40 @@ not rows of the test list.
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
 
-The top-level rows were run again with seeds 7101 to 7110 on commit ``7f47ab8``, each row at its
-own build and with only its seed changed. The model rows and the rows with ``--measure`` were
-left out, and so were the six ``table_`` rows, ``smoke_loops``, ``second05_sfence_512g`` and
+The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
+build and with only its seed changed. The model rows and the rows with ``--measure`` were left
+out, and so were the six ``table_`` rows, ``smoke_loops``, ``second05_sfence_512g`` and
 ``second06_non_canonical_pc``, which have no random stimulus option, and ``reset_outputs_quiet``,
-which checks the ports over its first 400 cycles. Rows that differ from another only in their seed (``walker_faults_302``, ``walker_faults_312``,
-the seven ``walker_faults_70NN`` rows and ``walker_faults_refetch_mispredicted_312``) were run
-once as the row they repeat. That makes 62 rows (38 at the default build, 19 at the small and 5
-at the large) and 620 runs, of which 618 passed. The two failures were ``owner_isolation`` with
-seed 7110 and ``owner_isolation_small`` with seed 7101. Both ran the whole trace with every
-checked prediction correct for its owner, but the random choice of owner never chose one of the
-four, so the test failed its own count of active owners. The testbench now chooses an owner not
-yet chosen first. Both seeds are rows of their own (``owner_isolation_7110`` and
-``owner_isolation_small_7101``) and pass, and the three ``owner_isolation`` rows pass at their
-own seeds and at the ten sweep seeds with the changed testbench. No design fault was found.
+which checks the ports over its first 400 cycles. Rows that differ from another only in their
+seed (``walker_faults_302``, ``walker_faults_312``, the seven ``walker_faults_70NN`` rows and
+``walker_faults_refetch_mispredicted_312``) were run once as the row they repeat. That makes 62
+rows (38 at the default build, 19 at the small and 5 at the large) and 620 runs. The sweep was
+made twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 60
+
+   * - Commit
+     - Runs
+     - Passed
+     - Failures
+   * - ``7f47ab8``
+     - 620
+     - 618
+     - ``owner_isolation`` with seed 7110 and ``owner_isolation_small`` with seed 7101
+   * - ``aa92545`` (``618a393`` with the owner fix of the testbench)
+     - 620
+     - 618
+     - ``restart_fault1_misfetch`` with seeds 7103 and 7105 (see Failing tests)
+
+The two ``owner_isolation`` runs committed the whole trace with every checked prediction correct
+for its owner, but the random choice of owner never chose one of the four, so the test failed
+its own count of active owners. The testbench now chooses an owner not yet chosen first. Both
+seeds are rows of their own (``owner_isolation_7110`` and ``owner_isolation_small_7101``) and
+pass, and every ``owner_isolation`` run of the second sweep passed. Neither sweep found a
+mismatch of the committed stream, a lost or repeated block, a history, pointer or stack-top
+mismatch, a hang or an assertion.
 
 Missed targets
 --------------
