@@ -256,3 +256,66 @@ owner changes in the bimodal table, and holds with a BTB tag correction. Its two
 wording (the hash covers address bits 36:1, and one bit of B(k-2) in table 1 can repeat the
 column bit inside an 8 KB region) needed no change to the design, and the first was taken into
 the text.
+
+Review of the registered misfetch and the filled return stack
+-------------------------------------------------------------
+
+Three later changes were reviewed from the requirements and the documents alone, without the
+RTL: the misfetch request registered one cycle after the check, the filled state of the return
+stack with the validity of the stack in a repeated selection, and the timing changes of
+``gm_iag`` (enables taken one cycle late, a block still in final selection repaired from its
+own FTQ entry). Each finding was then checked against the RTL. Two showed faults in the
+arbitration of redirects that predate the change under review, and one showed that the filled
+state let an old owner's addresses reach a prediction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The documents name different redirects as the one that cancels a registered misfetch. Read as "the redirect presented in the check cycle", a mispredict of an older entry arbitrated in the check cycle leaves the request to be applied against the new path; read as "any request on the ports", a request dropped as stale cancels the misfetch and the block waits for ever.
+     - none (document)
+     - The RTL suppresses the request when a redirect squashes the check stage in the check cycle or in the presenting cycle, and a dropped request squashes nothing. A misfetch arbitrated in c+2 meets any other request by age. The alignment table now says so.
+     - ``make test-top`` (``restart_fault1_misfetch`` and its rows at seeds 7103 and 7105, which present younger resolves in the cycles around a misfetch, ``restart_random``). No directed test of the two readings was added.
+   * - After a back-end redirect at (3,5), the first block of the new path takes entry 4 and misfetches. The misfetch moved the drop point to entry 4, so a squashed mispredict at (3,7) presented before the new path delivered was applied and repeated the old path.
+     - data corruption
+     - The drop point is the oldest point applied since the decode port last took an instruction. Both the held point and the point of the redirect of the cycle are compared with each request side by side, so no comparison was added in series.
+     - ``unit-iag`` (its model drops by the same rule, 69 runs). The top-level case proposed (a stale mispredict between the back-end point and the misfetched block) was not added.
+   * - A misfetch named the start of its entry. After a not-taken mispredict at offset 3, the rest of the entry is fetched from offset 4 and misfetches; a refetch at offset 1 of the same entry in the misfetch's arbitration cycle was dropped as younger, although offsets 0 to 3 had been delivered and stay, and the back end waited for the refetch.
+     - hang
+     - A misfetch names the first halfword of its block (``gm_align_mf_offset``), which the arbitration and the drop point use.
+     - ``make test-top``. The unit bench of ``gm_iag`` drives offset 0, and no directed test of the case was added.
+   * - With partitioning on, an owner change clears pointer, count and flag but not the slots. The new owner pops to count 0, so the top copies an old owner's slot, a block saves it, a squashed path fills the stack, and the repair writes the old owner's address back, which a filled stack then predicts.
+     - target miss (partition isolation)
+     - Reset and a flush clear every slot.
+     - ``unit-ras`` (its model clears the slots, and its random tests with flushes fail on the stack without the clear), ``ras_filled_apb_clear*``, ``second04_owner_isolation``
+   * - A serializing commit that changes the owner both clears the stack and repairs it from its checkpoint, in no stated order. Restored after the clear, the kernel's addresses predict the first user return.
+     - none (document)
+     - The clear wins. A return after an owner change finds an empty stack.
+     - ``ras_fill_squashed*`` (an owner change by ``mret``, then returns that must have no predicted target). The same question for the global history was not checked.
+   * - Two redirects name the block held in final selection one cycle apart (slot 1 in r, slot 0 in r+1). The second repair would take the live stack and history, already changed by the first.
+     - not shown
+     - A block still in final selection saves its checkpoint in the repair cycle of the first redirect, so the second restores from the entry. This was read in the RTL of ``gm_ras`` and not in ``gm_ghm``.
+     - No directed test. The random restart rows compare history and the stack pointer with the model after every redirect.
+   * - The block held in final selection rewrites its record in every cycle. A misfetch's clear of the settled bit, or a repair's record write, can meet that rewrite on the same entry.
+     - not shown
+     - Not checked against the RTL.
+     - None. Listed in ``doc/known_issues.rst``.
+   * - A repair of a block that never left final selection restores no checkpoint row, and the return table could then be read with the live top instead of the resolved target.
+     - not shown
+     - Not checked against the RTL.
+     - None. Listed in ``doc/known_issues.rst``.
+   * - ``gm_ras_rdr_valid`` has no stated ``RAS_EN`` gating, so a filled stack with ``RAS_EN`` cleared could predict a return in a repeated selection.
+     - none (document)
+     - It is gated with ``RAS_EN`` in ``gm_ras`` and again with the registered enable in ``gm_iag``.
+     - ``unit-ras``, ``unit-iag``
+   * - The microarchitecture names a pop-push operation that the interface never gives a block.
+     - none (document)
+     - Final selection issues push and pop only. ``gm_ras`` still takes pop-push at its own port, which its unit bench drives.
+     - ``unit-ras``
+   * - Every redirect clears the fetched flags of all FTQ entries, so an older unfetched entry could seem to exist and the successor of X would come through the queue a cycle late.
+     - not shown
+     - Not checked against the RTL. The restart measurement sees X's successor at F0 in r+2 for warm redirects.
+     - ``review08_restart_per_kind``

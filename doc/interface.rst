@@ -338,7 +338,9 @@ Order of redirects
 ------------------
 
 Mispredicts, refetches, serializing commits and the block's own misfetch corrections are all
-redirects. Each names an FTQ entry and an offset. Entry ages are counted from the oldest
+redirects. Each names an FTQ entry and an offset. A misfetch names the offset of the first
+halfword of the block it corrects, so an instruction delivered from the same entry before that
+block is older than the misfetch. Entry ages are counted from the oldest
 uncommitted entry. When several redirects are presented in one cycle, the oldest one is
 applied and the younger ones are dropped, because the older one squashes their instructions.
 Two redirects naming the same instruction are ordered mispredict before refetch. 
@@ -349,9 +351,11 @@ and the younger redirect is dropped. The back end must not present a redirect fo
 that is already committed or released.
 
 A redirect presented in cycle r is applied in cycle r + 1. A mispredict, refetch or serializing
-commit presented in r + 1 or later whose instruction is strictly younger than the instruction of
-the last applied redirect is dropped, until the decode port has taken an instruction after that
-redirect. Such a request can only name an instruction of the squashed path. A request for the
+commit presented in r + 1 or later whose instruction is strictly younger than the oldest
+instruction of the redirects applied since the decode port last took an instruction is dropped,
+until the decode port has taken an instruction after the last of them. A misfetch applied
+before the new epoch has delivered therefore leaves the point of the redirect before it in
+place. Such a request can only name an instruction of the squashed path. A request for the
 same instruction as the applied redirect, or an older one, is applied.
 
 Every redirect starts a new epoch. Instructions delivered before a redirect from blocks older

@@ -521,7 +521,7 @@ Return stack
 ``gm_ras`` holds ``RAS_ENTRIES`` return addresses in flops, addressed by a pointer to the next
 free slot. The top entry is also kept in a register of its own, which drives
 ``gm_ras_top_p0`` straight from a flop. ``gm_dip`` indexes its return table with it in cycle
-k-1 and ``gm_iag`` selects it in cycle k. The operation of B(k-1) (push, pop or pop-push) is
+k-1 and ``gm_iag`` selects it in cycle k. The operation of B(k-1) (push or pop) is
 applied at the end of cycle k-1, and the new top, count and valid flag are computed from the
 next-state values in the same cycle, so none of them adds logic after the flop.
 
@@ -550,9 +550,11 @@ next-state values in the same cycle, so none of them adds logic after the flop.
      - 2 x 56 + count + pointer
      - top, entry below the top, count and pointer from before the block's own operation
 
-Reset and a flush of the stack clear the pointer, the count, the top and the filled flag. An
-owner change reaches the stack as that flush. The stack entries and the checkpoints are not
-reset, because no prediction reads a slot that has not been written since reset or the last
+Reset and a flush of the stack clear the pointer, the count, the top, the filled flag and every
+slot. An owner change reaches the stack as that flush. The slots are cleared because a repair
+writes the saved top and the entry below back, and a stack filled on a squashed path predicts
+from them, so a slot left over from the old owner could otherwise steer a return of the new
+one. The checkpoints are not reset, because no redirect names a block predicted before the
 flush.
 
 The filled flag is set in the cycle the next count equals ``RAS_ENTRIES``, on any path, and
@@ -837,11 +839,13 @@ the output budget of the unit. Registering it adds one cycle to every misfetch.
    * - Cycle
      - Work
    * - c
-     - the settled record disagrees with predecode. The corrected dinfo and both targets are
-       registered, and the block waits at the head
+     - the settled record disagrees with predecode. The corrected dinfo, both targets and the
+       offset of the block's first halfword are registered, and the block waits at the head.
+       No request is registered when a redirect squashes the check stage in c
    * - c+1
-     - the request is presented and ``gm_iag_rdrq`` registers it. A redirect applied in c+1
-       flushes the block and suppresses the request
+     - the request is presented and ``gm_iag_rdrq`` registers it. A redirect that squashes the
+       check stage in c+1 flushes the block and suppresses the request. A request dropped at the
+       ports squashes nothing, so it suppresses nothing
    * - c+2
      - arbitration (cycle r of the restart pipeline). When the misfetch is applied, the block
        stays at the head, marked to be delivered to its corrected exit. An older redirect
