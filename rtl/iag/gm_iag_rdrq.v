@@ -154,14 +154,15 @@ module gm_iag_rdrq (
   // misfetch is checked only against the redirect applied in its cycle, because it is raised
   // before delivery and only for a block of the current epoch.
   // The held point is the oldest applied since the decode port last took an instruction, so a
-  // misfetch of a younger block never lets squashed requests between the two points through.
+  // misfetch of a younger block never lets squashed requests between the two points through. A
+  // take in the cycle a redirect is applied ends the held point, and the new one replaces it.
   // Both points are compared with each request side by side.
   reg gm_iag_guard_q;
   reg [FTQ_IDX_W-1:0] gm_iag_guard_idx_q;
   reg [GM_HW_OFF_W-1:0] gm_iag_guard_off_q;
   wire gm_iag_guard_keep;
 
-  assign gm_iag_guard_keep = gm_iag_guard_q && older(
+  assign gm_iag_guard_keep = gm_iag_guard_q && !(gm_ifu_dec_valid && gm_ifu_dec_ready) && older(
       gm_iag_guard_idx_q, gm_iag_guard_off_q, gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ftq_head_idx
   );
 

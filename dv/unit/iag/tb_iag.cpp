@@ -945,7 +945,7 @@ class Bench {
     }
     // the guard holds the last applied point until the decode port takes something
     if (m.req.valid) {
-      if (!(m.guard && older(m.guard_idx, m.guard_off, m.req.idx, m.req.off, head_now))) {
+      if (!(m.guard && !dec_fire && older(m.guard_idx, m.guard_off, m.req.idx, m.req.off, head_now))) {
         m.guard_idx = m.req.idx;
         m.guard_off = m.req.off;
       }
