@@ -154,7 +154,7 @@ $(GATE_BUILD)/sim/Vgm_ifu: $(GATE_BUILD)/netlist_probes.v $(DV_TB_SOURCES) $(DV_
 	mkdir -p $(GATE_BUILD)/sim
 	nice -n 5 $(VERILATE) --cc --exe --build --assert --vpi --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT dv/tb/gm_tb.vlt --top-module gm_ifu \
-	  $< $(GATE_MODELS) -j $(DV_JOBS) -CFLAGS "-std=c++17 -I$(GM_ROOT)/dv/model -I$(GM_ROOT)/dv/tb" \
+	  $< $(GATE_MODELS) -j $(DV_JOBS) -CFLAGS "-std=c++17 -I$(GM_ROOT)/dv/model -I$(GM_ROOT)/dv/tb -I$(GM_ROOT)/sw/include" \
 	  --Mdir $(GATE_BUILD)/sim/obj -o $(GATE_BUILD)/sim/Vgm_ifu \
 	  $(abspath $(DV_TB_SOURCES)) $(abspath $(DV_MODEL_SOURCES))
 
