@@ -164,9 +164,12 @@ StackState FetchModel::latest_stack() const {
 // the filled state survives a repair. Blocks that were predicted but never delivered may have pushed too, so a squash
 // leaves the filled state open when those pushes can reach the depth. There are at most one such block per FTQ entry
 // and one in final selection, and final selection picks at most one block a cycle since the stack was cleared.
+// A block pushes at the end of the cycle it spends in the final-selection register, and the clear takes effect in the
+// repair cycle of its serializing commit, where the redirect is seen. Only blocks in the register from the next cycle
+// on can push, so the cycle of the clear is not counted. The repair cycle of the squash is counted.
 bool FetchModel::may_reach_depth(const StackState &latest) const {
   uint64_t reach = latest.count + config_.ftq_entries + 2;
-  if (cycle_known_) reach = std::min<uint64_t>(reach, cycle_ - cleared_at_ + 1);
+  if (cycle_known_) reach = std::min<uint64_t>(reach, cycle_ - cleared_at_);
   return reach >= latest.entries.size();
 }
 
