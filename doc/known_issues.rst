@@ -48,7 +48,7 @@ not rows of the test list.
    * - Stack top after a redirect
      - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 523 of 998 checks, in ``callret_apb_changes_small_504`` in 340 of 7,037. The pointer is compared after every redirect.
    * - Returns at count zero
-     - The reference model checks every delivered return against the count and the filled state of the stack. A squashed path can fill the stack with blocks that were selected but never delivered, so after a squash the model leaves a return at count zero unchecked while those blocks could have reached the depth. It assumes at most two such blocks more than there are FTQ entries, and at most one for each cycle since the stack was last cleared. In the logs of ``make test-top``, ``ras_filled_apb_clear_small`` leaves 1,332 of 1,836 returns at count zero unchecked and ``ras_filled_apb_clear`` 1,216 of 1,695. The predicted target is compared only while the top entry is known, as for the stack top above (108 of 1,862 returns in ``ras_filled_recursion``).
+     - The reference model checks every delivered return against the count and the filled state of the stack. A squashed path can fill the stack with blocks that were selected but never delivered, so after a squash the model leaves a return at count zero unchecked while those blocks could have reached the depth. It assumes at most two such blocks more than there are FTQ entries, and at most one for each cycle after the cycle in which the stack was cleared, up to the repair cycle of the squash. With 8 FTQ entries and an 8-entry stack the first limit never applies, so a return at count zero is checked only while every squash since the clear was repaired within seven cycles of it. In ``ras_fill_squashed_small`` the misfetch of the first user block after the owner change is repaired seven cycles after the clear, and a misfetch one cycle later would leave all 12 of its returns at count zero unchecked. In the logs of ``make test-top``, ``ras_filled_apb_clear_small`` leaves 1,617 of 1,832 returns at count zero unchecked and ``ras_filled_apb_clear`` 984 of 1,699. The predicted target is compared only while the top entry is known, as for the stack top above (103 of 1,848 returns in ``ras_filled_recursion``).
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
 
