@@ -144,7 +144,7 @@ GATE_ROW = $(shell awk '$$1 == "$(GATE_TEST)"' dv/tests/cases/top_tests.list)
 .PHONY: gate gate-top gate-reset
 gate: gate-reset gate-top
 
-$(GATE_BUILD)/synth/netlist.v: $(shell find rtl -name '*.v' -o -name '*.vh') dv/gate/gm_gate_bind.sv syn/gm_ifu.sdc
+$(GATE_BUILD)/synth/netlist.v: $(shell find rtl -name '*.v' -o -name '*.vh') dv/gate/gm_gate_bind.sv syn/gm_ifu.sdc tools/tools.mk
 	$(call gate_synth,$(GATE_BUILD)/synth)
 
 $(GATE_BUILD)/netlist_probes.v: $(GATE_BUILD)/synth/netlist.v dv/gate/gm_gate_bind.sv scripts/gate_probes.py
