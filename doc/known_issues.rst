@@ -17,7 +17,7 @@ Failing tests
    * - ``review08_restart_per_kind``
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
-     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 808 of 856 redirects on warm tables meet it, at 64 entries 400 of 439.
+     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 239 of 304 redirects on warm tables meet it, at 64 entries 311 of 356.
    * - ``restart_kind_serialize``
      - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m) and was never the start of a block. It is fetched as a block X of its own, predicted from X's own BTB entry in the restored row m, so the first commit that restarts at an address finds no entry, X falls through, and its misfetch is raised while the fourth or fifth of the five blocks is due. A later commit at the same address is predicted while the entry stays. Predicting X from B(m)'s record would need the tables one block behind row m and X's outcomes in the history only after the redirect, which the specified chain does not provide.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
@@ -100,24 +100,16 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles for all 1,554 redirects; 663 of the 686 redirects on warm tables with a free entry and a ready cache meet the target, 721 of 1,554 over all, 2.3 bubbles in five blocks over all (``make test-top``, ``review08_restart_per_kind``)
-     - The corrected block reaches the cache in the next cycle for every kind, and every warm return mispredict and refetch meets the target. A redirect counts as warm when none of its first five blocks saw a BTB miss, a misfetch, a full queue or a cache that was not ready, and the test prints the figure with and without that condition. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so any tag correction in its next blocks misses the target. The tag corrections come from the BTB way that a block's entry predicts for its successor, and the same transitions are corrected in runs without redirects, so the way training of ``gm_btb`` decides most of the remaining misses. The others see a table stall in the same blocks. Two design attempts were made.
+     - corrected block after 1.00 cycles on average over 1,080 redirects, at most 3 (one indirect call); 274 of the 329 redirects on warm tables with a free entry and a ready cache meet the target, 327 of 1,080 over all, 2.4 bubbles in five blocks over all (``make test-top``, ``review08_restart_per_kind``)
+     - A redirect counts as warm when none of its first five blocks saw a BTB miss, a misfetch, a full queue or a cache that was not ready, and the test prints the figure with and without that condition. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so any tag correction in its next blocks misses the target. The tag corrections come from the BTB way that a block's entry predicts for its successor, and the same transitions are corrected in runs without redirects, so the way training of ``gm_btb`` decides most of the remaining misses. The others see a table stall in the same blocks. Every refetch meets the target. The run had 1,554 redirects, 663 of 686 warm ones meeting the target, before the return stack predicted past its depth: most return mispredicts, which met the target, are gone, so the warm share fell. Two design attempts were made.
    * - Accuracy
      - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
      - 1.118 times the model with 8, 32, 128 and 512 outcomes of history, summed over sixteen programs (``make accuracy``). This is the stricter of the two references, and the target is claimed against it. Against a model with the design's lengths of 4, 32, 128 and 512 outcomes the ratio was 1.090 (``make accuracy ACCURACY_MODEL_OPTIONS="--reference-lengths 4,32,128,512"``) on the tree before the last restart and fetch-side merges, which raised the figure against the stricter reference from 1.109 to 1.118, and it was not measured again.
      - The model's own ahead lookup is at 1.073 of the reference (``make accuracy-model``), and the design at 1.042 of the ahead lookup (198.1 against 190.2 MPKI). The wrong directions of ``gm_cbp`` in the records it trained on come to 175.2 MPKI, but a record dropped by the full training queue is neither trained nor counted there, and the drops gather after mispredicts (see below). The largest excesses over the ahead lookup are ``graph_search`` (2.8 MPKI), ``loops`` (2.7) and ``quicksort`` (1.5), and their cause was not found. Two design attempts were made.
-   * - Layout timing of ``gm_align``
-     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - worst setup slack -610.8 ps at the slow corner, 133 failing ends (``make pnr``, RTL of commit ``eb0463e``)
-     - The misfetch outputs (``gm_align_mf_target0``, ``gm_align_mf_target1``, ``gm_align_mf_dinfo``, ``gm_align_mf_valid``) are computed in the cycle in which ``gm_ftq_al_straddle_valid`` arrives, through the target adder, so an input-to-output path of about 1.26 ns sits inside the 0.65 ns that the port delays leave. Paths between registers meet. One layout attempt was made.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - worst setup slack -32.4 ps at the slow corner, 15 failing ends (``make pnr-gm_iag``, RTL of commit ``5eef98d``)
-     - Thirteen bits of ``gm_iag_fast_pc_q`` in ``gm_iag_rdrq`` miss by up to 32.4 ps. They hold the restart address, whose line number is incremented in the arbitration cycle from ``gm_ftq_res_pc`` when a not-taken branch ends at a line end. Synthesis builds that increment as a ripple, and the hold buffers of the short paths from the same ports lie on it. Two bits of the next address in ``gm_iag_ftq_rec_p0`` miss by up to 4.6 ps. Hold, the fast corner, routing and the equivalence check pass. A variant that increments the line in the repair cycle met every output port but missed 27 register ends by up to 53.6 ps on other port paths, and was not kept. Two design attempts were made.
-   * - Layout timing of ``gm_ftq`` at 32 entries
-     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr-flow-gm_ftq PNR_PARAMS_gm_ftq=``)
-     - worst setup slack -13.7 ps at the slow corner, one failing end (RTL of commit ``eb0463e``)
-     - ``gm_iag_rdr_ftq_idx`` reaches ``gm_ftq_fetched_q`` of entry 5 13.7 ps late. ``make pnr`` lays the unit out at 8 entries, where it meets timing.
+     - worst setup slack -59.2 ps at the slow corner on the final RTL (``make pnr``, commit ``0b4b964``); the best layout of the unit reached -32.4 ps with 15 failing ends (commit ``5eef98d``, before the redirect-order corrections and the validity of the stack in the repeated selection)
+     - The failing ends are bits of ``gm_iag_fast_pc_q`` and ``gm_iag_req_target_q`` in ``gm_iag_rdrq``, reached from ``gm_ftq_res_pc`` and ``gm_ifu_res_offset``. The restart address of a not-taken branch that ends at a line end takes the line number plus one, and synthesis builds that increment as a ripple. About 1.8 ns of the 2.0 ns path are hold buffers: the capturing flops see about 450 ps of clock insertion delay while the inputs may change 50 ps after the edge, and the buffers that hold needs at the fast corner are about three times slower at the slow corner. Hold, the fast corner, routing and the equivalence check pass. The unit was laid out at -181.8 ps on commit ``eb0463e``, at -65.7 ps after the restart chain was rebuilt, at -32.4 ps after the second attempt at its port paths, and at -59.2 ps on the final RTL. A variant that increments the line in the repair cycle met every output port but missed 27 register ends by up to 53.6 ps. Two attempts were made.
 
 Training records dropped on the program set
 -------------------------------------------

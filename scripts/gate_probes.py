@@ -39,13 +39,22 @@ def module_at(position):
 found = set()
 
 
+# a port of a kept module already carries its RTL name
+def module_ports(module):
+    header = re.search(r"^module\s+" + re.escape(module) + r"\s*\((.*?)\);", text, re.M | re.S)
+    return set(re.findall(r"\w+", header.group(1))) if header else set()
+
+
 def add_probe(match):
     indent, _, width_hex, instance, expression = match.groups()
-    key = (module_at(match.start()), instance)
+    module = module_at(match.start())
+    key = (module, instance)
     signal = binds.get(key)
     if signal is None:
         return match.group(0)
     found.add(key)
+    if signal in module_ports(module):
+        return match.group(0)
     width = int(width_hex, 16)
     declaration = f"wire [{width - 1}:0] {signal};" if width > 1 else f"wire {signal};"
     return f"{indent}{declaration}\n{indent}assign {signal} = {expression};\n" + match.group(0)
