@@ -22,8 +22,6 @@ Failing tests
      - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m) and was never the start of a block. It is fetched as a block X of its own, predicted from X's own BTB entry in the restored row m, so the first commit that restarts at an address finds no entry, X falls through, and its misfetch is raised while the fourth or fifth of the five blocks is due. A later commit at the same address is predicted while the entry stays. Predicting X from B(m)'s record would need the tables one block behind row m and X's outcomes in the history only after the redirect, which the specified chain does not provide.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed.
-   * - ``accuracy``
-     - The accuracy target is missed (see below).
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50, the count that a predictor with at most 128 outcomes of history must make. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds, and the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
 
@@ -44,9 +42,9 @@ not rows of the test list.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
      - The longest reconfiguration is 25 and 26 cycles, counted to the fetch of the restart block. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
    * - ``calls`` at ``-O2``
-     - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``) and never past the stack. ``deep_recursion`` recurses 300 to 305 levels.
+     - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``), four past the 8 entries of the small build and never past the default 32. ``deep_recursion`` recurses 300 to 305 levels.
    * - Stack top after a redirect
-     - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 523 of 998 checks, in ``callret_apb_changes_small_504`` in 340 of 7,037. The pointer is compared after every redirect.
+     - The testbench compares the stack top only while the reference model knows it. A squashed path can overwrite any entry below the two that a repair restores, and the blocks it predicted are not all delivered, so the model treats every deeper entry as unknown until a block predicted after the repair pushes into it. In ``deep_recursion_small_stack`` the top is skipped in 146 of 423 checks, in ``callret_apb_changes_small_504`` in 71 of 6,162 (``make test-top`` on the final RTL). The pointer is compared after every redirect.
    * - Returns at count zero
      - The reference model checks every delivered return against the count and the filled state of the stack. A squashed path can fill the stack with blocks that were selected but never delivered, so after a squash the model leaves a return at count zero unchecked while those blocks could have reached the depth. It assumes at most two such blocks more than there are FTQ entries, and at most one for each cycle after the cycle in which the stack was cleared, up to the repair cycle of the squash. With 8 FTQ entries and an 8-entry stack the first limit never applies, so a return at count zero is checked only while every squash since the clear was repaired within seven cycles of it. In ``ras_fill_squashed_small`` the misfetch of the first user block after the owner change is repaired seven cycles after the clear, and a misfetch one cycle later would leave all 12 of its returns at count zero unchecked. In the logs of ``make test-top``, ``ras_filled_apb_clear_small`` leaves 1,617 of 1,832 returns at count zero unchecked and ``ras_filled_apb_clear`` 984 of 1,699. The predicted target is compared only while the top entry is known, as for the stack top above (103 of 1,848 returns in ``ras_filled_recursion``).
    * - Predictions for two successors of one block
@@ -102,10 +100,6 @@ Missed targets
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
      - corrected block after 1.00 cycles on average over 1,080 redirects, at most 3 (one indirect call); 274 of the 329 redirects on warm tables with a free entry and a ready cache meet the target, 327 of 1,080 over all, 2.4 bubbles in five blocks over all (``make test-top``, ``review08_restart_per_kind``)
      - A redirect counts as warm when none of its first five blocks saw a BTB miss, a misfetch, a full queue or a cache that was not ready, and the test prints the figure with and without that condition. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so any tag correction in its next blocks misses the target. The tag corrections come from the BTB way that a block's entry predicts for its successor, and the same transitions are corrected in runs without redirects, so the way training of ``gm_btb`` decides most of the remaining misses. The others see a table stall in the same blocks. Every refetch meets the target. The run had 1,554 redirects, 663 of 686 warm ones meeting the target, before the return stack predicted past its depth: most return mispredicts, which met the target, are gone, so the warm share fell. Two design attempts were made.
-   * - Accuracy
-     - conditional mispredictions per thousand instructions within 10% of the model without ahead pipelining
-     - 1.118 times the model with 8, 32, 128 and 512 outcomes of history, summed over sixteen programs (``make accuracy``). This is the stricter of the two references, and the target is claimed against it. Against a model with the design's lengths of 4, 32, 128 and 512 outcomes the ratio was 1.090 (``make accuracy ACCURACY_MODEL_OPTIONS="--reference-lengths 4,32,128,512"``) on the tree before the last restart and fetch-side merges, which raised the figure against the stricter reference from 1.109 to 1.118, and it was not measured again.
-     - The model's own ahead lookup is at 1.073 of the reference (``make accuracy-model``), and the design at 1.042 of the ahead lookup (198.1 against 190.2 MPKI). The wrong directions of ``gm_cbp`` in the records it trained on come to 175.2 MPKI, but a record dropped by the full training queue is neither trained nor counted there, and the drops gather after mispredicts (see below). The largest excesses over the ahead lookup are ``graph_search`` (2.8 MPKI), ``loops`` (2.7) and ``quicksort`` (1.5), and their cause was not found. Two design attempts were made.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - worst setup slack -59.2 ps at the slow corner on the final RTL (``make pnr``, commit ``0b4b964``); the best layout of the unit reached -32.4 ps with 15 failing ends (commit ``5eef98d``, before the redirect-order corrections and the validity of the stack in the repeated selection)
@@ -117,7 +111,10 @@ Training records dropped on the program set
 A record that commits while the 16-entry training queue is full is dropped for every table.
 ``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
 that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
-record being dispatched. Over the sixteen programs 16,572 records were dropped.
+record being dispatched. Over the sixteen programs 7,505 records were dropped on the final RTL,
+against 16,572 on the RTL before the return stack predicted past its depth and the misfetch
+request was registered. The fall, mostly in ``quicksort`` (5,783 records held by table 0 of
+``gm_cbp`` before, 134 now), was not traced to one change.
 
 .. list-table::
    :header-rows: 1
@@ -127,16 +124,16 @@ record being dispatched. Over the sixteen programs 16,572 records were dropped.
      - Drops
      - Cause
    * - ``gm_cbp``
-     - 9,162
-     - 8,474 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (5,783 in ``quicksort``, 1,136 in ``graph_search``, 1,103 in ``restart``).
+     - 482
+     - 286 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (134 in ``quicksort``, 69 in ``graph_search``, 47 in ``huffman``).
    * - ``gm_btb``
-     - 7,057
-     - Most are in ``long_history`` (5,040) and ``bytecode`` (1,389). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
+     - 6,857
+     - Most are in ``long_history`` (4,520) and ``bytecode`` (1,642). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
    * - ``gm_ijp``
-     - 347
+     - 163
      - The indirect predictor trains in cycles that the prediction read leaves free, steals a cycle when the queue is urgent, and steals after 32 waiting cycles.
    * - ``gm_dip``
-     - 6
+     - 11
      - Not analysed.
 
 Not built or not run
@@ -148,13 +145,13 @@ Not built or not run
 
    * - Item
      - Reason
-   * - Release 1.0
-     - Not cut. The restart and accuracy targets are missed, and two units miss timing in layout.
-   * - Layout on the current RTL
-     - ``make pnr`` was run on the RTL of commit ``eb0463e``, before the restart chain, the conditional predictor's indexing and the fetch-side corrections of this release were built. It was not run again, so the layout figures in the README stand for that RTL.
+   * - Layout on the final RTL
+     - ``make pnr`` laid the units out on three commits (``ce2791e`` for ``gm_cfg``, ``gm_btb``, ``gm_icache``, ``gm_dip`` and ``gm_itlb``, ``618a393`` for ``gm_ijp`` and ``gm_ghm``, ``0b4b964`` for the rest). Each unit's own RTL, and the include files and common modules it reads, are the same at its commit and at the release, but the twelve units were not laid out from one commit in one run.
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
-     - Only ``smoke_loops`` and the reset from an unknown state were run on the synthesized block (``make gate``), on the RTL of commit ``eb0463e``.
+     - Only ``smoke_loops`` and the reset from an unknown state are run on the synthesized block (``make gate``).
+   * - Findings of the last design review without a test
+     - Three findings were not checked against the RTL and have no test: a misfetch or a repair of the block still held in final selection meeting that block's own record rewrite on the same FTQ entry, the return-table address in the repair of a block that never left final selection, and whether a redirect's clear of the fetched flags can make X's successor come through the queue a cycle late. Their severity as reviewed is a restart-target miss or prediction quality, not data loss. The fixes of the two arbitration faults (the drop point kept at the oldest redirect, the misfetch named by the first halfword of its block) have no directed top-level test. See ``doc/design_review.rst``.
    * - Waived mutants m26 and m27
      - No input sequence tells them apart from the design (see ``dv/mutants_waived.txt``). Both are proved on the current RTL by ``make mutants-equiv``, which applies each row to a copy of the RTL. m27 is proved by the equivalence check of ``gm_cfg`` from reset. m26 is proved by a miter of ``gm_cbp_bim`` against its mutated copy (unbounded, k-induction of depth 1, 646 s on a loaded machine), because the equivalence check compares the write data pins of the RAM macros also in cycles without a write and reports m26 as different there.

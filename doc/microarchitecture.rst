@@ -394,14 +394,15 @@ unless ``ACCURACY_MODEL_OPTIONS`` says otherwise.
    * - 8, 32, 128, 512 (default)
      - 177.3
      - 190.2 (1.073)
-     - 196.5 (1.109), 198.1 (1.118) on the final tree
+     - 189.0 (1.066) on the release RTL, 196.5 (1.109) and 198.1 (1.118) on earlier RTL
    * - 4, 32, 128, 512
      - 180.2
      - 190.2 (1.055)
-     - 196.5 (1.090), not measured on the final tree
+     - 196.5 (1.090) on earlier RTL, not measured on the release RTL
 
-The RTL figures of the first column set were measured before the last restart and fetch-side
-changes were merged, and the final tree was measured against the default reference only.
+The earlier RTL figures were measured before the return stack predicted past its depth and
+before the misfetch request was registered. The release RTL was measured against the default
+reference only.
 
 Index functions
 ~~~~~~~~~~~~~~~
