@@ -338,14 +338,9 @@ module gm_align (
   wire [GM_BLK_HW-1:0] gm_align_fault_e32 = gm_align_fault_mask &
       {gm_align_h_wide, gm_align_fault_join};
   wire gm_align_fault_wide = |gm_align_fault_e32[GM_BLK_HW-1:1];
-  wire [GM_VA_W-7:0] gm_align_fault_line = gm_align_h_pc[GM_VA_W-1:6];
-  wire [7:0] gm_align_fault_low = {2'b00, gm_align_h_pc[5:0]} + {3'b000, gm_align_h_off, 1'b0} -
-      {6'd0, gm_align_fault_wide, 1'b0};
-  wire [GM_VA_W-1:0] gm_align_fault_addr = {
-    gm_align_fault_low[7] ? gm_align_fault_line - 1'b1 :
-        gm_align_fault_low[6] ? gm_align_fault_line + 1'b1 : gm_align_fault_line,
-    gm_align_fault_low[5:0]
-  };
+  wire [GM_VA_W-1:0] gm_align_fault_addr = halfword_address(
+      gm_align_h_pc, gm_align_h_off, gm_align_fault_wide
+  );
   wire [GM_VA_W-1:0] gm_align_fault_at = gm_align_fault_join ? gm_align_h_pc : gm_align_fault_addr;
   wire [GM_XLEN-1:0] gm_align_tval = (gm_align_p_fault | gm_align_next_raw) ? gm_iag_bad_pc :
       {{(GM_XLEN - GM_VA_W) {1'b0}}, gm_align_fault_at};

@@ -336,9 +336,6 @@ module gm_align_ibuf (
   reg [GM_VA_W-1:0] gm_align_pc56;
   reg [GM_VA_W-1:0] gm_align_seq56;
   reg [GM_VA_W-7:0] gm_align_line;
-  reg [GM_VA_W-7:0] gm_align_line_up;
-  reg [GM_VA_W-7:0] gm_align_line_down;
-  reg [7:0] gm_align_pc_low;
   reg [6:0] gm_align_seq_low;
   integer out_lane;
   always @(*) begin
@@ -348,24 +345,15 @@ module gm_align_ibuf (
       gm_align_ent = gm_align_lane[E_W*out_lane+:E_W];
       gm_align_blk = gm_align_lane_blk[B_W*out_lane+:B_W];
 
-      // carry select on the line number
-      // The offset moves the address by less than a line, so only the low six bits are added and
-      // the line number is taken as it is, one up or one down. This keeps a full adder off the
-      // path from the buffer pointers to the port registers.
+      // lane address and the one after the instruction, by carry select on the line number
+      gm_align_pc56 = halfword_address(
+          gm_align_blk[B_START+:GM_VA_W], gm_align_ent[E_OFF+:GM_HW_OFF_W], !gm_align_ent[E_RVC]
+      );
       gm_align_line = gm_align_blk[B_START+6+:GM_VA_W-6];
-      gm_align_line_up = gm_align_line + 1'b1;
-      gm_align_line_down = gm_align_line - 1'b1;
-      gm_align_pc_low = {2'b00, gm_align_blk[B_START+:6]} +
-          {3'b000, gm_align_ent[E_OFF+:GM_HW_OFF_W], 1'b0} - (gm_align_ent[E_RVC] ? 8'd0 : 8'd2);
       gm_align_seq_low = {1'b0, gm_align_blk[B_START+:6]} +
           {2'b00, gm_align_ent[E_OFF+:GM_HW_OFF_W], 1'b0} + 7'd2;
-      gm_align_pc56 = {
-        gm_align_pc_low[7] ? gm_align_line_down : gm_align_pc_low[6] ? gm_align_line_up :
-            gm_align_line,
-        gm_align_pc_low[5:0]
-      };
       gm_align_seq56 = {
-        gm_align_seq_low[6] ? gm_align_line_up : gm_align_line, gm_align_seq_low[5:0]
+        gm_align_seq_low[6] ? gm_align_line + 1'b1 : gm_align_line, gm_align_seq_low[5:0]
       };
       gm_align_out_pc[GM_XLEN*out_lane+:GM_XLEN] = gm_align_blk[B_RAW] ?
           gm_align_blk[B_TVAL+:GM_XLEN] : extend(gm_align_pc56, gm_cfg_mode);

@@ -9,3 +9,20 @@ function [GM_XLEN-1:0] extend;
     endcase
   end
 endfunction
+
+// address a whole number of halfwords from base, less one halfword when back is set
+// The offset moves the address by less than a line, so only the low six bits are added and the
+// line number is taken as it is, one up or one down. This keeps a full adder off the path.
+function [GM_VA_W-1:0] halfword_address;
+  input [GM_VA_W-1:0] base;
+  input [GM_HW_OFF_W-1:0] offset;
+  input back;
+  reg [7:0] low;
+  begin
+    low = {2'b00, base[5:0]} + {{(7 - GM_HW_OFF_W) {1'b0}}, offset, 1'b0} - {6'd0, back, 1'b0};
+    halfword_address = {
+      low[7] ? base[GM_VA_W-1:6] - 1'b1 : low[6] ? base[GM_VA_W-1:6] + 1'b1 : base[GM_VA_W-1:6],
+      low[5:0]
+    };
+  end
+endfunction
