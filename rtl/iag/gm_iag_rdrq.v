@@ -259,7 +259,7 @@ module gm_iag_rdrq (
       gm_iag_mf_idx_q, gm_iag_mf_off_q, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
   );
 
-  // the pending misfetch names the start of its block
+  // the pending misfetch names the first halfword of its block
   wire gm_iag_mf_req;
 
   assign gm_iag_mf_req = gm_iag_mf_q && (!gm_iag_req_valid_q || older(
