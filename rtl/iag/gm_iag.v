@@ -767,11 +767,14 @@ module gm_iag (
   assign gm_iag_wr_fault = !gm_iag_rdr_restart && gm_iag_fault_q;
   assign gm_iag_wr_live = !gm_iag_rdr_restart && !gm_iag_fault_q;
 
-  // The next address of the live record is merged here, and the record itself leaves that field
-  // clear.
+  // The next address of the live record is merged here and chosen by the exit bits in the same
+  // level. The record itself leaves that field clear.
   wire [GM_VA_W-1:0] gm_iag_live_next;
 
-  assign gm_iag_live_next = {GM_VA_W{gm_iag_wr_live}} & gm_iag_sel_next;
+  assign gm_iag_live_next = ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[0]}} &
+      gm_iag_sel_next_slot0) | ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[1]}} &
+      gm_iag_sel_next_slot1) | ({GM_VA_W{gm_iag_wr_live && (gm_iag_sel_exit == GM_EXIT_FALL)}} &
+      gm_iag_sel_next_fall);
   assign gm_iag_ftq_rec_p0 = ({GM_FR_W{gm_iag_wr_fix}} & gm_iag_fix_rec) |
       ({GM_FR_W{gm_iag_wr_fault}} & gm_iag_fault_rec) | ({GM_FR_W{gm_iag_wr_live}} & gm_iag_rec) |
       ({{(GM_FR_W - GM_FR_NEXT_LSB - GM_VA_W) {1'b0}}, gm_iag_live_next, {GM_FR_NEXT_LSB{1'b0}}});
