@@ -146,7 +146,7 @@ Not built or not run
    * - Item
      - Reason
    * - Layout on the final RTL
-     - ``make pnr`` laid the units out on three commits (``ce2791e`` for ``gm_cfg``, ``gm_btb``, ``gm_icache``, ``gm_dip`` and ``gm_itlb``, ``618a393`` for ``gm_ijp`` and ``gm_ghm``, ``0b4b964`` for the rest). Each unit's own RTL, and the include files and common modules it reads, are the same at its commit and at the release, but the twelve units were not laid out from one commit in one run.
+     - ``make pnr`` laid the units out on four commits (``ce2791e`` for ``gm_cfg``, ``gm_btb``, ``gm_icache``, ``gm_dip`` and ``gm_itlb``, ``618a393`` for ``gm_ijp`` and ``gm_ghm``, ``a5faa7d`` for ``gm_align``, ``0b4b964`` for the rest). Each unit's own RTL, and the include files and common modules it reads, are the same at its commit and at the release, except one comment line in ``gm_iag_rdrq.v``, but the twelve units were not laid out from one commit in one run.
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
