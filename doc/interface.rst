@@ -396,6 +396,96 @@ After a repair the pointer is always that of the corrected path. The top entry i
 corrected path too, unless an earlier squashed path overwrote it and no push has written it
 since.
 
+Loop predictor
+--------------
+
+The loop predictor learns conditional branches that close a loop with a fixed number of
+iterations and predicts their exit. It has 32 entries in four ways of eight sets. Each entry
+belongs to one conditional branch and holds a valid bit, an owner, a 12-bit tag, the direction
+that continues the loop, a 10-bit trip count, a 2-bit confidence, a 2-bit age, a synced bit, a
+10-bit speculative count and an 8-bit allocation number.
+
+An entry is found by the branch's address A, the address of the branch's last halfword. A
+block that holds the branch in slot s forms A from its start address and the slot's offset,
+without a carry into the line address: A[55:6] is the block's line address and A[5:1] is the
+sum of the block's start halfword and the offset, modulo 32. The set is A[3:1] XOR A[8:6] and
+the tag is A[15:4] XOR A[27:16]. A branch therefore finds the same entry whichever block it is
+fetched in and in whichever slot.
+
+Lookup
+~~~~~~
+
+Every predicted block looks up each slot whose predicted decode information holds a
+conditional branch. A slot hits an entry of its set that is valid and has its tag, and, with
+PART_EN set, the current owner. When both slots of a block hit one entry, slot 0 keeps it and
+slot 1 misses. With LP_EN clear nothing hits.
+
+A hit overrides the conditional predictor for its slot when the entry's confidence is 3 and
+its speculative count is below 1,023. The override predicts the exit, the opposite of the
+continuing direction, when the speculative count plus one equals the trip count, and the
+continuing direction otherwise. The block's exit is then chosen as usual from the overridden
+directions.
+
+Speculative counts
+~~~~~~~~~~~~~~~~~~
+
+A speculative count changes only for a block whose selection stands, that is a block that is
+predicted and followed by its successor. A selection that is repeated with another BTB way
+before it stands counts once. For each slot that hit and that the block's predicted exit
+reaches (slot 0 always, slot 1 unless slot 0 is predicted taken), the count of the entry is
+incremented when the slot's predicted direction, after any override, is the continuing
+direction, and set to zero otherwise. The count saturates at 1,023.
+
+A mispredict, misfetch or serializing commit of block B sets every count back to its value
+just after B's own update, and then corrects each slot of B that hit: the entry's count
+becomes the count that B's lookup saw plus one (saturating) if the corrected path reaches the
+slot in the continuing direction, zero if it reaches the slot in the other direction, and the
+count that B's lookup saw if the corrected path no longer reaches the slot. The corrected path
+reaches slot 0 when B still holds the branch there, and slot 1 when it also does not take slot
+0. A slot of B whose branch a misfetch moves or removes counts as not reached. For a
+serializing commit the corrected path runs through B up to the serializing instruction, so
+it reaches the slots before that instruction in their predicted directions and no slot after
+it. A correction is made only while the entry still holds the allocation number that B's lookup saw and, with
+PART_EN set, the owner under which B was predicted. A refetch changes no count.
+
+A count set back in this way may belong to an entry that was allocated after B was predicted.
+Such an entry is not yet synced, so the count does not reach a prediction.
+
+Training
+~~~~~~~~
+
+Every committed block trains the loop predictor in commit order, through the training queue,
+with the owner it was predicted under. Training uses the block's decode information as
+corrected by predecode. For each slot s that holds a conditional branch and was resolved:
+
+- When slot s hit at lookup, predecode finds the branch of slot s at the offset that the
+  lookup used, and the entry still holds the allocation number from the lookup
+  (and, with PART_EN set, the block's owner), the entry is trained. Let n be the count that the
+  lookup saw. A branch that resolved in the continuing direction with n + 1 at or above the trip
+  count clears the confidence of a synced entry. A branch that resolved in the other direction
+  has run n + 1 iterations. An entry that is not synced becomes synced and learns nothing. A
+  synced entry whose trip count equals n + 1 gains one confidence, up to 3. Otherwise the trip
+  count becomes n + 1 and the confidence zero. When n is 1,023 the confidence becomes zero and
+  the trip count is kept. Independently, when the override was used and predicted the resolved
+  direction while the block's conditional predictor had predicted the other, the entry's age
+  rises by one, up to 3.
+- When slot s missed and its branch was mispredicted (its resolved direction is not the one
+  predicted for the slot at lookup, after any override), an entry is allocated for it. Only the
+  first such slot of a block allocates. The new entry is the first way of the set that is
+  invalid, then, with PART_EN set, the first way that belongs to another owner, then the first
+  way of age zero. When no way qualifies, the age of every valid way in the set falls by one
+  and nothing is allocated. A new entry is valid, takes the block's owner and the branch's tag,
+  continues in the direction opposite to the resolved one, and starts with a trip count and
+  confidence of zero, age 3, not synced, a speculative count of zero and the next allocation
+  number (a counter of allocations, modulo 256).
+
+With LP_EN clear the loop predictor is not trained and allocates nothing. FLUSH.LP and a change
+of POLICY invalidate every entry, and training records from blocks committed before or with the
+serializing commit that applies the flush are discarded for the loop predictor. The
+LOOP_OVERRIDES and LOOP_WRONG registers count, over the committed blocks whose records reach the
+loop predictor, the resolved slots that the override predicted and those of them whose resolved
+direction was the other one.
+
 AXI4 read master
 ----------------
 
@@ -532,8 +622,8 @@ follow the write with a serializing instruction.
    * - 0x000
      - CTRL
      - RW, pending
-     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 7 PF_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN
-     - 0x0000_00FF
+     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 7 PF_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN, 10 LP_EN
+     - 0x0000_04FF
    * - 0x004
      - CONTEXT
      - RW, pending
@@ -542,13 +632,13 @@ follow the write with a serializing instruction.
    * - 0x008
      - FLUSH
      - write 1 to set, pending
-     - 0 BIM, 1 TAGE, 2 BTB, 3 IJP, 4 RAS, 5 DIP, 6 IC, 7 ITLB, 8 HIST; reads return the pending bits
+     - 0 BIM, 1 TAGE, 2 BTB, 3 IJP, 4 RAS, 5 DIP, 6 IC, 7 ITLB, 8 HIST, 9 LP; reads return the pending bits
      - 0
    * - 0x00C
      - ACTIVE_CTRL
      - RO
      - CTRL in effect
-     - 0x0000_00FF
+     - 0x0000_04FF
    * - 0x010
      - ACTIVE_MODE
      - RO
@@ -589,6 +679,16 @@ follow the write with a serializing instruction.
      - RO
      - 0x474D_4946
      - 0x474D_4946
+   * - 0x030
+     - LOOP_OVERRIDES
+     - RO, a write clears
+     - resolved slots of committed blocks that the loop predictor's override predicted (saturating)
+     - 0
+   * - 0x034
+     - LOOP_WRONG
+     - RO, a write clears
+     - of those, slots whose resolved direction was not the override's (saturating)
+     - 0
 
 The owner of a predictor entry is the pair of privilege level and CTX. An entry belongs to the
 owner in effect when the block that trains it commits. With PART_EN set, a
@@ -599,7 +699,7 @@ it updates only entries of that owner. It may replace an entry of another owner.
 global history are cleared, whether or not PART_EN is set. ACTIVE_MODE.MODE reads 0 (Bare)
 while PRIV is 3, because machine mode fetches untranslated. With RAS_EN clear, calls and
 returns leave the return stack unchanged and a return has no predicted target. A disabled structure is neither read nor trained, and its lookups
-miss. A change of POLICY also flushes the conditional predictor, the BTB and the decode tables.
+miss. A change of POLICY also flushes the conditional predictor, the BTB, the decode tables and the loop predictor.
 A flush clears the structure in one cycle. Training from blocks committed before or with the
 serializing commit that applies a flush is discarded for the structures it flushes, and for BIM
 and TAGE this includes the updates already in progress. With IC_EN clear every fetch reads the
@@ -633,6 +733,8 @@ Requests that meet
      - They take different victim ways. No two outstanding misses share a set and way, and the victim way is invalid from the start of its miss until its fill ends.
    * - Two misses to one line
      - A line never has two MSHRs. While IC_EN is set and the first miss fills the cache, the second joins it and is served from its fill buffer, so one burst is issued. Otherwise (IC_EN clear, or the first miss is an uncached read) the second waits until the first retires and then issues its own read.
+   * - Loop predictor training and a count update or correction on one entry in one cycle
+     - Both apply. An allocation replaces the entry and its count is zero, whatever the update or correction would have written. Other training changes the trip count, confidence, age and synced bit, and the count is the one the update or correction writes.
    * - Commit and resolve naming one entry in one cycle
      - The order is free for the block's state: the resolve is recorded before the entry is released.
 

@@ -117,7 +117,7 @@ localparam integer GM_EN_IJP = 3;
 localparam integer GM_EN_RAS = 4;
 localparam integer GM_EN_DIP = 5;
 localparam integer GM_EN_IC = 6;
-localparam integer GM_FL_W = 9;
+localparam integer GM_FL_W = 10;
 localparam integer GM_FL_BIM = 0;
 localparam integer GM_FL_TAGE = 1;
 localparam integer GM_FL_BTB = 2;
@@ -127,6 +127,7 @@ localparam integer GM_FL_DIP = 5;
 localparam integer GM_FL_IC = 6;
 localparam integer GM_FL_ITLB = 7;
 localparam integer GM_FL_HIST = 8;
+localparam integer GM_FL_LP = 9;
 
 // fetch-block policy
 localparam GM_POLICY_BYPASS1 = 1'b0;
@@ -189,6 +190,7 @@ localparam integer GM_BTBE_W = 90;
 `include "gm_btb_defs.vh"
 `include "gm_ijp_defs.vh"
 `include "gm_dip_defs.vh"
+`include "gm_lp_defs.vh"
 
 // block record written by final selection into the fetch target queue
 localparam integer GM_FR_PC_LSB = 0;
@@ -215,7 +217,8 @@ localparam integer GM_FR_CBPM_LSB = GM_FR_POLICY_BIT + 1;
 localparam integer GM_FR_BTBM_LSB = GM_FR_CBPM_LSB + GM_CBP_META_W;
 localparam integer GM_FR_IJPM_LSB = GM_FR_BTBM_LSB + GM_BTB_META_W;
 localparam integer GM_FR_DIPM_LSB = GM_FR_IJPM_LSB + GM_IJP_META_W;
-localparam integer GM_FR_W = GM_FR_DIPM_LSB + GM_DIP_META_W;
+localparam integer GM_FR_LPM_LSB = GM_FR_DIPM_LSB + GM_DIP_META_W;
+localparam integer GM_FR_W = GM_FR_LPM_LSB + GM_LP_META_W;
 
 // training record built at commit
 localparam integer GM_TR_PC_LSB = 0;
@@ -252,6 +255,7 @@ localparam integer GM_TR_IJPM_LSB = GM_TR_BTBM_LSB + GM_BTB_META_W;
 localparam integer GM_TR_DIPM_LSB = GM_TR_IJPM_LSB + GM_IJP_META_W;
 // the exit slot's target at the lookup came from the block's own entry and was right
 localparam integer GM_TR_TGTOK_BIT = GM_TR_DIPM_LSB + GM_DIP_META_W;
-localparam integer GM_TR_W = GM_TR_TGTOK_BIT + 1;
+localparam integer GM_TR_LPM_LSB = GM_TR_TGTOK_BIT + 1;
+localparam integer GM_TR_W = GM_TR_LPM_LSB + GM_LP_META_W;
 
 /* verilator lint_on UNUSEDPARAM */
