@@ -417,7 +417,8 @@ Lookup
 
 Every predicted block looks up each slot whose predicted decode information holds a
 conditional branch. A slot hits an entry of its set that is valid and has its tag, and, with
-PART_EN set, the current owner. When both slots of a block hit one entry, slot 0 keeps it and
+PART_EN set, the current owner. A branch can have two entries after PART_EN is cleared, and
+the slot then hits the lower way. When both slots of a block hit one entry, slot 0 keeps it and
 slot 1 misses. With LP_EN clear nothing hits.
 
 A hit overrides the conditional predictor for its slot when the entry's confidence is 3 and
