@@ -92,14 +92,26 @@ module gm_cbp_table (
   wire [GM_FOLD_TAG2_W-1:0] gm_cbp_ftag2_p4;
   wire [9:0] gm_cbp_idx_p4;
   wire [GM_CBP_TS3_W-1:0] gm_cbp_s3_next;
+  reg [TAG_W-1:0] gm_cbp_spread_p4;
+  integer f;
 
-  assign gm_cbp_fidx_p4 = gm_cbp_fold_p4[0+:GM_FOLD_IDX_W];
+  assign gm_cbp_fidx_p4  = gm_cbp_fold_p4[0+:GM_FOLD_IDX_W];
   assign gm_cbp_ftag1_p4 = gm_cbp_fold_p4[GM_FOLD_IDX_W+:GM_FOLD_TAG1_W];
   assign gm_cbp_ftag2_p4 = gm_cbp_fold_p4[GM_FOLD_IDX_W+GM_FOLD_TAG1_W+:GM_FOLD_TAG2_W];
-  assign gm_cbp_idx_p4 = gm_iag_pc_p0[10:1] ^ gm_iag_pc_p0[20:11] ^ gm_cbp_fidx_p4;
+  assign gm_cbp_idx_p4   = gm_iag_pc_p0[10:1] ^ gm_iag_pc_p0[20:11] ^ gm_cbp_fidx_p4;
+
+  // second tag fold, each bit into three tag bits
+  always @(*) begin
+    gm_cbp_spread_p4 = {TAG_W{1'b0}};
+    for (f = 0; f < GM_FOLD_TAG2_W; f = f + 1) begin
+      gm_cbp_spread_p4 = gm_cbp_spread_p4 ^
+          (GM_CBP_TAG2_SPREAD[f*TAG_W+:TAG_W] & {TAG_W{gm_cbp_ftag2_p4[f]}});
+    end
+  end
+
   assign gm_cbp_s3_next[GM_CBP_TS3_ROW_LSB+:ROW_W] = gm_cbp_idx_p4[8:0];
   assign gm_cbp_s3_next[GM_CBP_TS3_TAG_LSB+:TAG_W] =
-      gm_iag_pc_p0[12:1] ^ gm_iag_pc_p0[24:13] ^ gm_cbp_ftag1_p4 ^ {gm_cbp_ftag2_p4, 1'b0};
+      gm_iag_pc_p0[12:1] ^ gm_iag_pc_p0[24:13] ^ gm_cbp_ftag1_p4 ^ gm_cbp_spread_p4;
   assign gm_cbp_s3_next[GM_CBP_TS3_COLX_LSB+:3] = {
     gm_cbp_idx_p4[9], gm_iag_pc_p0[22:21] ^ gm_cbp_ftag2_p4[1:0]
   };

@@ -184,21 +184,24 @@ module gm_cbp_train (
     end
   end
 
-  // allocation target: the shortest longer table with a free entry
+  // allocation targets: the two shortest longer tables with a free entry
   wire gm_cbp_alloc_t;
   reg [GM_CBP_TABLES-1:0] gm_cbp_free_t;
   reg [GM_CBP_TABLES-1:0] gm_cbp_longer_t;
   reg [GM_CBP_TABLES-1:0] gm_cbp_pick_t;
+  reg [2:0] gm_cbp_picked_t;
   reg gm_cbp_found_t;
 
   assign gm_cbp_alloc_t = gm_cbp_misp_t && gm_cbp_tage_en && (gm_cbp_prov_t != 3'd4);
 
   always @(*) begin
-    gm_cbp_found_t = 1'b0;
+    gm_cbp_found_t  = 1'b0;
+    gm_cbp_picked_t = 3'd0;
     for (t = 0; t < GM_CBP_TABLES; t = t + 1) begin
       gm_cbp_longer_t[t] = (t >= gm_cbp_prov_t);
       gm_cbp_free_t[t] = gm_cbp_longer_t[t] && (gm_cbp_u_all_t[t*2+:2] == 2'd0);
-      gm_cbp_pick_t[t] = gm_cbp_free_t[t] && !gm_cbp_found_t;
+      gm_cbp_pick_t[t] = gm_cbp_free_t[t] && ({29'd0, gm_cbp_picked_t} < GM_CBP_ALLOC_TABLES);
+      gm_cbp_picked_t = gm_cbp_picked_t + {2'd0, gm_cbp_pick_t[t]};
       gm_cbp_found_t = gm_cbp_found_t || gm_cbp_free_t[t];
     end
   end

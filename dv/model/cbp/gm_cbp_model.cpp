@@ -77,6 +77,20 @@ unsigned path_tag(uint64_t pc3, uint64_t pc2, int t) {
 unsigned step3(unsigned c, bool up) { return up ? (c == 7 ? c : c + 1) : (c == 0 ? c : c - 1); }
 unsigned step2(unsigned c, bool up) { return up ? (c == 3 ? c : c + 1) : (c == 0 ? c : c - 1); }
 
+// each bit of the second tag fold goes to three tag bits, so that a short run of not-taken
+// outcomes that moves along a long history changes the tag (with the fold shifted by one bit, a
+// pair of them could give the tag of another place)
+constexpr unsigned kTag2Spread[kFoldTag2W] = {0x910, 0x148, 0x2c0, 0x640, 0x821, 0x301,
+                                              0x0a4, 0x061, 0x007, 0x822, 0x444};
+
+unsigned tag2_spread(unsigned fold) {
+  unsigned v = 0;
+  for (int j = 0; j < kFoldTag2W; ++j) {
+    if ((fold >> j) & 1) v ^= kTag2Spread[j];
+  }
+  return v;
+}
+
 struct TableIndex {
   unsigned row, tag, colx;
 };
@@ -86,7 +100,7 @@ TableIndex table_index(uint64_t pc, const CbpFold& f) {
   TableIndex x;
   x.row = idx & 0x1ff;
   x.colx = (((idx >> 9) & 1) << 2) | (bits(pc, 22, 21) ^ (f.tag2 & 3));
-  x.tag = (bits(pc, 12, 1) ^ bits(pc, 24, 13) ^ f.tag1 ^ (f.tag2 << 1)) & kTagMask;
+  x.tag = (bits(pc, 12, 1) ^ bits(pc, 24, 13) ^ f.tag1 ^ tag2_spread(f.tag2)) & kTagMask;
   return x;
 }
 
@@ -296,10 +310,12 @@ CbpDecoded CbpModel::decode(const CbpRecord& rec, const CbpConfig& cfg) {
   d.alloc = misp && tage_en && m.prov != 4;
   bool pick[kTables] = {};
   bool longer[kTables] = {};
+  unsigned picked = 0;
   for (int t = 0; t < kTables; ++t) {
     longer[t] = unsigned(t) >= m.prov;
     bool fr = longer[t] && m.t[t].u == 0;
-    pick[t] = fr && !d.found;
+    pick[t] = fr && picked < kAllocTables;
+    picked += pick[t];
     d.found = d.found || fr;
   }
   for (int t = 0; t < kTables; ++t) {

@@ -19,6 +19,7 @@ constexpr int kFoldTag1W = 12;
 constexpr int kFoldTag2W = 11;
 constexpr int kMetaW = 144;
 constexpr int kCands = 4;
+constexpr int kAllocTables = 2;
 constexpr int kMetaWords = (kMetaW + 31) / 32;
 constexpr int kEnBim = 0;
 constexpr int kEnTage = 1;
