@@ -50,8 +50,8 @@ localparam integer GM_CBP_CUR1_BIT_B = 5;
 localparam [15:0] GM_CBP_TAGX_POS = {4'd9, 4'd6, 4'd3, 4'd0};
 localparam [15:0] GM_CBP_TAGY_POS = {4'd10, 4'd7, 4'd4, 4'd1};
 
-// tag bits that each bit of the second tag fold is added to, bit j in bits [12*j+:12]; three
-// bits each, so that a short run of not-taken outcomes moving along the history changes the tag
+// tag bits that each bit of the second tag fold is added to, bit j in bits [12*j+:12], three
+// each; the table is written by dv/unit/cbp/gm_cbp_tag_spread.py, which also checks it
 localparam [131:0] GM_CBP_TAG2_SPREAD = {
   12'h444, 12'h822, 12'h007, 12'h061, 12'h0a4, 12'h301, 12'h821, 12'h640, 12'h2c0, 12'h148, 12'h910
 };

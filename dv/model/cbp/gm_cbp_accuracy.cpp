@@ -44,6 +44,10 @@ bool parse(int argc, char **argv, Options &options) {
       options.ahead = true;
       continue;
     }
+    if (key == "--cur-whole") {
+      cbp_indexing().cur_whole = true;
+      continue;
+    }
     if (i + 1 >= argc) return false;
     std::string value = argv[++i];
     if (key == "--name") options.name = value;

@@ -46,6 +46,7 @@ unsigned fly_bit(uint64_t pc, int structure, int stage) {
 
 constexpr unsigned kPath3Rotate = 5;
 constexpr unsigned kPath2Rotate = 9;
+constexpr unsigned kCurRotate = 2;
 
 unsigned path_hash(uint64_t pc, unsigned rotate) {
   unsigned h = (bits(pc, 12, 1) ^ bits(pc, 24, 13) ^ bits(pc, 36, 25)) & kTagMask;
@@ -79,7 +80,7 @@ unsigned step2(unsigned c, bool up) { return up ? (c == 3 ? c : c + 1) : (c == 0
 
 // each bit of the second tag fold goes to three tag bits, so that a short run of not-taken
 // outcomes that moves along a long history changes the tag (with the fold shifted by one bit, a
-// pair of them could give the tag of another place)
+// pair of them could give the tag of another place); GM_CBP_TAG2_SPREAD in gm_cbp_defs.vh
 constexpr unsigned kTag2Spread[kFoldTag2W] = {0x910, 0x148, 0x2c0, 0x640, 0x821, 0x301,
                                               0x0a4, 0x061, 0x007, 0x822, 0x444};
 
@@ -397,6 +398,7 @@ CbpMeta CbpModel::predict(uint64_t pc, const std::array<CbpFold, kTables>& fold,
   for (int t = 0; t < kTables; ++t) {
     TableIndex x = table_index(pc, fold[t]);
     x.tag ^= path_tag(fly_pc[0], fly_pc[1], t);
+    if (cbp_indexing().cur_whole) x.tag ^= path_hash(fly_pc[3], kCurRotate);
     unsigned c3 = fly_bit(fly_pc[0], t + 1, 0) ^ (x.colx >> 2);
     unsigned c2 = fly_bit(fly_pc[1], t + 1, 1) ^ ((x.colx >> 1) & 1);
     unsigned c0 = cur0 ^ (x.colx & 1);

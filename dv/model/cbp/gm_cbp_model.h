@@ -41,6 +41,9 @@ struct CbpIndexing {
   std::array<int, 4> length_offset{{-4, 0, 0, 0}};  // history length change of the ahead lookup
   std::array<int, 4> reference_length{{8, 32, 128, 512}};  // history lengths of the reference lookup
   std::array<unsigned, 3> fold_w{{kFoldIdxW, kFoldTag1W, kFoldTag2W}};  // fold widths
+  // a hash of the whole start of B(k) in the tag of the functional lookup, which keeps the
+  // successors of one block apart; the stages cannot add it, so the cycle interface ignores it
+  bool cur_whole = false;
 };
 
 CbpIndexing& cbp_indexing();

@@ -18,3 +18,4 @@ unit-cbp:
 	  $(GM_ROOT)/dv/unit/cbp/gm_cbp_unit_top.v $(UNIT_CBP_SRC) > $(UNIT_CBP_DIR)/build.log 2>&1 || \
 	  { tail -40 $(UNIT_CBP_DIR)/build.log; echo "unit-cbp: 0 passed, 1 failed"; exit 1; }
 	@$(UNIT_CBP_DIR)/Vgm_cbp_unit
+	@python3 $(GM_ROOT)/dv/unit/cbp/gm_cbp_tag_spread.py --check $(GM_ROOT)/rtl/include/gm_cbp_defs.vh
