@@ -11,7 +11,7 @@ GM_ROOT ?= $(CURDIR)
 export GM_ROOT
 
 DV_CASES := $(DV_ROOT)/tests/cases
-DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolled bw_calls restart long_pattern mid_pattern \
+DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolled bw_calls restart long_pattern mid_pattern span_sweep \
   btb_stride btb_skew switch_cycle switch_aligned restart_kinds restart_misfetch restart_fence restart_random \
   refetch_fault straight vm_itlb_churn ras_fill ras_fill_small ras_fill_large
 DV_C_PROGRAMS := calls rvc_dense quicksort hash_table bytecode huffman graph_search tokenizer long_history \
@@ -26,8 +26,9 @@ DV_C_FLAGS := -O2 -ffreestanding -fno-inline
 
 DV_MODEL_SOURCES := $(addprefix $(DV_ROOT)/model/,gm_rv.cpp gm_image.cpp gm_trace.cpp gm_refmodel.cpp)
 DV_MODEL_HEADERS := $(wildcard $(DV_ROOT)/model/*.h)
-DV_TB_SOURCES := $(wildcard $(DV_ROOT)/tb/*.cpp)
-DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h) $(DV_ROOT)/tb/gm_tb.vlt $(GM_ROOT)/sw/include/gm_ifu_regs.h
+DV_TB_SOURCES := $(wildcard $(DV_ROOT)/tb/*.cpp) $(addprefix $(DV_ROOT)/model/cbp/,gm_cbp_model.cpp gm_cbp_replay.cpp)
+DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h) $(DV_ROOT)/tb/gm_tb.vlt $(GM_ROOT)/sw/include/gm_ifu_regs.h \
+  $(DV_ROOT)/model/cbp/gm_cbp_model.h $(DV_ROOT)/model/cbp/gm_cbp_replay.h
 
 # simulator builds, one per parameter set
 DV_CONFIG_default :=

@@ -84,6 +84,7 @@ struct Options {
   std::string measure;
   double target = 0;
   uint64_t warmup = 0;
+  unsigned warm_rounds = 0;
   std::map<std::string, uint64_t> bounds;
   unsigned commit_hold = 0;
   bool fresh_owner = false;
@@ -338,6 +339,7 @@ class Testbench {
   void observe_fetch(const Observation &seen);
   void observe_restart(const Observation &seen);
   std::string restart_report(bool &target_met);
+  std::string span_report(bool &target_met);
   void check_history();
   std::string compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected);
   bool history_observable() const {

@@ -571,6 +571,9 @@ void Testbench::report() {
   } else if (options_.measure == "restart" && options_.inject.empty()) {
     std::string text = restart_report(target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
+  } else if (options_.measure == "span") {
+    std::string text = span_report(target_met);
+    std::snprintf(figure, sizeof figure, "%s", text.c_str());
   } else if (options_.measure == "prefetch") {
     uint64_t span = last_fire_cycle_ >= first_fire_cycle_ ? last_fire_cycle_ - first_fire_cycle_ + 1 : 0;
     uint64_t stalls = span - std::min(span, measured_fires_);
@@ -843,6 +846,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--min-filled-returns") options.min_filled_returns = std::stoul(value);
     else if (key == "--min-empty-returns") options.min_empty_returns = std::stoul(value);
     else if (key == "--warmup") options.warmup = std::stoull(value);
+    else if (key == "--warm-rounds") options.warm_rounds = std::stoul(value);
     else if (key == "--bound") {
       size_t equals = value.find('=');
       if (equals == std::string::npos) return false;
