@@ -22,8 +22,6 @@ Failing tests
      - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m) and was never the start of a block. It is fetched as a block X of its own, predicted from X's own BTB entry in the restored row m, so the first commit that restarts at an address finds no entry, X falls through, and its misfetch is raised while the fourth or fifth of the five blocks is due. A later commit at the same address is predicted while the entry stays. Predicting X from B(m)'s record would need the tables one block behind row m and X's outcomes in the history only after the redirect, which the specified chain does not provide.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed.
-   * - ``table_long_history``
-     - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50, the count that a predictor with at most 128 outcomes of history must make. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds, and the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -48,7 +46,7 @@ not rows of the test list.
    * - Returns at count zero
      - The reference model checks every delivered return against the count and the filled state of the stack. A squashed path can fill the stack with blocks that were selected but never delivered, so after a squash the model leaves a return at count zero unchecked while those blocks could have reached the depth. It assumes at most two such blocks more than there are FTQ entries, and at most one for each cycle after the cycle in which the stack was cleared, up to the repair cycle of the squash. With 8 FTQ entries and an 8-entry stack the first limit never applies, so a return at count zero is checked only while every squash since the clear was repaired within seven cycles of it. In ``ras_fill_squashed_small`` the misfetch of the first user block after the owner change is repaired seven cycles after the clear, and a misfetch one cycle later would leave all 12 of its returns at count zero unchecked. In the logs of ``make test-top``, ``ras_filled_apb_clear_small`` leaves 1,617 of 1,832 returns at count zero unchecked and ``ras_filled_apb_clear`` 984 of 1,699. The predicted target is compared only while the top entry is known, as for the stack top above (103 of 1,848 returns in ``ras_filled_recursion``).
    * - Predictions for two successors of one block
-     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
+     - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2). ``make accuracy-model ACCURACY_MODEL_OPTIONS=--cur-whole`` adds a hash of the whole start address of B(k) to the tag of the model's lookup, which keeps every pair apart. The ahead lookup then falls from 189.5 to 187.2 MPKI summed over the sixteen programs (1.2 %), most of it in ``hash_table`` (1.0), ``quicksort`` (0.9) and ``tokenizer`` (0.5), and ``loops`` rises by 0.3. The stages cannot add that hash in cycle k, and a third bit of B(k) would double the candidates that cycle k-1 hands to the provider choice, so the sharing is kept.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows and the rows with ``--measure`` were left
@@ -111,10 +109,11 @@ Training records dropped on the program set
 A record that commits while the 16-entry training queue is full is dropped for every table.
 ``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
 that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
-record being dispatched. Over the sixteen programs 7,505 records were dropped on the final RTL,
-against 16,572 on the RTL before the return stack predicted past its depth and the misfetch
-request was registered. The fall, mostly in ``quicksort`` (5,783 records held by table 0 of
-``gm_cbp`` before, 134 now), was not traced to one change.
+record being dispatched. Over the sixteen programs 7,246 records were dropped on the final RTL,
+7,505 before ``gm_cbp`` allocated in two tables, and 16,572 on the RTL before the return stack
+predicted past its depth and the misfetch request was registered. The fall from 16,572, mostly
+in ``quicksort`` (5,783 records held by table 0 of ``gm_cbp`` then, 144 now), was not traced to
+one change.
 
 .. list-table::
    :header-rows: 1
@@ -124,13 +123,13 @@ request was registered. The fall, mostly in ``quicksort`` (5,783 records held by
      - Drops
      - Cause
    * - ``gm_cbp``
-     - 482
-     - 286 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (134 in ``quicksort``, 69 in ``graph_search``, 47 in ``huffman``).
+     - 551
+     - 331 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (144 in ``quicksort``, 94 in ``graph_search``, 61 in ``huffman``). There were 482 and 286 before the allocation in two tables.
    * - ``gm_btb``
-     - 6,857
-     - Most are in ``long_history`` (4,520) and ``bytecode`` (1,642). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
+     - 6,549
+     - Most are in ``long_history`` (4,691) and ``bytecode`` (1,176). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
    * - ``gm_ijp``
-     - 163
+     - 142
      - The indirect predictor trains in cycles that the prediction read leaves free, steals a cycle when the queue is urgent, and steals after 32 waiting cycles.
    * - ``gm_dip``
      - 11
