@@ -90,6 +90,12 @@ std::string Testbench::span_report(bool &target_met) {
     }
   }
   if (!missed.empty()) text += "; over the bound where the model without ahead indexing is within it:" + missed;
+
+  // a run that stopped early leaves the design's figures short
+  if (!(trace_done_ && blocks_.empty())) {
+    target_met = false;
+    text += "; the design did not commit the whole trace";
+  }
   return text;
 }
 
