@@ -146,6 +146,8 @@ Not built or not run
      - Reason
    * - Layout on the final RTL
      - ``make pnr`` laid the units out on four commits (``ce2791e`` for ``gm_cfg``, ``gm_btb``, ``gm_icache``, ``gm_dip`` and ``gm_itlb``, ``618a393`` for ``gm_ijp`` and ``gm_ghm``, ``a5faa7d`` for ``gm_align``, ``0b4b964`` for the rest). Each unit's own RTL, and the include files and common modules it reads, are the same at its commit and at the release, except one comment line in ``gm_iag_rdrq.v``, but the twelve units were not laid out from one commit in one run.
+   * - Top-level rows and ``make accuracy`` with the loop predictor's register bits
+     - The register header expects ``LP_EN`` in the reset value of ``ACTIVE_CTRL`` (``0x4ff``), which the RTL does not have yet (``0x0ff``), so every top-level RTL run fails its first register check. ``table_long_history``, ``table_mid_history``, ``span_sweep``, the three bandwidth rows and ``make accuracy`` were run for the conditional predictor with the testbench built against the register header of commit ``97dcefd``, with the RTL and programs unchanged.
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests

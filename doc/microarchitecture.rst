@@ -239,20 +239,20 @@ the newest outcomes. The model that the accuracy target refers to indexes from B
 with history up to B(k-1) and keeps 8 outcomes for that table.
 
 Each table receives three folds of its history from ``gm_ghm``: an index fold f0 of 10 bits and
-tag folds f1 of 12 and f2 of 11 bits. With a the start of B(k-4), the row is bits 8:0 of
-i = a[10:1] xor a[20:11] xor f0. Bit 9 of i and a[22:21] xor f2[1:0] are xored into the column
-bits of B(k-3), B(k-2) and B(k). The base tag is a[12:1] xor a[24:13] xor f1 xor s(f2), where
-s adds each bit of f2 to three tag bits as listed in ``GM_CBP_TAG2_SPREAD``. That table is
-written and checked by ``dv/unit/cbp/gm_cbp_tag_spread.py``, which ``make unit-cbp`` runs: no
-single not-taken outcome, and no group of two or three within six outcomes, gives the same row
-bits and tag at two distances below 508 outcomes. With f2 shifted left by one bit instead, 105
-of the 508 distances of a single outcome and 86 of a pair share their row bits and tag with
-another distance.
+tag folds f1 of 12 and f2 of 11 bits. With a the start of B(k-4), the row is bits 8:0 of i =
+a[10:1] xor a[20:11] xor f0. Bit 9 of i and a[22:21] xor f2[1:0] are xored into the column bits
+of B(k-3), B(k-2) and B(k). The base tag is a[12:1] xor a[24:13] xor f1 xor s(f2), where s adds
+each bit of f2 to three tag bits as listed in ``GM_CBP_TAG2_SPREAD``. That table is written and
+checked by ``dv/unit/cbp/gm_cbp_tag_spread.py``, which ``make unit-cbp`` runs: no single
+not-taken outcome, no pair within six outcomes and no triple within four gives the same row bits
+and tag at two distances below 508 outcomes. With f2 shifted left by one bit instead, 105 of the
+508 distances of a single outcome and 86 of a pair share their row bits and tag with another
+distance.
 
 A record whose conditional prediction was wrong allocates when its provider is not table 3. It
-allocates in the two shortest tables longer than the provider whose entry read at the lookup
-has a useful count of zero, or in the one such table if there is only one. If there is none,
-the useful count of the entry read in every longer table is decremented, and the aging counter
+allocates in the two shortest tables longer than the provider whose entry read at the lookup has
+a useful count of zero, or in the one such table if there is only one. If there is none, the
+useful count of the entry read in every longer table is decremented, and the aging counter
 advances.
 
 Long-history patterns
@@ -260,50 +260,50 @@ Long-history patterns
 
 The kernel of ``long_pattern`` (``table_long_history``) tests one alternating bit before a loop
 of SPAN iterations and again after it, SPAN + 1 outcomes later, and ends each round with a
-backward branch. The second test needs more than SPAN outcomes of history, and so does the
-loop exit. Before the two changes above, the model's ahead lookup made 488 conditional
-mispredicts on this kernel at a span of 200 against 40 for the reference, and the design 301 in
-the last 200 rounds. Two faults were found in the model, and both were lost branches of
-table 3.
+backward branch. The second test needs more than SPAN outcomes of history, and so does the loop
+exit. Before the two changes above, the model's ahead lookup made 488 conditional mispredicts on
+this kernel at a span of 200 against 40 for the reference, and the design 301 in the last 200
+rounds. Two faults were found in the model, and both were lost branches of table 3.
 
 The first fault was an entry of table 2 shared by two branches, so that table 3 was never
-allocated. The loop exit (block 0x28) and the first test of the next round (block 0x1c) are
-both looked up from a loop iteration as B(k-4). Past a span of about 124 the 128 outcomes that
-table 2 folds are all taken, and B(k-3) and B(k-2) are loop blocks at the same address for both
-lookups, so row, column and both path hashes are equal. The lookups differ only in B(k-1)
-(0x28 against 0x30 or 0x32) and in B(k), and the two bits of B(k) (3 xor 6 and 2 xor 5) are
-equal for 0x28 and 0x1c. The bit of B(k-1) keeps the tags apart, so neither branch hit the
-other's entry, but both wrote the same column. Each mispredict allocated in table 2, the
-shortest longer table, because the entry there had a useful count of zero (the other branch
-had just allocated it), and the two replaced each other every round. In the ahead lookup the
-first test can only be predicted by table 3, because the outcome it repeats (the second test
-of the previous round) lies in B(k-2), after the history that the lookup folds. The reference
-sees that outcome in table 0, and its exit lookup hits table 2 and mispredicts there, so it
-allocates in table 3. Allocating in two tables puts both branches in table 3 as well, where
-their lookups differ, while they still take turns in table 2.
+allocated. The loop exit (block 0x80000028) and the first test of the next round (block
+0x8000001c) are both looked up from a loop iteration as B(k-4). Past a span of about 130 the 128
+outcomes that table 2 folds are all taken, and B(k-3) and B(k-2) are loop blocks at the same
+address for both lookups, so row, column and both path hashes are equal. The lookups differ only
+in B(k-1) (0x80000028 against 0x80000030 or 0x80000032) and in B(k), and the two bits of B(k), 3
+xor 6 and 2 xor 5, are equal for the two starts. The bit of B(k-1) keeps the tags apart, so
+neither branch hit the other's entry, but both wrote the same column. Each mispredict allocated
+in table 2, the shortest longer table, because the entry there had a useful count of zero (the
+other branch had just allocated it), and the two replaced each other every round. In the ahead
+lookup the first test of every other round can only be predicted by table 3, because the outcome
+it repeats (the second test of the previous round) lies in B(k-2), after the history that the
+lookup folds. The reference sees that outcome in table 0, and its exit lookup hits table 2 and
+mispredicts there, so it allocates in table 3. Allocating in two tables puts both branches in
+table 3 as well, where their lookups differ, while they still take turns in table 2.
 
 The second fault was a tag that collapsed for this pattern. With f2 shifted left by one bit in
 the tag, two adjacent not-taken outcomes (the second test and the loop exit) at distance d from
-the newest outcome add tag bits d mod 12 and (d + 1) mod 12 from f1 and (d mod 11) + 1 and
-((d + 1) mod 11) + 1 from f2, and two distances can exchange these pairs. At a span of 416 in
+the newest outcome add tag bits d mod 12 and (d+1) mod 12 from f1 and (d mod 11) + 1 and ((d+1)
+mod 11) + 1 from f2, and two distances can exchange these pairs. At a span of 416 in
 ``span_sweep``, once the first fault was removed, the loop exit and the iteration 310 outcomes
 before it had equal rows (310 is a multiple of the 10-bit index fold), equal columns and equal
 tags in table 3, so the iteration trained the exit's counter towards taken. The collapse does
 not depend on the ahead lookup: the reference meets it at spans of 390 and 410 in a copy of the
-sweep program placed 6 bytes later. The spread of f2 over three tag bits removes it.
+sweep program with spans of 70 to 450 in steps of 20, placed 6 bytes later, which is not a row
+of the suite. The spread of f2 over three tag bits removes it.
 
 The address hashes of B(k-3) and B(k-2) do not split any branch of this kernel across paths.
 Inside the loop every in-flight block starts at the same address, and the blocks around the
 round boundary follow one path for each value of the tested bit.
 
-.. list-table:: Conditional mispredicts per round after 30 warm-up rounds in ``span_sweep``, model (ahead lookup and reference)
+.. list-table:: Conditional mispredicts per round after 30 warm-up rounds of ``span_sweep``
    :header-rows: 1
 
    * - Span
+     - Design before
      - Ahead lookup before
+     - Design after
      - Ahead lookup after
-     - Reference before
-     - Reference after
    * - 64 to 160, 224, 288, 352, 384
      - 0.02
      - 0.02
@@ -311,17 +311,18 @@ round boundary follow one path for each value of the tested bit.
      - 0.02
    * - 192, 256, 320, 448
      - 1.52
-     - 0.02
+     - 1.52
      - 0.02
      - 0.02
    * - 416
      - 1.02
-     - 0.02
+     - 1.02
      - 0.02
      - 0.02
 
-The remaining 0.02 is the exit of the round loop, once per phase of 50 measured rounds. The
-row ``span_sweep`` prints the same figures for the design, and fails at a span where the
+The reference makes 0.02 at every span, before and after. That is the exit of the round loop,
+once in the 50 measured rounds of a span. The design before the changes was run with the
+testbench of the row on the RTL of the commit before them. The row fails at a span where the
 reference stays within 0.25 mispredicts per round and the design does not.
 
 Indexing study
