@@ -468,6 +468,11 @@ reference takes from B(k) itself) are marked.
      - 189.5
      - 178.7
      - 1.060
+   * - The same with a hash of the whole start of B(k) in the tag, which the stages cannot add, reference changes
+     - ``--cur-whole``
+     - 187.2
+     - 176.4
+     - 1.062
 
 The chosen configuration is the row marked "Chosen" with the defaults, the default of the model
 and the one the RTL implements. The two changes of the last rows are described under
