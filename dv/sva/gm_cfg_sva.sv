@@ -16,15 +16,23 @@ module gm_cfg_sva (
     input logic [6:0] gm_cfg_enable,
     input logic gm_cfg_policy,
     input logic gm_cfg_part_en,
+    input logic gm_cfg_lp_en,
     input logic [5:0] gm_cfg_owner,
     input logic [1:0] gm_cfg_mode,
     input logic [15:0] gm_cfg_asid,
-    input logic [8:0] gm_cfg_flush,
+    input logic [9:0] gm_cfg_flush,
     input logic gm_cfg_fencei,
-    input logic gm_cfg_sfence
+    input logic gm_cfg_sfence,
+    input logic [1:0] gm_lp_stat_ovr,
+    input logic [1:0] gm_lp_stat_wrong,
+    input logic gm_cfg_wr_loop_ovr,
+    input logic gm_cfg_wr_loop_wrong,
+    input logic [31:0] gm_cfg_loop_ovr_q,
+    input logic [31:0] gm_cfg_loop_wrong_q
 );
 
   localparam logic [1:0] RDR_SERIAL = 2'd0;
+  localparam int FL_LP = 9;
 
   wire serial = gm_iag_rdr_valid && gm_iag_rdr_kind == RDR_SERIAL;
 
@@ -67,16 +75,42 @@ module gm_cfg_sva (
   // active state switches only at the end of a serializing redirect
   a_active_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !serial |=> $stable(
-      {gm_cfg_enable, gm_cfg_policy, gm_cfg_part_en, gm_cfg_owner, gm_cfg_mode, gm_cfg_asid}
+      {
+        gm_cfg_enable, gm_cfg_policy, gm_cfg_part_en, gm_cfg_lp_en, gm_cfg_owner, gm_cfg_mode,
+        gm_cfg_asid
+      }
   ));
 
   // a change of owner, policy or enables restarts cold
   a_cold_change :
   assert property (@(posedge clk) disable iff (!rst_n) serial && gm_cfg_ser_req |=> !$changed(
-      {gm_cfg_enable, gm_cfg_policy, gm_cfg_part_en, gm_cfg_owner}
+      {gm_cfg_enable, gm_cfg_policy, gm_cfg_part_en, gm_cfg_lp_en, gm_cfg_owner}
   ) || $past(
       gm_cfg_ser_cold
   ));
+
+  // a change of policy also flushed the loop predictor
+  a_policy_flushes_lp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(gm_cfg_policy) |-> $past(gm_cfg_flush[FL_LP]));
+
+  // loop predictor counters: add the slots of the cycle, saturate, and restart on a write
+  function automatic logic [31:0] add_sat(input logic [31:0] count, input logic [1:0] bits);
+    logic [32:0] sum;
+    sum = {1'b0, count} + 33'(bits[0]) + 33'(bits[1]);
+    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
+
+  a_loop_ovr_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> gm_cfg_loop_ovr_q == ($past(gm_cfg_wr_loop_ovr) ?
+      32'(2'($past(gm_lp_stat_ovr[0])) + 2'($past(gm_lp_stat_ovr[1]))) :
+      add_sat($past(gm_cfg_loop_ovr_q), $past(gm_lp_stat_ovr))));
+  a_loop_wrong_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> gm_cfg_loop_wrong_q == ($past(gm_cfg_wr_loop_wrong) ?
+      32'(2'($past(gm_lp_stat_wrong[0])) + 2'($past(gm_lp_stat_wrong[1]))) :
+      add_sat($past(gm_cfg_loop_wrong_q), $past(gm_lp_stat_wrong))));
 
 endmodule
 
@@ -98,10 +132,17 @@ bind gm_cfg gm_cfg_sva u_gm_cfg_sva (
     .gm_cfg_enable(gm_cfg_enable),
     .gm_cfg_policy(gm_cfg_policy),
     .gm_cfg_part_en(gm_cfg_part_en),
+    .gm_cfg_lp_en(gm_cfg_lp_en),
     .gm_cfg_owner(gm_cfg_owner),
     .gm_cfg_mode(gm_cfg_mode),
     .gm_cfg_asid(gm_cfg_asid),
     .gm_cfg_flush(gm_cfg_flush),
     .gm_cfg_fencei(gm_cfg_fencei),
-    .gm_cfg_sfence(gm_cfg_sfence)
+    .gm_cfg_sfence(gm_cfg_sfence),
+    .gm_lp_stat_ovr(gm_lp_stat_ovr),
+    .gm_lp_stat_wrong(gm_lp_stat_wrong),
+    .gm_cfg_wr_loop_ovr(gm_cfg_wr_loop_ovr),
+    .gm_cfg_wr_loop_wrong(gm_cfg_wr_loop_wrong),
+    .gm_cfg_loop_ovr_q(gm_cfg_loop_ovr_q),
+    .gm_cfg_loop_wrong_q(gm_cfg_loop_wrong_q)
 );

@@ -36,6 +36,7 @@ module gm_cfg (
     gm_cfg_pf_en,
     gm_cfg_policy,
     gm_cfg_part_en,
+    gm_cfg_lp_en,
     gm_cfg_owner,
     gm_cfg_priv,
     gm_cfg_mode,
@@ -48,6 +49,8 @@ module gm_cfg (
     gm_cfg_sfence_vpn,
     gm_cfg_sfence_asid,
     gm_ghm_trn_drop,
+    gm_lp_stat_ovr,
+    gm_lp_stat_wrong,
     gm_icache_fetch_fire_f0,
     gm_icache_fetch_pc_f0,
     gm_align_mf_valid
@@ -98,6 +101,7 @@ module gm_cfg (
   output gm_cfg_pf_en;
   output gm_cfg_policy;
   output gm_cfg_part_en;
+  output gm_cfg_lp_en;
   output [GM_OWNER_W-1:0] gm_cfg_owner;
   output [GM_PRIV_W-1:0] gm_cfg_priv;
   output [GM_MODE_W-1:0] gm_cfg_mode;
@@ -110,6 +114,8 @@ module gm_cfg (
   output [GM_VPN_W-1:0] gm_cfg_sfence_vpn;
   output [GM_ASID_W-1:0] gm_cfg_sfence_asid;
   input gm_ghm_trn_drop;
+  input [1:0] gm_lp_stat_ovr;
+  input [1:0] gm_lp_stat_wrong;
   input gm_icache_fetch_fire_f0;
   input [GM_VA_W-1:0] gm_icache_fetch_pc_f0;
   input gm_align_mf_valid;
@@ -127,14 +133,17 @@ module gm_cfg (
   localparam [9:0] REG_MISFETCHES = 10'h009;
   localparam [9:0] REG_PARAMS = 10'h00A;
   localparam [9:0] REG_ID = 10'h00B;
+  localparam [9:0] REG_LOOP_OVERRIDES = 10'h00C;
+  localparam [9:0] REG_LOOP_WRONG = 10'h00D;
 
   // CTRL fields
-  localparam integer CTRL_W = 10;
+  localparam integer CTRL_W = 11;
   localparam integer CTRL_PF_EN = 7;
   localparam integer CTRL_POLICY = 8;
   localparam integer CTRL_PART_EN = 9;
-  localparam [CTRL_W-1:0] CTRL_RESET = 10'h0FF;
-  localparam [CTRL_W-1:0] CTRL_FIELDS = 10'h3FF;
+  localparam integer CTRL_LP_EN = 10;
+  localparam [CTRL_W-1:0] CTRL_RESET = 11'h4FF;
+  localparam [CTRL_W-1:0] CTRL_FIELDS = 11'h7FF;
   localparam [31:0] ID_VALUE = 32'h474D_4946;
 
   // satp MODE values
@@ -160,6 +169,8 @@ module gm_cfg (
   reg [31:0] gm_cfg_reconfigs_q;
   reg [31:0] gm_cfg_reconf_cycles_q;
   reg [31:0] gm_cfg_misfetches_q;
+  reg [31:0] gm_cfg_loop_ovr_q;
+  reg [31:0] gm_cfg_loop_wrong_q;
   reg [31:0] gm_cfg_run_q;
   reg gm_cfg_run_valid_q;
   reg gm_cfg_run_armed_q;
@@ -181,7 +192,7 @@ module gm_cfg (
   wire gm_cfg_access = gm_ifu_psel & gm_ifu_penable;
   wire gm_cfg_aligned = gm_ifu_paddr[1:0] == 2'b00;
   wire [9:0] gm_cfg_reg = gm_ifu_paddr[11:2];
-  wire gm_cfg_mapped = gm_cfg_aligned & (gm_cfg_reg <= REG_ID);
+  wire gm_cfg_mapped = gm_cfg_aligned & (gm_cfg_reg <= REG_LOOP_WRONG);
   wire gm_cfg_wr = gm_cfg_access & gm_ifu_pwrite & gm_cfg_mapped;
   wire [31:0] gm_cfg_bytes = {
     {8{gm_ifu_pstrb[3]}}, {8{gm_ifu_pstrb[2]}}, {8{gm_ifu_pstrb[1]}}, {8{gm_ifu_pstrb[0]}}
@@ -194,6 +205,8 @@ module gm_cfg (
   wire gm_cfg_wr_drops = gm_cfg_wr & (gm_cfg_reg == REG_TRAIN_DROPS);
   wire gm_cfg_wr_reconfigs = gm_cfg_wr & (gm_cfg_reg == REG_RECONFIGS);
   wire gm_cfg_wr_misfetches = gm_cfg_wr & (gm_cfg_reg == REG_MISFETCHES);
+  wire gm_cfg_wr_loop_ovr = gm_cfg_wr & (gm_cfg_reg == REG_LOOP_OVERRIDES);
+  wire gm_cfg_wr_loop_wrong = gm_cfg_wr & (gm_cfg_reg == REG_LOOP_WRONG);
 
   // pending versus active
   wire [GM_OWNER_W-1:0] gm_cfg_act_owner = {gm_cfg_act_priv_q, gm_cfg_act_ctx_q};
@@ -222,7 +235,8 @@ module gm_cfg (
   wire [GM_FL_W-1:0] gm_cfg_owner_flush = gm_cfg_owner_change ?
       ((1 << GM_FL_HIST) | (1 << GM_FL_RAS)) : {GM_FL_W{1'b0}};
   wire [GM_FL_W-1:0] gm_cfg_policy_flush = gm_cfg_policy_change ?
-      ((1 << GM_FL_BIM) | (1 << GM_FL_TAGE) | (1 << GM_FL_BTB) | (1 << GM_FL_DIP)) :
+      ((1 << GM_FL_BIM) | (1 << GM_FL_TAGE) | (1 << GM_FL_BTB) | (1 << GM_FL_DIP) |
+      (1 << GM_FL_LP)) :
       {GM_FL_W{1'b0}};
   wire [GM_FL_W-1:0] gm_cfg_flush_all = gm_cfg_flush_q | gm_cfg_owner_flush | gm_cfg_policy_flush;
 
@@ -262,6 +276,7 @@ module gm_cfg (
   assign gm_cfg_pf_en = gm_cfg_act_ctrl_q[CTRL_PF_EN];
   assign gm_cfg_policy = gm_cfg_act_ctrl_q[CTRL_POLICY];
   assign gm_cfg_part_en = gm_cfg_act_ctrl_q[CTRL_PART_EN];
+  assign gm_cfg_lp_en = gm_cfg_act_ctrl_q[CTRL_LP_EN];
   assign gm_cfg_owner = gm_cfg_act_owner;
   assign gm_cfg_priv = gm_cfg_act_priv_q;
   assign gm_cfg_asid = gm_cfg_act_asid_q;
@@ -365,6 +380,31 @@ module gm_cfg (
     end
   end
 
+  // loop predictor counters, up to two slots a cycle
+  wire [ 1:0] gm_cfg_loop_ovr_inc = {1'b0, gm_lp_stat_ovr[0]} + {1'b0, gm_lp_stat_ovr[1]};
+  wire [ 1:0] gm_cfg_loop_wrong_inc = {1'b0, gm_lp_stat_wrong[0]} + {1'b0, gm_lp_stat_wrong[1]};
+  wire [32:0] gm_cfg_loop_ovr_sum = {1'b0, gm_cfg_loop_ovr_q} + {31'd0, gm_cfg_loop_ovr_inc};
+  wire [32:0] gm_cfg_loop_wrong_sum = {1'b0, gm_cfg_loop_wrong_q} + {31'd0, gm_cfg_loop_wrong_inc};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cfg_loop_ovr_q   <= 32'd0;
+      gm_cfg_loop_wrong_q <= 32'd0;
+    end else begin
+      if (gm_cfg_wr_loop_ovr) begin
+        gm_cfg_loop_ovr_q <= {30'd0, gm_cfg_loop_ovr_inc};
+      end else begin
+        gm_cfg_loop_ovr_q <= gm_cfg_loop_ovr_sum[32] ? 32'hFFFF_FFFF : gm_cfg_loop_ovr_sum[31:0];
+      end
+      if (gm_cfg_wr_loop_wrong) begin
+        gm_cfg_loop_wrong_q <= {30'd0, gm_cfg_loop_wrong_inc};
+      end else begin
+        gm_cfg_loop_wrong_q <= gm_cfg_loop_wrong_sum[32] ? 32'hFFFF_FFFF :
+            gm_cfg_loop_wrong_sum[31:0];
+      end
+    end
+  end
+
   // reconfiguration time
   // the count starts when the commit arrives on the port and is kept only if the request is
   // accepted, so a dropped commit leaves the last measurement in place
@@ -413,6 +453,8 @@ module gm_cfg (
       REG_MISFETCHES: gm_cfg_rdata = gm_cfg_misfetches_q;
       REG_PARAMS: gm_cfg_rdata = PARAMS_VALUE;
       REG_ID: gm_cfg_rdata = ID_VALUE;
+      REG_LOOP_OVERRIDES: gm_cfg_rdata = gm_cfg_loop_ovr_q;
+      REG_LOOP_WRONG: gm_cfg_rdata = gm_cfg_loop_wrong_q;
       default: gm_cfg_rdata = 32'd0;
     endcase
   end

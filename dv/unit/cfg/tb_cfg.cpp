@@ -5,6 +5,7 @@
 #include <string>
 
 #include "Vgm_cfg.h"
+#include "Vgm_cfg___024root.h"
 #include "verilated.h"
 
 namespace {
@@ -12,12 +13,15 @@ namespace {
 enum Rdr { kSerial = 0, kMispred = 1 };
 enum Cmd { kNone = 0, kFencei = 1, kSfence = 2 };
 
-constexpr uint32_t kCtrlReset = 0xff;
-constexpr uint32_t kCtrlMask = 0x3ff;
+constexpr uint32_t kCtrlReset = 0x4ff;
+constexpr uint32_t kCtrlMask = 0x7ff;
 constexpr uint32_t kFlushIc = 1u << 6;
 constexpr uint32_t kFlushRas = 1u << 4;
 constexpr uint32_t kFlushHist = 1u << 8;
-constexpr uint32_t kPolicyFlush = (1u << 0) | (1u << 1) | (1u << 2) | (1u << 5);
+constexpr uint32_t kFlushLp = 1u << 9;
+constexpr uint32_t kFlushMask = 0x3ff;
+constexpr uint32_t kPolicyFlush = (1u << 0) | (1u << 1) | (1u << 2) | (1u << 5) | kFlushLp;
+constexpr uint32_t kLastReg = 0x034;
 
 struct Commit {
   int idx, off, priv, satp, cmd, addr_valid, asid_valid;
@@ -29,10 +33,18 @@ struct Model {
   uint32_t ctrl = kCtrlReset, ctx = 0, flush = 0;
   uint32_t act_ctrl = kCtrlReset, act_ctx = 0, act_priv = 3, act_satp = 0, act_asid = 0;
   uint32_t drops = 0, reconfigs = 0, reconf_cycles = 0, misfetches = 0;
+  uint32_t loop_ovr = 0, loop_wrong = 0;
 
   uint32_t mode() const { return act_priv == 3 ? 0 : act_satp; }
   uint32_t owner() const { return (act_priv << 4) | act_ctx; }
 };
+
+uint32_t add_sat(uint32_t count, uint32_t add) {
+  uint64_t sum = uint64_t(count) + add;
+  return sum > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(sum);
+}
+
+uint32_t bits(uint32_t v) { return (v & 1) + ((v >> 1) & 1); }
 
 uint32_t satp_mode(int satp, uint32_t current) {
   if (satp == 0) return 0;
@@ -49,6 +61,7 @@ class Bench {
     dut_ = std::make_unique<Vgm_cfg>(ctx_.get());
   }
   bool run(int cycles);
+  bool saturate();
   std::string error;
 
  private:
@@ -60,6 +73,14 @@ class Bench {
     return false;
   }
   uint32_t read_model(uint32_t addr, bool& err) const;
+  void reset();
+  void tick() {
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+  }
+  uint32_t apb(uint32_t addr, bool write, uint32_t wdata, uint32_t ovr, uint32_t wrong);
 
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
@@ -87,8 +108,73 @@ uint32_t Bench::read_model(uint32_t addr, bool& err) const {
     case 0x024: return m_.misfetches;
     case 0x028: return 12u | (5u << 8) | (5u << 16) | (4u << 24);
     case 0x02c: return 0x474d4946u;
+    case 0x030: return m_.loop_ovr;
+    case 0x034: return m_.loop_wrong;
     default: err = true; return 0;
   }
+}
+
+void Bench::reset() {
+  auto& d = *dut_;
+  d.clk = 0;
+  d.rst_n = 0;
+  d.eval();
+  for (int i = 0; i < 3; ++i) tick();
+}
+
+// one apb access with the loop statistics held for its two cycles; returns the read data
+uint32_t Bench::apb(uint32_t addr, bool write, uint32_t wdata, uint32_t ovr, uint32_t wrong) {
+  auto& d = *dut_;
+  d.gm_ifu_paddr = addr;
+  d.gm_ifu_pwrite = write;
+  d.gm_ifu_pwdata = wdata;
+  d.gm_ifu_pstrb = 0xf;
+  d.gm_lp_stat_ovr = ovr;
+  d.gm_lp_stat_wrong = wrong;
+  d.gm_ifu_psel = 1;
+  d.gm_ifu_penable = 0;
+  d.eval();
+  tick();
+  d.gm_ifu_penable = 1;
+  d.eval();
+  uint32_t data = d.gm_ifu_prdata;
+  tick();
+  d.gm_ifu_psel = 0;
+  d.gm_ifu_penable = 0;
+  d.gm_lp_stat_ovr = 0;
+  d.gm_lp_stat_wrong = 0;
+  d.eval();
+  return data;
+}
+
+// the loop counters stop at the top and a write restarts them from the slots of its cycle
+bool Bench::saturate() {
+  auto& d = *dut_;
+  d.gm_ifu_ser_valid = 0;
+  d.gm_iag_rdr_valid = 0;
+  d.gm_iag_ser_accept = 0;
+  d.gm_lp_stat_ovr = 0;
+  d.gm_lp_stat_wrong = 0;
+  reset();
+  d.rootp->gm_cfg__DOT__gm_cfg_loop_ovr_q = 0xfffffffdu;
+  d.rootp->gm_cfg__DOT__gm_cfg_loop_wrong_q = 0xfffffffeu;
+  d.rst_n = 1;
+  d.eval();
+  // two cycles of an access: overrides take two and two steps, wrong ones one and two
+  uint32_t got = apb(0x030, false, 0, 3, 1);
+  if (got != 0xffffffffu) return fail("loop overrides at the top", got, 0xffffffffu);
+  got = apb(0x034, false, 0, 3, 3);
+  if (got != 0xffffffffu) return fail("loop wrong at the top", got, 0xffffffffu);
+  got = apb(0x030, false, 0, 0, 0);
+  if (got != 0xffffffffu) return fail("loop overrides held at the top", got, 0xffffffffu);
+  // the write cycle's own slots are kept, and the setup cycle's are lost with the old count
+  apb(0x030, true, 0x1234, 1, 0);
+  got = apb(0x030, false, 0, 0, 0);
+  if (got != 1) return fail("loop overrides after a write", got, 1);
+  apb(0x034, true, 0, 0, 0);
+  got = apb(0x034, false, 0, 0, 0);
+  if (got != 0) return fail("loop wrong after a write", got, 0);
+  return true;
 }
 
 bool Bench::run(int cycles) {
@@ -97,10 +183,7 @@ bool Bench::run(int cycles) {
   d.rst_n = 0;
   d.eval();
   for (int i = 0; i < 3; ++i) {
-    d.clk = 1;
-    d.eval();
-    d.clk = 0;
-    d.eval();
+    tick();
     if (d.gm_ifu_pready) return fail("pready in reset", 1, 0);
   }
   d.rst_n = 1;
@@ -122,8 +205,9 @@ bool Bench::run(int cycles) {
     // apb
     if (phase == 0 && rng_() % 3 == 0) {
       static const uint32_t kAddrs[] = {0x000, 0x004, 0x008, 0x00c, 0x010, 0x014, 0x018,
-                                        0x01c, 0x020, 0x024, 0x028, 0x02c, 0x030, 0x0fc,
-                                        0x002, 0x000, 0x004, 0x008};
+                                        0x01c, 0x020, 0x024, 0x028, 0x02c, 0x030, 0x034,
+                                        0x038, 0x0fc, 0x002, 0x000, 0x004, 0x008, 0x030,
+                                        0x034};
       addr = kAddrs[rng_() % (sizeof kAddrs / sizeof kAddrs[0])];
       write = rng_() % 2;
       wdata = static_cast<uint32_t>(rng_());
@@ -184,7 +268,11 @@ bool Bench::run(int cycles) {
     bool drop = rng_() % 7 == 0;
     bool mf = rng_() % 11 == 0;
     bool fire = rng_() % 3 == 0 || (fire_at >= 0 && cycle_ >= fire_at);
+    uint32_t lp_ovr = static_cast<uint32_t>(rng_() % 4);
+    uint32_t lp_wrong = static_cast<uint32_t>(rng_() % 4) & lp_ovr;
     d.gm_ghm_trn_drop = drop;
+    d.gm_lp_stat_ovr = lp_ovr;
+    d.gm_lp_stat_wrong = lp_wrong;
     d.gm_align_mf_valid = mf;
     d.gm_icache_fetch_fire_f0 = fire;
     d.gm_icache_fetch_pc_f0 = rng_() & ((1ull << 56) - 1);
@@ -197,6 +285,8 @@ bool Bench::run(int cycles) {
     uint32_t new_owner = (static_cast<uint32_t>(ser.priv) << 4) | m_.ctx;
     bool owner_change = new_owner != m_.owner();
     bool policy_change = ((m_.ctrl ^ m_.act_ctrl) >> 8) & 1;
+    if (serial && policy_change && !(d.gm_cfg_flush & kFlushLp))
+      return fail("policy change without a loop flush", d.gm_cfg_flush, kFlushLp);
     if (ser_q) {
       if (d.gm_cfg_ser_ftq_idx != static_cast<uint32_t>(ser.idx)) return fail("ser idx", d.gm_cfg_ser_ftq_idx, ser.idx);
       if (d.gm_cfg_ser_offset != static_cast<uint32_t>(ser.off)) return fail("ser offset", d.gm_cfg_ser_offset, ser.off);
@@ -225,6 +315,7 @@ bool Bench::run(int cycles) {
     if (d.gm_cfg_pf_en != ((m_.act_ctrl >> 7) & 1)) return fail("pf_en", d.gm_cfg_pf_en, (m_.act_ctrl >> 7) & 1);
     if (d.gm_cfg_policy != ((m_.act_ctrl >> 8) & 1)) return fail("policy", d.gm_cfg_policy, (m_.act_ctrl >> 8) & 1);
     if (d.gm_cfg_part_en != ((m_.act_ctrl >> 9) & 1)) return fail("part_en", d.gm_cfg_part_en, (m_.act_ctrl >> 9) & 1);
+    if (d.gm_cfg_lp_en != ((m_.act_ctrl >> 10) & 1)) return fail("lp_en", d.gm_cfg_lp_en, (m_.act_ctrl >> 10) & 1);
     if (d.gm_cfg_owner != m_.owner()) return fail("owner", d.gm_cfg_owner, m_.owner());
     if (d.gm_cfg_priv != m_.act_priv) return fail("priv", d.gm_cfg_priv, m_.act_priv);
     if (d.gm_cfg_mode != m_.mode()) return fail("mode", d.gm_cfg_mode, m_.mode());
@@ -244,11 +335,11 @@ bool Bench::run(int cycles) {
     uint32_t bytes = 0;
     for (int b = 0; b < 4; ++b)
       if ((strb >> b) & 1) bytes |= 0xffu << (8 * b);
-    bool wr = access && write && !(addr & 3) && addr <= 0x02c;
+    bool wr = access && write && !(addr & 3) && addr <= kLastReg;
     Model next = m_;
     if (wr && addr == 0x000) next.ctrl = ((m_.ctrl & ~bytes) | (wdata & bytes)) & kCtrlMask;
     if (wr && addr == 0x004) next.ctx = ((m_.ctx & ~bytes) | (wdata & bytes)) & 0xf;
-    next.flush = (serial ? 0 : m_.flush) | ((wr && addr == 0x008) ? (wdata & bytes & 0x1ff) : 0);
+    next.flush = (serial ? 0 : m_.flush) | ((wr && addr == 0x008) ? (wdata & bytes & kFlushMask) : 0);
     if (serial) {
       next.act_ctrl = m_.ctrl;
       next.act_ctx = m_.ctx;
@@ -268,6 +359,9 @@ bool Bench::run(int cycles) {
       next.misfetches = mf;
     else if (mf && m_.misfetches != 0xffffffffu)
       ++next.misfetches;
+    next.loop_ovr = (wr && addr == 0x030) ? bits(lp_ovr) : add_sat(m_.loop_ovr, bits(lp_ovr));
+    next.loop_wrong =
+        (wr && addr == 0x034) ? bits(lp_wrong) : add_sat(m_.loop_wrong, bits(lp_wrong));
 
     // restart time: from arrival on the port to the first fetch from the cycle the commit is applied
     if (ser_valid) {
@@ -291,10 +385,7 @@ bool Bench::run(int cycles) {
     ser_q = ser_valid;
     if (ser_valid) ser = c;
 
-    d.clk = 1;
-    d.eval();
-    d.clk = 0;
-    d.eval();
+    tick();
   }
   return true;
 }
@@ -308,6 +399,13 @@ int main(int argc, char** argv) {
     Bench bench(seed);
     bool ok = bench.run(50000);
     printf("seed %llu: %s%s%s\n", (unsigned long long)seed, ok ? "pass" : "FAIL", ok ? "" : ": ",
+           bench.error.c_str());
+    (ok ? passed : failed)++;
+  }
+  {
+    Bench bench(7);
+    bool ok = bench.saturate();
+    printf("loop counter saturation: %s%s%s\n", ok ? "pass" : "FAIL", ok ? "" : ": ",
            bench.error.c_str());
     (ok ? passed : failed)++;
   }
