@@ -140,19 +140,24 @@ module gm_ghm_trnq_sva (
     input logic clk,
     input logic rst_n,
     input logic [1:0] gm_ftq_trn_valid,
-    input logic [3:0] gm_ghm_trn_valid_t,
-    input logic [3:0] gm_ghm_trn_ready_t,
-    input logic [3:0] gm_ghm_discard_t,
+    input logic [9:0] gm_cfg_flush,
+    input logic gm_ghm_policy_change_t,
+    input logic [4:0] gm_ghm_trn_valid_t,
+    input logic [4:0] gm_ghm_trn_ready_t,
+    input logic [4:0] gm_ghm_discard_t,
     input logic gm_ghm_accept0_t,
     input logic gm_ghm_accept1_t,
     input logic [1:0] gm_ghm_drops_t,
     input logic [4:0] gm_ghm_head_t_q,
     input logic [4:0] gm_ghm_tail_t_q,
-    input logic [19:0] gm_ghm_read_t_q,
+    input logic [24:0] gm_ghm_read_t_q,
     input logic gm_ghm_trn_urgent
 );
 
   localparam int DEPTH = 16;
+  localparam int TABLES = 5;
+  localparam int TABLE_LP = 4;
+  localparam int FL_LP = 9;
 
   logic [4:0] used;
   assign used = gm_ghm_tail_t_q - gm_ghm_head_t_q;
@@ -178,8 +183,8 @@ module gm_ghm_trnq_sva (
   // sequence number of every queued record
   logic [31:0] seq_q[DEPTH];
   logic [31:0] next_seq_q;
-  logic [31:0] last_q[4];
-  logic [3:0] any_q;
+  logic [31:0] last_q[TABLES];
+  logic [TABLES-1:0] any_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,7 +198,7 @@ module gm_ghm_trnq_sva (
         seq_q[gm_ghm_tail_t_q[3:0]+4'(gm_ghm_accept0_t)] <= next_seq_q + 32'(gm_ghm_accept0_t);
       end
       next_seq_q <= next_seq_q + 32'(gm_ghm_accept0_t) + 32'(gm_ghm_accept1_t);
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < TABLES; t++) begin
         if (gm_ghm_trn_valid_t[t] && gm_ghm_trn_ready_t[t]) begin
           last_q[t] <= seq_q[gm_ghm_read_t_q[t*5+:4]];
           any_q[t]  <= 1'b1;
@@ -203,7 +208,7 @@ module gm_ghm_trnq_sva (
   end
 
   // per-table pointers and handshakes
-  for (genvar t = 0; t < 4; t++) begin : g_table
+  for (genvar t = 0; t < TABLES; t++) begin : g_table
     logic [4:0] read;
     logic take;
     logic take_q;
@@ -256,6 +261,21 @@ module gm_ghm_trnq_sva (
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(gm_ghm_trn_valid_t[t]));
   end
 
+  // the loop predictor discards in the cycle of its flush or a policy change and in the next
+  a_lp_flush_discards :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_cfg_flush[FL_LP] || gm_ghm_policy_change_t |-> gm_ghm_discard_t[TABLE_LP]);
+
+  a_lp_flush_discards_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_cfg_flush[FL_LP] || gm_ghm_policy_change_t |=> gm_ghm_discard_t[TABLE_LP]);
+
+  a_lp_discard_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_ghm_discard_t[TABLE_LP] |->
+      gm_cfg_flush[FL_LP] || gm_ghm_policy_change_t ||
+      $past(gm_cfg_flush[FL_LP] || gm_ghm_policy_change_t));
+
 endmodule
 
 bind gm_ghm gm_ghm_sva #(
@@ -291,6 +311,8 @@ bind gm_ghm_trnq gm_ghm_trnq_sva u_gm_ghm_trnq_sva (
     .clk(clk),
     .rst_n(rst_n),
     .gm_ftq_trn_valid(gm_ftq_trn_valid),
+    .gm_cfg_flush(gm_cfg_flush),
+    .gm_ghm_policy_change_t(gm_ghm_policy_change_t),
     .gm_ghm_trn_valid_t(gm_ghm_trn_valid_t),
     .gm_ghm_trn_ready_t(gm_ghm_trn_ready_t),
     .gm_ghm_discard_t(gm_ghm_discard_t),

@@ -34,7 +34,10 @@ module gm_ghm (
     gm_ijp_trn_ready,
     gm_ghm_trn_dip_valid,
     gm_ghm_trn_dip_rec,
-    gm_dip_trn_ready
+    gm_dip_trn_ready,
+    gm_ghm_trn_lp_valid,
+    gm_ghm_trn_lp_rec,
+    gm_lp_trn_ready
 );
 
   `include "gm_defs.vh"
@@ -78,6 +81,9 @@ module gm_ghm (
   output gm_ghm_trn_dip_valid;
   output [GM_TR_W-1:0] gm_ghm_trn_dip_rec;
   input gm_dip_trn_ready;
+  output gm_ghm_trn_lp_valid;
+  output [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
+  input gm_lp_trn_ready;
 
   // history, folds and checkpoints
   wire [ 1:0] gm_ghm_path_bits_p0;
@@ -113,12 +119,12 @@ module gm_ghm (
   );
 
   // training queue
-  wire [3:0] gm_ghm_trn_valid_t;
-  wire [4*GM_TR_W-1:0] gm_ghm_trn_rec_t;
-  wire [3:0] gm_ghm_trn_ready_t;
+  wire [4:0] gm_ghm_trn_valid_t;
+  wire [5*GM_TR_W-1:0] gm_ghm_trn_rec_t;
+  wire [4:0] gm_ghm_trn_ready_t;
 
   assign gm_ghm_trn_ready_t = {
-    gm_dip_trn_ready, gm_ijp_trn_ready, gm_btb_trn_ready, gm_cbp_trn_ready
+    gm_lp_trn_ready, gm_dip_trn_ready, gm_ijp_trn_ready, gm_btb_trn_ready, gm_cbp_trn_ready
   };
 
   gm_ghm_trnq u_trnq (
@@ -139,10 +145,12 @@ module gm_ghm (
   assign gm_ghm_trn_btb_valid = gm_ghm_trn_valid_t[1];
   assign gm_ghm_trn_ijp_valid = gm_ghm_trn_valid_t[2];
   assign gm_ghm_trn_dip_valid = gm_ghm_trn_valid_t[3];
+  assign gm_ghm_trn_lp_valid  = gm_ghm_trn_valid_t[4];
   assign gm_ghm_trn_cbp_rec   = gm_ghm_trn_rec_t[0*GM_TR_W+:GM_TR_W];
   assign gm_ghm_trn_btb_rec   = gm_ghm_trn_rec_t[1*GM_TR_W+:GM_TR_W];
   assign gm_ghm_trn_ijp_rec   = gm_ghm_trn_rec_t[2*GM_TR_W+:GM_TR_W];
   assign gm_ghm_trn_dip_rec   = gm_ghm_trn_rec_t[3*GM_TR_W+:GM_TR_W];
+  assign gm_ghm_trn_lp_rec    = gm_ghm_trn_rec_t[4*GM_TR_W+:GM_TR_W];
 
   // The restart offset and cold flag do not change the history. The observation points are
   // read only by testbenches.

@@ -15,11 +15,12 @@ module gm_ghm_trnq (
   `include "gm_defs.vh"
 
   // consumers, in the order of the valid, ready and record vectors
-  localparam integer TABLES = 4;
+  localparam integer TABLES = 5;
   localparam integer TABLE_CBP = 0;
   localparam integer TABLE_BTB = 1;
   localparam integer TABLE_IJP = 2;
   localparam integer TABLE_DIP = 3;
+  localparam integer TABLE_LP = 4;
 
   localparam integer DEPTH = 16;
   localparam integer IDX_W = 4;
@@ -62,6 +63,7 @@ module gm_ghm_trnq (
   assign gm_ghm_flush_t[TABLE_BTB] = gm_cfg_flush[GM_FL_BTB] || gm_ghm_policy_change_t;
   assign gm_ghm_flush_t[TABLE_IJP] = gm_cfg_flush[GM_FL_IJP];
   assign gm_ghm_flush_t[TABLE_DIP] = gm_cfg_flush[GM_FL_DIP] || gm_ghm_policy_change_t;
+  assign gm_ghm_flush_t[TABLE_LP] = gm_cfg_flush[GM_FL_LP] || gm_ghm_policy_change_t;
   assign gm_ghm_discard_t = gm_ghm_flush_t | gm_ghm_flush_t_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -142,13 +144,16 @@ module gm_ghm_trnq (
   // an entry is free once the slowest table is past it
   wire [PTR_W-1:0] gm_ghm_min01_t;
   wire [PTR_W-1:0] gm_ghm_min23_t;
+  wire [PTR_W-1:0] gm_ghm_min03_t;
   wire [PTR_W-1:0] gm_ghm_min_t;
 
   assign gm_ghm_min01_t = (gm_ghm_behind_t[0+:PTR_W] < gm_ghm_behind_t[PTR_W+:PTR_W]) ?
       gm_ghm_behind_t[0+:PTR_W] : gm_ghm_behind_t[PTR_W+:PTR_W];
   assign gm_ghm_min23_t = (gm_ghm_behind_t[2*PTR_W+:PTR_W] < gm_ghm_behind_t[3*PTR_W+:PTR_W]) ?
       gm_ghm_behind_t[2*PTR_W+:PTR_W] : gm_ghm_behind_t[3*PTR_W+:PTR_W];
-  assign gm_ghm_min_t = (gm_ghm_min01_t < gm_ghm_min23_t) ? gm_ghm_min01_t : gm_ghm_min23_t;
+  assign gm_ghm_min03_t = (gm_ghm_min01_t < gm_ghm_min23_t) ? gm_ghm_min01_t : gm_ghm_min23_t;
+  assign gm_ghm_min_t = (gm_ghm_behind_t[TABLE_LP*PTR_W+:PTR_W] < gm_ghm_min03_t) ?
+      gm_ghm_behind_t[TABLE_LP*PTR_W+:PTR_W] : gm_ghm_min03_t;
 
   // drops are paid out one pulse per cycle, so two in one cycle are both counted
   wire [DEBT_W:0] gm_ghm_owed_t;

@@ -144,7 +144,7 @@ bool load_definitions(const std::string& folder) {
   kTrWords = (kTrW + 31) / 32;
   return true;
 }
-constexpr int kTables = 4;
+constexpr int kTables = 5;
 constexpr int kQueueDepth = 16;
 // cycles the oldest record may wait before the queue asks for a stolen cycle
 constexpr int kWaitLimit = 31;
@@ -162,6 +162,7 @@ constexpr int kFlIjp = 3;
 constexpr int kFlRas = 4;
 constexpr int kFlDip = 5;
 constexpr int kFlHist = 8;
+constexpr int kFlLp = 9;
 
 // slot-1 contents of a block
 constexpr int kSlotNone = 0;
@@ -305,20 +306,20 @@ struct Knobs {
 };
 
 const Knobs kScenarios[] = {
-    {"hist_basic", 20000, 0.8, 0.0, 0.0, 0.0, 0.3, 0.3, {0.9, 0.9, 0.9, 0.9}, 0.0, 0.0, 0.0, false, false},
-    {"hist_redirect", 30000, 0.75, 0.08, 0.3, 0.0, 0.4, 0.4, {0.8, 0.7, 0.9, 0.6}, 0.0, 0.0, 0.0,
+    {"hist_basic", 20000, 0.8, 0.0, 0.0, 0.0, 0.3, 0.3, {0.9, 0.9, 0.9, 0.9, 0.9}, 0.0, 0.0, 0.0, false, false},
+    {"hist_redirect", 30000, 0.75, 0.08, 0.3, 0.0, 0.4, 0.4, {0.8, 0.7, 0.9, 0.6, 0.85}, 0.0, 0.0, 0.0,
      false, false},
-    {"hist_clear", 30000, 0.7, 0.06, 0.2, 0.004, 0.4, 0.4, {0.8, 0.7, 0.9, 0.6}, 0.0, 0.0, 0.0,
+    {"hist_clear", 30000, 0.7, 0.06, 0.2, 0.004, 0.4, 0.4, {0.8, 0.7, 0.9, 0.6, 0.85}, 0.0, 0.0, 0.0,
      false, false},
-    {"queue_flow", 30000, 0.6, 0.03, 0.1, 0.0, 0.4, 0.3, {0.95, 0.9, 0.95, 0.85}, 0.0, 0.0, 0.0,
+    {"queue_flow", 30000, 0.6, 0.03, 0.1, 0.0, 0.4, 0.3, {0.95, 0.9, 0.95, 0.85, 0.9}, 0.0, 0.0, 0.0,
      false, false},
-    {"queue_full", 30000, 0.6, 0.03, 0.1, 0.0, 0.9, 0.8, {0.2, 0.1, 0.3, 0.05}, 0.0, 0.0, 0.0,
+    {"queue_full", 30000, 0.6, 0.03, 0.1, 0.0, 0.9, 0.8, {0.2, 0.1, 0.3, 0.05, 0.15}, 0.0, 0.0, 0.0,
      true, false},
-    {"queue_flush", 30000, 0.6, 0.03, 0.1, 0.001, 0.8, 0.6, {0.3, 0.2, 0.4, 0.1}, 0.01, 0.005,
+    {"queue_flush", 30000, 0.6, 0.03, 0.1, 0.001, 0.8, 0.6, {0.3, 0.2, 0.4, 0.1, 0.25}, 0.01, 0.005,
      0.0, true, false},
-    {"queue_flush_full", 20000, 0.6, 0.03, 0.1, 0.0, 0.0, 0.0, {0.0, 0.0, 0.0, 0.0}, 0.0, 0.0,
+    {"queue_flush_full", 20000, 0.6, 0.03, 0.1, 0.0, 0.0, 0.0, {0.0, 0.0, 0.0, 0.0, 0.0}, 0.0, 0.0,
      0.0, false, true},
-    {"mixed_reset", 40000, 0.7, 0.05, 0.2, 0.002, 0.7, 0.6, {0.4, 0.3, 0.5, 0.2}, 0.005, 0.002,
+    {"mixed_reset", 40000, 0.7, 0.05, 0.2, 0.002, 0.7, 0.6, {0.4, 0.3, 0.5, 0.2, 0.35}, 0.005, 0.002,
      0.0004, true, false},
 };
 
@@ -367,7 +368,7 @@ class Bench {
   uint64_t pulses_ = 0;
   int policy_ = 0;
   int policy_prev_ = 0;
-  bool flushed_prev_[kTables] = {false, false, false, false};
+  bool flushed_prev_[kTables] = {false, false, false, false, false};
 
   // statistics
   uint64_t stat_adv_ = 0;
@@ -431,7 +432,7 @@ void Bench::apply_reset(int cycles) {
     dut_->eval();
     if (dut_->gm_ghm_trn_cbp_valid || dut_->gm_ghm_trn_btb_valid ||
         dut_->gm_ghm_trn_ijp_valid || dut_->gm_ghm_trn_dip_valid ||
-        dut_->gm_ghm_trn_urgent || dut_->gm_ghm_trn_drop) {
+        dut_->gm_ghm_trn_lp_valid || dut_->gm_ghm_trn_urgent || dut_->gm_ghm_trn_drop) {
       fail("training port active in reset", 0, 1);
     }
     tick();
@@ -473,9 +474,25 @@ void Bench::check_history() {
 
 void Bench::check_queue(const bool discard[kTables]) {
   const uint8_t valid[kTables] = {dut_->gm_ghm_trn_cbp_valid, dut_->gm_ghm_trn_btb_valid,
-                                  dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid};
+                                  dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid,
+                                  dut_->gm_ghm_trn_lp_valid};
   const uint32_t* rec[kTables] = {dut_->gm_ghm_trn_cbp_rec.data(), dut_->gm_ghm_trn_btb_rec.data(),
-                                  dut_->gm_ghm_trn_ijp_rec.data(), dut_->gm_ghm_trn_dip_rec.data()};
+                                  dut_->gm_ghm_trn_ijp_rec.data(), dut_->gm_ghm_trn_dip_rec.data(),
+                                  dut_->gm_ghm_trn_lp_rec.data()};
+  // the accuracy run charges a drop to every consumer whose read pointer is at the head, so the
+  // pointer of consumer t must be there exactly when t still holds the oldest record
+  Root* root = dut_->rootp;
+  uint32_t reads = root->gm_ghm__DOT__u_trnq__DOT__gm_ghm_read_t_q;
+  uint32_t head = root->gm_ghm__DOT__u_trnq__DOT__gm_ghm_head_t_q;
+  for (int t = 0; t < kTables; ++t) {
+    bool at_head = ((reads >> (5 * t)) & 0x1f) == head;
+    bool holds = queue_.empty() || (queue_.front().pending & (1u << t));
+    if (at_head != holds) {
+      char what[64];
+      std::snprintf(what, sizeof what, "consumer %d read pointer at the head", t);
+      fail(what, holds, at_head);
+    }
+  }
   bool urgent = queue_.size() > kQueueDepth / 2 || wait_ == kWaitLimit;
   if (dut_->gm_ghm_trn_urgent != urgent) {
     fail("urgent", urgent, dut_->gm_ghm_trn_urgent);
@@ -690,12 +707,12 @@ int Bench::run() {
     }
 
     // training side inputs
-    bool discard[kTables] = {false, false, false, false};
+    bool discard[kTables] = {false, false, false, false, false};
     if (!draining && rng_.chance(knobs_.flush)) {
-      static const int structures[5] = {kFlBim, kFlTage, kFlBtb, kFlIjp, kFlDip};
-      flush |= 1u << structures[rng_.below(5)];
+      static const int structures[6] = {kFlBim, kFlTage, kFlBtb, kFlIjp, kFlDip, kFlLp};
+      flush |= 1u << structures[rng_.below(6)];
       if (rng_.chance(0.3)) {
-        flush |= 1u << structures[rng_.below(5)];
+        flush |= 1u << structures[rng_.below(6)];
       }
     }
     if (!draining && rng_.chance(0.01)) {
@@ -716,6 +733,10 @@ int Bench::run() {
         flush |= 1u << kFlTage;
       } else if (phase == 100) {
         flush |= 1u << kFlBtb;
+      } else if (phase == 70) {
+        flush |= 1u << kFlLp;
+      } else if (phase == 125) {
+        flush |= 1u << kFlLp;
       }
     }
     dut_->gm_cfg_policy = policy_;
@@ -725,6 +746,7 @@ int Bench::run() {
     discard[1] = (flush >> kFlBtb & 1) || policy_change;
     discard[2] = flush >> kFlIjp & 1;
     discard[3] = (flush >> kFlDip & 1) || policy_change;
+    discard[4] = (flush >> kFlLp & 1) || policy_change;
     // records reaching the queue in the cycle after a flush were committed with its
     // serializing commit, so they are discarded too
     bool flushed_now[kTables];
@@ -771,12 +793,14 @@ int Bench::run() {
     dut_->gm_btb_trn_ready = ready_now[1];
     dut_->gm_ijp_trn_ready = ready_now[2];
     dut_->gm_dip_trn_ready = ready_now[3];
+    dut_->gm_lp_trn_ready = ready_now[4];
 
     dut_->eval();
     check_history();
     check_queue(discard);
     uint8_t valid_seen[kTables] = {dut_->gm_ghm_trn_cbp_valid, dut_->gm_ghm_trn_btb_valid,
-                                   dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid};
+                                   dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid,
+                                   dut_->gm_ghm_trn_lp_valid};
     if (dut_->gm_ghm_trn_drop) {
       ++pulses_;
       if (pulses_ > drops_) {
@@ -836,7 +860,7 @@ int Bench::run() {
         continue;
       }
       if (room > 0) {
-        queue_.push_back(Record{lane_id[lane], lane_data[lane], 0xfu});
+        queue_.push_back(Record{lane_id[lane], lane_data[lane], (1u << kTables) - 1});
         --room;
       } else {
         ++drops_;
