@@ -151,6 +151,7 @@ module gm_ftq_train (
     gm_ftq_trn[GM_TR_BTBM_LSB+:GM_BTB_META_W] = gm_ftq_rec[GM_FR_BTBM_LSB+:GM_BTB_META_W];
     gm_ftq_trn[GM_TR_IJPM_LSB+:GM_IJP_META_W] = gm_ftq_rec[GM_FR_IJPM_LSB+:GM_IJP_META_W];
     gm_ftq_trn[GM_TR_DIPM_LSB+:GM_DIP_META_W] = gm_ftq_rec[GM_FR_DIPM_LSB+:GM_DIP_META_W];
+    gm_ftq_trn[GM_TR_LPM_LSB+:GM_LP_META_W]   = gm_ftq_rec[GM_FR_LPM_LSB+:GM_LP_META_W];
   end
 
   assign gm_ftq_trn_rec  = gm_ftq_trn;

@@ -16,7 +16,7 @@ class Layout {
   bool load(const std::string& dir) {
     std::vector<std::string> lines;
     for (const char* name : {"gm_cbp_defs.vh", "gm_btb_defs.vh", "gm_ijp_defs.vh", "gm_dip_defs.vh",
-                             "gm_defs.vh"}) {
+                             "gm_lp_defs.vh", "gm_defs.vh"}) {
       std::ifstream file(dir + "/" + name);
       if (!file) {
         std::printf("cannot open %s/%s\n", dir.c_str(), name);
@@ -39,7 +39,7 @@ class Layout {
         }
       }
     }
-    return values_.count("GM_FR_W") && values_.count("GM_TR_W");
+    return values_.count("GM_FR_W") && values_.count("GM_TR_W") && values_.count("GM_LP_META_W");
   }
 
   int operator()(const std::string& name) const {

@@ -404,6 +404,7 @@ class Bench {
     trn.copy(layout("GM_TR_BTBM_LSB"), rec, layout("GM_FR_BTBM_LSB"), layout("GM_BTB_META_W"));
     trn.copy(layout("GM_TR_IJPM_LSB"), rec, layout("GM_FR_IJPM_LSB"), layout("GM_IJP_META_W"));
     trn.copy(layout("GM_TR_DIPM_LSB"), rec, layout("GM_FR_DIPM_LSB"), layout("GM_DIP_META_W"));
+    trn.copy(layout("GM_TR_LPM_LSB"), rec, layout("GM_FR_LPM_LSB"), layout("GM_LP_META_W"));
 
     // the predecessor fields are those of the block committed before this one
     trn.set(layout("GM_TR_PREVV_BIT"), 1, prev.valid);
@@ -760,7 +761,8 @@ class Bench {
     const char* names[] = {"GM_TR_PC_LSB",   "GM_TR_PDI_LSB",  "GM_TR_PDIV_BIT", "GM_TR_DINFO_LSB",
                            "GM_TR_PTAKEN_LSB", "GM_TR_PEXIT_LSB", "GM_TR_RTAKEN_LSB", "GM_TR_RVALID_LSB",
                            "GM_TR_REXIT_LSB", "GM_TR_TGT0_LSB", "GM_TR_TGT1_LSB", "GM_TR_NEXT_LSB",
-                           "GM_TR_MISP_BIT", "GM_TR_PREVV_BIT", "GM_TR_PREV_PC_LSB", "GM_TR_PREV_EXIT_LSB"};
+                           "GM_TR_MISP_BIT", "GM_TR_PREVV_BIT", "GM_TR_PREV_PC_LSB", "GM_TR_PREV_EXIT_LSB",
+                           "GM_TR_LPM_LSB"};
     for (const char* name : names) {
       int lsb = layout(name);
       int width = std::string(name).find("_BIT") != std::string::npos ? 1 : 8;
