@@ -43,7 +43,20 @@ module gm_iag_sva #(
     input logic gm_iag_ckpt_rd,
     input logic gm_iag_row_pend_q,
     input logic gm_iag_ckpt_done,
-    input logic gm_cfg_ser_warm
+    input logic gm_cfg_ser_warm,
+    input logic gm_iag_entry_use,
+    input logic gm_iag_lp_dinfo_valid,
+    input logic [20:0] gm_iag_lp_dinfo,
+    input logic [1:0] gm_lp_hit_p0,
+    input logic [1:0] gm_lp_ovr_p0,
+    input logic [1:0] gm_lp_dir_p0,
+    input logic gm_iag_lp_adv,
+    input logic [1:0] gm_iag_lp_reach,
+    input logic [1:0] gm_iag_lp_taken,
+    input logic gm_iag_lp_load,
+    input logic gm_iag_lp_fix,
+    input logic [1:0] gm_iag_lp_fix_reach,
+    input logic [1:0] gm_iag_lp_fix_taken
 );
 
   localparam logic [1:0] KIND_SERIAL = 2'd0;
@@ -197,6 +210,40 @@ module gm_iag_sva #(
   stopped_until_redirect :
   assert property (gm_iag_stop_q && !gm_iag_rdr_restart |=> !gm_iag_valid_p0);
 
+  // loop predictor: only a standing selection counts, never a tag correction or a catch-up
+  lp_adv_is_advance :
+  assert property (gm_iag_lp_adv == gm_iag_adv_p0);
+  lp_adv_not_catch_up :
+  assert property (gm_iag_catch_up || gm_iag_tagfix |-> !gm_iag_lp_adv);
+
+  // a reached slot is a valid conditional of the looked-up decode information
+  for (genvar s = 0; s < 2; s++) begin : g_lp_slot
+    lp_reach_conditional :
+    assert property (gm_iag_lp_reach[s] |-> gm_iag_lp_dinfo_valid &&
+                     gm_iag_lp_dinfo[s*8+7] && gm_iag_lp_dinfo[s*8+4+:3] == 3'd0);
+    lp_override_needs_hit :
+    assert property (gm_lp_ovr_p0[s] |-> gm_lp_hit_p0[s]);
+    // a reached slot with its target at hand goes the override's way
+    lp_override_steers :
+    assert property (gm_iag_lp_reach[s] && gm_lp_ovr_p0[s] && gm_iag_entry_use
+                     |-> gm_iag_lp_taken[s] == gm_lp_dir_p0[s]);
+  end
+  lp_slot1_after_fallthrough :
+  assert property (gm_iag_lp_reach[1] && gm_iag_lp_reach[0] |-> !gm_iag_lp_taken[0]);
+
+  // counts are loaded and corrected for every restart but a refetch, and not loaded while B(m)
+  // never left the register
+  lp_fix_every_restart :
+  assert property (gm_iag_lp_fix == gm_iag_rdr_restart);
+  lp_load_not_live :
+  assert property (gm_iag_lp_load == (gm_iag_rdr_restart && !gm_iag_live_sel));
+  lp_refetch_untouched :
+  assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_REFETCH
+                   |-> !gm_iag_lp_load && !gm_iag_lp_fix);
+  lp_fix_slot1_after_fallthrough :
+  assert property (gm_iag_lp_fix && gm_iag_rdr_kind != KIND_SERIAL && gm_iag_lp_fix_reach == 2'b11
+                   |-> !gm_iag_lp_fix_taken[0]);
+
 endmodule
 
 bind gm_iag gm_iag_sva #(
@@ -244,7 +291,20 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_ckpt_rd(gm_iag_ckpt_rd),
     .gm_iag_row_pend_q(gm_iag_row_pend_q),
     .gm_iag_ckpt_done(gm_iag_ckpt_done),
-    .gm_cfg_ser_warm(gm_cfg_ser_warm)
+    .gm_cfg_ser_warm(gm_cfg_ser_warm),
+    .gm_iag_entry_use(gm_iag_entry_use),
+    .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
+    .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
+    .gm_lp_hit_p0(gm_lp_hit_p0),
+    .gm_lp_ovr_p0(gm_lp_ovr_p0),
+    .gm_lp_dir_p0(gm_lp_dir_p0),
+    .gm_iag_lp_adv(gm_iag_lp_adv),
+    .gm_iag_lp_reach(gm_iag_lp_reach),
+    .gm_iag_lp_taken(gm_iag_lp_taken),
+    .gm_iag_lp_load(gm_iag_lp_load),
+    .gm_iag_lp_fix(gm_iag_lp_fix),
+    .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
+    .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken)
 );
 
 // restart seen from the fetch side

@@ -107,7 +107,25 @@ module gm_iag (
     gm_dip_stall_p0,
     gm_ras_valid_p0,
     gm_ras_top_p0,
-    gm_ras_rdr_valid
+    gm_ras_rdr_valid,
+    gm_iag_lp_pc,
+    gm_iag_lp_dinfo_valid,
+    gm_iag_lp_dinfo,
+    gm_lp_hit_p0,
+    gm_lp_ovr_p0,
+    gm_lp_dir_p0,
+    gm_lp_meta_p0,
+    gm_iag_lp_adv,
+    gm_iag_lp_reach,
+    gm_iag_lp_taken,
+    gm_lp_snap_p0,
+    gm_iag_lp_load,
+    gm_iag_lp_counts,
+    gm_iag_lp_fix,
+    gm_iag_lp_fix_meta,
+    gm_iag_lp_fix_owner,
+    gm_iag_lp_fix_reach,
+    gm_iag_lp_fix_taken
 );
 
   `include "gm_defs.vh"
@@ -224,8 +242,27 @@ module gm_iag (
   input gm_ras_valid_p0;
   input [GM_VA_W-1:0] gm_ras_top_p0;
   input gm_ras_rdr_valid;
+  output [GM_VA_W-1:0] gm_iag_lp_pc;
+  output gm_iag_lp_dinfo_valid;
+  output [GM_DINFO_W-1:0] gm_iag_lp_dinfo;
+  input [1:0] gm_lp_hit_p0;
+  input [1:0] gm_lp_ovr_p0;
+  input [1:0] gm_lp_dir_p0;
+  input [GM_LP_META_W-1:0] gm_lp_meta_p0;
+  output gm_iag_lp_adv;
+  output [1:0] gm_iag_lp_reach;
+  output [1:0] gm_iag_lp_taken;
+  input [GM_LP_SNAP_W-1:0] gm_lp_snap_p0;
+  output gm_iag_lp_load;
+  output [GM_LP_SNAP_W-1:0] gm_iag_lp_counts;
+  output gm_iag_lp_fix;
+  output [GM_LP_META_W-1:0] gm_iag_lp_fix_meta;
+  output [GM_OWNER_W-1:0] gm_iag_lp_fix_owner;
+  output [1:0] gm_iag_lp_fix_reach;
+  output [1:0] gm_iag_lp_fix_taken;
 
-  localparam integer SNAP_W = GM_CBP_SNAP_W + GM_BTB_SNAP_W + GM_IJP_SNAP_W + GM_DIP_SNAP_W;
+  localparam integer TBL_SNAP_W = GM_CBP_SNAP_W + GM_BTB_SNAP_W + GM_IJP_SNAP_W + GM_DIP_SNAP_W;
+  localparam integer SNAP_W = TBL_SNAP_W + GM_LP_SNAP_W;
   localparam [FTQ_IDX_W-1:0] IDX_LAST = FTQ_ENTRIES[FTQ_IDX_W-1:0] - 1'b1;
   localparam integer HI_W = GM_VA_W - GM_BTBT_LOW_W - 1;
   localparam integer LINE_W = GM_VA_W - 6;
@@ -269,6 +306,18 @@ module gm_iag (
           (type0 == GM_TYPE_CALL))) || (dinfo[GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] &&
           (((type1 == GM_TYPE_COND) && cond_taken[1]) || (type1 == GM_TYPE_JUMP) ||
           (type1 == GM_TYPE_CALL)));
+    end
+  endfunction
+
+  function [GM_DINFO_W-1:0] drop_slots;
+    input [GM_DINFO_W-1:0] dinfo;
+    input [1:0] drop;
+    begin
+      drop_slots = dinfo;
+      drop_slots[GM_DI_SLOT0_LSB+GM_SLOT_VALID_BIT] = dinfo[GM_DI_SLOT0_LSB+GM_SLOT_VALID_BIT] &&
+          !drop[0];
+      drop_slots[GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] = dinfo[GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] &&
+          !drop[1];
     end
   endfunction
 
@@ -398,6 +447,21 @@ module gm_iag (
     endcase
   end
 
+  // loop predictor lookup of the block in the register
+  assign gm_iag_lp_pc = gm_iag_pc_q;
+  assign gm_iag_lp_dinfo_valid = gm_iag_dinfo_valid;
+  assign gm_iag_lp_dinfo = gm_iag_dinfo;
+
+  // conditional directions after the loop override
+  // The override is known only a quarter of the cycle in. Everything that depends on a
+  // conditional direction is formed for both directions of each slot, and the final direction
+  // selects last.
+  wire [1:0] gm_iag_cbp_dir;
+  wire [1:0] gm_iag_dir;
+
+  assign gm_iag_cbp_dir = gm_cbp_taken_p0 & {2{gm_iag_en_cond}};
+  assign gm_iag_dir = (gm_lp_ovr_p0 & gm_lp_dir_p0) | (~gm_lp_ovr_p0 & gm_iag_cbp_dir);
+
   // final selection
   wire [GM_EXIT_W-1:0] gm_iag_sel_exit;
   wire [GM_VA_W-1:0] gm_iag_sel_next;
@@ -416,7 +480,7 @@ module gm_iag (
       .gm_iag_line_inc(gm_iag_line_inc),
       .gm_iag_dinfo_valid(gm_iag_dinfo_valid),
       .gm_iag_dinfo(gm_iag_dinfo),
-      .gm_iag_cond_taken(gm_cbp_taken_p0 & {2{gm_iag_en_cond}}),
+      .gm_iag_cond_taken(gm_iag_dir),
       .gm_iag_dir_valid({2{gm_iag_entry_use}}),
       .gm_iag_target0(gm_iag_target0),
       .gm_iag_target1(gm_iag_target1),
@@ -445,13 +509,18 @@ module gm_iag (
       ({GM_VA_W{gm_iag_sel_exit == GM_EXIT_FALL}} & gm_iag_sel_next_fall);
 
   // partial-tag check where the entry matters
+  // The need for the entry is formed for both directions of each slot before the override
+  // selects, which keeps the late direction two gates from the advance.
+  wire [3:0] gm_iag_need_dir;
   wire gm_iag_sel_need_entry;
   wire gm_iag_matters;
   wire gm_iag_tagfix;
 
-  assign gm_iag_sel_need_entry = need_entry(
-      gm_iag_sel_dinfo, gm_cbp_taken_p0 & {2{gm_iag_en_cond}}
-  );
+  assign gm_iag_need_dir[0] = need_entry(gm_iag_sel_dinfo, 2'b00);
+  assign gm_iag_need_dir[1] = need_entry(gm_iag_sel_dinfo, 2'b01);
+  assign gm_iag_need_dir[2] = need_entry(gm_iag_sel_dinfo, 2'b10);
+  assign gm_iag_need_dir[3] = need_entry(gm_iag_sel_dinfo, 2'b11);
+  assign gm_iag_sel_need_entry = gm_iag_need_dir[gm_iag_dir];
   assign gm_iag_matters = ((gm_iag_dsrc_q == GM_DSRC_OWN) || gm_iag_sel_need_entry) &&
       gm_iag_entry_use && !gm_iag_fixed_q;
   // the canonical check of a target has a cycle of its own, so it stays off the advance path
@@ -564,17 +633,11 @@ module gm_iag (
   wire [1:0] gm_iag_no_target;
   wire [GM_DINFO_W-1:0] gm_iag_rec_dinfo;
 
-  assign gm_iag_no_target[0] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_en_cond &&
-      gm_cbp_taken_p0[0] && gm_iag_sel_hist_valid[0];
-  assign gm_iag_no_target[1] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_en_cond &&
-      gm_cbp_taken_p0[1] && gm_iag_sel_hist_valid[1];
-  assign gm_iag_rec_dinfo = gm_iag_sel_dinfo & ~{
-    {(GM_DINFO_W - GM_DI_SLOT1_LSB - GM_SLOT_VALID_BIT - 1) {1'b0}},
-    gm_iag_no_target[1],
-    {(GM_DI_SLOT1_LSB - GM_DI_SLOT0_LSB - 1) {1'b0}},
-    gm_iag_no_target[0],
-    {(GM_DI_SLOT0_LSB + GM_SLOT_VALID_BIT) {1'b0}}
-  };
+  assign gm_iag_no_target[0] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_dir[0] &&
+      gm_iag_sel_hist_valid[0];
+  assign gm_iag_no_target[1] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_dir[1] &&
+      gm_iag_sel_hist_valid[1];
+  assign gm_iag_rec_dinfo = drop_slots(gm_iag_sel_dinfo, gm_iag_no_target);
 
   // record of the block in the register
   reg [GM_FR_W-1:0] gm_iag_rec;
@@ -589,7 +652,7 @@ module gm_iag (
     gm_iag_rec[GM_FR_PC_LSB+:GM_VA_W] = gm_iag_pc_q;
     gm_iag_rec[GM_FR_DINFO_LSB+:GM_DINFO_W] = gm_iag_rec_dinfo;
     gm_iag_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] = gm_iag_dsrc_eff;
-    gm_iag_rec[GM_FR_TAKEN_LSB+:2] = gm_cbp_taken_p0 & {2{gm_iag_en_cond}};
+    gm_iag_rec[GM_FR_TAKEN_LSB+:2] = gm_iag_dir;
     gm_iag_rec[GM_FR_TGT0_LSB+:GM_VA_W] = gm_iag_target0;
     gm_iag_rec[GM_FR_TGT1_LSB+:GM_VA_W] = gm_iag_target1;
     gm_iag_rec[GM_FR_TGTV_LSB+:2] = {2{gm_iag_entry_valid}};
@@ -609,6 +672,7 @@ module gm_iag (
     gm_iag_rec[GM_FR_BTBM_LSB+:GM_BTB_META_W] = gm_btb_meta_p0;
     gm_iag_rec[GM_FR_IJPM_LSB+:GM_IJP_META_W] = gm_ijp_meta_p0;
     gm_iag_rec[GM_FR_DIPM_LSB+:GM_DIP_META_W] = gm_dip_meta_p0;
+    gm_iag_rec[GM_FR_LPM_LSB+:GM_LP_META_W] = gm_lp_meta_p0;
   end
 
   // fault record: no prediction, fetched as an exception
@@ -639,6 +703,8 @@ module gm_iag (
   wire [GM_DSRC_W-1:0] gm_iag_x_dsrc;
   wire gm_iag_x_ftdi_valid;
   wire [GM_DINFO_W-1:0] gm_iag_x_ftdi;
+  wire [1:0] gm_iag_fix_lp_reach;
+  wire [1:0] gm_iag_fix_lp_taken;
 
   assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_valid_q && !gm_iag_wait_q &&
       !gm_iag_stop_q;
@@ -692,7 +758,9 @@ module gm_iag (
       .gm_iag_x_reach(gm_iag_x_reach),
       .gm_iag_x_dsrc(gm_iag_x_dsrc),
       .gm_iag_x_ftdi_valid(gm_iag_x_ftdi_valid),
-      .gm_iag_x_ftdi(gm_iag_x_ftdi)
+      .gm_iag_x_ftdi(gm_iag_x_ftdi),
+      .gm_iag_fix_lp_reach(gm_iag_fix_lp_reach),
+      .gm_iag_fix_lp_taken(gm_iag_fix_lp_taken)
   );
 
   wire gm_iag_cold;
@@ -745,6 +813,13 @@ module gm_iag (
       {1'b0, gm_iag_sel_hist_valid[1] && gm_iag_sel_hist_taken[1]};
   assign gm_iag_ras_op_p0 = gm_iag_sel_ras_op;
   assign gm_iag_ras_push_pc_p0 = gm_iag_sel_push;
+
+  // loop predictor speculative update
+  // A selection repeated for a tag correction and the catch-up advance of a block that never
+  // left the register are not advances, so neither counts.
+  assign gm_iag_lp_adv = gm_iag_adv_p0;
+  assign gm_iag_lp_reach = gm_iag_sel_hist_valid;
+  assign gm_iag_lp_taken = gm_iag_sel_hist_taken;
 
   // ftq write: redirect rewrite, fault record or the block in the register
   // the record is written in every cycle the block waits, not only when it advances, because
@@ -801,7 +876,9 @@ module gm_iag (
   // the row is read in the arbitration cycle, so the tables can load it with the repair
   assign gm_iag_ckpt_rd = gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH);
   assign gm_iag_ckpt_wr = gm_iag_row_pend_q;
-  assign gm_iag_snap = {gm_dip_snap_p0, gm_ijp_snap_p0, gm_btb_snap_p0, gm_cbp_snap_p0};
+  assign gm_iag_snap = {
+    gm_lp_snap_p0, gm_dip_snap_p0, gm_ijp_snap_p0, gm_btb_snap_p0, gm_cbp_snap_p0
+  };
   assign gm_iag_next_idx = idx_inc(gm_iag_idx_q);
 
   gm_iag_ckpt #(
@@ -838,7 +915,22 @@ module gm_iag (
   assign gm_iag_restore_cbp = gm_iag_restore[0+:GM_CBP_SNAP_W];
   assign gm_iag_restore_btb = gm_iag_restore[GM_CBP_SNAP_W+:GM_BTB_SNAP_W];
   assign gm_iag_restore_ijp = gm_iag_restore[GM_CBP_SNAP_W+GM_BTB_SNAP_W+:GM_IJP_SNAP_W];
-  assign gm_iag_restore_dip = gm_iag_restore[SNAP_W-GM_DIP_SNAP_W+:GM_DIP_SNAP_W];
+  assign gm_iag_restore_dip = gm_iag_restore[TBL_SNAP_W-GM_DIP_SNAP_W+:GM_DIP_SNAP_W];
+
+  // loop predictor counts and correction of B(m)
+  // When B(m) never left the register its update was never made, so the live counts are
+  // already those of row m and are not loaded. The correction is made for every restart.
+  assign gm_iag_lp_load = gm_iag_rdr_restart && !gm_iag_live_sel;
+  assign gm_iag_lp_counts = gm_iag_restore[TBL_SNAP_W+:GM_LP_SNAP_W];
+  assign gm_iag_lp_fix = gm_iag_rdr_restart;
+  assign gm_iag_lp_fix_meta = gm_ftq_rd_rec[GM_FR_LPM_LSB+:GM_LP_META_W];
+  assign gm_iag_lp_fix_owner = gm_ftq_rd_rec[GM_FR_OWNER_LSB+:GM_OWNER_W];
+  assign gm_iag_lp_fix_reach = gm_iag_fix_lp_reach;
+  assign gm_iag_lp_fix_taken = gm_iag_fix_lp_taken;
+
+  // the hit bits only reach the assertions, which check them against the override
+  wire gm_iag_unused;
+  assign gm_iag_unused = &{1'b0, gm_lp_hit_p0};
   // the return table is read only for an X reached by a return
   assign gm_iag_restart_pc = gm_iag_x_ret_pc;
 

@@ -66,7 +66,10 @@ module gm_iag_exit (
   wire [1:0] gm_iag_is_ret;
   wire [1:0] gm_iag_is_ind;
   wire [1:0] gm_iag_is_call;
-  wire [1:0] gm_iag_can_take;
+  wire [1:0] gm_iag_can_take_nt;
+  wire [1:0] gm_iag_can_take_tk;
+  wire [1:0] gm_iag_take_nt;
+  wire [1:0] gm_iag_take_tk;
   wire [1:0] gm_iag_take;
   wire [GM_VA_W-1:0] gm_iag_slot_target[0:1];
   wire [4:0] gm_iag_fall_sum;
@@ -103,11 +106,18 @@ module gm_iag_exit (
           (gm_iag_slot_type[s] == GM_TYPE_ICALL);
 
       // direction and target availability
-      assign gm_iag_can_take[s] = gm_iag_is_dir[s] ?
-          (gm_iag_dir_valid[s] && (!gm_iag_is_cond[s] || gm_iag_cond_taken[s])) :
+      // The conditional direction comes last (a loop override arrives a quarter of the cycle
+      // in), so the slot outcome is formed for both directions and the direction selects.
+      assign gm_iag_can_take_nt[s] = gm_iag_is_dir[s] ?
+          (gm_iag_dir_valid[s] && !gm_iag_is_cond[s]) :
           gm_iag_is_ret[s] ? gm_iag_ras_valid : (gm_iag_is_ind[s] && gm_iag_ind_valid);
-      assign gm_iag_take[s] = gm_iag_slot_valid[s] &&
-          (gm_iag_ovr_valid[s] ? gm_iag_ovr_taken[s] : gm_iag_can_take[s]);
+      assign gm_iag_can_take_tk[s] = gm_iag_is_dir[s] ? gm_iag_dir_valid[s] :
+          gm_iag_is_ret[s] ? gm_iag_ras_valid : (gm_iag_is_ind[s] && gm_iag_ind_valid);
+      assign gm_iag_take_nt[s] = gm_iag_slot_valid[s] &&
+          (gm_iag_ovr_valid[s] ? gm_iag_ovr_taken[s] : gm_iag_can_take_nt[s]);
+      assign gm_iag_take_tk[s] = gm_iag_slot_valid[s] &&
+          (gm_iag_ovr_valid[s] ? gm_iag_ovr_taken[s] : gm_iag_can_take_tk[s]);
+      assign gm_iag_take[s] = gm_iag_cond_taken[s] ? gm_iag_take_tk[s] : gm_iag_take_nt[s];
       assign gm_iag_slot_target[s] = gm_iag_ovr_valid[s] ? gm_iag_ovr_target :
           gm_iag_is_dir[s] ? ((s == 0) ? gm_iag_target0 : gm_iag_target1) :
           gm_iag_is_ret[s] ? gm_iag_ras_top : gm_iag_ind_target;

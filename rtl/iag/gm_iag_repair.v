@@ -44,7 +44,9 @@ module gm_iag_repair (
     gm_iag_x_reach,
     gm_iag_x_dsrc,
     gm_iag_x_ftdi_valid,
-    gm_iag_x_ftdi
+    gm_iag_x_ftdi,
+    gm_iag_fix_lp_reach,
+    gm_iag_fix_lp_taken
 );
 
   `include "gm_defs.vh"
@@ -98,6 +100,8 @@ module gm_iag_repair (
   output reg [GM_DSRC_W-1:0] gm_iag_x_dsrc;
   output gm_iag_x_ftdi_valid;
   output [GM_DINFO_W-1:0] gm_iag_x_ftdi;
+  output [1:0] gm_iag_fix_lp_reach;
+  output [1:0] gm_iag_fix_lp_taken;
 
   localparam [FTQ_IDX_W-1:0] IDX_LAST = FTQ_ENTRIES[FTQ_IDX_W-1:0] - 1'b1;
   localparam integer LINE_W = GM_VA_W - 6;
@@ -325,6 +329,31 @@ module gm_iag_repair (
   assign gm_iag_rdr_fetch_idx = (gm_iag_is_refetch || gm_iag_fix_rest) ? gm_iag_m : gm_iag_m_next;
   assign gm_iag_rdr_fetch_offset = gm_iag_is_refetch ? gm_iag_req_offset_q :
       gm_iag_fix_rest ? gm_iag_fix_rest_offset : {GM_HW_OFF_W{1'b0}};
+
+  // loop predictor correction
+  // A slot counts as reached only while the corrected decode information still holds a
+  // conditional at the offset that B(m)'s lookup used, so a branch a misfetch moved or removed
+  // is left alone. A serializing commit runs through B(m) in its recorded directions up to the
+  // serializing instruction.
+  wire [1:0] gm_iag_lp_kept;
+
+  genvar s;
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_lp_slot
+      wire [  GM_SLOT_W-1:0] gm_iag_lp_slot;
+      wire [GM_HW_OFF_W-1:0] gm_iag_lp_off;
+
+      assign gm_iag_lp_slot = gm_iag_rep_dinfo_eff[s*GM_SLOT_W+:GM_SLOT_W];
+      assign gm_iag_lp_off = gm_iag_mrec[GM_FR_LPM_LSB+s*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W];
+      assign gm_iag_lp_kept[s] = gm_iag_lp_slot[GM_SLOT_VALID_BIT] &&
+          (gm_iag_lp_slot[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
+          (gm_iag_lp_slot[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] == gm_iag_lp_off);
+    end
+  endgenerate
+
+  assign gm_iag_fix_lp_reach = gm_iag_lp_kept &
+      (gm_iag_ser_wins ? gm_iag_ser_hist_valid : gm_iag_rep_hist_valid);
+  assign gm_iag_fix_lp_taken = gm_iag_ser_wins ? gm_iag_m_taken : gm_iag_rep_hist_taken;
 
   // corrected record of entry m
   always @(*) begin

@@ -211,6 +211,7 @@ struct Rec {
   int fault;
   int reach;
   u64 meta;
+  u64 lpm;
 };
 
 // table outputs for one cycle
@@ -231,6 +232,8 @@ struct Tables {
   u64 ras;
   int rdr_rasv;
   int stall[4];
+  int lp_hit, lp_ovr, lp_dir;
+  u64 lp_meta;
 };
 
 struct Req {
@@ -254,6 +257,7 @@ struct Stats {
   long adv = 0, tagfix = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
+  long lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_ser_fix = 0;
 };
 
 // reference state of gm_iag
@@ -271,7 +275,7 @@ struct Model {
   Req mf;
   bool guard;
   int guard_idx, guard_off;
-  u64 rowval[64][4];
+  u64 rowval[64][5];
   bool row_written[64];
   bool row_pend;
   int row_prev;
@@ -297,6 +301,11 @@ struct Expect {
   int fetch_idx, fetch_off;
   u64 bad_pc;
   u64 rs[4];
+  bool lp_adv, lp_load, lp_fix;
+  int lp_reach, lp_taken, lp_fix_reach, lp_fix_taken;
+  bool lp_dv;
+  u32 lp_dinfo;
+  u64 lp_counts, lp_fix_meta;
 };
 
 static bool older(int ai, int ao, int bi, int bo, int head) {
@@ -328,7 +337,8 @@ class Bench {
   int res_valid[64], res_taken[64];
 
   // table stand-ins
-  u64 seed[4];
+  // seeds of the four table snapshots, and the loop predictor's counts at index 4
+  u64 seed[5];
   u64 ras_seed;
   int stall_next[4];
   Tables tab;
@@ -362,6 +372,7 @@ class Bench {
     memset(res_taken, 0, sizeof(res_taken));
     memset(ftq, 0, sizeof(ftq));
     for (int t = 0; t < 4; t++) seed[t] = 0, stall_next[t] = 0;
+    seed[4] = 0;
     ras_seed = rng.next();
     reset_pc = (rng.next() & 0xFFFFFFFEULL) | 0x80000000ULL;
   }
@@ -466,6 +477,43 @@ class Bench {
     top->btb_stall = t.stall[1];
     top->ijp_stall = t.stall[2];
     top->dip_stall = t.stall[3];
+    top->lp_hit = t.lp_hit;
+    top->lp_ovr = t.lp_ovr;
+    top->lp_dir = t.lp_dir;
+    top->lp_meta = t.lp_meta;
+    top->lp_seed = seed[4];
+  }
+
+  // loop predictor stand-in: hits only on conditional slots of the decode information the
+  // lookup sees, mostly at their own offsets
+  void make_lp() {
+    Tables &t = tab;
+    bool dv;
+    u32 d;
+    current_dinfo(dv, d);
+    int ms_w = top->lp_ms_w, off_lsb = top->lp_ms_off_lsb;
+    t.lp_hit = t.lp_ovr = t.lp_dir = 0;
+    t.lp_meta = 0;
+    for (int s = 0; s < 2; s++) {
+      bool cond = dv && slot_valid(d, s) && slot_type(d, s) == T_COND;
+      int hit = cond && rng.chance(1, 2);
+      int ovr = hit && rng.chance(2, 3);
+      int dir = (int)rng.below(2);
+      t.lp_hit |= hit << s;
+      t.lp_ovr |= ovr << s;
+      t.lp_dir |= dir << s;
+      u64 field = rng.next() & ((1ULL << ms_w) - 1);
+      field &= ~3ULL;
+      field |= (u64)hit | ((u64)ovr << 1);
+      int off = rng.chance(7, 8) ? slot_off(d, s) : (int)rng.below(16);
+      field &= ~(15ULL << off_lsb);
+      field |= (u64)off << off_lsb;
+      t.lp_meta |= field << (s * ms_w);
+    }
+  }
+
+  int lp_meta_off(u64 meta, int s) {
+    return (int)((meta >> (s * (int)top->lp_ms_w + (int)top->lp_ms_off_lsb)) & 15);
   }
 
   void drive_rd(int i) {
@@ -489,6 +537,7 @@ class Bench {
     top->rd_reach = r.reach;
     top->rd_fault = r.fault;
     top->rd_meta = r.meta;
+    top->rd_lpm = r.lpm;
     top->pdi_valid = pdi_valid[i];
     top->pdi = pdi[i];
     top->pd_target0 = pd_t[i][0];
@@ -510,7 +559,7 @@ class Bench {
     m.dsrc = D_NONE;
     for (int i = 0; i < 64; i++) {
       m.row_written[i] = false;
-      for (int t = 0; t < 4; t++) m.rowval[i][t] = 0;
+      for (int t = 0; t < 5; t++) m.rowval[i][t] = 0;
     }
   }
 
@@ -518,6 +567,25 @@ class Bench {
   Rec cur_rec;
   SelOut cur_sel;
   bool cur_tagfix = false, cur_hit_other = false, cur_entry_valid = false;
+  bool cur_dv = false;
+  u32 cur_dinfo = 0;
+  int cur_cbp_cond = 0;
+
+  // decode information of the block in the register, as its source gives it
+  void current_dinfo(bool &dv, u32 &d) {
+    const Tables &t = tab;
+    int w = m.way;
+    bool entry_use = !m.noent && ((enable_late >> EN_BTB) & 1);
+    dv = false;
+    d = 0;
+    switch (m.dsrc) {
+      case D_OWN: dv = entry_use; d = t.w_dinfo[w]; break;
+      case D_RET: dv = t.retv && ((enable_late >> EN_DIP) & 1); d = t.retd; break;
+      case D_FTSUCC: dv = m.ftdiv; d = m.ftdi; break;
+      case D_TWO: dv = t.twov && ((enable_late >> EN_DIP) & 1); d = t.twod; break;
+      default: dv = false;
+    }
+  }
 
   void select_current(int cond_en) {
     const Tables &t = tab;
@@ -528,20 +596,20 @@ class Bench {
     cur_entry_valid = entry_use && hit_pred;
     bool dv = false;
     u32 d = 0;
-    switch (m.dsrc) {
-      case D_OWN: dv = entry_use; d = t.w_dinfo[w]; break;
-      case D_RET: dv = t.retv && ((enable_late >> EN_DIP) & 1); d = t.retd; break;
-      case D_FTSUCC: dv = m.ftdiv; d = m.ftdi; break;
-      case D_TWO: dv = t.twov && ((enable_late >> EN_DIP) & 1); d = t.twod; break;
-      default: dv = false;
-    }
+    current_dinfo(dv, d);
+    cur_dv = dv;
+    cur_dinfo = d;
     SelIn in;
     memset(&in, 0, sizeof(in));
     in.pc = m.pc;
     in.dv = dv;
     in.dinfo = d;
-    in.cond[0] = cond_en && (t.cbp_taken & 1);
-    in.cond[1] = cond_en && ((t.cbp_taken >> 1) & 1);
+    // a loop override replaces the conditional predictor's direction of its slot
+    for (int s = 0; s < 2; s++) {
+      in.cond[s] = cond_en && ((t.cbp_taken >> s) & 1);
+      if ((t.lp_ovr >> s) & 1) in.cond[s] = (t.lp_dir >> s) & 1;
+    }
+    cur_cbp_cond = (cond_en ? t.cbp_taken : 0) & 3;
     in.dirv[0] = in.dirv[1] = entry_use;
     in.tgt[0] = expand_target(m.pc, t.w_tgt[w][0]);
     in.tgt[1] = expand_target(m.pc, t.w_tgt[w][1]);
@@ -575,6 +643,7 @@ class Bench {
     r.next = cur_sel.next;
     r.fault = 0;
     r.reach = m.reach;
+    r.lpm = t.lp_meta;
   }
 
   // one cycle of the model; port requests and serializing commit are this cycle's inputs
@@ -620,10 +689,15 @@ class Bench {
     cold_now = ser_wins && ser_q_cold;
 
     e.valid = valid_p0;
+    e.lp_dv = cur_dv;
+    e.lp_dinfo = cur_dinfo;
+    e.lp_reach = cur_sel.hv[0] | (cur_sel.hv[1] << 1);
+    e.lp_taken = cur_sel.ht[0] | (cur_sel.ht[1] << 1);
     e.pc = m.pc;
     e.idx = m.idx;
     e.epoch = m.epoch;
     e.adv = adv;
+    e.lp_adv = adv;
     e.bad_pc = m.bad_pc;
     // the tables load row m in the repair cycle, or advance past B(m) when it never left the
     // final-selection register
@@ -650,6 +724,8 @@ class Bench {
       }
     }
     if (adv) {
+      for (int sl = 0; sl < 2; sl++)
+        if (cur_sel.hv[sl] && ((tab.lp_ovr >> sl) & 1) && ((tab.lp_dir ^ cur_cbp_cond) >> sl & 1)) st.lp_steer++;
       pack_hist(cur_sel.hv, cur_sel.ht, e.hist_cnt, e.hist_bits);
       e.ras_op = cur_sel.rasop;
       e.ras_push = cur_sel.push;
@@ -701,6 +777,37 @@ class Bench {
       }
       SelOut so = select_block(in);
       int hv[2] = {so.hv[0], so.hv[1]}, ht[2] = {so.ht[0], so.ht[1]};
+
+      // loop predictor correction: the corrected exit decides the reached slots, a slot whose
+      // branch a misfetch moved or removed is not reached, and a serializing commit runs in the
+      // recorded directions up to its instruction
+      if (kind != K_REFETCH) {
+        e.lp_fix = true;
+        e.lp_load = !live_sel;
+        e.lp_counts = m.restore_live ? seeds_now[4] : m.rowval[mi][4];
+        e.lp_fix_meta = r.lpm;
+        e.lp_fix_reach = e.lp_fix_taken = 0;
+        for (int sl = 0; sl < 2; sl++) {
+          bool kept = slot_valid(so.deff, sl) && slot_type(so.deff, sl) == T_COND &&
+                      slot_off(so.deff, sl) == lp_meta_off(r.lpm, sl);
+          int reach, taken;
+          if (kind == K_SERIAL) {
+            reach = slot_valid(in.dinfo, sl) && slot_type(in.dinfo, sl) == T_COND &&
+                    slot_off(in.dinfo, sl) < ser_q.off;
+            taken = (r.taken >> sl) & 1;
+          } else {
+            reach = so.hv[sl];
+            taken = so.ht[sl];
+          }
+          if (reach && !kept && ((r.lpm >> (sl * (int)top->lp_ms_w)) & 1)) st.lp_moved++;
+          reach = reach && kept;
+          e.lp_fix_reach |= reach << sl;
+          e.lp_fix_taken |= (reach && taken) << sl;
+        }
+        if (live_sel) st.lp_live_fix++;
+        if (kind == K_SERIAL && e.lp_fix_reach) st.lp_ser_fix++;
+        if (is_mp && m.req.rest && ((e.lp_fix_reach >> 1) & 1)) st.lp_rest_slot1++;
+      }
       e.rdr_slot = 0;
       e.rdr_off = 0;
       e.rdr_rasop = so.rasop;
@@ -870,7 +977,7 @@ class Bench {
     ckpt_read = port_win_valid && port_win.kind != K_REFETCH;
   }
 
-  u64 seeds_now[4];
+  u64 seeds_now[5];
 
   void model_edge(int head_now) {
     // the checkpoint row of the previous block is written in a cycle without a row read, and
@@ -878,7 +985,7 @@ class Bench {
     bool row_write = m.row_pend && !ckpt_read;
     if (row_write) {
       m.row_written[m.row_prev] = true;
-      for (int t = 0; t < 4; t++) m.rowval[m.row_prev][t] = seeds_now[t];
+      for (int t = 0; t < 5; t++) m.rowval[m.row_prev][t] = seeds_now[t];
     }
     if (ckpt_read) m.restore_live = !m.row_written[port_win.idx];
     if (rdr_restart) {
@@ -1001,6 +1108,7 @@ class Bench {
         check("rec.btbhit", top->w_btbhit, r.btbhit);
         check("rec.ftdi", top->w_ftdi, r.ftdi);
         check("rec.ftdiv", top->w_ftdiv, r.ftdiv);
+        check("rec.lpm", top->w_lpm, r.lpm & ((1ULL << (2 * (int)top->lp_ms_w)) - 1));
         if (e.meta_live)
           check("rec.meta(live)", top->w_meta_live, 1);
         else
@@ -1032,6 +1140,26 @@ class Bench {
         check("rdr_ras_op", top->rdr_ras_op, e.rdr_rasop);
         if (e.rdr_rasop == OP_PUSH) check("rdr_ras_push", top->rdr_ras_push, e.rdr_push);
       }
+    }
+    // loop predictor lookup, speculative update and correction
+    check("lp_pc", top->lp_pc, e.pc);
+    check("lp_dinfo_valid", top->lp_dinfo_valid, e.lp_dv);
+    if (e.lp_dv) check("lp_dinfo", top->lp_dinfo, e.lp_dinfo);
+    check("lp_adv", top->lp_adv, e.lp_adv);
+    check("lp_reach", top->lp_reach, e.lp_reach);
+    check("lp_taken", top->lp_taken & top->lp_reach, e.lp_taken & e.lp_reach);
+    check("lp_load", top->lp_load, e.lp_load);
+    check("lp_fix", top->lp_fix, e.lp_fix);
+    if (e.lp_load && top->lp_load) {
+      check("lp_counts", top->lp_counts, e.lp_counts);
+      check("lp_counts.whole", top->lp_counts_whole, 1);
+    }
+    if (e.lp_fix && top->lp_fix) {
+      u64 meta_mask = (1ULL << (2 * (int)top->lp_ms_w)) - 1;
+      check("lp_fix_meta", top->lp_fix_meta, e.lp_fix_meta & meta_mask);
+      check("lp_fix_owner", top->lp_fix_owner, owner);
+      check("lp_fix_reach", top->lp_fix_reach, e.lp_fix_reach);
+      check("lp_fix_taken", top->lp_fix_taken & top->lp_fix_reach, e.lp_fix_taken);
     }
     check("restore", top->restore, e.restore);
     if (e.restore && top->restore) {
@@ -1212,7 +1340,7 @@ class Bench {
         memset(written, 0, sizeof(written));
         memset(pdi_valid, 0, sizeof(pdi_valid));
         memset(res_valid, 0, sizeof(res_valid));
-        for (int t = 0; t < 4; t++) seed[t] = 0;
+        for (int t = 0; t < 5; t++) seed[t] = 0;
         ser_pending = false;
         enable = next_enable = 0x7f;
         owner = next_owner = 0x30;
@@ -1225,8 +1353,9 @@ class Bench {
         phase_left = 50 + (int)rng.below(150);
       }
       make_tables(m.pc);
+      make_lp();
       drive_tables();
-      for (int t = 0; t < 4; t++) seeds_now[t] = seed[t];
+      for (int t = 0; t < 5; t++) seeds_now[t] = seed[t];
 
       // model's view of allocation decides room
       int alloc_model = has_entry() ? idx_inc(m.idx) : m.idx;
@@ -1279,6 +1408,9 @@ class Bench {
       u64 rs[4] = {top->rs_cbp, top->rs_btb, top->rs_ijp, top->rs_dip};
       bool d_adv = top->tbl_adv;
       u64 d_pc = top->pc;
+      bool d_lp_load = top->lp_load, d_lp_fix = top->lp_fix, d_lp_adv = top->lp_adv;
+      u64 d_lp_counts = top->lp_counts;
+      if (ex.lp_load) st.lp_load++;
       if (top->wr) {
         int i = top->wr_idx;
         Rec &r = ftq[i];
@@ -1301,6 +1433,7 @@ class Bench {
         r.next = top->w_next;
         r.fault = top->w_fault;
         r.reach = top->w_reach;
+        r.lpm = top->w_lpm;
         if (alloc_write) r.meta = rng.next();
         written[i] = true;
       }
@@ -1367,6 +1500,12 @@ class Bench {
         for (int t = 0; t < 4; t++) seed[t] = mix(seed[t] + t, d_pc) | 1;
       }
       if (d_adv || d_restart) ras_seed = rng.next();
+      // the loop predictor loads the counts, then corrects them; only a standing selection counts
+      if (d_lp_load) seed[4] = d_lp_counts;
+      if (d_lp_fix)
+        seed[4] = mix(seed[4], 55) | 1;
+      else if (d_lp_adv)
+        seed[4] = mix(seed[4] + 4, d_pc) | 1;
       for (int t = 0; t < 4; t++) stall_next[t] = rng.chance(1, 40);
 
       model_edge(head_before);
@@ -1445,6 +1584,12 @@ int main(int argc, char **argv) {
     total.restore_live += b.st.restore_live;
     total.ser_drop += b.st.ser_drop;
     total.ser_over_req += b.st.ser_over_req;
+    total.lp_steer += b.st.lp_steer;
+    total.lp_load += b.st.lp_load;
+    total.lp_live_fix += b.st.lp_live_fix;
+    total.lp_rest_slot1 += b.st.lp_rest_slot1;
+    total.lp_moved += b.st.lp_moved;
+    total.lp_ser_fix += b.st.lp_ser_fix;
   }
   // straight-line and taken-target blocks that hit the predicted way advance every cycle
   for (int s = 0; s < 2; s++) {
@@ -1481,7 +1626,13 @@ int main(int argc, char **argv) {
                {"stale request dropped", total.stale},
                {"restore from live state", total.restore_live},
                {"serializing request dropped for an older redirect", total.ser_drop},
-               {"serializing request beats a younger redirect", total.ser_over_req}};
+               {"serializing request beats a younger redirect", total.ser_over_req},
+               {"loop override steers a reached slot", total.lp_steer},
+               {"loop counts loaded", total.lp_load},
+               {"loop correction of the block in the register", total.lp_live_fix},
+               {"loop correction of slot 1 through the rest of the block", total.lp_rest_slot1},
+               {"loop slot moved by a misfetch", total.lp_moved},
+               {"loop correction of a serializing commit", total.lp_ser_fix}};
   for (auto &c : cover) {
     bool ok = c.n > 0;
     printf("%s cover %s: %ld\n", ok ? "PASS" : "FAIL", c.what, c.n);

@@ -99,6 +99,13 @@ module tb_iag_top (
     input  logic        ras_valid,
     input  logic [55:0] ras_top,
     input  logic        ras_rdr_valid,
+    // loop predictor
+    input  logic [ 1:0] lp_hit,
+    input  logic [ 1:0] lp_ovr,
+    input  logic [ 1:0] lp_dir,
+    input  logic [63:0] lp_meta,
+    input  logic [63:0] lp_seed,
+    input  logic [63:0] rd_lpm,
     // outputs
     output logic        adv,
     output logic        tbl_adv,
@@ -169,7 +176,24 @@ module tb_iag_top (
     output logic        trn_urgent,
     output logic [15:0] btb_p_w,
     output logic [15:0] btb_tag_lsb,
-    output logic [15:0] btb_vld_bit
+    output logic [15:0] btb_vld_bit,
+    output logic [63:0] w_lpm,
+    output logic [55:0] lp_pc,
+    output logic        lp_dinfo_valid,
+    output logic [20:0] lp_dinfo,
+    output logic        lp_adv,
+    output logic [ 1:0] lp_reach,
+    output logic [ 1:0] lp_taken,
+    output logic        lp_load,
+    output logic [63:0] lp_counts,
+    output logic        lp_counts_whole,
+    output logic        lp_fix,
+    output logic [63:0] lp_fix_meta,
+    output logic [ 5:0] lp_fix_owner,
+    output logic [ 1:0] lp_fix_reach,
+    output logic [ 1:0] lp_fix_taken,
+    output logic [15:0] lp_ms_w,
+    output logic [15:0] lp_ms_off_lsb
 );
 
   `include "gm_defs.vh"
@@ -238,7 +262,11 @@ module tb_iag_top (
     rd_rec[GM_FR_BTBM_LSB+:GM_BTB_META_W] = fill(rd_meta) >> 2;
     rd_rec[GM_FR_IJPM_LSB+:GM_IJP_META_W] = fill(rd_meta) >> 3;
     rd_rec[GM_FR_DIPM_LSB+:GM_DIP_META_W] = fill(rd_meta) >> 4;
+    rd_rec[GM_FR_LPM_LSB+:GM_LP_META_W] = GM_LP_META_W'(rd_lpm);
   end
+
+  logic [GM_LP_SNAP_W-1:0] lp_counts_w;
+  logic [GM_LP_META_W-1:0] lp_fix_meta_w;
 
   gm_iag #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
@@ -351,8 +379,33 @@ module tb_iag_top (
       .gm_dip_stall_p0(dip_stall),
       .gm_ras_valid_p0(ras_valid),
       .gm_ras_top_p0(ras_top),
-      .gm_ras_rdr_valid(ras_rdr_valid)
+      .gm_ras_rdr_valid(ras_rdr_valid),
+      .gm_iag_lp_pc(lp_pc),
+      .gm_iag_lp_dinfo_valid(lp_dinfo_valid),
+      .gm_iag_lp_dinfo(lp_dinfo),
+      .gm_lp_hit_p0(lp_hit),
+      .gm_lp_ovr_p0(lp_ovr),
+      .gm_lp_dir_p0(lp_dir),
+      .gm_lp_meta_p0(GM_LP_META_W'(lp_meta)),
+      .gm_iag_lp_adv(lp_adv),
+      .gm_iag_lp_reach(lp_reach),
+      .gm_iag_lp_taken(lp_taken),
+      .gm_lp_snap_p0(GM_LP_SNAP_W'(fill(lp_seed))),
+      .gm_iag_lp_load(lp_load),
+      .gm_iag_lp_counts(lp_counts_w),
+      .gm_iag_lp_fix(lp_fix),
+      .gm_iag_lp_fix_meta(lp_fix_meta_w),
+      .gm_iag_lp_fix_owner(lp_fix_owner),
+      .gm_iag_lp_fix_reach(lp_fix_reach),
+      .gm_iag_lp_fix_taken(lp_fix_taken)
   );
+
+  assign w_lpm = 64'(wr_rec[GM_FR_LPM_LSB+:GM_LP_META_W]);
+  assign lp_counts = lp_counts_w[63:0];
+  assign lp_counts_whole = lp_counts_w == GM_LP_SNAP_W'(fill(lp_counts_w[63:0]));
+  assign lp_fix_meta = 64'(lp_fix_meta_w);
+  assign lp_ms_w = 16'(GM_LP_MS_W);
+  assign lp_ms_off_lsb = 16'(GM_LP_MS_OFF_LSB);
 
   assign idx = 8'(idx_w);
   assign wr_idx = 8'(wr_idx_w);
