@@ -501,6 +501,29 @@ the history bits and the predicted BTB way of B(k+1). The record of B(k) is writ
 FTQ entry at the end of the cycle and holds everything the selection used, so the selection
 of any block in the FTQ can be repeated from its record.
 
+The loop predictor ``gm_lp`` looks up B(k) in the same cycle, from ``gm_iag_pc_q`` and the
+dinfo chosen by its source (``gm_iag_lp_pc``, ``gm_iag_lp_dinfo_valid``, ``gm_iag_lp_dinfo``).
+A slot whose override bit (``gm_lp_ovr_p0``) is set takes the loop predictor's direction
+(``gm_lp_dir_p0``) in place of the conditional predictor's, and the exit is then chosen from the
+final directions as usual. The override arrives about a quarter of the cycle in, so
+``gm_iag_exit`` forms the outcome of each slot for both directions from the early inputs and
+the final direction selects last. The need for the block's own BTB entry, which decides a tag
+correction and so the advance, is formed for all four direction pairs in the same way. The late
+bits therefore reach the exit bits and the advance through two multiplexer levels, and the
+candidate next addresses do not depend on them.
+
+The record holds the final directions after any override in its TAKEN field and the loop
+metadata (``gm_lp_meta_p0``) in its LPM field. The conditional predictor trains from the
+directions in its own metadata, so an override does not change what it learns, while a repair
+and the loop predictor's training see the directions that were followed.
+
+``gm_lp`` updates its speculative counts at the end of the cycle in which B(k) advances
+(``gm_iag_lp_adv``, which is ``gm_iag_adv_p0``). The slots it counts are the conditional slots
+that the final exit reaches (``gm_iag_lp_reach``), in their final directions
+(``gm_iag_lp_taken``). A selection repeated for a tag correction does not advance, and the
+catch-up advance of a redirect (see "Checkpoint rows") raises only ``gm_iag_tbl_adv_p0``, so
+neither is counted.
+
 A direct slot can be taken only with the targets of B(k)'s own BTB entry. When a tag correction
 has found no entry for B(k) and the conditional predictor takes one of its conditional slots,
 the block is still predicted to fall through, but the slot is left out of the dinfo written to
@@ -676,6 +699,39 @@ the redirecting slot and the corrected outcomes are inserted. The return stack t
 pointer, the top and the entry below the top saved for B(m), writes both entries back and
 applies B(m)'s corrected operation.
 
+The loop predictor's counts are repaired in r+1 in two steps on one edge. ``gm_iag_lp_load``
+loads every count from the loop field of the restored row (see "Checkpoint rows"), which holds
+the counts just after B(m)'s own update. ``gm_iag_lp_fix`` then corrects the slots of B(m) that
+hit, from the metadata and owner of entry m's record (``gm_iag_lp_fix_meta``,
+``gm_iag_lp_fix_owner``) and the slots that the repeated selection reaches
+(``gm_iag_lp_fix_reach``, ``gm_iag_lp_fix_taken``). A slot is reached only while the corrected
+dinfo still holds a conditional at the offset that B(m)'s lookup used (``GM_LP_MS_OFF``), so a
+branch that a misfetch moved or removed keeps the count its lookup saw.
+
+.. list-table:: Loop predictor correction of B(m)
+   :header-rows: 1
+
+   * - Redirect
+     - Slots reached
+     - Direction
+   * - mispredict
+     - the slots that the corrected exit reaches
+     - resolved where the back end has resolved the slot (slot 0 not taken when slot 1
+       resolved), recorded otherwise
+   * - misfetch
+     - the slots that the exit of the corrected dinfo reaches
+     - recorded, or resolved where resolved
+   * - serializing commit
+     - the conditional slots before the serializing instruction
+     - recorded
+   * - refetch
+     - none, and no load
+     -
+
+A not-taken mispredict in slot 0 that restarts at the rest of the block reaches slot 1 through
+this correction, in its recorded direction. The rest is fetched without a new selection, so
+slot 1 is counted exactly once.
+
 Ordering rules
 ~~~~~~~~~~~~~~
 
@@ -731,8 +787,11 @@ Each table exports its pipeline registers as a snapshot.
    * - ``gm_dip``
      - 40
      - registered two-ahead output with its lookup flag, read index and its valid bit
+   * - ``gm_lp``
+     - 320
+     - speculative count of every entry, entry set x 4 + way at bits entry x 10
 
-The row is 1,882 bits and is stored in eight 64x256 macros. In the cycle B(m+1) is in the
+The row is 2,202 bits and is stored in nine 64x256 macros. In the cycle B(m+1) is in the
 final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
 RAM. The row then holds the stages for positions m+1 to m+4, and none of its terms comes from
 B(m+1), so it serves any successor of B(m). On a redirect of entry m in cycle r, row m is read
@@ -766,6 +825,10 @@ reach a table. For a redirect of entry m the restored state comes from one of th
        presents until the end of r+1. No output stage of row m exists in r+1 to settle X's BTB
        way, so X may need a tag correction. If a table stalls in r+1, the tables are given the
        live snapshot instead, and ``gm_cbp`` advances its own stages as described below
+
+The loop counts come from the same sources, except in the last case. There B(m) never
+advanced, so its update was never made, the live counts are already those of row m, and
+``gm_iag_lp_load`` stays low. The correction of B(m) is made in every case.
 
 The live snapshot in the last case is one position behind row m: its output stage holds B(m)'s
 own lookup, so it is loaded only when a table stalls in r+1. ``gm_cbp`` recognizes that case
@@ -875,7 +938,10 @@ Training
 --------
 
 Every committed block becomes a training record in a 16-entry commit-ordered queue in
-``gm_ghm``. Each table consumes records at its own pace and updates its rows by
+``gm_ghm``. The queue has five consumers, numbered in this order in its valid, ready and
+read-pointer vectors: ``gm_cbp``, ``gm_btb``, ``gm_ijp``, ``gm_dip`` and ``gm_lp``. The
+training record carries the block's loop metadata (``GM_TR_LPM``), and ``gm_lp`` takes a
+record every cycle. Each table consumes records at its own pace and updates its rows by
 read-modify-write through its single RAM port on a bank that the prediction reads leave free.
 A record that targets a row already being modified by an older record takes the merged row.
 
@@ -910,7 +976,8 @@ without a free one. Its tables are trained only by a record that was mispredicte
 confident, so warm tables cause no such steal. A record older than a flush of the structure it
 trains is discarded. The records of blocks committed in the cycle of the serializing commit
 reach the queue one cycle after its flush, so the queue also discards for those tables the
-records that arrive in the cycle after a flush.
+records that arrive in the cycle after a flush. For ``gm_lp`` the flush is ``FLUSH.LP`` or a
+change of POLICY, which ``gm_cfg`` folds into ``gm_cfg_flush[GM_FL_LP]``.
 
 Only blocks committed on the commit lanes make records. A serializing commit releases its
 entry without one, so the branches of that block before the serializing instruction are not
@@ -985,7 +1052,7 @@ Contents are not reset, so every structure in RAM is qualified by reset flops.
    * - ``gm_dip`` two-ahead table
      - 1 x fakeram_256x128
    * - checkpoint RAM
-     - 8 x fakeram7_64x256
+     - 9 x fakeram7_64x256
 
 The history checkpoints of ``gm_ghm`` are not in RAM. Each FTQ entry keeps only the head
 pointer, bit count and path history after its block, in flops, and a repair rebuilds the folded
