@@ -1,0 +1,3 @@
+${GM_ROOT}/rtl/lp/gm_lp_index.v
+${GM_ROOT}/rtl/lp/gm_lp_train.v
+${GM_ROOT}/rtl/lp/gm_lp.v

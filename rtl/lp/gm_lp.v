@@ -1,0 +1,436 @@
+module gm_lp (
+    clk,
+    rst_n,
+    gm_cfg_lp_en,
+    gm_cfg_part_en,
+    gm_cfg_owner,
+    gm_cfg_flush,
+    gm_iag_lp_pc,
+    gm_iag_lp_dinfo_valid,
+    gm_iag_lp_dinfo,
+    gm_lp_hit_p0,
+    gm_lp_ovr_p0,
+    gm_lp_dir_p0,
+    gm_lp_meta_p0,
+    gm_iag_lp_adv,
+    gm_iag_lp_reach,
+    gm_iag_lp_taken,
+    gm_lp_snap_p0,
+    gm_iag_lp_load,
+    gm_iag_lp_counts,
+    gm_iag_lp_fix,
+    gm_iag_lp_fix_meta,
+    gm_iag_lp_fix_owner,
+    gm_iag_lp_fix_reach,
+    gm_iag_lp_fix_taken,
+    gm_ghm_trn_lp_valid,
+    gm_ghm_trn_lp_rec,
+    gm_lp_trn_ready,
+    gm_lp_stat_ovr,
+    gm_lp_stat_wrong
+);
+
+  `include "gm_defs.vh"
+
+  localparam integer ENTRY_W = GM_LP_SET_W + GM_LP_WAY_W;
+
+  input clk;
+  input rst_n;
+  input gm_cfg_lp_en;
+  input gm_cfg_part_en;
+  input [GM_OWNER_W-1:0] gm_cfg_owner;
+  input [GM_FL_W-1:0] gm_cfg_flush;
+  input [GM_VA_W-1:0] gm_iag_lp_pc;
+  input gm_iag_lp_dinfo_valid;
+  input [GM_DINFO_W-1:0] gm_iag_lp_dinfo;
+  output [1:0] gm_lp_hit_p0;
+  output [1:0] gm_lp_ovr_p0;
+  output [1:0] gm_lp_dir_p0;
+  output [GM_LP_META_W-1:0] gm_lp_meta_p0;
+  input gm_iag_lp_adv;
+  input [1:0] gm_iag_lp_reach;
+  input [1:0] gm_iag_lp_taken;
+  output [GM_LP_SNAP_W-1:0] gm_lp_snap_p0;
+  input gm_iag_lp_load;
+  input [GM_LP_SNAP_W-1:0] gm_iag_lp_counts;
+  input gm_iag_lp_fix;
+  input [GM_LP_META_W-1:0] gm_iag_lp_fix_meta;
+  input [GM_OWNER_W-1:0] gm_iag_lp_fix_owner;
+  input [1:0] gm_iag_lp_fix_reach;
+  input [1:0] gm_iag_lp_fix_taken;
+  input gm_ghm_trn_lp_valid;
+  input [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
+  output gm_lp_trn_ready;
+  output [1:0] gm_lp_stat_ovr;
+  output [1:0] gm_lp_stat_wrong;
+
+  integer s;
+  integer e;
+  integer w;
+
+  function [GM_LP_CNT_W-1:0] count_inc;
+    input [GM_LP_CNT_W-1:0] count;
+    begin
+      count_inc = (count == GM_LP_CNT_MAX) ? count : count + 1'b1;
+    end
+  endfunction
+
+  function near_exit;
+    input [GM_LP_CNT_W-1:0] count;
+    input [GM_LP_CNT_W-1:0] trip;
+    begin
+      near_exit = ({1'b0, count} + 1'b1) == {1'b0, trip};
+    end
+  endfunction
+
+  // entries, entry e = set * GM_LP_WAYS + way
+  reg [GM_LP_ENTRIES-1:0] gm_lp_valid_q;
+  reg [GM_LP_ENTRIES*GM_OWNER_W-1:0] gm_lp_owner_q;
+  reg [GM_LP_ENTRIES*GM_LP_TAG_W-1:0] gm_lp_tag_q;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_dir_q;
+  reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_trip_q;
+  reg [GM_LP_ENTRIES*GM_LP_CONF_W-1:0] gm_lp_conf_q;
+  reg [GM_LP_ENTRIES*GM_LP_AGE_W-1:0] gm_lp_age_q;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_synced_q;
+  reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_count_q;
+  reg [GM_LP_ENTRIES*GM_LP_ALLOC_W-1:0] gm_lp_alloc_q;
+  reg [GM_LP_ALLOC_W-1:0] gm_lp_next_alloc_q;
+
+  // Both lookup outcomes are kept per entry as flops, so a lookup is a compare and a mux:
+  // exit_q is count + 1 == trip, sure_q is confidence 3 with the count below saturation.
+  reg [GM_LP_ENTRIES-1:0] gm_lp_exit_q;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_sure_q;
+
+  wire gm_lp_en;
+  wire gm_lp_flush;
+
+  assign gm_lp_en = gm_cfg_lp_en;
+  assign gm_lp_flush = gm_cfg_flush[GM_FL_LP];
+
+  // lookup of both slots
+  wire [2*GM_LP_SET_W-1:0] gm_lp_set_p0;
+  wire [2*GM_LP_TAG_W-1:0] gm_lp_tag_p0;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_index
+      gm_lp_index u_index (
+          .gm_lp_pc (gm_iag_lp_pc),
+          .gm_lp_off(gm_iag_lp_dinfo[g*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W]),
+          .gm_lp_set(gm_lp_set_p0[g*GM_LP_SET_W+:GM_LP_SET_W]),
+          .gm_lp_tag(gm_lp_tag_p0[g*GM_LP_TAG_W+:GM_LP_TAG_W])
+      );
+    end
+  endgenerate
+
+  reg [1:0] gm_lp_cond_p0;
+  reg [2*GM_LP_WAYS-1:0] gm_lp_match_p0;
+  reg [2*GM_LP_WAY_W-1:0] gm_lp_way_p0;
+  reg [GM_SLOT_W-1:0] gm_lp_slot_p0;
+  reg [ENTRY_W-1:0] gm_lp_look_e_p0;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_slot_p0 = gm_iag_lp_dinfo[s*GM_SLOT_W+:GM_SLOT_W];
+      gm_lp_cond_p0[s] = gm_iag_lp_dinfo_valid && gm_lp_slot_p0[GM_SLOT_VALID_BIT] &&
+          (gm_lp_slot_p0[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND);
+      for (w = 0; w < GM_LP_WAYS; w = w + 1) begin
+        gm_lp_look_e_p0 = {gm_lp_set_p0[s*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
+        gm_lp_match_p0[s*GM_LP_WAYS+w] = gm_lp_valid_q[gm_lp_look_e_p0] &&
+            (gm_lp_tag_q[gm_lp_look_e_p0*GM_LP_TAG_W+:GM_LP_TAG_W] ==
+             gm_lp_tag_p0[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
+            (!gm_cfg_part_en ||
+             (gm_lp_owner_q[gm_lp_look_e_p0*GM_OWNER_W+:GM_OWNER_W] == gm_cfg_owner));
+      end
+      // the lowest way wins when a branch has two entries
+      gm_lp_way_p0[s*GM_LP_WAY_W+:GM_LP_WAY_W] = {GM_LP_WAY_W{1'b0}};
+      for (w = GM_LP_WAYS - 1; w >= 0; w = w - 1) begin
+        if (gm_lp_match_p0[s*GM_LP_WAYS+w]) begin
+          gm_lp_way_p0[s*GM_LP_WAY_W+:GM_LP_WAY_W] = w[GM_LP_WAY_W-1:0];
+        end
+      end
+    end
+  end
+
+  wire [ENTRY_W-1:0] gm_lp_entry0_p0;
+  wire [ENTRY_W-1:0] gm_lp_entry1_p0;
+  wire [1:0] gm_lp_hit;
+
+  assign gm_lp_entry0_p0 = {gm_lp_set_p0[0+:GM_LP_SET_W], gm_lp_way_p0[0+:GM_LP_WAY_W]};
+  assign gm_lp_entry1_p0 = {
+    gm_lp_set_p0[GM_LP_SET_W+:GM_LP_SET_W], gm_lp_way_p0[GM_LP_WAY_W+:GM_LP_WAY_W]
+  };
+
+  // slot 1 gives way to slot 0 on a shared entry
+  assign gm_lp_hit[0] = gm_lp_en && gm_lp_cond_p0[0] && (|gm_lp_match_p0[0+:GM_LP_WAYS]);
+  assign gm_lp_hit[1] = gm_lp_en && gm_lp_cond_p0[1] && (|gm_lp_match_p0[GM_LP_WAYS+:GM_LP_WAYS]) &&
+      !(gm_lp_hit[0] && (gm_lp_entry0_p0 == gm_lp_entry1_p0));
+
+  // outputs of the lookup
+  reg [1:0] gm_lp_ovr;
+  reg [1:0] gm_lp_dir;
+  reg [GM_LP_META_W-1:0] gm_lp_meta;
+  reg [ENTRY_W-1:0] gm_lp_out_e;
+
+  always @(*) begin
+    gm_lp_meta = {GM_LP_META_W{1'b0}};
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_out_e  = (s == 0) ? gm_lp_entry0_p0 : gm_lp_entry1_p0;
+      gm_lp_ovr[s] = gm_lp_hit[s] && gm_lp_sure_q[gm_lp_out_e];
+      gm_lp_dir[s] = gm_lp_hit[s] && (gm_lp_dir_q[gm_lp_out_e] ^ gm_lp_exit_q[gm_lp_out_e]);
+      if (gm_lp_hit[s]) begin
+        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] = 1'b1;
+        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT] = gm_lp_ovr[s];
+        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] = gm_lp_out_e[GM_LP_WAY_W-1:0];
+        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W] =
+            gm_iag_lp_dinfo[s*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
+        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] =
+            gm_lp_alloc_q[gm_lp_out_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
+        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
+            gm_lp_count_q[gm_lp_out_e*GM_LP_CNT_W+:GM_LP_CNT_W];
+      end
+    end
+  end
+
+  assign gm_lp_hit_p0  = gm_lp_hit;
+  assign gm_lp_ovr_p0  = gm_lp_ovr;
+  assign gm_lp_dir_p0  = gm_lp_dir;
+  assign gm_lp_meta_p0 = gm_lp_meta;
+  assign gm_lp_snap_p0 = gm_lp_count_q;
+
+  // speculative update of a standing selection
+  wire [1:0] gm_lp_upd;
+  wire [1:0] gm_lp_upd_cont;
+
+  assign gm_lp_upd = {2{gm_iag_lp_adv}} & gm_lp_hit & gm_iag_lp_reach;
+  assign gm_lp_upd_cont[0] = gm_iag_lp_taken[0] == gm_lp_dir_q[gm_lp_entry0_p0];
+  assign gm_lp_upd_cont[1] = gm_iag_lp_taken[1] == gm_lp_dir_q[gm_lp_entry1_p0];
+
+  // correction of the repaired block's hit slots
+  // The record names its entry by way and allocation number only, so every set is compared.
+  reg [2*GM_LP_ENTRIES-1:0] gm_lp_fix_we;
+  reg [2*GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_fix_val;
+  reg [GM_LP_MS_W-1:0] gm_lp_fix_ms;
+  reg [GM_LP_CNT_W-1:0] gm_lp_fix_seen;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_fix_ms   = gm_iag_lp_fix_meta[s*GM_LP_MS_W+:GM_LP_MS_W];
+      gm_lp_fix_seen = gm_lp_fix_ms[GM_LP_MS_CNT_LSB+:GM_LP_CNT_W];
+      for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
+        gm_lp_fix_we[s*GM_LP_ENTRIES+e] = gm_iag_lp_fix && gm_lp_fix_ms[GM_LP_MS_HIT_BIT] &&
+            (e[GM_LP_WAY_W-1:0] == gm_lp_fix_ms[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]) && gm_lp_valid_q[e] &&
+            (gm_lp_alloc_q[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W] ==
+             gm_lp_fix_ms[GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W]) &&
+            (!gm_cfg_part_en ||
+             (gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W] == gm_iag_lp_fix_owner));
+        gm_lp_fix_val[(s*GM_LP_ENTRIES+e)*GM_LP_CNT_W+:GM_LP_CNT_W] =
+            !gm_iag_lp_fix_reach[s] ? gm_lp_fix_seen :
+            (gm_iag_lp_fix_taken[s] == gm_lp_dir_q[e]) ? count_inc(gm_lp_fix_seen) :
+            {GM_LP_CNT_W{1'b0}};
+      end
+    end
+  end
+
+  // training
+  wire [1:0] gm_lp_trn_we_t;
+  wire [2*ENTRY_W-1:0] gm_lp_trn_entry_t;
+  wire [2*GM_LP_CNT_W-1:0] gm_lp_trn_trip_t;
+  wire [2*GM_LP_CONF_W-1:0] gm_lp_trn_conf_t;
+  wire [1:0] gm_lp_trn_synced_t;
+  wire [1:0] gm_lp_trn_age_up_t;
+  wire gm_lp_new_t;
+  wire [ENTRY_W-1:0] gm_lp_new_entry_t;
+  wire [GM_OWNER_W-1:0] gm_lp_new_owner_t;
+  wire [GM_LP_TAG_W-1:0] gm_lp_new_tag_t;
+  wire gm_lp_new_dir_t;
+  wire gm_lp_decay_t;
+  wire [GM_LP_SET_W-1:0] gm_lp_decay_set_t;
+
+  gm_lp_train u_train (
+      .gm_lp_en(gm_lp_en),
+      .gm_cfg_part_en(gm_cfg_part_en),
+      .gm_lp_flush(gm_lp_flush),
+      .gm_ghm_trn_lp_valid(gm_ghm_trn_lp_valid),
+      .gm_ghm_trn_lp_rec(gm_ghm_trn_lp_rec),
+      .gm_lp_valid_q(gm_lp_valid_q),
+      .gm_lp_owner_q(gm_lp_owner_q),
+      .gm_lp_dir_q(gm_lp_dir_q),
+      .gm_lp_trip_q(gm_lp_trip_q),
+      .gm_lp_conf_q(gm_lp_conf_q),
+      .gm_lp_age_q(gm_lp_age_q),
+      .gm_lp_synced_q(gm_lp_synced_q),
+      .gm_lp_alloc_q(gm_lp_alloc_q),
+      .gm_lp_trn_we_t(gm_lp_trn_we_t),
+      .gm_lp_trn_entry_t(gm_lp_trn_entry_t),
+      .gm_lp_trn_trip_t(gm_lp_trn_trip_t),
+      .gm_lp_trn_conf_t(gm_lp_trn_conf_t),
+      .gm_lp_trn_synced_t(gm_lp_trn_synced_t),
+      .gm_lp_trn_age_up_t(gm_lp_trn_age_up_t),
+      .gm_lp_new_t(gm_lp_new_t),
+      .gm_lp_new_entry_t(gm_lp_new_entry_t),
+      .gm_lp_new_owner_t(gm_lp_new_owner_t),
+      .gm_lp_new_tag_t(gm_lp_new_tag_t),
+      .gm_lp_new_dir_t(gm_lp_new_dir_t),
+      .gm_lp_decay_t(gm_lp_decay_t),
+      .gm_lp_decay_set_t(gm_lp_decay_set_t),
+      .gm_lp_stat_ovr(gm_lp_stat_ovr),
+      .gm_lp_stat_wrong(gm_lp_stat_wrong)
+  );
+
+  assign gm_lp_trn_ready = 1'b1;
+
+  // next state of every entry
+  reg [GM_LP_ENTRIES-1:0] gm_lp_valid_d;
+  reg [GM_LP_ENTRIES*GM_OWNER_W-1:0] gm_lp_owner_d;
+  reg [GM_LP_ENTRIES*GM_LP_TAG_W-1:0] gm_lp_tag_d;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_dir_d;
+  reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_trip_d;
+  reg [GM_LP_ENTRIES*GM_LP_CONF_W-1:0] gm_lp_conf_d;
+  reg [GM_LP_ENTRIES*GM_LP_AGE_W-1:0] gm_lp_age_d;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_synced_d;
+  reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_count_d;
+  reg [GM_LP_ENTRIES*GM_LP_ALLOC_W-1:0] gm_lp_alloc_d;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_exit_d;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_sure_d;
+
+  reg gm_lp_new_e;
+  reg gm_lp_age_up_e;
+  reg gm_lp_age_down_e;
+  reg [GM_LP_AGE_W-1:0] gm_lp_age_e;
+  reg [GM_LP_CNT_W-1:0] gm_lp_trip_e;
+  reg [GM_LP_CONF_W-1:0] gm_lp_conf_e;
+  reg [GM_LP_CNT_W-1:0] gm_lp_count_e;
+  reg [GM_LP_CNT_W-1:0] gm_lp_base_e;
+  reg [GM_LP_CNT_W-1:0] gm_lp_inc_e;
+  reg gm_lp_keep_e;
+  reg gm_lp_upd_e;
+  reg gm_lp_cont_e;
+
+  always @(*) begin
+    for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
+      gm_lp_new_e = gm_lp_new_t && (gm_lp_new_entry_t == e[ENTRY_W-1:0]);
+
+      // trip count, confidence and synced bit
+      gm_lp_trip_e = gm_lp_trip_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+      gm_lp_conf_e = gm_lp_conf_q[e*GM_LP_CONF_W+:GM_LP_CONF_W];
+      gm_lp_synced_d[e] = gm_lp_synced_q[e];
+      gm_lp_age_up_e = 1'b0;
+      for (s = 0; s < 2; s = s + 1) begin
+        if (gm_lp_trn_we_t[s] && (gm_lp_trn_entry_t[s*ENTRY_W+:ENTRY_W] == e[ENTRY_W-1:0])) begin
+          gm_lp_trip_e = gm_lp_trn_trip_t[s*GM_LP_CNT_W+:GM_LP_CNT_W];
+          gm_lp_conf_e = gm_lp_trn_conf_t[s*GM_LP_CONF_W+:GM_LP_CONF_W];
+          gm_lp_synced_d[e] = gm_lp_trn_synced_t[s];
+          gm_lp_age_up_e = gm_lp_trn_age_up_t[s];
+        end
+      end
+
+      // age: a rise and a fall in one record cancel
+      gm_lp_age_e = gm_lp_age_q[e*GM_LP_AGE_W+:GM_LP_AGE_W];
+      gm_lp_age_down_e = gm_lp_decay_t && (e[ENTRY_W-1:GM_LP_WAY_W] == gm_lp_decay_set_t) &&
+          gm_lp_valid_q[e] && (gm_lp_age_e != {GM_LP_AGE_W{1'b0}});
+      if (gm_lp_age_up_e && !gm_lp_age_down_e && (gm_lp_age_e != GM_LP_AGE_MAX)) begin
+        gm_lp_age_e = gm_lp_age_e + 1'b1;
+      end else if (gm_lp_age_down_e && !gm_lp_age_up_e) begin
+        gm_lp_age_e = gm_lp_age_e - 1'b1;
+      end
+
+      // allocation replaces the whole entry
+      gm_lp_valid_d[e] = gm_lp_valid_q[e];
+      gm_lp_owner_d[e*GM_OWNER_W+:GM_OWNER_W] = gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W];
+      gm_lp_tag_d[e*GM_LP_TAG_W+:GM_LP_TAG_W] = gm_lp_tag_q[e*GM_LP_TAG_W+:GM_LP_TAG_W];
+      gm_lp_dir_d[e] = gm_lp_dir_q[e];
+      gm_lp_alloc_d[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W] = gm_lp_alloc_q[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
+      if (gm_lp_new_e) begin
+        gm_lp_valid_d[e] = 1'b1;
+        gm_lp_owner_d[e*GM_OWNER_W+:GM_OWNER_W] = gm_lp_new_owner_t;
+        gm_lp_tag_d[e*GM_LP_TAG_W+:GM_LP_TAG_W] = gm_lp_new_tag_t;
+        gm_lp_dir_d[e] = gm_lp_new_dir_t;
+        gm_lp_alloc_d[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W] = gm_lp_next_alloc_q;
+        gm_lp_trip_e = {GM_LP_CNT_W{1'b0}};
+        gm_lp_conf_e = {GM_LP_CONF_W{1'b0}};
+        gm_lp_synced_d[e] = 1'b0;
+        gm_lp_age_e = GM_LP_AGE_NEW;
+      end
+      if (gm_lp_flush) begin
+        gm_lp_valid_d[e] = 1'b0;
+      end
+      gm_lp_trip_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_trip_e;
+      gm_lp_conf_d[e*GM_LP_CONF_W+:GM_LP_CONF_W] = gm_lp_conf_e;
+      gm_lp_age_d[e*GM_LP_AGE_W+:GM_LP_AGE_W] = gm_lp_age_e;
+
+      // count: allocation, then correction, then load, then the speculative update
+      gm_lp_count_e = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+      gm_lp_base_e = gm_lp_count_e;
+      gm_lp_keep_e = 1'b1;
+      if (gm_lp_new_e) begin
+        gm_lp_base_e = {GM_LP_CNT_W{1'b0}};
+        gm_lp_keep_e = 1'b0;
+      end else if (gm_lp_fix_we[e]) begin
+        gm_lp_base_e = gm_lp_fix_val[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep_e = 1'b0;
+      end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
+        gm_lp_base_e = gm_lp_fix_val[(GM_LP_ENTRIES+e)*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep_e = 1'b0;
+      end else if (gm_iag_lp_load) begin
+        gm_lp_base_e = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep_e = 1'b0;
+      end
+
+      // The update comes late in the cycle, so its two outcomes and their compare bits are
+      // formed beside the other sources and chosen last.
+      gm_lp_inc_e = count_inc(gm_lp_count_e);
+      gm_lp_upd_e = gm_lp_keep_e && ((gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ||
+                                     (gm_lp_upd[1] && (gm_lp_entry1_p0 == e[ENTRY_W-1:0])));
+      gm_lp_cont_e = (gm_lp_entry0_p0 == e[ENTRY_W-1:0]) ? gm_lp_upd_cont[0] : gm_lp_upd_cont[1];
+      if (gm_lp_upd_e) begin
+        gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_cont_e ? gm_lp_inc_e :
+            {GM_LP_CNT_W{1'b0}};
+        gm_lp_exit_d[e] = gm_lp_cont_e ? near_exit(gm_lp_inc_e, gm_lp_trip_e) :
+            near_exit({GM_LP_CNT_W{1'b0}}, gm_lp_trip_e);
+        gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) &&
+            (!gm_lp_cont_e || (gm_lp_inc_e != GM_LP_CNT_MAX));
+      end else begin
+        gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_base_e;
+        gm_lp_exit_d[e] = near_exit(gm_lp_base_e, gm_lp_trip_e);
+        gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && (gm_lp_base_e != GM_LP_CNT_MAX);
+      end
+    end
+  end
+
+  // state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_lp_valid_q <= {GM_LP_ENTRIES{1'b0}};
+      gm_lp_owner_q <= {(GM_LP_ENTRIES * GM_OWNER_W) {1'b0}};
+      gm_lp_tag_q <= {(GM_LP_ENTRIES * GM_LP_TAG_W) {1'b0}};
+      gm_lp_dir_q <= {GM_LP_ENTRIES{1'b0}};
+      gm_lp_trip_q <= {(GM_LP_ENTRIES * GM_LP_CNT_W) {1'b0}};
+      gm_lp_conf_q <= {(GM_LP_ENTRIES * GM_LP_CONF_W) {1'b0}};
+      gm_lp_age_q <= {(GM_LP_ENTRIES * GM_LP_AGE_W) {1'b0}};
+      gm_lp_synced_q <= {GM_LP_ENTRIES{1'b0}};
+      gm_lp_count_q <= {(GM_LP_ENTRIES * GM_LP_CNT_W) {1'b0}};
+      gm_lp_alloc_q <= {(GM_LP_ENTRIES * GM_LP_ALLOC_W) {1'b0}};
+      gm_lp_exit_q <= {GM_LP_ENTRIES{1'b0}};
+      gm_lp_sure_q <= {GM_LP_ENTRIES{1'b0}};
+      gm_lp_next_alloc_q <= {GM_LP_ALLOC_W{1'b0}};
+    end else begin
+      gm_lp_valid_q <= gm_lp_valid_d;
+      gm_lp_owner_q <= gm_lp_owner_d;
+      gm_lp_tag_q <= gm_lp_tag_d;
+      gm_lp_dir_q <= gm_lp_dir_d;
+      gm_lp_trip_q <= gm_lp_trip_d;
+      gm_lp_conf_q <= gm_lp_conf_d;
+      gm_lp_age_q <= gm_lp_age_d;
+      gm_lp_synced_q <= gm_lp_synced_d;
+      gm_lp_count_q <= gm_lp_count_d;
+      gm_lp_alloc_q <= gm_lp_alloc_d;
+      gm_lp_exit_q <= gm_lp_exit_d;
+      gm_lp_sure_q <= gm_lp_sure_d;
+      if (gm_lp_new_t) begin
+        gm_lp_next_alloc_q <= gm_lp_next_alloc_q + 1'b1;
+      end
+    end
+  end
+
+endmodule
