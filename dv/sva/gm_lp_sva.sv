@@ -1,0 +1,304 @@
+module gm_lp_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic gm_cfg_lp_en,
+    input logic gm_cfg_part_en,
+    input logic [5:0] gm_cfg_owner,
+    input logic [9:0] gm_cfg_flush,
+    input logic [55:0] gm_iag_lp_pc,
+    input logic gm_iag_lp_dinfo_valid,
+    input logic [20:0] gm_iag_lp_dinfo,
+    input logic [1:0] gm_lp_hit_p0,
+    input logic [1:0] gm_lp_ovr_p0,
+    input logic [1:0] gm_lp_dir_p0,
+    input logic [51:0] gm_lp_meta_p0,
+    input logic gm_iag_lp_adv,
+    input logic [1:0] gm_iag_lp_reach,
+    input logic [1:0] gm_iag_lp_taken,
+    input logic [319:0] gm_lp_snap_p0,
+    input logic gm_iag_lp_load,
+    input logic [319:0] gm_iag_lp_counts,
+    input logic gm_iag_lp_fix,
+    input logic [51:0] gm_iag_lp_fix_meta,
+    input logic [5:0] gm_iag_lp_fix_owner,
+    input logic [1:0] gm_iag_lp_fix_reach,
+    input logic [1:0] gm_iag_lp_fix_taken,
+    input logic gm_ghm_trn_lp_valid,
+    input logic gm_lp_trn_ready,
+    input logic [1:0] gm_lp_stat_ovr,
+    input logic [1:0] gm_lp_stat_wrong,
+    input logic [31:0] gm_lp_valid_q,
+    input logic [191:0] gm_lp_owner_q,
+    input logic [383:0] gm_lp_tag_q,
+    input logic [31:0] gm_lp_dir_q,
+    input logic [319:0] gm_lp_trip_q,
+    input logic [63:0] gm_lp_conf_q,
+    input logic [255:0] gm_lp_alloc_q,
+    input logic [31:0] gm_lp_exit_q,
+    input logic [31:0] gm_lp_sure_q,
+    input logic [7:0] gm_lp_next_alloc_q,
+    input logic gm_lp_new_t,
+    input logic [4:0] gm_lp_new_entry_t,
+    input logic gm_lp_decay_t
+);
+
+  `include "gm_defs.vh"
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam int CW = GM_LP_CNT_W;
+
+  function automatic logic [2:0] set_of(input logic [55:0] pc, input logic [3:0] off);
+    logic [4:0] hw;
+    logic [8:1] addr;
+    hw   = pc[5:1] + 5'(off);
+    addr = {pc[8:6], hw};
+    return addr[3:1] ^ addr[8:6];
+  endfunction
+
+  function automatic logic [11:0] tag_of(input logic [55:0] pc, input logic [3:0] off);
+    logic [ 4:0] hw;
+    logic [27:4] addr;
+    hw   = pc[5:1] + 5'(off);
+    addr = {pc[27:6], hw[4:3]};
+    return addr[15:4] ^ addr[27:16];
+  endfunction
+
+  function automatic logic [CW-1:0] count_of(input logic [319:0] counts, input int e);
+    return counts[e*CW+:CW];
+  endfunction
+
+  function automatic logic [CW-1:0] sat_inc(input logic [CW-1:0] count);
+    return (count == GM_LP_CNT_MAX) ? count : count + 1'b1;
+  endfunction
+
+  // entry that each slot's lookup names: set from the address, way from the metadata
+  logic [4:0] look_e[2];
+  logic [1:0] look_cond;
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      look_e[s] = {
+        set_of(gm_iag_lp_pc, gm_iag_lp_dinfo[s*8+:4]),
+        gm_lp_meta_p0[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:2]
+      };
+      look_cond[s] = gm_iag_lp_dinfo_valid && gm_iag_lp_dinfo[s*8+7] &&
+          (gm_iag_lp_dinfo[s*8+4+:3] == GM_TYPE_COND);
+    end
+  end
+
+  // lookup
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    a_hit_valid :
+    assert property (gm_lp_hit_p0[s] |-> gm_lp_valid_q[look_e[s]]);
+    a_hit_owner :
+    assert property (gm_lp_hit_p0[s] && gm_cfg_part_en |->
+                     gm_lp_owner_q[look_e[s]*6+:6] == gm_cfg_owner);
+    a_hit_tag :
+    assert property (gm_lp_hit_p0[s] |-> gm_lp_tag_q[look_e[s]*12+:12] == tag_of(
+        gm_iag_lp_pc, gm_iag_lp_dinfo[s*8+:4]
+    ));
+    a_hit_cond :
+    assert property (gm_lp_hit_p0[s] |-> gm_cfg_lp_en && look_cond[s]);
+    a_hit_meta :
+    assert property (gm_lp_meta_p0[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] == gm_lp_hit_p0[s]);
+    a_ovr_rule :
+    assert property (gm_lp_hit_p0[s] |-> gm_lp_ovr_p0[s] ==
+                     ((gm_lp_conf_q[look_e[s]*2+:2] == GM_LP_CONF_MAX) &&
+                      (count_of(
+        gm_lp_snap_p0, look_e[s]
+    ) != GM_LP_CNT_MAX)));
+    a_ovr_needs_hit :
+    assert property (gm_lp_ovr_p0[s] |-> gm_lp_hit_p0[s]);
+    a_dir_rule :
+    assert property (gm_lp_hit_p0[s] |-> gm_lp_dir_p0[s] == (gm_lp_dir_q[look_e[s]] ^
+                     (({1'b0, count_of(
+        gm_lp_snap_p0, look_e[s]
+    )} + 1'b1) == {1'b0, gm_lp_trip_q[look_e[s]*CW+:CW]})));
+  end
+
+  a_slots_distinct :
+  assert property (&gm_lp_hit_p0 |-> look_e[0] != look_e[1]);
+  a_disabled_no_hit :
+  assert property (!gm_cfg_lp_en |-> gm_lp_hit_p0 == 2'b00);
+
+  // corrections, recomputed from the metadata: entries of the way holding the number
+  logic [31:0] fixed[2];
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int e = 0; e < 32; e++) begin
+        fixed[s][e] = gm_iag_lp_fix && gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] &&
+            (2'(e) == gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:2]) && gm_lp_valid_q[e] &&
+            (gm_lp_alloc_q[e*8+:8] == gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:8]) &&
+            (!gm_cfg_part_en || (gm_lp_owner_q[e*6+:6] == gm_iag_lp_fix_owner));
+      end
+    end
+  end
+
+  function automatic logic [CW-1:0] fix_value(input int s, input logic dir);
+    logic [CW-1:0] seen;
+    seen = gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:CW];
+    if (!gm_iag_lp_fix_reach[s]) return seen;
+    if (gm_iag_lp_fix_taken[s] == dir) return sat_inc(seen);
+    return '0;
+  endfunction
+
+  logic [1:0] upd;
+  assign upd = {2{gm_iag_lp_adv}} & gm_lp_hit_p0 & gm_iag_lp_reach;
+
+  // counts
+  for (genvar e = 0; e < 32; e++) begin : g_entry
+    logic alloc_here;
+    logic upd_here;
+    logic [CW-1:0] count;
+    logic [CW-1:0] trip;
+
+    assign alloc_here = gm_lp_new_t && (gm_lp_new_entry_t == 5'(e));
+    assign upd_here = (upd[0] && look_e[0] == 5'(e)) || (upd[1] && look_e[1] == 5'(e));
+    assign count = count_of(gm_lp_snap_p0, e);
+    assign trip = gm_lp_trip_q[e*CW+:CW];
+
+    // the registered lookup bits follow the entry
+    a_exit_bit :
+    assert property (gm_lp_exit_q[e] == (({1'b0, count} + 1'b1) == {1'b0, trip}));
+    a_sure_bit :
+    assert property (gm_lp_sure_q[e] ==
+                     ((gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && (count != GM_LP_CNT_MAX)));
+
+    // a count moves only by its sources, and a standing selection moves it at most once
+    a_count_hold :
+    assert property (!alloc_here && !gm_iag_lp_load && !fixed[0][e] && !fixed[1][e] && !upd_here
+                     |=> count == $past(
+        count
+    ));
+    a_count_update :
+    assert property (!alloc_here && !gm_iag_lp_load && !fixed[0][e] && !fixed[1][e] && upd_here
+                     |=> count == '0 || count == sat_inc(
+        $past(count)
+    ));
+
+    // after a load every count holds the loaded value unless corrected or replaced
+    a_count_load :
+    assert property (!alloc_here && gm_iag_lp_load && !fixed[0][e] && !fixed[1][e]
+                     |=> count == $past(
+        count_of(gm_iag_lp_counts, e)
+    ));
+    a_count_fix :
+    assert property (!alloc_here && (fixed[0][e] || fixed[1][e]) |=> count == $past(
+        fixed[0][e] ? fix_value(0, gm_lp_dir_q[e]) : fix_value(1, gm_lp_dir_q[e])
+    ));
+    a_count_alloc :
+    assert property (alloc_here |=> count == '0);
+  end
+
+  // allocation, flush, enable
+  a_alloc_numbered :
+  assert property (gm_lp_new_t && !gm_cfg_flush[GM_FL_LP] |=> gm_lp_valid_q[$past(
+      gm_lp_new_entry_t
+  )] && gm_lp_alloc_q[$past(
+      gm_lp_new_entry_t
+  )*8+:8] == $past(
+      gm_lp_next_alloc_q
+  ));
+  a_alloc_counter :
+  assert property (gm_lp_next_alloc_q != $past(gm_lp_next_alloc_q) |-> $past(gm_lp_new_t));
+  a_flush_clears :
+  assert property (gm_cfg_flush[GM_FL_LP] |=> gm_lp_valid_q == '0);
+  a_disabled_no_alloc :
+  assert property (!gm_cfg_lp_en |=> gm_lp_next_alloc_q == $past(gm_lp_next_alloc_q));
+  a_no_alloc_and_decay :
+  assert property (!(gm_lp_new_t && gm_lp_decay_t));
+
+  // training port and status
+  a_ready :
+  assert property (gm_lp_trn_ready);
+  a_stat_valid :
+  assert property (|gm_lp_stat_ovr |-> gm_ghm_trn_lp_valid);
+  a_stat_subset :
+  assert property ((gm_lp_stat_wrong & ~gm_lp_stat_ovr) == 2'b00);
+
+  a_known :
+  assert property (!$isunknown(
+      {gm_lp_hit_p0, gm_lp_ovr_p0, gm_lp_dir_p0, gm_lp_meta_p0, gm_lp_snap_p0, gm_lp_trn_ready}
+  ));
+  a_known_stat :
+  assert property (gm_ghm_trn_lp_valid |-> !$isunknown({gm_lp_stat_ovr, gm_lp_stat_wrong}));
+
+  // cover points
+  logic saturated;
+  always_comb begin
+    saturated = 1'b0;
+    for (int e = 0; e < 32; e++) begin
+      saturated |= gm_lp_valid_q[e] && (count_of(gm_lp_snap_p0, e) == GM_LP_CNT_MAX);
+    end
+  end
+
+  c_override_used :
+  cover property (gm_iag_lp_adv && |(gm_lp_ovr_p0 & gm_iag_lp_reach));
+  c_override_stat :
+  cover property (|gm_lp_stat_ovr);
+  c_override_wrong :
+  cover property (|gm_lp_stat_wrong);
+  c_allocation :
+  cover property (gm_lp_new_t);
+  c_allocation_replaces :
+  cover property (gm_lp_new_t && gm_lp_valid_q[gm_lp_new_entry_t]);
+  c_decay :
+  cover property (gm_lp_decay_t);
+  c_restore :
+  cover property (gm_iag_lp_load && gm_iag_lp_fix && |(fixed[0] | fixed[1]));
+  c_restore_with_training :
+  cover property (gm_iag_lp_load && gm_iag_lp_fix && gm_ghm_trn_lp_valid);
+  c_allocation_meets_load :
+  cover property (gm_lp_new_t && gm_iag_lp_load);
+  c_saturation :
+  cover property (saturated);
+  c_both_slots_hit :
+  cover property (&gm_lp_hit_p0);
+
+endmodule
+
+bind gm_lp gm_lp_sva u_gm_lp_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gm_cfg_lp_en(gm_cfg_lp_en),
+    .gm_cfg_part_en(gm_cfg_part_en),
+    .gm_cfg_owner(gm_cfg_owner),
+    .gm_cfg_flush(gm_cfg_flush),
+    .gm_iag_lp_pc(gm_iag_lp_pc),
+    .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
+    .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
+    .gm_lp_hit_p0(gm_lp_hit_p0),
+    .gm_lp_ovr_p0(gm_lp_ovr_p0),
+    .gm_lp_dir_p0(gm_lp_dir_p0),
+    .gm_lp_meta_p0(gm_lp_meta_p0),
+    .gm_iag_lp_adv(gm_iag_lp_adv),
+    .gm_iag_lp_reach(gm_iag_lp_reach),
+    .gm_iag_lp_taken(gm_iag_lp_taken),
+    .gm_lp_snap_p0(gm_lp_snap_p0),
+    .gm_iag_lp_load(gm_iag_lp_load),
+    .gm_iag_lp_counts(gm_iag_lp_counts),
+    .gm_iag_lp_fix(gm_iag_lp_fix),
+    .gm_iag_lp_fix_meta(gm_iag_lp_fix_meta),
+    .gm_iag_lp_fix_owner(gm_iag_lp_fix_owner),
+    .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
+    .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
+    .gm_ghm_trn_lp_valid(gm_ghm_trn_lp_valid),
+    .gm_lp_trn_ready(gm_lp_trn_ready),
+    .gm_lp_stat_ovr(gm_lp_stat_ovr),
+    .gm_lp_stat_wrong(gm_lp_stat_wrong),
+    .gm_lp_valid_q(gm_lp_valid_q),
+    .gm_lp_owner_q(gm_lp_owner_q),
+    .gm_lp_tag_q(gm_lp_tag_q),
+    .gm_lp_dir_q(gm_lp_dir_q),
+    .gm_lp_trip_q(gm_lp_trip_q),
+    .gm_lp_conf_q(gm_lp_conf_q),
+    .gm_lp_alloc_q(gm_lp_alloc_q),
+    .gm_lp_exit_q(gm_lp_exit_q),
+    .gm_lp_sure_q(gm_lp_sure_q),
+    .gm_lp_next_alloc_q(gm_lp_next_alloc_q),
+    .gm_lp_new_t(gm_lp_new_t),
+    .gm_lp_new_entry_t(gm_lp_new_entry_t),
+    .gm_lp_decay_t(gm_lp_decay_t)
+);
