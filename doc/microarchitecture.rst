@@ -572,6 +572,137 @@ register) and the filled flag, and ``gm_iag`` predicts a return of the corrected
 while it is high. A return found by a misfetch right after a flush then falls through, as it
 would have in the original selection.
 
+Loop predictor
+--------------
+
+``gm_lp`` keeps 32 entries in flops, four ways of eight sets, with entry e = set x 4 + way.
+Every field of every entry is reset, so the count vector that goes into the checkpoint row is
+always known.
+
+.. list-table:: Loop predictor state, per entry unless noted
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Contents
+   * - ``gm_lp_valid_q``
+     - 1
+     - entry holds a branch
+   * - ``gm_lp_owner_q``
+     - 6
+     - owner of the record that allocated it
+   * - ``gm_lp_tag_q``
+     - 12
+     - tag of the branch address
+   * - ``gm_lp_dir_q``
+     - 1
+     - continuing direction (1 for taken)
+   * - ``gm_lp_trip_q``
+     - 10
+     - trip count
+   * - ``gm_lp_conf_q``, ``gm_lp_age_q``
+     - 2, 2
+     - confidence and age
+   * - ``gm_lp_synced_q``
+     - 1
+     - the count has been aligned with a committed exit
+   * - ``gm_lp_count_q``
+     - 10
+     - speculative count, driven out as ``gm_lp_snap_p0``
+   * - ``gm_lp_alloc_q``
+     - 8
+     - allocation number
+   * - ``gm_lp_exit_q``
+     - 1
+     - count + 1 equals the trip count
+   * - ``gm_lp_sure_q``
+     - 1
+     - confidence 3 and count below 1,023
+   * - ``gm_lp_next_alloc_q``
+     - 8, one
+     - number of the next allocation
+
+Lookup
+~~~~~~
+
+The lookup of B(k) is not ahead-pipelined. Each slot adds its offset to the start halfword
+inside the line (a 5-bit add), selects its set and compares the four tags, valid bits and,
+with PART_EN set, owners of the set. A slot whose branch has two entries takes the lowest way.
+Slot 1 misses when it names slot 0's entry, which happens only when both slots carry one
+offset. Hit, override and direction are then a mux of ``gm_lp_sure_q``, ``gm_lp_dir_q`` and
+``gm_lp_exit_q``, so no adder or count compare lies on the path into the final selection of
+``gm_iag``. The two compare bits are formed from the next-state count and trip count and
+registered with them. A missed slot drives all-zero metadata and direction.
+
+Counts
+~~~~~~
+
+At the end of cycle k each hit slot that ``gm_iag_lp_reach`` marks sets its entry's count to
+the count plus one (held at 1,023) when ``gm_iag_lp_taken`` is the continuing direction, and
+to zero otherwise, but only with ``gm_iag_lp_adv``. The reach and taken bits come late in the
+cycle, so both outcomes and their compare bits are formed beside the other count sources and
+chosen last.
+
+``gm_iag_lp_load`` writes all 32 counts at the end of its cycle. ``gm_iag_lp_fix`` corrects
+B(m)'s hit slots at the same edge: the count seen plus one (saturating) when the corrected path
+reaches the slot in the continuing direction, zero when it reaches it in the other direction,
+and the count seen when it does not reach it. The repair port carries no start address, so
+the correction cannot form the set. It writes every entry of the recorded way that is valid
+and holds the recorded allocation number and, with PART_EN set, the record's owner. An entry
+of another set that has kept its number through 256 allocations is therefore corrected too.
+The unit testbench counts these cases (4 of 18,268 entries corrected by repairs in its first
+random seed). Such an entry predicts from a wrong count until its next exit, where it can
+also lose its confidence.
+
+Training
+~~~~~~~~
+
+``gm_lp_trn_ready`` is tied high. The record on ``gm_ghm_trn_lp_rec`` is decoded in
+``gm_lp_train`` and applied at the end of the cycle in which it is presented. The set of
+each slot is formed from the record's start address and the predecoded offset. A hit slot
+trains when predecode holds a resolved conditional branch at the offset of the lookup and the
+entry is valid with the recorded allocation number and, with PART_EN set, the record's owner.
+Training writes the trip count, confidence, synced bit and age, never the count.
+
+The first resolved conditional slot that missed and was mispredicted allocates in its set.
+The victim is the first invalid way, then with PART_EN set the first way of another owner,
+then the first way of age zero. The way is chosen from the set as it was before the record.
+When no way qualifies the ages of the set fall by one and nothing is allocated. A new entry
+takes the record's owner, the tag, the direction opposite to the resolved one, age 3 and the
+counter's number, and the counter advances. The counter is not cleared by a flush. With
+LP_EN clear or in a flush cycle the record trains nothing. The status outputs count every
+record presented, trained or not.
+
+A flush clears every valid bit at its edge and leaves the other fields. LP_EN is used as it
+arrives from ``gm_cfg``, without a register of its own.
+
+Writes that meet
+~~~~~~~~~~~~~~~~
+
+.. list-table:: Several writes to one entry at one edge
+   :header-rows: 1
+
+   * - Writes
+     - Outcome
+   * - Speculative update and load
+     - The loaded count. The update belongs to a block younger than the repaired one.
+   * - Load and correction
+     - The corrected count.
+   * - Correction of slot 0 and of slot 1
+     - Slot 0's value. Only an entry corrected through an allocation number kept in two sets
+       can receive both.
+   * - Training and a count write
+     - Both apply. Training writes trip count, confidence, synced bit and age, and the count
+       is the one the update, load or correction writes.
+   * - Allocation and any count write or training
+     - The allocation replaces the entry and its count is zero.
+   * - Allocation and training of the other slot of the same record
+     - The allocation, when it picks the trained entry by its age of zero.
+   * - Age rise and the fall of a failed allocation of the same record
+     - They cancel and the age is kept.
+   * - Flush and allocation
+     - No allocation is made and every valid bit is cleared.
+
 Redirects and restart
 ---------------------
 

@@ -224,8 +224,10 @@ struct Model {
           if (!old.valid || old.alloc != m.alloc || (in.part_en && old.owner != in.fix_owner)) {
             continue;
           }
-          ++corrections;
-          if (b_entry && b_entry[s] != e) ++foreign_corrections;
+          if (b_entry) {
+            ++corrections;
+            if (b_entry[s] != e) ++foreign_corrections;
+          }
           if (!((in.fix_reach >> s) & 1)) {
             next[e].count = m.count;
           } else if (((in.fix_taken >> s) & 1) == (int)old.dir) {
@@ -569,7 +571,6 @@ struct Bench {
   }
 };
 
-// ---------------------------------------------------------------------------------------------
 // front end: runs blocks of conditional branches, predicts with the override where it applies,
 // repairs mispredictions and queues the committed records
 
@@ -1418,8 +1419,8 @@ bool test_random(Bench& b, uint32_t seed) {
     if (b.chance(60)) b.owner = owners[b.rand_int(3)];
   }
   b.drain();
-  std::printf("  %s: %ld cycles, %ld blocks, %ld mispredicts, %ld corrections (%ld to another"
-              " set's entry of the same way and number)\n",
+  std::printf("  %s: %ld cycles, %ld blocks, %ld mispredicts, %ld entries corrected by repairs"
+              " (%ld of them in another set than the block's own entry)\n",
               b.test.c_str(), b.now, f.blocks, f.mispredicts, b.model.corrections,
               b.model.foreign_corrections);
   return true;
