@@ -171,6 +171,7 @@ module gm_ifu (
   wire gm_cfg_pf_en;
   wire gm_cfg_policy;
   wire gm_cfg_part_en;
+  wire gm_cfg_lp_en;
   wire [GM_OWNER_W-1:0] gm_cfg_owner;
   wire [GM_PRIV_W-1:0] gm_cfg_priv;
   wire [GM_MODE_W-1:0] gm_cfg_mode;
@@ -327,6 +328,29 @@ module gm_ifu (
   wire [GM_VA_W-1:0] gm_align_pd_target1;
   wire gm_align_pd_straddle_valid;
   wire [15:0] gm_align_pd_straddle_hw;
+  wire [GM_VA_W-1:0] gm_iag_lp_pc;
+  wire gm_iag_lp_dinfo_valid;
+  wire [GM_DINFO_W-1:0] gm_iag_lp_dinfo;
+  wire [1:0] gm_lp_hit_p0;
+  wire [1:0] gm_lp_ovr_p0;
+  wire [1:0] gm_lp_dir_p0;
+  wire [GM_LP_META_W-1:0] gm_lp_meta_p0;
+  wire gm_iag_lp_adv;
+  wire [1:0] gm_iag_lp_reach;
+  wire [1:0] gm_iag_lp_taken;
+  wire [GM_LP_SNAP_W-1:0] gm_lp_snap_p0;
+  wire gm_iag_lp_load;
+  wire [GM_LP_SNAP_W-1:0] gm_iag_lp_counts;
+  wire gm_iag_lp_fix;
+  wire [GM_LP_META_W-1:0] gm_iag_lp_fix_meta;
+  wire [GM_OWNER_W-1:0] gm_iag_lp_fix_owner;
+  wire [1:0] gm_iag_lp_fix_reach;
+  wire [1:0] gm_iag_lp_fix_taken;
+  wire gm_ghm_trn_lp_valid;
+  wire [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
+  wire gm_lp_trn_ready;
+  wire [1:0] gm_lp_stat_ovr;
+  wire [1:0] gm_lp_stat_wrong;
 
   // reset release
   gm_reset_sync u_reset_sync (
@@ -380,6 +404,7 @@ module gm_ifu (
       .gm_cfg_pf_en(gm_cfg_pf_en),
       .gm_cfg_policy(gm_cfg_policy),
       .gm_cfg_part_en(gm_cfg_part_en),
+      .gm_cfg_lp_en(gm_cfg_lp_en),
       .gm_cfg_owner(gm_cfg_owner),
       .gm_cfg_priv(gm_cfg_priv),
       .gm_cfg_mode(gm_cfg_mode),
@@ -392,6 +417,8 @@ module gm_ifu (
       .gm_cfg_sfence_vpn(gm_cfg_sfence_vpn),
       .gm_cfg_sfence_asid(gm_cfg_sfence_asid),
       .gm_ghm_trn_drop(gm_ghm_trn_drop),
+      .gm_lp_stat_ovr(gm_lp_stat_ovr),
+      .gm_lp_stat_wrong(gm_lp_stat_wrong),
       .gm_icache_fetch_fire_f0(gm_icache_fetch_fire_f0),
       .gm_icache_fetch_pc_f0(gm_icache_fetch_pc_f0),
       .gm_align_mf_valid(gm_align_mf_valid)
@@ -510,7 +537,25 @@ module gm_ifu (
       .gm_dip_stall_p0(gm_dip_stall_p0),
       .gm_ras_valid_p0(gm_ras_valid_p0),
       .gm_ras_top_p0(gm_ras_top_p0),
-      .gm_ras_rdr_valid(gm_ras_rdr_valid)
+      .gm_ras_rdr_valid(gm_ras_rdr_valid),
+      .gm_iag_lp_pc(gm_iag_lp_pc),
+      .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
+      .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
+      .gm_lp_hit_p0(gm_lp_hit_p0),
+      .gm_lp_ovr_p0(gm_lp_ovr_p0),
+      .gm_lp_dir_p0(gm_lp_dir_p0),
+      .gm_lp_meta_p0(gm_lp_meta_p0),
+      .gm_iag_lp_adv(gm_iag_lp_adv),
+      .gm_iag_lp_reach(gm_iag_lp_reach),
+      .gm_iag_lp_taken(gm_iag_lp_taken),
+      .gm_lp_snap_p0(gm_lp_snap_p0),
+      .gm_iag_lp_load(gm_iag_lp_load),
+      .gm_iag_lp_counts(gm_iag_lp_counts),
+      .gm_iag_lp_fix(gm_iag_lp_fix),
+      .gm_iag_lp_fix_meta(gm_iag_lp_fix_meta),
+      .gm_iag_lp_fix_owner(gm_iag_lp_fix_owner),
+      .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
+      .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken)
   );
 
   // fetch target queue
@@ -633,7 +678,10 @@ module gm_ifu (
       .gm_ijp_trn_ready(gm_ijp_trn_ready),
       .gm_ghm_trn_dip_valid(gm_ghm_trn_dip_valid),
       .gm_ghm_trn_dip_rec(gm_ghm_trn_dip_rec),
-      .gm_dip_trn_ready(gm_dip_trn_ready)
+      .gm_dip_trn_ready(gm_dip_trn_ready),
+      .gm_ghm_trn_lp_valid(gm_ghm_trn_lp_valid),
+      .gm_ghm_trn_lp_rec(gm_ghm_trn_lp_rec),
+      .gm_lp_trn_ready(gm_lp_trn_ready)
   );
 
   // return stack
@@ -793,6 +841,39 @@ module gm_ifu (
       .gm_ghm_trn_dip_rec(gm_ghm_trn_dip_rec),
       .gm_ghm_trn_urgent(gm_iag_trn_urgent),
       .gm_dip_trn_ready(gm_dip_trn_ready)
+  );
+
+  // loop predictor
+  gm_lp u_lp (
+      .clk(clk),
+      .rst_n(gm_ifu_rst_n),
+      .gm_cfg_lp_en(gm_cfg_lp_en),
+      .gm_cfg_part_en(gm_cfg_part_en),
+      .gm_cfg_owner(gm_cfg_owner),
+      .gm_cfg_flush(gm_cfg_flush),
+      .gm_iag_lp_pc(gm_iag_lp_pc),
+      .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
+      .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
+      .gm_lp_hit_p0(gm_lp_hit_p0),
+      .gm_lp_ovr_p0(gm_lp_ovr_p0),
+      .gm_lp_dir_p0(gm_lp_dir_p0),
+      .gm_lp_meta_p0(gm_lp_meta_p0),
+      .gm_iag_lp_adv(gm_iag_lp_adv),
+      .gm_iag_lp_reach(gm_iag_lp_reach),
+      .gm_iag_lp_taken(gm_iag_lp_taken),
+      .gm_lp_snap_p0(gm_lp_snap_p0),
+      .gm_iag_lp_load(gm_iag_lp_load),
+      .gm_iag_lp_counts(gm_iag_lp_counts),
+      .gm_iag_lp_fix(gm_iag_lp_fix),
+      .gm_iag_lp_fix_meta(gm_iag_lp_fix_meta),
+      .gm_iag_lp_fix_owner(gm_iag_lp_fix_owner),
+      .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
+      .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
+      .gm_ghm_trn_lp_valid(gm_ghm_trn_lp_valid),
+      .gm_ghm_trn_lp_rec(gm_ghm_trn_lp_rec),
+      .gm_lp_trn_ready(gm_lp_trn_ready),
+      .gm_lp_stat_ovr(gm_lp_stat_ovr),
+      .gm_lp_stat_wrong(gm_lp_stat_wrong)
   );
 
   // instruction cache
