@@ -512,6 +512,12 @@ correction and so the advance, is formed for all four direction pairs in the sam
 bits therefore reach the exit bits and the advance through two multiplexer levels, and the
 candidate next addresses do not depend on them.
 
+The loop predictor's entries change with training while a block waits in the final-selection
+register, and a waiting block can be fetched and delivered before it advances. ``gm_iag``
+therefore keeps the override, direction and metadata of the block's first cycle in the register
+and selects from them while it waits, so its record never changes its exit after the aligner has
+checked it. A tag correction changes the dinfo, so the repeated selection looks up again.
+
 The record holds the final directions after any override in its TAKEN field and the loop
 metadata (``gm_lp_meta_p0``) in its LPM field. The conditional predictor trains from the
 directions in its own metadata, so an override does not change what it learns, while a repair

@@ -50,6 +50,9 @@ module gm_iag_sva #(
     input logic [1:0] gm_lp_hit_p0,
     input logic [1:0] gm_lp_ovr_p0,
     input logic [1:0] gm_lp_dir_p0,
+    input logic gm_iag_lp_fresh_q,
+    input logic [1:0] gm_iag_lp_ovr,
+    input logic [1:0] gm_iag_lp_dir,
     input logic gm_iag_lp_adv,
     input logic [1:0] gm_iag_lp_reach,
     input logic [1:0] gm_iag_lp_taken,
@@ -225,9 +228,16 @@ module gm_iag_sva #(
     assert property (gm_lp_ovr_p0[s] |-> gm_lp_hit_p0[s]);
     // a reached slot with its target at hand goes the override's way
     lp_override_steers :
-    assert property (gm_iag_lp_reach[s] && gm_lp_ovr_p0[s] && gm_iag_entry_use
-                     |-> gm_iag_lp_taken[s] == gm_lp_dir_p0[s]);
+    assert property (gm_iag_lp_reach[s] && gm_iag_lp_ovr[s] && gm_iag_entry_use
+                     |-> gm_iag_lp_taken[s] == gm_iag_lp_dir[s]);
   end
+
+  // a waiting block keeps the loop result of its first cycle in the register
+  lp_first_lookup_used :
+  assert property (gm_iag_lp_fresh_q |-> gm_iag_lp_ovr == gm_lp_ovr_p0 &&
+                   gm_iag_lp_dir == gm_lp_dir_p0);
+  lp_result_held :
+  assert property (!gm_iag_lp_fresh_q |-> $stable(gm_iag_lp_ovr) && $stable(gm_iag_lp_dir));
   lp_slot1_after_fallthrough :
   assert property (gm_iag_lp_reach[1] && gm_iag_lp_reach[0] |-> !gm_iag_lp_taken[0]);
 
@@ -298,6 +308,9 @@ bind gm_iag gm_iag_sva #(
     .gm_lp_hit_p0(gm_lp_hit_p0),
     .gm_lp_ovr_p0(gm_lp_ovr_p0),
     .gm_lp_dir_p0(gm_lp_dir_p0),
+    .gm_iag_lp_fresh_q(gm_iag_lp_fresh_q),
+    .gm_iag_lp_ovr(gm_iag_lp_ovr),
+    .gm_iag_lp_dir(gm_iag_lp_dir),
     .gm_iag_lp_adv(gm_iag_lp_adv),
     .gm_iag_lp_reach(gm_iag_lp_reach),
     .gm_iag_lp_taken(gm_iag_lp_taken),

@@ -452,6 +452,23 @@ module gm_iag (
   assign gm_iag_lp_dinfo_valid = gm_iag_dinfo_valid;
   assign gm_iag_lp_dinfo = gm_iag_dinfo;
 
+  // loop predictor result of a waiting block
+  // Training changes the loop predictor's entries while a block waits in the register, and a
+  // waiting block can be fetched and delivered before it advances. The result of its first
+  // lookup is kept, so the exit in its record never changes after the fetch side has checked it.
+  // A tag correction changes the decode information, so the repeated selection looks up again.
+  reg gm_iag_lp_fresh_q;
+  reg [1:0] gm_iag_lp_ovr_q;
+  reg [1:0] gm_iag_lp_dir_q;
+  reg [GM_LP_META_W-1:0] gm_iag_lp_meta_q;
+  wire [1:0] gm_iag_lp_ovr;
+  wire [1:0] gm_iag_lp_dir;
+  wire [GM_LP_META_W-1:0] gm_iag_lp_meta;
+
+  assign gm_iag_lp_ovr  = gm_iag_lp_fresh_q ? gm_lp_ovr_p0 : gm_iag_lp_ovr_q;
+  assign gm_iag_lp_dir  = gm_iag_lp_fresh_q ? gm_lp_dir_p0 : gm_iag_lp_dir_q;
+  assign gm_iag_lp_meta = gm_iag_lp_fresh_q ? gm_lp_meta_p0 : gm_iag_lp_meta_q;
+
   // conditional directions after the loop override
   // The override is known only a quarter of the cycle in. Everything that depends on a
   // conditional direction is formed for both directions of each slot, and the final direction
@@ -460,7 +477,7 @@ module gm_iag (
   wire [1:0] gm_iag_dir;
 
   assign gm_iag_cbp_dir = gm_cbp_taken_p0 & {2{gm_iag_en_cond}};
-  assign gm_iag_dir = (gm_lp_ovr_p0 & gm_lp_dir_p0) | (~gm_lp_ovr_p0 & gm_iag_cbp_dir);
+  assign gm_iag_dir = (gm_iag_lp_ovr & gm_iag_lp_dir) | (~gm_iag_lp_ovr & gm_iag_cbp_dir);
 
   // final selection
   wire [GM_EXIT_W-1:0] gm_iag_sel_exit;
@@ -672,7 +689,7 @@ module gm_iag (
     gm_iag_rec[GM_FR_BTBM_LSB+:GM_BTB_META_W] = gm_btb_meta_p0;
     gm_iag_rec[GM_FR_IJPM_LSB+:GM_IJP_META_W] = gm_ijp_meta_p0;
     gm_iag_rec[GM_FR_DIPM_LSB+:GM_DIP_META_W] = gm_dip_meta_p0;
-    gm_iag_rec[GM_FR_LPM_LSB+:GM_LP_META_W] = gm_lp_meta_p0;
+    gm_iag_rec[GM_FR_LPM_LSB+:GM_LP_META_W] = gm_iag_lp_meta;
   end
 
   // fault record: no prediction, fetched as an exception
@@ -967,6 +984,22 @@ module gm_iag (
   assign gm_iag_next_dsrc = (gm_iag_next_reach == GM_REACH_TAKEN) ? GM_DSRC_OWN :
       (gm_iag_next_reach == GM_REACH_RET) ? GM_DSRC_RET :
       gm_iag_next_ftdi_valid ? GM_DSRC_FTSUCC : GM_DSRC_TWO;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_lp_fresh_q <= 1'b1;
+      gm_iag_lp_ovr_q   <= 2'b00;
+      gm_iag_lp_dir_q   <= 2'b00;
+      gm_iag_lp_meta_q  <= {GM_LP_META_W{1'b0}};
+    end else begin
+      gm_iag_lp_fresh_q <= gm_iag_boot_q || gm_iag_rdr_restart || gm_iag_adv_p0 || gm_iag_tagfix;
+      if (gm_iag_lp_fresh_q) begin
+        gm_iag_lp_ovr_q  <= gm_lp_ovr_p0;
+        gm_iag_lp_dir_q  <= gm_lp_dir_p0;
+        gm_iag_lp_meta_q <= gm_lp_meta_p0;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

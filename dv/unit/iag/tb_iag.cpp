@@ -257,7 +257,7 @@ struct Stats {
   long adv = 0, tagfix = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
-  long lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_ser_fix = 0;
+  long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_ser_fix = 0;
 };
 
 // reference state of gm_iag
@@ -281,6 +281,10 @@ struct Model {
   int row_prev;
   bool restore_live;
   int quiet;
+  // loop predictor result kept from the first cycle of the block in the register
+  bool lp_fresh;
+  int lp_ovr_q, lp_dir_q;
+  u64 lp_meta_q;
 };
 
 struct Expect {
@@ -557,6 +561,7 @@ class Bench {
     m.idx = 0;
     m.reach = R_RESTART;
     m.dsrc = D_NONE;
+    m.lp_fresh = true;
     for (int i = 0; i < 64; i++) {
       m.row_written[i] = false;
       for (int t = 0; t < 5; t++) m.rowval[i][t] = 0;
@@ -570,6 +575,8 @@ class Bench {
   bool cur_dv = false;
   u32 cur_dinfo = 0;
   int cur_cbp_cond = 0;
+  int cur_lp_ovr = 0, cur_lp_dir = 0;
+  u64 cur_lp_meta = 0;
 
   // decode information of the block in the register, as its source gives it
   void current_dinfo(bool &dv, u32 &d) {
@@ -604,10 +611,14 @@ class Bench {
     in.pc = m.pc;
     in.dv = dv;
     in.dinfo = d;
-    // a loop override replaces the conditional predictor's direction of its slot
+    // a loop override replaces the conditional predictor's direction of its slot; a block that
+    // waits in the register keeps the result of its first lookup
+    cur_lp_ovr = m.lp_fresh ? t.lp_ovr : m.lp_ovr_q;
+    cur_lp_dir = m.lp_fresh ? t.lp_dir : m.lp_dir_q;
+    cur_lp_meta = m.lp_fresh ? t.lp_meta : m.lp_meta_q;
     for (int s = 0; s < 2; s++) {
       in.cond[s] = cond_en && ((t.cbp_taken >> s) & 1);
-      if ((t.lp_ovr >> s) & 1) in.cond[s] = (t.lp_dir >> s) & 1;
+      if ((cur_lp_ovr >> s) & 1) in.cond[s] = (cur_lp_dir >> s) & 1;
     }
     cur_cbp_cond = (cond_en ? t.cbp_taken : 0) & 3;
     in.dirv[0] = in.dirv[1] = entry_use;
@@ -643,7 +654,7 @@ class Bench {
     r.next = cur_sel.next;
     r.fault = 0;
     r.reach = m.reach;
-    r.lpm = t.lp_meta;
+    r.lpm = cur_lp_meta;
   }
 
   // one cycle of the model; port requests and serializing commit are this cycle's inputs
@@ -725,7 +736,7 @@ class Bench {
     }
     if (adv) {
       for (int sl = 0; sl < 2; sl++)
-        if (cur_sel.hv[sl] && ((tab.lp_ovr >> sl) & 1) && ((tab.lp_dir ^ cur_cbp_cond) >> sl & 1)) st.lp_steer++;
+        if (cur_sel.hv[sl] && ((cur_lp_ovr >> sl) & 1) && ((cur_lp_dir ^ cur_cbp_cond) >> sl & 1)) st.lp_steer++;
       pack_hist(cur_sel.hv, cur_sel.ht, e.hist_cnt, e.hist_bits);
       e.ras_op = cur_sel.rasop;
       e.ras_push = cur_sel.push;
@@ -980,6 +991,15 @@ class Bench {
   u64 seeds_now[5];
 
   void model_edge(int head_now) {
+    bool lp_fresh_next = m.boot || rdr_restart || adv || tagfix;
+    if (m.lp_fresh) {
+      m.lp_ovr_q = tab.lp_ovr;
+      m.lp_dir_q = tab.lp_dir;
+      m.lp_meta_q = tab.lp_meta;
+    } else if (ex.valid && (tab.lp_ovr != m.lp_ovr_q || tab.lp_dir != m.lp_dir_q)) {
+      st.lp_held++;
+    }
+    m.lp_fresh = lp_fresh_next;
     // the checkpoint row of the previous block is written in a cycle without a row read, and
     // a write displaced by a read stays pending
     bool row_write = m.row_pend && !ckpt_read;
@@ -1585,6 +1605,7 @@ int main(int argc, char **argv) {
     total.ser_drop += b.st.ser_drop;
     total.ser_over_req += b.st.ser_over_req;
     total.lp_steer += b.st.lp_steer;
+    total.lp_held += b.st.lp_held;
     total.lp_load += b.st.lp_load;
     total.lp_live_fix += b.st.lp_live_fix;
     total.lp_rest_slot1 += b.st.lp_rest_slot1;
@@ -1628,6 +1649,7 @@ int main(int argc, char **argv) {
                {"serializing request dropped for an older redirect", total.ser_drop},
                {"serializing request beats a younger redirect", total.ser_over_req},
                {"loop override steers a reached slot", total.lp_steer},
+               {"waiting block keeps its first loop result", total.lp_held},
                {"loop counts loaded", total.lp_load},
                {"loop correction of the block in the register", total.lp_live_fix},
                {"loop correction of slot 1 through the rest of the block", total.lp_rest_slot1},
