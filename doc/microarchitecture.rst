@@ -965,7 +965,11 @@ reach a table. For a redirect of entry m the restored state comes from one of th
 
 The loop counts come from the same sources, except in the last case. There B(m) never
 advanced, so its update was never made, the live counts are already those of row m, and
-``gm_iag_lp_load`` stays low. The correction of B(m) is made in every case.
+``gm_iag_lp_load`` stays low. The correction of B(m) is made in every case. The loop field holds
+the counts of the cycle in which the row is written, so it also holds the training of the edge
+that made B(m)'s update, and of later edges when the write was displaced. An entry allocated by
+that training has a count of zero in the row and is not synced, so its count reaches no
+prediction.
 
 The live snapshot in the last case is one position behind row m: its output stage holds B(m)'s
 own lookup, so it is loaded only when a table stalls in r+1. ``gm_cbp`` recognizes that case
