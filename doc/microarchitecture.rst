@@ -860,7 +860,7 @@ branch that a misfetch moved or removed keeps the count its lookup saw.
      - recorded, or resolved where resolved
    * - serializing commit
      - the conditional slots before the serializing instruction
-     - recorded
+     - recorded, or resolved where resolved
    * - refetch
      - none, and no load
      -

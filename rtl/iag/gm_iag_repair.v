@@ -333,8 +333,8 @@ module gm_iag_repair (
   // loop predictor correction
   // A slot counts as reached only while the corrected decode information still holds a
   // conditional at the offset that B(m)'s lookup used, so a branch a misfetch moved or removed
-  // is left alone. A serializing commit runs through B(m) in its recorded directions up to the
-  // serializing instruction.
+  // is left alone. A serializing commit runs through B(m) up to the serializing instruction in the
+  // recorded directions, or the resolved ones where the back end has resolved a slot.
   wire [1:0] gm_iag_lp_kept;
 
   genvar s;
@@ -353,7 +353,7 @@ module gm_iag_repair (
 
   assign gm_iag_fix_lp_reach = gm_iag_lp_kept &
       (gm_iag_ser_wins ? gm_iag_ser_hist_valid : gm_iag_rep_hist_valid);
-  assign gm_iag_fix_lp_taken = gm_iag_ser_wins ? gm_iag_m_taken : gm_iag_rep_hist_taken;
+  assign gm_iag_fix_lp_taken = gm_iag_ser_wins ? gm_iag_rep_cond : gm_iag_rep_hist_taken;
 
   // corrected record of entry m
   always @(*) begin

@@ -805,7 +805,7 @@ class Bench {
           if (kind == K_SERIAL) {
             reach = slot_valid(in.dinfo, sl) && slot_type(in.dinfo, sl) == T_COND &&
                     slot_off(in.dinfo, sl) < ser_q.off;
-            taken = (r.taken >> sl) & 1;
+            taken = in.cond[sl];
           } else {
             reach = so.hv[sl];
             taken = so.ht[sl];
