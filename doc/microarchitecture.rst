@@ -626,13 +626,21 @@ Lookup
 ~~~~~~
 
 The lookup of B(k) is not ahead-pipelined. Each slot adds its offset to the start halfword
-inside the line (a 5-bit add), selects its set and compares the four tags, valid bits and,
-with PART_EN set, owners of the set. A slot whose branch has two entries takes the lowest way.
-Slot 1 misses when it names slot 0's entry, which happens only when both slots carry one
-offset. Hit, override and direction are then a mux of ``gm_lp_sure_q``, ``gm_lp_dir_q`` and
-``gm_lp_exit_q``, so no adder or count compare lies on the path into the final selection of
-``gm_iag``. The two compare bits are formed from the next-state count and trip count and
-registered with them. A missed slot drives all-zero metadata and direction.
+inside the line (a 5-bit add) to form its set and tag. Every entry's tag, valid bit and, with
+PART_EN set, owner are compared with both slots' tags while the add runs, and the set then
+picks the four compare bits of its ways. A slot whose branch has two entries takes the lowest
+way. Hit, override and direction are an and-or of the first matching way with the set's
+``gm_lp_sure_q``, ``gm_lp_dir_q`` and ``gm_lp_exit_q`` bits, so no adder or count compare lies
+on the path into the final selection of ``gm_iag``. The two compare bits are formed from the
+next-state count and trip count and registered with them. A missed slot drives all-zero
+metadata and direction.
+
+Two slots name one entry exactly when they carry one offset, because two branch addresses in
+one line differ either in the set bits or in the two low tag bits. Slot 1 therefore misses
+when slot 0 holds a conditional branch at its offset, which keeps the way encoders off slot
+1's hit. A standalone synthesis of ``gm_lp`` at the slow corner puts the hit, override and
+direction outputs about 690 ps after the clock (0.28 of the cycle) for inputs that arrive
+100 ps after it.
 
 Counts
 ~~~~~~
@@ -650,16 +658,18 @@ and the count seen when it does not reach it. The repair port carries no start a
 the correction cannot form the set. It writes every entry of the recorded way that is valid
 and holds the recorded allocation number and, with PART_EN set, the record's owner. An entry
 of another set that has kept its number through 256 allocations is therefore corrected too.
-The unit testbench counts these cases (4 of 18,268 entries corrected by repairs in its first
+The unit testbench counts these cases (32 of 19,676 entries corrected by repairs in its first
 random seed). Such an entry predicts from a wrong count until its next exit, where it can
 also lose its confidence.
 
 Training
 ~~~~~~~~
 
-``gm_lp_trn_ready`` is tied high. The record on ``gm_ghm_trn_lp_rec`` is decoded in
-``gm_lp_train`` and applied at the end of the cycle in which it is presented. The set of
-each slot is formed from the record's start address and the predecoded offset. A hit slot
+``gm_lp_trn_ready`` is tied high. ``gm_lp_train`` registers the record it takes, because the
+queue drives it through its read mux, and trains at the end of the next cycle. The set and tag
+of each slot are formed from the start address and the predecoded offset before the register,
+and only they are kept of the address. The status outputs come from the record as it is
+taken. A record taken in a flush cycle is dropped at the register. A hit slot
 trains when predecode holds a resolved conditional branch at the offset of the lookup and the
 entry is valid with the recorded allocation number and, with PART_EN set, the record's owner.
 Training writes the trip count, confidence, synced bit and age, never the count.
@@ -670,8 +680,8 @@ then the first way of age zero. The way is chosen from the set as it was before 
 When no way qualifies the ages of the set fall by one and nothing is allocated. A new entry
 takes the record's owner, the tag, the direction opposite to the resolved one, age 3 and the
 counter's number, and the counter advances. The counter is not cleared by a flush. With
-LP_EN clear or in a flush cycle the record trains nothing. The status outputs count every
-record presented, trained or not.
+LP_EN clear or in a flush cycle the registered record trains nothing. The status outputs count
+every record taken, trained or not.
 
 A flush clears every valid bit at its edge and leaves the other fields. LP_EN is used as it
 arrives from ``gm_cfg``, without a register of its own.
@@ -700,8 +710,9 @@ Writes that meet
      - The allocation, when it picks the trained entry by its age of zero.
    * - Age rise and the fall of a failed allocation of the same record
      - They cancel and the age is kept.
-   * - Flush and allocation
-     - No allocation is made and every valid bit is cleared.
+   * - Flush and training
+     - Every valid bit is cleared. The record taken in the cycle before trains nothing, and
+       the record taken with the flush is dropped.
 
 Redirects and restart
 ---------------------

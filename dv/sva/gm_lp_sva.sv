@@ -39,7 +39,8 @@ module gm_lp_sva (
     input logic [7:0] gm_lp_next_alloc_q,
     input logic gm_lp_new_t,
     input logic [4:0] gm_lp_new_entry_t,
-    input logic gm_lp_decay_t
+    input logic gm_lp_decay_t,
+    input logic gm_lp_take_t
 );
 
   `include "gm_defs.vh"
@@ -209,6 +210,10 @@ module gm_lp_sva (
   assert property (!gm_cfg_lp_en |=> gm_lp_next_alloc_q == $past(gm_lp_next_alloc_q));
   a_no_alloc_and_decay :
   assert property (!(gm_lp_new_t && gm_lp_decay_t));
+  a_train_needs_record :
+  assert property (gm_lp_new_t || gm_lp_decay_t |-> gm_lp_take_t);
+  a_train_enabled :
+  assert property (gm_lp_take_t |-> gm_cfg_lp_en && !gm_cfg_flush[GM_FL_LP]);
 
   // training port and status
   a_ready :
@@ -249,7 +254,7 @@ module gm_lp_sva (
   c_restore :
   cover property (gm_iag_lp_load && gm_iag_lp_fix && |(fixed[0] | fixed[1]));
   c_restore_with_training :
-  cover property (gm_iag_lp_load && gm_iag_lp_fix && gm_ghm_trn_lp_valid);
+  cover property (gm_iag_lp_load && gm_iag_lp_fix && gm_lp_take_t);
   c_allocation_meets_load :
   cover property (gm_lp_new_t && gm_iag_lp_load);
   c_saturation :
@@ -300,5 +305,6 @@ bind gm_lp gm_lp_sva u_gm_lp_sva (
     .gm_lp_next_alloc_q(gm_lp_next_alloc_q),
     .gm_lp_new_t(gm_lp_new_t),
     .gm_lp_new_entry_t(gm_lp_new_entry_t),
-    .gm_lp_decay_t(gm_lp_decay_t)
+    .gm_lp_decay_t(gm_lp_decay_t),
+    .gm_lp_take_t(gm_lp_take_t)
 );

@@ -123,9 +123,15 @@ module gm_lp (
     end
   endgenerate
 
+  // Every entry is compared with both slots' tags while the sets are formed, and the set then
+  // picks four compare bits, which keeps the tag mux off the lookup path.
   reg [1:0] gm_lp_cond_p0;
+  reg [2*GM_LP_ENTRIES-1:0] gm_lp_tag_hit_p0;
   reg [2*GM_LP_WAYS-1:0] gm_lp_match_p0;
   reg [2*GM_LP_WAY_W-1:0] gm_lp_way_p0;
+  reg [2*GM_LP_WAYS-1:0] gm_lp_first_p0;
+  reg [2*GM_LP_WAYS-1:0] gm_lp_dir_bit_p0;
+  reg [2*GM_LP_WAYS-1:0] gm_lp_sure_bit_p0;
   reg [GM_SLOT_W-1:0] gm_lp_slot_p0;
   reg [ENTRY_W-1:0] gm_lp_look_e_p0;
 
@@ -134,19 +140,25 @@ module gm_lp (
       gm_lp_slot_p0 = gm_iag_lp_dinfo[s*GM_SLOT_W+:GM_SLOT_W];
       gm_lp_cond_p0[s] = gm_iag_lp_dinfo_valid && gm_lp_slot_p0[GM_SLOT_VALID_BIT] &&
           (gm_lp_slot_p0[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND);
+      for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
+        gm_lp_tag_hit_p0[s*GM_LP_ENTRIES+e] = gm_lp_valid_q[e] &&
+            (gm_lp_tag_q[e*GM_LP_TAG_W+:GM_LP_TAG_W] == gm_lp_tag_p0[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
+            (!gm_cfg_part_en || (gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W] == gm_cfg_owner));
+      end
       for (w = 0; w < GM_LP_WAYS; w = w + 1) begin
         gm_lp_look_e_p0 = {gm_lp_set_p0[s*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
-        gm_lp_match_p0[s*GM_LP_WAYS+w] = gm_lp_valid_q[gm_lp_look_e_p0] &&
-            (gm_lp_tag_q[gm_lp_look_e_p0*GM_LP_TAG_W+:GM_LP_TAG_W] ==
-             gm_lp_tag_p0[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
-            (!gm_cfg_part_en ||
-             (gm_lp_owner_q[gm_lp_look_e_p0*GM_OWNER_W+:GM_OWNER_W] == gm_cfg_owner));
+        gm_lp_match_p0[s*GM_LP_WAYS+w] = gm_lp_tag_hit_p0[s*GM_LP_ENTRIES+{{(32-ENTRY_W){1'b0}}, gm_lp_look_e_p0}];
+        gm_lp_dir_bit_p0[s*GM_LP_WAYS+w] = gm_lp_dir_q[gm_lp_look_e_p0] ^ gm_lp_exit_q[gm_lp_look_e_p0];
+        gm_lp_sure_bit_p0[s*GM_LP_WAYS+w] = gm_lp_sure_q[gm_lp_look_e_p0];
       end
       // the lowest way wins when a branch has two entries
       gm_lp_way_p0[s*GM_LP_WAY_W+:GM_LP_WAY_W] = {GM_LP_WAY_W{1'b0}};
+      gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] = {GM_LP_WAYS{1'b0}};
       for (w = GM_LP_WAYS - 1; w >= 0; w = w - 1) begin
         if (gm_lp_match_p0[s*GM_LP_WAYS+w]) begin
           gm_lp_way_p0[s*GM_LP_WAY_W+:GM_LP_WAY_W] = w[GM_LP_WAY_W-1:0];
+          gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] = {GM_LP_WAYS{1'b0}};
+          gm_lp_first_p0[s*GM_LP_WAYS+w] = 1'b1;
         end
       end
     end
@@ -161,10 +173,16 @@ module gm_lp (
     gm_lp_set_p0[GM_LP_SET_W+:GM_LP_SET_W], gm_lp_way_p0[GM_LP_WAY_W+:GM_LP_WAY_W]
   };
 
-  // slot 1 gives way to slot 0 on a shared entry
+  // Two slots name one entry exactly when they carry one offset, because different offsets in
+  // one line differ in the set or in the low tag bits. Slot 1 gives way to slot 0 then, and the
+  // offset compare keeps the way encoders off the path of slot 1's hit.
+  wire gm_lp_same_off_p0;
+
+  assign gm_lp_same_off_p0 = gm_iag_lp_dinfo[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] ==
+      gm_iag_lp_dinfo[GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
   assign gm_lp_hit[0] = gm_lp_en && gm_lp_cond_p0[0] && (|gm_lp_match_p0[0+:GM_LP_WAYS]);
   assign gm_lp_hit[1] = gm_lp_en && gm_lp_cond_p0[1] && (|gm_lp_match_p0[GM_LP_WAYS+:GM_LP_WAYS]) &&
-      !(gm_lp_hit[0] && (gm_lp_entry0_p0 == gm_lp_entry1_p0));
+      !(gm_lp_cond_p0[0] && gm_lp_same_off_p0);
 
   // outputs of the lookup
   reg [1:0] gm_lp_ovr;
@@ -175,9 +193,11 @@ module gm_lp (
   always @(*) begin
     gm_lp_meta = {GM_LP_META_W{1'b0}};
     for (s = 0; s < 2; s = s + 1) begin
-      gm_lp_out_e  = (s == 0) ? gm_lp_entry0_p0 : gm_lp_entry1_p0;
-      gm_lp_ovr[s] = gm_lp_hit[s] && gm_lp_sure_q[gm_lp_out_e];
-      gm_lp_dir[s] = gm_lp_hit[s] && (gm_lp_dir_q[gm_lp_out_e] ^ gm_lp_exit_q[gm_lp_out_e]);
+      gm_lp_out_e = (s == 0) ? gm_lp_entry0_p0 : gm_lp_entry1_p0;
+      gm_lp_ovr[s] = gm_lp_hit[s] &&
+          (|(gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_sure_bit_p0[s*GM_LP_WAYS+:GM_LP_WAYS]));
+      gm_lp_dir[s] = gm_lp_hit[s] &&
+          (|(gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_dir_bit_p0[s*GM_LP_WAYS+:GM_LP_WAYS]));
       if (gm_lp_hit[s]) begin
         gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] = 1'b1;
         gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT] = gm_lp_ovr[s];
@@ -245,9 +265,12 @@ module gm_lp (
   wire [GM_LP_TAG_W-1:0] gm_lp_new_tag_t;
   wire gm_lp_new_dir_t;
   wire gm_lp_decay_t;
+  wire gm_lp_take_t;
   wire [GM_LP_SET_W-1:0] gm_lp_decay_set_t;
 
   gm_lp_train u_train (
+      .clk(clk),
+      .rst_n(rst_n),
       .gm_lp_en(gm_lp_en),
       .gm_cfg_part_en(gm_cfg_part_en),
       .gm_lp_flush(gm_lp_flush),
@@ -274,11 +297,16 @@ module gm_lp (
       .gm_lp_new_dir_t(gm_lp_new_dir_t),
       .gm_lp_decay_t(gm_lp_decay_t),
       .gm_lp_decay_set_t(gm_lp_decay_set_t),
+      .gm_lp_take_t(gm_lp_take_t),
       .gm_lp_stat_ovr(gm_lp_stat_ovr),
       .gm_lp_stat_wrong(gm_lp_stat_wrong)
   );
 
   assign gm_lp_trn_ready = 1'b1;
+
+  // training activity, read by the checker
+  wire gm_lp_unused;
+  assign gm_lp_unused = gm_lp_take_t;
 
   // next state of every entry
   reg [GM_LP_ENTRIES-1:0] gm_lp_valid_d;
@@ -347,26 +375,22 @@ module gm_lp (
         gm_lp_tag_d[e*GM_LP_TAG_W+:GM_LP_TAG_W] = gm_lp_new_tag_t;
         gm_lp_dir_d[e] = gm_lp_new_dir_t;
         gm_lp_alloc_d[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W] = gm_lp_next_alloc_q;
-        gm_lp_trip_e = {GM_LP_CNT_W{1'b0}};
-        gm_lp_conf_e = {GM_LP_CONF_W{1'b0}};
         gm_lp_synced_d[e] = 1'b0;
         gm_lp_age_e = GM_LP_AGE_NEW;
       end
       if (gm_lp_flush) begin
         gm_lp_valid_d[e] = 1'b0;
       end
-      gm_lp_trip_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_trip_e;
-      gm_lp_conf_d[e*GM_LP_CONF_W+:GM_LP_CONF_W] = gm_lp_conf_e;
+      gm_lp_trip_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_new_e ? {GM_LP_CNT_W{1'b0}} : gm_lp_trip_e;
+      gm_lp_conf_d[e*GM_LP_CONF_W+:GM_LP_CONF_W] = gm_lp_new_e ? {GM_LP_CONF_W{1'b0}} :
+          gm_lp_conf_e;
       gm_lp_age_d[e*GM_LP_AGE_W+:GM_LP_AGE_W] = gm_lp_age_e;
 
-      // count: allocation, then correction, then load, then the speculative update
+      // count: correction, then load, then the speculative update, and allocation over all
       gm_lp_count_e = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
       gm_lp_base_e = gm_lp_count_e;
       gm_lp_keep_e = 1'b1;
-      if (gm_lp_new_e) begin
-        gm_lp_base_e = {GM_LP_CNT_W{1'b0}};
-        gm_lp_keep_e = 1'b0;
-      end else if (gm_lp_fix_we[e]) begin
+      if (gm_lp_fix_we[e]) begin
         gm_lp_base_e = gm_lp_fix_val[e*GM_LP_CNT_W+:GM_LP_CNT_W];
         gm_lp_keep_e = 1'b0;
       end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
@@ -394,6 +418,13 @@ module gm_lp (
         gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_base_e;
         gm_lp_exit_d[e] = near_exit(gm_lp_base_e, gm_lp_trip_e);
         gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && (gm_lp_base_e != GM_LP_CNT_MAX);
+      end
+
+      // a new entry has count and trip count zero and no confidence, so both bits are clear
+      if (gm_lp_new_e) begin
+        gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = {GM_LP_CNT_W{1'b0}};
+        gm_lp_exit_d[e] = 1'b0;
+        gm_lp_sure_d[e] = 1'b0;
       end
     end
   end

@@ -1,4 +1,6 @@
 module gm_lp_train (
+    clk,
+    rst_n,
     gm_lp_en,
     gm_cfg_part_en,
     gm_lp_flush,
@@ -25,6 +27,7 @@ module gm_lp_train (
     gm_lp_new_dir_t,
     gm_lp_decay_t,
     gm_lp_decay_set_t,
+    gm_lp_take_t,
     gm_lp_stat_ovr,
     gm_lp_stat_wrong
 );
@@ -33,6 +36,8 @@ module gm_lp_train (
 
   localparam integer ENTRY_W = GM_LP_SET_W + GM_LP_WAY_W;
 
+  input clk;
+  input rst_n;
   input gm_lp_en;
   input gm_cfg_part_en;
   input gm_lp_flush;
@@ -59,14 +64,85 @@ module gm_lp_train (
   output gm_lp_new_dir_t;
   output gm_lp_decay_t;
   output [GM_LP_SET_W-1:0] gm_lp_decay_set_t;
+  output gm_lp_take_t;
   output [1:0] gm_lp_stat_ovr;
   output [1:0] gm_lp_stat_wrong;
 
   integer s;
   integer w;
 
+  // status of the record taken in this cycle
+  reg [1:0] gm_lp_in_ovr;
+  wire [1:0] gm_lp_in_rvalid;
+  wire [1:0] gm_lp_in_wrong;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_in_ovr[s] = gm_ghm_trn_lp_rec[GM_TR_LPM_LSB+s*GM_LP_MS_W+GM_LP_MS_OVR_BIT];
+    end
+  end
+
+  assign gm_lp_in_rvalid = gm_ghm_trn_lp_rec[GM_TR_RVALID_LSB+:2];
+  assign gm_lp_in_wrong = gm_ghm_trn_lp_rec[GM_TR_RTAKEN_LSB+:2] ^
+      gm_ghm_trn_lp_rec[GM_TR_PTAKEN_LSB+:2];
+  assign gm_lp_stat_ovr = {2{gm_ghm_trn_lp_valid}} & gm_lp_in_ovr & gm_lp_in_rvalid;
+  assign gm_lp_stat_wrong = gm_lp_stat_ovr & gm_lp_in_wrong;
+
+  // branch address of each slot from the predecoded offset, formed before the register
+  wire [2*GM_LP_SET_W-1:0] gm_lp_in_set;
+  wire [2*GM_LP_TAG_W-1:0] gm_lp_in_tag;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_index
+      gm_lp_index u_index (
+          .gm_lp_pc (gm_ghm_trn_lp_rec[GM_TR_PC_LSB+:GM_VA_W]),
+          .gm_lp_off(gm_ghm_trn_lp_rec[GM_TR_PDI_LSB+g*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W]),
+          .gm_lp_set(gm_lp_in_set[g*GM_LP_SET_W+:GM_LP_SET_W]),
+          .gm_lp_tag(gm_lp_in_tag[g*GM_LP_TAG_W+:GM_LP_TAG_W])
+      );
+    end
+  endgenerate
+
+  // record register
+  // The queue drives the record through its read mux, so the record is registered and trains
+  // at the end of the next cycle. A record taken in a flush cycle is dropped here.
+  localparam integer KEEP_W = 2 * (GM_LP_SET_W + GM_LP_TAG_W) + GM_DINFO_W + 1 + 4 * 2 + GM_OWNER_W +
+      GM_LP_META_W;
+
+  reg gm_lp_rec_valid_q;
+  reg [KEEP_W-1:0] gm_lp_rec_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_lp_rec_valid_q <= 1'b0;
+    end else begin
+      gm_lp_rec_valid_q <= gm_ghm_trn_lp_valid && !gm_lp_flush;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_lp_rec_q <= {KEEP_W{1'b0}};
+    end else if (gm_ghm_trn_lp_valid) begin
+      gm_lp_rec_q <= {
+        gm_ghm_trn_lp_rec[GM_TR_LPM_LSB+:GM_LP_META_W],
+        gm_ghm_trn_lp_rec[GM_TR_CBPM_LSB+GM_CBP_META_TAKEN_LSB+:2],
+        gm_ghm_trn_lp_rec[GM_TR_OWNER_LSB+:GM_OWNER_W],
+        gm_ghm_trn_lp_rec[GM_TR_RVALID_LSB+:2],
+        gm_ghm_trn_lp_rec[GM_TR_RTAKEN_LSB+:2],
+        gm_ghm_trn_lp_rec[GM_TR_PTAKEN_LSB+:2],
+        gm_ghm_trn_lp_rec[GM_TR_PDIV_BIT],
+        gm_ghm_trn_lp_rec[GM_TR_PDI_LSB+:GM_DINFO_W],
+        gm_lp_in_tag,
+        gm_lp_in_set
+      };
+    end
+  end
+
   // record fields
-  wire [GM_VA_W-1:0] gm_lp_pc_t;
+  wire [2*GM_LP_SET_W-1:0] gm_lp_set_t;
+  wire [2*GM_LP_TAG_W-1:0] gm_lp_tag_t;
   wire [GM_DINFO_W-1:0] gm_lp_pdi_t;
   wire gm_lp_pdiv_t;
   wire [1:0] gm_lp_ptaken_t;
@@ -77,18 +153,10 @@ module gm_lp_train (
   wire [GM_LP_META_W-1:0] gm_lp_meta_t;
   wire gm_lp_take_t;
 
-  assign gm_lp_pc_t = gm_ghm_trn_lp_rec[GM_TR_PC_LSB+:GM_VA_W];
-  assign gm_lp_pdi_t = gm_ghm_trn_lp_rec[GM_TR_PDI_LSB+:GM_DINFO_W];
-  assign gm_lp_pdiv_t = gm_ghm_trn_lp_rec[GM_TR_PDIV_BIT];
-  assign gm_lp_ptaken_t = gm_ghm_trn_lp_rec[GM_TR_PTAKEN_LSB+:2];
-  assign gm_lp_rtaken_t = gm_ghm_trn_lp_rec[GM_TR_RTAKEN_LSB+:2];
-  assign gm_lp_rvalid_t = gm_ghm_trn_lp_rec[GM_TR_RVALID_LSB+:2];
-  assign gm_lp_owner_t = gm_ghm_trn_lp_rec[GM_TR_OWNER_LSB+:GM_OWNER_W];
-  assign gm_lp_cbp_taken_t = gm_ghm_trn_lp_rec[GM_TR_CBPM_LSB+GM_CBP_META_TAKEN_LSB+:2];
-  assign gm_lp_meta_t = gm_ghm_trn_lp_rec[GM_TR_LPM_LSB+:GM_LP_META_W];
-  assign gm_lp_take_t = gm_ghm_trn_lp_valid && gm_lp_en && !gm_lp_flush;
+  assign {gm_lp_meta_t, gm_lp_cbp_taken_t, gm_lp_owner_t, gm_lp_rvalid_t, gm_lp_rtaken_t,
+          gm_lp_ptaken_t, gm_lp_pdiv_t, gm_lp_pdi_t, gm_lp_tag_t, gm_lp_set_t} = gm_lp_rec_q;
+  assign gm_lp_take_t = gm_lp_rec_valid_q && gm_lp_en && !gm_lp_flush;
 
-  // status of the record
   reg [1:0] gm_lp_ovr_t;
 
   always @(*) begin
@@ -96,25 +164,6 @@ module gm_lp_train (
       gm_lp_ovr_t[s] = gm_lp_meta_t[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT];
     end
   end
-
-  assign gm_lp_stat_ovr   = {2{gm_ghm_trn_lp_valid}} & gm_lp_ovr_t & gm_lp_rvalid_t;
-  assign gm_lp_stat_wrong = gm_lp_stat_ovr & (gm_lp_rtaken_t ^ gm_lp_ptaken_t);
-
-  // branch address of each slot from the predecoded offset
-  wire [2*GM_LP_SET_W-1:0] gm_lp_set_t;
-  wire [2*GM_LP_TAG_W-1:0] gm_lp_tag_t;
-
-  genvar g;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_index
-      gm_lp_index u_index (
-          .gm_lp_pc (gm_lp_pc_t),
-          .gm_lp_off(gm_lp_pdi_t[g*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W]),
-          .gm_lp_set(gm_lp_set_t[g*GM_LP_SET_W+:GM_LP_SET_W]),
-          .gm_lp_tag(gm_lp_tag_t[g*GM_LP_TAG_W+:GM_LP_TAG_W])
-      );
-    end
-  endgenerate
 
   // resolved conditional slots
   reg [1:0] gm_lp_cond_t;

@@ -142,6 +142,9 @@ struct Look {
 struct Model {
   Entry ent[kEntries];
   int next_alloc = 0;
+  // a record trains at the end of the cycle after the one that takes it
+  bool pend_valid = false;
+  Rec pend;
   long corrections = 0;
   long foreign_corrections = 0;
 
@@ -241,14 +244,16 @@ struct Model {
 
     // training
     bool flush = (in.flush >> kFlushLp) & 1;
-    bool take = in.trn_valid && in.lp_en && !flush;
+    bool take = pend_valid && in.lp_en && !flush;
     bool rise[kEntries] = {};
     bool fall[kEntries] = {};
     int victim = -1;
     int victim_slot = -1;
     int victim_tag = 0;
+    const Rec r = pend;
+    pend_valid = in.trn_valid && !flush;
+    pend = in.trn;
     if (take) {
-      const Rec& r = in.trn;
       bool cond[2];
       for (int s = 0; s < 2; ++s) {
         cond[s] = r.pdiv && slot_cond(r.pdi, s) && ((r.rvalid >> s) & 1);
@@ -307,9 +312,9 @@ struct Model {
     if (victim >= 0) {
       Entry& v = next[victim];
       v.valid = true;
-      v.owner = in.trn.owner;
+      v.owner = r.owner;
       v.tag = victim_tag;
-      v.dir = !((in.trn.rtaken >> victim_slot) & 1);
+      v.dir = !((r.rtaken >> victim_slot) & 1);
       v.trip = 0;
       v.conf = 0;
       v.age = kAgeMax;
@@ -565,9 +570,11 @@ struct Bench {
   }
 
   void enqueue(const Rec& rec, int delay) { queue.push_back({rec, now + delay}); }
+  // the queue empties and its last record trains
   void drain() {
     int guard = 0;
     while (!queue.empty() && guard++ < 1000) idle();
+    idle();
   }
 };
 
@@ -891,6 +898,7 @@ bool test_stale_record(Bench& b, uint32_t) {
   t.fix_taken = 1;
   b.begin(t);
   b.finish(t);
+  b.idle();
   Entry after = b.dut_entry(e4);
   b.check(after == before, "stale record changed the new occupant");
   return true;
@@ -938,6 +946,7 @@ bool test_owner(Bench& b, uint32_t) {
   t.trn = rec;
   b.begin(t);
   b.finish(t);
+  b.idle();
   Entry after = b.dut_entry(e);
   b.check(after.trip == before.trip && after.conf == before.conf && after.age == before.age,
           "owner 9 record trained owner 5's entry");
@@ -1025,6 +1034,7 @@ bool test_ages(Bench& b, uint32_t) {
     in.trn = rec;
     b.begin(in);
     b.finish(in);
+    b.idle();
     for (int w = 0; w < kWays; ++w) {
       b.check(b.dut_entry(set * kWays + w).age == want, "set did not age by one");
     }
@@ -1033,6 +1043,7 @@ bool test_ages(Bench& b, uint32_t) {
   // now every way is of age zero: the first one is taken
   b.begin(in);
   b.finish(in);
+  b.idle();
   b.check(b.find_entry(loops[4].block_pc(0), 6) == set * kWays, "way 0 of age zero not taken");
   b.check(b.dut_entry(set * kWays).age == kAgeMax, "new entry age");
   b.check(b.dut_entry(set * kWays + 1).age == 0, "other ways changed");
@@ -1056,15 +1067,22 @@ bool test_flush(Bench& b, uint32_t) {
   rec.ptaken = 1;
   rec.rtaken = 0;
   rec.rvalid = 1;
+  // one record just before the flush and one with it
   Inputs in = b.base();
-  in.flush = 1 << kFlushLp;
   in.trn_valid = true;
   in.trn = rec;
   int before_alloc = b.dut->st_next_alloc;
-  b.begin(in);
-  b.finish(in);
+  b.cycle(in);
+  in = b.base();
+  in.flush = 1 << kFlushLp;
+  in.trn_valid = true;
+  rec.pc += 0x100000;
+  in.trn = rec;
+  b.cycle(in);
   b.check(b.dut->st_valid == 0, "flush left valid entries");
-  b.check(b.dut->st_next_alloc == before_alloc, "record of the flush cycle allocated");
+  b.idle();
+  b.check(b.dut->st_valid == 0, "record of the flush cycle allocated after it");
+  b.check(b.dut->st_next_alloc == before_alloc, "record next to the flush allocated");
   in = b.base();
   in.pc = loops[0].block_pc(loops[0].start);
   in.dinfo_valid = true;
@@ -1201,9 +1219,12 @@ bool test_meet(Bench& b, uint32_t) {
   rec.owner = b.owner;
   rec.cbp = 1;
   rec.meta = seen.meta;
+  // the record is taken one cycle ahead, so its training meets the repair
   Inputs t = b.base();
   t.trn_valid = true;
   t.trn = rec;
+  b.cycle(t);
+  t = b.base();
   t.load = true;
   for (int i = 0; i < kEntries; ++i) t.counts[i] = (i * 37) & 1023;
   t.fix = true;
@@ -1255,6 +1276,7 @@ bool test_meet(Bench& b, uint32_t) {
     u.trn_valid = true;
     u.trn = miss_record(branches[i]);
     b.cycle(u);
+    b.idle();
   }
   const Branch& newcomer = branches[4];
   auto young_way = [&]() {
@@ -1269,6 +1291,7 @@ bool test_meet(Bench& b, uint32_t) {
     u.trn_valid = true;
     u.trn = miss_record(newcomer);
     b.cycle(u);
+    b.idle();
   }
   int victim = set * kWays + young_way();
   b.check(young_way() >= 0, "no way aged to zero");
@@ -1282,6 +1305,10 @@ bool test_meet(Bench& b, uint32_t) {
   b.check(hit != nullptr, "occupant of the victim way not known");
   if (!hit) return true;
   Inputs u = b.base();
+  u.trn_valid = true;
+  u.trn = miss_record(newcomer);
+  b.cycle(u);
+  u = b.base();
   u.pc = hit->pc;
   u.dinfo_valid = true;
   u.dinfo = make_dinfo(slot_field(true, kTypeCond, hit->off), 0, hit->off);
@@ -1297,8 +1324,6 @@ bool test_meet(Bench& b, uint32_t) {
   u.fix_owner = b.owner;
   u.fix_reach = 1;
   u.fix_taken = occupant.dir;
-  u.trn_valid = true;
-  u.trn = miss_record(newcomer);
   b.finish(u);
   int en = b.find_entry(newcomer.pc, 0);
   b.check(en == victim, "newcomer not allocated over the victim");
