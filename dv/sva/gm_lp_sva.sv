@@ -67,10 +67,6 @@ module gm_lp_sva (
     return addr[15:4] ^ addr[27:16];
   endfunction
 
-  function automatic logic [CW-1:0] count_of(input logic [319:0] counts, input int e);
-    return counts[e*CW+:CW];
-  endfunction
-
   function automatic logic [CW-1:0] sat_inc(input logic [CW-1:0] count);
     return (count == GM_LP_CNT_MAX) ? count : count + 1'b1;
   endfunction
@@ -107,16 +103,12 @@ module gm_lp_sva (
     a_ovr_rule :
     assert property (gm_lp_hit_p0[s] |-> gm_lp_ovr_p0[s] ==
                      ((gm_lp_conf_q[look_e[s]*2+:2] == GM_LP_CONF_MAX) &&
-                      (count_of(
-        gm_lp_snap_p0, look_e[s]
-    ) != GM_LP_CNT_MAX)));
+                      (gm_lp_snap_p0[(look_e[s])*CW+:CW] != GM_LP_CNT_MAX)));
     a_ovr_needs_hit :
     assert property (gm_lp_ovr_p0[s] |-> gm_lp_hit_p0[s]);
     a_dir_rule :
     assert property (gm_lp_hit_p0[s] |-> gm_lp_dir_p0[s] == (gm_lp_dir_q[look_e[s]] ^
-                     (({1'b0, count_of(
-        gm_lp_snap_p0, look_e[s]
-    )} + 1'b1) == {1'b0, gm_lp_trip_q[look_e[s]*CW+:CW]})));
+                     (({1'b0, gm_lp_snap_p0[(look_e[s])*CW+:CW]} + 1'b1) == {1'b0, gm_lp_trip_q[look_e[s]*CW+:CW]})));
   end
 
   a_slots_distinct :
@@ -125,7 +117,7 @@ module gm_lp_sva (
   assert property (!gm_cfg_lp_en |-> gm_lp_hit_p0 == 2'b00);
 
   // corrections, recomputed from the metadata: entries of the way holding the number
-  logic [31:0] fixed[2];
+  logic [1:0][31:0] fixed;
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       for (int e = 0; e < 32; e++) begin
@@ -148,17 +140,59 @@ module gm_lp_sva (
   logic [1:0] upd;
   assign upd = {2{gm_iag_lp_adv}} & gm_lp_hit_p0 & gm_iag_lp_reach;
 
-  // counts
+  // counts: each entry's next count is predicted from its sources and checked a cycle later,
+  // with registers of the checker's own instead of $past inside the generate loop
+  localparam logic [2:0] SRC_HOLD = 3'd0;
+  localparam logic [2:0] SRC_UPDATE = 3'd1;
+  localparam logic [2:0] SRC_LOAD = 3'd2;
+  localparam logic [2:0] SRC_FIX = 3'd3;
+  localparam logic [2:0] SRC_ALLOC = 3'd4;
+
   for (genvar e = 0; e < 32; e++) begin : g_entry
     logic alloc_here;
-    logic upd_here;
+    logic fixed_here;
+    logic [1:0] upd_here;
     logic [CW-1:0] count;
     logic [CW-1:0] trip;
+    logic [2:0] source;
+    logic [CW-1:0] want;
+    logic [2:0] source_q;
+    logic [CW-1:0] want_q;
 
     assign alloc_here = gm_lp_new_t && (gm_lp_new_entry_t == 5'(e));
-    assign upd_here = (upd[0] && look_e[0] == 5'(e)) || (upd[1] && look_e[1] == 5'(e));
-    assign count = count_of(gm_lp_snap_p0, e);
+    assign fixed_here = fixed[0][e] || fixed[1][e];
+    assign upd_here = upd & {look_e[1] == 5'(e), look_e[0] == 5'(e)};
+    assign count = gm_lp_snap_p0[e*CW+:CW];
     assign trip = gm_lp_trip_q[e*CW+:CW];
+
+    always_comb begin
+      if (alloc_here) begin
+        source = SRC_ALLOC;
+        want   = '0;
+      end else if (fixed_here) begin
+        source = SRC_FIX;
+        want   = fixed[0][e] ? fix_value(0, gm_lp_dir_q[e]) : fix_value(1, gm_lp_dir_q[e]);
+      end else if (gm_iag_lp_load) begin
+        source = SRC_LOAD;
+        want   = gm_iag_lp_counts[e*CW+:CW];
+      end else if (|upd_here) begin
+        source = SRC_UPDATE;
+        want   = (gm_iag_lp_taken[upd_here[0]?0 : 1] == gm_lp_dir_q[e]) ? sat_inc(count) : '0;
+      end else begin
+        source = SRC_HOLD;
+        want   = count;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        source_q <= SRC_HOLD;
+        want_q   <= '0;
+      end else begin
+        source_q <= source;
+        want_q   <= want;
+      end
+    end
 
     // the registered lookup bits follow the entry
     a_exit_bit :
@@ -168,29 +202,20 @@ module gm_lp_sva (
                      ((gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && (count != GM_LP_CNT_MAX)));
 
     // a count moves only by its sources, and a standing selection moves it at most once
+    a_slots_one_update :
+    assert property (upd_here != 2'b11);
     a_count_hold :
-    assert property (!alloc_here && !gm_iag_lp_load && !fixed[0][e] && !fixed[1][e] && !upd_here
-                     |=> count == $past(
-        count
-    ));
+    assert property (source_q == SRC_HOLD |-> count == want_q);
     a_count_update :
-    assert property (!alloc_here && !gm_iag_lp_load && !fixed[0][e] && !fixed[1][e] && upd_here
-                     |=> count == '0 || count == sat_inc(
-        $past(count)
-    ));
+    assert property (source_q == SRC_UPDATE |-> count == want_q);
 
     // after a load every count holds the loaded value unless corrected or replaced
     a_count_load :
-    assert property (!alloc_here && gm_iag_lp_load && !fixed[0][e] && !fixed[1][e]
-                     |=> count == $past(
-        count_of(gm_iag_lp_counts, e)
-    ));
+    assert property (source_q == SRC_LOAD |-> count == want_q);
     a_count_fix :
-    assert property (!alloc_here && (fixed[0][e] || fixed[1][e]) |=> count == $past(
-        fixed[0][e] ? fix_value(0, gm_lp_dir_q[e]) : fix_value(1, gm_lp_dir_q[e])
-    ));
+    assert property (source_q == SRC_FIX |-> count == want_q);
     a_count_alloc :
-    assert property (alloc_here |=> count == '0);
+    assert property (source_q == SRC_ALLOC |-> count == want_q);
   end
 
   // allocation, flush, enable
@@ -235,7 +260,7 @@ module gm_lp_sva (
   always_comb begin
     saturated = 1'b0;
     for (int e = 0; e < 32; e++) begin
-      saturated |= gm_lp_valid_q[e] && (count_of(gm_lp_snap_p0, e) == GM_LP_CNT_MAX);
+      saturated |= gm_lp_valid_q[e] && (gm_lp_snap_p0[(e)*CW+:CW] == GM_LP_CNT_MAX);
     end
   end
 

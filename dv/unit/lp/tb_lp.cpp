@@ -9,6 +9,9 @@
 
 #include "Vtb_lp_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -1488,6 +1491,9 @@ int main(int argc, char** argv) {
     bench.reset();
     bool ok = item.fn(bench, item.seed) && bench.errors == 0;
     bench.dut->final();
+#if VM_COVERAGE
+    bench.context->coveragep()->write(("coverage_" + bench.test + ".dat").c_str());
+#endif
     if (bench.context->gotError()) {
       std::printf("  %s: assertion failed\n", item.name);
       ok = false;
