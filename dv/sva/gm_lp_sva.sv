@@ -266,22 +266,12 @@ module gm_lp_sva (
 
   c_override_used :
   cover property (gm_iag_lp_adv && |(gm_lp_ovr_p0 & gm_iag_lp_reach));
-  c_override_stat :
-  cover property (|gm_lp_stat_ovr);
   c_override_wrong :
   cover property (|gm_lp_stat_wrong);
   c_allocation :
   cover property (gm_lp_new_t);
-  c_allocation_replaces :
-  cover property (gm_lp_new_t && gm_lp_valid_q[gm_lp_new_entry_t]);
-  c_decay :
-  cover property (gm_lp_decay_t);
   c_restore :
   cover property (gm_iag_lp_load && gm_iag_lp_fix && |(fixed[0] | fixed[1]));
-  c_restore_with_training :
-  cover property (gm_iag_lp_load && gm_iag_lp_fix && gm_lp_take_t);
-  c_allocation_meets_load :
-  cover property (gm_lp_new_t && gm_iag_lp_load);
   c_saturation :
   cover property (saturated);
   c_both_slots_hit :

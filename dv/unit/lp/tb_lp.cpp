@@ -150,6 +150,10 @@ struct Model {
   Rec pend;
   long corrections = 0;
   long foreign_corrections = 0;
+  long decays = 0;
+  long replacements = 0;
+  long alloc_meets_count = 0;
+  long train_meets_repair = 0;
 
   Look lookup(const Inputs& in) const {
     Look lk;
@@ -304,6 +308,7 @@ struct Model {
         }
         if (victim < 0) {
           for (int w = 0; w < kWays; ++w) fall[set * kWays + w] = ent[set * kWays + w].valid;
+          ++decays;
         }
       }
     }
@@ -312,7 +317,10 @@ struct Model {
       if (rise[e] && !fall[e]) next[e].age = std::min(ent[e].age + 1, kAgeMax);
       if (fall[e] && !rise[e]) next[e].age = std::max(ent[e].age - 1, 0);
     }
+    if (take && (in.load || in.fix)) ++train_meets_repair;
     if (victim >= 0) {
+      replacements += ent[victim].valid;
+      alloc_meets_count += in.load || in.fix || (in.adv && (lk.entry[0] == victim || lk.entry[1] == victim));
       Entry& v = next[victim];
       v.valid = true;
       v.owner = r.owner;
@@ -1483,7 +1491,7 @@ int main(int argc, char** argv) {
   };
   int passed = 0;
   int failed = 0;
-  long cov[6] = {};
+  long cov[10] = {};
   for (const Case& item : cases) {
     Bench bench;
     bench.test = std::string(item.name);
@@ -1507,10 +1515,18 @@ int main(int argc, char** argv) {
     cov[3] += bench.cover_restore;
     cov[4] += bench.cover_both;
     cov[5] += bench.cover_sat;
+    cov[6] += bench.model.decays;
+    cov[7] += bench.model.replacements;
+    cov[8] += bench.model.alloc_meets_count;
+    cov[9] += bench.model.train_meets_repair;
   }
   std::printf("lp cover: %ld overrides used, %ld wrong, %ld allocations, %ld repairs, %ld lookups"
               " with both slots hit, %ld entry-cycles at 1023\n",
               cov[0], cov[1], cov[2], cov[3], cov[4], cov[5]);
+  std::printf("lp meets: %ld failed allocations that aged a set, %ld allocations over a valid entry,"
+              " %ld allocations in a cycle with a load, correction or update, %ld trainings in a"
+              " repair cycle\n",
+              cov[6], cov[7], cov[8], cov[9]);
   std::printf("lp: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
