@@ -68,14 +68,14 @@ module gm_lp (
   integer e;
   integer w;
 
-  function [GM_LP_CNT_W-1:0] count_inc;
+  function automatic [GM_LP_CNT_W-1:0] count_inc;
     input [GM_LP_CNT_W-1:0] count;
     begin
       count_inc = (count == GM_LP_CNT_MAX) ? count : count + 1'b1;
     end
   endfunction
 
-  function near_exit;
+  function automatic near_exit;
     input [GM_LP_CNT_W-1:0] count;
     input [GM_LP_CNT_W-1:0] trip;
     begin
@@ -259,6 +259,8 @@ module gm_lp (
   wire [2*GM_LP_CONF_W-1:0] gm_lp_trn_conf_t;
   wire [1:0] gm_lp_trn_synced_t;
   wire [1:0] gm_lp_trn_age_up_t;
+  wire [1:0] gm_lp_trn_learn_t;
+  wire [2*GM_LP_CNT_W-1:0] gm_lp_trn_seen_t;
   wire gm_lp_new_t;
   wire [ENTRY_W-1:0] gm_lp_new_entry_t;
   wire [GM_OWNER_W-1:0] gm_lp_new_owner_t;
@@ -290,6 +292,8 @@ module gm_lp (
       .gm_lp_trn_conf_t(gm_lp_trn_conf_t),
       .gm_lp_trn_synced_t(gm_lp_trn_synced_t),
       .gm_lp_trn_age_up_t(gm_lp_trn_age_up_t),
+      .gm_lp_trn_learn_t(gm_lp_trn_learn_t),
+      .gm_lp_trn_seen_t(gm_lp_trn_seen_t),
       .gm_lp_new_t(gm_lp_new_t),
       .gm_lp_new_entry_t(gm_lp_new_entry_t),
       .gm_lp_new_owner_t(gm_lp_new_owner_t),
@@ -307,6 +311,48 @@ module gm_lp (
   // training activity, read by the checker
   wire gm_lp_unused;
   assign gm_lp_unused = gm_lp_take_t;
+
+  // count sources other than the update: correction, then load
+  reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_base;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_keep;
+
+  always @(*) begin
+    for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
+      gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+      gm_lp_keep[e] = 1'b1;
+      if (gm_lp_fix_we[e]) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] =
+            gm_lp_fix_val[(GM_LP_ENTRIES+e)*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end else if (gm_iag_lp_load) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end
+    end
+  end
+
+  // A trip count learned from a record is the count seen plus one, so the exit bit of that
+  // entry is the next count equal to the count seen. The three candidates are compared for
+  // the two trained entries only, which keeps the training decision off the adders.
+  reg [1:0] gm_lp_learn_base;
+  reg [1:0] gm_lp_learn_inc;
+  reg [1:0] gm_lp_learn_zero;
+  reg [ENTRY_W-1:0] gm_lp_learn_e;
+  reg [GM_LP_CNT_W-1:0] gm_lp_learn_seen;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_learn_e = gm_lp_trn_entry_t[s*ENTRY_W+:ENTRY_W];
+      gm_lp_learn_seen = gm_lp_trn_seen_t[s*GM_LP_CNT_W+:GM_LP_CNT_W];
+      gm_lp_learn_base[s] = gm_lp_base[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W] == gm_lp_learn_seen;
+      gm_lp_learn_inc[s] = count_inc(gm_lp_count_q[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W]) ==
+          gm_lp_learn_seen;
+      gm_lp_learn_zero[s] = gm_lp_learn_seen == {GM_LP_CNT_W{1'b0}};
+    end
+  end
 
   // next state of every entry
   reg [GM_LP_ENTRIES-1:0] gm_lp_valid_d;
@@ -331,9 +377,11 @@ module gm_lp (
   reg [GM_LP_CNT_W-1:0] gm_lp_count_e;
   reg [GM_LP_CNT_W-1:0] gm_lp_base_e;
   reg [GM_LP_CNT_W-1:0] gm_lp_inc_e;
-  reg gm_lp_keep_e;
   reg gm_lp_upd_e;
   reg gm_lp_cont_e;
+  reg [GM_LP_CNT_W-1:0] gm_lp_old_trip_e;
+  reg gm_lp_learn_e0;
+  reg gm_lp_learn_e1;
 
   always @(*) begin
     for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
@@ -343,7 +391,12 @@ module gm_lp (
       gm_lp_trip_e = gm_lp_trip_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
       gm_lp_conf_e = gm_lp_conf_q[e*GM_LP_CONF_W+:GM_LP_CONF_W];
       gm_lp_synced_d[e] = gm_lp_synced_q[e];
+      gm_lp_old_trip_e = gm_lp_trip_e;
       gm_lp_age_up_e = 1'b0;
+      gm_lp_learn_e0 = gm_lp_trn_we_t[0] && gm_lp_trn_learn_t[0] &&
+          (gm_lp_trn_entry_t[0+:ENTRY_W] == e[ENTRY_W-1:0]);
+      gm_lp_learn_e1 = gm_lp_trn_we_t[1] && gm_lp_trn_learn_t[1] &&
+          (gm_lp_trn_entry_t[ENTRY_W+:ENTRY_W] == e[ENTRY_W-1:0]);
       for (s = 0; s < 2; s = s + 1) begin
         if (gm_lp_trn_we_t[s] && (gm_lp_trn_entry_t[s*ENTRY_W+:ENTRY_W] == e[ENTRY_W-1:0])) begin
           gm_lp_trip_e = gm_lp_trn_trip_t[s*GM_LP_CNT_W+:GM_LP_CNT_W];
@@ -386,37 +439,38 @@ module gm_lp (
           gm_lp_conf_e;
       gm_lp_age_d[e*GM_LP_AGE_W+:GM_LP_AGE_W] = gm_lp_age_e;
 
-      // count: correction, then load, then the speculative update, and allocation over all
+      // count: correction or load, then the speculative update, and allocation over all
       gm_lp_count_e = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
-      gm_lp_base_e = gm_lp_count_e;
-      gm_lp_keep_e = 1'b1;
-      if (gm_lp_fix_we[e]) begin
-        gm_lp_base_e = gm_lp_fix_val[e*GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_keep_e = 1'b0;
-      end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
-        gm_lp_base_e = gm_lp_fix_val[(GM_LP_ENTRIES+e)*GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_keep_e = 1'b0;
-      end else if (gm_iag_lp_load) begin
-        gm_lp_base_e = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_keep_e = 1'b0;
-      end
+      gm_lp_base_e = gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W];
 
       // The update comes late in the cycle, so its two outcomes and their compare bits are
       // formed beside the other sources and chosen last.
       gm_lp_inc_e = count_inc(gm_lp_count_e);
-      gm_lp_upd_e = gm_lp_keep_e && ((gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ||
-                                     (gm_lp_upd[1] && (gm_lp_entry1_p0 == e[ENTRY_W-1:0])));
+      gm_lp_upd_e = gm_lp_keep[e] && ((gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ||
+                                      (gm_lp_upd[1] && (gm_lp_entry1_p0 == e[ENTRY_W-1:0])));
       gm_lp_cont_e = (gm_lp_entry0_p0 == e[ENTRY_W-1:0]) ? gm_lp_upd_cont[0] : gm_lp_upd_cont[1];
       if (gm_lp_upd_e) begin
         gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_cont_e ? gm_lp_inc_e :
             {GM_LP_CNT_W{1'b0}};
-        gm_lp_exit_d[e] = gm_lp_cont_e ? near_exit(gm_lp_inc_e, gm_lp_trip_e) :
-            near_exit({GM_LP_CNT_W{1'b0}}, gm_lp_trip_e);
+        if (gm_lp_learn_e0) begin
+          gm_lp_exit_d[e] = gm_lp_cont_e ? gm_lp_learn_inc[0] : gm_lp_learn_zero[0];
+        end else if (gm_lp_learn_e1) begin
+          gm_lp_exit_d[e] = gm_lp_cont_e ? gm_lp_learn_inc[1] : gm_lp_learn_zero[1];
+        end else begin
+          gm_lp_exit_d[e] = gm_lp_cont_e ? near_exit(gm_lp_inc_e, gm_lp_old_trip_e) :
+              near_exit({GM_LP_CNT_W{1'b0}}, gm_lp_old_trip_e);
+        end
         gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) &&
             (!gm_lp_cont_e || (gm_lp_inc_e != GM_LP_CNT_MAX));
       end else begin
         gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_base_e;
-        gm_lp_exit_d[e] = near_exit(gm_lp_base_e, gm_lp_trip_e);
+        if (gm_lp_learn_e0) begin
+          gm_lp_exit_d[e] = gm_lp_learn_base[0];
+        end else if (gm_lp_learn_e1) begin
+          gm_lp_exit_d[e] = gm_lp_learn_base[1];
+        end else begin
+          gm_lp_exit_d[e] = near_exit(gm_lp_base_e, gm_lp_old_trip_e);
+        end
         gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && (gm_lp_base_e != GM_LP_CNT_MAX);
       end
 
