@@ -638,9 +638,9 @@ metadata and direction.
 Two slots name one entry exactly when they carry one offset, because two branch addresses in
 one line differ either in the set bits or in the two low tag bits. Slot 1 therefore misses
 when slot 0 holds a conditional branch at its offset, which keeps the way encoders off slot
-1's hit. A standalone synthesis of ``gm_lp`` at the slow corner puts the hit, override and
-direction outputs about 690 ps after the clock (0.28 of the cycle) for inputs that arrive
-100 ps after it.
+1's hit. A synthesis of ``gm_lp`` alone at the slow corner, with inputs arriving 100 ps after
+the clock, puts the hit, override and direction outputs about 700 ps after it (0.28 of the
+cycle).
 
 Counts
 ~~~~~~
@@ -649,7 +649,11 @@ At the end of cycle k each hit slot that ``gm_iag_lp_reach`` marks sets its entr
 the count plus one (held at 1,023) when ``gm_iag_lp_taken`` is the continuing direction, and
 to zero otherwise, but only with ``gm_iag_lp_adv``. The reach and taken bits come late in the
 cycle, so both outcomes and their compare bits are formed beside the other count sources and
-chosen last.
+chosen last. A trip count learned by training in the same cycle is the count seen plus one,
+so the exit bit of that entry is the next count equal to the count seen. These compares are
+made for the two trained entries only, which keeps the adders out of the training path. In
+the same synthesis, with the update inputs arriving 1,600 ps after the clock, the latest
+register path runs from the training record register to the compare bits with 86 ps to spare.
 
 ``gm_iag_lp_load`` writes all 32 counts at the end of its cycle. ``gm_iag_lp_fix`` corrects
 B(m)'s hit slots at the same edge: the count seen plus one (saturating) when the corrected path
