@@ -50,7 +50,7 @@ not rows of the test list.
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
    * - Loop predictor correction (``unit-lp``, ``random_1``)
-     - The repair port gives the correction a way and an allocation number but no set, so ``gm_lp`` corrects every entry of that way holding the number, where the specification corrects B(m)'s entry alone. An entry of another set that has kept the same number through 256 allocations gets a wrong count, in 32 of 19,676 corrected entries of ``random_1``. Carrying the set in the loop metadata would remove it.
+     - The repair port gives the correction a way and an allocation number but no set, so ``gm_lp`` corrects every entry of that way holding the number, where the specification corrects B(m)'s entry alone. An entry of another set that has kept the same number through 256 allocations gets a wrong count, in 1 of 19,614 corrected entries of ``random_1``. Carrying the set in the loop metadata would remove it.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows and the rows with ``--measure`` were left

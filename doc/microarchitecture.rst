@@ -662,7 +662,7 @@ and the count seen when it does not reach it. The repair port carries no start a
 the correction cannot form the set. It writes every entry of the recorded way that is valid
 and holds the recorded allocation number and, with PART_EN set, the record's owner. An entry
 of another set that has kept its number through 256 allocations is therefore corrected too.
-The unit testbench counts these cases (32 of 19,676 entries corrected by repairs in its first
+The unit testbench counts these cases (1 of 19,614 entries corrected by repairs in its first
 random seed). Such an entry predicts from a wrong count until its next exit, where it can
 also lose its confidence.
 
