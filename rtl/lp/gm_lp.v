@@ -126,7 +126,7 @@ module gm_lp (
   // Every entry is compared with both slots' tags while the sets are formed, and the set then
   // picks four compare bits, which keeps the tag mux off the lookup path.
   reg [1:0] gm_lp_cond_p0;
-  reg [2*GM_LP_ENTRIES-1:0] gm_lp_tag_hit_p0;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_tag_hit_p0;
   reg [2*GM_LP_WAYS-1:0] gm_lp_match_p0;
   reg [2*GM_LP_WAY_W-1:0] gm_lp_way_p0;
   reg [2*GM_LP_WAYS-1:0] gm_lp_first_p0;
@@ -141,14 +141,15 @@ module gm_lp (
       gm_lp_cond_p0[s] = gm_iag_lp_dinfo_valid && gm_lp_slot_p0[GM_SLOT_VALID_BIT] &&
           (gm_lp_slot_p0[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND);
       for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
-        gm_lp_tag_hit_p0[s*GM_LP_ENTRIES+e] = gm_lp_valid_q[e] &&
+        gm_lp_tag_hit_p0[e] = gm_lp_valid_q[e] &&
             (gm_lp_tag_q[e*GM_LP_TAG_W+:GM_LP_TAG_W] == gm_lp_tag_p0[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
             (!gm_cfg_part_en || (gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W] == gm_cfg_owner));
       end
       for (w = 0; w < GM_LP_WAYS; w = w + 1) begin
         gm_lp_look_e_p0 = {gm_lp_set_p0[s*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
-        gm_lp_match_p0[s*GM_LP_WAYS+w] = gm_lp_tag_hit_p0[s*GM_LP_ENTRIES+{{(32-ENTRY_W){1'b0}}, gm_lp_look_e_p0}];
-        gm_lp_dir_bit_p0[s*GM_LP_WAYS+w] = gm_lp_dir_q[gm_lp_look_e_p0] ^ gm_lp_exit_q[gm_lp_look_e_p0];
+        gm_lp_match_p0[s*GM_LP_WAYS+w] = gm_lp_tag_hit_p0[gm_lp_look_e_p0];
+        gm_lp_dir_bit_p0[s*GM_LP_WAYS+w] =
+            gm_lp_dir_q[gm_lp_look_e_p0] ^ gm_lp_exit_q[gm_lp_look_e_p0];
         gm_lp_sure_bit_p0[s*GM_LP_WAYS+w] = gm_lp_sure_q[gm_lp_look_e_p0];
       end
       // the lowest way wins when a branch has two entries
