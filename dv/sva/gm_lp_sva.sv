@@ -11,7 +11,7 @@ module gm_lp_sva (
     input logic [1:0] gm_lp_hit_p0,
     input logic [1:0] gm_lp_ovr_p0,
     input logic [1:0] gm_lp_dir_p0,
-    input logic [51:0] gm_lp_meta_p0,
+    input logic [57:0] gm_lp_meta_p0,
     input logic gm_iag_lp_adv,
     input logic [1:0] gm_iag_lp_reach,
     input logic [1:0] gm_iag_lp_taken,
@@ -19,7 +19,7 @@ module gm_lp_sva (
     input logic gm_iag_lp_load,
     input logic [319:0] gm_iag_lp_counts,
     input logic gm_iag_lp_fix,
-    input logic [51:0] gm_iag_lp_fix_meta,
+    input logic [57:0] gm_iag_lp_fix_meta,
     input logic [5:0] gm_iag_lp_fix_owner,
     input logic [1:0] gm_iag_lp_fix_reach,
     input logic [1:0] gm_iag_lp_fix_taken,
@@ -100,6 +100,10 @@ module gm_lp_sva (
     assert property (gm_lp_hit_p0[s] |-> gm_cfg_lp_en && look_cond[s]);
     a_hit_meta :
     assert property (gm_lp_meta_p0[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] == gm_lp_hit_p0[s]);
+    a_hit_set :
+    assert property (gm_lp_hit_p0[s] |-> gm_lp_meta_p0[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:3] == set_of(
+        gm_iag_lp_pc, gm_iag_lp_dinfo[s*8+:4]
+    ));
     a_ovr_rule :
     assert property (gm_lp_hit_p0[s] |-> gm_lp_ovr_p0[s] ==
                      ((gm_lp_conf_q[look_e[s]*2+:2] == GM_LP_CONF_MAX) &&
@@ -116,13 +120,14 @@ module gm_lp_sva (
   a_disabled_no_hit :
   assert property (!gm_cfg_lp_en |-> gm_lp_hit_p0 == 2'b00);
 
-  // corrections, recomputed from the metadata: entries of the way holding the number
+  // corrections recomputed from the metadata: the entry of the set and way, by its number
   logic [1:0][31:0] fixed;
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       for (int e = 0; e < 32; e++) begin
         fixed[s][e] = gm_iag_lp_fix && gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] &&
-            (2'(e) == gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:2]) && gm_lp_valid_q[e] &&
+            (5'(e) == {gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:3],
+                       gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:2]}) && gm_lp_valid_q[e] &&
             (gm_lp_alloc_q[e*8+:8] == gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:8]) &&
             (!gm_cfg_part_en || (gm_lp_owner_q[e*6+:6] == gm_iag_lp_fix_owner));
       end

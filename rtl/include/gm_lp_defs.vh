@@ -22,14 +22,16 @@ localparam integer GM_LP_SET_HI_LSB = 6;
 localparam integer GM_LP_TAG_LO_LSB = 4;
 localparam integer GM_LP_TAG_HI_LSB = 16;
 
-// metadata of one slot {count seen, allocation number, offset looked up, way, override used, hit}
+// metadata of one slot
+// {set, count seen, allocation number, offset looked up, way, override used, hit}
 localparam integer GM_LP_MS_HIT_BIT = 0;
 localparam integer GM_LP_MS_OVR_BIT = 1;
 localparam integer GM_LP_MS_WAY_LSB = 2;
 localparam integer GM_LP_MS_OFF_LSB = GM_LP_MS_WAY_LSB + GM_LP_WAY_W;
 localparam integer GM_LP_MS_ALLOC_LSB = GM_LP_MS_OFF_LSB + GM_HW_OFF_W;
 localparam integer GM_LP_MS_CNT_LSB = GM_LP_MS_ALLOC_LSB + GM_LP_ALLOC_W;
-localparam integer GM_LP_MS_W = GM_LP_MS_CNT_LSB + GM_LP_CNT_W;
+localparam integer GM_LP_MS_SET_LSB = GM_LP_MS_CNT_LSB + GM_LP_CNT_W;
+localparam integer GM_LP_MS_W = GM_LP_MS_SET_LSB + GM_LP_SET_W;
 // block metadata {slot 1, slot 0}
 localparam integer GM_LP_META_W = 2 * GM_LP_MS_W;
 

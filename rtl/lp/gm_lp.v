@@ -209,6 +209,7 @@ module gm_lp (
             gm_lp_alloc_q[gm_lp_out_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
         gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
             gm_lp_count_q[gm_lp_out_e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] = gm_lp_out_e[ENTRY_W-1:GM_LP_WAY_W];
       end
     end
   end
@@ -228,19 +229,22 @@ module gm_lp (
   assign gm_lp_upd_cont[1] = gm_iag_lp_taken[1] == gm_lp_dir_q[gm_lp_entry1_p0];
 
   // correction of the repaired block's hit slots
-  // The record names its entry by way and allocation number only, so every set is compared.
   reg [2*GM_LP_ENTRIES-1:0] gm_lp_fix_we;
   reg [2*GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_fix_val;
   reg [GM_LP_MS_W-1:0] gm_lp_fix_ms;
   reg [GM_LP_CNT_W-1:0] gm_lp_fix_seen;
+  reg [ENTRY_W-1:0] gm_lp_fix_e;
 
   always @(*) begin
     for (s = 0; s < 2; s = s + 1) begin
-      gm_lp_fix_ms   = gm_iag_lp_fix_meta[s*GM_LP_MS_W+:GM_LP_MS_W];
+      gm_lp_fix_ms = gm_iag_lp_fix_meta[s*GM_LP_MS_W+:GM_LP_MS_W];
       gm_lp_fix_seen = gm_lp_fix_ms[GM_LP_MS_CNT_LSB+:GM_LP_CNT_W];
+      gm_lp_fix_e = {
+        gm_lp_fix_ms[GM_LP_MS_SET_LSB+:GM_LP_SET_W], gm_lp_fix_ms[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]
+      };
       for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
         gm_lp_fix_we[s*GM_LP_ENTRIES+e] = gm_iag_lp_fix && gm_lp_fix_ms[GM_LP_MS_HIT_BIT] &&
-            (e[GM_LP_WAY_W-1:0] == gm_lp_fix_ms[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]) && gm_lp_valid_q[e] &&
+            (e[ENTRY_W-1:0] == gm_lp_fix_e) && gm_lp_valid_q[e] &&
             (gm_lp_alloc_q[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W] ==
              gm_lp_fix_ms[GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W]) &&
             (!gm_cfg_part_en ||

@@ -200,7 +200,7 @@ module gm_lp_train (
   always @(*) begin
     for (s = 0; s < 2; s = s + 1) begin
       gm_lp_entry_t[s] = {
-        gm_lp_set_t[s*GM_LP_SET_W+:GM_LP_SET_W],
+        gm_lp_meta_t[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W],
         gm_lp_meta_t[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]
       };
       gm_lp_seen_alloc_t = gm_lp_meta_t[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W];

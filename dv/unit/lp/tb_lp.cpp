@@ -21,7 +21,8 @@ constexpr int kSets = 8;
 constexpr int kCountMax = 1023;
 constexpr int kConfMax = 3;
 constexpr int kAgeMax = 3;
-constexpr int kMetaSlotW = 26;
+constexpr int kMetaSlotW = 29;
+constexpr uint64_t kMetaMask = (1ull << (2 * kMetaSlotW)) - 1;
 constexpr int kFlushLp = 9;
 constexpr int kTypeCond = 0;
 constexpr int kTypeJump = 1;
@@ -40,7 +41,7 @@ bool slot_cond(uint32_t dinfo, int s) {
 }
 int slot_off(uint32_t dinfo, int s) { return (dinfo >> (8 * s)) & 15; }
 
-// per-slot loop metadata {count seen, allocation number, offset, way, override used, hit}
+// per-slot loop metadata {set, count seen, allocation number, offset, way, override used, hit}
 struct SlotMeta {
   bool hit = false;
   bool ovr = false;
@@ -48,12 +49,13 @@ struct SlotMeta {
   int off = 0;
   int alloc = 0;
   int count = 0;
+  int set = 0;
 };
 
 uint64_t pack_slot(const SlotMeta& m) {
   return (uint64_t)m.hit | ((uint64_t)m.ovr << 1) | ((uint64_t)(m.way & 3) << 2) |
          ((uint64_t)(m.off & 15) << 4) | ((uint64_t)(m.alloc & 255) << 8) |
-         ((uint64_t)(m.count & 1023) << 16);
+         ((uint64_t)(m.count & 1023) << 16) | ((uint64_t)(m.set & 7) << 26);
 }
 SlotMeta unpack_slot(uint64_t v) {
   SlotMeta m;
@@ -63,6 +65,7 @@ SlotMeta unpack_slot(uint64_t v) {
   m.off = (v >> 4) & 15;
   m.alloc = (v >> 8) & 255;
   m.count = (v >> 16) & 1023;
+  m.set = (v >> 26) & 7;
   return m;
 }
 uint64_t pack_meta(const SlotMeta& m0, const SlotMeta& m1) {
@@ -149,7 +152,7 @@ struct Model {
   bool pend_valid = false;
   Rec pend;
   long corrections = 0;
-  long foreign_corrections = 0;
+  long alias_meets = 0;
   long decays = 0;
   long replacements = 0;
   long alloc_meets_count = 0;
@@ -185,6 +188,7 @@ struct Model {
       m[s].off = slot_off(in.dinfo, s);
       m[s].alloc = e.alloc;
       m[s].count = e.count;
+      m[s].set = lk.entry[s] / kWays;
     }
     lk.meta = pack_meta(m[0], m[1]);
     return lk;
@@ -204,8 +208,8 @@ struct Model {
     }
   }
 
-  // b_entry names the entries that the repaired block's lookup found, when the caller knows them
-  void step(const Inputs& in, const int* b_entry = nullptr) {
+  // repair marks the cycle of a repair, whose corrections are counted
+  void step(const Inputs& in, bool repair = false) {
     const Look lk = lookup(in);
     Entry next[kEntries];
     std::copy(ent, ent + kEntries, next);
@@ -223,28 +227,27 @@ struct Model {
     if (in.load) {
       for (int e = 0; e < kEntries; ++e) next[e].count = in.counts[e];
     }
+    // only the entry that the lookup named, by set and way, and only while it holds the number
     if (in.fix) {
+      auto holds = [&](const Entry& x, const SlotMeta& m) {
+        return x.valid && x.alloc == m.alloc && (!in.part_en || x.owner == in.fix_owner);
+      };
       for (int s = 1; s >= 0; --s) {
         SlotMeta m = meta_slot(in.fix_meta, s);
         if (!m.hit) continue;
-        // the ports carry no set, so every entry of the way with the number is corrected
         for (int set = 0; set < kSets; ++set) {
-          int e = set * kWays + m.way;
-          const Entry& old = ent[e];
-          if (!old.valid || old.alloc != m.alloc || (in.part_en && old.owner != in.fix_owner)) {
-            continue;
-          }
-          if (b_entry) {
-            ++corrections;
-            if (b_entry[s] != e) ++foreign_corrections;
-          }
-          if (!((in.fix_reach >> s) & 1)) {
-            next[e].count = m.count;
-          } else if (((in.fix_taken >> s) & 1) == (int)old.dir) {
-            next[e].count = sat_inc(m.count);
-          } else {
-            next[e].count = 0;
-          }
+          if (set != m.set && holds(ent[set * kWays + m.way], m)) ++alias_meets;
+        }
+        int e = m.set * kWays + m.way;
+        const Entry& old = ent[e];
+        if (!holds(old, m)) continue;
+        if (repair) ++corrections;
+        if (!((in.fix_reach >> s) & 1)) {
+          next[e].count = m.count;
+        } else if (((in.fix_taken >> s) & 1) == (int)old.dir) {
+          next[e].count = sat_inc(m.count);
+        } else {
+          next[e].count = 0;
         }
       }
     }
@@ -266,9 +269,7 @@ struct Model {
         cond[s] = r.pdiv && slot_cond(r.pdi, s) && ((r.rvalid >> s) & 1);
         SlotMeta m = meta_slot(r.meta, s);
         if (!cond[s] || !m.hit || slot_off(r.pdi, s) != m.off) continue;
-        int set, tag;
-        branch_index(r.pc, m.off, &set, &tag);
-        int e = set * kWays + m.way;
+        int e = m.set * kWays + m.way;
         const Entry& old = ent[e];
         if (!old.valid || old.alloc != m.alloc || (in.part_en && old.owner != r.owner)) continue;
         bool out = (r.rtaken >> s) & 1;
@@ -490,7 +491,7 @@ struct Bench {
   }
 
   // second half: late inputs, status, the edge and the whole state against the model
-  void finish(Inputs& in, const int* b_entry = nullptr) {
+  void finish(Inputs& in, bool repair = false) {
     if (!in.trn_valid && !queue.empty() && queue.front().due <= now) {
       in.trn_valid = true;
       in.trn = queue.front().rec;
@@ -507,7 +508,7 @@ struct Bench {
     cover_wrong += __builtin_popcount(want_wrong);
     int before = model.next_alloc;
     if (in.load || in.fix) ++cover_restore;
-    model.step(in, b_entry);
+    model.step(in, repair);
     cover_alloc += model.next_alloc != before;
     if ((in.flush >> kFlushLp) & 1) queue.clear();
     context->timeInc(1);
@@ -692,7 +693,7 @@ struct Front {
       if (fix_reach_noise && b.chance(fix_reach_noise)) r.fix_reach &= b.rand_int(4);
       r.fix_taken = ataken;
       b.begin(r);
-      b.finish(r, lk.entry);
+      b.finish(r, true);
     }
     res.mispredict = misp;
     res.ovr_used = lk.ovr;
@@ -1346,6 +1347,83 @@ bool test_meet(Bench& b, uint32_t) {
   return true;
 }
 
+// A correction writes the looked-up entry alone. An entry of another set in the same way that
+// got the same allocation number 256 allocations later keeps its count.
+bool test_fix_one_set(Bench& b, uint32_t) {
+  b.train_delay = 0;
+  b.part_en = true;
+  b.owner = 1;
+  const uint64_t line = 0x80090000ull;
+  auto pc_in_set = [&](int want) {
+    for (int hw = 0; hw < 32; ++hw) {
+      int set, tag;
+      branch_index(line | ((uint64_t)hw << 1), 0, &set, &tag);
+      if (set == want) return line | ((uint64_t)hw << 1);
+    }
+    return line;
+  };
+  // a missed and mispredicted branch allocates in its set
+  auto allocate = [&](uint64_t pc, int rec_owner) {
+    Rec r;
+    r.pc = pc;
+    r.pdi = make_dinfo(slot_field(true, kTypeCond, 0), 0, 0);
+    r.ptaken = 1;
+    r.rtaken = 0;
+    r.rvalid = 1;
+    r.owner = rec_owner;
+    r.cbp = 1;
+    Inputs in = b.base();
+    in.trn_valid = true;
+    in.trn = r;
+    b.cycle(in);
+    b.idle();
+  };
+  const uint64_t pc_x = pc_in_set(1);
+  const uint64_t pc_fill = pc_in_set(2);
+  const uint64_t pc_y = pc_in_set(3) + (1ull << 20);
+  allocate(pc_x, 1);
+  int ex = b.find_entry(pc_x, 0);
+  b.check(ex == 1 * kWays, "first branch not in way 0 of set 1");
+  // 255 allocations in set 2, where the two owners take each other's ways
+  for (int i = 1; i < 256; ++i) allocate(pc_fill, 1 + (i & 1));
+  b.check(b.dut->st_next_alloc == 0, "allocation counter has not wrapped");
+  allocate(pc_y, 1);
+  int ey = b.find_entry(pc_y, 0);
+  b.check(ey == 3 * kWays, "second branch not in way 0 of set 3");
+  if (ex < 0 || ey < 0) return true;
+  Entry x = b.dut_entry(ex);
+  Entry y = b.dut_entry(ey);
+  b.check(x.valid && y.valid && x.alloc == y.alloc && x.owner == y.owner,
+          "the two entries do not share way, number and owner");
+
+  // distinct counts, then a lookup of the first branch and its correction
+  Inputs in = b.base();
+  in.load = true;
+  for (int e = 0; e < kEntries; ++e) in.counts[e] = 100 + e;
+  b.cycle(in);
+  in = b.base();
+  in.pc = pc_x;
+  in.dinfo_valid = true;
+  in.dinfo = make_dinfo(slot_field(true, kTypeCond, 0), 0, 0);
+  Look lk = b.begin(in);
+  b.check(lk.hit == 1 && b.dut->hit == 1, "first branch misses");
+  b.finish(in);
+  Inputs t = b.base();
+  t.fix = true;
+  t.fix_meta = lk.meta;
+  t.fix_owner = 1;
+  t.fix_reach = 1;
+  t.fix_taken = x.dir;
+  b.begin(t);
+  b.finish(t, true);
+  b.check(b.dut_entry(ex).count == 100 + ex + 1, "looked-up entry not corrected");
+  b.check(b.dut_entry(ey).count == 100 + ey, "entry of another set corrected");
+  for (int e = 0; e < kEntries; ++e) {
+    if (e != ex) b.check(b.dut_entry(e).count == 100 + e, "count of another entry changed");
+  }
+  return true;
+}
+
 // random traffic: loops with forward branches, noise blocks, stale and garbage records, repairs
 // with wrong paths, random loads and corrections, flushes, enable, partition and owner changes
 bool test_random(Bench& b, uint32_t seed) {
@@ -1413,12 +1491,13 @@ bool test_random(Bench& b, uint32_t seed) {
       if (b.chance(10)) {
         // a correction from a random or recent record
         in.fix = true;
-        in.fix_meta = b.chance(2) ? lk.meta : (b.rand64() & ((1ull << 52) - 1));
+        in.fix_meta = b.chance(2) ? lk.meta : (b.rand64() & kMetaMask);
         if (b.chance(2)) {
           int e = b.rand_int(kEntries);
           SlotMeta m;
           m.hit = true;
           m.way = e % kWays;
+          m.set = e / kWays;
           m.alloc = b.model.ent[e].alloc;
           m.count = b.rand_int(1024);
           in.fix_meta = pack_meta(m, meta_slot(in.fix_meta, 1));
@@ -1438,7 +1517,7 @@ bool test_random(Bench& b, uint32_t seed) {
         r.rvalid = b.rand_int(4);
         r.owner = b.chance(3) ? owners[b.rand_int(3)] : b.owner;
         r.cbp = b.rand_int(4);
-        r.meta = b.chance(2) ? lk.meta : (b.rand64() & ((1ull << 52) - 1));
+        r.meta = b.chance(2) ? lk.meta : (b.rand64() & kMetaMask);
         in.trn_valid = true;
         in.trn = r;
       }
@@ -1456,10 +1535,10 @@ bool test_random(Bench& b, uint32_t seed) {
     if (b.chance(60)) b.owner = owners[b.rand_int(3)];
   }
   b.drain();
-  std::printf("  %s: %ld cycles, %ld blocks, %ld mispredicts, %ld entries corrected by repairs"
-              " (%ld of them in another set than the block's own entry)\n",
+  std::printf("  %s: %ld cycles, %ld blocks, %ld mispredicts, %ld entries corrected by repairs,"
+              " %ld times another set held a corrected slot's way and number\n",
               b.test.c_str(), b.now, f.blocks, f.mispredicts, b.model.corrections,
-              b.model.foreign_corrections);
+              b.model.alias_meets);
   return true;
 }
 
@@ -1486,6 +1565,7 @@ int main(int argc, char** argv) {
       {"disable", test_disable, 0},
       {"saturation", test_saturation, 0},
       {"meet", test_meet, 0},
+      {"fix_one_set", test_fix_one_set, 0},
       {"random_1", test_random, 1},
       {"random_2", test_random, 2},
       {"random_3", test_random, 3},
