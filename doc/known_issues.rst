@@ -49,8 +49,6 @@ not rows of the test list.
      - The reference model checks every delivered return against the count and the filled state of the stack. A squashed path can fill the stack with blocks that were selected but never delivered, so after a squash the model leaves a return at count zero unchecked while those blocks could have reached the depth. It assumes at most two such blocks more than there are FTQ entries, and at most one for each cycle after the cycle in which the stack was cleared, up to the repair cycle of the squash. With 8 FTQ entries and an 8-entry stack the first limit never applies, so a return at count zero is checked only while every squash since the clear was repaired within seven cycles of it. In ``ras_fill_squashed_small`` the misfetch of the first user block after the owner change is repaired seven cycles after the clear, and a misfetch one cycle later would leave all 12 of its returns at count zero unchecked. In the logs of ``make test-top``, ``ras_filled_apb_clear_small`` leaves 1,617 of 1,832 returns at count zero unchecked and ``ras_filled_apb_clear`` 984 of 1,699. The predicted target is compared only while the top entry is known, as for the stack top above (103 of 1,848 returns in ``ras_filled_recursion``).
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2).
-   * - Loop predictor correction (``unit-lp``, ``random_1``)
-     - The repair port gives the correction a way and an allocation number but no set, so ``gm_lp`` corrects every entry of that way holding the number, where the specification corrects B(m)'s entry alone. An entry of another set that has kept the same number through 256 allocations gets a wrong count, in 1 of 19,614 corrected entries of ``random_1``. Carrying the set in the loop metadata would remove it.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows and the rows with ``--measure`` were left

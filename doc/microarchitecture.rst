@@ -642,6 +642,31 @@ when slot 0 holds a conditional branch at its offset, which keeps the way encode
 the clock, puts the hit, override and direction outputs about 700 ps after it (0.28 of the
 cycle).
 
+Each hit slot drives the metadata below, which goes into the block record and comes back with
+the correction and the training record. Slot 0 takes bits 28:0 and slot 1 bits 57:29. The set
+and way name the entry that the lookup found, and the correction and the training write that
+entry alone.
+
+.. list-table:: Loop metadata of one slot
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - hit
+   * - 1
+     - override used
+   * - 3:2
+     - way
+   * - 7:4
+     - offset looked up
+   * - 15:8
+     - allocation number
+   * - 25:16
+     - count seen
+   * - 28:26
+     - set
+
 Counts
 ~~~~~~
 
@@ -658,25 +683,23 @@ register path runs from the training record register to the compare bits with 86
 ``gm_iag_lp_load`` writes all 32 counts at the end of its cycle. ``gm_iag_lp_fix`` corrects
 B(m)'s hit slots at the same edge: the count seen plus one (saturating) when the corrected path
 reaches the slot in the continuing direction, zero when it reaches it in the other direction,
-and the count seen when it does not reach it. The repair port carries no start address, so
-the correction cannot form the set. It writes every entry of the recorded way that is valid
-and holds the recorded allocation number and, with PART_EN set, the record's owner. An entry
-of another set that has kept its number through 256 allocations is therefore corrected too.
-The unit testbench counts these cases (1 of 19,614 entries corrected by repairs in its first
-random seed). Such an entry predicts from a wrong count until its next exit, where it can
-also lose its confidence.
+and the count seen when it does not reach it. Each slot writes the entry named by the set and
+way of its metadata, while that entry is valid and holds the recorded allocation number and,
+with PART_EN set, the record's owner. An entry of another set that holds the same way and
+number keeps its count.
 
 Training
 ~~~~~~~~
 
 ``gm_lp_trn_ready`` is tied high. ``gm_lp_train`` registers the record it takes, because the
-queue drives it through its read mux, and trains at the end of the next cycle. The set and tag
-of each slot are formed from the start address and the predecoded offset before the register,
-and only they are kept of the address. The status outputs come from the record as it is
-taken. A record taken in a flush cycle is dropped at the register. A hit slot
-trains when predecode holds a resolved conditional branch at the offset of the lookup and the
-entry is valid with the recorded allocation number and, with PART_EN set, the record's owner.
-Training writes the trip count, confidence, synced bit and age, never the count.
+queue drives it through its read mux, and trains at the end of the next cycle. Allocation
+needs the set and tag of each slot, which are formed from the start address and the predecoded
+offset before the register, and only they are kept of the address. The status outputs come
+from the record as it is taken. A record taken in a flush cycle is dropped at the register. A hit slot trains
+the entry named by the set and way of its metadata, when predecode holds a resolved
+conditional branch at the offset of the lookup and the entry is valid with the recorded
+allocation number and, with PART_EN set, the record's owner. Training writes the trip count,
+confidence, synced bit and age, never the count.
 
 The first resolved conditional slot that missed and was mispredicted allocates in its set.
 The victim is the first invalid way, then with PART_EN set the first way of another owner,
@@ -703,8 +726,7 @@ Writes that meet
    * - Load and correction
      - The corrected count.
    * - Correction of slot 0 and of slot 1
-     - Slot 0's value. Only an entry corrected through an allocation number kept in two sets
-       can receive both.
+     - Slot 0's value. The metadata of one lookup never names one entry in both slots.
    * - Training and a count write
      - Both apply. Training writes trip count, confidence, synced bit and age, and the count
        is the one the update, load or correction writes.
