@@ -678,7 +678,7 @@ chosen last. A trip count learned by training in the same cycle is the count see
 so the exit bit of that entry is the next count equal to the count seen. These compares are
 made for the two trained entries only, which keeps the adders out of the training path. In
 the same synthesis, with the update inputs arriving 1,600 ps after the clock, the latest
-register path runs from the training record register to the compare bits with 86 ps to spare.
+register path runs from the training record register to the compare bits with 120 ps to spare.
 
 ``gm_iag_lp_load`` writes all 32 counts at the end of its cycle. ``gm_iag_lp_fix`` corrects
 B(m)'s hit slots at the same edge: the count seen plus one (saturating) when the corrected path
