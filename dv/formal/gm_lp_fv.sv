@@ -14,7 +14,7 @@ module gm_lp_fv (
     input logic load,
     input logic [319:0] counts,
     input logic fix,
-    input logic [51:0] fix_meta,
+    input logic [57:0] fix_meta,
     input logic [5:0] fix_owner,
     input logic [1:0] fix_reach,
     input logic [1:0] fix_taken,

@@ -8,7 +8,7 @@ module tb_gm_lp_fv;
   logic [5:0] owner, fix_owner;
   logic [9:0] flush;
   logic [20:0] dinfo;
-  logic [51:0] fix_meta;
+  logic [57:0] fix_meta;
   logic [55:0] pc;
   logic [319:0] counts;
   logic [1023:0] trn_rec;
