@@ -435,7 +435,10 @@ predicted and followed by its successor. A selection that is repeated with anoth
 before it stands counts once. For each slot that hit and that the block's predicted exit
 reaches (slot 0 always, slot 1 unless slot 0 is predicted taken), the count of the entry is
 incremented when the slot's predicted direction, after any override, is the continuing
-direction, and set to zero otherwise. The count saturates at 1,023.
+direction, and set to zero otherwise. The count saturates at 1,023. A block that waits in final
+selection keeps the outcome of its first lookup for its prediction and its record, because it
+can be delivered before it advances. Its update then applies only to an entry that it hit in
+that first lookup and still hits when it advances.
 
 A mispredict, misfetch or serializing commit of block B sets every count back to its value
 just after B's own update, and then corrects each slot of B that hit: the entry's count
@@ -445,8 +448,8 @@ count that B's lookup saw if the corrected path no longer reaches the slot. The 
 reaches slot 0 when B still holds the branch there, and slot 1 when it also does not take slot
 0. A slot of B whose branch a misfetch moves or removes counts as not reached. For a
 serializing commit the corrected path runs through B up to the serializing instruction, so
-it reaches the slots before that instruction in their predicted directions and no slot after
-it. A correction is made only while the entry still holds the allocation number that B's lookup saw and, with
+it reaches the slots before that instruction, each in its resolved direction if the back end
+has resolved it and in its predicted direction otherwise, and no slot after it. A correction is made only while the entry still holds the allocation number that B's lookup saw and, with
 PART_EN set, the owner under which B was predicted. A refetch changes no count.
 
 A count set back in this way may belong to an entry that was allocated after B was predicted.
@@ -465,7 +468,10 @@ corrected by predecode. For each slot s that holds a conditional branch and was 
   lookup saw. A branch that resolved in the continuing direction with n + 1 at or above the trip
   count clears the confidence of a synced entry. A branch that resolved in the other direction
   has run n + 1 iterations. An entry that is not synced becomes synced and learns nothing. A
-  synced entry whose trip count equals n + 1 gains one confidence, up to 3. Otherwise the trip
+  synced entry with n = 0 has seen the other direction twice in a row, so its continuing
+  direction was taken from the wrong outcome at allocation: the entry turns, taking the resolved
+  direction as its continuing direction, and its trip count, confidence and synced bit are
+  cleared. Otherwise a synced entry whose trip count equals n + 1 gains one confidence, up to 3. Otherwise the trip
   count becomes n + 1 and the confidence zero. When n is 1,023 the confidence becomes zero and
   the trip count is kept. Independently, when the override was used and predicted the resolved
   direction while the block's conditional predictor had predicted the other, the entry's age
