@@ -471,9 +471,9 @@ corrected by predecode. For each slot s that holds a conditional branch and was 
   synced entry with n = 0 has seen the other direction twice in a row, so its continuing
   direction was taken from the wrong outcome at allocation: the entry turns, taking the resolved
   direction as its continuing direction, and its trip count, confidence and synced bit are
-  cleared. Otherwise a synced entry whose trip count equals n + 1 gains one confidence, up to 3. Otherwise the trip
-  count becomes n + 1 and the confidence zero. When n is 1,023 the confidence becomes zero and
-  the trip count is kept. Independently, when the override was used and predicted the resolved
+  cleared. Any other synced entry whose trip count equals n + 1 gains one confidence, up to 3,
+  and the rest take n + 1 as their trip count with a confidence of zero. When n is 1,023 the
+  confidence becomes zero and the trip count is kept. Independently, when the override was used and predicted the resolved
   direction while the block's conditional predictor had predicted the other, the entry's age
   rises by one, up to 3.
 - When slot s missed and its branch was mispredicted (its resolved direction is not the one
