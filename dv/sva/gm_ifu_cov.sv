@@ -67,7 +67,7 @@ module gm_ifu_cov #(
     input logic gm_ifu_r_valid,
     input logic [1:0] gm_ifu_r_id,
     input logic gm_ifu_r_last,
-    input logic [3:0] gm_ghm_discard_t,
+    input logic [4:0] gm_ghm_discard_t,
     input logic [4:0] gm_ghm_used_t,
     input logic gm_itlb_sfence_big_hit
 );
