@@ -5,6 +5,7 @@ module gm_btb_sva (
     input logic gm_btb_cold,
     input logic gm_iag_restore_p0,
     input logic gm_ghm_trn_urgent,
+    input logic gm_btb_trn_starved,
     input logic gm_ghm_trn_btb_valid,
     input logic gm_btb_trn_ready,
     input logic gm_btb_stall_p0,
@@ -14,7 +15,6 @@ module gm_btb_sva (
     input logic [1:0] gm_btb_trn_rd_go,
     input logic gm_btb_trn_wr_go,
     input logic gm_btb_trn_wr_way,
-    input logic gm_btb_trn_w_vld,
     input logic gm_btb_trn_wr_bank,
     input logic gm_btb_trn_rd_bank0,
     input logic gm_btb_trn_rd_bank1,
@@ -40,8 +40,10 @@ module gm_btb_sva (
   a_stall_needs_steal :
   assert property (@(posedge clk) disable iff (!rst_n) gm_btb_stall_p0 |-> $past(|gm_btb_stole));
 
+  // a steal needs an urgent queue, or an operation that waited as long as makes it urgent
   a_steal_needs_urgent :
-  assert property (@(posedge clk) disable iff (!rst_n) (|gm_btb_stole) |-> gm_ghm_trn_urgent);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|gm_btb_stole) |-> (gm_ghm_trn_urgent || gm_btb_trn_starved));
 
   // lookups
   a_hit_needs_enable :
@@ -73,10 +75,10 @@ module gm_btb_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (|gm_btb_stole) |-> ((gm_btb_stole & ~gm_btb_pred_read) == 2'b00));
 
-  // a read never passes a pending write of its bank, so it returns the merged row
-  a_read_after_write :
+  // one port per bank: a training read never shares its bank with the training write
+  a_read_write_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gm_btb_trn_w_vld && gm_btb_trn_rd_go[gm_btb_trn_wr_way]) |->
+      (gm_btb_trn_wr_go && gm_btb_trn_rd_go[gm_btb_trn_wr_way]) |->
       (gm_btb_trn_wr_bank != (gm_btb_trn_wr_way ? gm_btb_trn_rd_bank1 : gm_btb_trn_rd_bank0)));
 
   c_steal :
@@ -127,6 +129,7 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .gm_btb_cold(gm_btb_cold),
     .gm_iag_restore_p0(gm_iag_restore_p0),
     .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
+    .gm_btb_trn_starved(u_train.gm_btb_starved),
     .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
     .gm_btb_trn_ready(gm_btb_trn_ready),
     .gm_btb_stall_p0(gm_btb_stall_p0),
@@ -136,7 +139,6 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .gm_btb_trn_rd_go(gm_btb_trn_rd_go),
     .gm_btb_trn_wr_go(gm_btb_trn_wr_go),
     .gm_btb_trn_wr_way(gm_btb_trn_wr_way),
-    .gm_btb_trn_w_vld(u_train.gm_btb_w_vld_t_q),
     .gm_btb_trn_wr_bank(gm_btb_trn_wr_row[0]),
     .gm_btb_trn_rd_bank0(gm_btb_trn_rd_row0[0]),
     .gm_btb_trn_rd_bank1(gm_btb_trn_rd_row1[0]),
@@ -154,4 +156,125 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .gm_btb_half1_p2(gm_btb_half1_p2),
     .gm_cfg_part_en(gm_cfg_part_en),
     .gm_cfg_owner(gm_cfg_owner)
+);
+
+// training pipeline hazards
+module gm_btb_train_sva #(
+    parameter int ROW_W = 9
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic gm_btb_run,
+    input logic gm_btb_accept,
+    input logic [1:0] gm_btb_pushes,
+    input logic [2:0] gm_btb_opq_count,
+    input logic gm_btb_issue,
+    input logic gm_btb_r_vld,
+    input logic gm_btb_merge,
+    input logic gm_btb_in_b,
+    input logic gm_btb_cway_a,
+    input logic [1:0] gm_btb_need,
+    input logic [ROW_W-1:0] gm_btb_row0,
+    input logic [ROW_W-1:0] gm_btb_row1,
+    input logic [1:0] gm_btb_rv,
+    input logic [435:0] gm_btb_data0,
+    input logic [435:0] gm_btb_data1,
+    input logic gm_btb_push,
+    input logic gm_btb_push_way,
+    input logic [ROW_W-1:0] gm_btb_push_row,
+    input logic [435:0] gm_btb_push_data,
+    input logic [2:0] gm_btb_wq_count,
+    input logic gm_btb_wr_go
+);
+
+  `include "gm_defs.vh"
+
+  localparam int ROWS = 1 << ROW_W;
+
+  // the row every merged operation left, in merge order, for rows merged since the last drop of
+  // the pipeline; a drop loses the writes still queued, so those rows are no longer known
+  logic [GM_BTB_ROW_BITS-1:0] latest[2][ROWS];
+  logic known[2][ROWS];
+  logic last_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int w = 0; w < 2; w++) for (int r = 0; r < ROWS; r++) known[w][r] <= 1'b0;
+      last_a <= 1'b0;
+    end else if (!gm_btb_run) begin
+      for (int w = 0; w < 2; w++) for (int r = 0; r < ROWS; r++) known[w][r] <= 1'b0;
+      last_a <= 1'b0;
+    end else begin
+      if (gm_btb_push) begin
+        known[gm_btb_push_way][gm_btb_push_row]  <= 1'b1;
+        latest[gm_btb_push_way][gm_btb_push_row] <= gm_btb_push_data;
+      end
+      if (gm_btb_merge) last_a <= !gm_btb_in_b;
+    end
+  end
+
+  wire known0 = known[0][gm_btb_row0];
+  wire known1 = known[1][gm_btb_row1];
+  wire same0 = gm_btb_rv[0] && (gm_btb_data0 == latest[0][gm_btb_row0]);
+  wire same1 = gm_btb_rv[1] && (gm_btb_data1 == latest[1][gm_btb_row1]);
+
+  // a merge sees the row as every older operation left it, whether that row is still queued,
+  // was written while the read was out, or is in the RAM
+  a_merge_row0_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_btb_merge && gm_btb_need[0] && known0 |-> same0);
+  a_merge_row1_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_btb_merge && gm_btb_need[1] && known1 |-> same1);
+
+  // a predecessor operation that takes its way from the own-entry operation follows it directly
+  a_way_from_own_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_btb_merge && gm_btb_in_b && gm_btb_cway_a |-> last_a);
+
+  // queues never overflow, and a merge always finds a write-queue place
+  a_opq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_btb_accept |-> (gm_btb_opq_count + gm_btb_pushes) <= GM_BTB_OPQ_DEPTH);
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_btb_push |-> (gm_btb_wq_count < GM_BTB_WQ_DEPTH) || gm_btb_wr_go);
+  a_read_to_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_btb_run && gm_btb_issue |=> !gm_btb_run || gm_btb_r_vld);
+
+  c_forward0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gm_btb_merge && gm_btb_need[0] && known0 && $past(gm_btb_push));
+  c_predecessor_after_own :
+  cover property (@(posedge clk) disable iff (!rst_n) gm_btb_merge && gm_btb_in_b && gm_btb_cway_a);
+
+endmodule
+
+bind gm_btb_train gm_btb_train_sva #(
+    .ROW_W(ROW_W)
+) u_gm_btb_train_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .gm_btb_run(gm_btb_run),
+    .gm_btb_accept(gm_btb_accept),
+    .gm_btb_pushes(gm_btb_pushes),
+    .gm_btb_opq_count(gm_btb_opq_count_t0_q),
+    .gm_btb_issue(gm_btb_issue),
+    .gm_btb_r_vld(gm_btb_r_vld_t1_q),
+    .gm_btb_merge(gm_btb_merge),
+    .gm_btb_in_b(gm_btb_in_b),
+    .gm_btb_cway_a(gm_btb_c_op_t2_q[OP_CWAY_A_BIT]),
+    .gm_btb_need(gm_btb_c_op_t2_q[OP_NEED_LSB+:2]),
+    .gm_btb_row0(gm_btb_c_row0),
+    .gm_btb_row1(gm_btb_c_row1),
+    .gm_btb_rv(gm_btb_c_rv_t2_q | gm_btb_fwd_hit),
+    .gm_btb_data0(gm_btb_c_row0_data),
+    .gm_btb_data1(gm_btb_c_row1_data),
+    .gm_btb_push(gm_btb_m_push),
+    .gm_btb_push_way(gm_btb_m_way),
+    .gm_btb_push_row(gm_btb_m_way ? gm_btb_c_row1 : gm_btb_c_row0),
+    .gm_btb_push_data(gm_btb_m_row),
+    .gm_btb_wq_count(gm_btb_wq_count),
+    .gm_btb_wr_go(gm_btb_wr_go)
 );

@@ -3,34 +3,28 @@ module gm_btb_merge (
     gm_btb_buf0,
     gm_btb_buf1,
     gm_btb_rv,
-    gm_btb_in_b,
+    gm_btb_is_b,
     gm_btb_need,
-    gm_btb_p_col,
-    gm_btb_c_col0,
-    gm_btb_c_col1,
-    gm_btb_c_owner,
-    gm_btb_c_tag,
-    gm_btb_p_tag,
-    gm_btb_p_way,
-    gm_btb_c_found,
-    gm_btb_c_hitway,
+    gm_btb_col0,
+    gm_btb_col1,
+    gm_btb_owner,
+    gm_btb_tag,
+    gm_btb_found,
+    gm_btb_hitway,
     gm_btb_rr,
-    gm_btb_pc_hi,
-    gm_btb_c_tgt0,
-    gm_btb_c_tgt1,
-    gm_btb_c_pdi,
+    gm_btb_pdi,
+    gm_btb_t0_enc,
+    gm_btb_t1_enc,
     gm_btb_s0_direct,
     gm_btb_s1_direct,
-    gm_btb_p_exit,
+    gm_btb_exit,
     gm_btb_c_way,
-    gm_btb_want_ftdi,
-    gm_btb_want_way,
-    gm_btb_pm,
+    gm_btb_set_ftdi,
+    gm_btb_set_way,
     gm_btb_m_way,
     gm_btb_m_alloc,
     gm_btb_m_old,
     gm_btb_m_new,
-    gm_btb_m_col,
     gm_btb_m_row
 );
 
@@ -43,42 +37,34 @@ module gm_btb_merge (
   input [RB-1:0] gm_btb_buf0;
   input [RB-1:0] gm_btb_buf1;
   input [1:0] gm_btb_rv;
-  input gm_btb_in_b;
+  input gm_btb_is_b;
   input [1:0] gm_btb_need;
-  input [1:0] gm_btb_p_col;
-  input [1:0] gm_btb_c_col0;
-  input [1:0] gm_btb_c_col1;
-  input [GM_OWNER_W-1:0] gm_btb_c_owner;
-  input [GM_BTB_TAG_W-1:0] gm_btb_c_tag;
-  input [GM_BTB_TAG_W-1:0] gm_btb_p_tag;
-  input gm_btb_p_way;
-  input gm_btb_c_found;
-  input gm_btb_c_hitway;
+  input [1:0] gm_btb_col0;
+  input [1:0] gm_btb_col1;
+  input [GM_OWNER_W-1:0] gm_btb_owner;
+  input [GM_BTB_TAG_W-1:0] gm_btb_tag;
+  input gm_btb_found;
+  input gm_btb_hitway;
   input gm_btb_rr;
-  input [GM_VA_W-22:0] gm_btb_pc_hi;
-  input [GM_VA_W-1:1] gm_btb_c_tgt0;
-  input [GM_VA_W-1:1] gm_btb_c_tgt1;
-  input [GM_DINFO_W-1:0] gm_btb_c_pdi;
+  input [GM_DINFO_W-1:0] gm_btb_pdi;
+  input [GM_BTBT_W-1:0] gm_btb_t0_enc;
+  input [GM_BTBT_W-1:0] gm_btb_t1_enc;
   input gm_btb_s0_direct;
   input gm_btb_s1_direct;
-  input [GM_EXIT_W-1:0] gm_btb_p_exit;
+  input [GM_EXIT_W-1:0] gm_btb_exit;
   input gm_btb_c_way;
-  input gm_btb_want_ftdi;
-  input gm_btb_want_way;
-  output gm_btb_pm;
+  input gm_btb_set_ftdi;
+  input gm_btb_set_way;
   output reg gm_btb_m_way;
   output reg gm_btb_m_alloc;
   output reg [E_W-1:0] gm_btb_m_old;
   output reg [E_W-1:0] gm_btb_m_new;
-  output reg [1:0] gm_btb_m_col;
   output reg [RB-1:0] gm_btb_m_row;
 
   // merge inputs
-  wire [RB-1:0] gm_btb_vmask;
-  wire [RB-1:0] gm_btb_rowm0;
-  wire [RB-1:0] gm_btb_rowm1;
-  wire [1:0] gm_btb_col0;
-  wire [1:0] gm_btb_col1;
+  wire [ RB-1:0] gm_btb_vmask;
+  wire [ RB-1:0] gm_btb_rowm0;
+  wire [ RB-1:0] gm_btb_rowm1;
   wire [E_W-1:0] gm_btb_e0;
   wire [E_W-1:0] gm_btb_e1;
 
@@ -94,8 +80,6 @@ module gm_btb_merge (
   // entries of a row that was never written since the flush are invalid
   assign gm_btb_rowm0 = gm_btb_rv[0] ? gm_btb_buf0 : (gm_btb_buf0 & ~gm_btb_vmask);
   assign gm_btb_rowm1 = gm_btb_rv[1] ? gm_btb_buf1 : (gm_btb_buf1 & ~gm_btb_vmask);
-  assign gm_btb_col0  = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col0;
-  assign gm_btb_col1  = gm_btb_in_b ? gm_btb_p_col : gm_btb_c_col1;
   wire [E_W-1:0] gm_btb_cols0[0:GM_BTB_COLS-1];
   wire [E_W-1:0] gm_btb_cols1[0:GM_BTB_COLS-1];
 
@@ -109,7 +93,8 @@ module gm_btb_merge (
   assign gm_btb_e0 = gm_btb_cols0[gm_btb_col0];
   assign gm_btb_e1 = gm_btb_cols1[gm_btb_col1];
 
-  // entry matches
+  // entry matches against the operation's tag: the block's own for an own-entry operation,
+  // the predecessor's for a predecessor operation
   wire gm_btb_v0;
   wire gm_btb_v1;
   wire gm_btb_own0;
@@ -119,47 +104,27 @@ module gm_btb_merge (
 
   assign gm_btb_v0 = gm_btb_e0[GM_BTB_E_VALID_BIT];
   assign gm_btb_v1 = gm_btb_e1[GM_BTB_E_VALID_BIT];
-  assign gm_btb_own0 = gm_btb_e0[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == gm_btb_c_owner;
-  assign gm_btb_own1 = gm_btb_e1[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == gm_btb_c_owner;
+  assign gm_btb_own0 = gm_btb_e0[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == gm_btb_owner;
+  assign gm_btb_own1 = gm_btb_e1[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] == gm_btb_owner;
   assign gm_btb_cm0 = gm_btb_need[0] && gm_btb_v0 && (!gm_cfg_part_en || gm_btb_own0) &&
-      (gm_btb_e0[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_c_tag);
+      (gm_btb_e0[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_tag);
   assign gm_btb_cm1 = gm_btb_need[1] && gm_btb_v1 && (!gm_cfg_part_en || gm_btb_own1) &&
-      (gm_btb_e1[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_c_tag);
-  assign gm_btb_pm = gm_btb_p_way ?
-      (gm_btb_v1 && (!gm_cfg_part_en || gm_btb_own1) &&
-       (gm_btb_e1[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_p_tag)) :
-      (gm_btb_v0 && (!gm_cfg_part_en || gm_btb_own0) &&
-       (gm_btb_e0[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_p_tag));
+      (gm_btb_e1[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_tag);
 
-  // stored targets
-  wire [GM_BTBT_W-1:0] gm_btb_t0_enc;
-  wire [GM_BTBT_W-1:0] gm_btb_t1_enc;
-  wire [GM_VA_W-22:0] gm_btb_pc_up;
-  wire [GM_VA_W-22:0] gm_btb_pc_down;
-  wire [1:0] gm_btb_t0_region;
-  wire [1:0] gm_btb_t1_region;
+  // a predecessor whose lookup missed was allocated by the operation before, in either way
+  wire gm_btb_b_way;
+  wire gm_btb_pm;
 
-  assign gm_btb_pc_up = gm_btb_pc_hi + 1'b1;
-  assign gm_btb_pc_down = gm_btb_pc_hi - 1'b1;
-  assign gm_btb_t0_region = (gm_btb_c_tgt0[GM_VA_W-1:21] == gm_btb_pc_up) ? GM_REGION_UP :
-      (gm_btb_c_tgt0[GM_VA_W-1:21] == gm_btb_pc_down) ? GM_REGION_DOWN : GM_REGION_SAME;
-  assign gm_btb_t1_region = (gm_btb_c_tgt1[GM_VA_W-1:21] == gm_btb_pc_up) ? GM_REGION_UP :
-      (gm_btb_c_tgt1[GM_VA_W-1:21] == gm_btb_pc_down) ? GM_REGION_DOWN : GM_REGION_SAME;
-  assign gm_btb_t0_enc[GM_BTB_T_REGION_LSB+:2] = gm_btb_t0_region;
-  assign gm_btb_t0_enc[GM_BTB_T_LOW_LSB+:GM_BTBT_LOW_W] = gm_btb_c_tgt0[GM_BTBT_LOW_W:1];
-  assign gm_btb_t1_enc[GM_BTB_T_REGION_LSB+:2] = gm_btb_t1_region;
-  assign gm_btb_t1_enc[GM_BTB_T_LOW_LSB+:GM_BTBT_LOW_W] = gm_btb_c_tgt1[GM_BTBT_LOW_W:1];
+  assign gm_btb_b_way = (gm_btb_need == 2'b11) ? !gm_btb_cm0 : gm_btb_need[1];
+  assign gm_btb_pm = gm_btb_is_b && (gm_btb_b_way ? gm_btb_cm1 : gm_btb_cm0);
 
-  // merge
-  reg [E_W-1:0] gm_btb_m_fresh;
-  reg [E_W-1:0] gm_btb_m_upd;
+  // way bit of the exit that reached the block
   reg [2:0] gm_btb_m_ways;
-  integer col;
+  reg [1:0] gm_btb_m_col;
 
-  // way bit of the exit that reached this block
   always @* begin
     gm_btb_m_ways = gm_btb_m_old[GM_BTBE_WAYS_LSB+:3];
-    case (gm_btb_p_exit)
+    case (gm_btb_exit)
       GM_EXIT_FALL: gm_btb_m_ways[GM_BTBE_WAY_FALL] = gm_btb_c_way;
       GM_EXIT_SLOT0: gm_btb_m_ways[GM_BTBE_WAY_SLOT0] = gm_btb_c_way;
       GM_EXIT_SLOT1: gm_btb_m_ways[GM_BTBE_WAY_SLOT1] = gm_btb_c_way;
@@ -167,18 +132,23 @@ module gm_btb_merge (
     endcase
   end
 
+  // merge
+  reg [E_W-1:0] gm_btb_m_fresh;
+  reg [E_W-1:0] gm_btb_m_upd;
+  integer col;
+
   always @* begin
     gm_btb_m_fresh = {E_W{1'b0}};
     gm_btb_m_fresh[GM_BTB_E_VALID_BIT] = 1'b1;
-    gm_btb_m_fresh[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] = gm_btb_c_owner;
-    gm_btb_m_fresh[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] = gm_btb_c_tag;
+    gm_btb_m_fresh[GM_BTB_E_OWNER_LSB+:GM_OWNER_W] = gm_btb_owner;
+    gm_btb_m_fresh[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] = gm_btb_tag;
 
     gm_btb_m_alloc = 1'b0;
-    if (gm_btb_in_b) begin
-      gm_btb_m_way = gm_btb_p_way;
-    end else if (gm_btb_c_found) begin
-      gm_btb_m_way   = gm_btb_c_hitway;
-      gm_btb_m_alloc = !(gm_btb_c_hitway ? gm_btb_cm1 : gm_btb_cm0);
+    if (gm_btb_is_b) begin
+      gm_btb_m_way = gm_btb_b_way;
+    end else if (gm_btb_found) begin
+      gm_btb_m_way   = gm_btb_hitway;
+      gm_btb_m_alloc = !(gm_btb_hitway ? gm_btb_cm1 : gm_btb_cm0);
     end else if (gm_btb_cm0 || gm_btb_cm1) begin
       gm_btb_m_way = !gm_btb_cm0;
     end else begin
@@ -201,8 +171,8 @@ module gm_btb_merge (
     gm_btb_m_upd = gm_btb_m_alloc ? gm_btb_m_fresh : gm_btb_m_old;
     gm_btb_m_new = gm_btb_m_upd;
 
-    if (!gm_btb_in_b) begin
-      gm_btb_m_new[GM_BTBE_DINFO_LSB+:GM_DINFO_W] = gm_btb_c_pdi;
+    if (!gm_btb_is_b) begin
+      gm_btb_m_new[GM_BTBE_DINFO_LSB+:GM_DINFO_W] = gm_btb_pdi;
       if (gm_btb_s0_direct) begin
         gm_btb_m_new[GM_BTBE_TGT0_LSB+:GM_BTBT_W] = gm_btb_t0_enc;
       end
@@ -210,11 +180,11 @@ module gm_btb_merge (
         gm_btb_m_new[GM_BTBE_TGT1_LSB+:GM_BTBT_W] = gm_btb_t1_enc;
       end
     end else if (gm_btb_pm) begin
-      if (gm_btb_want_ftdi) begin
-        gm_btb_m_new[GM_BTBE_FTDI_LSB+:GM_DINFO_W] = gm_btb_c_pdi;
+      if (gm_btb_set_ftdi) begin
+        gm_btb_m_new[GM_BTBE_FTDI_LSB+:GM_DINFO_W] = gm_btb_pdi;
         gm_btb_m_new[GM_BTBE_FTDI_VALID_BIT] = 1'b1;
       end
-      if (gm_btb_want_way) begin
+      if (gm_btb_set_way) begin
         gm_btb_m_new[GM_BTBE_WAYS_LSB+:3] = gm_btb_m_ways;
       end
     end

@@ -190,14 +190,14 @@ module tb_btb;
       $display("t=%0t write way %0d row %h", $time, dut.gm_btb_trn_wr_way, dut.gm_btb_trn_wr_row);
     if ($test$plusargs("trace") && dut.u_train.gm_btb_merge)
       $display(
-          "t=%0t merge pc %h phase %0d way %0d alloc %0d write %0d need %b",
+          "t=%0t merge tag %h predecessor %0d way %0d alloc %0d write %0d need %b",
           $time,
-          dut.u_train.gm_btb_c_pc,
+          dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_TAG_LSB+:GM_BTB_TAG_W],
           dut.u_train.gm_btb_in_b,
           dut.u_train.gm_btb_m_way,
           dut.u_train.gm_btb_m_alloc,
-          (dut.u_train.gm_btb_m_new != dut.u_train.gm_btb_m_old),
-          dut.u_train.gm_btb_need
+          dut.u_train.gm_btb_m_push,
+          dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_NEED_LSB+:2]
       );
     if (dut.gm_btb_trn_wr_go) writes <= writes + 1;
     if (stall) stalls <= stalls + 1;
@@ -343,6 +343,8 @@ module tb_btb;
     if (!go) return;
 
     h = hit;
+    if ($test$plusargs("trace"))
+      $display("t=%0t pos %0d pc %h hit %b meta %h", $time, pos, pc, h, meta);
     e = h[0] ? way0 : way1;
     if (compare_on && seen_hit.exists(pos)) begin
       compared++;
@@ -385,7 +387,7 @@ module tb_btb;
     while (quiet < 2 * N && guard < 4000) begin
       writes_before = writes;
       step(1);
-      if (writes == writes_before && !dut.u_train.gm_btb_w_vld_t_q) quiet++;
+      if (writes == writes_before && !dut.u_train.gm_btb_rec_vld_t_q) quiet++;
       else quiet = 0;
       guard++;
     end
@@ -403,8 +405,7 @@ module tb_btb;
       @(posedge clk);
       #1;
       guard++;
-    end while ((queue.size() > 0 || dut.u_train.gm_btb_rec_vld_t_q ||
-                dut.u_train.gm_btb_w_vld_t_q) && guard < 4000);
+    end while ((queue.size() > 0 || dut.u_train.gm_btb_rec_vld_t_q) && guard < 4000);
     urgent_on = 0;
     if (guard == 4000) fail("training queue did not empty");
     drain();
