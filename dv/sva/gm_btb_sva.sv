@@ -160,14 +160,16 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
 
 // training pipeline hazards
 module gm_btb_train_sva #(
-    parameter int ROW_W = 9
+    parameter int ROW_W = 9,
+    parameter int OPQ_CNT_W = 4,
+    parameter int WQ_CNT_W = 3
 ) (
     input logic clk,
     input logic rst_n,
     input logic gm_btb_run,
     input logic gm_btb_accept,
     input logic [1:0] gm_btb_pushes,
-    input logic [2:0] gm_btb_opq_count,
+    input logic [OPQ_CNT_W-1:0] gm_btb_opq_count,
     input logic gm_btb_issue,
     input logic gm_btb_r_vld,
     input logic gm_btb_merge,
@@ -183,7 +185,7 @@ module gm_btb_train_sva #(
     input logic gm_btb_push_way,
     input logic [ROW_W-1:0] gm_btb_push_row,
     input logic [435:0] gm_btb_push_data,
-    input logic [2:0] gm_btb_wq_count,
+    input logic [WQ_CNT_W-1:0] gm_btb_wq_count,
     input logic gm_btb_wr_go
 );
 
@@ -252,7 +254,9 @@ module gm_btb_train_sva #(
 endmodule
 
 bind gm_btb_train gm_btb_train_sva #(
-    .ROW_W(ROW_W)
+    .ROW_W(ROW_W),
+    .OPQ_CNT_W(OPQ_CNT_W),
+    .WQ_CNT_W(WQ_CNT_W)
 ) u_gm_btb_train_sva (
     .clk(clk),
     .rst_n(rst_n),

@@ -281,8 +281,7 @@ module gm_btb_train (
 
   // room for both operations of a record is kept, so ready is a flop compare and never
   // depends on this cycle's ports
-  assign gm_btb_trn_ready = !gm_btb_en ||
-      (gm_btb_opq_count_t0_q <= OPQ_DEPTH[OPQ_CNT_W-1:0] - 2'd2);
+  assign gm_btb_trn_ready = !gm_btb_en || (gm_btb_opq_count_t0_q <= OPQ_DEPTH[OPQ_CNT_W-1:0] - 2);
   assign gm_btb_accept = gm_ghm_trn_btb_valid && gm_btb_trn_ready && gm_btb_run;
   assign gm_btb_push_a = gm_btb_accept && gm_btb_in_do_a;
   assign gm_btb_push_b = gm_btb_accept && gm_btb_in_do_b;
@@ -304,7 +303,7 @@ module gm_btb_train (
       if (gm_btb_issue) begin
         gm_btb_opq_head_t0_q <= gm_btb_opq_head_t0_q + 1'b1;
       end
-      gm_btb_opq_tail_t0_q <= gm_btb_opq_tail_t0_q + gm_btb_pushes[OPQ_PTR_W-1:0];
+      gm_btb_opq_tail_t0_q <= gm_btb_tail_b + {{(OPQ_PTR_W - 1) {1'b0}}, gm_btb_push_b};
       gm_btb_opq_count_t0_q <= gm_btb_opq_count_t0_q + {{(OPQ_CNT_W - 2) {1'b0}}, gm_btb_pushes} -
           {{(OPQ_CNT_W - 1) {1'b0}}, gm_btb_issue};
       if (gm_btb_accept) begin
@@ -368,7 +367,7 @@ module gm_btb_train (
   end
 
   // port schedule: prediction first, then the oldest pending write, then the head's reads
-  assign gm_btb_steal = (gm_ghm_trn_urgent || gm_btb_starved) && !gm_btb_restore;
+  assign gm_btb_steal = ((gm_ghm_trn_urgent && !gm_btb_trn_ready) || gm_btb_starved) && !gm_btb_restore;
   assign gm_btb_wr_bank = gm_btb_wq_row[0];
   assign gm_btb_wr_go = gm_btb_run && (gm_btb_wq_count != {WQ_CNT_W{1'b0}}) && (gm_btb_steal ||
       !(gm_btb_pred_read[gm_btb_wq_way] && (gm_btb_pred_bank[gm_btb_wq_way] == gm_btb_wr_bank)));

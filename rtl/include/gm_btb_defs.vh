@@ -52,7 +52,7 @@ localparam integer GM_BTB_T_LOW_LSB = 0;
 localparam integer GM_BTB_T_REGION_LSB = GM_BTBT_LOW_W;
 
 // training pipeline: operation queue and write queue depths
-localparam integer GM_BTB_OPQ_DEPTH = 4;
+localparam integer GM_BTB_OPQ_DEPTH = 8;
 localparam integer GM_BTB_WQ_DEPTH = 4;
 
 // cycles an operation waits for a bank before it takes the prediction's port (all ones)

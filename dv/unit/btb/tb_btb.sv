@@ -195,7 +195,7 @@ module tb_btb;
           dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_TAG_LSB+:GM_BTB_TAG_W],
           dut.u_train.gm_btb_in_b,
           dut.u_train.gm_btb_m_way,
-          dut.u_train.gm_btb_m_alloc,
+          dut.u_train.u_merge.gm_btb_m_alloc,
           dut.u_train.gm_btb_m_push,
           dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_NEED_LSB+:2]
       );
