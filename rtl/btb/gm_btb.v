@@ -425,6 +425,7 @@ module gm_btb (
       .gm_cfg_part_en      (gm_cfg_part_en),
       .gm_ghm_trn_urgent   (gm_ghm_trn_urgent),
       .gm_btb_restore      (gm_btb_restore),
+      .gm_iag_rdr_valid    (gm_iag_rdr_valid),
       .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
       .gm_ghm_trn_btb_rec  (gm_ghm_trn_btb_rec),
       .gm_btb_trn_ready    (gm_btb_trn_ready),

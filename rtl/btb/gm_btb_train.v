@@ -6,6 +6,7 @@ module gm_btb_train (
     gm_cfg_part_en,
     gm_ghm_trn_urgent,
     gm_btb_restore,
+    gm_iag_rdr_valid,
     gm_ghm_trn_btb_valid,
     gm_ghm_trn_btb_rec,
     gm_btb_trn_ready,
@@ -65,6 +66,7 @@ module gm_btb_train (
   input gm_cfg_part_en;
   input gm_ghm_trn_urgent;
   input gm_btb_restore;
+  input gm_iag_rdr_valid;
   input gm_ghm_trn_btb_valid;
   input [GM_TR_W-1:0] gm_ghm_trn_btb_rec;
   output gm_btb_trn_ready;
@@ -366,8 +368,26 @@ module gm_btb_train (
     end
   end
 
-  // port schedule: prediction first, then the oldest pending write, then the head's reads
-  assign gm_btb_steal = ((gm_ghm_trn_urgent && !gm_btb_trn_ready) || gm_btb_starved) && !gm_btb_restore;
+  // a starved operation also waits out the restart window that holds urgent records back
+  reg [GM_BTB_QUIET_W-1:0] gm_btb_quiet_t0_q;
+  wire gm_btb_quiet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_btb_quiet_t0_q <= {GM_BTB_QUIET_W{1'b0}};
+    end else if (gm_iag_rdr_valid) begin
+      gm_btb_quiet_t0_q <= GM_BTB_QUIET[GM_BTB_QUIET_W-1:0];
+    end else if (gm_btb_quiet_t0_q != {GM_BTB_QUIET_W{1'b0}}) begin
+      gm_btb_quiet_t0_q <= gm_btb_quiet_t0_q - 1'b1;
+    end
+  end
+
+  assign gm_btb_quiet = gm_iag_rdr_valid || (gm_btb_quiet_t0_q != {GM_BTB_QUIET_W{1'b0}});
+
+  // port schedule: prediction first, then the oldest pending write, then the head's reads. An
+  // urgent queue is served only while this table holds it back.
+  assign gm_btb_steal = ((gm_ghm_trn_urgent && !gm_btb_trn_ready) ||
+      (gm_btb_starved && !gm_btb_quiet)) && !gm_btb_restore;
   assign gm_btb_wr_bank = gm_btb_wq_row[0];
   assign gm_btb_wr_go = gm_btb_run && (gm_btb_wq_count != {WQ_CNT_W{1'b0}}) && (gm_btb_steal ||
       !(gm_btb_pred_read[gm_btb_wq_way] && (gm_btb_pred_bank[gm_btb_wq_way] == gm_btb_wr_bank)));

@@ -57,3 +57,7 @@ localparam integer GM_BTB_WQ_DEPTH = 4;
 
 // cycles an operation waits for a bank before it takes the prediction's port (all ones)
 localparam integer GM_BTB_WAIT_W = 5;
+
+// cycles after the repair cycle of a redirect in which a starved operation does not steal
+localparam integer GM_BTB_QUIET_W = 3;
+localparam integer GM_BTB_QUIET = 4;

@@ -184,6 +184,7 @@ module tb_btb;
   bit urgent_on = 0;
   bit last_urgent = 0;
   bit train_on = 1;
+  bit hold_queue = 0;
 
   always @(posedge clk) begin
     if ($test$plusargs("trace") && dut.gm_btb_trn_wr_go)
@@ -331,7 +332,7 @@ module tb_btb;
     valid = 1'b1;
     path = model_path;
     urgent = queue.size() > 8 || (urgent_on && ($urandom_range(0, 3) == 0));
-    trn_valid = queue.size() > 0;
+    trn_valid = (queue.size() > 0) && !hold_queue;
     trn_rec = (queue.size() > 0) ? queue[0] : '0;
     #1;
     go  = allow_adv && !stall && ($urandom_range(0, 9) != 0);
@@ -487,6 +488,9 @@ module tb_btb;
   logic [GM_BTB_META_W-1:0] late_meta;
   int first;
   int target;
+  int burst_cycles;
+  int burst_merges;
+  int burst_overlap;
 
   initial begin
     seed = SEED;
@@ -687,6 +691,55 @@ module tb_btb;
     settle();
     run_laps(1, 1);
     result("a late record rewrites the entry that holds its tag", e0);
+
+    // a burst of records, most needing an own-entry and a predecessor operation that read both
+    // ways, is taken while operations are in flight and trained at two cycles per operation at
+    // most once the prediction side reads nothing
+    e0 = errors;
+    train_on = 0;
+    redirect(pos, 1, '0, model_path, 1);
+    queue.delete();
+    hold_queue = 1;
+    run_laps(1, 0);
+    first = pos;
+    train_on = 1;
+    run_laps(1, 0);
+    redirect(pos, 1, '0, model_path);
+    hold_queue = 0;
+    burst_cycles = 0;
+    burst_merges = 0;
+    burst_overlap = 0;
+    adv = 1'b0;
+    valid = 1'b0;
+    while ((queue.size() > 0 || dut.u_train.gm_btb_rec_vld_t_q) && burst_cycles < 400) begin
+      @(negedge clk);
+      trn_valid = queue.size() > 0;
+      trn_rec = (queue.size() > 0) ? queue[0] : '0;
+      urgent = 1'b0;
+      #1;
+      if (trn_valid && trn_ready) void'(queue.pop_front());
+      if (dut.u_train.gm_btb_merge) burst_merges++;
+      if (dut.u_train.gm_btb_r_vld_t1_q && dut.u_train.gm_btb_c_vld_t2_q) burst_overlap++;
+      burst_cycles++;
+    end
+    trn_valid = 1'b0;
+    if (burst_merges < N) fail($sformatf("only %0d operations for a lap of missed lookups", burst_merges));
+    if (burst_overlap == 0) fail("no two operations were ever in flight together");
+    if (burst_cycles > 2 * burst_merges + 4)
+      fail($sformatf("%0d operations took %0d cycles", burst_merges, burst_cycles));
+    last_valid = 1'b0;
+    prev_entry_ok = 1'b0;
+    train_on = 0;
+    run_laps(1, 0);
+    target = pos + N;
+    while (pos < target) begin
+      // the first record of the burst had no trained predecessor, so that link is not checked
+      if (pos % N == first % N) prev_entry_ok = 1'b0;
+      check_on = 1'b1;
+      step(1);
+    end
+    check_on = 1'b0;
+    result("a burst of records is trained with operations in flight", e0);
 
     // reset in the middle of a run invalidates every stage, whatever the data flops hold
     e0 = errors;
