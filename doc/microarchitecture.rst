@@ -888,16 +888,10 @@ cycle unless it continues the same half for the same owner, because that write m
 the row for another owner. A record is handed to the engines once every engine it needs has
 its waiting place free.
 
-The ``gm_btb`` engine takes one record at a time and makes up to two read-modify-write
-operations for it, one on the block's own entry and one on the entry of the block before it.
-The own entry is written when the lookup missed, when its dinfo differs from the predecoded one,
-or when the exit slot was a direct branch whose direction or exit was mispredicted. The last
-case is skipped when the record shows that the target of the exit slot came from the block's
-own entry at the lookup and equals the resolved one (``GM_TR_TGTOK_BIT``). The entry before is
-written when its fallthrough-successor dinfo is wrong, or when its way bit for the exit taken
-differs from the way the own entry is in after its operation. That check is made in a cycle
-after the own-entry merge, so a record whose entry kept its way needs no second operation. A
-record that needs neither takes one cycle.
+``gm_btb`` turns a record into at most two operations, one on the block's own entry and one on
+the entry of the block before it, and runs them through a pipeline with several in flight (see
+"BTB training pipeline" below). It takes a record in every cycle in which its operation queue
+has room for two more operations, whatever the record needs.
 
 A record that arrives while the queue is full is dropped for every table. The accuracy run
 charges each drop to the consumers that still hold the oldest record, and inside ``gm_cbp`` to
@@ -907,14 +901,106 @@ may take the prediction's port cycle. The second condition keeps a loop whose ro
 prediction reads every cycle from starving its own training. ``gm_ijp`` holds the record it
 trains outside the queue, so it also counts its own wait and takes the port after 32 cycles
 without a free one. Its tables are trained only by a record that was mispredicted or not yet
-confident, so warm tables cause no such steal. A record older than a flush of the structure it
-trains is discarded. The records of blocks committed in the cycle of the serializing commit
-reach the queue one cycle after its flush, so the queue also discards for those tables the
-records that arrive in the cycle after a flush.
+confident, so warm tables cause no such steal. ``gm_btb`` also holds operations outside the
+queue and counts their wait in the same way (see "BTB training pipeline"). A record older than
+a flush of the structure it trains is discarded. The records of blocks committed in the cycle of
+the serializing commit reach the queue one cycle after its flush, so the queue also discards
+for those tables the records that arrive in the cycle after a flush.
 
 Only blocks committed on the commit lanes make records. A serializing commit releases its
 entry without one, so the branches of that block before the serializing instruction are not
 trained. This is rare enough to leave.
+
+BTB training pipeline
+~~~~~~~~~~~~~~~~~~~~~
+
+The own-entry operation is made when the lookup missed, when the entry's dinfo differs from the
+predecoded one, or when the exit slot was a direct branch whose direction or exit was
+mispredicted. The last case is skipped when the record shows that the target of the exit slot
+came from the block's own entry at the lookup and equals the resolved one
+(``GM_TR_TGTOK_BIT``). The operation reads the row pair of the block's lookup (both ways after a
+miss, the hit way otherwise), updates the entry that carries the block's tag or allocates one
+as given under "Index functions", and writes the row back.
+
+The predecessor operation sets the fallthrough-successor dinfo of the entry before, when the
+block is its fallthrough successor, and the way bit of the exit taken, when the block needs an
+entry. It is made in two cases:
+
+* The predecessor's lookup hit and the entry state that lookup saw differs from what the record
+  asks for: another fallthrough dinfo, or a way bit that differs from the way the block's own
+  lookup hit in. A block whose own lookup missed always makes one, because its entry is placed
+  by its own-entry operation.
+* The record before was the predecessor's own and made an own-entry operation. That operation
+  may have allocated the entry or reset its bits after the lookup, so the state seen there is
+  not trusted. When the predecessor's lookup missed, the operation reads both rows of that
+  lookup and finds the entry by its tag.
+
+Both operations of a record enter the queue together, the own-entry one first, so a
+predecessor operation that needs the way chosen by an allocation takes it from the merge of
+the cycle before. An operation merges into the entry only while the entry still carries the
+tag it expects, and a merged row that changes nothing is not written.
+
+.. list-table:: Training stages
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Work
+   * - queue
+     - ``gm_btb_opq_t0_q``, 8 operations
+     - a record is decoded and up to two operations are written
+   * - issue
+     - queue head
+     - every row the operation needs is read in one cycle, on banks that neither the prediction
+       read nor the training write of that cycle uses
+   * - read
+     - ``gm_btb_r_op_t1_q``
+     - the rows on the bank outputs are captured
+   * - merge
+     - ``gm_btb_c_op_t2_q`` and one row buffer per way
+     - the entry is merged, and a changed row enters the write queue
+   * - write
+     - ``gm_btb_wq``, 4 rows
+     - the oldest row is written on a bank the prediction read leaves free
+
+The ports are given to the prediction read first, then to the oldest queued write, then to the
+reads of the queue head. Operations issue, merge and write in queue order. A merge must see a
+row as every older operation left it, which the pipeline provides in three ways:
+
+* A row that an older operation merged and that still waits in the write queue is newer than
+  the RAM. The merge takes the youngest such row of its way and row number.
+* A row written in the cycle its read data is on the bank outputs was not seen by the read. The
+  read stage takes the written row instead of the bank output. A write in the cycle of the read
+  itself cannot happen, because it would need the same bank.
+* Any other older write reached the RAM before the read.
+
+Read data is not held by the RAM, so a merge must never wait. An operation issues only when
+the rows in the write queue and the operations in the read and merge stages leave a free place
+in the write queue. A flush of the BTB or a cleared ``BTB_EN`` drops the queue, the stages and
+the queued writes. The checker ``gm_btb_train_sva`` keeps a copy of every row as merged and
+asserts that each later merge of that row reads the copy, that neither queue overflows, that an
+issued operation always reaches the merge stage, and that a predecessor operation taking its
+way from an allocation merges right after it.
+
+Training takes the prediction's bank (a steal, which stalls final selection) in two cases. The
+first is an urgent queue while the operation queue is too full to take a record, so that the BTB
+is holding the queue back. The second is a pending write, or without one the operation at the
+head, that has waited 31 cycles, the same limit that makes the oldest record urgent. A record
+held here no longer ages in the queue, and a loop whose row the prediction reads every cycle
+would otherwise keep the operation waiting. The second case waits out the repair cycle of any
+redirect and the four cycles after it, as the urgent queue does.
+
+With the prediction side idle, one operation issues per cycle unless the write of that cycle
+uses a bank it needs to read. An operation after a missed lookup reads both ways, so a run of
+them issues about one every one and a half cycles (the unit bench requires two at most).
+
+Way prediction converges where a block keeps one entry for each lookup context. The way bit of
+an entry serves every successor reached through that exit, and the row of a block depends on
+the path (B(k-3) and the history before it), so a block with entries in both ways under one
+predecessor entry, or an indirect jump with several targets, still needs tag corrections. All
+successors of a block in one context also share the two entries of one row pair and column,
+because neither B(k-1) nor B(k) enters the row. Three of them evict each other, and each
+evicted block misses at its next lookup.
 
 Training record of the conditional predictor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
