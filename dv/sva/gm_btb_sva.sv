@@ -188,6 +188,7 @@ module gm_btb_train_sva #(
     input logic gm_btb_push_way,
     input logic [ROW_W-1:0] gm_btb_push_row,
     input logic [435:0] gm_btb_push_data,
+    input logic [1:0] gm_btb_push_col,
     input logic [WQ_CNT_W-1:0] gm_btb_wq_count,
     input logic gm_btb_wr_go
 );
@@ -231,6 +232,19 @@ module gm_btb_train_sva #(
   a_merge_row1_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       gm_btb_merge && gm_btb_need[1] && known1 |-> same1);
+
+  // a row written for the first time since the flush carries no entry but the merged one, so no
+  // entry from before the flush comes back
+  logic fresh_clean;
+  always_comb begin
+    fresh_clean = 1'b1;
+    for (int c = 0; c < GM_BTB_COLS; c++)
+      if (c != gm_btb_push_col && gm_btb_push_data[c*GM_BTB_E_W+GM_BTB_E_VALID_BIT]) fresh_clean = 1'b0;
+  end
+
+  a_fresh_row_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gm_btb_push && !gm_btb_rv[gm_btb_push_way] |-> fresh_clean);
 
   // a predecessor operation that takes its way from the own-entry operation follows it directly
   a_way_from_own_entry :
@@ -282,6 +296,7 @@ bind gm_btb_train gm_btb_train_sva #(
     .gm_btb_push_way(gm_btb_m_way),
     .gm_btb_push_row(gm_btb_m_way ? gm_btb_c_row1 : gm_btb_c_row0),
     .gm_btb_push_data(gm_btb_m_row),
+    .gm_btb_push_col(u_merge.gm_btb_m_col),
     .gm_btb_wq_count(gm_btb_wq_count),
     .gm_btb_wr_go(gm_btb_wr_go)
 );

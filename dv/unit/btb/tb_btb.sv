@@ -179,6 +179,7 @@ module tb_btb;
   int errors = 0;
   int checks = 0;
   int writes = 0;
+  int merges = 0;
   int stalls = 0;
   int unsafe_stalls = 0;
   bit urgent_on = 0;
@@ -201,6 +202,7 @@ module tb_btb;
           dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_NEED_LSB+:2]
       );
     if (dut.gm_btb_trn_wr_go) writes <= writes + 1;
+    if (dut.u_train.gm_btb_merge) merges <= merges + 1;
     if (stall) stalls <= stalls + 1;
   end
 
@@ -466,6 +468,57 @@ module tb_btb;
     if (cold_hits != 0) fail($sformatf("%0d hits right after a cold restart", cold_hits));
   endtask
 
+  // one record of a block with a conditional slot whose lookup of rows r0 and r1, column 0,
+  // missed; gives the way and the allocation flag of its own-entry merge
+  int alloc_way;
+  bit alloc_new;
+
+  task automatic train_block(input logic [GM_VA_W-1:0] a, input int r0, input int r1,
+                             input int gap);
+    logic [GM_TR_W-1:0] r;
+    logic [GM_BTB_META_W-1:0] m;
+    logic [GM_BTB_TAG_W-1:0] tag;
+    int guard;
+    m = '0;
+    m[GM_BTB_M_ROW0_LSB+:GM_BTB_ROW_MAX_W] = GM_BTB_ROW_MAX_W'(r0);
+    m[GM_BTB_M_ROW1_LSB+:GM_BTB_ROW_MAX_W] = GM_BTB_ROW_MAX_W'(r1);
+    m[GM_BTB_M_LOOK_BIT] = 1'b1;
+    r = '0;
+    r[GM_TR_PC_LSB+:GM_VA_W] = a;
+    r[GM_TR_PDI_LSB+:GM_DINFO_W] = {1'b0, 4'd15, 8'd0, slot(GM_TYPE_COND, 4'd3)};
+    r[GM_TR_PDIV_BIT] = 1'b1;
+    r[GM_TR_REXIT_LSB+:GM_EXIT_W] = GM_EXIT_FALL;
+    r[GM_TR_TGT0_LSB+:GM_VA_W] = a + 56'h100;
+    r[GM_TR_OWNER_LSB+:GM_OWNER_W] = owner;
+    r[GM_TR_REACH_LSB+:GM_REACH_W] = GM_REACH_FALL;
+    r[GM_TR_BTBM_LSB+:GM_BTB_META_W] = m;
+    tag = a[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^ a[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
+    @(negedge clk);
+    trn_rec   = r;
+    trn_valid = 1'b1;
+    #1;
+    while (!trn_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    trn_valid = 1'b0;
+    guard = 0;
+    alloc_way = -1;
+    while (alloc_way < 0 && guard < 100) begin
+      #1;
+      if (dut.u_train.gm_btb_merge && !dut.u_train.gm_btb_in_b &&
+          dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_TAG_LSB+:GM_BTB_TAG_W] == tag) begin
+        alloc_way = int'(dut.u_train.gm_btb_m_way);
+        alloc_new = dut.u_train.u_merge.gm_btb_m_alloc;
+      end
+      @(negedge clk);
+      guard++;
+    end
+    if (alloc_way < 0) fail($sformatf("no own-entry merge for %h", a));
+    repeat (gap) @(negedge clk);
+  endtask
+
   int passed = 0;
   int failed = 0;
 
@@ -491,6 +544,8 @@ module tb_btb;
   int burst_cycles;
   int burst_merges;
   int burst_overlap;
+  int x_way;
+  int y_way;
 
   initial begin
     seed = SEED;
@@ -539,6 +594,23 @@ module tb_btb;
     if (writes != w0) fail($sformatf("%0d writes in a trained loop", writes - w0));
     if (unsafe_stalls != 0) fail($sformatf("%0d stalls without urgent", unsafe_stalls));
     result("no writes and no stalls once trained", e0);
+
+    // a trained loop makes no operation at all, also across a one-cycle disable that drops the
+    // state of the record taken before it
+    e0 = errors;
+    drain();
+    w0 = merges;
+    run_laps(1, 0);
+    @(negedge clk);
+    adv = 1'b0;
+    trn_valid = 1'b0;
+    enable[GM_EN_BTB] = 1'b0;
+    @(negedge clk);
+    enable[GM_EN_BTB] = 1'b1;
+    run_laps(2, 0);
+    drain();
+    if (merges != w0) fail($sformatf("%0d operations in a trained loop", merges - w0));
+    result("no operations once trained", e0);
 
     // checkpoint at position m+1, run on, restore, and see the same outputs again
     e0 = errors;
@@ -691,6 +763,31 @@ module tb_btb;
     settle();
     run_laps(1, 1);
     result("a late record rewrites the entry that holds its tag", e0);
+
+    // allocation takes an invalid entry first, way 0 before way 1, then the way the round-robin
+    // bit names, which then toggles, so two new blocks in one full row pair take both ways and
+    // keep them, whatever the gap between their records
+    e0 = errors;
+    train_on = 0;
+    for (int gap = 0; gap < 6; gap++) begin
+      redirect(pos, 1, '0, model_path, 1);
+      queue.delete();
+      adv = 1'b0;
+      train_block(56'h30_0000, 5, 9, 2);
+      if (alloc_way != 0 || !alloc_new) fail("the first block did not take way 0");
+      train_block(56'h30_0040, 5, 9, 2);
+      if (alloc_way != 1 || !alloc_new) fail("the second block did not take way 1");
+      train_block(56'h30_0080, 5, 9, gap);
+      x_way = alloc_way;
+      train_block(56'h30_00c0, 5, 9, 2);
+      y_way = alloc_way;
+      if (x_way == y_way) fail($sformatf("two allocations with gap %0d took way %0d", gap, x_way));
+      train_block(56'h30_0080, 5, 9, 2);
+      if (alloc_new || alloc_way != x_way) fail($sformatf("block X lost its entry, gap %0d", gap));
+      train_block(56'h30_00c0, 5, 9, 2);
+      if (alloc_new || alloc_way != y_way) fail($sformatf("block Y lost its entry, gap %0d", gap));
+    end
+    result("allocation fills invalid entries, then alternates ways", e0);
 
     // a burst of records, most needing an own-entry and a predecessor operation that read both
     // ways, is taken while operations are in flight and trained at two cycles per operation at
