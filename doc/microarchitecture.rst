@@ -902,7 +902,7 @@ prediction reads every cycle from starving its own training. ``gm_ijp`` holds th
 trains outside the queue, so it also counts its own wait and takes the port after 32 cycles
 without a free one. Its tables are trained only by a record that was mispredicted or not yet
 confident, so warm tables cause no such steal. ``gm_btb`` also holds operations outside the
-queue and counts their wait in the same way (see "BTB training pipeline"). A record older than
+queue and applies both rules to them (see "BTB training pipeline"). A record older than
 a flush of the structure it trains is discarded. The records of blocks committed in the cycle of
 the serializing commit reach the queue one cycle after its flush, so the queue also discards
 for those tables the records that arrive in the cycle after a flush.
@@ -982,13 +982,20 @@ asserts that each later merge of that row reads the copy, that neither queue ove
 issued operation always reaches the merge stage, and that a predecessor operation taking its
 way from an allocation merges right after it.
 
-Training takes the prediction's bank (a steal, which stalls final selection) in two cases. The
-first is an urgent queue while the operation queue is too full to take a record, so that the BTB
-is holding the queue back. The second is a pending write, or without one the operation at the
-head, that has waited 31 cycles, the same limit that makes the oldest record urgent. A record
-held here no longer ages in the queue, and a loop whose row the prediction reads every cycle
-would otherwise keep the operation waiting. The second case waits out the repair cycle of any
-redirect and the four cycles after it, as the urgent queue does.
+Training takes the prediction's bank (a steal, which stalls final selection) in three cases:
+
+* the queue is urgent while the operation queue is too full to take a record, so that the BTB
+  holds the queue back;
+* more than half of the operation queue is in use, the rule that makes the queue urgent applied
+  to the records held here;
+* a pending write, or without one the operation at the head, has waited 31 cycles, the limit
+  that makes the oldest record urgent. A loop whose row the prediction reads every cycle would
+  otherwise keep it waiting, and a record held here no longer ages in the queue.
+
+The last two cases wait out the repair cycle of any redirect and the four cycles after it, as
+the urgent queue does. Without them the queue rarely becomes urgent, because the BTB takes its
+records as they come, and a write could wait behind a hot row for up to 31 cycles while its
+block misses again.
 
 With the prediction side idle, one operation issues per cycle unless the write of that cycle
 uses a bank it needs to read. An operation after a missed lookup reads both ways, so a run of

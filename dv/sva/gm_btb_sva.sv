@@ -5,7 +5,7 @@ module gm_btb_sva (
     input logic gm_btb_cold,
     input logic gm_iag_restore_p0,
     input logic gm_ghm_trn_urgent,
-    input logic gm_btb_trn_starved,
+    input logic gm_btb_trn_held,
     input logic gm_btb_trn_quiet,
     input logic gm_ghm_trn_btb_valid,
     input logic gm_btb_trn_ready,
@@ -41,11 +41,11 @@ module gm_btb_sva (
   a_stall_needs_steal :
   assert property (@(posedge clk) disable iff (!rst_n) gm_btb_stall_p0 |-> $past(|gm_btb_stole));
 
-  // a steal needs an urgent queue, or an operation that waited as long as makes it urgent and
-  // no redirect in its repair window
+  // a steal needs an urgent queue, or operations held here that would make the queue urgent,
+  // outside the repair window of a redirect
   a_steal_needs_urgent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|gm_btb_stole) |-> (gm_ghm_trn_urgent || (gm_btb_trn_starved && !gm_btb_trn_quiet)));
+      (|gm_btb_stole) |-> (gm_ghm_trn_urgent || (gm_btb_trn_held && !gm_btb_trn_quiet)));
 
   // lookups
   a_hit_needs_enable :
@@ -131,7 +131,7 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .gm_btb_cold(gm_btb_cold),
     .gm_iag_restore_p0(gm_iag_restore_p0),
     .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
-    .gm_btb_trn_starved(u_train.gm_btb_starved),
+    .gm_btb_trn_held(u_train.gm_btb_held),
     .gm_btb_trn_quiet(u_train.gm_btb_quiet),
     .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
     .gm_btb_trn_ready(gm_btb_trn_ready),

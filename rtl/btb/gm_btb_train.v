@@ -34,6 +34,7 @@ module gm_btb_train (
   localparam integer OPQ_DEPTH = GM_BTB_OPQ_DEPTH;
   localparam integer OPQ_PTR_W = $clog2(OPQ_DEPTH);
   localparam integer OPQ_CNT_W = OPQ_PTR_W + 1;
+  localparam integer OPQ_HALF = OPQ_DEPTH / 2;
   localparam integer WQ_CNT_W = $clog2(GM_BTB_WQ_DEPTH) + 1;
 
   // operation fields
@@ -355,6 +356,7 @@ module gm_btb_train (
   reg [GM_BTB_WAIT_W-1:0] gm_btb_wait_t0_q;
   wire gm_btb_waiting;
   wire gm_btb_starved;
+  wire gm_btb_held;
 
   assign gm_btb_starved = &gm_btb_wait_t0_q;
 
@@ -386,8 +388,9 @@ module gm_btb_train (
 
   // port schedule: prediction first, then the oldest pending write, then the head's reads. An
   // urgent queue is served only while this table holds it back.
+  assign gm_btb_held = gm_btb_starved || (gm_btb_opq_count_t0_q > OPQ_HALF[OPQ_CNT_W-1:0]);
   assign gm_btb_steal = ((gm_ghm_trn_urgent && !gm_btb_trn_ready) ||
-      (gm_btb_starved && !gm_btb_quiet)) && !gm_btb_restore;
+      (gm_btb_held && !gm_btb_quiet)) && !gm_btb_restore;
   assign gm_btb_wr_bank = gm_btb_wq_row[0];
   assign gm_btb_wr_go = gm_btb_run && (gm_btb_wq_count != {WQ_CNT_W{1'b0}}) && (gm_btb_steal ||
       !(gm_btb_pred_read[gm_btb_wq_way] && (gm_btb_pred_bank[gm_btb_wq_way] == gm_btb_wr_bank)));

@@ -184,6 +184,7 @@ module tb_btb;
   int unsafe_stalls = 0;
   bit urgent_on = 0;
   bit last_urgent = 0;
+  bit last_held = 0;
   bit train_on = 1;
   bit hold_queue = 0;
 
@@ -339,8 +340,12 @@ module tb_btb;
     #1;
     go  = allow_adv && !stall && ($urandom_range(0, 9) != 0);
     adv = go;
-    if (stall && !last_urgent) unsafe_stalls++;
+    // a steal needs an urgent queue, or the BTB holding more than half of its operation queue or
+    // an operation that has waited 31 cycles
+    if (stall && !last_urgent && !last_held) unsafe_stalls++;
     last_urgent = urgent;
+    last_held = (dut.u_train.gm_btb_opq_count_t0_q > GM_BTB_OPQ_DEPTH / 2) ||
+        dut.u_train.gm_btb_starved;
     #1;
     if (trn_valid && trn_ready) void'(queue.pop_front());
     if (!go) return;
@@ -429,6 +434,7 @@ module tb_btb;
     trn_valid = 1'b0;
     urgent = 1'b0;
     last_urgent = 1'b0;
+    last_held = 1'b0;
     flush[GM_FL_BTB] = do_flush;
     rdr_valid = 1'b1;
     rdr_kind = cold ? GM_RDR_SERIAL : GM_RDR_MISPRED;
@@ -592,7 +598,7 @@ module tb_btb;
     run_laps(3, 1);
     drain();
     if (writes != w0) fail($sformatf("%0d writes in a trained loop", writes - w0));
-    if (unsafe_stalls != 0) fail($sformatf("%0d stalls without urgent", unsafe_stalls));
+    if (unsafe_stalls != 0) fail($sformatf("%0d stalls without a reason to steal", unsafe_stalls));
     result("no writes and no stalls once trained", e0);
 
     // a trained loop makes no operation at all, also across a one-cycle disable that drops the
