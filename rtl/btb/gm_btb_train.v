@@ -370,7 +370,7 @@ module gm_btb_train (
     end
   end
 
-  // a starved operation also waits out the restart window that holds urgent records back
+  // operations held here also wait out the restart window that holds urgent records back
   reg [GM_BTB_QUIET_W-1:0] gm_btb_quiet_t0_q;
   wire gm_btb_quiet;
 
