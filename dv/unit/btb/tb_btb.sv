@@ -179,27 +179,31 @@ module tb_btb;
   int errors = 0;
   int checks = 0;
   int writes = 0;
+  int merges = 0;
   int stalls = 0;
   int unsafe_stalls = 0;
   bit urgent_on = 0;
   bit last_urgent = 0;
+  bit last_held = 0;
   bit train_on = 1;
+  bit hold_queue = 0;
 
   always @(posedge clk) begin
     if ($test$plusargs("trace") && dut.gm_btb_trn_wr_go)
       $display("t=%0t write way %0d row %h", $time, dut.gm_btb_trn_wr_way, dut.gm_btb_trn_wr_row);
     if ($test$plusargs("trace") && dut.u_train.gm_btb_merge)
       $display(
-          "t=%0t merge pc %h phase %0d way %0d alloc %0d write %0d need %b",
+          "t=%0t merge tag %h predecessor %0d way %0d alloc %0d write %0d need %b",
           $time,
-          dut.u_train.gm_btb_c_pc,
+          dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_TAG_LSB+:GM_BTB_TAG_W],
           dut.u_train.gm_btb_in_b,
           dut.u_train.gm_btb_m_way,
-          dut.u_train.gm_btb_m_alloc,
-          (dut.u_train.gm_btb_m_new != dut.u_train.gm_btb_m_old),
-          dut.u_train.gm_btb_need
+          dut.u_train.u_merge.gm_btb_m_alloc,
+          dut.u_train.gm_btb_m_push,
+          dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_NEED_LSB+:2]
       );
     if (dut.gm_btb_trn_wr_go) writes <= writes + 1;
+    if (dut.u_train.gm_btb_merge) merges <= merges + 1;
     if (stall) stalls <= stalls + 1;
   end
 
@@ -331,18 +335,24 @@ module tb_btb;
     valid = 1'b1;
     path = model_path;
     urgent = queue.size() > 8 || (urgent_on && ($urandom_range(0, 3) == 0));
-    trn_valid = queue.size() > 0;
+    trn_valid = (queue.size() > 0) && !hold_queue;
     trn_rec = (queue.size() > 0) ? queue[0] : '0;
     #1;
     go  = allow_adv && !stall && ($urandom_range(0, 9) != 0);
     adv = go;
-    if (stall && !last_urgent) unsafe_stalls++;
+    // a steal needs an urgent queue, or the BTB holding more than half of its operation queue or
+    // an operation that has waited 31 cycles
+    if (stall && !last_urgent && !last_held) unsafe_stalls++;
     last_urgent = urgent;
+    last_held = (dut.u_train.gm_btb_opq_count_t0_q > GM_BTB_OPQ_DEPTH / 2) ||
+        dut.u_train.gm_btb_starved;
     #1;
     if (trn_valid && trn_ready) void'(queue.pop_front());
     if (!go) return;
 
     h = hit;
+    if ($test$plusargs("trace"))
+      $display("t=%0t pos %0d pc %h hit %b meta %h", $time, pos, pc, h, meta);
     e = h[0] ? way0 : way1;
     if (compare_on && seen_hit.exists(pos)) begin
       compared++;
@@ -385,7 +395,7 @@ module tb_btb;
     while (quiet < 2 * N && guard < 4000) begin
       writes_before = writes;
       step(1);
-      if (writes == writes_before && !dut.u_train.gm_btb_w_vld_t_q) quiet++;
+      if (writes == writes_before && !dut.u_train.gm_btb_rec_vld_t_q) quiet++;
       else quiet = 0;
       guard++;
     end
@@ -403,8 +413,7 @@ module tb_btb;
       @(posedge clk);
       #1;
       guard++;
-    end while ((queue.size() > 0 || dut.u_train.gm_btb_rec_vld_t_q ||
-                dut.u_train.gm_btb_w_vld_t_q) && guard < 4000);
+    end while ((queue.size() > 0 || dut.u_train.gm_btb_rec_vld_t_q) && guard < 4000);
     urgent_on = 0;
     if (guard == 4000) fail("training queue did not empty");
     drain();
@@ -425,6 +434,7 @@ module tb_btb;
     trn_valid = 1'b0;
     urgent = 1'b0;
     last_urgent = 1'b0;
+    last_held = 1'b0;
     flush[GM_FL_BTB] = do_flush;
     rdr_valid = 1'b1;
     rdr_kind = cold ? GM_RDR_SERIAL : GM_RDR_MISPRED;
@@ -464,6 +474,57 @@ module tb_btb;
     if (cold_hits != 0) fail($sformatf("%0d hits right after a cold restart", cold_hits));
   endtask
 
+  // one record of a block with a conditional slot whose lookup of rows r0 and r1, column 0,
+  // missed; gives the way and the allocation flag of its own-entry merge
+  int alloc_way;
+  bit alloc_new;
+
+  task automatic train_block(input logic [GM_VA_W-1:0] a, input int r0, input int r1,
+                             input int gap);
+    logic [GM_TR_W-1:0] r;
+    logic [GM_BTB_META_W-1:0] m;
+    logic [GM_BTB_TAG_W-1:0] tag;
+    int guard;
+    m = '0;
+    m[GM_BTB_M_ROW0_LSB+:GM_BTB_ROW_MAX_W] = GM_BTB_ROW_MAX_W'(r0);
+    m[GM_BTB_M_ROW1_LSB+:GM_BTB_ROW_MAX_W] = GM_BTB_ROW_MAX_W'(r1);
+    m[GM_BTB_M_LOOK_BIT] = 1'b1;
+    r = '0;
+    r[GM_TR_PC_LSB+:GM_VA_W] = a;
+    r[GM_TR_PDI_LSB+:GM_DINFO_W] = {1'b0, 4'd15, 8'd0, slot(GM_TYPE_COND, 4'd3)};
+    r[GM_TR_PDIV_BIT] = 1'b1;
+    r[GM_TR_REXIT_LSB+:GM_EXIT_W] = GM_EXIT_FALL;
+    r[GM_TR_TGT0_LSB+:GM_VA_W] = a + 56'h100;
+    r[GM_TR_OWNER_LSB+:GM_OWNER_W] = owner;
+    r[GM_TR_REACH_LSB+:GM_REACH_W] = GM_REACH_FALL;
+    r[GM_TR_BTBM_LSB+:GM_BTB_META_W] = m;
+    tag = a[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^ a[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
+    @(negedge clk);
+    trn_rec   = r;
+    trn_valid = 1'b1;
+    #1;
+    while (!trn_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    trn_valid = 1'b0;
+    guard = 0;
+    alloc_way = -1;
+    while (alloc_way < 0 && guard < 100) begin
+      #1;
+      if (dut.u_train.gm_btb_merge && !dut.u_train.gm_btb_in_b &&
+          dut.u_train.gm_btb_c_op_t2_q[dut.u_train.OP_TAG_LSB+:GM_BTB_TAG_W] == tag) begin
+        alloc_way = int'(dut.u_train.gm_btb_m_way);
+        alloc_new = dut.u_train.u_merge.gm_btb_m_alloc;
+      end
+      @(negedge clk);
+      guard++;
+    end
+    if (alloc_way < 0) fail($sformatf("no own-entry merge for %h", a));
+    repeat (gap) @(negedge clk);
+  endtask
+
   int passed = 0;
   int failed = 0;
 
@@ -486,6 +547,11 @@ module tb_btb;
   logic [GM_BTB_META_W-1:0] late_meta;
   int first;
   int target;
+  int burst_cycles;
+  int burst_merges;
+  int burst_overlap;
+  int x_way;
+  int y_way;
 
   initial begin
     seed = SEED;
@@ -532,8 +598,25 @@ module tb_btb;
     run_laps(3, 1);
     drain();
     if (writes != w0) fail($sformatf("%0d writes in a trained loop", writes - w0));
-    if (unsafe_stalls != 0) fail($sformatf("%0d stalls without urgent", unsafe_stalls));
+    if (unsafe_stalls != 0) fail($sformatf("%0d stalls without a reason to steal", unsafe_stalls));
     result("no writes and no stalls once trained", e0);
+
+    // a trained loop makes no operation at all, also across a one-cycle disable that drops the
+    // state of the record taken before it
+    e0 = errors;
+    drain();
+    w0 = merges;
+    run_laps(1, 0);
+    @(negedge clk);
+    adv = 1'b0;
+    trn_valid = 1'b0;
+    enable[GM_EN_BTB] = 1'b0;
+    @(negedge clk);
+    enable[GM_EN_BTB] = 1'b1;
+    run_laps(2, 0);
+    drain();
+    if (merges != w0) fail($sformatf("%0d operations in a trained loop", merges - w0));
+    result("no operations once trained", e0);
 
     // checkpoint at position m+1, run on, restore, and see the same outputs again
     e0 = errors;
@@ -686,6 +769,80 @@ module tb_btb;
     settle();
     run_laps(1, 1);
     result("a late record rewrites the entry that holds its tag", e0);
+
+    // allocation takes an invalid entry first, way 0 before way 1, then the way the round-robin
+    // bit names, which then toggles, so two new blocks in one full row pair take both ways and
+    // keep them, whatever the gap between their records
+    e0 = errors;
+    train_on = 0;
+    for (int gap = 0; gap < 6; gap++) begin
+      redirect(pos, 1, '0, model_path, 1);
+      queue.delete();
+      adv = 1'b0;
+      train_block(56'h30_0000, 5, 9, 2);
+      if (alloc_way != 0 || !alloc_new) fail("the first block did not take way 0");
+      train_block(56'h30_0040, 5, 9, 2);
+      if (alloc_way != 1 || !alloc_new) fail("the second block did not take way 1");
+      train_block(56'h30_0080, 5, 9, gap);
+      x_way = alloc_way;
+      train_block(56'h30_00c0, 5, 9, 2);
+      y_way = alloc_way;
+      if (x_way == y_way) fail($sformatf("two allocations with gap %0d took way %0d", gap, x_way));
+      train_block(56'h30_0080, 5, 9, 2);
+      if (alloc_new || alloc_way != x_way) fail($sformatf("block X lost its entry, gap %0d", gap));
+      train_block(56'h30_00c0, 5, 9, 2);
+      if (alloc_new || alloc_way != y_way) fail($sformatf("block Y lost its entry, gap %0d", gap));
+    end
+    result("allocation fills invalid entries, then alternates ways", e0);
+
+    // a burst of records, most needing an own-entry and a predecessor operation that read both
+    // ways, is taken while operations are in flight and trained at two cycles per operation at
+    // most once the prediction side reads nothing
+    e0 = errors;
+    train_on = 0;
+    redirect(pos, 1, '0, model_path, 1);
+    queue.delete();
+    hold_queue = 1;
+    run_laps(1, 0);
+    first = pos;
+    train_on = 1;
+    run_laps(1, 0);
+    redirect(pos, 1, '0, model_path);
+    hold_queue = 0;
+    burst_cycles = 0;
+    burst_merges = 0;
+    burst_overlap = 0;
+    adv = 1'b0;
+    valid = 1'b0;
+    while ((queue.size() > 0 || dut.u_train.gm_btb_rec_vld_t_q) && burst_cycles < 400) begin
+      @(negedge clk);
+      trn_valid = queue.size() > 0;
+      trn_rec = (queue.size() > 0) ? queue[0] : '0;
+      urgent = 1'b0;
+      #1;
+      if (trn_valid && trn_ready) void'(queue.pop_front());
+      if (dut.u_train.gm_btb_merge) burst_merges++;
+      if (dut.u_train.gm_btb_r_vld_t1_q && dut.u_train.gm_btb_c_vld_t2_q) burst_overlap++;
+      burst_cycles++;
+    end
+    trn_valid = 1'b0;
+    if (burst_merges < N) fail($sformatf("only %0d operations for a lap of missed lookups", burst_merges));
+    if (burst_overlap == 0) fail("no two operations were ever in flight together");
+    if (burst_cycles > 2 * burst_merges + 4)
+      fail($sformatf("%0d operations took %0d cycles", burst_merges, burst_cycles));
+    last_valid = 1'b0;
+    prev_entry_ok = 1'b0;
+    train_on = 0;
+    run_laps(1, 0);
+    target = pos + N;
+    while (pos < target) begin
+      // the first record of the burst had no trained predecessor, so that link is not checked
+      if (pos % N == first % N) prev_entry_ok = 1'b0;
+      check_on = 1'b1;
+      step(1);
+    end
+    check_on = 1'b0;
+    result("a burst of records is trained with operations in flight", e0);
 
     // reset in the middle of a run invalidates every stage, whatever the data flops hold
     e0 = errors;
