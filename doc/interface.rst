@@ -733,7 +733,7 @@ Requests that meet
    * - Fill write and fetch read on one cache bank
      - The fill write goes first and the fetch read waits a cycle. A fetch waiting for that line is served from the fill buffer.
    * - Training write and prediction read on one predictor RAM
-     - Training uses a RAM bank that the prediction read leaves free. When the training queue is more than half full, training may take the prediction's cycle, and fetch block generation waits. Predictions never see a partly written row.
+     - Training uses a RAM bank that the prediction read leaves free. Training may take the prediction's cycle, and fetch block generation then waits, when the training queue is more than half full, when a table's own queue of training work is more than half full, or when a table's oldest training work has waited about 32 cycles, except in the five cycles after a redirect. Predictions never see a partly written row.
    * - ``sfence.vma`` or mode change with a walk outstanding
      - The response is discarded when it arrives, the fetch that needed it walks again under the new state, and no new walk is requested before the old response has arrived.
    * - Two misses to one set
