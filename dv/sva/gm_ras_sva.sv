@@ -12,6 +12,7 @@ module gm_ras_sva #(
     input logic [1:0] gm_iag_rdr_kind,
     input logic [1:0] gm_iag_ras_op_p0,
     input logic [55:0] gm_iag_ras_push_pc_p0,
+    input logic [1:0] gm_iag_rdr_ras_op,
     input logic [6:0] gm_cfg_enable,
     input logic [8:0] gm_cfg_flush,
     input logic gm_ras_valid_p0,
@@ -28,6 +29,7 @@ module gm_ras_sva #(
   localparam logic [1:0] OP_NONE = 2'd0;
   localparam logic [1:0] OP_PUSH = 2'd1;
   localparam logic [1:0] OP_POP = 2'd2;
+  localparam logic [1:0] OP_POPPUSH = 2'd3;
   localparam integer EN_RAS = 4;
   localparam integer FL_RAS = 4;
 
@@ -44,6 +46,11 @@ module gm_ras_sva #(
     assert (FTQ_ENTRIES == (1 << FTQ_IDX_W))
     else $error("FTQ_IDX_W must be log2 FTQ_ENTRIES");
   end
+
+  // final selection and the repair issue push and pop only; the stack has no pop-push
+  a_no_poppush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gm_iag_ras_op_p0 != OP_POPPUSH) && (gm_iag_rdr_ras_op != OP_POPPUSH));
 
   // count bounded
   a_count_bound :
@@ -192,6 +199,7 @@ bind gm_ras gm_ras_sva #(
     .gm_iag_rdr_kind(gm_iag_rdr_kind),
     .gm_iag_ras_op_p0(gm_iag_ras_op_p0),
     .gm_iag_ras_push_pc_p0(gm_iag_ras_push_pc_p0),
+    .gm_iag_rdr_ras_op(gm_iag_rdr_ras_op),
     .gm_cfg_enable(gm_cfg_enable),
     .gm_cfg_flush(gm_cfg_flush),
     .gm_ras_valid_p0(gm_ras_valid_p0),

@@ -87,7 +87,6 @@ module gm_ras (
   reg [GM_VA_W-1:0] gm_ras_top_d;
   wire gm_ras_filled_d;
   reg gm_ras_op_we;
-  reg [RAS_IDX_W-1:0] gm_ras_op_waddr;
 
   wire [RAS_OBS_W-1:0] gm_ras_obs_ptr;
   wire [GM_VA_W-1:0] gm_ras_obs_top;
@@ -129,11 +128,10 @@ module gm_ras (
   assign gm_ras_push_pc = gm_ras_restore ? gm_iag_rdr_ras_push_pc : gm_iag_ras_push_pc_p0;
 
   always @(*) begin
-    gm_ras_ptr_d = gm_ras_base_ptr;
+    gm_ras_ptr_d   = gm_ras_base_ptr;
     gm_ras_count_d = gm_ras_base_count;
-    gm_ras_top_d = gm_ras_base_top;
-    gm_ras_op_we = 1'b0;
-    gm_ras_op_waddr = gm_ras_base_ptr;
+    gm_ras_top_d   = gm_ras_base_top;
+    gm_ras_op_we   = 1'b0;
     case (gm_ras_op)
       GM_RAS_PUSH: begin
         gm_ras_ptr_d = gm_ras_base_ptr + 1'b1;
@@ -149,14 +147,6 @@ module gm_ras (
           gm_ras_count_d = gm_ras_base_count - 1'b1;
         end
         gm_ras_top_d = gm_ras_base_below;
-      end
-      GM_RAS_POPPUSH: begin
-        if (gm_ras_base_count == {RAS_CNT_W{1'b0}}) begin
-          gm_ras_count_d = {{(RAS_CNT_W - 1) {1'b0}}, 1'b1};
-        end
-        gm_ras_top_d = gm_ras_push_pc;
-        gm_ras_op_we = 1'b1;
-        gm_ras_op_waddr = gm_ras_base_top_idx;
       end
       default: begin
       end
@@ -193,9 +183,8 @@ module gm_ras (
 
   // stack entries
   // A restore rewrites the restored top slot and the one below it, which repairs slots
-  // overwritten on the wrong path. The operation's own write takes precedence (pop-push onto
-  // the restored top). A flush clears every slot, because a filled stack predicts from slots
-  // that no push has written since, and an old owner's addresses must not reach them.
+  // overwritten on the wrong path. A flush clears every slot, because a filled stack predicts
+  // from slots that no push has written since, and an old owner's addresses must not reach them.
   genvar gi;
   generate
     for (gi = 0; gi < RAS_ENTRIES; gi = gi + 1) begin : g_stack
@@ -206,7 +195,7 @@ module gm_ras (
           value_q <= {GM_VA_W{1'b0}};
         end else if (gm_ras_flush) begin
           value_q <= {GM_VA_W{1'b0}};
-        end else if (gm_ras_op_we && (gm_ras_op_waddr == gi)) begin
+        end else if (gm_ras_op_we && (gm_ras_base_ptr == gi)) begin
           value_q <= gm_ras_push_pc;
         end else if (gm_ras_restore && (gm_ras_base_top_idx == gi)) begin
           value_q <= gm_ras_base_top;

@@ -75,11 +75,6 @@ struct RasModel {
         count = count > 0 ? count - 1 : 0;
         top = slots[wrap(ptr - 1)];
         break;
-      case kOpPopPush:
-        slots[wrap(ptr - 1)] = pc;
-        count = count > 0 ? count : 1;
-        top = pc;
-        break;
       default:
         break;
     }
@@ -328,8 +323,6 @@ bool test_underflow(Bench& bench, uint32_t) {
   idx = (idx + 1) % FTQ_N;
   bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == 0xabc0, "push after underflow",
                bench.dut->gm_ras_top_p0, 0xabc0);
-  bench.advance(idx, kOpPopPush, 0xdef0);
-  bench.expect(bench.dut->gm_ras_top_p0 == 0xdef0, "pop-push", bench.dut->gm_ras_top_p0, 0xdef0);
   return bench.errors == 0;
 }
 
@@ -412,13 +405,11 @@ bool test_architectural(Bench& bench, uint32_t seed) {
       op = kOpPush;
     } else if (roll < 8 && depth > 0) {
       op = kOpPop;
-    } else if (roll < 9 && depth > 0 && depth < limit) {
-      op = kOpPopPush;
     }
     uint64_t link = (uint64_t(rng()) << 12 | rng()) & kVaMask & ~1ull;
 
     // a return reads the top left by the blocks before it
-    if (op == kOpPop || op == kOpPopPush) {
+    if (op == kOpPop) {
       ++returns;
       bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == stack.back(), "return target",
                    bench.dut->gm_ras_top_p0, stack.back());
@@ -429,10 +420,9 @@ bool test_architectural(Bench& bench, uint32_t seed) {
       // wrong path from block m, then a redirect with the right operation
       int relative = 0;
       for (int wrong = 0; wrong < 1 + int(rng() % 4); ++wrong) {
-        int wrong_op = rng() % 4;
-        if ((wrong_op == kOpPop || wrong_op == kOpPopPush) && relative < 0) wrong_op = kOpPush;
+        int wrong_op = rng() % 3;
+        if (wrong_op == kOpPop && relative < 0) wrong_op = kOpPush;
         if (wrong_op == kOpPush && relative > 2) wrong_op = kOpNone;
-        if (wrong_op == kOpPopPush && relative < 1) wrong_op = kOpNone;
         if (wrong_op == kOpPush) ++relative;
         if (wrong_op == kOpPop) --relative;
         bench.advance(idx, wrong_op, (uint64_t(rng()) << 8) & kVaMask);
@@ -447,9 +437,36 @@ bool test_architectural(Bench& bench, uint32_t seed) {
 
     if (op == kOpPush) stack.push_back(link);
     if (op == kOpPop) stack.pop_back();
-    if (op == kOpPopPush) stack.back() = link;
   }
   bench.expect(returns > 1000, "returns checked", returns, 1000);
+  return bench.errors == 0;
+}
+
+// The encoding left free by push and pop must never arrive, and the checker says so. The
+// simulator reports only the first failed assertion of a context, so each port has a case.
+bool test_poppush_rejected(Bench& bench, uint32_t repair_port) {
+  bench.advance(0, kOpPush, 0x7000);
+  bench.advance(1, kOpPop, 0);
+  bench.advance(2, kOpPush, 0x7100);
+  bench.expect(!bench.context->gotError(), "no assertion on push and pop", bench.context->gotError(), 0);
+
+  bench.idle_inputs();
+  bench.dut->gm_iag_valid_p0 = 1;
+  bench.dut->gm_iag_ftq_idx_p0 = 3;
+  if (repair_port) {
+    bench.dut->gm_iag_rdr_valid = 1;
+    bench.dut->gm_iag_rdr_kind = kRdrMispred;
+    bench.dut->gm_iag_rdr_ftq_idx = 2;
+    bench.dut->gm_iag_rdr_ras_op = kOpPopPush;
+    bench.dut->gm_iag_rdr_ras_push_pc = 0x7200;
+  } else {
+    bench.dut->gm_iag_adv_p0 = 1;
+    bench.dut->gm_iag_ras_op_p0 = kOpPopPush;
+    bench.dut->gm_iag_ras_push_pc_p0 = 0x7200;
+  }
+  bench.tick();
+  bench.expect(bench.context->gotError(), "assertion on pop-push", bench.context->gotError(), 1);
+  bench.context->gotError(false);
   return bench.errors == 0;
 }
 
@@ -462,7 +479,7 @@ bool test_random(Bench& bench, uint32_t seed) {
     if (chance(2)) bench.enabled = !bench.enabled || chance(80);
     int roll = rng() % 100;
     if (roll < 60) {
-      int op = rng() % 4;
+      int op = rng() % 3;
       if (chance(30)) op = kOpPush;
       bench.advance(idx, op, (uint64_t(rng()) << 24 | rng()) & ~1ull);
       inflight.push_back(idx);
@@ -476,7 +493,7 @@ bool test_random(Bench& bench, uint32_t seed) {
       int kind = rng() % 4;
       bool use_live = chance(5);
       if (use_live) m = idx;
-      bench.redirect(kind, m, rng() % 4, (uint64_t(rng()) << 20 | rng()) & ~1ull, idx);
+      bench.redirect(kind, m, rng() % 3, (uint64_t(rng()) << 20 | rng()) & ~1ull, idx);
       if (kind != kRdrRefetch) {
         if (!use_live) inflight.resize(pick + 1);
         idx = (m + 1) % FTQ_N;
@@ -510,6 +527,8 @@ int main(int argc, char** argv) {
       {"repair", test_repair, 0},               {"flush_disable", test_flush_disable, 0},
       {"reset_mid_traffic", test_reset_mid_traffic, 0},
       {"architectural_1", test_architectural, 7}, {"architectural_2", test_architectural, 8},
+      {"poppush_prediction", test_poppush_rejected, 0},
+      {"poppush_repair", test_poppush_rejected, 1},
       {"random_1", test_random, 1},             {"random_2", test_random, 2},
       {"random_3", test_random, 3},
   };
