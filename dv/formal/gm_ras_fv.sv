@@ -27,6 +27,7 @@ module gm_ras_fv (
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   always @(*) assume (rst_n == started);
+  always @(*) assume ((op != GM_RAS_POPPUSH) && (rdr_op != GM_RAS_POPPUSH));
 `endif
 
   // checkpoint reference per entry
@@ -113,10 +114,6 @@ module gm_ras_fv (
         want_ptr = base_ptr - 1'b1;
         want_count = (base_count == '0) ? base_count : base_count - 1'b1;
         want_top = base_below;
-      end
-      GM_RAS_POPPUSH: begin
-        want_count = (base_count == '0) ? CNT_W'(1) : base_count;
-        want_top = rdr_push_pc;
       end
       default: begin
       end

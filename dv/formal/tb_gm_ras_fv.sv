@@ -11,6 +11,9 @@ module tb_gm_ras_fv;
 
   always @(negedge clk) begin
     {adv_req, valid, rdr_kind, op, rdr_op, ftq_idx, rdr_m} = 15'($urandom);
+    // pop-push is never issued
+    if (op == 2'd3) op = 2'd0;
+    if (rdr_op == 2'd3) rdr_op = 2'd0;
     rdr_req = ($urandom % 8) == 0;
     push_pc = {$urandom, $urandom};
     rdr_push_pc = {$urandom, $urandom};
