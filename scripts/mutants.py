@@ -61,19 +61,42 @@ def shuf(lines, count):
     return [line for line in out.splitlines() if line]
 
 
-def draw(count, kind=None):
-    existing = []
-    if os.path.exists(TABLE):
-        existing = [l for l in open(TABLE).read().splitlines()[2:] if l.strip()]
+def table_rows():
+    if not os.path.exists(TABLE):
+        return []
+    return [l for l in open(TABLE).read().splitlines()[2:] if l.strip()]
+
+
+def open_pool(existing):
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing}
     pool = [r for r in candidates() if (r[1], str(r[2])) not in taken]
-    keyed = ["\t".join(map(str, r)) for r in pool]
+    return ["\t".join(map(str, r)) for r in pool]
+
+
+def draw(count, kind=None):
+    existing = table_rows()
+    keyed = open_pool(existing)
     # a replacement row keeps the class of the row it replaces
     if kind:
         picked = shuf([k for k in keyed if k.endswith(kind)], count)
     else:
         picked = (shuf([k for k in keyed if k.endswith("control")], count // 2) +
                   shuf([k for k in keyed if k.endswith("data")], count - count // 2))
+    add_rows(existing, picked)
+
+
+def draw_lines(path, numbers):
+    """Add a row for each named line of one file that takes a fault, for lines a change added."""
+    existing = table_rows()
+    wanted = {(path, str(number)) for number in numbers}
+    picked = [k for k in open_pool(existing) if tuple(k.split("\t")[1:3]) in wanted]
+    for number in numbers:
+        if (path, str(number)) not in {tuple(k.split("\t")[1:3]) for k in picked}:
+            print(f"{path}:{number} takes no fault from the operator list or has a row already")
+    add_rows(existing, picked)
+
+
+def add_rows(existing, picked):
     last = max([int(r.split("\t")[0][1:]) for r in existing] + [0])
     rows = list(existing)
     for entry in picked:
@@ -169,9 +192,12 @@ def run(tests):
 if __name__ == "__main__":
     if len(sys.argv) >= 3 and sys.argv[1] == "draw":
         draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else None)
+    elif len(sys.argv) >= 4 and sys.argv[1] == "draw-lines":
+        draw_lines(sys.argv[2], [int(number) for number in sys.argv[3:]])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         run(sys.argv[2:])
     elif len(sys.argv) == 4 and sys.argv[1] == "copy":
         copy_rtl(sys.argv[2], sys.argv[3])
     else:
-        sys.exit("usage: mutants.py draw N [control|data] | run [passing test target ...] | copy ID FOLDER")
+        sys.exit("usage: mutants.py draw N [control|data] | draw-lines FILE LINE.. | run [passing test target ...] | "
+                 "copy ID FOLDER")
