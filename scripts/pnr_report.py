@@ -9,7 +9,11 @@ PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 FIGURES = ["cells", "macros", "area_um2", "die_um", "unrouted_nets"] + [
     f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold")
-]
+] + [f"{name}_{corner}" for corner in CORNERS for name in ("port_clock", "clock_insertion")]
+# the port delays count from the clock at a flop of the unit; the arrival that they add must
+# be the flops' own insertion delay at each corner, within this share of it or this many ps
+PORT_CLOCK_SHARE = 0.1
+PORT_CLOCK_PS = 20.0
 
 
 def read_text(path):
@@ -55,6 +59,11 @@ def unit_result(unit_dir):
         if name.endswith(tuple(f"_slack_{corner}" for corner in CORNERS)) and name in result:
             if float(result[name]) < 0:
                 failures.append(f"{name} {result[name]} ps")
+    for corner in CORNERS:
+        port, flops = result.get(f"port_clock_{corner}"), result.get(f"clock_insertion_{corner}")
+        if port is not None and flops is not None:
+            if abs(float(port) - float(flops)) > max(PORT_CLOCK_PS, PORT_CLOCK_SHARE * float(flops)):
+                failures.append(f"port delays count from {port} ps at {corner}, the flops see {flops} ps")
     if result.get("unrouted_nets", "0") != "0":
         failures.append(f"{result['unrouted_nets']} unrouted nets")
 
@@ -82,7 +91,7 @@ def unit_result(unit_dir):
 def print_table(results):
     columns = ["unit", "params", "synth_cells", "cells", "area_um2", "macros",
                "setup_slack_WC", "hold_slack_WC", "setup_slack_BC", "hold_slack_BC",
-               "drc", "unrouted_nets", "equivalence"]
+               "port_clock_WC", "port_clock_BC", "drc", "unrouted_nets", "equivalence"]
     print(" | ".join(columns))
     for result in results:
         print(" | ".join(str(result.get(column, "-")) or "-" for column in columns))

@@ -73,6 +73,29 @@ namespace eval gm {
     }
   }
 
+  # clock arrival that the port delays count from, read off a timed input path, and the median
+  # arrival at the flops; the two must agree once the clock tree is built
+  foreach {corner delay} {WC max BC min} {
+    foreach port [delete_from_list [all_inputs] [get_ports {clk rst_n}]] {
+      set text [captured {report_checks -path_delay $delay -scenes $corner -from $port -format full_clock \
+        -digits 1}]
+      if { [regexp {(-?[0-9.]+)\s+(-?[0-9.]+) [v^] input external delay} $text -> external arrival] } {
+        figure port_clock_$corner [format %.1f [expr { $arrival - $external }]]
+        break
+      }
+    }
+    set arrivals {}
+    foreach pin [all_registers -clock_pins] {
+      if { [string match DFF* [get_property [get_cells -of_objects $pin] ref_name]] } {
+        lappend arrivals [get_property $pin arrival_${delay}_rise]
+      }
+    }
+    if { [llength $arrivals] } {
+      set arrivals [lsort -real $arrivals]
+      figure clock_insertion_$corner [format %.1f [lindex $arrivals [expr { [llength $arrivals] / 2 }]]]
+    }
+  }
+
   # failing ends, and the worst setup path between registers, which no port budget shapes
   set ends {}
   foreach corner $::env(CORNERS) {
