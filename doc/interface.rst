@@ -330,9 +330,12 @@ possibly new mode: traps and returns from traps, ``fence.i``, ``sfence.vma``, wr
 take effect. The entry it names is released by it and is not committed on the lanes. Entries
 older than it are committed on the lanes in the same or an earlier cycle. The block squashes
 everything younger than the serializing instruction, applies the pending configuration, the
-new privilege, mode and ASID and the command, and restarts at ``gm_ifu_ser_pc``. The restart
-block is accepted by the cache within 24 cycles of the cycle in which ``gm_ifu_ser_valid``
-was high.
+new privilege, mode and ASID and the command, and restarts at ``gm_ifu_ser_pc``. The mode
+change completes within 24 cycles of the cycle in which ``gm_ifu_ser_valid`` was high. It is
+complete when the restart block is presented at F0, the first fetch stage, where the ITLB and
+the cache tags are looked up, under the new mode and with every flush and invalidation of the
+commit applied. A cache fill or page walk that the lookup of the restart block then needs
+belongs to the fetch of that block and is not part of the mode change.
 
 Order of redirects
 ------------------
