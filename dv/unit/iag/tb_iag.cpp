@@ -254,6 +254,7 @@ struct Stats {
   long adv = 0, tagfix = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
+  long mf_inner = 0, mf_own_lane[2] = {0, 0};
 };
 
 // reference state of gm_iag
@@ -819,11 +820,13 @@ class Bench {
     int bl = (lreq[1] && (!lreq[0] || older(lanes[1].idx, lanes[1].off, lanes[0].idx, lanes[0].off, head_now))) ? 1 : 0;
     bool lane_any = lreq[0] || lreq[1];
     const Req &best = lanes[bl];
-    bool mf_req = m.mf.valid && (!m.req.valid || older(m.mf.idx, 0, m.req.idx, m.req.off, head_now));
-    bool mf_wins = mf_req && (!lane_any || older(m.mf.idx, 0, best.idx, best.off, head_now));
+    // a misfetch names the first halfword of the block it corrects, and must be strictly older
+    bool mf_req = m.mf.valid && (!m.req.valid || older(m.mf.idx, m.mf.off, m.req.idx, m.req.off, head_now));
+    bool mf_wins = mf_req && (!lane_any || older(m.mf.idx, m.mf.off, best.idx, best.off, head_now));
     bool rm_valid = lane_any || mf_req;
     int rm_idx = mf_wins ? m.mf.idx : best.idx;
-    int rm_off = mf_wins ? 0 : best.off;
+    int rm_off = mf_wins ? m.mf.off : best.off;
+    if (mf_req && lane_any && best.idx == m.mf.idx) st.mf_own_lane[mf_wins ? 1 : 0]++;
     bool ser_req = ser_pending && !behind(ser.idx, ser.off);
     bool ser_port_wins = ser_req && (!rm_valid || !older(rm_idx, rm_off, ser.idx, ser.off, head_now));
     port_win_valid = rm_valid || ser_req;
@@ -841,7 +844,6 @@ class Bench {
         w = m.mf;
         w.valid = true;
         w.kind = K_MISFETCH;
-        w.off = 0;
         w.slot = w.taken = 0;
         w.rest = w.fast = w.fast_entry = false;
       } else {
@@ -1072,6 +1074,16 @@ class Bench {
     return c[rng.below(c.size())];
   }
 
+  bool can_name(int i, int alloc) {
+    int cnt = count_in_use(alloc);
+    for (int a = 0; a < cnt; a++) {
+      if ((head + a) % N != i) continue;
+      bool live = (i == m.idx) && has_entry() && !m.stop && !m.fault;
+      return (written[i] && !ftq[i].fault) || live;
+    }
+    return false;
+  }
+
   Rec view_of(int i) {
     bool live = (i == m.idx) && has_entry();
     return live ? cur_rec : ftq[i];
@@ -1086,6 +1098,8 @@ class Bench {
     for (int q = 0; q < nreq; q++) {
       int i = pick_entry(alloc, newest);
       if (i < 0) return;
+      // now and then the entry of the pending misfetch, at offsets on both sides of its block
+      if (m.mf.valid && rng.chance(1, 3) && can_name(m.mf.idx, alloc)) i = m.mf.idx;
       // a serializing commit in this cycle has retired everything up to its own entry
       if (ser_pending && age_of(i, head) <= age_of(ser.idx, head)) continue;
       // and one registered in the last cycle is applied now
@@ -1126,6 +1140,8 @@ class Bench {
         mf.valid = true;
         mf.kind = K_MISFETCH;
         mf.idx = i;
+        mf.off = rng.chance(1, 2) ? 0 : (int)rng.below(16);
+        if (mf.off) st.mf_inner++;
         mf.dinfo = rand_dinfo(rng.next(), true, r.pc);
         mf.t0 = rng.next() & 0xFFFFFFFFFEULL;
         mf.t1 = rng.next() & 0xFFFFFFFFFEULL;
@@ -1153,6 +1169,7 @@ class Bench {
     top->urgent = urgent_in;
     top->mf_valid = mf.valid;
     top->mf_idx = mf.idx;
+    top->mf_offset = mf.off;
     top->mf_dinfo = mf.dinfo;
     top->mf_target0 = mf.t0;
     top->mf_target1 = mf.t1;
@@ -1445,6 +1462,8 @@ int main(int argc, char **argv) {
     total.restore_live += b.st.restore_live;
     total.ser_drop += b.st.ser_drop;
     total.ser_over_req += b.st.ser_over_req;
+    total.mf_inner += b.st.mf_inner;
+    for (int k = 0; k < 2; k++) total.mf_own_lane[k] += b.st.mf_own_lane[k];
   }
   // straight-line and taken-target blocks that hit the predicted way advance every cycle
   for (int s = 0; s < 2; s++) {
@@ -1481,7 +1500,10 @@ int main(int argc, char **argv) {
                {"stale request dropped", total.stale},
                {"restore from live state", total.restore_live},
                {"serializing request dropped for an older redirect", total.ser_drop},
-               {"serializing request beats a younger redirect", total.ser_over_req}};
+               {"serializing request beats a younger redirect", total.ser_over_req},
+               {"misfetch inside its entry", total.mf_inner},
+               {"lane of the misfetch's entry ahead of its block wins", total.mf_own_lane[0]},
+               {"misfetch beats a lane of its own entry", total.mf_own_lane[1]}};
   for (auto &c : cover) {
     bool ok = c.n > 0;
     printf("%s cover %s: %ld\n", ok ? "PASS" : "FAIL", c.what, c.n);

@@ -23,6 +23,7 @@ module tb_iag_top (
     // misfetch
     input  logic        mf_valid,
     input  logic [ 7:0] mf_idx,
+    input  logic [ 3:0] mf_offset,
     input  logic [20:0] mf_dinfo,
     input  logic [55:0] mf_target0,
     input  logic [55:0] mf_target1,
@@ -305,7 +306,7 @@ module tb_iag_top (
       .gm_ifu_dec_ready(dec_ready),
       .gm_align_mf_valid(mf_valid),
       .gm_align_mf_ftq_idx(mf_idx[FTQ_IDX_W-1:0]),
-      .gm_align_mf_offset({GM_HW_OFF_W{1'b0}}),
+      .gm_align_mf_offset(mf_offset[GM_HW_OFF_W-1:0]),
       .gm_align_mf_dinfo(mf_dinfo),
       .gm_align_mf_target0(mf_target0),
       .gm_align_mf_target1(mf_target1),
