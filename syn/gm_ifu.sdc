@@ -5,15 +5,17 @@ set_clock_uncertainty 50 [get_clocks clk]
 # port delays
 # The back end, L2, page walker and APB master launch and capture in registers of their own,
 # and inside the block every port of a unit is driven and captured by registers of other units
-# on the same clock tree. The delays therefore count from the clock as it arrives at a register
-# of the unit, not from the ideal edge: after the clock tree is built this adds the insertion
-# delay of each corner to the maximum and the minimum delay alike, and before it nothing.
-# In the clock tree stage of the layouts at commit 08a7293 the median arrival at the flops was
-# 547 ps (slow) and 302 ps (fast) in gm_iag, 221 and 124 ps in gm_align, and 175 and 96 ps in
-# gm_itlb. Counted from the ideal edge, inputs of gm_iag were taken to change about 250 ps before its
-# flops were clocked at the fast corner, and the hold buffers for that made up 1.8 ns of its
-# 2.0 ns port paths at the slow corner. A virtual clock with a latency cannot stand in here,
-# because one constraint mode times both corners and holds one latency for both.
+# on the same clock tree. The delays therefore count from the clock as it arrives at a flop of
+# the unit, not from the ideal edge: after the clock tree is built this adds the insertion delay
+# of each corner to the maximum and the minimum delay alike, and before it nothing. The median
+# insertion at the flops of the routed layouts at commit a1af4ba (gm_signoff.rpt) was 443 ps
+# slow and 241 ps fast in gm_iag, 205 and 114 ps in gm_align, and 167 and 91 ps in gm_itlb.
+# Counted from the ideal edge, the inputs of gm_iag could change some 250 ps before its flops
+# were clocked at the fast corner, and the hold buffers for that made up 1.8 ns of its 2.0 ns
+# port paths at the slow corner. A virtual clock with a latency cannot stand in here, because
+# one constraint mode times both corners and holds one latency for both.
+# No common clock path is credited against the reference, so a path from an input to an output
+# loses the gap between the late and early arrival there (21 ps slow in gm_itlb).
 # The signoff report of each layout gives the figure that was added (port_clock_WC, _BC).
 set gm_reference_flop [lindex [get_cells -filter "ref_name =~ DFF*"] 0]
 set gm_reference [get_pins -of_objects $gm_reference_flop -filter "is_register_clock"]
