@@ -52,7 +52,14 @@ test: unit smoke test-top
 
 # line and branch coverage of the top-level tests and the checkers' cover points, measured with
 # the open-source simulator; a test that fails its checks still counts, a missing build does not
+# programs, traces and the reference model are those of the top-level tests
 COV_BUILD := $(BUILD)/cov
+.PHONY: coverage-sim
+coverage-sim:
+	$(MAKE) -j2 dv-sim DV_BUILD=$(COV_BUILD) VERILATE="$(VERILATE_COVERAGE)" \
+	  DV_COVERAGE_FLAGS='--coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"' \
+	  || { echo "FAIL coverage: a coverage build of the simulator failed"; exit 1; }
+
 coverage:
 	$(MAKE) -k dv-model dv-traces || { echo "FAIL coverage: the reference model or a program trace did not build"; exit 1; }
 	mkdir -p $(COV_BUILD)
@@ -60,9 +67,7 @@ coverage:
 	ln -sfn $(BUILD)/dv/trace $(COV_BUILD)/trace
 	ln -sfn $(BUILD)/dv/bin $(COV_BUILD)/bin
 	rm -rf $(COV_BUILD)/log
-	$(MAKE) -j2 dv-sim DV_BUILD=$(COV_BUILD) VERILATE="$(VERILATE_COVERAGE)" \
-	  DV_COVERAGE_FLAGS='--coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"' \
-	  || { echo "FAIL coverage: a coverage build of the simulator failed"; exit 1; }
+	$(MAKE) coverage-sim
 	bash dv/tb/run_top.sh $(COV_BUILD) dv/tests/cases/top_tests.list $(COV_BUILD)/top.txt \
 	  || echo "note: some top-level tests failed their checks (see $(COV_BUILD)/top.txt); their coverage is counted"
 	python3 scripts/coverage.py $(COV_BUILD)/log 90 --list dv/tests/cases/top_tests.list --results $(COV_BUILD)/top.txt

@@ -1,26 +1,55 @@
 #!/usr/bin/env bash
-# lint, elaboration, tests and mutants; one line per check and a closing count
+# lint, elaboration, tests, proofs and mutants, run side by side; one line per check and a closing count
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/ci build/results
+rm -f build/ci/*.status build/ci/times.txt
+rm -f build/results/top.txt build/results/formal.txt build/results/mutants_equiv.txt build/results/mutants*.txt
 passed=0
 failed=0
 known=0
-last_ok=0
+
+# shares of the machine for runs that overlap, in eighths of its cores
+cores=$(nproc)
+share() {
+  local n=$((cores * $1 / 8))
+  echo $((n > 0 ? n : 1))
+}
+
+# a job runs in the background with its own log; its exit status lands in build/ci/NAME.status
+start() {
+  local name=$1
+  shift
+  (
+    begin=$(date +%s)
+    "$@" >"build/ci/$name.log" 2>&1
+    status=$?
+    echo "$name $(($(date +%s) - begin))" >>build/ci/times.txt
+    echo "$status" >"build/ci/$name.status"
+  ) &
+}
+
+# waits for a job of another lane
+await() {
+  while [ ! -f "build/ci/$1.status" ]; do
+    sleep 2
+  done
+}
+
+succeeded() {
+  [ "$(cat "build/ci/$1.status" 2>/dev/null)" = 0 ]
+}
 
 # a failing check named in dv/known_failures.txt is a known issue and does not fail the run
 is_known() {
   grep -qx "$1" dv/known_failures.txt 2>/dev/null || grep -q "^$1	" dv/mutants_waived.txt 2>/dev/null
 }
 
-check() {
+verdict() {
   local name=$1
-  shift
-  last_ok=0
-  if "$@" >"build/ci/$name.log" 2>&1; then
+  if succeeded "$name"; then
     echo "PASS $name"
     passed=$((passed + 1))
-    last_ok=1
   elif is_known "$name"; then
     echo "KNOWN $name (build/ci/$name.log)"
     known=$((known + 1))
@@ -64,48 +93,108 @@ tally() {
   done <"$file"
 }
 
-for build in default min max; do
-  check "lint-verilator-$build" make "lint-verilator-$build"
-  check "lint-slang-$build" make "lint-slang-$build"
-  check "elab-$build" make "elab-$build"
-done
+builds="default min max"
+units=$(make -s list-unit-tests)
 
-# the mutants of a unit run once its own tests pass
-mutant_tests=""
-for target in $(make -s list-unit-tests); do
-  check "$target" make "$target"
-  if [ "$last_ok" -eq 1 ]; then
-    mutant_tests="$mutant_tests $target"
+# lint and elaboration, one check after another
+lane_static() {
+  for build in $builds; do
+    start "lint-verilator-$build" make "lint-verilator-$build"
+    wait $!
+    start "lint-slang-$build" make "lint-slang-$build"
+    wait $!
+    start "elab-$build" make "elab-$build"
+    wait $!
+  done
+}
+
+# unit benches two at a time, then the mutants of the units whose own tests pass
+lane_units() {
+  local target running=0
+  for target in $units; do
+    start "$target" make "$target"
+    running=$((running + 1))
+    if [ "$running" -ge 2 ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+  local mutant_tests=""
+  for target in $units; do
+    succeeded "$target" && mutant_tests="$mutant_tests $target"
+  done
+  start mutants env MUTANT_JOBS="$(share 2)" python3 scripts/mutants.py run \
+    --results build/results/mutants_units.txt $mutant_tests
+  wait $!
+  # rows that the top-level tests kill run once those tests pass
+  await test-top
+  if [ -s build/results/top.txt ] && ! grep -q '^FAIL' build/results/top.txt &&
+    awk -F'\t' 'NR > 2 && $8 == "test-top"' dv/mutants.tsv | grep -q .; then
+    start mutants-top env MUTANT_JOBS="$(share 2)" python3 scripts/mutants.py run \
+      --results build/results/mutants_top.txt test-top
+    wait $!
   fi
+}
+
+# the simulator models, programs and traces of the top-level tests, built once for every run
+# that uses them; then the top-level tests, their coverage run and the accuracy set side by side
+lane_top() {
+  start dv-build make -k -j "$(share 3)" DV_JOBS=2 dv-model dv-traces dv-sim
+  wait $!
+  start test-top make test-top DV_TEST_JOBS="$(share 2)"
+  start accuracy make accuracy DV_JOBS="$(share 2)"
+  await coverage-build
+  start coverage make coverage DV_TEST_JOBS="$(share 3)"
+  wait
+}
+
+# the coverage models with the open-source simulator, built beside the others
+lane_coverage_build() {
+  start coverage-build make coverage-sim
+  wait $!
+}
+
+# the proofs of the waived mutants run beside the formal checks
+lane_formal() {
+  start formal make formal FORMAL_JOBS="$(share 2)"
+  start mutants-equiv make mutants-equiv
+  wait
+}
+
+lane_static &
+lane_units &
+lane_top &
+lane_coverage_build &
+lane_formal &
+start smoke make smoke
+wait
+
+# verdicts in a fixed order
+for build in $builds; do
+  verdict "lint-verilator-$build"
+  verdict "lint-slang-$build"
+  verdict "elab-$build"
 done
-
-check smoke make smoke
-
-rm -f build/results/top.txt
-make test-top >build/ci/test-top.log 2>&1
+for target in $units; do
+  verdict "$target"
+done
+verdict smoke
 tally build/results/top.txt
-if [ -s build/results/top.txt ] && ! grep -q '^FAIL' build/results/top.txt; then
-  mutant_tests="$mutant_tests test-top"
-fi
-
-check coverage make coverage
-
-rm -f build/results/formal.txt
-make formal >build/ci/formal.log 2>&1
+verdict coverage
 tally build/results/formal.txt
-# the proofs of the waived mutants run beside the accuracy set
-rm -f build/results/mutants_equiv.txt
-make mutants-equiv >build/ci/mutants-equiv.log 2>&1 &
-equiv_pid=$!
-check accuracy make accuracy
-wait "$equiv_pid"
+verdict accuracy
 tally build/results/mutants_equiv.txt
 
-rm -f build/results/mutants.txt
-make mutants MUTANT_TESTS="$mutant_tests" >build/ci/mutants.log 2>&1
-grep '^SKIP' build/ci/mutants.log
+# rows whose tests did not pass are skipped, and a skip line names each
+cat build/results/mutants_units.txt build/results/mutants_top.txt >build/results/mutants.txt 2>/dev/null
+grep '^SKIP' build/ci/mutants.log | while read -r skip ident rest; do
+  grep -q "^[A-Z]* $ident " build/results/mutants_top.txt 2>/dev/null || echo "$skip $ident $rest"
+done
+[ -f build/results/mutants_units.txt ] || rm -f build/results/mutants.txt
 tally build/results/mutants.txt allow-empty
 
+echo "times in seconds: $(sort -k2 -n -r build/ci/times.txt | tr '\n' ' ')"
 echo "known issues: $known (doc/known_issues.rst)"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

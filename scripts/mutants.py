@@ -173,7 +173,7 @@ def copy_rtl(ident, folder):
     print(f"{ident}: {rows[0].split(chr(9))[2]}:{number}")
 
 
-def run(tests):
+def run(tests, results_file=None):
     results = os.path.join(ROOT, "build", "results")
     os.makedirs(os.path.join(ROOT, "build", "mutant"), exist_ok=True)
     os.makedirs(results, exist_ok=True)
@@ -182,10 +182,11 @@ def run(tests):
     for row in rows:
         if row not in chosen:
             print(f"SKIP {row.split(chr(9))[0]} ({row.split(chr(9))[1]}): its test {row.split(chr(9))[7]} does not pass yet")
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    # rows at a time; each builds its test in a copy of the tree
+    workers = int(os.environ.get("MUTANT_JOBS", "0")) or max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         lines = list(pool.map(run_one, chosen))
-    with open(os.path.join(results, "mutants.txt"), "w") as handle:
+    with open(results_file or os.path.join(results, "mutants.txt"), "w") as handle:
         handle.write("".join(line + "\n" for line in lines))
 
 
@@ -194,10 +195,12 @@ if __name__ == "__main__":
         draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else None)
     elif len(sys.argv) >= 4 and sys.argv[1] == "draw-lines":
         draw_lines(sys.argv[2], [int(number) for number in sys.argv[3:]])
+    elif len(sys.argv) >= 4 and sys.argv[1:3] == ["run", "--results"]:
+        run(sys.argv[4:], sys.argv[3])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         run(sys.argv[2:])
     elif len(sys.argv) == 4 and sys.argv[1] == "copy":
         copy_rtl(sys.argv[2], sys.argv[3])
     else:
-        sys.exit("usage: mutants.py draw N [control|data] | draw-lines FILE LINE.. | run [passing test target ...] | "
+        sys.exit("usage: mutants.py draw N [control|data] | draw-lines FILE LINE.. | run [--results FILE] [passing test target ...] | "
                  "copy ID FOLDER")
