@@ -447,13 +447,16 @@ A mispredict, misfetch or serializing commit of block B sets every count back to
 just after B's own update, and then corrects each slot of B that hit: the entry's count
 becomes the count that B's lookup saw plus one (saturating) if the corrected path reaches the
 slot in the continuing direction, zero if it reaches the slot in the other direction, and the
-count that B's lookup saw if the corrected path no longer reaches the slot. The corrected path
-reaches slot 0 when B still holds the branch there, and slot 1 when it also does not take slot
-0. A slot of B whose branch a misfetch moves or removes counts as not reached. For a
-serializing commit the corrected path runs through B up to the serializing instruction, so
-it reaches the slots before that instruction, each in its resolved direction if the back end
-has resolved it and in its predicted direction otherwise, and no slot after it. A correction is made only while the entry still holds the allocation number that B's lookup saw and, with
-PART_EN set, the owner under which B was predicted. A refetch changes no count.
+count that B's lookup saw if the corrected path no longer reaches the slot. A slot's branch is
+the conditional branch at the offset its lookup used. After a misfetch it is found in whichever
+slot of B's corrected decode information holds a conditional branch at that offset, and when
+neither does, the branch counts as not reached. The corrected path reaches slot 0 always, and
+slot 1 when it does not take slot 0. For a serializing commit the corrected path runs through B
+up to the serializing instruction, so it reaches the branches before that instruction, each in
+its resolved direction if the back end has resolved it and in its predicted direction
+otherwise, and no branch after it. A correction is made only while the entry still holds the
+allocation number that B's lookup saw and, with PART_EN set, the owner under which B was
+predicted. A refetch changes no count.
 
 A count set back in this way may belong to an entry that was allocated after B was predicted.
 Such an entry is not yet synced, so the count does not reach a prediction.
@@ -744,7 +747,7 @@ Requests that meet
    * - Two misses to one line
      - A line never has two MSHRs. While IC_EN is set and the first miss fills the cache, the second joins it and is served from its fill buffer, so one burst is issued. Otherwise (IC_EN clear, or the first miss is an uncached read) the second waits until the first retires and then issues its own read.
    * - Loop predictor training and a count update or correction on one entry in one cycle
-     - Both apply. An allocation replaces the entry and its count is zero, whatever the update or correction would have written. Other training changes the trip count, confidence, age and synced bit, and the count is the one the update or correction writes.
+     - Both apply. An allocation replaces the entry and its count is zero, whatever the update or correction would have written. Other training changes the trip count, confidence, age, synced bit and, when the entry turns, the continuing direction, and the count is the one the update or correction writes. A count update in the cycle of a turn compares with the continuing direction from before the turn, which its lookup used.
    * - Commit and resolve naming one entry in one cycle
      - The order is free for the block's state: the resolve is recorded before the entry is released.
 
