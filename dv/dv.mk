@@ -13,7 +13,8 @@ export GM_ROOT
 DV_CASES := $(DV_ROOT)/tests/cases
 DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolled bw_calls restart long_pattern mid_pattern \
   btb_stride btb_skew switch_cycle switch_aligned restart_kinds restart_misfetch restart_fence restart_random \
-  refetch_fault straight vm_itlb_churn ras_fill ras_fill_small ras_fill_large
+  refetch_fault straight vm_itlb_churn ras_fill ras_fill_small ras_fill_large lp_counted lp_counted_multi \
+  lp_two_close lp_diff_start lp_replace lp_owners
 DV_C_PROGRAMS := calls rvc_dense quicksort hash_table bytecode huffman graph_search tokenizer long_history \
   deep_recursion
 DV_PROGRAMS := $(DV_ASM_PROGRAMS) $(DV_C_PROGRAMS)
@@ -24,7 +25,8 @@ DV_TARGET_FLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -mno-relax -nostdli
   -Wl,--no-warn-rwx-segments -T $(DV_CASES)/gm_test.ld -I$(DV_CASES)
 DV_C_FLAGS := -O2 -ffreestanding -fno-inline
 
-DV_MODEL_SOURCES := $(addprefix $(DV_ROOT)/model/,gm_rv.cpp gm_image.cpp gm_trace.cpp gm_refmodel.cpp)
+DV_MODEL_SOURCES := $(addprefix $(DV_ROOT)/model/,gm_rv.cpp gm_image.cpp gm_trace.cpp gm_refmodel.cpp gm_loop_model.cpp \
+  gm_loop_trace.cpp)
 DV_MODEL_HEADERS := $(wildcard $(DV_ROOT)/model/*.h)
 DV_TB_SOURCES := $(wildcard $(DV_ROOT)/tb/*.cpp)
 DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h) $(DV_ROOT)/tb/gm_tb.vlt $(GM_ROOT)/sw/include/gm_ifu_regs.h
@@ -47,7 +49,8 @@ dv-traces: $(DV_TRACES)
 dv-model: $(DV_BUILD)/bin/gm_refmodel $(DV_BUILD)/bin/gm_trace_conv
 dv-sim: $(DV_CONFIGS:%=$(DV_BUILD)/sim_%/Vgm_ifu)
 
-$(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_test.ld $(DV_CASES)/vm_paging.S
+$(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_test.ld $(DV_CASES)/vm_paging.S \
+    $(DV_CASES)/lp_loops.h
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(DV_TARGET_FLAGS) $< -o $@
 

@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "gm_image.h"
+#include "gm_loop_model.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
 #include "gm_trace.h"
@@ -15,6 +16,10 @@ struct Options {
   std::string elf;
   std::string trace;
   ModelConfig config;
+  int loop_warmup = -1;
+  unsigned loop_delay = 12;
+  bool loop_partition = false;
+  bool loop_replace = false;
 };
 
 static bool fail(const Options &options, const std::string &reason) {
@@ -103,6 +108,41 @@ static std::string ideal_run(const Options &options, const std::vector<Step> &st
   return "";
 }
 
+// the loop predictor alone on the trace: after the warm-up exits of each backward branch, none
+// of its directions may be wrong
+static bool loop_run(const Options &options, const std::vector<Step> &steps, std::string &figure) {
+  LoopTraceResult loop = run_loop_trace(steps, options.config.no_bypass, options.loop_partition, options.loop_delay,
+                                        unsigned(options.loop_warmup));
+  if (!loop.error.empty()) return fail(options, loop.error);
+  uint64_t wrong = 0;
+  uint64_t warm = 0;
+  std::string loops;
+  for (const auto &exit : loop.exits) {
+    auto late = loop.late_wrong.find(exit.first);
+    uint64_t count = late == loop.late_wrong.end() ? 0 : late->second;
+    wrong += count;
+    warm += exit.second > unsigned(options.loop_warmup);
+    char text[96];
+    std::snprintf(text, sizeof text, "%s%llx: %llu exits, %llu wrong late", loops.empty() ? "" : "; ",
+                  (unsigned long long)exit.first, (unsigned long long)exit.second, (unsigned long long)count);
+    loops += text;
+  }
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "loop model alone: %llu blocks, %llu allocations, %llu failed allocations, %llu records of replaced "
+                "entries, %llu overrides, %llu loops past %d exits, %llu wrong directions after warm-up",
+                (unsigned long long)loop.blocks, (unsigned long long)loop.allocations, (unsigned long long)loop.aged,
+                (unsigned long long)loop.stale, (unsigned long long)loop.overrides, (unsigned long long)warm,
+                options.loop_warmup, (unsigned long long)wrong);
+  std::fprintf(stderr, "%s: %s (%s)\n", options.name.c_str(), text, loops.c_str());
+  if (!warm) return fail(options, std::string(text) + ", so no loop was checked");
+  // the replacement program changes one trip count on purpose, so its exits are not counted
+  if (options.loop_replace && (!loop.stale || !loop.aged)) return fail(options, text);
+  if ((wrong && !options.loop_replace) || !loop.overrides) return fail(options, text);
+  figure = text;
+  return true;
+}
+
 static bool run(const Options &options) {
   Image image;
   std::string error;
@@ -156,11 +196,15 @@ static bool run(const Options &options) {
   if (victim < int(blocks.size()) && ideal_run(options, steps, blocks, victim, ignored).empty())
     return fail(options, "a corrupted offset was not detected");
 
+  std::string loop_figure;
+  if (options.loop_warmup >= 0 && !loop_run(options, steps, loop_figure)) return false;
+
   std::printf("PASS %s: %llu instructions, %llu blocks, %.2f instructions per block, %.1f%% taken exits, "
               "memory follows %s\n",
               options.name.c_str(), (unsigned long long)instructions, (unsigned long long)blocks.size(),
               double(instructions) / double(blocks.size()), 100.0 * double(taken) / double(blocks.size()),
               "every traced instruction");
+  if (!loop_figure.empty()) std::printf("  %s\n", loop_figure.c_str());
   return true;
 }
 
@@ -175,6 +219,10 @@ int main(int argc, char **argv) {
     else if (key == "--ftq") options.config.ftq_entries = std::stoul(value);
     else if (key == "--ras") options.config.ras_entries = std::stoul(value);
     else if (key == "--policy") options.config.no_bypass = value == "nobypass";
+    else if (key == "--loop-exits") options.loop_warmup = std::stoi(value);
+    else if (key == "--loop-delay") options.loop_delay = std::stoul(value);
+    else if (key == "--loop-partition") options.loop_partition = value == "on";
+    else if (key == "--loop-replace") options.loop_replace = value == "on";
     else {
       std::printf("FAIL %s: unknown option %s\n", options.name.c_str(), key.c_str());
       return 1;

@@ -12,6 +12,7 @@
 #include "gm_ifu_regs.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
+#include "gm_tb_loop.h"
 #include "gm_tb_memory.h"
 #include "gm_tb_signals.h"
 #include "gm_trace.h"
@@ -110,6 +111,12 @@ struct Options {
   unsigned min_injections = 0;
   unsigned min_filled_returns = 0;
   unsigned min_empty_returns = 0;
+  bool loop_check = false;
+  int loop_exits = -1;
+  bool lp_off = false;
+  bool lp_changes = false;
+  bool lp_partition = false;
+  std::vector<std::string> loop_need;
 };
 
 struct Record {
@@ -294,6 +301,8 @@ struct ApbAccess {
 };
 
 class Testbench {
+  friend class LoopCheck;
+
  public:
   explicit Testbench(const Options &options);
   ~Testbench();
@@ -589,6 +598,8 @@ class Testbench {
   uint64_t last_fire_cycle_ = 0;
   uint64_t measured_fires_ = 0;
   bool prefetch_checked_ = false;
+
+  std::unique_ptr<LoopCheck> loop_;
 };
 
 bool parse(int argc, char **argv, Options &options);

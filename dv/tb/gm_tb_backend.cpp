@@ -75,7 +75,11 @@ void Testbench::schedule_changes() {
     unsigned choice = random_.range(0, 3);
     // only changes that clear the stack: a new context or a stack flush
     if (options_.stack_clears) choice = random_.range(2, 3);
-    if (choice == 0) ctrl ^= 1u << random_.range(0, 6);
+    if (choice == 0) {
+      // bit 10 is LP_EN, drawn in place of a seventh table bit
+      unsigned bit = random_.range(0, options_.lp_changes ? 7 : 6);
+      ctrl ^= 1u << (bit == 7 ? 10 : bit);
+    }
     if (choice == 1 && options_.policy_changes) ctrl ^= kCtrlPolicy;
     if (options_.partition || options_.fresh_owner || options_.owners) ctrl |= kCtrlPartition;
     if (options_.fresh_owner) {
@@ -108,7 +112,7 @@ void Testbench::schedule_changes() {
     }
     if (choice == 3) {
       write.address = kRegFlush;
-      write.data = options_.stack_clears ? kFlushRas : random_.range(1, 0x1ff);
+      write.data = options_.stack_clears ? kFlushRas : random_.range(1, options_.lp_changes ? 0x3ff : 0x1ff);
       flush_pending_ |= write.data;
       apb_queue_.push_back(write);
     }
@@ -173,6 +177,7 @@ void Testbench::drive_commit() {
     }
 
     misfetched_.erase(block.ftq_idx);
+    if (loop_) loop_->committed(block.ftq_idx);
     for (const Record &record : records_) {
       if (record.block != block.id) continue;
       if (options_.owners) train_owner(record);
@@ -744,6 +749,7 @@ void Testbench::on_path(const Lane &lane) {
   uint64_t fallthrough = lane.pc + insn.length;
   uint64_t predicted = lane.pred_taken ? lane.pred_target : fallthrough;
   uint64_t actual = next.pc;
+  if (loop_ && insn.cti == Cti::cond) loop_->branch(lane, insn.offset, lane.pred_taken, actual != fallthrough);
   if (predicted != actual) {
     if (!is_cti(insn.cti)) {
       std::snprintf(text, sizeof text, "path leaves the trace at non-control instruction %llx (next %llx, predicted %llx)",

@@ -106,6 +106,10 @@ bool Testbench::probes_ready() {
     }
   }
   if (directed()) ready = directed_probes() && ready;
+  if (options_.loop_check) {
+    loop_.reset(new LoopCheck(*this));
+    ready = loop_->probes() && ready;
+  }
   return ready;
 }
 
@@ -164,6 +168,7 @@ void Testbench::restart_program() {
   history_checks_.clear();
   history_sample_next_ = false;
   reconfigs_ = 0;
+  if (loop_) loop_->reset();
 }
 
 void Testbench::hard_reset(unsigned cycles) {
@@ -227,11 +232,11 @@ void Testbench::hard_reset(unsigned cycles) {
   params.what = "PARAMS";
   apb_queue_.push_back(params);
   ApbAccess unlisted;
-  unlisted.address = 0x030;
+  unlisted.address = 0x038;
   unlisted.expect = 0;
   unlisted.expect_mask = ~0u;
   unlisted.expect_error = true;
-  unlisted.what = "unlisted offset 0x030";
+  unlisted.what = "unlisted offset 0x038";
   apb_queue_.push_back(unlisted);
   ApbAccess mode;
   mode.address = kRegActiveMode;
@@ -245,6 +250,19 @@ void Testbench::hard_reset(unsigned cycles) {
   active.expect_mask = ~0u;
   active.what = "ACTIVE_CTRL after reset";
   apb_queue_.push_back(active);
+
+  // the loop predictor's rows start with LP_EN cleared or PART_EN set
+  if (options_.lp_off || options_.lp_partition) {
+    ApbAccess write;
+    write.write = true;
+    write.address = kRegCtrl;
+    write.data = kCtrlReset;
+    if (options_.lp_off) write.data &= ~GM_IFU_CTRL_LP_EN_MASK;
+    if (options_.lp_partition) write.data |= kCtrlPartition;
+    ctrl_pending_ = write.data;
+    apb_queue_.push_back(write);
+    want_synthetic_ser_ = true;
+  }
 
   // the measured run restarts once under the prefetch setting it asks for
   if (options_.measure == "prefetch") {
@@ -327,6 +345,7 @@ void Testbench::sample_and_clock() {
   }
 
   Observation seen = observe();
+  if (loop_) loop_->sample();
   if (out_of_reset && directed()) track_advance(seen);
   if (out_of_reset && options_.owners && cycle_ > config_changed_ + 4) {
     bool hit = btb_hit_.read();
@@ -390,6 +409,7 @@ void Testbench::sample_and_clock() {
     observe_restart(seen);
   }
   previous_ = seen;
+  if (loop_ && out_of_reset) loop_->edge();
   if (apb_busy_) {
     if (apb_done) {
       apb_busy_ = false;
@@ -518,7 +538,7 @@ int Testbench::run() {
       fail("an assertion failed or the simulation stopped (message above)");
       break;
     }
-    if (trace_done_ && blocks_.empty() && !ser_.active) break;
+    if (trace_done_ && blocks_.empty() && !ser_.active && (!loop_ || loop_->finished())) break;
     if (cycle_ - last_progress_ > options_.watchdog) {
       fail("watchdog: nothing committed for " + std::to_string(options_.watchdog) + " cycles (" +
            std::to_string(committed_) + " of " + std::to_string(steps_.size()) + " trace steps committed)");
@@ -636,6 +656,11 @@ void Testbench::report() {
   if (directed()) {
     std::string text = figure;
     directed_report(text, target_met);
+    std::snprintf(figure, sizeof figure, "%s", text.c_str());
+  }
+  if (loop_) {
+    std::string text = figure;
+    loop_->report(text, target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
 
@@ -791,6 +816,22 @@ bool parse(int argc, char **argv, Options &options) {
       options.prefetch_off = true;
       continue;
     }
+    if (key == "--loop-check") {
+      options.loop_check = true;
+      continue;
+    }
+    if (key == "--lp-off") {
+      options.lp_off = true;
+      continue;
+    }
+    if (key == "--lp-changes") {
+      options.lp_changes = true;
+      continue;
+    }
+    if (key == "--lp-partition") {
+      options.lp_partition = true;
+      continue;
+    }
     if (i + 1 >= argc) return false;
     std::string value = argv[++i];
     if (key == "--name") options.name = value;
@@ -843,6 +884,8 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--min-filled-returns") options.min_filled_returns = std::stoul(value);
     else if (key == "--min-empty-returns") options.min_empty_returns = std::stoul(value);
     else if (key == "--warmup") options.warmup = std::stoull(value);
+    else if (key == "--loop-exits") options.loop_exits = std::stoi(value);
+    else if (key == "--loop-need") options.loop_need.push_back(value);
     else if (key == "--bound") {
       size_t equals = value.find('=');
       if (equals == std::string::npos) return false;

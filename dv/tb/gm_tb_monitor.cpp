@@ -72,6 +72,17 @@ void Testbench::observe_redirect(const Observation &seen) {
   }
   bool mine = request_.active && ftq_idx == request_.ftq_idx;
   if (directed()) directed_redirect(seen, mine);
+  if (loop_) {
+    LoopRedirect redirect;
+    redirect.ftq_idx = ftq_idx;
+    redirect.kind = !mine ? LoopRedirect::misfetch
+                    : request_.serialize ? LoopRedirect::serialize
+                    : request_.kind == kRefetch ? LoopRedirect::refetch
+                                                : LoopRedirect::mispredict;
+    redirect.offset = request_.offset;
+    redirect.taken = request_.taken;
+    loop_->redirect(redirect);
+  }
   note("redirect of entry %u, kind %llu, fetch resumes at entry %u offset %u%s", ftq_idx,
        (unsigned long long)kind_value, restart_fetch_idx_, restart_fetch_offset_, mine ? "" : " (internal)");
   FetchModel::Redirect event;

@@ -1,0 +1,174 @@
+#include "gm_loop_model.h"
+
+#include <algorithm>
+#include <deque>
+
+#include "gm_refmodel.h"
+#include "gm_rv.h"
+#include "gm_trace.h"
+
+namespace gm {
+
+void LoopModel::reset() {
+  for (LoopEntry &entry : entries_) entry = LoopEntry();
+  next_allocation_ = 0;
+}
+
+void LoopModel::flush() {
+  for (LoopEntry &entry : entries_) entry.valid = false;
+}
+
+LoopLookup LoopModel::lookup(uint64_t pc, bool dinfo_valid, uint64_t dinfo, bool enabled, bool partition,
+                             unsigned owner) const {
+  LoopLookup result;
+  result.pc = pc;
+  result.owner = owner;
+  result.straddle = dinfo_valid && dinfo_straddle(dinfo);
+  for (unsigned s = 0; s < 2; s++) {
+    LoopSlot &slot = result.slot[s];
+    slot.conditional = dinfo_valid && dinfo_conditional(dinfo, s);
+    if (!slot.conditional) continue;
+    slot.offset = dinfo_offset(dinfo, s);
+    uint64_t address = branch_address(pc, slot.offset);
+    slot.set = set_of(address);
+    slot.tag = tag_of(address);
+    if (!enabled) continue;
+    for (unsigned way = 0; way < kLoopWays; way++) {
+      const LoopEntry &entry = entries_[slot.set * kLoopWays + way];
+      if (!entry.valid || entry.tag != slot.tag || (partition && entry.owner != owner)) continue;
+      slot.hit = true;
+      slot.way = way;
+      break;
+    }
+    // both slots on one entry: slot 0 keeps it
+    if (s == 1 && slot.hit && result.slot[0].hit && result.slot[0].set == slot.set && result.slot[0].way == slot.way)
+      slot.hit = false;
+    if (!slot.hit) continue;
+    const LoopEntry &entry = entries_[slot.set * kLoopWays + slot.way];
+    slot.allocation = entry.allocation;
+    slot.count = entry.count;
+    slot.continue_taken = entry.continue_taken;
+    slot.override_used = entry.confidence == kLoopConfidenceMax && entry.count < kLoopCountMax;
+    slot.direction = entry.count + 1 == entry.trip ? !entry.continue_taken : entry.continue_taken;
+  }
+  return result;
+}
+
+void LoopModel::advance(const LoopLookup &lookup, const bool reach[2], const bool taken[2]) {
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = lookup.slot[s];
+    if (!slot.hit || !reach[s]) continue;
+    LoopEntry &entry = entries_[slot.set * kLoopWays + slot.way];
+    if (taken[s] == entry.continue_taken) {
+      if (entry.count < kLoopCountMax && ++entry.count == kLoopCountMax) saturations_++;
+    } else {
+      entry.count = 0;
+    }
+  }
+}
+
+unsigned LoopModel::correct(const LoopLookup &lookup, const LoopFix &fix, bool partition) {
+  unsigned written = 0;
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = lookup.slot[s];
+    if (!slot.hit) continue;
+    unsigned index = slot.set * kLoopWays + slot.way;
+    LoopEntry &entry = entries_[index];
+    if (entry.allocation != slot.allocation || (partition && entry.owner != lookup.owner)) continue;
+    if (!fix.reach[s])
+      entry.count = slot.count;
+    else if (fix.taken[s] == slot.continue_taken)
+      entry.count = std::min(slot.count + 1, kLoopCountMax);
+    else
+      entry.count = 0;
+    written |= 1u << index;
+  }
+  return written;
+}
+
+LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool partition) {
+  LoopTraining result;
+  bool tried = false;
+  for (unsigned s = 0; s < 2; s++) {
+    if (!record.conditional[s] || !record.resolved[s]) continue;
+    bool resolved = record.taken[s];
+    if (record.override_used[s]) {
+      result.override_used[s] = true;
+      result.override_wrong[s] = record.predicted[s] != resolved;
+    }
+    if (!enabled) continue;
+
+    if (record.hit[s]) {
+      uint64_t address = branch_address(record.pc, record.lookup_offset[s]);
+      LoopEntry &entry = entries_[set_of(address) * kLoopWays + record.way[s]];
+      bool found = record.offset[s] == record.lookup_offset[s];
+      bool same = entry.valid && entry.allocation == record.allocation[s] &&
+                  (!partition || entry.owner == record.owner);
+      if (!same) result.stale_entry[s] = true;
+      if (!found || !same) continue;
+      result.trained[s] = true;
+      unsigned seen = record.count[s];
+      if (resolved == entry.continue_taken) {
+        if (entry.synced && seen + 1 >= entry.trip) entry.confidence = 0;
+      } else if (!entry.synced) {
+        entry.synced = true;
+      } else if (seen == kLoopCountMax) {
+        entry.confidence = 0;
+      } else if (entry.trip == seen + 1) {
+        entry.confidence = std::min(entry.confidence + 1, kLoopConfidenceMax);
+        if (entry.confidence == kLoopConfidenceMax) result.confident = true;
+      } else {
+        entry.trip = seen + 1;
+        entry.confidence = 0;
+      }
+      if (record.override_used[s] && record.predicted[s] == resolved && record.cbp_taken[s] != resolved)
+        entry.age = std::min(entry.age + 1, kLoopAgeMax);
+      continue;
+    }
+
+    // a missed slot that was mispredicted allocates, once per block
+    if (tried || record.predicted[s] == resolved) continue;
+    tried = true;
+    uint64_t address = branch_address(record.pc, record.offset[s]);
+    unsigned set = set_of(address);
+    int chosen = -1;
+    for (unsigned way = 0; way < kLoopWays && chosen < 0; way++)
+      if (!entries_[set * kLoopWays + way].valid) chosen = int(way);
+    for (unsigned way = 0; way < kLoopWays && chosen < 0 && partition; way++)
+      if (entries_[set * kLoopWays + way].owner != record.owner) chosen = int(way);
+    for (unsigned way = 0; way < kLoopWays && chosen < 0; way++)
+      if (entries_[set * kLoopWays + way].age == 0) chosen = int(way);
+    if (chosen < 0) {
+      for (unsigned way = 0; way < kLoopWays; way++) {
+        LoopEntry &entry = entries_[set * kLoopWays + way];
+        if (entry.valid && entry.age) entry.age--;
+      }
+      result.aged = true;
+      continue;
+    }
+    LoopEntry &entry = entries_[set * kLoopWays + unsigned(chosen)];
+    entry = LoopEntry();
+    entry.valid = true;
+    entry.owner = record.owner;
+    entry.tag = tag_of(address);
+    entry.continue_taken = !resolved;
+    entry.age = kLoopAgeMax;
+    entry.allocation = next_allocation_;
+    next_allocation_ = (next_allocation_ + 1) & 255;
+    result.allocated = true;
+    result.entry = set * kLoopWays + unsigned(chosen);
+  }
+  return result;
+}
+
+std::vector<unsigned> LoopModel::counts() const {
+  std::vector<unsigned> result(kLoopEntries);
+  for (unsigned i = 0; i < kLoopEntries; i++) result[i] = entries_[i].count;
+  return result;
+}
+
+void LoopModel::load(const std::vector<unsigned> &counts) {
+  for (unsigned i = 0; i < kLoopEntries && i < counts.size(); i++) entries_[i].count = counts[i];
+}
+
+}  // namespace gm

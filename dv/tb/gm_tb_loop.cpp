@@ -1,0 +1,821 @@
+#include "gm_tb_loop.h"
+
+#include <cctype>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <regex>
+#include <sstream>
+
+#include "gm_tb.h"
+
+namespace gm {
+
+WideProbe::WideProbe(const std::string &path) : path_(path) {
+  handle_ = vpi_handle_by_name(const_cast<PLI_BYTE8 *>(path.c_str()), nullptr);
+  if (handle_) width_ = vpi_get(vpiSize, handle_);
+}
+
+void WideProbe::read(std::vector<uint32_t> &words) const {
+  words.assign((width_ + 31) / 32, 0);
+  if (!handle_) return;
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(handle_, &value);
+  for (size_t i = 0; i < words.size(); i++) words[i] = uint32_t(value.value.vector[i].aval);
+  if (width_ % 32) words.back() &= (1u << (width_ % 32)) - 1;
+}
+
+uint64_t field_of(const std::vector<uint32_t> &words, unsigned low, unsigned width) {
+  uint64_t result = 0;
+  for (unsigned bit = 0; bit < width && bit < 64; bit++) {
+    unsigned index = low + bit;
+    if (index / 32 < words.size() && ((words[index / 32] >> (index % 32)) & 1)) result |= 1ull << bit;
+  }
+  return result;
+}
+
+// sums, differences, products and quotients of integers and names
+bool Layout::evaluate(const std::string &text, long &value) {
+  size_t at = 0;
+  bool ok = true;
+  std::function<long()> expression, term, factor;
+  auto skip = [&]() {
+    while (at < text.size() && std::isspace((unsigned char)text[at])) at++;
+  };
+  factor = [&]() -> long {
+    skip();
+    if (at < text.size() && text[at] == '(') {
+      at++;
+      long inner = expression();
+      skip();
+      if (at < text.size() && text[at] == ')') at++;
+      else ok = false;
+      return inner;
+    }
+    if (at < text.size() && std::isdigit((unsigned char)text[at])) {
+      long number = 0;
+      while (at < text.size() && std::isdigit((unsigned char)text[at])) number = number * 10 + (text[at++] - '0');
+      return number;
+    }
+    size_t start = at;
+    while (at < text.size() && (std::isalnum((unsigned char)text[at]) || text[at] == '_')) at++;
+    std::string name = text.substr(start, at - start);
+    auto found = values_.find(name);
+    if (name.empty() || found == values_.end()) {
+      ok = false;
+      return 0;
+    }
+    return found->second;
+  };
+  term = [&]() -> long {
+    long result = factor();
+    for (skip(); at < text.size() && (text[at] == '*' || text[at] == '/'); skip()) {
+      char op = text[at++];
+      long right = factor();
+      if (op == '*') result *= right;
+      else if (right) result /= right;
+      else ok = false;
+    }
+    return result;
+  };
+  expression = [&]() -> long {
+    long result = term();
+    for (skip(); at < text.size() && (text[at] == '+' || text[at] == '-'); skip()) {
+      char op = text[at++];
+      long right = term();
+      result = op == '+' ? result + right : result - right;
+    }
+    return result;
+  };
+  value = expression();
+  skip();
+  return ok && at == text.size();
+}
+
+bool Layout::load(std::string &error) {
+  std::string root;
+  if (const char *env = std::getenv("GM_ROOT")) root = env;
+  if (root.empty() || !std::ifstream(root + "/rtl/include/gm_defs.vh")) {
+    // the testbench is compiled from dv/tb of the tree whose RTL it runs
+    std::string file = __FILE__;
+    for (int up = 0; up < 3 && file.rfind('/') != std::string::npos; up++) file = file.substr(0, file.rfind('/'));
+    root = file;
+  }
+  std::regex line_form("^\\s*localparam\\s+integer\\s+(\\w+)\\s*=\\s*([^;]+);");
+  std::regex include_form("^\\s*`include\\s+\"([^\"]+)\"");
+  std::function<bool(const std::string &)> read = [&](const std::string &name) -> bool {
+    std::ifstream in(root + "/rtl/include/" + name);
+    if (!in) {
+      error = "cannot read " + root + "/rtl/include/" + name;
+      return false;
+    }
+    std::string text;
+    while (std::getline(in, text)) {
+      std::smatch match;
+      if (std::regex_search(text, match, include_form)) {
+        if (!read(match[1])) return false;
+        continue;
+      }
+      if (!std::regex_search(text, match, line_form)) continue;
+      long value = 0;
+      if (evaluate(match[2], value)) values_[match[1]] = value;
+    }
+    return true;
+  };
+  return read("gm_defs.vh");
+}
+
+unsigned Layout::operator()(const std::string &name) {
+  auto found = values_.find(name);
+  if (found != values_.end()) return unsigned(found->second);
+  if (missing_.find(name) == std::string::npos) missing_ += " " + name;
+  return 0;
+}
+
+LoopCheck::LoopCheck(Testbench &bench) : bench_(bench) {}
+
+void LoopCheck::fail(const std::string &reason) { bench_.fail("loop predictor: " + reason); }
+
+bool LoopCheck::probes() {
+  std::string error;
+  if (!layout_.load(error)) {
+    fail(error);
+    return false;
+  }
+  const std::string unit = "TOP.gm_ifu.u_lp.";
+  enabled_ = Probe(unit + "gm_cfg_lp_en");
+  partition_ = Probe(unit + "gm_cfg_part_en");
+  owner_ = Probe(unit + "gm_cfg_owner");
+  flush_ = Probe(unit + "gm_cfg_flush");
+  pc_ = Probe(unit + "gm_iag_lp_pc");
+  dinfo_valid_ = Probe(unit + "gm_iag_lp_dinfo_valid");
+  dinfo_ = Probe(unit + "gm_iag_lp_dinfo");
+  hit_ = Probe(unit + "gm_lp_hit_p0");
+  override_ = Probe(unit + "gm_lp_ovr_p0");
+  direction_ = Probe(unit + "gm_lp_dir_p0");
+  meta_ = Probe(unit + "gm_lp_meta_p0");
+  advance_ = Probe(unit + "gm_iag_lp_adv");
+  reach_ = Probe(unit + "gm_iag_lp_reach");
+  taken_ = Probe(unit + "gm_iag_lp_taken");
+  record_valid_ = Probe(unit + "gm_ghm_trn_lp_valid");
+  ready_probe_ = Probe(unit + "gm_lp_trn_ready");
+  stat_override_ = Probe(unit + "gm_lp_stat_ovr");
+  stat_wrong_ = Probe(unit + "gm_lp_stat_wrong");
+  valid_ = Probe(unit + "gm_lp_valid_q");
+  load_ = Probe(unit + "gm_iag_lp_load");
+  fix_ = Probe(unit + "gm_iag_lp_fix");
+  record_ = WideProbe(unit + "gm_ghm_trn_lp_rec");
+  snapshot_ = WideProbe(unit + "gm_lp_snap_p0");
+  bool ok = true;
+  for (const Probe *probe : {&enabled_, &partition_, &owner_, &flush_, &pc_, &dinfo_valid_, &dinfo_, &hit_, &override_,
+                             &direction_, &meta_, &advance_, &reach_, &taken_, &record_valid_, &ready_probe_,
+                             &stat_override_, &stat_wrong_, &valid_, &load_, &fix_}) {
+    if (!probe->found()) {
+      fail("observation point " + probe->path() + " is missing");
+      ok = false;
+    }
+  }
+  for (const WideProbe *probe : {&record_, &snapshot_}) {
+    if (!probe->found()) {
+      fail("observation point " + probe->path() + " is missing");
+      ok = false;
+    }
+  }
+  for (const Probe *probe : {&bench_.alloc_idx_, &bench_.block_valid_, &bench_.tag_fix_, &bench_.training_queue_}) {
+    if (!probe->found()) {
+      fail("observation point " + probe->path() + " is missing");
+      ok = false;
+    }
+  }
+  if (!ok) return false;
+
+  struct Width {
+    const char *what;
+    unsigned seen;
+    std::string expected;
+  };
+  for (const Width &width : {Width{"gm_ghm_trn_lp_rec", record_.width(), "GM_TR_W"},
+                             Width{"gm_lp_snap_p0", snapshot_.width(), "GM_LP_SNAP_W"},
+                             Width{"gm_lp_meta_p0", meta_.width(), "GM_LP_META_W"},
+                             Width{"gm_iag_lp_dinfo", dinfo_.width(), "GM_DINFO_W"},
+                             Width{"gm_lp_valid_q", valid_.width(), "GM_LP_ENTRIES"}}) {
+    unsigned expected = layout_(width.expected);
+    if (width.seen != expected) {
+      fail(std::string(width.what) + " is " + std::to_string(width.seen) + " bits wide, " + width.expected + " is " +
+           std::to_string(expected));
+      ok = false;
+    }
+  }
+  for (const char *name : {"GM_TR_PC_LSB", "GM_TR_PDI_LSB", "GM_TR_PDIV_BIT", "GM_TR_DINFO_LSB", "GM_TR_PTAKEN_LSB",
+                           "GM_TR_RTAKEN_LSB", "GM_TR_RVALID_LSB", "GM_TR_OWNER_LSB", "GM_TR_CBPM_LSB",
+                           "GM_CBP_META_TAKEN_LSB", "GM_TR_LPM_LSB", "GM_LP_MS_W", "GM_LP_MS_HIT_BIT",
+                           "GM_LP_MS_OVR_BIT", "GM_LP_MS_WAY_LSB", "GM_LP_MS_OFF_LSB", "GM_LP_MS_ALLOC_LSB",
+                           "GM_LP_MS_CNT_LSB", "GM_LP_CNT_W", "GM_FL_LP", "GM_VA_W", "GM_OWNER_W"})
+    layout_(name);
+  if (!layout_.missing().empty()) {
+    fail("the include files give no value for" + layout_.missing());
+    ok = false;
+  }
+  if (layout_("GM_LP_ENTRIES") != kLoopEntries || layout_("GM_LP_CNT_W") != 10) {
+    fail("the loop predictor geometry in gm_lp_defs.vh differs from the specification");
+    ok = false;
+  }
+  ftq_entries_ = bench_.options_.ftq_entries;
+  stands_.assign(ftq_entries_, LoopStand());
+  ready_ = ok;
+  return ok;
+}
+
+void LoopCheck::reset() {
+  model_.reset();
+  stands_.assign(ftq_entries_, LoopStand());
+  committed_.clear();
+  redirect_ = LoopRedirect();
+  count_checks_pending_ = 0;
+  have_before_ = false;
+  sampled_ = false;
+  uncertain_ = 0;
+  final_state_ = 0;
+}
+
+void LoopCheck::sample() {
+  sampled_ = false;
+  if (!ready_ || bench_.cycle_ < bench_.reset_release_) return;
+  LoopPorts &p = now_;
+  p.enabled = enabled_.read();
+  p.partition = partition_.read();
+  p.owner = unsigned(owner_.read());
+  p.flush = (flush_.read() >> layout_("GM_FL_LP")) & 1;
+  p.pc = pc_.read();
+  p.dinfo_valid = dinfo_valid_.read();
+  p.dinfo = dinfo_.read();
+  p.hit = unsigned(hit_.read());
+  p.override_bits = unsigned(override_.read());
+  p.direction = unsigned(direction_.read());
+  p.meta = meta_.read();
+  p.advance = advance_.read();
+  p.reach = unsigned(reach_.read());
+  p.taken = unsigned(taken_.read());
+  p.record_valid = record_valid_.read();
+  p.ready = ready_probe_.read();
+  record_.read(p.record);
+  p.stat_override = unsigned(stat_override_.read());
+  p.stat_wrong = unsigned(stat_wrong_.read());
+  snapshot_.read(p.snapshot);
+  p.valid = valid_.read();
+  p.load = load_.read();
+  p.fix = fix_.read();
+  p.alloc_idx = unsigned(bench_.alloc_idx_.read());
+  p.block_valid = bench_.block_valid_.read();
+  p.tag_fix = bench_.tag_fix_.read();
+  sampled_ = true;
+
+  // a configuration change may reach the lookup a cycle later than the port shows it
+  if (have_before_ && (p.enabled != before_.enabled || p.partition != before_.partition || p.owner != before_.owner))
+    quiet_until_ = bench_.cycle_ + 3;
+  before_ = p;
+  have_before_ = true;
+  loads_seen_ += p.load;
+
+  check_counts();
+}
+
+LoopLookup LoopCheck::lookup_now() const {
+  return model_.lookup(now_.pc, now_.dinfo_valid, now_.dinfo, now_.enabled, now_.partition, now_.owner);
+}
+
+void LoopCheck::compare_lookup(const LoopLookup &lookup) {
+  if (bench_.cycle_ < quiet_until_) {
+    lookups_skipped_++;
+    return;
+  }
+  unsigned hit = 0, override_bits = 0, direction = 0;
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = lookup.slot[s];
+    if (!slot.hit) continue;
+    if ((uncertain_ >> (slot.set * kLoopWays + slot.way)) & 1) {
+      lookups_skipped_++;
+      return;
+    }
+    hit |= 1u << s;
+    if (slot.override_used) {
+      override_bits |= 1u << s;
+      direction |= unsigned(slot.direction) << s;
+    }
+  }
+  // a slot that misses in the model may hit an entry the model is unsure of
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = lookup.slot[s];
+    if (slot.conditional && !slot.hit && ((uncertain_ >> (slot.set * kLoopWays)) & 15)) {
+      lookups_skipped_++;
+      return;
+    }
+  }
+  lookups_compared_++;
+  std::string difference;
+  char text[200];
+  if (hit != now_.hit || override_bits != now_.override_bits || ((direction ^ now_.direction) & override_bits)) {
+    std::snprintf(text, sizeof text, "hit %u override %u direction %u, model hit %u override %u direction %u", now_.hit,
+                  now_.override_bits, now_.direction & now_.override_bits, hit, override_bits, direction);
+    difference = text;
+  } else {
+    unsigned width = layout_("GM_LP_MS_W");
+    for (unsigned s = 0; s < 2 && difference.empty(); s++) {
+      const LoopSlot &slot = lookup.slot[s];
+      if (!slot.hit) continue;
+      uint64_t field = now_.meta >> (s * width);
+      unsigned way = unsigned((field >> layout_("GM_LP_MS_WAY_LSB")) & 3);
+      unsigned offset = unsigned((field >> layout_("GM_LP_MS_OFF_LSB")) & 15);
+      unsigned allocation = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
+      unsigned count = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
+      bool hit_bit = (field >> layout_("GM_LP_MS_HIT_BIT")) & 1;
+      if (!hit_bit || way != slot.way || offset != slot.offset || allocation != slot.allocation || count != slot.count) {
+        std::snprintf(text, sizeof text,
+                      "slot %u metadata hit %d way %u offset %u allocation %u count %u, model way %u offset %u "
+                      "allocation %u count %u",
+                      s, hit_bit, way, offset, allocation, count, slot.way, slot.offset, slot.allocation, slot.count);
+        difference = text;
+      }
+    }
+  }
+  if (difference.empty()) return;
+  lookup_mismatches_++;
+  std::snprintf(text, sizeof text, "lookup of block %llx (decode information %06llx%s, owner %02x): ",
+                (unsigned long long)now_.pc, (unsigned long long)now_.dinfo, now_.dinfo_valid ? "" : " not valid",
+                now_.owner);
+  fail(text + difference);
+}
+
+void LoopCheck::redirect(const LoopRedirect &redirect) {
+  if (!ready_) return;
+  if (redirect_.active) {
+    fail("two redirects seen in one cycle");
+    return;
+  }
+  redirect_ = redirect;
+  redirect_.active = true;
+  // the released entry takes the serializing commit's place in the commit order
+  if (redirect.kind == LoopRedirect::serialize) {
+    const LoopStand &stand = stands_[redirect.ftq_idx % ftq_entries_];
+    committed_.push_back(Committed{stand.stood ? stand.lookup.pc : 0, generation_});
+  }
+}
+
+// the slots of the block as predecode finds them in memory
+bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix) {
+  struct Found {
+    bool valid = false;
+    bool conditional = false;
+    unsigned offset = 0;
+  } found[2];
+  uint64_t start = stand.lookup.pc;
+  uint64_t limit = block_limit(start);
+  bool no_bypass = bench_.ctrl_active_ & kCtrlPolicy;
+  unsigned ctis = 0;
+  uint64_t pc = stand.lookup.straddle ? start - 2 : start;
+  while (pc + 2 <= limit) {
+    Translation low = translate(bench_.image_, bench_.mode_, pc);
+    if (!low.ok) return false;
+    uint32_t bits = bench_.image_.read16(low.physical);
+    unsigned length = insn_length(bits);
+    if (pc + length > limit) break;
+    if (length == 4) {
+      Translation high = translate(bench_.image_, bench_.mode_, pc + 2);
+      if (!high.ok) return false;
+      bits |= uint32_t(bench_.image_.read16(high.physical)) << 16;
+    }
+    Insn insn = decode(bits);
+    if (is_cti(insn.cti)) {
+      ctis++;
+      unsigned slot = (!no_bypass && ctis == 1 && insn.cti == Cti::cond) ? 0 : 1;
+      found[slot].valid = true;
+      found[slot].conditional = insn.cti == Cti::cond;
+      found[slot].offset = unsigned((pc + length - 2 - start) / 2);
+      if (slot == 1) break;
+    }
+    pc += length;
+  }
+  bool kept[2];
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = stand.lookup.slot[s];
+    kept[s] = slot.conditional && found[s].conditional && found[s].offset == slot.offset && !stand.gone[s];
+  }
+  // a conditional in slot 0 that the lookup did not see has a direction the model cannot know
+  if (found[0].conditional && !kept[0] && stand.lookup.slot[1].hit) return false;
+  bool first_taken = kept[0] && stand.taken[0];
+  fix.reach[0] = kept[0];
+  fix.taken[0] = stand.taken[0];
+  fix.reach[1] = kept[1] && !first_taken;
+  fix.taken[1] = stand.taken[1];
+  return true;
+}
+
+void LoopCheck::apply_redirect() {
+  LoopRedirect redirect = redirect_;
+  redirect_ = LoopRedirect();
+  if (redirect.kind == LoopRedirect::refetch) return;
+  unsigned m = redirect.ftq_idx % ftq_entries_;
+  LoopStand &stand = stands_[m];
+  static const char *const names[] = {"mispredict", "misfetch", "serializing commit", "refetch"};
+  redirect_name_ = std::string(names[redirect.kind]) + " of entry " + std::to_string(m);
+
+  // a block still in final selection never made its own update, so the live counts are its own
+  bool in_selection = now_.block_valid && now_.alloc_idx == m && !now_.advance;
+  LoopLookup lookup;
+  bool taken[2] = {false, false};
+  if (in_selection) {
+    selection_redirects_++;
+    if (stand.stood) {
+      lookup = stand.lookup;
+      taken[0] = stand.taken[0];
+      taken[1] = stand.taken[1];
+    } else {
+      lookup = lookup_now();
+      taken[0] = now_.taken & 1;
+      taken[1] = (now_.taken >> 1) & 1;
+    }
+  } else {
+    if (!stand.stood) {
+      fail(redirect_name_ + " names a block the model never saw stand");
+      return;
+    }
+    model_.load(stand.counts);
+    restores_++;
+    if (bench_.cycle_ <= stand.cycle + 2) young_redirects_++;
+    lookup = stand.lookup;
+    taken[0] = stand.taken[0];
+    taken[1] = stand.taken[1];
+  }
+  for (LoopStand &other : stands_)
+    if (other.stood && other.sequence > stand.sequence) other.stood = false;
+
+  LoopFix fix;
+  if (redirect.kind == LoopRedirect::misfetch) {
+    LoopStand probe = stand;
+    probe.lookup = lookup;
+    probe.taken[0] = taken[0];
+    probe.taken[1] = taken[1];
+    if (!misfetch_fix(probe, fix)) {
+      for (unsigned s = 0; s < 2; s++)
+        if (lookup.slot[s].hit) uncertain_ |= 1ull << (lookup.slot[s].set * kLoopWays + lookup.slot[s].way);
+      uncertain_events_++;
+      return;
+    }
+    for (unsigned s = 0; s < 2; s++)
+      if (lookup.slot[s].conditional && !fix.reach[s] && !(s == 1 && fix.reach[0] && taken[0])) stand.gone[s] = true;
+  } else {
+    unsigned o = redirect.offset;
+    bool serialize = redirect.kind == LoopRedirect::serialize;
+    for (unsigned s = 0; s < 2; s++) {
+      const LoopSlot &slot = lookup.slot[s];
+      if (!slot.conditional || (!in_selection && stand.gone[s])) continue;
+      if (slot.offset < o) {
+        fix.reach[s] = true;
+        fix.taken[s] = taken[s];
+      } else if (serialize) {
+        continue;
+      } else if (slot.offset == o) {
+        fix.reach[s] = true;
+        fix.taken[s] = redirect.taken;
+      } else if (!redirect.taken) {
+        fix.reach[s] = true;
+        fix.taken[s] = taken[s];
+      }
+    }
+  }
+  if (model_.correct(lookup, fix, now_.partition)) corrections_++;
+  count_checks_pending_ = 2;
+  first_difference_.clear();
+}
+
+void LoopCheck::train() {
+  if (!now_.record_valid || !now_.ready) return;
+  records_++;
+  const std::vector<uint32_t> &r = now_.record;
+  LoopRecord record;
+  record.pc = field_of(r, layout_("GM_TR_PC_LSB"), layout_("GM_VA_W"));
+  record.owner = unsigned(field_of(r, layout_("GM_TR_OWNER_LSB"), layout_("GM_OWNER_W")));
+  bool predecoded = field_of(r, layout_("GM_TR_PDIV_BIT"), 1);
+  uint64_t dinfo = field_of(r, layout_(predecoded ? "GM_TR_PDI_LSB" : "GM_TR_DINFO_LSB"), 21);
+  unsigned resolved = unsigned(field_of(r, layout_("GM_TR_RVALID_LSB"), 2));
+  unsigned taken = unsigned(field_of(r, layout_("GM_TR_RTAKEN_LSB"), 2));
+  unsigned predicted = unsigned(field_of(r, layout_("GM_TR_PTAKEN_LSB"), 2));
+  unsigned cbp = unsigned(field_of(r, layout_("GM_TR_CBPM_LSB") + layout_("GM_CBP_META_TAKEN_LSB"), 2));
+  uint64_t meta = field_of(r, layout_("GM_TR_LPM_LSB"), 2 * layout_("GM_LP_MS_W"));
+  unsigned width = layout_("GM_LP_MS_W");
+  for (unsigned s = 0; s < 2; s++) {
+    uint64_t field = meta >> (s * width);
+    record.conditional[s] = dinfo_conditional(dinfo, s);
+    record.offset[s] = dinfo_offset(dinfo, s);
+    record.resolved[s] = (resolved >> s) & 1;
+    record.taken[s] = (taken >> s) & 1;
+    record.predicted[s] = (predicted >> s) & 1;
+    record.cbp_taken[s] = (cbp >> s) & 1;
+    record.hit[s] = (field >> layout_("GM_LP_MS_HIT_BIT")) & 1;
+    record.override_used[s] = record.hit[s] && ((field >> layout_("GM_LP_MS_OVR_BIT")) & 1);
+    record.way[s] = unsigned((field >> layout_("GM_LP_MS_WAY_LSB")) & 3);
+    record.lookup_offset[s] = unsigned((field >> layout_("GM_LP_MS_OFF_LSB")) & 15);
+    record.allocation[s] = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
+    record.count[s] = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
+  }
+
+  // the record's place in the commit order says whether a flush came after it
+  uint64_t generation = generation_;
+  bool matched = false;
+  for (size_t i = 0; i < committed_.size() && i < 8; i++) {
+    if (committed_[i].pc != record.pc) continue;
+    generation = committed_[i].generation;
+    committed_.erase(committed_.begin(), committed_.begin() + long(i) + 1);
+    matched = true;
+    break;
+  }
+  if (!matched) records_unmatched_++;
+  bool stale = generation < generation_;
+  records_stale_ += stale;
+  records_disabled_ += !now_.enabled;
+
+  unsigned expect_override = 0, expect_wrong = 0;
+  if (!stale) {
+    bool unsure = bench_.cycle_ < quiet_until_;
+    LoopModel before = model_;
+    LoopTraining training = model_.train(record, now_.enabled, now_.partition);
+    for (unsigned s = 0; s < 2; s++) {
+      expect_override |= unsigned(training.override_used[s]) << s;
+      expect_wrong |= unsigned(training.override_wrong[s]) << s;
+      replaced_records_ += training.stale_entry[s] && record.hit[s];
+    }
+    allocations_ += training.allocated;
+    failed_allocations_ += training.aged;
+    confident_ += training.confident;
+    if (training.allocated) {
+      uncertain_ &= ~(1ull << training.entry);
+      unsigned set = training.entry / kLoopWays;
+      unsigned tag = model_.entry(training.entry).tag;
+      for (const LoopStand &stand : stands_) {
+        if (!stand.stood) continue;
+        bool same = false;
+        for (unsigned s = 0; s < 2; s++)
+          same = same || (stand.lookup.slot[s].conditional && stand.lookup.slot[s].set == set &&
+                          stand.lookup.slot[s].tag == tag);
+        if (same) {
+          allocations_in_flight_++;
+          break;
+        }
+      }
+    }
+    // around a change of LP_EN, PART_EN or the owner the design may apply the record under either setting
+    if (unsure) {
+      for (unsigned e = 0; e < kLoopEntries; e++) {
+        const LoopEntry &a = before.entry(e), &b = model_.entry(e);
+        if (a.valid != b.valid || a.trip != b.trip || a.confidence != b.confidence || a.synced != b.synced ||
+            a.age != b.age || a.allocation != b.allocation)
+          uncertain_ |= 1ull << e;
+      }
+      for (unsigned s = 0; s < 2; s++)
+        if (record.conditional[s]) {
+          uint64_t address = LoopModel::branch_address(record.pc, record.offset[s]);
+          uncertain_ |= 15ull << (LoopModel::set_of(address) * kLoopWays);
+        }
+      uncertain_events_++;
+    }
+  }
+  stat_overrides_ += (expect_override & 1) + (expect_override >> 1);
+  stat_wrong_total_ += (expect_wrong & 1) + (expect_wrong >> 1);
+  overrides_wrong_ += (expect_wrong & 1) + (expect_wrong >> 1);
+  if (expect_override != now_.stat_override || expect_wrong != now_.stat_wrong) {
+    stat_mismatches_++;
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "record of block %llx%s: status override %u wrong %u, model override %u wrong %u",
+                  (unsigned long long)record.pc, stale ? " (from before a flush)" : "", now_.stat_override,
+                  now_.stat_wrong, expect_override, expect_wrong);
+    fail(text);
+  }
+}
+
+bool LoopCheck::counts_match(std::string &difference) const {
+  unsigned width = 10;
+  for (unsigned e = 0; e < kLoopEntries; e++) {
+    if ((uncertain_ >> e) & 1) continue;
+    bool valid = (now_.valid >> e) & 1;
+    const LoopEntry &entry = model_.entry(e);
+    unsigned count = unsigned(field_of(now_.snapshot, e * width, width));
+    char text[160];
+    if (valid != entry.valid) {
+      std::snprintf(text, sizeof text, "entry %u (set %u way %u) valid %d, model %d", e, e / kLoopWays, e % kLoopWays,
+                    valid, entry.valid);
+      difference = text;
+      return false;
+    }
+    if (valid && count != entry.count) {
+      std::snprintf(text, sizeof text, "entry %u (set %u way %u%s) count %u, model %u", e, e / kLoopWays,
+                    e % kLoopWays, entry.synced ? "" : ", not synced", count, entry.count);
+      difference = text;
+      return false;
+    }
+  }
+  return true;
+}
+
+void LoopCheck::check_counts() {
+  if (!count_checks_pending_) return;
+  std::string difference;
+  if (counts_match(difference)) {
+    count_checks_++;
+    count_checks_pending_ = 0;
+    return;
+  }
+  if (first_difference_.empty()) first_difference_ = difference;
+  if (--count_checks_pending_) return;
+  count_checks_++;
+  count_mismatches_++;
+  fail("counts after the " + redirect_name_ + " (cycle " + std::to_string(bench_.cycle_) +
+       "): " + first_difference_);
+}
+
+void LoopCheck::edge() {
+  if (!ready_ || !sampled_) return;
+  bool redirected = redirect_.active;
+  if (redirected) apply_redirect();
+
+  // a block squashed by this cycle's redirect is not compared
+  LoopLookup lookup = lookup_now();
+  if (now_.advance || (now_.block_valid && !redirected)) compare_lookup(lookup);
+  if (now_.tag_fix)
+    for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += lookup.slot[s].hit && lookup.slot[s].override_used;
+
+  if (now_.advance) {
+    bool reach[2] = {bool(now_.reach & 1), bool(now_.reach & 2)};
+    bool taken[2] = {bool(now_.taken & 1), bool(now_.taken & 2)};
+    model_.advance(lookup, reach, taken);
+    for (unsigned s = 0; s < 2; s++) overrides_used_ += lookup.slot[s].hit && lookup.slot[s].override_used && reach[s];
+    both_slots_ += lookup.slot[0].hit && lookup.slot[1].hit;
+    LoopStand &stand = stands_[now_.alloc_idx % ftq_entries_];
+    stand = LoopStand();
+    stand.stood = true;
+    stand.sequence = ++sequence_;
+    stand.cycle = bench_.cycle_;
+    stand.lookup = lookup;
+    stand.taken[0] = taken[0];
+    stand.taken[1] = taken[1];
+    stand.counts = model_.counts();
+  }
+
+  train();
+
+  if (now_.flush) {
+    model_.flush();
+    generation_++;
+    flushes_++;
+    uncertain_ = 0;
+  }
+}
+
+void LoopCheck::committed(unsigned ftq_idx) {
+  if (!ready_) return;
+  LoopStand &stand = stands_[ftq_idx % ftq_entries_];
+  committed_.push_back(Committed{stand.stood ? stand.lookup.pc : 0, generation_});
+  stand.stood = false;
+  while (committed_.size() > 4096) committed_.pop_front();
+}
+
+void LoopCheck::branch(const Lane &lane, int64_t displacement, bool predicted_taken, bool taken) {
+  if (displacement >= 0) return;
+  LoopBranch &branch = branches_[lane.pc];
+  bool wrong = predicted_taken != taken;
+  bool overridden = false;
+  const LoopStand &stand = stands_[lane.ftq_idx % ftq_entries_];
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = stand.lookup.slot[s];
+    overridden = overridden || (slot.hit && slot.override_used && slot.offset == lane.offset);
+  }
+  if (!taken) {
+    branch.exits++;
+    branch.exits_wrong += wrong;
+    branch.overridden_exits += overridden;
+    int warmup = bench_.options_.loop_exits;
+    if (wrong && warmup >= 0 && branch.exits > uint64_t(warmup)) branch.late_exits_wrong++;
+  } else {
+    branch.continues_wrong += wrong;
+  }
+  if (overridden && wrong) branch.confident_wrong++;
+}
+
+// the status registers are read once the training queue has drained
+bool LoopCheck::finished() {
+  if (!ready_) return true;
+  switch (final_state_) {
+    case 0:
+      if (bench_.training_queue_.read() || now_.record_valid) {
+        final_quiet_ = bench_.cycle_;
+        return false;
+      }
+      if (bench_.cycle_ < final_quiet_ + 16 || !bench_.apb_queue_.empty() || bench_.apb_busy_) return false;
+      {
+        ApbAccess read;
+        read.address = GM_IFU_LOOP_OVERRIDES;
+        read.expect = uint32_t(stat_overrides_);
+        read.expect_mask = ~0u;
+        read.what = "LOOP_OVERRIDES at the end of the run";
+        bench_.apb_queue_.push_back(read);
+        read.address = GM_IFU_LOOP_WRONG;
+        read.expect = uint32_t(stat_wrong_total_);
+        read.what = "LOOP_WRONG at the end of the run";
+        bench_.apb_queue_.push_back(read);
+      }
+      final_state_ = 1;
+      return false;
+    case 1:
+      if (!bench_.apb_queue_.empty() || bench_.apb_busy_) return false;
+      final_state_ = 2;
+      return true;
+    default:
+      return true;
+  }
+}
+
+void LoopCheck::report(std::string &text, bool &met) {
+  if (!ready_) {
+    met = false;
+    text += "; loop predictor not observed";
+    return;
+  }
+  uint64_t exits = 0, exits_wrong = 0, late = 0, confident_wrong = 0, continues_wrong = 0;
+  std::string loops;
+  for (const auto &entry : branches_) {
+    const LoopBranch &branch = entry.second;
+    exits += branch.exits;
+    exits_wrong += branch.exits_wrong;
+    late += branch.late_exits_wrong;
+    confident_wrong += branch.confident_wrong;
+    continues_wrong += branch.continues_wrong;
+    if (branch.exits < 2) continue;
+    char line[200];
+    std::snprintf(line, sizeof line,
+                  "  loop branch %llx: %llu exits, %llu mispredicted (%.3f per exit, %llu after warm-up), %llu "
+                  "overridden, %llu false exits, %llu wrong with the override\n",
+                  (unsigned long long)entry.first, (unsigned long long)branch.exits,
+                  (unsigned long long)branch.exits_wrong, double(branch.exits_wrong) / double(branch.exits),
+                  (unsigned long long)branch.late_exits_wrong, (unsigned long long)branch.overridden_exits,
+                  (unsigned long long)branch.continues_wrong, (unsigned long long)branch.confident_wrong);
+    loops += line;
+  }
+  std::fprintf(stderr, "%s: loop exits by branch (LP_EN %s)\n%s", bench_.options_.name.c_str(),
+               bench_.options_.lp_off ? "cleared" : "set", loops.c_str());
+  std::fprintf(stderr,
+               "%s: loop predictor: %llu lookups compared (%llu skipped, %llu differ), %llu count checks after "
+               "redirects (%llu differ), %llu records (%llu from before a flush, %llu unmatched, %llu with LP_EN "
+               "clear, %llu status differences), %llu overrides used, %llu wrong, %llu allocations (%llu with "
+               "the branch in flight, %llu failed), %llu records of replaced entries, %llu entries confident, "
+               "%llu restores (%llu loads seen), %llu corrections, %llu redirects of the block in final selection, "
+               "%llu within two cycles of the stand, %llu lookups with both slots hit, %llu saturations, %llu "
+               "tag corrections on an override, %llu flushes, %llu unsure events\n",
+               bench_.options_.name.c_str(), (unsigned long long)lookups_compared_,
+               (unsigned long long)lookups_skipped_, (unsigned long long)lookup_mismatches_,
+               (unsigned long long)count_checks_, (unsigned long long)count_mismatches_, (unsigned long long)records_,
+               (unsigned long long)records_stale_, (unsigned long long)records_unmatched_,
+               (unsigned long long)records_disabled_, (unsigned long long)stat_mismatches_,
+               (unsigned long long)overrides_used_, (unsigned long long)overrides_wrong_,
+               (unsigned long long)allocations_, (unsigned long long)allocations_in_flight_,
+               (unsigned long long)failed_allocations_, (unsigned long long)replaced_records_,
+               (unsigned long long)confident_, (unsigned long long)restores_, (unsigned long long)loads_seen_,
+               (unsigned long long)corrections_, (unsigned long long)selection_redirects_,
+               (unsigned long long)young_redirects_, (unsigned long long)both_slots_,
+               (unsigned long long)model_.saturations(), (unsigned long long)tag_fix_overrides_,
+               (unsigned long long)flushes_, (unsigned long long)uncertain_events_);
+
+  if (!lookups_compared_) fail("no lookup was compared");
+  if (!records_) fail("no training record was seen");
+  if ((restores_ || corrections_) && !count_checks_) fail("redirects were applied and no count was checked");
+  if (final_state_ != 2) fail("LOOP_OVERRIDES and LOOP_WRONG were not read at the end of the run");
+  if (bench_.options_.loop_exits >= 0) {
+    if (late) fail(std::to_string(late) + " loop exits mispredicted after " +
+                   std::to_string(bench_.options_.loop_exits) + " exits of their branch");
+    if (confident_wrong) fail(std::to_string(confident_wrong) + " loop branches mispredicted with the override used");
+  }
+  const std::map<std::string, uint64_t> points = {
+      {"override", overrides_used_}, {"override_wrong", overrides_wrong_}, {"allocation", allocations_},
+      {"allocation_in_flight", allocations_in_flight_}, {"failed_allocation", failed_allocations_},
+      {"replaced_record", replaced_records_}, {"restore", restores_}, {"selection_redirect", selection_redirects_},
+      {"young_redirect", young_redirects_}, {"both_slots", both_slots_}, {"saturation", model_.saturations()},
+      {"tag_fix", tag_fix_overrides_}, {"flush", flushes_}, {"stale_record", records_stale_},
+      {"confident", confident_}, {"disabled_record", records_disabled_}};
+  for (const std::string &need : bench_.options_.loop_need) {
+    auto found = points.find(need);
+    if (found == points.end()) fail("unknown event " + need);
+    else if (!found->second) fail("event " + need + " never happened");
+  }
+  char figure[300];
+  std::snprintf(figure, sizeof figure,
+                "%s%llu loop exits, %llu mispredicted (%llu after warm-up, %llu false exits); %llu lookups and %llu "
+                "count checks against the model",
+                text.empty() ? "" : "; ", (unsigned long long)exits, (unsigned long long)exits_wrong,
+                (unsigned long long)late, (unsigned long long)continues_wrong, (unsigned long long)lookups_compared_,
+                (unsigned long long)count_checks_);
+  text += figure;
+  (void)met;
+}
+
+}  // namespace gm

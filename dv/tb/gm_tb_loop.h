@@ -1,0 +1,196 @@
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "gm_loop_model.h"
+#include "gm_tb_signals.h"
+
+namespace gm {
+
+class Testbench;
+struct Lane;
+
+// internal net of any width read through VPI
+class WideProbe {
+ public:
+  WideProbe() = default;
+  explicit WideProbe(const std::string &path);
+  bool found() const { return handle_ != nullptr; }
+  const std::string &path() const { return path_; }
+  unsigned width() const { return width_; }
+  void read(std::vector<uint32_t> &words) const;
+
+ private:
+  std::string path_;
+  vpiHandle handle_ = nullptr;
+  unsigned width_ = 0;
+};
+
+uint64_t field_of(const std::vector<uint32_t> &words, unsigned low, unsigned width);
+
+// integer localparams of the RTL include files, so that record fields follow the RTL layout
+class Layout {
+ public:
+  bool load(std::string &error);
+  unsigned operator()(const std::string &name);
+  const std::string &missing() const { return missing_; }
+
+ private:
+  bool evaluate(const std::string &text, long &value);
+  std::map<std::string, long> values_;
+  std::string missing_;
+};
+
+// one sampled cycle at the ports of gm_lp
+struct LoopPorts {
+  bool enabled = false;
+  bool partition = false;
+  unsigned owner = 0;
+  bool flush = false;
+  uint64_t pc = 0;
+  bool dinfo_valid = false;
+  uint64_t dinfo = 0;
+  unsigned hit = 0;
+  unsigned override_bits = 0;
+  unsigned direction = 0;
+  uint64_t meta = 0;
+  bool advance = false;
+  unsigned reach = 0;
+  unsigned taken = 0;
+  bool record_valid = false;
+  bool ready = false;
+  std::vector<uint32_t> record;
+  unsigned stat_override = 0;
+  unsigned stat_wrong = 0;
+  std::vector<uint32_t> snapshot;
+  uint64_t valid = 0;
+  bool load = false;
+  bool fix = false;
+  unsigned alloc_idx = 0;
+  bool block_valid = false;
+  bool tag_fix = false;
+};
+
+// what a stood block looked up, kept per FTQ entry
+struct LoopStand {
+  bool stood = false;
+  uint64_t sequence = 0;
+  uint64_t cycle = 0;
+  LoopLookup lookup;
+  bool taken[2] = {false, false};
+  bool gone[2] = {false, false};
+  std::vector<unsigned> counts;
+};
+
+struct LoopRedirect {
+  bool active = false;
+  unsigned ftq_idx = 0;
+  enum Kind { mispredict, misfetch, serialize, refetch } kind = mispredict;
+  unsigned offset = 0;
+  bool taken = false;
+};
+
+struct LoopBranch {
+  uint64_t exits = 0;
+  uint64_t exits_wrong = 0;
+  uint64_t continues_wrong = 0;
+  uint64_t late_exits_wrong = 0;
+  uint64_t confident_wrong = 0;
+  uint64_t overridden_exits = 0;
+};
+
+class LoopCheck {
+ public:
+  explicit LoopCheck(Testbench &bench);
+  bool probes();
+  void reset();
+  void sample();
+  void redirect(const LoopRedirect &redirect);
+  void edge();
+  void committed(unsigned ftq_idx);
+  void branch(const Lane &lane, int64_t displacement, bool predicted_taken, bool taken);
+  bool finished();
+  void report(std::string &text, bool &met);
+
+ private:
+  void fail(const std::string &reason);
+  LoopLookup lookup_now() const;
+  void compare_lookup(const LoopLookup &lookup);
+  void apply_redirect();
+  bool misfetch_fix(const LoopStand &stand, LoopFix &fix);
+  void train();
+  bool counts_match(std::string &difference) const;
+  void check_counts();
+
+  Testbench &bench_;
+  Layout layout_;
+  bool ready_ = false;
+  LoopModel model_;
+  LoopPorts now_;
+  bool sampled_ = false;
+  LoopPorts before_;
+  bool have_before_ = false;
+  uint64_t quiet_until_ = 0;
+  uint64_t uncertain_ = 0;
+
+  Probe enabled_, partition_, owner_, flush_, pc_, dinfo_valid_, dinfo_, hit_, override_, direction_, meta_;
+  Probe advance_, reach_, taken_, record_valid_, ready_probe_, stat_override_, stat_wrong_, valid_, load_, fix_;
+  WideProbe record_, snapshot_;
+  unsigned ftq_entries_ = 32;
+
+  std::vector<LoopStand> stands_;
+  uint64_t sequence_ = 0;
+  LoopRedirect redirect_;
+  unsigned count_checks_pending_ = 0;
+  std::string first_difference_;
+  std::string redirect_name_;
+
+  // commit order of blocks, to tell records from before a flush
+  struct Committed {
+    uint64_t pc = 0;
+    uint64_t generation = 0;
+  };
+  std::deque<Committed> committed_;
+  uint64_t generation_ = 0;
+
+  // figures
+  uint64_t lookups_compared_ = 0;
+  uint64_t lookups_skipped_ = 0;
+  uint64_t lookup_mismatches_ = 0;
+  uint64_t count_checks_ = 0;
+  uint64_t count_mismatches_ = 0;
+  uint64_t count_checks_skipped_ = 0;
+  uint64_t records_ = 0;
+  uint64_t records_stale_ = 0;
+  uint64_t records_unmatched_ = 0;
+  uint64_t records_disabled_ = 0;
+  uint64_t stat_mismatches_ = 0;
+  uint64_t overrides_used_ = 0;
+  uint64_t overrides_wrong_ = 0;
+  uint64_t stat_overrides_ = 0;
+  uint64_t stat_wrong_total_ = 0;
+  uint64_t allocations_ = 0;
+  uint64_t allocations_in_flight_ = 0;
+  uint64_t failed_allocations_ = 0;
+  uint64_t replaced_records_ = 0;
+  uint64_t restores_ = 0;
+  uint64_t corrections_ = 0;
+  uint64_t both_slots_ = 0;
+  uint64_t selection_redirects_ = 0;
+  uint64_t young_redirects_ = 0;
+  uint64_t tag_fix_overrides_ = 0;
+  uint64_t flushes_ = 0;
+  uint64_t loads_seen_ = 0;
+  uint64_t confident_ = 0;
+  uint64_t uncertain_events_ = 0;
+  std::map<uint64_t, LoopBranch> branches_;
+
+  // end of run register reads
+  unsigned final_state_ = 0;
+  uint64_t final_quiet_ = 0;
+};
+
+}  // namespace gm
