@@ -216,6 +216,92 @@ Unit points
      - a training write to the table
      - ``smoke_loops``, ``random_calls`` for ``gm_ijp``
 
+Loop predictor
+--------------
+
+The loop predictor is checked at the ports of ``gm_lp`` by a transaction-level model in the
+testbench (``dv/tb/gm_tb_loop.cpp`` with ``dv/model/gm_loop_model.cpp``), enabled by
+``--loop-check``. The model keeps its own 32 entries. Every cycle with a block in final selection
+it looks the block up from ``gm_iag_lp_pc`` and ``gm_iag_lp_dinfo`` and compares its hits,
+overrides, override directions and slot metadata with ``gm_lp_hit_p0``, ``gm_lp_ovr_p0``,
+``gm_lp_dir_p0`` and ``gm_lp_meta_p0``. A block that stands (``gm_iag_lp_adv``) updates the
+model's counts from ``gm_iag_lp_reach`` and ``gm_iag_lp_taken``, and the model keeps its own count
+snapshot and lookup per FTQ entry. At a mispredict, misfetch or serializing commit the model
+restores its snapshot and corrects the block's slots from the redirect itself (kind, offset,
+direction, and for a misfetch the block predecoded from memory), not from the design's repair
+inputs. The counts and valid bits (``gm_lp_snap_p0``, ``gm_lp_valid_q``) are compared in the two
+cycles after every such redirect. Training records are applied by the model's own rules, records
+committed before a flush are told apart by their place in the commit order, and the status
+outputs and the end-of-run values of LOOP_OVERRIDES and LOOP_WRONG are compared with the model.
+Lookups within three cycles of a change of LP_EN, PART_EN or the owner are not compared and are
+counted as skipped, because the design may apply the new setting a cycle later.
+
+A row that runs with ``--loop-exits N`` fails on a loop exit mispredicted after the N-th exit of
+its branch and on any loop branch mispredicted while the model used the override. Each row prints
+the mispredicts per loop exit, with LP_EN set and, in the ``_off`` twin, with LP_EN cleared. A
+row that names an event with ``--loop-need`` fails when the event never happened.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Cover point
+     - Case
+     - Test expected to hit it
+   * - ``gm_ifu_cov.c_lp_override_used``
+     - a standing block whose reached slot takes the override
+     - ``lp_counted_on``
+   * - ``gm_ifu_cov.c_lp_override_wrong``
+     - a record whose override direction was wrong
+     - ``lp_replace_queued``
+   * - ``gm_ifu_cov.c_lp_allocation``
+     - an invalid entry allocated
+     - ``lp_counted_on``
+   * - ``gm_ifu_cov.c_lp_restore``
+     - counts loaded from a checkpoint row
+     - ``lp_counted_on``
+   * - ``gm_ifu_cov.c_lp_correction``
+     - a correction applied to a block that hit
+     - ``lp_exit_in_flight``
+   * - ``gm_ifu_cov.c_lp_saturation``
+     - a speculative count at 1,023
+     - ``lp_counted_on``
+   * - ``gm_ifu_cov.c_lp_both_slots_hit``
+     - a standing block with both slots hit
+     - ``lp_two_close``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Testbench event (``--loop-need``)
+     - Case
+     - Rows that require it
+   * - ``override``, ``confident``
+     - an entry reaches confidence 3 and its override is used
+     - ``lp_counted_on`` and its FTQ twins, ``lp_diff_start``, ``lp_partition_owners``
+   * - ``allocation``, ``allocation_in_flight``
+     - an allocation while blocks that hold the branch are in flight
+     - ``lp_counted_on``, ``lp_counted_multi_on``
+   * - ``both_slots``
+     - inner back edge in slot 0 and outer back edge in slot 1 of one block
+     - ``lp_two_close`` and its FTQ twins
+   * - ``replaced_record``, ``failed_allocation``
+     - records of a replaced entry still queued, and allocations that only age the set
+     - ``lp_replace_queued`` and its FTQ twins
+   * - ``restore``
+     - mispredicted exits with wrong-path iterations in flight, and injected redirects
+     - ``lp_exit_in_flight``, ``lp_injected_redirects`` and their FTQ twins
+   * - ``young_redirect``
+     - a redirect within two cycles of its block's stand, before its checkpoint row is written
+     - ``lp_redirect_young``
+   * - ``flush``, ``stale_record``
+     - FLUSH.LP or a POLICY change under traffic, with records from before it discarded
+     - ``lp_apb_changes``
+   * - ``disabled_record``
+     - records that reach the loop predictor with LP_EN cleared
+     - ``lp_counted_off``
+
 Partitioning and valid checks
 -----------------------------
 

@@ -749,7 +749,8 @@ void Testbench::on_path(const Lane &lane) {
   uint64_t fallthrough = lane.pc + insn.length;
   uint64_t predicted = lane.pred_taken ? lane.pred_target : fallthrough;
   uint64_t actual = next.pc;
-  if (loop_ && insn.cti == Cti::cond) loop_->branch(lane, insn.offset, lane.pred_taken, actual != fallthrough);
+  if (loop_ && insn.cti == Cti::cond)
+    loop_->branch(lane, insn.length, insn.offset, lane.pred_taken, actual != fallthrough);
   if (predicted != actual) {
     if (!is_cti(insn.cti)) {
       std::snprintf(text, sizeof text, "path leaves the trace at non-control instruction %llx (next %llx, predicted %llx)",

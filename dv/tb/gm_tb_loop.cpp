@@ -681,12 +681,18 @@ void LoopCheck::committed(unsigned ftq_idx) {
   while (committed_.size() > 4096) committed_.pop_front();
 }
 
-void LoopCheck::branch(const Lane &lane, int64_t displacement, bool predicted_taken, bool taken) {
+void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken) {
+  if (!ready_) return;
+  // the stand recorded under the lane's entry must be its block, which shows that gm_iag_alloc_idx names it
+  const LoopStand &stand = stands_[lane.ftq_idx % ftq_entries_];
+  if (stand.stood) {
+    stand_checks_++;
+    stand_mismatches_ += stand.lookup.pc != ((lane.pc + length - 2 - 2 * lane.offset) & ((1ull << 56) - 1));
+  }
   if (displacement >= 0) return;
   LoopBranch &branch = branches_[lane.pc];
   bool wrong = predicted_taken != taken;
   bool overridden = false;
-  const LoopStand &stand = stands_[lane.ftq_idx % ftq_entries_];
   for (unsigned s = 0; s < 2; s++) {
     const LoopSlot &slot = stand.lookup.slot[s];
     overridden = overridden || (slot.hit && slot.override_used && slot.offset == lane.offset);
@@ -786,6 +792,12 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)model_.saturations(), (unsigned long long)tag_fix_overrides_,
                (unsigned long long)flushes_, (unsigned long long)uncertain_events_);
 
+  std::fprintf(stderr, "%s: %llu conditional lanes found their block's stand under their entry, %llu did not\n",
+               bench_.options_.name.c_str(), (unsigned long long)(stand_checks_ - stand_mismatches_),
+               (unsigned long long)stand_mismatches_);
+  if (!stand_checks_ || stand_mismatches_ * 100 > stand_checks_)
+    fail("the stands recorded by gm_iag_alloc_idx do not match the delivered blocks (" +
+         std::to_string(stand_mismatches_) + " of " + std::to_string(stand_checks_) + ")");
   if (!lookups_compared_) fail("no lookup was compared");
   if (!records_) fail("no training record was seen");
   if ((restores_ || corrections_) && !count_checks_) fail("redirects were applied and no count was checked");

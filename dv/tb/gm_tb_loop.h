@@ -111,7 +111,7 @@ class LoopCheck {
   void redirect(const LoopRedirect &redirect);
   void edge();
   void committed(unsigned ftq_idx);
-  void branch(const Lane &lane, int64_t displacement, bool predicted_taken, bool taken);
+  void branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken);
   bool finished();
   void report(std::string &text, bool &met);
 
@@ -186,6 +186,8 @@ class LoopCheck {
   uint64_t loads_seen_ = 0;
   uint64_t confident_ = 0;
   uint64_t uncertain_events_ = 0;
+  uint64_t stand_checks_ = 0;
+  uint64_t stand_mismatches_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
 
   // end of run register reads
