@@ -275,6 +275,8 @@ void LoopCheck::sample() {
   // a configuration change may reach the lookup a cycle later than the port shows it
   if (have_before_ && (p.enabled != before_.enabled || p.partition != before_.partition || p.owner != before_.owner))
     quiet_until_ = bench_.cycle_ + 3;
+  if (have_before_ && (p.enabled != before_.enabled || p.partition != before_.partition))
+    train_quiet_until_ = bench_.cycle_ + 3;
   before_ = p;
   have_before_ = true;
   loads_seen_ += p.load;
@@ -415,11 +417,16 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix) {
 void LoopCheck::apply_redirect() {
   LoopRedirect redirect = redirect_;
   redirect_ = LoopRedirect();
-  if (redirect.kind == LoopRedirect::refetch) return;
   unsigned m = redirect.ftq_idx % ftq_entries_;
   LoopStand &stand = stands_[m];
   static const char *const names[] = {"mispredict", "misfetch", "serializing commit", "refetch"};
   redirect_name_ = std::string(names[redirect.kind]) + " of entry " + std::to_string(m);
+  // a refetch leaves every count as it is, which is checked too
+  if (redirect.kind == LoopRedirect::refetch) {
+    count_checks_pending_ = 2;
+    first_difference_.clear();
+    return;
+  }
 
   // a block still in final selection never made its own update, so the live counts are its own
   bool in_selection = now_.block_valid && now_.alloc_idx == m && !now_.advance;
@@ -538,7 +545,7 @@ void LoopCheck::train() {
 
   unsigned expect_override = 0, expect_wrong = 0;
   if (!stale) {
-    bool unsure = bench_.cycle_ < quiet_until_;
+    bool unsure = bench_.cycle_ < train_quiet_until_;
     LoopModel before = model_;
     LoopTraining training = model_.train(record, now_.enabled, now_.partition);
     for (unsigned s = 0; s < 2; s++) {

@@ -134,6 +134,7 @@ class LoopCheck {
   LoopPorts before_;
   bool have_before_ = false;
   uint64_t quiet_until_ = 0;
+  uint64_t train_quiet_until_ = 0;
   uint64_t uncertain_ = 0;
 
   Probe enabled_, partition_, owner_, flush_, pc_, dinfo_valid_, dinfo_, hit_, override_, direction_, meta_;
