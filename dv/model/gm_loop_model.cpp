@@ -161,6 +161,29 @@ LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool parti
   return result;
 }
 
+LoopFix LoopModel::redirect_fix(const LoopLookup &lookup, const bool predicted[2], const bool gone[2], bool serialize,
+                                unsigned offset, bool taken) {
+  LoopFix fix;
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = lookup.slot[s];
+    if (!slot.conditional || gone[s]) continue;
+    // the path reached the point through the block, so every slot before it was not taken
+    if (slot.offset < offset) {
+      fix.reach[s] = true;
+      fix.taken[s] = false;
+    } else if (serialize) {
+      continue;
+    } else if (slot.offset == offset) {
+      fix.reach[s] = true;
+      fix.taken[s] = taken;
+    } else if (!taken) {
+      fix.reach[s] = true;
+      fix.taken[s] = predicted[s];
+    }
+  }
+  return fix;
+}
+
 std::vector<unsigned> LoopModel::counts() const {
   std::vector<unsigned> result(kLoopEntries);
   for (unsigned i = 0; i < kLoopEntries; i++) result[i] = entries_[i].count;

@@ -112,6 +112,12 @@ class LoopModel {
   unsigned correct(const LoopLookup &lookup, const LoopFix &fix, bool partition);
   LoopTraining train(const LoopRecord &record, bool enabled, bool partition);
 
+  // the corrected path of a block through a mispredicted instruction at the offset, or up to a
+  // serializing instruction there; slots that a misfetch removed are gone, and a slot after a
+  // not-taken point keeps its predicted direction
+  static LoopFix redirect_fix(const LoopLookup &lookup, const bool predicted[2], const bool gone[2], bool serialize,
+                              unsigned offset, bool taken);
+
   std::vector<unsigned> counts() const;
   void load(const std::vector<unsigned> &counts);
   const LoopEntry &entry(unsigned index) const { return entries_[index]; }
@@ -136,6 +142,8 @@ struct LoopTraceResult {
   uint64_t stale = 0;
   uint64_t aged = 0;
   uint64_t blocks = 0;
+  uint64_t repairs = 0;
+  uint64_t repair_differences = 0;
   std::string error;
 };
 

@@ -61,18 +61,44 @@ LoopTraceResult run_loop_trace(const std::vector<Step> &steps, bool no_bypass, b
     }
     reach[0] = lookup.slot[0].conditional;
     reach[1] = lookup.slot[1].conditional && !(reach[0] && predicted[0]);
+    LoopModel shadow = model;
     model.advance(lookup, reach, predicted);
+    std::vector<unsigned> snapshot = model.counts();
 
-    // the first wrong slot redirects; the corrected path follows the resolved directions
-    bool wrong = false;
-    LoopFix fix;
+    // the counts the resolved path gives, against which every repair is checked
+    bool resolved_reach[2] = {lookup.slot[0].conditional, lookup.slot[1].conditional && !actual[0]};
+    shadow.advance(lookup, resolved_reach, actual);
+
+    // each wrong slot, in order, redirects after a few wrong-path stands of the block
+    bool gone[2] = {false, false};
+    bool path[2] = {predicted[0], predicted[1]};
+    bool repaired = false;
     for (unsigned s = 0; s < 2; s++) {
-      if (!lookup.slot[s].conditional) continue;
-      fix.reach[s] = resolved[s];
-      fix.taken[s] = actual[s];
-      if (resolved[s] && predicted[s] != actual[s]) wrong = true;
+      if (!lookup.slot[s].conditional || !resolved[s] || path[s] == actual[s]) continue;
+      if (s == 1 && actual[0]) continue;
+      for (unsigned wrong = 0; wrong < 3; wrong++) {
+        LoopLookup again = model.lookup(block.start, true, dinfo, true, partitioned, owner);
+        bool again_taken[2], again_reach[2];
+        for (unsigned t = 0; t < 2; t++) {
+          const LoopSlot &slot = again.slot[t];
+          again_taken[t] = slot.hit && slot.override_used ? slot.direction : slot.hit ? slot.continue_taken : backward[t];
+        }
+        again_reach[0] = again.slot[0].conditional;
+        again_reach[1] = again.slot[1].conditional && !again_taken[0];
+        model.advance(again, again_reach, again_taken);
+      }
+      model.load(snapshot);
+      LoopFix fix = LoopModel::redirect_fix(lookup, predicted, gone, false, lookup.slot[s].offset, actual[s]);
+      model.correct(lookup, fix, partitioned);
+      for (unsigned t = 0; t < 2; t++)
+        if (fix.reach[t]) path[t] = fix.taken[t];
+      repaired = true;
+      if (actual[s]) break;
     }
-    if (wrong) model.correct(lookup, fix, partitioned);
+    if (repaired) {
+      result.repairs++;
+      result.repair_differences += model.counts() != shadow.counts();
+    }
 
     for (unsigned s = 0; s < 2; s++) {
       if (!resolved[s] || !backward[s]) continue;

@@ -129,13 +129,17 @@ static bool loop_run(const Options &options, const std::vector<Step> &steps, std
   }
   char text[300];
   std::snprintf(text, sizeof text,
-                "loop model alone: %llu blocks, %llu allocations, %llu failed allocations, %llu records of replaced "
+                "loop model alone: %llu blocks, %llu repairs (%llu leave counts other than the resolved path's), "
+                "%llu allocations, %llu failed allocations, %llu records of replaced "
                 "entries, %llu overrides, %llu loops past %d exits, %llu wrong directions after warm-up",
-                (unsigned long long)loop.blocks, (unsigned long long)loop.allocations, (unsigned long long)loop.aged,
+                (unsigned long long)loop.blocks, (unsigned long long)loop.repairs,
+                (unsigned long long)loop.repair_differences, (unsigned long long)loop.allocations,
+                (unsigned long long)loop.aged,
                 (unsigned long long)loop.stale, (unsigned long long)loop.overrides, (unsigned long long)warm,
                 options.loop_warmup, (unsigned long long)wrong);
   std::fprintf(stderr, "%s: %s (%s)\n", options.name.c_str(), text, loops.c_str());
   if (!warm) return fail(options, std::string(text) + ", so no loop was checked");
+  if (!loop.repairs || loop.repair_differences) return fail(options, text);
   // the replacement program changes one trip count on purpose, so its exits are not counted
   if (options.loop_replace && (!loop.stale || !loop.aged)) return fail(options, text);
   if ((wrong && !options.loop_replace) || !loop.overrides) return fail(options, text);

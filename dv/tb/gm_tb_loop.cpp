@@ -473,24 +473,9 @@ void LoopCheck::apply_redirect() {
     for (unsigned s = 0; s < 2; s++)
       if (lookup.slot[s].conditional && !fix.reach[s] && !(s == 1 && fix.reach[0] && taken[0])) stand.gone[s] = true;
   } else {
-    unsigned o = redirect.offset;
-    bool serialize = redirect.kind == LoopRedirect::serialize;
-    for (unsigned s = 0; s < 2; s++) {
-      const LoopSlot &slot = lookup.slot[s];
-      if (!slot.conditional || (!in_selection && stand.gone[s])) continue;
-      if (slot.offset < o) {
-        fix.reach[s] = true;
-        fix.taken[s] = taken[s];
-      } else if (serialize) {
-        continue;
-      } else if (slot.offset == o) {
-        fix.reach[s] = true;
-        fix.taken[s] = redirect.taken;
-      } else if (!redirect.taken) {
-        fix.reach[s] = true;
-        fix.taken[s] = taken[s];
-      }
-    }
+    bool none[2] = {false, false};
+    fix = LoopModel::redirect_fix(lookup, taken, in_selection ? none : stand.gone,
+                                  redirect.kind == LoopRedirect::serialize, redirect.offset, redirect.taken);
   }
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
   count_checks_pending_ = 2;
