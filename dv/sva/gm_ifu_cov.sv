@@ -69,7 +69,17 @@ module gm_ifu_cov #(
     input logic gm_ifu_r_last,
     input logic [3:0] gm_ghm_discard_t,
     input logic [4:0] gm_ghm_used_t,
-    input logic gm_itlb_sfence_big_hit
+    input logic gm_itlb_sfence_big_hit,
+    input logic gm_lp_adv,
+    input logic [1:0] gm_lp_reach,
+    input logic [1:0] gm_lp_hit,
+    input logic [1:0] gm_lp_ovr,
+    input logic [1:0] gm_lp_stat_wrong,
+    input logic [31:0] gm_lp_valid_q,
+    input logic gm_lp_load,
+    input logic gm_lp_fix,
+    input logic [51:0] gm_lp_fix_meta,
+    input logic [319:0] gm_lp_snap
 );
 
   `include "gm_defs.vh"
@@ -288,6 +298,41 @@ module gm_ifu_cov #(
   c_sfence_512g_by_address :
   cover property (gm_cfg_sfence && gm_cfg_sfence_addr_valid && gm_itlb_sfence_big_hit);
 
+  // loop predictor
+  logic lp_saturated;
+  logic [31:0] lp_valid_prev_q;
+
+  always_comb begin
+    lp_saturated = 1'b0;
+    for (int entry = 0; entry < GM_LP_ENTRIES; entry++)
+      if (gm_lp_snap[entry*GM_LP_CNT_W+:GM_LP_CNT_W] == GM_LP_CNT_MAX && gm_lp_valid_q[entry])
+        lp_saturated = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_valid_prev_q <= '0;
+    end else begin
+      lp_valid_prev_q <= gm_lp_valid_q;
+    end
+  end
+
+  c_lp_override_used :
+  cover property (gm_lp_adv && (|(gm_lp_ovr & gm_lp_reach)));
+  c_lp_override_wrong :
+  cover property (|gm_lp_stat_wrong);
+  c_lp_allocation :
+  cover property (|(gm_lp_valid_q & ~lp_valid_prev_q));
+  c_lp_restore :
+  cover property (gm_lp_load);
+  c_lp_correction :
+  cover property (gm_lp_fix && (gm_lp_fix_meta[GM_LP_MS_HIT_BIT] ||
+                                gm_lp_fix_meta[GM_LP_MS_W+GM_LP_MS_HIT_BIT]));
+  c_lp_saturation :
+  cover property (lp_saturated);
+  c_lp_both_slots_hit :
+  cover property (gm_lp_adv && gm_lp_hit == 2'b11);
+
 endmodule
 
 bind gm_ifu gm_ifu_cov #(
@@ -362,5 +407,15 @@ bind gm_ifu gm_ifu_cov #(
     .gm_ifu_r_last(gm_ifu_r_last),
     .gm_ghm_discard_t(u_ghm.u_trnq.gm_ghm_discard_t),
     .gm_ghm_used_t(u_ghm.u_trnq.gm_ghm_used_t),
-    .gm_itlb_sfence_big_hit(|(u_itlb.gm_itlb_fence_hit & u_itlb.gm_itlb_big_q & u_itlb.gm_itlb_valid_q))
+    .gm_itlb_sfence_big_hit(|(u_itlb.gm_itlb_fence_hit & u_itlb.gm_itlb_big_q & u_itlb.gm_itlb_valid_q)),
+    .gm_lp_adv(u_lp.gm_iag_lp_adv),
+    .gm_lp_reach(u_lp.gm_iag_lp_reach),
+    .gm_lp_hit(u_lp.gm_lp_hit_p0),
+    .gm_lp_ovr(u_lp.gm_lp_ovr_p0),
+    .gm_lp_stat_wrong(u_lp.gm_lp_stat_wrong),
+    .gm_lp_valid_q(u_lp.gm_lp_valid_q),
+    .gm_lp_load(u_lp.gm_iag_lp_load),
+    .gm_lp_fix(u_lp.gm_iag_lp_fix),
+    .gm_lp_fix_meta(u_lp.gm_iag_lp_fix_meta),
+    .gm_lp_snap(u_lp.gm_lp_snap_p0)
 );

@@ -43,3 +43,4 @@ public_flat_rd -module "gm_iag" -var "gm_iag_sel_hist_taken"
 public_flat_rd -module "gm_ifu" -var "gm_cbp_taken_p0"
 public_flat_rd -module "gm_ifu" -var "gm_btb_hit_p0"
 public_flat_rd -module "gm_lp" -var "gm_*"
+public_flat_rd -module "gm_iag" -var "gm_iag_idx_q"

@@ -166,12 +166,14 @@ bool LoopCheck::probes() {
   valid_ = Probe(unit + "gm_lp_valid_q");
   load_ = Probe(unit + "gm_iag_lp_load");
   fix_ = Probe(unit + "gm_iag_lp_fix");
+  // the FTQ entry of the block in final selection
+  selection_idx_ = Probe("TOP.gm_ifu.u_iag.gm_iag_idx_q");
   record_ = WideProbe(unit + "gm_ghm_trn_lp_rec");
   snapshot_ = WideProbe(unit + "gm_lp_snap_p0");
   bool ok = true;
   for (const Probe *probe : {&enabled_, &partition_, &owner_, &flush_, &pc_, &dinfo_valid_, &dinfo_, &hit_, &override_,
                              &direction_, &meta_, &advance_, &reach_, &taken_, &record_valid_, &ready_probe_,
-                             &stat_override_, &stat_wrong_, &valid_, &load_, &fix_}) {
+                             &stat_override_, &stat_wrong_, &valid_, &load_, &fix_, &selection_idx_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ok = false;
@@ -183,7 +185,7 @@ bool LoopCheck::probes() {
       ok = false;
     }
   }
-  for (const Probe *probe : {&bench_.alloc_idx_, &bench_.block_valid_, &bench_.tag_fix_, &bench_.training_queue_}) {
+  for (const Probe *probe : {&bench_.block_valid_, &bench_.tag_fix_, &bench_.training_queue_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ok = false;
@@ -267,7 +269,7 @@ void LoopCheck::sample() {
   p.valid = valid_.read();
   p.load = load_.read();
   p.fix = fix_.read();
-  p.alloc_idx = unsigned(bench_.alloc_idx_.read());
+  p.alloc_idx = unsigned(selection_idx_.read());
   p.block_valid = bench_.block_valid_.read();
   p.tag_fix = bench_.tag_fix_.read();
   sampled_ = true;
@@ -534,6 +536,16 @@ void LoopCheck::train() {
     LoopModel before = model_;
     LoopTraining training = model_.train(record, now_.enabled, now_.partition);
     for (unsigned s = 0; s < 2; s++) {
+      if (!record.conditional[s] || !record.resolved[s]) continue;
+      uint64_t address = LoopModel::branch_address(record.pc, record.offset[s]);
+      const LoopEntry &entry = model_.entry(LoopModel::set_of(address) * kLoopWays + record.way[s]);
+      bench_.note("loop record %llx slot %u hit %d ovr %d seen %u resolved %d predicted %d cbp %d: trip %u confidence %u "
+                  "synced %d allocated %d",
+                  (unsigned long long)record.pc, s, record.hit[s], record.override_used[s], record.count[s],
+                  record.taken[s], record.predicted[s], record.cbp_taken[s], entry.trip, entry.confidence,
+                  entry.synced, training.allocated);
+    }
+    for (unsigned s = 0; s < 2; s++) {
       expect_override |= unsigned(training.override_used[s]) << s;
       expect_wrong |= unsigned(training.override_wrong[s]) << s;
       replaced_records_ += training.stale_entry[s] && record.hit[s];
@@ -638,6 +650,14 @@ void LoopCheck::edge() {
   if (now_.tag_fix)
     for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += lookup.slot[s].hit && lookup.slot[s].override_used;
 
+  bench_.note("loop: pc %llx dinfo %d/%06llx valid %d adv %d alloc %u reach %u taken %u hit %u/%u ovr %u/%u load %d fix %d "
+              "record %d",
+              (unsigned long long)now_.pc, now_.dinfo_valid, (unsigned long long)now_.dinfo, now_.block_valid,
+              now_.advance, now_.alloc_idx, now_.reach, now_.taken, now_.hit,
+              unsigned(lookup.slot[0].hit) | unsigned(lookup.slot[1].hit) << 1, now_.override_bits,
+              unsigned(lookup.slot[0].hit && lookup.slot[0].override_used) |
+                  unsigned(lookup.slot[1].hit && lookup.slot[1].override_used) << 1,
+              now_.load, now_.fix, now_.record_valid);
   if (now_.advance) {
     bool reach[2] = {bool(now_.reach & 1), bool(now_.reach & 2)};
     bool taken[2] = {bool(now_.taken & 1), bool(now_.taken & 2)};
@@ -788,7 +808,7 @@ void LoopCheck::report(std::string &text, bool &met) {
                bench_.options_.name.c_str(), (unsigned long long)(stand_checks_ - stand_mismatches_),
                (unsigned long long)stand_mismatches_);
   if (!stand_checks_ || stand_mismatches_ * 100 > stand_checks_)
-    fail("the stands recorded by gm_iag_alloc_idx do not match the delivered blocks (" +
+    fail("the stands recorded under gm_iag_idx_q do not match the delivered blocks (" +
          std::to_string(stand_mismatches_) + " of " + std::to_string(stand_checks_) + ")");
   if (!lookups_compared_) fail("no lookup was compared");
   if (!records_) fail("no training record was seen");

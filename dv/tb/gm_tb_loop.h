@@ -140,6 +140,7 @@ class LoopCheck {
   Probe enabled_, partition_, owner_, flush_, pc_, dinfo_valid_, dinfo_, hit_, override_, direction_, meta_;
   Probe advance_, reach_, taken_, record_valid_, ready_probe_, stat_override_, stat_wrong_, valid_, load_, fix_;
   WideProbe record_, snapshot_;
+  Probe selection_idx_;
   unsigned ftq_entries_ = 32;
 
   std::vector<LoopStand> stands_;
