@@ -1,6 +1,7 @@
 #pragma once
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -298,6 +299,8 @@ struct ApbAccess {
   uint32_t expect_mask = 0;
   std::string what;
   bool capture_reconfigs = false;
+  // an expectation taken when the read completes
+  std::function<uint32_t()> expect_now;
 };
 
 class Testbench {

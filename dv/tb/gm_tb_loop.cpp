@@ -1,5 +1,6 @@
 #include "gm_tb_loop.h"
 
+#include <algorithm>
 #include <cctype>
 #include <cstdio>
 #include <cstdlib>
@@ -282,6 +283,8 @@ void LoopCheck::sample() {
   before_ = p;
   have_before_ = true;
   loads_seen_ += p.load;
+  port_overrides_ += (p.stat_override & 1) + ((p.stat_override >> 1) & 1);
+  port_wrong_ += (p.stat_wrong & 1) + ((p.stat_wrong >> 1) & 1);
 
   check_counts();
 }
@@ -457,8 +460,10 @@ void LoopCheck::apply_redirect() {
     taken[0] = stand.taken[0];
     taken[1] = stand.taken[1];
   }
-  for (LoopStand &other : stands_)
-    if (other.stood && other.sequence > stand.sequence) other.stood = false;
+  // nothing younger than a block in final selection has stood
+  if (!in_selection)
+    for (LoopStand &other : stands_)
+      if (other.stood && other.sequence > stand.sequence) other.stood = false;
 
   LoopFix fix;
   if (redirect.kind == LoopRedirect::misfetch) {
@@ -482,10 +487,34 @@ void LoopCheck::apply_redirect() {
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
   count_checks_pending_ = 2;
   first_difference_.clear();
+
+  // the corrected block leaves final selection through the repair, which stands for its own update
+  if (in_selection) {
+    bool gone[2] = {stand.stood && stand.gone[0], stand.stood && stand.gone[1]};
+    if (redirect.kind == LoopRedirect::misfetch)
+      for (unsigned s = 0; s < 2; s++) gone[s] = lookup.slot[s].conditional && !fix.reach[s] && !(s == 1 && taken[0]);
+    stand = LoopStand();
+    stand.stood = true;
+    stand.sequence = ++sequence_;
+    stand.cycle = bench_.cycle_;
+    stand.lookup = lookup;
+    for (unsigned s = 0; s < 2; s++) {
+      stand.taken[s] = fix.reach[s] ? fix.taken[s] : taken[s];
+      stand.gone[s] = gone[s];
+    }
+    stand.counts = model_.counts();
+  }
 }
 
 void LoopCheck::train() {
-  if (!now_.record_valid || !now_.ready) return;
+  if (!now_.record_valid || !now_.ready) {
+    if (now_.stat_override || now_.stat_wrong) {
+      stat_mismatches_++;
+      fail("status override " + std::to_string(now_.stat_override) + " wrong " + std::to_string(now_.stat_wrong) +
+           " in a cycle without a record");
+    }
+    return;
+  }
   records_++;
   const std::vector<uint32_t> &r = now_.record;
   LoopRecord record;
@@ -672,10 +701,12 @@ void LoopCheck::edge() {
     stand.lookup = lookup;
     stand.taken[0] = taken[0];
     stand.taken[1] = taken[1];
-    stand.counts = model_.counts();
   }
 
   train();
+
+  // an allocation in the cycle of the stand is part of the counts that the stand leaves
+  if (now_.advance) stands_[now_.alloc_idx % ftq_entries_].counts = model_.counts();
 
   if (now_.flush) {
     model_.flush();
@@ -734,12 +765,12 @@ bool LoopCheck::finished() {
       {
         ApbAccess read;
         read.address = GM_IFU_LOOP_OVERRIDES;
-        read.expect = uint32_t(stat_overrides_);
+        read.expect_now = [this]() { return uint32_t(std::min<uint64_t>(stat_overrides_, 0xffffffffu)); };
         read.expect_mask = ~0u;
         read.what = "LOOP_OVERRIDES at the end of the run";
         bench_.apb_queue_.push_back(read);
         read.address = GM_IFU_LOOP_WRONG;
-        read.expect = uint32_t(stat_wrong_total_);
+        read.expect_now = [this]() { return uint32_t(std::min<uint64_t>(stat_wrong_total_, 0xffffffffu)); };
         read.what = "LOOP_WRONG at the end of the run";
         bench_.apb_queue_.push_back(read);
       }
@@ -804,6 +835,9 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)model_.saturations(), (unsigned long long)tag_fix_overrides_,
                (unsigned long long)flushes_, (unsigned long long)uncertain_events_);
 
+  std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",
+               bench_.options_.name.c_str(), (unsigned long long)port_overrides_, (unsigned long long)port_wrong_,
+               (unsigned long long)stat_overrides_, (unsigned long long)stat_wrong_total_);
   std::fprintf(stderr, "%s: %llu conditional lanes found their block's stand under their entry, %llu did not\n",
                bench_.options_.name.c_str(), (unsigned long long)(stand_checks_ - stand_mismatches_),
                (unsigned long long)stand_mismatches_);

@@ -189,6 +189,8 @@ class LoopCheck {
   uint64_t confident_ = 0;
   uint64_t uncertain_events_ = 0;
   uint64_t stand_checks_ = 0;
+  uint64_t port_overrides_ = 0;
+  uint64_t port_wrong_ = 0;
   uint64_t stand_mismatches_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
 

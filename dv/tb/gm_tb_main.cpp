@@ -437,6 +437,7 @@ void Testbench::sample_and_clock() {
         default:
           break;
       }
+      if (apb_current_.expect_now) apb_current_.expect = apb_current_.expect_now();
       // in machine mode the mode field may name satp or Bare, because no translation is in effect
       if (apb_current_.expect_kind == ApbAccess::active_mode && mode_.priv == 3) apb_current_.expect_mask = 0x3f;
       if (!apb_current_.write && apb_current_.expect_mask && ((prdata ^ apb_current_.expect) & apb_current_.expect_mask)) {
