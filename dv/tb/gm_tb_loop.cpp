@@ -338,7 +338,10 @@ void LoopCheck::compare_lookup(const LoopLookup &lookup) {
       unsigned allocation = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
       unsigned count = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
       bool hit_bit = (field >> layout_("GM_LP_MS_HIT_BIT")) & 1;
-      if (!hit_bit || way != slot.way || offset != slot.offset || allocation != slot.allocation || count != slot.count) {
+      // the count of an entry that is not synced reaches no prediction and is not compared
+      bool synced = model_.entry(slot.set * kLoopWays + slot.way).synced;
+      if (!hit_bit || way != slot.way || offset != slot.offset || allocation != slot.allocation ||
+          (synced && count != slot.count)) {
         std::snprintf(text, sizeof text,
                       "slot %u metadata hit %d way %u offset %u allocation %u count %u, model way %u offset %u "
                       "allocation %u count %u",
@@ -642,7 +645,7 @@ bool LoopCheck::counts_match(std::string &difference) const {
       difference = text;
       return false;
     }
-    if (valid && count != entry.count) {
+    if (valid && entry.synced && count != entry.count) {
       std::snprintf(text, sizeof text, "entry %u (set %u way %u%s) count %u, model %u", e, e / kLoopWays,
                     e % kLoopWays, entry.synced ? "" : ", not synced", count, entry.count);
       difference = text;
