@@ -169,6 +169,8 @@ bool LoopCheck::probes() {
   fix_ = Probe(unit + "gm_iag_lp_fix");
   // the FTQ entry of the block in final selection
   selection_idx_ = Probe("TOP.gm_ifu.u_iag.gm_iag_idx_q");
+  fix_reach_ = Probe(unit + "gm_iag_lp_fix_reach");
+  fix_taken_ = Probe(unit + "gm_iag_lp_fix_taken");
   record_ = WideProbe(unit + "gm_ghm_trn_lp_rec");
   snapshot_ = WideProbe(unit + "gm_lp_snap_p0");
   bool ok = true;
@@ -186,7 +188,7 @@ bool LoopCheck::probes() {
       ok = false;
     }
   }
-  for (const Probe *probe : {&bench_.block_valid_, &bench_.tag_fix_, &bench_.training_queue_}) {
+  for (const Probe *probe : {&bench_.block_valid_, &bench_.tag_fix_, &bench_.training_queue_, &bench_.iag_directions_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ok = false;
@@ -273,6 +275,7 @@ void LoopCheck::sample() {
   p.alloc_idx = unsigned(selection_idx_.read());
   p.block_valid = bench_.block_valid_.read();
   p.tag_fix = bench_.tag_fix_.read();
+  p.cbp_taken = unsigned(bench_.iag_directions_.read());
   sampled_ = true;
 
   // a configuration change may reach the lookup a cycle later than the port shows it
@@ -414,11 +417,11 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix) {
   }
   // a conditional in slot 0 that the lookup did not see has a direction the model cannot know
   if (found[0].conditional && !kept[0] && stand.lookup.slot[1].hit) return false;
-  bool first_taken = kept[0] && stand.taken[0];
+  bool first_taken = kept[0] && stand.direction[0];
   fix.reach[0] = kept[0];
-  fix.taken[0] = stand.taken[0];
+  fix.taken[0] = stand.direction[0];
   fix.reach[1] = kept[1] && !first_taken;
-  fix.taken[1] = stand.taken[1];
+  fix.taken[1] = stand.direction[1];
   return true;
 }
 
@@ -444,12 +447,14 @@ void LoopCheck::apply_redirect() {
     selection_redirects_++;
     if (stand.stood) {
       lookup = stand.lookup;
-      taken[0] = stand.taken[0];
-      taken[1] = stand.taken[1];
+      taken[0] = stand.direction[0];
+      taken[1] = stand.direction[1];
     } else {
       lookup = lookup_now();
-      taken[0] = now_.taken & 1;
-      taken[1] = (now_.taken >> 1) & 1;
+      for (unsigned s = 0; s < 2; s++) {
+        const LoopSlot &slot = lookup.slot[s];
+        taken[s] = slot.hit && slot.override_used ? slot.direction : bool((now_.cbp_taken >> s) & 1);
+      }
     }
   } else {
     if (!stand.stood) {
@@ -460,8 +465,8 @@ void LoopCheck::apply_redirect() {
     restores_++;
     if (bench_.cycle_ <= stand.cycle + 2) young_redirects_++;
     lookup = stand.lookup;
-    taken[0] = stand.taken[0];
-    taken[1] = stand.taken[1];
+    taken[0] = stand.direction[0];
+    taken[1] = stand.direction[1];
   }
   // nothing younger than a block in final selection has stood
   if (!in_selection)
@@ -472,8 +477,8 @@ void LoopCheck::apply_redirect() {
   if (redirect.kind == LoopRedirect::misfetch) {
     LoopStand probe = stand;
     probe.lookup = lookup;
-    probe.taken[0] = taken[0];
-    probe.taken[1] = taken[1];
+    probe.direction[0] = taken[0];
+    probe.direction[1] = taken[1];
     if (!misfetch_fix(probe, fix)) {
       for (unsigned s = 0; s < 2; s++)
         if (lookup.slot[s].hit) uncertain_ |= 1ull << (lookup.slot[s].set * kLoopWays + lookup.slot[s].way);
@@ -486,6 +491,16 @@ void LoopCheck::apply_redirect() {
     bool none[2] = {false, false};
     fix = LoopModel::redirect_fix(lookup, taken, in_selection ? none : stand.gone,
                                   redirect.kind == LoopRedirect::serialize, redirect.offset, redirect.taken);
+  }
+  if (bench_.options_.verbose) {
+    std::string counts;
+    for (unsigned e = 0; e < kLoopEntries; e++)
+      if (model_.entry(e).valid) counts += " " + std::to_string(e) + ":" + std::to_string(model_.entry(e).count);
+    bench_.note("loop: %s restored%s, fix reach %d%d taken %d%d (design's repair inputs reach %llx taken %llx), "
+                "counts%s",
+                redirect_name_.c_str(), in_selection ? " (in selection, no load)" : "", fix.reach[0], fix.reach[1],
+                fix.taken[0], fix.taken[1], (unsigned long long)fix_reach_.read(), (unsigned long long)fix_taken_.read(),
+                counts.c_str());
   }
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
   count_checks_pending_ = 2;
@@ -502,7 +517,7 @@ void LoopCheck::apply_redirect() {
     stand.cycle = bench_.cycle_;
     stand.lookup = lookup;
     for (unsigned s = 0; s < 2; s++) {
-      stand.taken[s] = fix.reach[s] ? fix.taken[s] : taken[s];
+      stand.taken[s] = stand.direction[s] = fix.reach[s] ? fix.taken[s] : taken[s];
       stand.gone[s] = gone[s];
     }
     stand.counts = model_.counts();
@@ -693,7 +708,12 @@ void LoopCheck::edge() {
   if (now_.advance) {
     bool reach[2] = {bool(now_.reach & 1), bool(now_.reach & 2)};
     bool taken[2] = {bool(now_.taken & 1), bool(now_.taken & 2)};
+    std::vector<unsigned> before_counts = model_.counts();
     model_.advance(lookup, reach, taken);
+    for (unsigned e = 0; e < kLoopEntries; e++)
+      if (before_counts[e] != model_.entry(e).count)
+        bench_.note("loop: stand of entry %u moves entry %u from %u to %u", now_.alloc_idx, e, before_counts[e],
+                    model_.entry(e).count);
     for (unsigned s = 0; s < 2; s++) overrides_used_ += lookup.slot[s].hit && lookup.slot[s].override_used && reach[s];
     both_slots_ += lookup.slot[0].hit && lookup.slot[1].hit;
     LoopStand &stand = stands_[now_.alloc_idx % ftq_entries_];
@@ -704,6 +724,10 @@ void LoopCheck::edge() {
     stand.lookup = lookup;
     stand.taken[0] = taken[0];
     stand.taken[1] = taken[1];
+    for (unsigned s = 0; s < 2; s++) {
+      const LoopSlot &slot = lookup.slot[s];
+      stand.direction[s] = slot.hit && slot.override_used ? slot.direction : bool((now_.cbp_taken >> s) & 1);
+    }
   }
 
   train();

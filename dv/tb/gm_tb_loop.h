@@ -72,6 +72,7 @@ struct LoopPorts {
   unsigned alloc_idx = 0;
   bool block_valid = false;
   bool tag_fix = false;
+  unsigned cbp_taken = 0;
 };
 
 // what a stood block looked up, kept per FTQ entry
@@ -81,6 +82,9 @@ struct LoopStand {
   uint64_t cycle = 0;
   LoopLookup lookup;
   bool taken[2] = {false, false};
+  // the conditional predictor's direction after the override, which a repair follows once
+  // predecode supplies a target that final selection lacked
+  bool direction[2] = {false, false};
   bool gone[2] = {false, false};
   std::vector<unsigned> counts;
 };
@@ -141,6 +145,8 @@ class LoopCheck {
   Probe advance_, reach_, taken_, record_valid_, ready_probe_, stat_override_, stat_wrong_, valid_, load_, fix_;
   WideProbe record_, snapshot_;
   Probe selection_idx_;
+  // read only for the verbose log, never by the model
+  Probe fix_reach_, fix_taken_;
   unsigned ftq_entries_ = 32;
 
   std::vector<LoopStand> stands_;
