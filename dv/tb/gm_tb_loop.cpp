@@ -237,6 +237,7 @@ void LoopCheck::reset() {
   model_.reset();
   stands_.assign(ftq_entries_, LoopStand());
   committed_.clear();
+  released_.clear();
   redirect_ = LoopRedirect();
   count_checks_pending_ = 0;
   have_before_ = false;
@@ -464,6 +465,7 @@ void LoopCheck::apply_redirect() {
     model_.load(stand.counts);
     restores_++;
     if (bench_.cycle_ <= stand.cycle + 2) young_redirects_++;
+    redirect_ages_[std::min<uint64_t>(bench_.cycle_ - stand.cycle, 7)]++;
     lookup = stand.lookup;
     taken[0] = stand.direction[0];
     taken[1] = stand.direction[1];
@@ -730,6 +732,9 @@ void LoopCheck::edge() {
     }
   }
 
+  for (unsigned entry : released_) stands_[entry].stood = false;
+  released_.clear();
+
   train();
 
   // an allocation in the cycle of the stand is part of the counts that the stand leaves
@@ -747,7 +752,8 @@ void LoopCheck::committed(unsigned ftq_idx) {
   if (!ready_) return;
   LoopStand &stand = stands_[ftq_idx % ftq_entries_];
   committed_.push_back(Committed{stand.stood ? stand.lookup.pc : 0, generation_});
-  stand.stood = false;
+  // a redirect of the entry applied in the commit's cycle still needs its stand
+  released_.push_back(ftq_idx % ftq_entries_);
   while (committed_.size() > 4096) committed_.pop_front();
 }
 
@@ -862,6 +868,12 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)model_.saturations(), (unsigned long long)tag_fix_overrides_,
                (unsigned long long)flushes_, (unsigned long long)uncertain_events_);
 
+  std::fprintf(stderr, "%s: redirects by cycles since their block stood: 0 %llu, 1 %llu, 2 %llu, 3 %llu, 4 %llu, 5 %llu, "
+               "6 %llu, 7 or more %llu\n", bench_.options_.name.c_str(), (unsigned long long)redirect_ages_[0],
+               (unsigned long long)redirect_ages_[1], (unsigned long long)redirect_ages_[2],
+               (unsigned long long)redirect_ages_[3], (unsigned long long)redirect_ages_[4],
+               (unsigned long long)redirect_ages_[5], (unsigned long long)redirect_ages_[6],
+               (unsigned long long)redirect_ages_[7]);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",
                bench_.options_.name.c_str(), (unsigned long long)port_overrides_, (unsigned long long)port_wrong_,
                (unsigned long long)stat_overrides_, (unsigned long long)stat_wrong_total_);

@@ -150,6 +150,7 @@ class LoopCheck {
   unsigned ftq_entries_ = 32;
 
   std::vector<LoopStand> stands_;
+  std::vector<unsigned> released_;
   uint64_t sequence_ = 0;
   LoopRedirect redirect_;
   unsigned count_checks_pending_ = 0;
@@ -189,6 +190,7 @@ class LoopCheck {
   uint64_t both_slots_ = 0;
   uint64_t selection_redirects_ = 0;
   uint64_t young_redirects_ = 0;
+  uint64_t redirect_ages_[8] = {};
   uint64_t tag_fix_overrides_ = 0;
   uint64_t flushes_ = 0;
   uint64_t loads_seen_ = 0;
