@@ -374,6 +374,8 @@ void LoopCheck::redirect(const LoopRedirect &redirect) {
   if (redirect.kind == LoopRedirect::serialize) {
     const LoopStand &stand = stands_[redirect.ftq_idx % ftq_entries_];
     committed_.push_back(Committed{stand.stood ? stand.lookup.pc : 0, generation_});
+    bench_.note("loop: released entry %u of block %llx in the commit order", redirect.ftq_idx,
+                (unsigned long long)(stand.stood ? stand.lookup.pc : 0));
   }
 }
 
@@ -564,18 +566,27 @@ void LoopCheck::train() {
     record.count[s] = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
   }
 
-  // the record's place in the commit order says whether a flush came after it
+  // The record's place in the commit order says whether a flush came after it. Records of blocks
+  // from before a flush may be discarded on the way, so a block committed since the last flush is
+  // preferred, and a record is taken as one from before the flush only when no such block matches.
   uint64_t generation = generation_;
   bool matched = false;
-  for (size_t i = 0; i < committed_.size() && i < 8; i++) {
-    if (committed_[i].pc != record.pc) continue;
-    generation = committed_[i].generation;
-    committed_.erase(committed_.begin(), committed_.begin() + long(i) + 1);
+  size_t limit = std::min<size_t>(committed_.size(), 256);
+  size_t found = limit;
+  for (size_t i = 0; i < limit && found == limit; i++)
+    if (committed_[i].pc == record.pc && committed_[i].generation == generation_) found = i;
+  for (size_t i = 0; i < limit && found == limit; i++)
+    if (committed_[i].pc == record.pc) found = i;
+  if (found < limit) {
+    generation = committed_[found].generation;
+    committed_.erase(committed_.begin(), committed_.begin() + long(found) + 1);
     matched = true;
-    break;
   }
   if (!matched) records_unmatched_++;
   bool stale = generation < generation_;
+  bench_.note("loop: record of block %llx, %s, generation %llu of %llu, %zu blocks left in the commit order",
+              (unsigned long long)record.pc, matched ? "matched" : "not matched", (unsigned long long)generation,
+              (unsigned long long)generation_, committed_.size());
   records_stale_ += stale;
   records_disabled_ += !now_.enabled;
 
@@ -681,6 +692,7 @@ void LoopCheck::check_counts() {
     return;
   }
   if (first_difference_.empty()) first_difference_ = difference;
+  bench_.note("loop: counts differ: %s; design valid bits %llx", difference.c_str(), (unsigned long long)now_.valid);
   if (--count_checks_pending_) return;
   count_checks_++;
   count_mismatches_++;
@@ -700,13 +712,13 @@ void LoopCheck::edge() {
     for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += lookup.slot[s].hit && lookup.slot[s].override_used;
 
   bench_.note("loop: pc %llx dinfo %d/%06llx valid %d adv %d alloc %u reach %u taken %u hit %u/%u ovr %u/%u load %d fix %d "
-              "record %d",
+              "record %d valid %llx flush %d en %d",
               (unsigned long long)now_.pc, now_.dinfo_valid, (unsigned long long)now_.dinfo, now_.block_valid,
               now_.advance, now_.alloc_idx, now_.reach, now_.taken, now_.hit,
               unsigned(lookup.slot[0].hit) | unsigned(lookup.slot[1].hit) << 1, now_.override_bits,
               unsigned(lookup.slot[0].hit && lookup.slot[0].override_used) |
                   unsigned(lookup.slot[1].hit && lookup.slot[1].override_used) << 1,
-              now_.load, now_.fix, now_.record_valid);
+              now_.load, now_.fix, now_.record_valid, (unsigned long long)now_.valid, now_.flush, now_.enabled);
   if (now_.advance) {
     bool reach[2] = {bool(now_.reach & 1), bool(now_.reach & 2)};
     bool taken[2] = {bool(now_.taken & 1), bool(now_.taken & 2)};
@@ -741,6 +753,7 @@ void LoopCheck::edge() {
   if (now_.advance) stands_[now_.alloc_idx % ftq_entries_].counts = model_.counts();
 
   if (now_.flush) {
+    bench_.note("loop: flush, valid bits before %llx", (unsigned long long)now_.valid);
     model_.flush();
     generation_++;
     flushes_++;
@@ -752,6 +765,7 @@ void LoopCheck::committed(unsigned ftq_idx) {
   if (!ready_) return;
   LoopStand &stand = stands_[ftq_idx % ftq_entries_];
   committed_.push_back(Committed{stand.stood ? stand.lookup.pc : 0, generation_});
+  bench_.note("loop: committed entry %u of block %llx", ftq_idx, (unsigned long long)(stand.stood ? stand.lookup.pc : 0));
   // a redirect of the entry applied in the commit's cycle still needs its stand
   released_.push_back(ftq_idx % ftq_entries_);
   while (committed_.size() > 4096) committed_.pop_front();
