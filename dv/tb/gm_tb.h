@@ -117,6 +117,7 @@ struct Options {
   bool lp_off = false;
   bool lp_changes = false;
   bool lp_partition = false;
+  bool loop_no_reads = false;
   std::vector<std::string> loop_need;
 };
 
@@ -301,6 +302,8 @@ struct ApbAccess {
   bool capture_reconfigs = false;
   // an expectation taken when the read completes
   std::function<uint32_t()> expect_now;
+  // a check of the read data that the fixed expectation cannot express
+  std::function<std::string(uint32_t)> check;
 };
 
 class Testbench {

@@ -578,6 +578,7 @@ void LoopCheck::train() {
   for (size_t i = 0; i < limit && found == limit; i++)
     if (committed_[i].pc == record.pc) found = i;
   if (found < limit) {
+    for (size_t i = 0; i < found; i++) discarded_before_ += committed_[i].generation < generation_;
     generation = committed_[found].generation;
     committed_.erase(committed_.begin(), committed_.begin() + long(found) + 1);
     matched = true;
@@ -646,6 +647,8 @@ void LoopCheck::train() {
     }
   }
   stat_overrides_ += (expect_override & 1) + (expect_override >> 1);
+  if (expect_override)
+    bench_.note("loop: status override %u wrong %u", expect_override, expect_wrong);
   stat_wrong_total_ += (expect_wrong & 1) + (expect_wrong >> 1);
   overrides_wrong_ += (expect_wrong & 1) + (expect_wrong >> 1);
   if (expect_override != now_.stat_override || expect_wrong != now_.stat_wrong) {
@@ -748,6 +751,25 @@ void LoopCheck::edge() {
   released_.clear();
 
   train();
+  // LOOP_OVERRIDES and LOOP_WRONG are read during the run as well, and may lag the status outputs by a few cycles
+  override_history_.push_back({stat_overrides_, stat_wrong_total_});
+  while (override_history_.size() > 4) override_history_.pop_front();
+  if (now_.record_valid) last_record_cycle_ = bench_.cycle_;
+  if (!bench_.options_.loop_no_reads && bench_.cycle_ % 997 == 0 && bench_.apb_queue_.empty() && !bench_.apb_busy_ && !bench_.want_synthetic_ser_) {
+    for (unsigned wrong = 0; wrong < 2; wrong++) {
+      ApbAccess read;
+      read.address = wrong ? GM_IFU_LOOP_WRONG : GM_IFU_LOOP_OVERRIDES;
+      read.check = [this, wrong](uint32_t value) -> std::string {
+        register_reads_++;
+        for (const auto &seen : override_history_)
+          if (value == uint32_t(wrong ? seen.second : seen.first)) return "";
+        uint64_t model = wrong ? override_history_.back().second : override_history_.back().first;
+        return std::string(wrong ? "LOOP_WRONG" : "LOOP_OVERRIDES") + " reads " + std::to_string(value) +
+               " during the run, the model counts " + std::to_string(model) + " (within the last four cycles)";
+      };
+      bench_.apb_queue_.push_back(read);
+    }
+  }
 
   // an allocation in the cycle of the stand is part of the counts that the stand leaves
   if (now_.advance) stands_[now_.alloc_idx % ftq_entries_].counts = model_.counts();
@@ -912,7 +934,7 @@ void LoopCheck::report(std::string &text, bool &met) {
       {"replaced_record", replaced_records_}, {"restore", restores_}, {"selection_redirect", selection_redirects_},
       {"young_redirect", young_redirects_}, {"both_slots", both_slots_}, {"saturation", model_.saturations()},
       {"tag_fix", tag_fix_overrides_}, {"flush", flushes_}, {"stale_record", records_stale_},
-      {"confident", confident_}, {"disabled_record", records_disabled_}};
+      {"confident", confident_}, {"disabled_record", records_disabled_}, {"discarded", discarded_before_}};
   for (const std::string &need : bench_.options_.loop_need) {
     auto found = points.find(need);
     if (found == points.end()) fail("unknown event " + need);

@@ -199,6 +199,9 @@ class LoopCheck {
   uint64_t stand_checks_ = 0;
   uint64_t port_overrides_ = 0;
   uint64_t port_wrong_ = 0;
+  std::deque<std::pair<uint64_t, uint64_t>> override_history_;
+  uint64_t last_record_cycle_ = 0;
+  uint64_t register_reads_ = 0;
   uint64_t stand_mismatches_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
 

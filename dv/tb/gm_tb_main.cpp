@@ -438,6 +438,10 @@ void Testbench::sample_and_clock() {
           break;
       }
       if (apb_current_.expect_now) apb_current_.expect = apb_current_.expect_now();
+      if (apb_current_.check) {
+        std::string problem = apb_current_.check(prdata);
+        if (!problem.empty()) fail(problem);
+      }
       // in machine mode the mode field may name satp or Bare, because no translation is in effect
       if (apb_current_.expect_kind == ApbAccess::active_mode && mode_.priv == 3) apb_current_.expect_mask = 0x3f;
       if (!apb_current_.write && apb_current_.expect_mask && ((prdata ^ apb_current_.expect) & apb_current_.expect_mask)) {
@@ -831,6 +835,10 @@ bool parse(int argc, char **argv, Options &options) {
     }
     if (key == "--lp-partition") {
       options.lp_partition = true;
+      continue;
+    }
+    if (key == "--loop-no-reads") {
+      options.loop_no_reads = true;
       continue;
     }
     if (i + 1 >= argc) return false;
