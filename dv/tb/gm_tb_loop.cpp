@@ -889,7 +889,8 @@ void LoopCheck::report(std::string &text, bool &met) {
                "the branch in flight, %llu failed), %llu records of replaced entries, %llu entries confident, "
                "%llu restores (%llu loads seen), %llu corrections, %llu redirects of the block in final selection, "
                "%llu within two cycles of the stand, %llu lookups with both slots hit, %llu saturations, %llu "
-               "tag corrections on an override, %llu flushes, %llu unsure events\n",
+               "tag corrections on an override, %llu flushes (%llu blocks from before one never reached the port), "
+               "%llu unsure events, %llu register reads during the run\n",
                bench_.options_.name.c_str(), (unsigned long long)lookups_compared_,
                (unsigned long long)lookups_skipped_, (unsigned long long)lookup_mismatches_,
                (unsigned long long)count_checks_, (unsigned long long)count_mismatches_, (unsigned long long)records_,
@@ -902,7 +903,8 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)corrections_, (unsigned long long)selection_redirects_,
                (unsigned long long)young_redirects_, (unsigned long long)both_slots_,
                (unsigned long long)model_.saturations(), (unsigned long long)tag_fix_overrides_,
-               (unsigned long long)flushes_, (unsigned long long)uncertain_events_);
+               (unsigned long long)flushes_, (unsigned long long)discarded_before_,
+               (unsigned long long)uncertain_events_, (unsigned long long)register_reads_);
 
   std::fprintf(stderr, "%s: redirects by cycles since their block stood: 0 %llu, 1 %llu, 2 %llu, 3 %llu, 4 %llu, 5 %llu, "
                "6 %llu, 7 or more %llu\n", bench_.options_.name.c_str(), (unsigned long long)redirect_ages_[0],

@@ -202,6 +202,7 @@ class LoopCheck {
   std::deque<std::pair<uint64_t, uint64_t>> override_history_;
   uint64_t last_record_cycle_ = 0;
   uint64_t register_reads_ = 0;
+  uint64_t discarded_before_ = 0;
   uint64_t stand_mismatches_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
 
