@@ -374,6 +374,7 @@ void LoopCheck::redirect(const LoopRedirect &redirect) {
   if (redirect.kind == LoopRedirect::serialize) {
     const LoopStand &stand = stands_[redirect.ftq_idx % ftq_entries_];
     committed_.push_back(Committed{stand.stood ? stand.lookup.pc : 0, generation_});
+    released_.push_back(redirect.ftq_idx % ftq_entries_);
     bench_.note("loop: released entry %u of block %llx in the commit order", redirect.ftq_idx,
                 (unsigned long long)(stand.stood ? stand.lookup.pc : 0));
   }
