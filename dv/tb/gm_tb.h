@@ -1,6 +1,7 @@
 #pragma once
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -12,6 +13,7 @@
 #include "gm_ifu_regs.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
+#include "gm_tb_loop.h"
 #include "gm_tb_memory.h"
 #include "gm_tb_signals.h"
 #include "gm_trace.h"
@@ -111,6 +113,13 @@ struct Options {
   unsigned min_injections = 0;
   unsigned min_filled_returns = 0;
   unsigned min_empty_returns = 0;
+  bool loop_check = false;
+  int loop_exits = -1;
+  bool lp_off = false;
+  bool lp_changes = false;
+  bool lp_partition = false;
+  bool loop_no_reads = false;
+  std::vector<std::string> loop_need;
 };
 
 struct Record {
@@ -292,9 +301,15 @@ struct ApbAccess {
   uint32_t expect_mask = 0;
   std::string what;
   bool capture_reconfigs = false;
+  // an expectation taken when the read completes
+  std::function<uint32_t()> expect_now;
+  // a check of the read data that the fixed expectation cannot express
+  std::function<std::string(uint32_t)> check;
 };
 
 class Testbench {
+  friend class LoopCheck;
+
  public:
   explicit Testbench(const Options &options);
   ~Testbench();
@@ -591,6 +606,8 @@ class Testbench {
   uint64_t last_fire_cycle_ = 0;
   uint64_t measured_fires_ = 0;
   bool prefetch_checked_ = false;
+
+  std::unique_ptr<LoopCheck> loop_;
 };
 
 bool parse(int argc, char **argv, Options &options);
