@@ -453,7 +453,8 @@ module gm_lp (
       gm_lp_inc_e = count_inc(gm_lp_count_e);
       gm_lp_upd_e = gm_lp_keep[e] && ((gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ||
                                       (gm_lp_upd[1] && (gm_lp_entry1_p0 == e[ENTRY_W-1:0])));
-      gm_lp_cont_e = (gm_lp_entry0_p0 == e[ENTRY_W-1:0]) ? gm_lp_upd_cont[0] : gm_lp_upd_cont[1];
+      gm_lp_cont_e = (gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ? gm_lp_upd_cont[0] :
+          gm_lp_upd_cont[1];
       if (gm_lp_upd_e) begin
         gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_cont_e ? gm_lp_inc_e :
             {GM_LP_CNT_W{1'b0}};
