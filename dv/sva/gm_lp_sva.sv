@@ -40,7 +40,10 @@ module gm_lp_sva (
     input logic gm_lp_new_t,
     input logic [4:0] gm_lp_new_entry_t,
     input logic gm_lp_decay_t,
-    input logic gm_lp_take_t
+    input logic gm_lp_take_t,
+    input logic [1:0] gm_lp_trn_we_t,
+    input logic [9:0] gm_lp_trn_entry_t,
+    input logic [1:0] gm_lp_trn_turn_t
 );
 
   `include "gm_defs.vh"
@@ -221,6 +224,17 @@ module gm_lp_sva (
     assert property (source_q == SRC_FIX |-> count == want_q);
     a_count_alloc :
     assert property (source_q == SRC_ALLOC |-> count == want_q);
+
+    // the continuing direction moves only by allocation or a turn, and a turn starts over
+    logic turn_here;
+    assign turn_here = (gm_lp_trn_we_t[0] && gm_lp_trn_turn_t[0] && (gm_lp_trn_entry_t[4:0] == 5'(e))) ||
+        (gm_lp_trn_we_t[1] && gm_lp_trn_turn_t[1] && (gm_lp_trn_entry_t[9:5] == 5'(e)));
+    a_dir_moves :
+    assert property (gm_lp_dir_q[e] != $past(gm_lp_dir_q[e]) |-> $past(alloc_here || turn_here));
+    a_turn_clears :
+    assert property (turn_here && !alloc_here |=> gm_lp_dir_q[e] != $past(
+        gm_lp_dir_q[e]
+    ) && trip == '0 && gm_lp_conf_q[e*2+:2] == '0 && !gm_lp_exit_q[e]);
   end
 
   // allocation, flush, enable
@@ -281,6 +295,8 @@ module gm_lp_sva (
   cover property (saturated);
   c_both_slots_hit :
   cover property (&gm_lp_hit_p0);
+  c_turn :
+  cover property (|(gm_lp_trn_we_t & gm_lp_trn_turn_t));
 
 endmodule
 
@@ -326,5 +342,8 @@ bind gm_lp gm_lp_sva u_gm_lp_sva (
     .gm_lp_new_t(gm_lp_new_t),
     .gm_lp_new_entry_t(gm_lp_new_entry_t),
     .gm_lp_decay_t(gm_lp_decay_t),
-    .gm_lp_take_t(gm_lp_take_t)
+    .gm_lp_take_t(gm_lp_take_t),
+    .gm_lp_trn_we_t(gm_lp_trn_we_t),
+    .gm_lp_trn_entry_t(gm_lp_trn_entry_t),
+    .gm_lp_trn_turn_t(gm_lp_trn_turn_t)
 );

@@ -265,6 +265,7 @@ module gm_lp (
   wire [1:0] gm_lp_trn_synced_t;
   wire [1:0] gm_lp_trn_age_up_t;
   wire [1:0] gm_lp_trn_learn_t;
+  wire [1:0] gm_lp_trn_turn_t;
   wire [2*GM_LP_CNT_W-1:0] gm_lp_trn_seen_t;
   wire gm_lp_new_t;
   wire [ENTRY_W-1:0] gm_lp_new_entry_t;
@@ -298,6 +299,7 @@ module gm_lp (
       .gm_lp_trn_synced_t(gm_lp_trn_synced_t),
       .gm_lp_trn_age_up_t(gm_lp_trn_age_up_t),
       .gm_lp_trn_learn_t(gm_lp_trn_learn_t),
+      .gm_lp_trn_turn_t(gm_lp_trn_turn_t),
       .gm_lp_trn_seen_t(gm_lp_trn_seen_t),
       .gm_lp_new_t(gm_lp_new_t),
       .gm_lp_new_entry_t(gm_lp_new_entry_t),
@@ -375,6 +377,7 @@ module gm_lp (
 
   reg gm_lp_new_e;
   reg gm_lp_age_up_e;
+  reg gm_lp_turn_e;
   reg gm_lp_age_down_e;
   reg [GM_LP_AGE_W-1:0] gm_lp_age_e;
   reg [GM_LP_CNT_W-1:0] gm_lp_trip_e;
@@ -398,6 +401,7 @@ module gm_lp (
       gm_lp_synced_d[e] = gm_lp_synced_q[e];
       gm_lp_old_trip_e = gm_lp_trip_e;
       gm_lp_age_up_e = 1'b0;
+      gm_lp_turn_e = 1'b0;
       gm_lp_learn_e0 = gm_lp_trn_we_t[0] && gm_lp_trn_learn_t[0] &&
           (gm_lp_trn_entry_t[0+:ENTRY_W] == e[ENTRY_W-1:0]);
       gm_lp_learn_e1 = gm_lp_trn_we_t[1] && gm_lp_trn_learn_t[1] &&
@@ -408,6 +412,7 @@ module gm_lp (
           gm_lp_conf_e = gm_lp_trn_conf_t[s*GM_LP_CONF_W+:GM_LP_CONF_W];
           gm_lp_synced_d[e] = gm_lp_trn_synced_t[s];
           gm_lp_age_up_e = gm_lp_trn_age_up_t[s];
+          gm_lp_turn_e = gm_lp_trn_turn_t[s];
         end
       end
 
@@ -425,7 +430,7 @@ module gm_lp (
       gm_lp_valid_d[e] = gm_lp_valid_q[e];
       gm_lp_owner_d[e*GM_OWNER_W+:GM_OWNER_W] = gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W];
       gm_lp_tag_d[e*GM_LP_TAG_W+:GM_LP_TAG_W] = gm_lp_tag_q[e*GM_LP_TAG_W+:GM_LP_TAG_W];
-      gm_lp_dir_d[e] = gm_lp_dir_q[e];
+      gm_lp_dir_d[e] = gm_lp_dir_q[e] ^ gm_lp_turn_e;
       gm_lp_alloc_d[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W] = gm_lp_alloc_q[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
       if (gm_lp_new_e) begin
         gm_lp_valid_d[e] = 1'b1;
@@ -478,6 +483,11 @@ module gm_lp (
           gm_lp_exit_d[e] = near_exit(gm_lp_base_e, gm_lp_old_trip_e);
         end
         gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && (gm_lp_base_e != GM_LP_CNT_MAX);
+      end
+
+      // a turned entry has trip count zero, so it is never at its exit
+      if (gm_lp_turn_e) begin
+        gm_lp_exit_d[e] = 1'b0;
       end
 
       // a new entry has count and trip count zero and no confidence, so both bits are clear

@@ -21,6 +21,7 @@ module gm_lp_train (
     gm_lp_trn_synced_t,
     gm_lp_trn_age_up_t,
     gm_lp_trn_learn_t,
+    gm_lp_trn_turn_t,
     gm_lp_trn_seen_t,
     gm_lp_new_t,
     gm_lp_new_entry_t,
@@ -60,6 +61,7 @@ module gm_lp_train (
   output reg [1:0] gm_lp_trn_synced_t;
   output reg [1:0] gm_lp_trn_age_up_t;
   output reg [1:0] gm_lp_trn_learn_t;
+  output reg [1:0] gm_lp_trn_turn_t;
   output reg [2*GM_LP_CNT_W-1:0] gm_lp_trn_seen_t;
   output gm_lp_new_t;
   output [ENTRY_W-1:0] gm_lp_new_entry_t;
@@ -221,6 +223,7 @@ module gm_lp_train (
       gm_lp_trn_conf_t[s*GM_LP_CONF_W+:GM_LP_CONF_W] = gm_lp_cur_conf_t;
       gm_lp_trn_synced_t[s] = gm_lp_cur_synced_t;
       gm_lp_trn_learn_t[s] = 1'b0;
+      gm_lp_trn_turn_t[s] = 1'b0;
       gm_lp_trn_seen_t[s*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_seen_cnt_t;
       if (gm_lp_rtaken_t[s] == gm_lp_cur_dir_t) begin
         // continued at or past the trip count
@@ -229,6 +232,13 @@ module gm_lp_train (
         end
       end else if (!gm_lp_cur_synced_t) begin
         gm_lp_trn_synced_t[s] = 1'b1;
+      end else if (gm_lp_seen_cnt_t == {GM_LP_CNT_W{1'b0}}) begin
+        // A second exit in a row means the entry was allocated at a wrong continue, so it
+        // turns to the resolved direction and starts over.
+        gm_lp_trn_turn_t[s] = 1'b1;
+        gm_lp_trn_trip_t[s*GM_LP_CNT_W+:GM_LP_CNT_W] = {GM_LP_CNT_W{1'b0}};
+        gm_lp_trn_conf_t[s*GM_LP_CONF_W+:GM_LP_CONF_W] = {GM_LP_CONF_W{1'b0}};
+        gm_lp_trn_synced_t[s] = 1'b0;
       end else if (gm_lp_seen_cnt_t == GM_LP_CNT_MAX) begin
         gm_lp_trn_conf_t[s*GM_LP_CONF_W+:GM_LP_CONF_W] = {GM_LP_CONF_W{1'b0}};
       end else if (gm_lp_trip_run_t == {1'b0, gm_lp_cur_trip_t}) begin

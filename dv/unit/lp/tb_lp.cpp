@@ -278,6 +278,12 @@ struct Model {
           if (old.synced && n + 1 >= old.trip) next[e].conf = 0;
         } else if (!old.synced) {
           next[e].synced = true;
+        } else if (n == 0) {
+          // a second exit in a row turns the entry
+          next[e].dir = out;
+          next[e].trip = 0;
+          next[e].conf = 0;
+          next[e].synced = false;
         } else if (n == kCountMax) {
           next[e].conf = 0;
         } else if (old.trip == n + 1) {
@@ -813,6 +819,52 @@ bool test_loop_3(Bench& b, uint32_t) { return loop_case(b, 3, 2, false); }
 bool test_loop_17(Bench& b, uint32_t) { return loop_case(b, 17, 6, false); }
 bool test_loop_100(Bench& b, uint32_t) { return loop_case(b, 100, 9, false); }
 bool test_loop_if(Bench& b, uint32_t) { return loop_case(b, 17, 4, true); }
+
+// An entry allocated at a mispredicted continue starts with the exit as its continuing
+// direction, turns at its second hit record and then learns the loop.
+bool test_turn(Bench& b, uint32_t) {
+  Front f(b);
+  b.train_delay = 3;
+  Loop l = make_loop(0x80003080ull, 7, 6, 1);
+  uint32_t d = make_dinfo(slot_field(true, kTypeCond, l.off_from(l.start)), 0,
+                          l.off_from(l.start));
+  int e = -1;
+  bool wrong_dir_seen = false;
+  bool turned = false;
+  int late_misp = 0;
+  int late_exit_ovr = 0;
+  const int runs = 12;
+  for (int r = 0; r < runs; ++r) {
+    for (int i = 0; i < l.trip; ++i) {
+      bool cont = i + 1 < l.trip;
+      // the conditional predictor says not taken throughout
+      BlockResult res = f.run(l.block_pc(l.start), d, cont ? 1 : 0, 0);
+      if (e < 0) e = b.find_entry(l.block_pc(l.start), l.off_from(l.start));
+      if (e >= 0) {
+        Entry x = b.dut_entry(e);
+        if (!x.dir && !wrong_dir_seen) wrong_dir_seen = true;
+        if (x.dir && wrong_dir_seen) turned = true;
+      }
+      if (r >= 8) {
+        late_misp += res.mispredict;
+        if (!cont && (res.ovr_used & 1)) late_exit_ovr += !(res.pred & 1);
+      }
+    }
+  }
+  b.drain();
+  b.check(wrong_dir_seen, "entry not allocated with the exit as its continuing direction");
+  b.check(turned, "entry did not turn");
+  b.check(e >= 0, "loop branch has no entry");
+  if (e >= 0) {
+    Entry x = b.dut_entry(e);
+    b.check(x.dir, "continuing direction is not taken");
+    b.check(x.trip == l.trip, "trip count not learned after the turn");
+    b.check(x.conf == kConfMax, "loop not confident after the turn");
+  }
+  b.check(late_misp == 0, "turned loop still mispredicted");
+  b.check(late_exit_ovr == runs - 8, "exit not predicted by the override after the turn");
+  return true;
+}
 
 // both slots name one branch: slot 0 keeps the entry
 bool test_both_slots(Bench& b, uint32_t) {
@@ -1556,6 +1608,7 @@ int main(int argc, char** argv) {
       {"loop_trip17", test_loop_17, 0},
       {"loop_trip100", test_loop_100, 0},
       {"loop_forward_branch", test_loop_if, 0},
+      {"turn", test_turn, 0},
       {"both_slots", test_both_slots, 0},
       {"stale_record", test_stale_record, 0},
       {"owner_partition", test_owner, 0},
