@@ -59,7 +59,10 @@ module gm_iag_sva #(
     input logic gm_iag_lp_load,
     input logic gm_iag_lp_fix,
     input logic [1:0] gm_iag_lp_fix_reach,
-    input logic [1:0] gm_iag_lp_fix_taken
+    input logic [1:0] gm_iag_lp_fix_taken,
+    input logic [57:0] gm_lp_meta_p0,
+    input logic [57:0] gm_iag_lp_meta,
+    input logic [1:0] gm_iag_sel_hist_valid
 );
 
   localparam logic [1:0] KIND_SERIAL = 2'd0;
@@ -238,6 +241,22 @@ module gm_iag_sva #(
                    gm_iag_lp_dir == gm_lp_dir_p0);
   lp_result_held :
   assert property (!gm_iag_lp_fresh_q |-> $stable(gm_iag_lp_ovr) && $stable(gm_iag_lp_dir));
+  // a waiting block updates only an entry that its first lookup hit and the live lookup still
+  // hits in the same way
+  for (genvar s = 0; s < 2; s++) begin : g_lp_wait
+    logic held_hit;
+    logic same_way;
+    assign held_hit = gm_iag_lp_meta[s*29];
+    assign same_way = gm_iag_lp_meta[s*29+2+:2] == gm_lp_meta_p0[s*29+2+:2];
+    lp_wait_update_same_entry :
+    assert property (gm_iag_lp_reach[s] == (gm_iag_sel_hist_valid[s] &&
+                                            (gm_iag_lp_fresh_q ||
+                                             (held_hit && gm_lp_hit_p0[s] && same_way))));
+    c_lp_wait_update_dropped :
+    cover property (gm_iag_lp_adv && !gm_iag_lp_fresh_q && gm_iag_sel_hist_valid[s] &&
+                    !gm_iag_lp_reach[s]);
+  end
+
   lp_slot1_after_fallthrough :
   assert property (gm_iag_lp_reach[1] && gm_iag_lp_reach[0] |-> !gm_iag_lp_taken[0]);
 
@@ -317,7 +336,10 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_lp_load(gm_iag_lp_load),
     .gm_iag_lp_fix(gm_iag_lp_fix),
     .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
-    .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken)
+    .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
+    .gm_lp_meta_p0(gm_lp_meta_p0),
+    .gm_iag_lp_meta(gm_iag_lp_meta),
+    .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid)
 );
 
 // restart seen from the fetch side

@@ -728,7 +728,7 @@ module gm_iag (
 
   gm_iag_repair #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_repair (
       .gm_iag_en_ras(gm_iag_en_ras),
       .gm_ras_rdr_valid(gm_ras_rdr_valid),
@@ -833,9 +833,22 @@ module gm_iag (
 
   // loop predictor speculative update
   // A selection repeated for a tag correction and the catch-up advance of a block that never
-  // left the register are not advances, so neither counts.
+  // left the register are not advances, so neither counts. The loop predictor updates from its
+  // live lookup, so a block that waited updates only the entries that it hit in its first
+  // lookup and still hits in the same way (the set follows from the address).
+  wire [1:0] gm_iag_lp_still;
+
+  assign gm_iag_lp_still[0] = gm_iag_lp_fresh_q ||
+      (gm_iag_lp_meta_q[GM_LP_MS_HIT_BIT] && gm_lp_hit_p0[0] &&
+       (gm_iag_lp_meta_q[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] ==
+        gm_lp_meta_p0[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]));
+  assign gm_iag_lp_still[1] = gm_iag_lp_fresh_q ||
+      (gm_iag_lp_meta_q[GM_LP_MS_W+GM_LP_MS_HIT_BIT] && gm_lp_hit_p0[1] &&
+       (gm_iag_lp_meta_q[GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] ==
+        gm_lp_meta_p0[GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]));
+
   assign gm_iag_lp_adv = gm_iag_adv_p0;
-  assign gm_iag_lp_reach = gm_iag_sel_hist_valid;
+  assign gm_iag_lp_reach = gm_iag_sel_hist_valid & gm_iag_lp_still;
   assign gm_iag_lp_taken = gm_iag_sel_hist_taken;
 
   // ftq write: redirect rewrite, fault record or the block in the register
@@ -855,9 +868,9 @@ module gm_iag (
   wire gm_iag_wr_fault;
   wire gm_iag_wr_live;
 
-  assign gm_iag_wr_fix = gm_iag_rdr_restart;
+  assign gm_iag_wr_fix   = gm_iag_rdr_restart;
   assign gm_iag_wr_fault = !gm_iag_rdr_restart && gm_iag_fault_q;
-  assign gm_iag_wr_live = !gm_iag_rdr_restart && !gm_iag_fault_q;
+  assign gm_iag_wr_live  = !gm_iag_rdr_restart && !gm_iag_fault_q;
 
   // The next address of the live record is merged here and chosen by the exit bits in the same
   // level. The record itself leaves that field clear.
@@ -945,9 +958,6 @@ module gm_iag (
   assign gm_iag_lp_fix_reach = gm_iag_fix_lp_reach;
   assign gm_iag_lp_fix_taken = gm_iag_fix_lp_taken;
 
-  // the hit bits only reach the assertions, which check them against the override
-  wire gm_iag_unused;
-  assign gm_iag_unused = &{1'b0, gm_lp_hit_p0};
   // the return table is read only for an X reached by a return
   assign gm_iag_restart_pc = gm_iag_x_ret_pc;
 

@@ -258,6 +258,7 @@ struct Stats {
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
   long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_ser_fix = 0;
+  long lp_wait_kept = 0, lp_wait_masked = 0;
 };
 
 // reference state of gm_iag
@@ -702,7 +703,19 @@ class Bench {
     e.valid = valid_p0;
     e.lp_dv = cur_dv;
     e.lp_dinfo = cur_dinfo;
-    e.lp_reach = cur_sel.hv[0] | (cur_sel.hv[1] << 1);
+    // a block that waited updates only an entry that its first lookup hit and the live lookup
+    // still hits in the same way
+    int lp_still = 0;
+    for (int sl = 0; sl < 2; sl++) {
+      int ms_w = top->lp_ms_w, way_lsb = top->lp_ms_way_lsb, way_w = (int)top->lp_ms_off_lsb - way_lsb;
+      u64 held = m.lp_meta_q >> (sl * ms_w), live = tab.lp_meta >> (sl * ms_w);
+      u64 way_mask = (1ULL << way_w) - 1;
+      bool same = (held & 1) && ((tab.lp_hit >> sl) & 1) &&
+                  ((held >> way_lsb) & way_mask) == ((live >> way_lsb) & way_mask);
+      lp_still |= (int)(m.lp_fresh || same) << sl;
+      if (adv && cur_sel.hv[sl] && !m.lp_fresh) (same ? st.lp_wait_kept : st.lp_wait_masked)++;
+    }
+    e.lp_reach = (cur_sel.hv[0] | (cur_sel.hv[1] << 1)) & lp_still;
     e.lp_taken = cur_sel.ht[0] | (cur_sel.ht[1] << 1);
     e.pc = m.pc;
     e.idx = m.idx;
@@ -1611,6 +1624,8 @@ int main(int argc, char **argv) {
     total.lp_rest_slot1 += b.st.lp_rest_slot1;
     total.lp_moved += b.st.lp_moved;
     total.lp_ser_fix += b.st.lp_ser_fix;
+    total.lp_wait_kept += b.st.lp_wait_kept;
+    total.lp_wait_masked += b.st.lp_wait_masked;
   }
   // straight-line and taken-target blocks that hit the predicted way advance every cycle
   for (int s = 0; s < 2; s++) {
@@ -1654,7 +1669,9 @@ int main(int argc, char **argv) {
                {"loop correction of the block in the register", total.lp_live_fix},
                {"loop correction of slot 1 through the rest of the block", total.lp_rest_slot1},
                {"loop slot moved by a misfetch", total.lp_moved},
-               {"loop correction of a serializing commit", total.lp_ser_fix}};
+               {"loop correction of a serializing commit", total.lp_ser_fix},
+               {"waiting block updates the entry it still hits", total.lp_wait_kept},
+               {"waiting block updates no entry it no longer hits", total.lp_wait_masked}};
   for (auto &c : cover) {
     bool ok = c.n > 0;
     printf("%s cover %s: %ld\n", ok ? "PASS" : "FAIL", c.what, c.n);

@@ -193,7 +193,8 @@ module tb_iag_top (
     output logic [ 1:0] lp_fix_reach,
     output logic [ 1:0] lp_fix_taken,
     output logic [15:0] lp_ms_w,
-    output logic [15:0] lp_ms_off_lsb
+    output logic [15:0] lp_ms_off_lsb,
+    output logic [15:0] lp_ms_way_lsb
 );
 
   `include "gm_defs.vh"
@@ -406,6 +407,7 @@ module tb_iag_top (
   assign lp_fix_meta = 64'(lp_fix_meta_w);
   assign lp_ms_w = 16'(GM_LP_MS_W);
   assign lp_ms_off_lsb = 16'(GM_LP_MS_OFF_LSB);
+  assign lp_ms_way_lsb = 16'(GM_LP_MS_WAY_LSB);
 
   assign idx = 8'(idx_w);
   assign wr_idx = 8'(wr_idx_w);
