@@ -638,6 +638,11 @@ that the final exit reaches (``gm_iag_lp_reach``), in their final directions
 catch-up advance of a redirect (see "Checkpoint rows") raises only ``gm_iag_tbl_adv_p0``, so
 neither is counted.
 
+``gm_lp`` writes the counts of the entries named by its live lookup, while a block that waited
+was predicted from its first lookup. ``gm_iag`` therefore clears a slot's reach bit when the
+block has waited, unless the held metadata hit, the live lookup hits and both name the same way.
+The set needs no compare because the address has not changed.
+
 A direct slot can be taken only with the targets of B(k)'s own BTB entry. When a tag correction
 has found no entry for B(k) and the conditional predictor takes one of its conditional slots,
 the block is still predicted to fall through, but the slot is left out of the dinfo written to
@@ -837,6 +842,12 @@ the entry named by the set and way of its metadata, when predecode holds a resol
 conditional branch at the offset of the lookup and the entry is valid with the recorded
 allocation number and, with PART_EN set, the record's owner. Training writes the trip count,
 confidence, synced bit and age, never the count.
+
+A synced entry whose slot resolved in the exit direction with a count seen of zero turns
+(``gm_lp_trn_turn_t``). It was allocated at a mispredicted continue and so took the exit as its
+continuing direction. Its continuing direction flips and its trip count, confidence and synced
+bit are cleared, and its exit bit is cleared with them because a trip count of zero is never
+reached. The turn is tested after the synced bit and before the trip count compare.
 
 The first resolved conditional slot that missed and was mispredicted allocates in its set.
 The victim is the first invalid way, then with PART_EN set the first way of another owner,
