@@ -229,6 +229,7 @@ bool LoopCheck::probes() {
   }
   ftq_entries_ = bench_.options_.ftq_entries;
   stands_.assign(ftq_entries_, LoopStand());
+  committed_early_.assign(ftq_entries_, false);
   ready_ = ok;
   return ok;
 }
@@ -236,6 +237,7 @@ bool LoopCheck::probes() {
 void LoopCheck::reset() {
   model_.reset();
   stands_.assign(ftq_entries_, LoopStand());
+  committed_early_.assign(ftq_entries_, false);
   committed_.clear();
   released_.clear();
   redirect_ = LoopRedirect();
@@ -449,6 +451,9 @@ void LoopCheck::apply_redirect() {
   bool taken[2] = {false, false};
   if (in_selection) {
     selection_redirects_++;
+    bench_.note("loop: redirect of entry %u in final selection, its last stand %s at cycle %llu of block %llx", m,
+                stand.stood ? "standing" : "released", (unsigned long long)stand.cycle,
+                (unsigned long long)stand.lookup.pc);
     if (stand.stood) {
       lookup = stand.lookup;
       taken[0] = stand.direction[0];
@@ -474,9 +479,17 @@ void LoopCheck::apply_redirect() {
     taken[1] = stand.direction[1];
   }
   // nothing younger than a block in final selection has stood
-  if (!in_selection)
-    for (LoopStand &other : stands_)
-      if (other.stood && other.sequence > stand.sequence) other.stood = false;
+  if (!in_selection) {
+    std::string squashed;
+    for (unsigned e = 0; e < ftq_entries_; e++) {
+      LoopStand &other = stands_[e];
+      if (!other.stood || other.sequence <= stand.sequence) continue;
+      other.stood = false;
+      squashed += " " + std::to_string(e);
+    }
+    bench_.note("loop: %s (stand %llu at cycle %llu) squashes entries%s", redirect_name_.c_str(),
+                (unsigned long long)stand.sequence, (unsigned long long)stand.cycle, squashed.c_str());
+  }
 
   LoopFix fix;
   if (redirect.kind == LoopRedirect::misfetch) {
@@ -528,6 +541,7 @@ void LoopCheck::apply_redirect() {
     stand.counts = model_.counts();
   }
 }
+
 
 void LoopCheck::train() {
   if (!now_.record_valid || !now_.ready) {
@@ -750,6 +764,11 @@ void LoopCheck::edge() {
 
   for (unsigned entry : released_) stands_[entry].stood = false;
   released_.clear();
+  // a block committed before it stood holds no entry once it stands
+  if (now_.advance && committed_early_[now_.alloc_idx % ftq_entries_]) {
+    committed_early_[now_.alloc_idx % ftq_entries_] = false;
+    stands_[now_.alloc_idx % ftq_entries_].stood = false;
+  }
 
   train();
   // LOOP_OVERRIDES and LOOP_WRONG are read during the run as well, and may lag the status outputs by a few cycles
@@ -791,6 +810,12 @@ void LoopCheck::committed(unsigned ftq_idx) {
   bench_.note("loop: committed entry %u of block %llx", ftq_idx, (unsigned long long)(stand.stood ? stand.lookup.pc : 0));
   // a redirect of the entry applied in the commit's cycle still needs its stand
   released_.push_back(ftq_idx % ftq_entries_);
+  if (have_before_ && before_.block_valid && before_.alloc_idx % ftq_entries_ == ftq_idx % ftq_entries_ &&
+      !stand.stood) {
+    committed_early_[ftq_idx % ftq_entries_] = true;
+    commits_before_stand_++;
+    bench_.note("loop: entry %u committed while its block is in final selection", ftq_idx);
+  }
   while (committed_.size() > 4096) committed_.pop_front();
 }
 
@@ -913,6 +938,8 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)redirect_ages_[3], (unsigned long long)redirect_ages_[4],
                (unsigned long long)redirect_ages_[5], (unsigned long long)redirect_ages_[6],
                (unsigned long long)redirect_ages_[7]);
+  std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
+               bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",
                bench_.options_.name.c_str(), (unsigned long long)port_overrides_, (unsigned long long)port_wrong_,
                (unsigned long long)stat_overrides_, (unsigned long long)stat_wrong_total_);

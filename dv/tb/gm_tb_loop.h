@@ -151,6 +151,9 @@ class LoopCheck {
 
   std::vector<LoopStand> stands_;
   std::vector<unsigned> released_;
+  // entries committed while their block was still in final selection
+  std::vector<bool> committed_early_;
+  uint64_t commits_before_stand_ = 0;
   uint64_t sequence_ = 0;
   LoopRedirect redirect_;
   unsigned count_checks_pending_ = 0;
