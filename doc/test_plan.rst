@@ -229,12 +229,22 @@ model's counts from ``gm_iag_lp_reach`` and ``gm_iag_lp_taken``, and the model k
 snapshot and lookup per FTQ entry. At a mispredict, misfetch or serializing commit the model
 restores its snapshot and corrects the block's slots from the redirect itself (kind, offset,
 direction, and for a misfetch the block predecoded from memory), not from the design's repair
-inputs. The counts and valid bits (``gm_lp_snap_p0``, ``gm_lp_valid_q``) are compared in the two
-cycles after every such redirect. Training records are applied by the model's own rules, records
-committed before a flush are told apart by their place in the commit order, and the status
-outputs and the end-of-run values of LOOP_OVERRIDES and LOOP_WRONG are compared with the model.
-Lookups within three cycles of a change of LP_EN, PART_EN or the owner are not compared and are
-counted as skipped, because the design may apply the new setting a cycle later.
+inputs. A slot's corrected direction is the conditional predictor's direction after the override
+(``gm_cbp_taken_p0`` at the lookup), because a repair follows it once predecode supplies a target
+that final selection lacked. A block that is redirected while it is still in final selection
+(``gm_iag_idx_q`` names it) is corrected without a restore. The counts and valid bits
+(``gm_lp_snap_p0``, ``gm_lp_valid_q``) are compared in the two cycles after every redirect,
+refetches included. The count of an entry that is not yet synced is not compared, in these checks
+and in the lookup metadata, because it reaches no prediction and is zeroed at the branch's next
+exit before the entry can sync.
+
+Training records are applied by the model's own rules. Records committed before a flush are told
+apart by their place in the commit order, and the count of such blocks that never reached the
+port is printed. The status outputs are compared every cycle, and LOOP_OVERRIDES and LOOP_WRONG
+are read about every thousand cycles and at the end of the run and compared with the model's
+totals (``--loop-no-reads`` keeps only the final read). Lookups within three cycles of a change of
+LP_EN, PART_EN or the owner are not compared and are counted as skipped, because the design may
+apply the new setting a cycle later.
 
 A row that runs with ``--loop-exits N`` fails on a loop exit mispredicted after the N-th exit of
 its branch and on any loop branch mispredicted while the model used the override. Each row prints
@@ -292,10 +302,11 @@ row that names an event with ``--loop-need`` fails when the event never happened
    * - ``restore``
      - mispredicted exits with wrong-path iterations in flight, and injected redirects
      - ``lp_exit_in_flight``, ``lp_injected_redirects`` and their FTQ twins
-   * - ``young_redirect``
-     - a redirect within two cycles of its block's stand, before its checkpoint row is written
-     - ``lp_redirect_young``
-   * - ``flush``, ``stale_record``
+   * - ``young_redirect``, ``selection_redirect``
+     - a redirect within two cycles of its block's stand, before its checkpoint row is written, and
+       a redirect of a block still in final selection, with commits held so that blocks wait there
+     - ``lp_redirect_young`` and its FTQ twins
+   * - ``flush``, ``discarded``
      - FLUSH.LP or a POLICY change under traffic, with records from before it discarded
      - ``lp_apb_changes``
    * - ``disabled_record``

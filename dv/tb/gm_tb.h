@@ -118,6 +118,7 @@ struct Options {
   bool lp_changes = false;
   bool lp_partition = false;
   bool loop_no_reads = false;
+  bool lp_no_bypass = false;
   std::vector<std::string> loop_need;
 };
 

@@ -730,13 +730,22 @@ void LoopCheck::edge() {
     for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += lookup.slot[s].hit && lookup.slot[s].override_used;
 
   bench_.note("loop: pc %llx dinfo %d/%06llx valid %d adv %d alloc %u reach %u taken %u hit %u/%u ovr %u/%u load %d fix %d "
-              "record %d valid %llx flush %d en %d",
+              "record %d valid %llx flush %d en %d counts%s",
               (unsigned long long)now_.pc, now_.dinfo_valid, (unsigned long long)now_.dinfo, now_.block_valid,
               now_.advance, now_.alloc_idx, now_.reach, now_.taken, now_.hit,
               unsigned(lookup.slot[0].hit) | unsigned(lookup.slot[1].hit) << 1, now_.override_bits,
               unsigned(lookup.slot[0].hit && lookup.slot[0].override_used) |
                   unsigned(lookup.slot[1].hit && lookup.slot[1].override_used) << 1,
-              now_.load, now_.fix, now_.record_valid, (unsigned long long)now_.valid, now_.flush, now_.enabled);
+              now_.load, now_.fix, now_.record_valid, (unsigned long long)now_.valid, now_.flush, now_.enabled,
+              [this]() {
+                std::string text;
+                if (!bench_.options_.verbose) return text;
+                for (unsigned e = 0; e < kLoopEntries; e++)
+                  if ((now_.valid >> e) & 1)
+                    text += " " + std::to_string(e) + ":" + std::to_string(field_of(now_.snapshot, e * 10, 10)) + "/" +
+                            std::to_string(model_.entry(e).count);
+                return text;
+              }().c_str());
   if (now_.advance) {
     bool reach[2] = {bool(now_.reach & 1), bool(now_.reach & 2)};
     bool taken[2] = {bool(now_.taken & 1), bool(now_.taken & 2)};

@@ -252,13 +252,14 @@ void Testbench::hard_reset(unsigned cycles) {
   apb_queue_.push_back(active);
 
   // the loop predictor's rows start with LP_EN cleared or PART_EN set
-  if (options_.lp_off || options_.lp_partition) {
+  if (options_.lp_off || options_.lp_partition || options_.lp_no_bypass) {
     ApbAccess write;
     write.write = true;
     write.address = kRegCtrl;
     write.data = kCtrlReset;
     if (options_.lp_off) write.data &= ~GM_IFU_CTRL_LP_EN_MASK;
     if (options_.lp_partition) write.data |= kCtrlPartition;
+    if (options_.lp_no_bypass) write.data |= kCtrlPolicy;
     ctrl_pending_ = write.data;
     apb_queue_.push_back(write);
     want_synthetic_ser_ = true;
@@ -835,6 +836,10 @@ bool parse(int argc, char **argv, Options &options) {
     }
     if (key == "--lp-partition") {
       options.lp_partition = true;
+      continue;
+    }
+    if (key == "--lp-no-bypass") {
+      options.lp_no_bypass = true;
       continue;
     }
     if (key == "--loop-no-reads") {
