@@ -512,6 +512,12 @@ correction and so the advance, is formed for all four direction pairs in the sam
 bits therefore reach the exit bits and the advance through two multiplexer levels, and the
 candidate next addresses do not depend on them.
 
+The loop predictor's entries change with training while a block waits in the final-selection
+register, and a waiting block can be fetched and delivered before it advances. ``gm_iag``
+therefore keeps the override, direction and metadata of the block's first cycle in the register
+and selects from them while it waits, so its record never changes its exit after the aligner has
+checked it. A tag correction changes the dinfo, so the repeated selection looks up again.
+
 The record holds the final directions after any override in its TAKEN field and the loop
 metadata (``gm_lp_meta_p0``) in its LPM field. The conditional predictor trains from the
 directions in its own metadata, so an override does not change what it learns, while a repair
@@ -649,13 +655,46 @@ Lookup
 ~~~~~~
 
 The lookup of B(k) is not ahead-pipelined. Each slot adds its offset to the start halfword
-inside the line (a 5-bit add), selects its set and compares the four tags, valid bits and,
-with PART_EN set, owners of the set. A slot whose branch has two entries takes the lowest way.
-Slot 1 misses when it names slot 0's entry, which happens only when both slots carry one
-offset. Hit, override and direction are then a mux of ``gm_lp_sure_q``, ``gm_lp_dir_q`` and
-``gm_lp_exit_q``, so no adder or count compare lies on the path into the final selection of
-``gm_iag``. The two compare bits are formed from the next-state count and trip count and
-registered with them. A missed slot drives all-zero metadata and direction.
+inside the line (a 5-bit add) to form its set and tag. Every entry's tag, valid bit and, with
+PART_EN set, owner are compared with both slots' tags while the add runs, and the set then
+picks the four compare bits of its ways. A slot whose branch has two entries takes the lowest
+way. Hit, override and direction are an and-or of the first matching way with the set's
+``gm_lp_sure_q``, ``gm_lp_dir_q`` and ``gm_lp_exit_q`` bits, so no adder or count compare lies
+on the path into the final selection of ``gm_iag``. The two compare bits are formed from the
+next-state count and trip count and registered with them. A missed slot drives all-zero
+metadata and direction.
+
+Two slots name one entry exactly when they carry one offset, because two branch addresses in
+one line differ either in the set bits or in the two low tag bits. Slot 1 therefore misses
+when slot 0 holds a conditional branch at its offset, which keeps the way encoders off slot
+1's hit. A synthesis of ``gm_lp`` alone at the slow corner, with inputs arriving 100 ps after
+the clock, puts the hit, override and direction outputs about 700 ps after it (0.28 of the
+cycle).
+
+Each hit slot drives the metadata below, which goes into the block record and comes back with
+the correction and the training record. Slot 0 takes bits 28:0 and slot 1 bits 57:29. The set
+and way name the entry that the lookup found, and the correction and the training write that
+entry alone.
+
+.. list-table:: Loop metadata of one slot
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - hit
+   * - 1
+     - override used
+   * - 3:2
+     - way
+   * - 7:4
+     - offset looked up
+   * - 15:8
+     - allocation number
+   * - 25:16
+     - count seen
+   * - 28:26
+     - set
 
 Counts
 ~~~~~~
@@ -664,28 +703,32 @@ At the end of cycle k each hit slot that ``gm_iag_lp_reach`` marks sets its entr
 the count plus one (held at 1,023) when ``gm_iag_lp_taken`` is the continuing direction, and
 to zero otherwise, but only with ``gm_iag_lp_adv``. The reach and taken bits come late in the
 cycle, so both outcomes and their compare bits are formed beside the other count sources and
-chosen last.
+chosen last. A trip count learned by training in the same cycle is the count seen plus one,
+so the exit bit of that entry is the next count equal to the count seen. These compares are
+made for the two trained entries only, which keeps the adders out of the training path. In
+the same synthesis, with the update inputs arriving 1,600 ps after the clock, the latest
+register path runs from the training record register to the compare bits with 120 ps to spare.
 
 ``gm_iag_lp_load`` writes all 32 counts at the end of its cycle. ``gm_iag_lp_fix`` corrects
 B(m)'s hit slots at the same edge: the count seen plus one (saturating) when the corrected path
 reaches the slot in the continuing direction, zero when it reaches it in the other direction,
-and the count seen when it does not reach it. The repair port carries no start address, so
-the correction cannot form the set. It writes every entry of the recorded way that is valid
-and holds the recorded allocation number and, with PART_EN set, the record's owner. An entry
-of another set that has kept its number through 256 allocations is therefore corrected too.
-The unit testbench counts these cases (4 of 18,268 entries corrected by repairs in its first
-random seed). Such an entry predicts from a wrong count until its next exit, where it can
-also lose its confidence.
+and the count seen when it does not reach it. Each slot writes the entry named by the set and
+way of its metadata, while that entry is valid and holds the recorded allocation number and,
+with PART_EN set, the record's owner. An entry of another set that holds the same way and
+number keeps its count.
 
 Training
 ~~~~~~~~
 
-``gm_lp_trn_ready`` is tied high. The record on ``gm_ghm_trn_lp_rec`` is decoded in
-``gm_lp_train`` and applied at the end of the cycle in which it is presented. The set of
-each slot is formed from the record's start address and the predecoded offset. A hit slot
-trains when predecode holds a resolved conditional branch at the offset of the lookup and the
-entry is valid with the recorded allocation number and, with PART_EN set, the record's owner.
-Training writes the trip count, confidence, synced bit and age, never the count.
+``gm_lp_trn_ready`` is tied high. ``gm_lp_train`` registers the record it takes, because the
+queue drives it through its read mux, and trains at the end of the next cycle. Allocation
+needs the set and tag of each slot, which are formed from the start address and the predecoded
+offset before the register, and only they are kept of the address. The status outputs come
+from the record as it is taken. A record taken in a flush cycle is dropped at the register. A hit slot trains
+the entry named by the set and way of its metadata, when predecode holds a resolved
+conditional branch at the offset of the lookup and the entry is valid with the recorded
+allocation number and, with PART_EN set, the record's owner. Training writes the trip count,
+confidence, synced bit and age, never the count.
 
 The first resolved conditional slot that missed and was mispredicted allocates in its set.
 The victim is the first invalid way, then with PART_EN set the first way of another owner,
@@ -693,8 +736,8 @@ then the first way of age zero. The way is chosen from the set as it was before 
 When no way qualifies the ages of the set fall by one and nothing is allocated. A new entry
 takes the record's owner, the tag, the direction opposite to the resolved one, age 3 and the
 counter's number, and the counter advances. The counter is not cleared by a flush. With
-LP_EN clear or in a flush cycle the record trains nothing. The status outputs count every
-record presented, trained or not.
+LP_EN clear or in a flush cycle the registered record trains nothing. The status outputs count
+every record taken, trained or not.
 
 A flush clears every valid bit at its edge and leaves the other fields. LP_EN is used as it
 arrives from ``gm_cfg``, without a register of its own.
@@ -712,8 +755,7 @@ Writes that meet
    * - Load and correction
      - The corrected count.
    * - Correction of slot 0 and of slot 1
-     - Slot 0's value. Only an entry corrected through an allocation number kept in two sets
-       can receive both.
+     - Slot 0's value. The metadata of one lookup never names one entry in both slots.
    * - Training and a count write
      - Both apply. Training writes trip count, confidence, synced bit and age, and the count
        is the one the update, load or correction writes.
@@ -723,8 +765,9 @@ Writes that meet
      - The allocation, when it picks the trained entry by its age of zero.
    * - Age rise and the fall of a failed allocation of the same record
      - They cancel and the age is kept.
-   * - Flush and allocation
-     - No allocation is made and every valid bit is cleared.
+   * - Flush and training
+     - Every valid bit is cleared. The record taken in the cycle before trains nothing, and
+       the record taken with the flush is dropped.
 
 Redirects and restart
 ---------------------
@@ -854,7 +897,7 @@ branch that a misfetch moved or removed keeps the count its lookup saw.
      - recorded, or resolved where resolved
    * - serializing commit
      - the conditional slots before the serializing instruction
-     - recorded
+     - recorded, or resolved where resolved
    * - refetch
      - none, and no load
      -
@@ -959,7 +1002,11 @@ reach a table. For a redirect of entry m the restored state comes from one of th
 
 The loop counts come from the same sources, except in the last case. There B(m) never
 advanced, so its update was never made, the live counts are already those of row m, and
-``gm_iag_lp_load`` stays low. The correction of B(m) is made in every case.
+``gm_iag_lp_load`` stays low. The correction of B(m) is made in every case. The loop field holds
+the counts of the cycle in which the row is written, so it also holds the training of the edge
+that made B(m)'s update, and of later edges when the write was displaced. An entry allocated by
+that training has a count of zero in the row and is not synced, so its count reaches no
+prediction.
 
 The live snapshot in the last case is one position behind row m: its output stage holds B(m)'s
 own lookup, so it is loaded only when a table stalls in r+1. ``gm_cbp`` recognizes that case

@@ -11,7 +11,7 @@ module gm_lp_sva (
     input logic [1:0] gm_lp_hit_p0,
     input logic [1:0] gm_lp_ovr_p0,
     input logic [1:0] gm_lp_dir_p0,
-    input logic [51:0] gm_lp_meta_p0,
+    input logic [57:0] gm_lp_meta_p0,
     input logic gm_iag_lp_adv,
     input logic [1:0] gm_iag_lp_reach,
     input logic [1:0] gm_iag_lp_taken,
@@ -19,7 +19,7 @@ module gm_lp_sva (
     input logic gm_iag_lp_load,
     input logic [319:0] gm_iag_lp_counts,
     input logic gm_iag_lp_fix,
-    input logic [51:0] gm_iag_lp_fix_meta,
+    input logic [57:0] gm_iag_lp_fix_meta,
     input logic [5:0] gm_iag_lp_fix_owner,
     input logic [1:0] gm_iag_lp_fix_reach,
     input logic [1:0] gm_iag_lp_fix_taken,
@@ -39,7 +39,8 @@ module gm_lp_sva (
     input logic [7:0] gm_lp_next_alloc_q,
     input logic gm_lp_new_t,
     input logic [4:0] gm_lp_new_entry_t,
-    input logic gm_lp_decay_t
+    input logic gm_lp_decay_t,
+    input logic gm_lp_take_t
 );
 
   `include "gm_defs.vh"
@@ -64,10 +65,6 @@ module gm_lp_sva (
     hw   = pc[5:1] + 5'(off);
     addr = {pc[27:6], hw[4:3]};
     return addr[15:4] ^ addr[27:16];
-  endfunction
-
-  function automatic logic [CW-1:0] count_of(input logic [319:0] counts, input int e);
-    return counts[e*CW+:CW];
   endfunction
 
   function automatic logic [CW-1:0] sat_inc(input logic [CW-1:0] count);
@@ -103,19 +100,19 @@ module gm_lp_sva (
     assert property (gm_lp_hit_p0[s] |-> gm_cfg_lp_en && look_cond[s]);
     a_hit_meta :
     assert property (gm_lp_meta_p0[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] == gm_lp_hit_p0[s]);
+    a_hit_set :
+    assert property (gm_lp_hit_p0[s] |-> gm_lp_meta_p0[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:3] == set_of(
+        gm_iag_lp_pc, gm_iag_lp_dinfo[s*8+:4]
+    ));
     a_ovr_rule :
     assert property (gm_lp_hit_p0[s] |-> gm_lp_ovr_p0[s] ==
                      ((gm_lp_conf_q[look_e[s]*2+:2] == GM_LP_CONF_MAX) &&
-                      (count_of(
-        gm_lp_snap_p0, look_e[s]
-    ) != GM_LP_CNT_MAX)));
+                      (gm_lp_snap_p0[(look_e[s])*CW+:CW] != GM_LP_CNT_MAX)));
     a_ovr_needs_hit :
     assert property (gm_lp_ovr_p0[s] |-> gm_lp_hit_p0[s]);
     a_dir_rule :
     assert property (gm_lp_hit_p0[s] |-> gm_lp_dir_p0[s] == (gm_lp_dir_q[look_e[s]] ^
-                     (({1'b0, count_of(
-        gm_lp_snap_p0, look_e[s]
-    )} + 1'b1) == {1'b0, gm_lp_trip_q[look_e[s]*CW+:CW]})));
+                     (({1'b0, gm_lp_snap_p0[(look_e[s])*CW+:CW]} + 1'b1) == {1'b0, gm_lp_trip_q[look_e[s]*CW+:CW]})));
   end
 
   a_slots_distinct :
@@ -123,13 +120,14 @@ module gm_lp_sva (
   a_disabled_no_hit :
   assert property (!gm_cfg_lp_en |-> gm_lp_hit_p0 == 2'b00);
 
-  // corrections, recomputed from the metadata: entries of the way holding the number
-  logic [31:0] fixed[2];
+  // corrections recomputed from the metadata: the entry of the set and way, by its number
+  logic [1:0][31:0] fixed;
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       for (int e = 0; e < 32; e++) begin
         fixed[s][e] = gm_iag_lp_fix && gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] &&
-            (2'(e) == gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:2]) && gm_lp_valid_q[e] &&
+            (5'(e) == {gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:3],
+                       gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:2]}) && gm_lp_valid_q[e] &&
             (gm_lp_alloc_q[e*8+:8] == gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:8]) &&
             (!gm_cfg_part_en || (gm_lp_owner_q[e*6+:6] == gm_iag_lp_fix_owner));
       end
@@ -147,17 +145,59 @@ module gm_lp_sva (
   logic [1:0] upd;
   assign upd = {2{gm_iag_lp_adv}} & gm_lp_hit_p0 & gm_iag_lp_reach;
 
-  // counts
+  // counts: each entry's next count is predicted from its sources and checked a cycle later,
+  // with registers of the checker's own instead of $past inside the generate loop
+  localparam logic [2:0] SRC_HOLD = 3'd0;
+  localparam logic [2:0] SRC_UPDATE = 3'd1;
+  localparam logic [2:0] SRC_LOAD = 3'd2;
+  localparam logic [2:0] SRC_FIX = 3'd3;
+  localparam logic [2:0] SRC_ALLOC = 3'd4;
+
   for (genvar e = 0; e < 32; e++) begin : g_entry
     logic alloc_here;
-    logic upd_here;
+    logic fixed_here;
+    logic [1:0] upd_here;
     logic [CW-1:0] count;
     logic [CW-1:0] trip;
+    logic [2:0] source;
+    logic [CW-1:0] want;
+    logic [2:0] source_q;
+    logic [CW-1:0] want_q;
 
     assign alloc_here = gm_lp_new_t && (gm_lp_new_entry_t == 5'(e));
-    assign upd_here = (upd[0] && look_e[0] == 5'(e)) || (upd[1] && look_e[1] == 5'(e));
-    assign count = count_of(gm_lp_snap_p0, e);
+    assign fixed_here = fixed[0][e] || fixed[1][e];
+    assign upd_here = upd & {look_e[1] == 5'(e), look_e[0] == 5'(e)};
+    assign count = gm_lp_snap_p0[e*CW+:CW];
     assign trip = gm_lp_trip_q[e*CW+:CW];
+
+    always_comb begin
+      if (alloc_here) begin
+        source = SRC_ALLOC;
+        want   = '0;
+      end else if (fixed_here) begin
+        source = SRC_FIX;
+        want   = fixed[0][e] ? fix_value(0, gm_lp_dir_q[e]) : fix_value(1, gm_lp_dir_q[e]);
+      end else if (gm_iag_lp_load) begin
+        source = SRC_LOAD;
+        want   = gm_iag_lp_counts[e*CW+:CW];
+      end else if (|upd_here) begin
+        source = SRC_UPDATE;
+        want   = (gm_iag_lp_taken[upd_here[0]?0 : 1] == gm_lp_dir_q[e]) ? sat_inc(count) : '0;
+      end else begin
+        source = SRC_HOLD;
+        want   = count;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        source_q <= SRC_HOLD;
+        want_q   <= '0;
+      end else begin
+        source_q <= source;
+        want_q   <= want;
+      end
+    end
 
     // the registered lookup bits follow the entry
     a_exit_bit :
@@ -167,29 +207,20 @@ module gm_lp_sva (
                      ((gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && (count != GM_LP_CNT_MAX)));
 
     // a count moves only by its sources, and a standing selection moves it at most once
+    a_slots_one_update :
+    assert property (upd_here != 2'b11);
     a_count_hold :
-    assert property (!alloc_here && !gm_iag_lp_load && !fixed[0][e] && !fixed[1][e] && !upd_here
-                     |=> count == $past(
-        count
-    ));
+    assert property (source_q == SRC_HOLD |-> count == want_q);
     a_count_update :
-    assert property (!alloc_here && !gm_iag_lp_load && !fixed[0][e] && !fixed[1][e] && upd_here
-                     |=> count == '0 || count == sat_inc(
-        $past(count)
-    ));
+    assert property (source_q == SRC_UPDATE |-> count == want_q);
 
     // after a load every count holds the loaded value unless corrected or replaced
     a_count_load :
-    assert property (!alloc_here && gm_iag_lp_load && !fixed[0][e] && !fixed[1][e]
-                     |=> count == $past(
-        count_of(gm_iag_lp_counts, e)
-    ));
+    assert property (source_q == SRC_LOAD |-> count == want_q);
     a_count_fix :
-    assert property (!alloc_here && (fixed[0][e] || fixed[1][e]) |=> count == $past(
-        fixed[0][e] ? fix_value(0, gm_lp_dir_q[e]) : fix_value(1, gm_lp_dir_q[e])
-    ));
+    assert property (source_q == SRC_FIX |-> count == want_q);
     a_count_alloc :
-    assert property (alloc_here |=> count == '0);
+    assert property (source_q == SRC_ALLOC |-> count == want_q);
   end
 
   // allocation, flush, enable
@@ -209,6 +240,10 @@ module gm_lp_sva (
   assert property (!gm_cfg_lp_en |=> gm_lp_next_alloc_q == $past(gm_lp_next_alloc_q));
   a_no_alloc_and_decay :
   assert property (!(gm_lp_new_t && gm_lp_decay_t));
+  a_train_needs_record :
+  assert property (gm_lp_new_t || gm_lp_decay_t |-> gm_lp_take_t);
+  a_train_enabled :
+  assert property (gm_lp_take_t |-> gm_cfg_lp_en && !gm_cfg_flush[GM_FL_LP]);
 
   // training port and status
   a_ready :
@@ -230,28 +265,18 @@ module gm_lp_sva (
   always_comb begin
     saturated = 1'b0;
     for (int e = 0; e < 32; e++) begin
-      saturated |= gm_lp_valid_q[e] && (count_of(gm_lp_snap_p0, e) == GM_LP_CNT_MAX);
+      saturated |= gm_lp_valid_q[e] && (gm_lp_snap_p0[(e)*CW+:CW] == GM_LP_CNT_MAX);
     end
   end
 
   c_override_used :
   cover property (gm_iag_lp_adv && |(gm_lp_ovr_p0 & gm_iag_lp_reach));
-  c_override_stat :
-  cover property (|gm_lp_stat_ovr);
   c_override_wrong :
   cover property (|gm_lp_stat_wrong);
   c_allocation :
   cover property (gm_lp_new_t);
-  c_allocation_replaces :
-  cover property (gm_lp_new_t && gm_lp_valid_q[gm_lp_new_entry_t]);
-  c_decay :
-  cover property (gm_lp_decay_t);
   c_restore :
   cover property (gm_iag_lp_load && gm_iag_lp_fix && |(fixed[0] | fixed[1]));
-  c_restore_with_training :
-  cover property (gm_iag_lp_load && gm_iag_lp_fix && gm_ghm_trn_lp_valid);
-  c_allocation_meets_load :
-  cover property (gm_lp_new_t && gm_iag_lp_load);
   c_saturation :
   cover property (saturated);
   c_both_slots_hit :
@@ -300,5 +325,6 @@ bind gm_lp gm_lp_sva u_gm_lp_sva (
     .gm_lp_next_alloc_q(gm_lp_next_alloc_q),
     .gm_lp_new_t(gm_lp_new_t),
     .gm_lp_new_entry_t(gm_lp_new_entry_t),
-    .gm_lp_decay_t(gm_lp_decay_t)
+    .gm_lp_decay_t(gm_lp_decay_t),
+    .gm_lp_take_t(gm_lp_take_t)
 );

@@ -68,14 +68,14 @@ module gm_lp (
   integer e;
   integer w;
 
-  function [GM_LP_CNT_W-1:0] count_inc;
+  function automatic [GM_LP_CNT_W-1:0] count_inc;
     input [GM_LP_CNT_W-1:0] count;
     begin
       count_inc = (count == GM_LP_CNT_MAX) ? count : count + 1'b1;
     end
   endfunction
 
-  function near_exit;
+  function automatic near_exit;
     input [GM_LP_CNT_W-1:0] count;
     input [GM_LP_CNT_W-1:0] trip;
     begin
@@ -123,9 +123,15 @@ module gm_lp (
     end
   endgenerate
 
+  // Every entry is compared with both slots' tags while the sets are formed, and the set then
+  // picks four compare bits, which keeps the tag mux off the lookup path.
   reg [1:0] gm_lp_cond_p0;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_tag_hit_p0;
   reg [2*GM_LP_WAYS-1:0] gm_lp_match_p0;
   reg [2*GM_LP_WAY_W-1:0] gm_lp_way_p0;
+  reg [2*GM_LP_WAYS-1:0] gm_lp_first_p0;
+  reg [2*GM_LP_WAYS-1:0] gm_lp_dir_bit_p0;
+  reg [2*GM_LP_WAYS-1:0] gm_lp_sure_bit_p0;
   reg [GM_SLOT_W-1:0] gm_lp_slot_p0;
   reg [ENTRY_W-1:0] gm_lp_look_e_p0;
 
@@ -134,19 +140,26 @@ module gm_lp (
       gm_lp_slot_p0 = gm_iag_lp_dinfo[s*GM_SLOT_W+:GM_SLOT_W];
       gm_lp_cond_p0[s] = gm_iag_lp_dinfo_valid && gm_lp_slot_p0[GM_SLOT_VALID_BIT] &&
           (gm_lp_slot_p0[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND);
+      for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
+        gm_lp_tag_hit_p0[e] = gm_lp_valid_q[e] &&
+            (gm_lp_tag_q[e*GM_LP_TAG_W+:GM_LP_TAG_W] == gm_lp_tag_p0[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
+            (!gm_cfg_part_en || (gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W] == gm_cfg_owner));
+      end
       for (w = 0; w < GM_LP_WAYS; w = w + 1) begin
         gm_lp_look_e_p0 = {gm_lp_set_p0[s*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
-        gm_lp_match_p0[s*GM_LP_WAYS+w] = gm_lp_valid_q[gm_lp_look_e_p0] &&
-            (gm_lp_tag_q[gm_lp_look_e_p0*GM_LP_TAG_W+:GM_LP_TAG_W] ==
-             gm_lp_tag_p0[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
-            (!gm_cfg_part_en ||
-             (gm_lp_owner_q[gm_lp_look_e_p0*GM_OWNER_W+:GM_OWNER_W] == gm_cfg_owner));
+        gm_lp_match_p0[s*GM_LP_WAYS+w] = gm_lp_tag_hit_p0[gm_lp_look_e_p0];
+        gm_lp_dir_bit_p0[s*GM_LP_WAYS+w] =
+            gm_lp_dir_q[gm_lp_look_e_p0] ^ gm_lp_exit_q[gm_lp_look_e_p0];
+        gm_lp_sure_bit_p0[s*GM_LP_WAYS+w] = gm_lp_sure_q[gm_lp_look_e_p0];
       end
       // the lowest way wins when a branch has two entries
       gm_lp_way_p0[s*GM_LP_WAY_W+:GM_LP_WAY_W] = {GM_LP_WAY_W{1'b0}};
+      gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] = {GM_LP_WAYS{1'b0}};
       for (w = GM_LP_WAYS - 1; w >= 0; w = w - 1) begin
         if (gm_lp_match_p0[s*GM_LP_WAYS+w]) begin
           gm_lp_way_p0[s*GM_LP_WAY_W+:GM_LP_WAY_W] = w[GM_LP_WAY_W-1:0];
+          gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] = {GM_LP_WAYS{1'b0}};
+          gm_lp_first_p0[s*GM_LP_WAYS+w] = 1'b1;
         end
       end
     end
@@ -161,10 +174,16 @@ module gm_lp (
     gm_lp_set_p0[GM_LP_SET_W+:GM_LP_SET_W], gm_lp_way_p0[GM_LP_WAY_W+:GM_LP_WAY_W]
   };
 
-  // slot 1 gives way to slot 0 on a shared entry
+  // Two slots name one entry exactly when they carry one offset, because different offsets in
+  // one line differ in the set or in the low tag bits. Slot 1 gives way to slot 0 then, and the
+  // offset compare keeps the way encoders off the path of slot 1's hit.
+  wire gm_lp_same_off_p0;
+
+  assign gm_lp_same_off_p0 = gm_iag_lp_dinfo[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] ==
+      gm_iag_lp_dinfo[GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
   assign gm_lp_hit[0] = gm_lp_en && gm_lp_cond_p0[0] && (|gm_lp_match_p0[0+:GM_LP_WAYS]);
   assign gm_lp_hit[1] = gm_lp_en && gm_lp_cond_p0[1] && (|gm_lp_match_p0[GM_LP_WAYS+:GM_LP_WAYS]) &&
-      !(gm_lp_hit[0] && (gm_lp_entry0_p0 == gm_lp_entry1_p0));
+      !(gm_lp_cond_p0[0] && gm_lp_same_off_p0);
 
   // outputs of the lookup
   reg [1:0] gm_lp_ovr;
@@ -175,9 +194,11 @@ module gm_lp (
   always @(*) begin
     gm_lp_meta = {GM_LP_META_W{1'b0}};
     for (s = 0; s < 2; s = s + 1) begin
-      gm_lp_out_e  = (s == 0) ? gm_lp_entry0_p0 : gm_lp_entry1_p0;
-      gm_lp_ovr[s] = gm_lp_hit[s] && gm_lp_sure_q[gm_lp_out_e];
-      gm_lp_dir[s] = gm_lp_hit[s] && (gm_lp_dir_q[gm_lp_out_e] ^ gm_lp_exit_q[gm_lp_out_e]);
+      gm_lp_out_e = (s == 0) ? gm_lp_entry0_p0 : gm_lp_entry1_p0;
+      gm_lp_ovr[s] = gm_lp_hit[s] &&
+          (|(gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_sure_bit_p0[s*GM_LP_WAYS+:GM_LP_WAYS]));
+      gm_lp_dir[s] = gm_lp_hit[s] &&
+          (|(gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_dir_bit_p0[s*GM_LP_WAYS+:GM_LP_WAYS]));
       if (gm_lp_hit[s]) begin
         gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] = 1'b1;
         gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT] = gm_lp_ovr[s];
@@ -188,6 +209,7 @@ module gm_lp (
             gm_lp_alloc_q[gm_lp_out_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
         gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
             gm_lp_count_q[gm_lp_out_e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] = gm_lp_out_e[ENTRY_W-1:GM_LP_WAY_W];
       end
     end
   end
@@ -207,19 +229,22 @@ module gm_lp (
   assign gm_lp_upd_cont[1] = gm_iag_lp_taken[1] == gm_lp_dir_q[gm_lp_entry1_p0];
 
   // correction of the repaired block's hit slots
-  // The record names its entry by way and allocation number only, so every set is compared.
   reg [2*GM_LP_ENTRIES-1:0] gm_lp_fix_we;
   reg [2*GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_fix_val;
   reg [GM_LP_MS_W-1:0] gm_lp_fix_ms;
   reg [GM_LP_CNT_W-1:0] gm_lp_fix_seen;
+  reg [ENTRY_W-1:0] gm_lp_fix_e;
 
   always @(*) begin
     for (s = 0; s < 2; s = s + 1) begin
-      gm_lp_fix_ms   = gm_iag_lp_fix_meta[s*GM_LP_MS_W+:GM_LP_MS_W];
+      gm_lp_fix_ms = gm_iag_lp_fix_meta[s*GM_LP_MS_W+:GM_LP_MS_W];
       gm_lp_fix_seen = gm_lp_fix_ms[GM_LP_MS_CNT_LSB+:GM_LP_CNT_W];
+      gm_lp_fix_e = {
+        gm_lp_fix_ms[GM_LP_MS_SET_LSB+:GM_LP_SET_W], gm_lp_fix_ms[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]
+      };
       for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
         gm_lp_fix_we[s*GM_LP_ENTRIES+e] = gm_iag_lp_fix && gm_lp_fix_ms[GM_LP_MS_HIT_BIT] &&
-            (e[GM_LP_WAY_W-1:0] == gm_lp_fix_ms[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]) && gm_lp_valid_q[e] &&
+            (e[ENTRY_W-1:0] == gm_lp_fix_e) && gm_lp_valid_q[e] &&
             (gm_lp_alloc_q[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W] ==
              gm_lp_fix_ms[GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W]) &&
             (!gm_cfg_part_en ||
@@ -239,15 +264,20 @@ module gm_lp (
   wire [2*GM_LP_CONF_W-1:0] gm_lp_trn_conf_t;
   wire [1:0] gm_lp_trn_synced_t;
   wire [1:0] gm_lp_trn_age_up_t;
+  wire [1:0] gm_lp_trn_learn_t;
+  wire [2*GM_LP_CNT_W-1:0] gm_lp_trn_seen_t;
   wire gm_lp_new_t;
   wire [ENTRY_W-1:0] gm_lp_new_entry_t;
   wire [GM_OWNER_W-1:0] gm_lp_new_owner_t;
   wire [GM_LP_TAG_W-1:0] gm_lp_new_tag_t;
   wire gm_lp_new_dir_t;
   wire gm_lp_decay_t;
+  wire gm_lp_take_t;
   wire [GM_LP_SET_W-1:0] gm_lp_decay_set_t;
 
   gm_lp_train u_train (
+      .clk(clk),
+      .rst_n(rst_n),
       .gm_lp_en(gm_lp_en),
       .gm_cfg_part_en(gm_cfg_part_en),
       .gm_lp_flush(gm_lp_flush),
@@ -267,6 +297,8 @@ module gm_lp (
       .gm_lp_trn_conf_t(gm_lp_trn_conf_t),
       .gm_lp_trn_synced_t(gm_lp_trn_synced_t),
       .gm_lp_trn_age_up_t(gm_lp_trn_age_up_t),
+      .gm_lp_trn_learn_t(gm_lp_trn_learn_t),
+      .gm_lp_trn_seen_t(gm_lp_trn_seen_t),
       .gm_lp_new_t(gm_lp_new_t),
       .gm_lp_new_entry_t(gm_lp_new_entry_t),
       .gm_lp_new_owner_t(gm_lp_new_owner_t),
@@ -274,11 +306,58 @@ module gm_lp (
       .gm_lp_new_dir_t(gm_lp_new_dir_t),
       .gm_lp_decay_t(gm_lp_decay_t),
       .gm_lp_decay_set_t(gm_lp_decay_set_t),
+      .gm_lp_take_t(gm_lp_take_t),
       .gm_lp_stat_ovr(gm_lp_stat_ovr),
       .gm_lp_stat_wrong(gm_lp_stat_wrong)
   );
 
   assign gm_lp_trn_ready = 1'b1;
+
+  // training activity, read by the checker
+  wire gm_lp_unused;
+  assign gm_lp_unused = gm_lp_take_t;
+
+  // count sources other than the update: correction, then load
+  reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_base;
+  reg [GM_LP_ENTRIES-1:0] gm_lp_keep;
+
+  always @(*) begin
+    for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
+      gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+      gm_lp_keep[e] = 1'b1;
+      if (gm_lp_fix_we[e]) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] =
+            gm_lp_fix_val[(GM_LP_ENTRIES+e)*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end else if (gm_iag_lp_load) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end
+    end
+  end
+
+  // A trip count learned from a record is the count seen plus one, so the exit bit of that
+  // entry is the next count equal to the count seen. The three candidates are compared for
+  // the two trained entries only, which keeps the training decision off the adders.
+  reg [1:0] gm_lp_learn_base;
+  reg [1:0] gm_lp_learn_inc;
+  reg [1:0] gm_lp_learn_zero;
+  reg [ENTRY_W-1:0] gm_lp_learn_e;
+  reg [GM_LP_CNT_W-1:0] gm_lp_learn_seen;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_learn_e = gm_lp_trn_entry_t[s*ENTRY_W+:ENTRY_W];
+      gm_lp_learn_seen = gm_lp_trn_seen_t[s*GM_LP_CNT_W+:GM_LP_CNT_W];
+      gm_lp_learn_base[s] = gm_lp_base[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W] == gm_lp_learn_seen;
+      gm_lp_learn_inc[s] = count_inc(gm_lp_count_q[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W]) ==
+          gm_lp_learn_seen;
+      gm_lp_learn_zero[s] = gm_lp_learn_seen == {GM_LP_CNT_W{1'b0}};
+    end
+  end
 
   // next state of every entry
   reg [GM_LP_ENTRIES-1:0] gm_lp_valid_d;
@@ -303,9 +382,11 @@ module gm_lp (
   reg [GM_LP_CNT_W-1:0] gm_lp_count_e;
   reg [GM_LP_CNT_W-1:0] gm_lp_base_e;
   reg [GM_LP_CNT_W-1:0] gm_lp_inc_e;
-  reg gm_lp_keep_e;
   reg gm_lp_upd_e;
   reg gm_lp_cont_e;
+  reg [GM_LP_CNT_W-1:0] gm_lp_old_trip_e;
+  reg gm_lp_learn_e0;
+  reg gm_lp_learn_e1;
 
   always @(*) begin
     for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
@@ -315,7 +396,12 @@ module gm_lp (
       gm_lp_trip_e = gm_lp_trip_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
       gm_lp_conf_e = gm_lp_conf_q[e*GM_LP_CONF_W+:GM_LP_CONF_W];
       gm_lp_synced_d[e] = gm_lp_synced_q[e];
+      gm_lp_old_trip_e = gm_lp_trip_e;
       gm_lp_age_up_e = 1'b0;
+      gm_lp_learn_e0 = gm_lp_trn_we_t[0] && gm_lp_trn_learn_t[0] &&
+          (gm_lp_trn_entry_t[0+:ENTRY_W] == e[ENTRY_W-1:0]);
+      gm_lp_learn_e1 = gm_lp_trn_we_t[1] && gm_lp_trn_learn_t[1] &&
+          (gm_lp_trn_entry_t[ENTRY_W+:ENTRY_W] == e[ENTRY_W-1:0]);
       for (s = 0; s < 2; s = s + 1) begin
         if (gm_lp_trn_we_t[s] && (gm_lp_trn_entry_t[s*ENTRY_W+:ENTRY_W] == e[ENTRY_W-1:0])) begin
           gm_lp_trip_e = gm_lp_trn_trip_t[s*GM_LP_CNT_W+:GM_LP_CNT_W];
@@ -347,53 +433,57 @@ module gm_lp (
         gm_lp_tag_d[e*GM_LP_TAG_W+:GM_LP_TAG_W] = gm_lp_new_tag_t;
         gm_lp_dir_d[e] = gm_lp_new_dir_t;
         gm_lp_alloc_d[e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W] = gm_lp_next_alloc_q;
-        gm_lp_trip_e = {GM_LP_CNT_W{1'b0}};
-        gm_lp_conf_e = {GM_LP_CONF_W{1'b0}};
         gm_lp_synced_d[e] = 1'b0;
         gm_lp_age_e = GM_LP_AGE_NEW;
       end
       if (gm_lp_flush) begin
         gm_lp_valid_d[e] = 1'b0;
       end
-      gm_lp_trip_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_trip_e;
-      gm_lp_conf_d[e*GM_LP_CONF_W+:GM_LP_CONF_W] = gm_lp_conf_e;
+      gm_lp_trip_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_new_e ? {GM_LP_CNT_W{1'b0}} : gm_lp_trip_e;
+      gm_lp_conf_d[e*GM_LP_CONF_W+:GM_LP_CONF_W] = gm_lp_new_e ? {GM_LP_CONF_W{1'b0}} :
+          gm_lp_conf_e;
       gm_lp_age_d[e*GM_LP_AGE_W+:GM_LP_AGE_W] = gm_lp_age_e;
 
-      // count: allocation, then correction, then load, then the speculative update
+      // count: correction or load, then the speculative update, and allocation over all
       gm_lp_count_e = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
-      gm_lp_base_e = gm_lp_count_e;
-      gm_lp_keep_e = 1'b1;
-      if (gm_lp_new_e) begin
-        gm_lp_base_e = {GM_LP_CNT_W{1'b0}};
-        gm_lp_keep_e = 1'b0;
-      end else if (gm_lp_fix_we[e]) begin
-        gm_lp_base_e = gm_lp_fix_val[e*GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_keep_e = 1'b0;
-      end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
-        gm_lp_base_e = gm_lp_fix_val[(GM_LP_ENTRIES+e)*GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_keep_e = 1'b0;
-      end else if (gm_iag_lp_load) begin
-        gm_lp_base_e = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_keep_e = 1'b0;
-      end
+      gm_lp_base_e = gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W];
 
       // The update comes late in the cycle, so its two outcomes and their compare bits are
       // formed beside the other sources and chosen last.
       gm_lp_inc_e = count_inc(gm_lp_count_e);
-      gm_lp_upd_e = gm_lp_keep_e && ((gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ||
-                                     (gm_lp_upd[1] && (gm_lp_entry1_p0 == e[ENTRY_W-1:0])));
+      gm_lp_upd_e = gm_lp_keep[e] && ((gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ||
+                                      (gm_lp_upd[1] && (gm_lp_entry1_p0 == e[ENTRY_W-1:0])));
       gm_lp_cont_e = (gm_lp_entry0_p0 == e[ENTRY_W-1:0]) ? gm_lp_upd_cont[0] : gm_lp_upd_cont[1];
       if (gm_lp_upd_e) begin
         gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_cont_e ? gm_lp_inc_e :
             {GM_LP_CNT_W{1'b0}};
-        gm_lp_exit_d[e] = gm_lp_cont_e ? near_exit(gm_lp_inc_e, gm_lp_trip_e) :
-            near_exit({GM_LP_CNT_W{1'b0}}, gm_lp_trip_e);
+        if (gm_lp_learn_e0) begin
+          gm_lp_exit_d[e] = gm_lp_cont_e ? gm_lp_learn_inc[0] : gm_lp_learn_zero[0];
+        end else if (gm_lp_learn_e1) begin
+          gm_lp_exit_d[e] = gm_lp_cont_e ? gm_lp_learn_inc[1] : gm_lp_learn_zero[1];
+        end else begin
+          gm_lp_exit_d[e] = gm_lp_cont_e ? near_exit(gm_lp_inc_e, gm_lp_old_trip_e) :
+              near_exit({GM_LP_CNT_W{1'b0}}, gm_lp_old_trip_e);
+        end
         gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) &&
             (!gm_lp_cont_e || (gm_lp_inc_e != GM_LP_CNT_MAX));
       end else begin
         gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_base_e;
-        gm_lp_exit_d[e] = near_exit(gm_lp_base_e, gm_lp_trip_e);
+        if (gm_lp_learn_e0) begin
+          gm_lp_exit_d[e] = gm_lp_learn_base[0];
+        end else if (gm_lp_learn_e1) begin
+          gm_lp_exit_d[e] = gm_lp_learn_base[1];
+        end else begin
+          gm_lp_exit_d[e] = near_exit(gm_lp_base_e, gm_lp_old_trip_e);
+        end
         gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && (gm_lp_base_e != GM_LP_CNT_MAX);
+      end
+
+      // a new entry has count and trip count zero and no confidence, so both bits are clear
+      if (gm_lp_new_e) begin
+        gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = {GM_LP_CNT_W{1'b0}};
+        gm_lp_exit_d[e] = 1'b0;
+        gm_lp_sure_d[e] = 1'b0;
       end
     end
   end
