@@ -78,7 +78,8 @@ module gm_ifu_cov #(
     input logic [31:0] gm_lp_valid_q,
     input logic gm_lp_load,
     input logic gm_lp_fix,
-    input logic [51:0] gm_lp_fix_meta,
+    // wider than the metadata, which is zero-extended into it
+    input logic [127:0] gm_lp_fix_meta,
     input logic [319:0] gm_lp_snap
 );
 

@@ -217,7 +217,7 @@ bool LoopCheck::probes() {
                            "GM_TR_RTAKEN_LSB", "GM_TR_RVALID_LSB", "GM_TR_OWNER_LSB", "GM_TR_CBPM_LSB",
                            "GM_CBP_META_TAKEN_LSB", "GM_TR_LPM_LSB", "GM_LP_MS_W", "GM_LP_MS_HIT_BIT",
                            "GM_LP_MS_OVR_BIT", "GM_LP_MS_WAY_LSB", "GM_LP_MS_OFF_LSB", "GM_LP_MS_ALLOC_LSB",
-                           "GM_LP_MS_CNT_LSB", "GM_LP_CNT_W", "GM_FL_LP", "GM_VA_W", "GM_OWNER_W"})
+                           "GM_LP_MS_CNT_LSB", "GM_LP_MS_SET_LSB", "GM_LP_CNT_W", "GM_FL_LP", "GM_VA_W", "GM_OWNER_W"})
     layout_(name);
   if (!layout_.missing().empty()) {
     fail("the include files give no value for" + layout_.missing());
@@ -343,15 +343,17 @@ void LoopCheck::compare_lookup(const LoopLookup &lookup) {
       unsigned offset = unsigned((field >> layout_("GM_LP_MS_OFF_LSB")) & 15);
       unsigned allocation = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
       unsigned count = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
+      unsigned set = unsigned((field >> layout_("GM_LP_MS_SET_LSB")) & 7);
       bool hit_bit = (field >> layout_("GM_LP_MS_HIT_BIT")) & 1;
       // the count of an entry that is not synced reaches no prediction and is not compared
       bool synced = model_.entry(slot.set * kLoopWays + slot.way).synced;
-      if (!hit_bit || way != slot.way || offset != slot.offset || allocation != slot.allocation ||
+      if (!hit_bit || way != slot.way || set != slot.set || offset != slot.offset || allocation != slot.allocation ||
           (synced && count != slot.count)) {
         std::snprintf(text, sizeof text,
-                      "slot %u metadata hit %d way %u offset %u allocation %u count %u, model way %u offset %u "
-                      "allocation %u count %u",
-                      s, hit_bit, way, offset, allocation, count, slot.way, slot.offset, slot.allocation, slot.count);
+                      "slot %u metadata hit %d set %u way %u offset %u allocation %u count %u, model set %u way %u "
+                      "offset %u allocation %u count %u",
+                      s, hit_bit, set, way, offset, allocation, count, slot.set, slot.way, slot.offset,
+                      slot.allocation, slot.count);
         difference = text;
       }
     }
