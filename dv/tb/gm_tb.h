@@ -119,6 +119,7 @@ struct Options {
   bool lp_partition = false;
   bool loop_no_reads = false;
   bool lp_no_bypass = false;
+  unsigned loop_train_delay = 1;
   std::vector<std::string> loop_need;
 };
 

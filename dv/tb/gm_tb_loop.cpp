@@ -240,6 +240,7 @@ void LoopCheck::reset() {
   committed_early_.assign(ftq_entries_, false);
   committed_.clear();
   released_.clear();
+  pending_.clear();
   redirect_ = LoopRedirect();
   count_checks_pending_ = 0;
   have_before_ = false;
@@ -602,14 +603,43 @@ void LoopCheck::train() {
   }
   if (!matched) records_unmatched_++;
   bool stale = generation < generation_;
-  bench_.note("loop: record of block %llx, %s, generation %llu of %llu, %zu blocks left in the commit order",
+  bench_.note("loop: record of block %llx, %s, generation %llu of %llu, %zu blocks left in the commit order, "
+              "metadata %llx",
               (unsigned long long)record.pc, matched ? "matched" : "not matched", (unsigned long long)generation,
-              (unsigned long long)generation_, committed_.size());
+              (unsigned long long)generation_, committed_.size(), (unsigned long long)meta);
   records_stale_ += stale;
   records_disabled_ += !now_.enabled;
 
+  // the status outputs follow from the record alone
   unsigned expect_override = 0, expect_wrong = 0;
-  if (!stale) {
+  for (unsigned s = 0; s < 2 && !stale; s++) {
+    if (!record.conditional[s] || !record.resolved[s] || !record.override_used[s]) continue;
+    expect_override |= 1u << s;
+    expect_wrong |= unsigned(record.predicted[s] != record.taken[s]) << s;
+  }
+  if (!stale) pending_.push_back(std::make_pair(bench_.cycle_ + bench_.options_.loop_train_delay, record));
+  stat_overrides_ += (expect_override & 1) + (expect_override >> 1);
+  if (expect_override)
+    bench_.note("loop: status override %u wrong %u", expect_override, expect_wrong);
+  stat_wrong_total_ += (expect_wrong & 1) + (expect_wrong >> 1);
+  overrides_wrong_ += (expect_wrong & 1) + (expect_wrong >> 1);
+  if (expect_override != now_.stat_override || expect_wrong != now_.stat_wrong) {
+    stat_mismatches_++;
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "record of block %llx%s: status override %u wrong %u, model override %u wrong %u",
+                  (unsigned long long)record.pc, stale ? " (from before a flush)" : "", now_.stat_override,
+                  now_.stat_wrong, expect_override, expect_wrong);
+    fail(text);
+  }
+}
+
+// training takes effect a fixed number of cycles after the record is taken, as the design may pipeline it
+void LoopCheck::apply_training() {
+  while (!pending_.empty() && pending_.front().first <= bench_.cycle_) {
+    LoopRecord record = pending_.front().second;
+    pending_.pop_front();
+  {
     bool unsure = bench_.cycle_ < train_quiet_until_;
     LoopModel before = model_;
     LoopTraining training = model_.train(record, now_.enabled, now_.partition);
@@ -623,11 +653,7 @@ void LoopCheck::train() {
                   record.taken[s], record.predicted[s], record.cbp_taken[s], entry.trip, entry.confidence,
                   entry.synced, training.allocated);
     }
-    for (unsigned s = 0; s < 2; s++) {
-      expect_override |= unsigned(training.override_used[s]) << s;
-      expect_wrong |= unsigned(training.override_wrong[s]) << s;
-      replaced_records_ += training.stale_entry[s] && record.hit[s];
-    }
+    for (unsigned s = 0; s < 2; s++) replaced_records_ += training.stale_entry[s] && record.hit[s];
     allocations_ += training.allocated;
     failed_allocations_ += training.aged;
     confident_ += training.confident;
@@ -663,19 +689,6 @@ void LoopCheck::train() {
       uncertain_events_++;
     }
   }
-  stat_overrides_ += (expect_override & 1) + (expect_override >> 1);
-  if (expect_override)
-    bench_.note("loop: status override %u wrong %u", expect_override, expect_wrong);
-  stat_wrong_total_ += (expect_wrong & 1) + (expect_wrong >> 1);
-  overrides_wrong_ += (expect_wrong & 1) + (expect_wrong >> 1);
-  if (expect_override != now_.stat_override || expect_wrong != now_.stat_wrong) {
-    stat_mismatches_++;
-    char text[200];
-    std::snprintf(text, sizeof text,
-                  "record of block %llx%s: status override %u wrong %u, model override %u wrong %u",
-                  (unsigned long long)record.pc, stale ? " (from before a flush)" : "", now_.stat_override,
-                  now_.stat_wrong, expect_override, expect_wrong);
-    fail(text);
   }
 }
 
@@ -782,6 +795,7 @@ void LoopCheck::edge() {
   }
 
   train();
+  apply_training();
   // LOOP_OVERRIDES and LOOP_WRONG are read during the run as well, and may lag the status outputs by a few cycles
   override_history_.push_back({stat_overrides_, stat_wrong_total_});
   while (override_history_.size() > 4) override_history_.pop_front();

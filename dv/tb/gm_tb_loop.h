@@ -126,6 +126,7 @@ class LoopCheck {
   void apply_redirect();
   bool misfetch_fix(const LoopStand &stand, LoopFix &fix);
   void train();
+  void apply_training();
   bool counts_match(std::string &difference) const;
   void check_counts();
 
@@ -151,6 +152,7 @@ class LoopCheck {
 
   std::vector<LoopStand> stands_;
   std::vector<unsigned> released_;
+  std::deque<std::pair<uint64_t, LoopRecord>> pending_;
   // entries committed while their block was still in final selection
   std::vector<bool> committed_early_;
   uint64_t commits_before_stand_ = 0;

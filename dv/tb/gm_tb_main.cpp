@@ -900,6 +900,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--warmup") options.warmup = std::stoull(value);
     else if (key == "--loop-exits") options.loop_exits = std::stoi(value);
     else if (key == "--loop-need") options.loop_need.push_back(value);
+    else if (key == "--loop-train-delay") options.loop_train_delay = std::stoul(value);
     else if (key == "--bound") {
       size_t equals = value.find('=');
       if (equals == std::string::npos) return false;
