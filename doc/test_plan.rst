@@ -238,7 +238,10 @@ refetches included. The count of an entry that is not yet synced is not compared
 and in the lookup metadata, because it reaches no prediction and is zeroed at the branch's next
 exit before the entry can sync.
 
-Training records are applied by the model's own rules. Records committed before a flush are told
+Training records are applied by the model's own rules, one cycle after ``gm_lp`` takes them
+(``--loop-train-delay``), which is the design's latency and is not fixed by the specification. The
+status outputs follow from the record alone and are compared in the cycle the record is taken.
+Records committed before a flush are told
 apart by their place in the commit order, and the count of such blocks that never reached the
 port is printed. The status outputs are compared every cycle, and LOOP_OVERRIDES and LOOP_WRONG
 are read about every thousand cycles and at the end of the run and compared with the model's
