@@ -217,7 +217,7 @@ bool LoopCheck::probes() {
                            "GM_TR_RTAKEN_LSB", "GM_TR_RVALID_LSB", "GM_TR_OWNER_LSB", "GM_TR_CBPM_LSB",
                            "GM_CBP_META_TAKEN_LSB", "GM_TR_LPM_LSB", "GM_LP_MS_W", "GM_LP_MS_HIT_BIT",
                            "GM_LP_MS_OVR_BIT", "GM_LP_MS_WAY_LSB", "GM_LP_MS_OFF_LSB", "GM_LP_MS_ALLOC_LSB",
-                           "GM_LP_MS_CNT_LSB", "GM_LP_CNT_W", "GM_FL_LP", "GM_VA_W", "GM_OWNER_W"})
+                           "GM_LP_MS_CNT_LSB", "GM_LP_MS_SET_LSB", "GM_LP_CNT_W", "GM_FL_LP", "GM_VA_W", "GM_OWNER_W"})
     layout_(name);
   if (!layout_.missing().empty()) {
     fail("the include files give no value for" + layout_.missing());
@@ -240,6 +240,7 @@ void LoopCheck::reset() {
   committed_early_.assign(ftq_entries_, false);
   committed_.clear();
   released_.clear();
+  pending_.clear();
   redirect_ = LoopRedirect();
   count_checks_pending_ = 0;
   have_before_ = false;
@@ -343,15 +344,17 @@ void LoopCheck::compare_lookup(const LoopLookup &lookup) {
       unsigned offset = unsigned((field >> layout_("GM_LP_MS_OFF_LSB")) & 15);
       unsigned allocation = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
       unsigned count = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
+      unsigned set = unsigned((field >> layout_("GM_LP_MS_SET_LSB")) & 7);
       bool hit_bit = (field >> layout_("GM_LP_MS_HIT_BIT")) & 1;
       // the count of an entry that is not synced reaches no prediction and is not compared
       bool synced = model_.entry(slot.set * kLoopWays + slot.way).synced;
-      if (!hit_bit || way != slot.way || offset != slot.offset || allocation != slot.allocation ||
+      if (!hit_bit || way != slot.way || set != slot.set || offset != slot.offset || allocation != slot.allocation ||
           (synced && count != slot.count)) {
         std::snprintf(text, sizeof text,
-                      "slot %u metadata hit %d way %u offset %u allocation %u count %u, model way %u offset %u "
-                      "allocation %u count %u",
-                      s, hit_bit, way, offset, allocation, count, slot.way, slot.offset, slot.allocation, slot.count);
+                      "slot %u metadata hit %d set %u way %u offset %u allocation %u count %u, model set %u way %u "
+                      "offset %u allocation %u count %u",
+                      s, hit_bit, set, way, offset, allocation, count, slot.set, slot.way, slot.offset,
+                      slot.allocation, slot.count);
         difference = text;
       }
     }
@@ -600,14 +603,43 @@ void LoopCheck::train() {
   }
   if (!matched) records_unmatched_++;
   bool stale = generation < generation_;
-  bench_.note("loop: record of block %llx, %s, generation %llu of %llu, %zu blocks left in the commit order",
+  bench_.note("loop: record of block %llx, %s, generation %llu of %llu, %zu blocks left in the commit order, "
+              "metadata %llx",
               (unsigned long long)record.pc, matched ? "matched" : "not matched", (unsigned long long)generation,
-              (unsigned long long)generation_, committed_.size());
+              (unsigned long long)generation_, committed_.size(), (unsigned long long)meta);
   records_stale_ += stale;
   records_disabled_ += !now_.enabled;
 
+  // the status outputs follow from the record alone
   unsigned expect_override = 0, expect_wrong = 0;
-  if (!stale) {
+  for (unsigned s = 0; s < 2 && !stale; s++) {
+    if (!record.conditional[s] || !record.resolved[s] || !record.override_used[s]) continue;
+    expect_override |= 1u << s;
+    expect_wrong |= unsigned(record.predicted[s] != record.taken[s]) << s;
+  }
+  if (!stale) pending_.push_back(std::make_pair(bench_.cycle_ + bench_.options_.loop_train_delay, record));
+  stat_overrides_ += (expect_override & 1) + (expect_override >> 1);
+  if (expect_override)
+    bench_.note("loop: status override %u wrong %u", expect_override, expect_wrong);
+  stat_wrong_total_ += (expect_wrong & 1) + (expect_wrong >> 1);
+  overrides_wrong_ += (expect_wrong & 1) + (expect_wrong >> 1);
+  if (expect_override != now_.stat_override || expect_wrong != now_.stat_wrong) {
+    stat_mismatches_++;
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "record of block %llx%s: status override %u wrong %u, model override %u wrong %u",
+                  (unsigned long long)record.pc, stale ? " (from before a flush)" : "", now_.stat_override,
+                  now_.stat_wrong, expect_override, expect_wrong);
+    fail(text);
+  }
+}
+
+// training takes effect a fixed number of cycles after the record is taken, as the design may pipeline it
+void LoopCheck::apply_training() {
+  while (!pending_.empty() && pending_.front().first <= bench_.cycle_) {
+    LoopRecord record = pending_.front().second;
+    pending_.pop_front();
+  {
     bool unsure = bench_.cycle_ < train_quiet_until_;
     LoopModel before = model_;
     LoopTraining training = model_.train(record, now_.enabled, now_.partition);
@@ -621,11 +653,7 @@ void LoopCheck::train() {
                   record.taken[s], record.predicted[s], record.cbp_taken[s], entry.trip, entry.confidence,
                   entry.synced, training.allocated);
     }
-    for (unsigned s = 0; s < 2; s++) {
-      expect_override |= unsigned(training.override_used[s]) << s;
-      expect_wrong |= unsigned(training.override_wrong[s]) << s;
-      replaced_records_ += training.stale_entry[s] && record.hit[s];
-    }
+    for (unsigned s = 0; s < 2; s++) replaced_records_ += training.stale_entry[s] && record.hit[s];
     allocations_ += training.allocated;
     failed_allocations_ += training.aged;
     confident_ += training.confident;
@@ -661,19 +689,6 @@ void LoopCheck::train() {
       uncertain_events_++;
     }
   }
-  stat_overrides_ += (expect_override & 1) + (expect_override >> 1);
-  if (expect_override)
-    bench_.note("loop: status override %u wrong %u", expect_override, expect_wrong);
-  stat_wrong_total_ += (expect_wrong & 1) + (expect_wrong >> 1);
-  overrides_wrong_ += (expect_wrong & 1) + (expect_wrong >> 1);
-  if (expect_override != now_.stat_override || expect_wrong != now_.stat_wrong) {
-    stat_mismatches_++;
-    char text[200];
-    std::snprintf(text, sizeof text,
-                  "record of block %llx%s: status override %u wrong %u, model override %u wrong %u",
-                  (unsigned long long)record.pc, stale ? " (from before a flush)" : "", now_.stat_override,
-                  now_.stat_wrong, expect_override, expect_wrong);
-    fail(text);
   }
 }
 
@@ -730,13 +745,22 @@ void LoopCheck::edge() {
     for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += lookup.slot[s].hit && lookup.slot[s].override_used;
 
   bench_.note("loop: pc %llx dinfo %d/%06llx valid %d adv %d alloc %u reach %u taken %u hit %u/%u ovr %u/%u load %d fix %d "
-              "record %d valid %llx flush %d en %d",
+              "record %d valid %llx flush %d en %d counts%s",
               (unsigned long long)now_.pc, now_.dinfo_valid, (unsigned long long)now_.dinfo, now_.block_valid,
               now_.advance, now_.alloc_idx, now_.reach, now_.taken, now_.hit,
               unsigned(lookup.slot[0].hit) | unsigned(lookup.slot[1].hit) << 1, now_.override_bits,
               unsigned(lookup.slot[0].hit && lookup.slot[0].override_used) |
                   unsigned(lookup.slot[1].hit && lookup.slot[1].override_used) << 1,
-              now_.load, now_.fix, now_.record_valid, (unsigned long long)now_.valid, now_.flush, now_.enabled);
+              now_.load, now_.fix, now_.record_valid, (unsigned long long)now_.valid, now_.flush, now_.enabled,
+              [this]() {
+                std::string text;
+                if (!bench_.options_.verbose) return text;
+                for (unsigned e = 0; e < kLoopEntries; e++)
+                  if ((now_.valid >> e) & 1)
+                    text += " " + std::to_string(e) + ":" + std::to_string(field_of(now_.snapshot, e * 10, 10)) + "/" +
+                            std::to_string(model_.entry(e).count);
+                return text;
+              }().c_str());
   if (now_.advance) {
     bool reach[2] = {bool(now_.reach & 1), bool(now_.reach & 2)};
     bool taken[2] = {bool(now_.taken & 1), bool(now_.taken & 2)};
@@ -771,6 +795,7 @@ void LoopCheck::edge() {
   }
 
   train();
+  apply_training();
   // LOOP_OVERRIDES and LOOP_WRONG are read during the run as well, and may lag the status outputs by a few cycles
   override_history_.push_back({stat_overrides_, stat_wrong_total_});
   while (override_history_.size() > 4) override_history_.pop_front();

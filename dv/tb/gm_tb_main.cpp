@@ -252,13 +252,14 @@ void Testbench::hard_reset(unsigned cycles) {
   apb_queue_.push_back(active);
 
   // the loop predictor's rows start with LP_EN cleared or PART_EN set
-  if (options_.lp_off || options_.lp_partition) {
+  if (options_.lp_off || options_.lp_partition || options_.lp_no_bypass) {
     ApbAccess write;
     write.write = true;
     write.address = kRegCtrl;
     write.data = kCtrlReset;
     if (options_.lp_off) write.data &= ~GM_IFU_CTRL_LP_EN_MASK;
     if (options_.lp_partition) write.data |= kCtrlPartition;
+    if (options_.lp_no_bypass) write.data |= kCtrlPolicy;
     ctrl_pending_ = write.data;
     apb_queue_.push_back(write);
     want_synthetic_ser_ = true;
@@ -840,6 +841,10 @@ bool parse(int argc, char **argv, Options &options) {
       options.lp_partition = true;
       continue;
     }
+    if (key == "--lp-no-bypass") {
+      options.lp_no_bypass = true;
+      continue;
+    }
     if (key == "--loop-no-reads") {
       options.loop_no_reads = true;
       continue;
@@ -899,6 +904,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--warm-rounds") options.warm_rounds = std::stoul(value);
     else if (key == "--loop-exits") options.loop_exits = std::stoi(value);
     else if (key == "--loop-need") options.loop_need.push_back(value);
+    else if (key == "--loop-train-delay") options.loop_train_delay = std::stoul(value);
     else if (key == "--bound") {
       size_t equals = value.find('=');
       if (equals == std::string::npos) return false;
