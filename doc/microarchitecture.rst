@@ -847,7 +847,9 @@ A synced entry whose slot resolved in the exit direction with a count seen of ze
 (``gm_lp_trn_turn_t``). It was allocated at a mispredicted continue and so took the exit as its
 continuing direction. Its continuing direction flips and its trip count, confidence and synced
 bit are cleared, and its exit bit is cleared with them because a trip count of zero is never
-reached. The turn is tested after the synced bit and before the trip count compare.
+reached. The turn is tested after the synced bit and before the trip count compare. A count
+update or correction of the entry at the same edge compares with the continuing direction from
+before the turn, because training and the count sources read the same registers.
 
 The first resolved conditional slot that missed and was mispredicted allocates in its set.
 The victim is the first invalid way, then with PART_EN set the first way of another owner,
