@@ -62,7 +62,9 @@ module gm_iag_sva #(
     input logic [1:0] gm_iag_lp_fix_taken,
     input logic [57:0] gm_lp_meta_p0,
     input logic [57:0] gm_iag_lp_meta,
-    input logic [1:0] gm_iag_sel_hist_valid
+    input logic [1:0] gm_iag_sel_hist_valid,
+    input logic [1:0] gm_iag_lp_same,
+    input logic [1:0] gm_iag_lp_moved
 );
 
   localparam logic [1:0] KIND_SERIAL = 2'd0;
@@ -273,6 +275,18 @@ module gm_iag_sva #(
   assert property (gm_iag_lp_fix && gm_iag_rdr_kind != KIND_SERIAL && gm_iag_lp_fix_reach == 2'b11
                    |-> !gm_iag_lp_fix_taken[0]);
 
+  // a looked-up branch is found in at most one corrected slot, and reached only where found
+  for (genvar s = 0; s < 2; s++) begin : g_lp_fix_slot
+    lp_fix_found_once :
+    assert property (gm_iag_lp_fix |-> !(gm_iag_lp_same[s] && gm_iag_lp_moved[s]));
+    lp_fix_reach_found :
+    assert property (gm_iag_lp_fix && gm_iag_lp_fix_reach[s] |->
+                     gm_iag_lp_same[s] || gm_iag_lp_moved[s]);
+    c_lp_fix_moved_reached :
+    cover property (gm_iag_lp_fix && gm_iag_rdr_kind == KIND_MISFETCH && gm_iag_lp_moved[s] &&
+                    gm_iag_lp_fix_reach[s]);
+  end
+
 endmodule
 
 bind gm_iag gm_iag_sva #(
@@ -339,7 +353,9 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
     .gm_lp_meta_p0(gm_lp_meta_p0),
     .gm_iag_lp_meta(gm_iag_lp_meta),
-    .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid)
+    .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid),
+    .gm_iag_lp_same(u_repair.gm_iag_lp_same),
+    .gm_iag_lp_moved(u_repair.gm_iag_lp_moved)
 );
 
 // restart seen from the fetch side

@@ -300,8 +300,9 @@ module gm_iag_repair (
   // a taken resolve forces its own target, any other return exit takes the recorded stack top
   assign gm_iag_x_ret_pc = (gm_iag_is_mispred && gm_iag_req_taken_q) ? gm_iag_req_target_q :
       gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W];
-  assign gm_iag_x_way = gm_iag_ser_wins ? 1'b0 :
-      way_bit(gm_iag_mrec[GM_FR_WAYS_LSB+:3], gm_iag_fix_exit);
+  assign gm_iag_x_way = gm_iag_ser_wins ? 1'b0 : way_bit(
+      gm_iag_mrec[GM_FR_WAYS_LSB+:3], gm_iag_fix_exit
+  );
   assign gm_iag_x_reach = gm_iag_ser_wins ? GM_REACH_RESTART :
       (gm_iag_fix_exit == GM_EXIT_FALL) ? GM_REACH_FALL :
       (gm_iag_rep_type == GM_TYPE_RET) ? GM_REACH_RET : GM_REACH_TAKEN;
@@ -331,29 +332,42 @@ module gm_iag_repair (
       gm_iag_fix_rest ? gm_iag_fix_rest_offset : {GM_HW_OFF_W{1'b0}};
 
   // loop predictor correction
-  // A slot counts as reached only while the corrected decode information still holds a
-  // conditional at the offset that B(m)'s lookup used, so a branch a misfetch moved or removed
-  // is left alone. A serializing commit runs through B(m) up to the serializing instruction in the
-  // recorded directions, or the resolved ones where the back end has resolved a slot.
-  wire [1:0] gm_iag_lp_kept;
+  // Each looked-up branch is followed to the corrected slot that holds a conditional at the
+  // offset its lookup used, and takes that slot's reach and direction. A misfetch can move it
+  // from one slot to the other, and it counts as not reached only when neither slot holds it.
+  // A serializing commit runs through B(m) up to the serializing instruction in the recorded
+  // directions, or the resolved ones where the back end has resolved a slot.
+  wire [1:0] gm_iag_lp_slot_reach;
+  wire [1:0] gm_iag_lp_slot_taken;
+  wire [1:0] gm_iag_lp_same;
+  wire [1:0] gm_iag_lp_moved;
+
+  assign gm_iag_lp_slot_reach = gm_iag_ser_wins ? gm_iag_ser_hist_valid : gm_iag_rep_hist_valid;
+  assign gm_iag_lp_slot_taken = gm_iag_ser_wins ? gm_iag_rep_cond : gm_iag_rep_hist_taken;
 
   genvar s;
   generate
     for (s = 0; s < 2; s = s + 1) begin : g_lp_slot
-      wire [  GM_SLOT_W-1:0] gm_iag_lp_slot;
+      wire [  GM_SLOT_W-1:0] gm_iag_lp_here;
+      wire [  GM_SLOT_W-1:0] gm_iag_lp_other;
       wire [GM_HW_OFF_W-1:0] gm_iag_lp_off;
 
-      assign gm_iag_lp_slot = gm_iag_rep_dinfo_eff[s*GM_SLOT_W+:GM_SLOT_W];
+      assign gm_iag_lp_here = gm_iag_rep_dinfo_eff[s*GM_SLOT_W+:GM_SLOT_W];
+      assign gm_iag_lp_other = gm_iag_rep_dinfo_eff[(1-s)*GM_SLOT_W+:GM_SLOT_W];
       assign gm_iag_lp_off = gm_iag_mrec[GM_FR_LPM_LSB+s*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W];
-      assign gm_iag_lp_kept[s] = gm_iag_lp_slot[GM_SLOT_VALID_BIT] &&
-          (gm_iag_lp_slot[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
-          (gm_iag_lp_slot[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] == gm_iag_lp_off);
+      assign gm_iag_lp_same[s] = gm_iag_lp_here[GM_SLOT_VALID_BIT] &&
+          (gm_iag_lp_here[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
+          (gm_iag_lp_here[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] == gm_iag_lp_off);
+      assign gm_iag_lp_moved[s] = !gm_iag_lp_same[s] && gm_iag_lp_other[GM_SLOT_VALID_BIT] &&
+          (gm_iag_lp_other[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
+          (gm_iag_lp_other[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] == gm_iag_lp_off);
+
+      assign gm_iag_fix_lp_reach[s] = (gm_iag_lp_same[s] && gm_iag_lp_slot_reach[s]) ||
+          (gm_iag_lp_moved[s] && gm_iag_lp_slot_reach[1-s]);
+      assign gm_iag_fix_lp_taken[s] = (gm_iag_lp_same[s] && gm_iag_lp_slot_taken[s]) ||
+          (gm_iag_lp_moved[s] && gm_iag_lp_slot_taken[1-s]);
     end
   endgenerate
-
-  assign gm_iag_fix_lp_reach = gm_iag_lp_kept &
-      (gm_iag_ser_wins ? gm_iag_ser_hist_valid : gm_iag_rep_hist_valid);
-  assign gm_iag_fix_lp_taken = gm_iag_ser_wins ? gm_iag_rep_cond : gm_iag_rep_hist_taken;
 
   // corrected record of entry m
   always @(*) begin

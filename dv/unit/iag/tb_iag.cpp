@@ -257,7 +257,7 @@ struct Stats {
   long adv = 0, tagfix = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
-  long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_ser_fix = 0;
+  long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_moved_reach = 0, lp_ser_fix = 0;
   long mf_inner = 0, mf_own_lane[2] = {0, 0};
   long lp_wait_kept = 0, lp_wait_masked = 0;
 };
@@ -803,29 +803,40 @@ class Bench {
       SelOut so = select_block(in);
       int hv[2] = {so.hv[0], so.hv[1]}, ht[2] = {so.ht[0], so.ht[1]};
 
-      // loop predictor correction: the corrected exit decides the reached slots, a slot whose
-      // branch a misfetch moved or removed is not reached, and a serializing commit runs in the
-      // recorded directions up to its instruction
+      // loop predictor correction: each looked-up branch takes the reach and direction of the
+      // corrected slot that holds a conditional at its lookup offset, which a misfetch can move,
+      // and a serializing commit runs in the recorded directions up to its instruction
       if (kind != K_REFETCH) {
         e.lp_fix = true;
         e.lp_load = !live_sel;
         e.lp_counts = m.restore_live ? seeds_now[4] : m.rowval[mi][4];
         e.lp_fix_meta = r.lpm;
         e.lp_fix_reach = e.lp_fix_taken = 0;
-        for (int sl = 0; sl < 2; sl++) {
-          bool kept = slot_valid(so.deff, sl) && slot_type(so.deff, sl) == T_COND &&
-                      slot_off(so.deff, sl) == lp_meta_off(r.lpm, sl);
-          int reach, taken;
+        int slot_reach[2], slot_taken[2];
+        for (int c = 0; c < 2; c++) {
           if (kind == K_SERIAL) {
-            reach = slot_valid(in.dinfo, sl) && slot_type(in.dinfo, sl) == T_COND &&
-                    slot_off(in.dinfo, sl) < ser_q.off;
-            taken = in.cond[sl];
+            slot_reach[c] = slot_valid(in.dinfo, c) && slot_type(in.dinfo, c) == T_COND &&
+                            slot_off(in.dinfo, c) < ser_q.off;
+            slot_taken[c] = in.cond[c];
           } else {
-            reach = so.hv[sl];
-            taken = so.ht[sl];
+            slot_reach[c] = so.hv[c];
+            slot_taken[c] = so.ht[c];
           }
-          if (reach && !kept && ((r.lpm >> (sl * (int)top->lp_ms_w)) & 1)) st.lp_moved++;
-          reach = reach && kept;
+        }
+        for (int sl = 0; sl < 2; sl++) {
+          int held = -1;
+          for (int c = 0; c < 2 && held < 0; c++) {
+            int cc = c == 0 ? sl : 1 - sl;
+            if (slot_valid(so.deff, cc) && slot_type(so.deff, cc) == T_COND &&
+                slot_off(so.deff, cc) == lp_meta_off(r.lpm, sl))
+              held = cc;
+          }
+          int reach = held >= 0 && slot_reach[held];
+          int taken = held >= 0 && slot_taken[held];
+          if (held >= 0 && held != sl && ((r.lpm >> (sl * (int)top->lp_ms_w)) & 1)) {
+            st.lp_moved++;
+            if (reach) st.lp_moved_reach++;
+          }
           e.lp_fix_reach |= reach << sl;
           e.lp_fix_taken |= (reach && taken) << sl;
         }
@@ -1640,6 +1651,7 @@ int main(int argc, char **argv) {
     total.lp_live_fix += b.st.lp_live_fix;
     total.lp_rest_slot1 += b.st.lp_rest_slot1;
     total.lp_moved += b.st.lp_moved;
+    total.lp_moved_reach += b.st.lp_moved_reach;
     total.lp_ser_fix += b.st.lp_ser_fix;
     total.mf_inner += b.st.mf_inner;
     for (int k = 0; k < 2; k++) total.mf_own_lane[k] += b.st.mf_own_lane[k];
@@ -1687,7 +1699,8 @@ int main(int argc, char **argv) {
                {"loop counts loaded", total.lp_load},
                {"loop correction of the block in the register", total.lp_live_fix},
                {"loop correction of slot 1 through the rest of the block", total.lp_rest_slot1},
-               {"loop slot moved by a misfetch", total.lp_moved},
+               {"loop branch moved to the other slot", total.lp_moved},
+               {"loop branch moved and reached", total.lp_moved_reach},
                {"loop correction of a serializing commit", total.lp_ser_fix},
                {"misfetch inside its entry", total.mf_inner},
                {"lane of the misfetch's entry ahead of its block wins", total.mf_own_lane[0]},
