@@ -235,6 +235,35 @@ module gm_lp_sva (
     assert property (turn_here && !alloc_here |=> gm_lp_dir_q[e] != $past(
         gm_lp_dir_q[e]
     ) && trip == '0 && gm_lp_conf_q[e*2+:2] == '0 && !gm_lp_exit_q[e]);
+
+    // An update in the cycle of a turn compares with the continuing direction its lookup used,
+    // recovered here from the looked-up direction and the exit bit rather than from gm_lp_dir_q.
+    logic turn_upd;
+    logic turn_upd_slot;
+    logic looked_dir;
+    logic [CW-1:0] turn_want;
+    logic turn_upd_q;
+    logic [CW-1:0] turn_want_q;
+
+    assign turn_upd = turn_here && (source == SRC_UPDATE);
+    assign turn_upd_slot = !upd_here[0];
+    assign looked_dir = gm_lp_dir_p0[turn_upd_slot] ^ gm_lp_exit_q[e];
+    assign turn_want = (gm_iag_lp_taken[turn_upd_slot] == looked_dir) ? sat_inc(count) : '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        turn_upd_q  <= 1'b0;
+        turn_want_q <= '0;
+      end else begin
+        turn_upd_q  <= turn_upd;
+        turn_want_q <= turn_want;
+      end
+    end
+
+    a_turn_update_old_dir :
+    assert property (turn_upd_q |-> count == turn_want_q);
+    c_turn_update :
+    cover property (turn_upd);
   end
 
   // allocation, flush, enable
