@@ -999,9 +999,13 @@ loads every count from the loop field of the restored row (see "Checkpoint rows"
 the counts just after B(m)'s own update. ``gm_iag_lp_fix`` then corrects the slots of B(m) that
 hit, from the metadata and owner of entry m's record (``gm_iag_lp_fix_meta``,
 ``gm_iag_lp_fix_owner``) and the slots that the repeated selection reaches
-(``gm_iag_lp_fix_reach``, ``gm_iag_lp_fix_taken``). A slot is reached only while the corrected
-dinfo still holds a conditional at the offset that B(m)'s lookup used (``GM_LP_MS_OFF``), so a
-branch that a misfetch moved or removed keeps the count its lookup saw.
+(``gm_iag_lp_fix_reach``, ``gm_iag_lp_fix_taken``). Each looked-up slot is followed to the slot
+of the corrected dinfo that holds a conditional at the offset its lookup used (``GM_LP_MS_OFF``)
+and takes that slot's reach and direction. A misfetch can move the branch from slot 1 to slot 0
+or back, and the correction then still counts it. Only a branch that neither corrected slot
+holds is not reached and keeps the count its lookup saw. ``gm_iag_repair`` compares the offset
+with both corrected slots and selects with the two one-hot results, which adds one and-or level
+to the correction path.
 
 .. list-table:: Loop predictor correction of B(m)
    :header-rows: 1
