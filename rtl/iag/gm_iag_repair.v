@@ -333,10 +333,11 @@ module gm_iag_repair (
 
   // loop predictor correction
   // Each looked-up branch is followed to the corrected slot that holds a conditional at the
-  // offset its lookup used, and takes that slot's reach and direction. A misfetch can move it
-  // from one slot to the other, and it counts as not reached only when neither slot holds it.
-  // A serializing commit runs through B(m) up to the serializing instruction in the recorded
-  // directions, or the resolved ones where the back end has resolved a slot.
+  // offset its lookup used, and takes that slot's reach and direction. A misfetch can move it to
+  // the other slot, and it counts as not reached only when neither slot holds it. A slot that
+  // missed has no offset in its metadata and is never reached. A serializing commit runs through
+  // B(m) up to the serializing instruction in the recorded directions, or the resolved ones
+  // where the back end has resolved a slot.
   wire [1:0] gm_iag_lp_slot_reach;
   wire [1:0] gm_iag_lp_slot_taken;
   wire [1:0] gm_iag_lp_same;
@@ -351,14 +352,17 @@ module gm_iag_repair (
       wire [  GM_SLOT_W-1:0] gm_iag_lp_here;
       wire [  GM_SLOT_W-1:0] gm_iag_lp_other;
       wire [GM_HW_OFF_W-1:0] gm_iag_lp_off;
+      wire                   gm_iag_lp_hit;
 
       assign gm_iag_lp_here = gm_iag_rep_dinfo_eff[s*GM_SLOT_W+:GM_SLOT_W];
       assign gm_iag_lp_other = gm_iag_rep_dinfo_eff[(1-s)*GM_SLOT_W+:GM_SLOT_W];
       assign gm_iag_lp_off = gm_iag_mrec[GM_FR_LPM_LSB+s*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W];
-      assign gm_iag_lp_same[s] = gm_iag_lp_here[GM_SLOT_VALID_BIT] &&
+      assign gm_iag_lp_hit = gm_iag_mrec[GM_FR_LPM_LSB+s*GM_LP_MS_W+GM_LP_MS_HIT_BIT];
+      assign gm_iag_lp_same[s] = gm_iag_lp_hit && gm_iag_lp_here[GM_SLOT_VALID_BIT] &&
           (gm_iag_lp_here[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
           (gm_iag_lp_here[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] == gm_iag_lp_off);
-      assign gm_iag_lp_moved[s] = !gm_iag_lp_same[s] && gm_iag_lp_other[GM_SLOT_VALID_BIT] &&
+      assign gm_iag_lp_moved[s] = gm_iag_lp_hit && !gm_iag_lp_same[s] &&
+          gm_iag_lp_other[GM_SLOT_VALID_BIT] &&
           (gm_iag_lp_other[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
           (gm_iag_lp_other[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] == gm_iag_lp_off);
 

@@ -825,7 +825,8 @@ class Bench {
         }
         for (int sl = 0; sl < 2; sl++) {
           int held = -1;
-          for (int c = 0; c < 2 && held < 0; c++) {
+          bool hit = (r.lpm >> (sl * (int)top->lp_ms_w)) & 1;
+          for (int c = 0; c < 2 && hit && held < 0; c++) {
             int cc = c == 0 ? sl : 1 - sl;
             if (slot_valid(so.deff, cc) && slot_type(so.deff, cc) == T_COND &&
                 slot_off(so.deff, cc) == lp_meta_off(r.lpm, sl))
@@ -833,7 +834,7 @@ class Bench {
           }
           int reach = held >= 0 && slot_reach[held];
           int taken = held >= 0 && slot_taken[held];
-          if (held >= 0 && held != sl && ((r.lpm >> (sl * (int)top->lp_ms_w)) & 1)) {
+          if (held >= 0 && held != sl) {
             st.lp_moved++;
             if (reach) st.lp_moved_reach++;
           }
