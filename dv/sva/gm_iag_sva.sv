@@ -271,9 +271,11 @@ module gm_iag_sva #(
   lp_refetch_untouched :
   assert property (gm_iag_rdr_valid && gm_iag_rdr_kind == KIND_REFETCH
                    |-> !gm_iag_lp_load && !gm_iag_lp_fix);
+  // the branch found in corrected slot 0 falls through when both are reached
   lp_fix_slot1_after_fallthrough :
   assert property (gm_iag_lp_fix && gm_iag_rdr_kind != KIND_SERIAL && gm_iag_lp_fix_reach == 2'b11
-                   |-> !gm_iag_lp_fix_taken[0]);
+                   |-> !(gm_iag_lp_same[0] && gm_iag_lp_fix_taken[0]) &&
+                       !(gm_iag_lp_moved[1] && gm_iag_lp_fix_taken[1]));
 
   // a looked-up branch is found in at most one corrected slot, and reached only where found
   for (genvar s = 0; s < 2; s++) begin : g_lp_fix_slot

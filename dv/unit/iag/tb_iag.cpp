@@ -514,6 +514,12 @@ class Bench {
       int off = rng.chance(7, 8) ? slot_off(d, s) : (int)rng.below(16);
       field &= ~(15ULL << off_lsb);
       field |= (u64)off << off_lsb;
+      // slot 1 misses when it would hit slot 0's entry, as the loop predictor does
+      if (s == 1 && hit && (t.lp_hit & 1) && off == lp_meta_off(t.lp_meta, 0)) {
+        t.lp_hit &= 1;
+        t.lp_ovr &= 1;
+        field &= ~3ULL;
+      }
       t.lp_meta |= field << (s * ms_w);
     }
   }
