@@ -157,6 +157,7 @@ struct Model {
   long replacements = 0;
   long alloc_meets_count = 0;
   long train_meets_repair = 0;
+  long turn_meets_update = 0;
 
   Look lookup(const Inputs& in) const {
     Look lk;
@@ -215,10 +216,12 @@ struct Model {
     std::copy(ent, ent + kEntries, next);
 
     // speculative update of a selection that stands
+    bool updated[kEntries] = {};
     if (in.adv) {
       for (int s = 0; s < 2; ++s) {
         int e = lk.entry[s];
         if (e < 0 || !((in.reach >> s) & 1)) continue;
+        updated[e] = true;
         next[e].count = (((in.taken >> s) & 1) == (int)ent[e].dir) ? sat_inc(ent[e].count) : 0;
       }
     }
@@ -279,7 +282,9 @@ struct Model {
         } else if (!old.synced) {
           next[e].synced = true;
         } else if (n == 0) {
-          // a second exit in a row turns the entry
+          // a second exit in a row turns the entry, and an update in this cycle has already
+          // compared with the old direction
+          if (updated[e] && !in.load && !in.fix) ++turn_meets_update;
           next[e].dir = out;
           next[e].trip = 0;
           next[e].conf = 0;
@@ -1625,7 +1630,7 @@ int main(int argc, char** argv) {
   };
   int passed = 0;
   int failed = 0;
-  long cov[10] = {};
+  long cov[11] = {};
   for (const Case& item : cases) {
     Bench bench;
     bench.test = std::string(item.name);
@@ -1653,14 +1658,19 @@ int main(int argc, char** argv) {
     cov[7] += bench.model.replacements;
     cov[8] += bench.model.alloc_meets_count;
     cov[9] += bench.model.train_meets_repair;
+    cov[10] += bench.model.turn_meets_update;
   }
   std::printf("lp cover: %ld overrides used, %ld wrong, %ld allocations, %ld repairs, %ld lookups"
               " with both slots hit, %ld entry-cycles at 1023\n",
               cov[0], cov[1], cov[2], cov[3], cov[4], cov[5]);
   std::printf("lp meets: %ld failed allocations that aged a set, %ld allocations over a valid entry,"
               " %ld allocations in a cycle with a load, correction or update, %ld trainings in a"
-              " repair cycle\n",
-              cov[6], cov[7], cov[8], cov[9]);
+              " repair cycle, %ld count updates in the cycle their entry turns\n",
+              cov[6], cov[7], cov[8], cov[9], cov[10]);
+  if (cov[10] == 0) {
+    std::printf("lp: no count update met a turn of its entry\n");
+    ++failed;
+  }
   std::printf("lp: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
