@@ -83,15 +83,18 @@ module gm_itlb (
   localparam [1:0] SIZE_1G = 2'd2;
 
   // entry array
+  // the VPN and ASID are stored with the page-size and global masks applied (masked bits are
+  // zero) beside must-be-zero flags, and the PPN with its superpage offset bits cleared
   reg [ENTRIES-1:0] gm_itlb_valid_q;
   reg [ENTRIES*GM_VPN_W-1:0] gm_itlb_vpn_q;
+  reg [ENTRIES*GM_VPN_W-1:0] gm_itlb_vpn_zero_q;
   reg [ENTRIES*2-1:0] gm_itlb_size_q;
   reg [ENTRIES-1:0] gm_itlb_big_q;
   reg [ENTRIES*GM_ASID_W-1:0] gm_itlb_asid_q;
+  reg [ENTRIES*GM_ASID_W-1:0] gm_itlb_asid_zero_q;
   reg [ENTRIES-1:0] gm_itlb_g_q;
-  reg [ENTRIES-1:0] gm_itlb_u_q;
-  reg [ENTRIES-1:0] gm_itlb_x_q;
-  reg [ENTRIES-1:0] gm_itlb_a_q;
+  reg [ENTRIES-1:0] gm_itlb_exec_u_q;
+  reg [ENTRIES-1:0] gm_itlb_exec_s_q;
   reg [ENTRIES*GM_PPN_W-1:0] gm_itlb_ppn_q;
 
   // walk state
@@ -125,6 +128,18 @@ module gm_itlb (
 
   assign gm_itlb_translate = (gm_cfg_mode != GM_MODE_BARE) && (gm_cfg_priv != GM_PRIV_M);
 
+  // superpage offset fields taken from the address
+  reg [ENTRIES-1:0] gm_itlb_va_lo;
+  reg [ENTRIES-1:0] gm_itlb_va_mid;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      gm_itlb_va_lo[i]  = gm_itlb_size_q[i*2+:2] != SIZE_4K;
+      gm_itlb_va_mid[i] = gm_itlb_size_q[i*2+:2] == SIZE_1G;
+    end
+  end
+
   // fetch port
   gm_itlb_lookup #(
       .ENTRIES(ENTRIES)
@@ -135,13 +150,14 @@ module gm_itlb (
       .gm_itlb_lk_priv(gm_cfg_priv),
       .gm_itlb_lk_asid(gm_cfg_asid),
       .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
-      .gm_itlb_lk_entry_vpn(gm_itlb_vpn_q),
-      .gm_itlb_lk_entry_size(gm_itlb_size_q),
-      .gm_itlb_lk_entry_asid(gm_itlb_asid_q),
-      .gm_itlb_lk_entry_g(gm_itlb_g_q),
-      .gm_itlb_lk_entry_u(gm_itlb_u_q),
-      .gm_itlb_lk_entry_x(gm_itlb_x_q),
-      .gm_itlb_lk_entry_a(gm_itlb_a_q),
+      .gm_itlb_lk_entry_one(gm_itlb_vpn_q),
+      .gm_itlb_lk_entry_zero(gm_itlb_vpn_zero_q),
+      .gm_itlb_lk_entry_asid_one(gm_itlb_asid_q),
+      .gm_itlb_lk_entry_asid_zero(gm_itlb_asid_zero_q),
+      .gm_itlb_lk_entry_va_lo(gm_itlb_va_lo),
+      .gm_itlb_lk_entry_va_mid(gm_itlb_va_mid),
+      .gm_itlb_lk_entry_exec_u(gm_itlb_exec_u_q),
+      .gm_itlb_lk_entry_exec_s(gm_itlb_exec_s_q),
       .gm_itlb_lk_entry_ppn(gm_itlb_ppn_q),
       .gm_itlb_lk_hit(gm_itlb_hit_lk),
       .gm_itlb_lk_miss(gm_itlb_miss_lk),
@@ -160,13 +176,14 @@ module gm_itlb (
       .gm_itlb_lk_priv(gm_cfg_priv),
       .gm_itlb_lk_asid(gm_cfg_asid),
       .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
-      .gm_itlb_lk_entry_vpn(gm_itlb_vpn_q),
-      .gm_itlb_lk_entry_size(gm_itlb_size_q),
-      .gm_itlb_lk_entry_asid(gm_itlb_asid_q),
-      .gm_itlb_lk_entry_g(gm_itlb_g_q),
-      .gm_itlb_lk_entry_u(gm_itlb_u_q),
-      .gm_itlb_lk_entry_x(gm_itlb_x_q),
-      .gm_itlb_lk_entry_a(gm_itlb_a_q),
+      .gm_itlb_lk_entry_one(gm_itlb_vpn_q),
+      .gm_itlb_lk_entry_zero(gm_itlb_vpn_zero_q),
+      .gm_itlb_lk_entry_asid_one(gm_itlb_asid_q),
+      .gm_itlb_lk_entry_asid_zero(gm_itlb_asid_zero_q),
+      .gm_itlb_lk_entry_va_lo(gm_itlb_va_lo),
+      .gm_itlb_lk_entry_va_mid(gm_itlb_va_mid),
+      .gm_itlb_lk_entry_exec_u(gm_itlb_exec_u_q),
+      .gm_itlb_lk_entry_exec_s(gm_itlb_exec_s_q),
       .gm_itlb_lk_entry_ppn(gm_itlb_ppn_q),
       .gm_itlb_lk_hit(gm_itlb_pf_hit_lk),
       .gm_itlb_lk_miss(gm_itlb_pf_miss_lk),
@@ -272,7 +289,6 @@ module gm_itlb (
   reg [5:0] gm_itlb_free_idx;
   reg gm_itlb_free_any;
   wire [5:0] gm_itlb_victim;
-  integer i;
 
   always @(*) begin
     gm_itlb_free_idx = 6'd0;
@@ -300,6 +316,11 @@ module gm_itlb (
   wire [1:0] gm_itlb_new_size;
   wire gm_itlb_new_big;
   wire [GM_PPN_W-1:0] gm_itlb_new_ppn;
+  wire [GM_VPN_W-1:0] gm_itlb_new_mask;
+  wire [GM_ASID_W-1:0] gm_itlb_new_asid_mask;
+  wire gm_itlb_new_x;
+  wire gm_itlb_new_a;
+  wire gm_itlb_new_u;
 
   assign gm_itlb_new_big = (gm_ifu_ptw_resp_level == GM_LVL_512G);
   assign gm_itlb_new_size = (gm_ifu_ptw_resp_level == GM_LVL_4K) ? SIZE_4K :
@@ -310,25 +331,29 @@ module gm_itlb (
       {gm_ifu_ptw_resp_ppn[43:27], gm_itlb_walk_vpn_q[26:18], gm_ifu_ptw_resp_ppn[17:0]} :
       gm_ifu_ptw_resp_ppn;
 
-  // sfence.vma match per entry
+  assign gm_itlb_new_mask = {
+    {(GM_VPN_W - 18) {1'b1}}, {9{gm_itlb_new_size != SIZE_1G}}, {9{gm_itlb_new_size == SIZE_4K}}
+  };
+  assign gm_itlb_new_asid_mask = {GM_ASID_W{!gm_ifu_ptw_resp_perm[GM_PERM_G]}};
+  assign gm_itlb_new_x = gm_ifu_ptw_resp_perm[GM_PERM_X];
+  assign gm_itlb_new_a = gm_ifu_ptw_resp_perm[GM_PERM_A];
+  assign gm_itlb_new_u = gm_ifu_ptw_resp_perm[GM_PERM_U];
+
+  // sfence.vma match per entry, a 512 GB page on its top nine VPN bits
   reg [ENTRIES-1:0] gm_itlb_fence_hit;
+  reg [GM_VPN_W-1:0] gm_itlb_fence_differ;
   reg gm_itlb_fence_addr;
   reg gm_itlb_fence_asid;
 
   always @(*) begin
-    gm_itlb_fence_hit  = {ENTRIES{1'b0}};
+    gm_itlb_fence_hit = {ENTRIES{1'b0}};
+    gm_itlb_fence_differ = {GM_VPN_W{1'b0}};
     gm_itlb_fence_addr = 1'b0;
     gm_itlb_fence_asid = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (gm_itlb_big_q[i]) begin
-        gm_itlb_fence_addr = gm_itlb_vpn_q[i*GM_VPN_W+27+:9] == gm_cfg_sfence_vpn[35:27];
-      end else begin
-        gm_itlb_fence_addr = (gm_itlb_vpn_q[i*GM_VPN_W+18+:18] == gm_cfg_sfence_vpn[35:18]) &&
-            ((gm_itlb_size_q[i*2+:2] == SIZE_1G) ||
-             (gm_itlb_vpn_q[i*GM_VPN_W+9+:9] == gm_cfg_sfence_vpn[17:9])) &&
-            ((gm_itlb_size_q[i*2+:2] != SIZE_4K) ||
-             (gm_itlb_vpn_q[i*GM_VPN_W+:9] == gm_cfg_sfence_vpn[8:0]));
-      end
+      gm_itlb_fence_differ = (gm_cfg_sfence_vpn & gm_itlb_vpn_zero_q[i*GM_VPN_W+:GM_VPN_W]) |
+                             (~gm_cfg_sfence_vpn & gm_itlb_vpn_q[i*GM_VPN_W+:GM_VPN_W]);
+      gm_itlb_fence_addr = ~|(gm_itlb_fence_differ &{9'h1ff, {27{!gm_itlb_big_q[i]}}});
       gm_itlb_fence_asid = !gm_itlb_g_q[i] &&
                            (gm_itlb_asid_q[i*GM_ASID_W+:GM_ASID_W] == gm_cfg_sfence_asid);
       gm_itlb_fence_hit[i] = (!gm_cfg_sfence_addr_valid || gm_itlb_fence_addr) &&
@@ -368,15 +393,21 @@ module gm_itlb (
   // payload is qualified by the valid flops
   always @(posedge clk) begin
     if (gm_itlb_fill) begin
-      gm_itlb_vpn_q[gm_itlb_victim*GM_VPN_W+:GM_VPN_W] <= gm_itlb_walk_vpn_q;
+      gm_itlb_vpn_q[gm_itlb_victim*GM_VPN_W+:GM_VPN_W] <= gm_itlb_walk_vpn_q & gm_itlb_new_mask;
+      gm_itlb_vpn_zero_q[gm_itlb_victim*GM_VPN_W+:GM_VPN_W] <= ~gm_itlb_walk_vpn_q &
+                                                               gm_itlb_new_mask;
       gm_itlb_size_q[gm_itlb_victim*2+:2] <= gm_itlb_new_size;
       gm_itlb_big_q[gm_itlb_victim] <= gm_itlb_new_big;
-      gm_itlb_asid_q[gm_itlb_victim*GM_ASID_W+:GM_ASID_W] <= gm_itlb_walk_asid_q;
+      gm_itlb_asid_q[gm_itlb_victim*GM_ASID_W+:GM_ASID_W] <= gm_itlb_walk_asid_q &
+                                                             gm_itlb_new_asid_mask;
+      gm_itlb_asid_zero_q[gm_itlb_victim*GM_ASID_W+:GM_ASID_W] <= ~gm_itlb_walk_asid_q &
+                                                                  gm_itlb_new_asid_mask;
       gm_itlb_g_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_G];
-      gm_itlb_u_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_U];
-      gm_itlb_x_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_X];
-      gm_itlb_a_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_A];
-      gm_itlb_ppn_q[gm_itlb_victim*GM_PPN_W+:GM_PPN_W] <= gm_itlb_new_ppn;
+      gm_itlb_exec_u_q[gm_itlb_victim] <= gm_itlb_new_x && gm_itlb_new_a && gm_itlb_new_u;
+      gm_itlb_exec_s_q[gm_itlb_victim] <= gm_itlb_new_x && gm_itlb_new_a && !gm_itlb_new_u;
+      gm_itlb_ppn_q[gm_itlb_victim*GM_PPN_W+:GM_PPN_W] <= gm_itlb_new_ppn &
+                                                          {{(GM_PPN_W - 18) {1'b1}},
+                                                           gm_itlb_new_mask[17:0]};
     end
   end
 

@@ -5,13 +5,14 @@ module gm_itlb_lookup (
     gm_itlb_lk_priv,
     gm_itlb_lk_asid,
     gm_itlb_lk_entry_valid,
-    gm_itlb_lk_entry_vpn,
-    gm_itlb_lk_entry_size,
-    gm_itlb_lk_entry_asid,
-    gm_itlb_lk_entry_g,
-    gm_itlb_lk_entry_u,
-    gm_itlb_lk_entry_x,
-    gm_itlb_lk_entry_a,
+    gm_itlb_lk_entry_one,
+    gm_itlb_lk_entry_zero,
+    gm_itlb_lk_entry_asid_one,
+    gm_itlb_lk_entry_asid_zero,
+    gm_itlb_lk_entry_va_lo,
+    gm_itlb_lk_entry_va_mid,
+    gm_itlb_lk_entry_exec_u,
+    gm_itlb_lk_entry_exec_s,
     gm_itlb_lk_entry_ppn,
     gm_itlb_lk_hit,
     gm_itlb_lk_miss,
@@ -24,22 +25,20 @@ module gm_itlb_lookup (
 
   parameter integer ENTRIES = 48;
 
-  localparam [1:0] SIZE_4K = 2'd0;
-  localparam [1:0] SIZE_2M = 2'd1;
-
   input [GM_VA_W-1:12] gm_itlb_lk_va;
   input gm_itlb_lk_translate;
   input [GM_MODE_W-1:0] gm_itlb_lk_mode;
   input [GM_PRIV_W-1:0] gm_itlb_lk_priv;
   input [GM_ASID_W-1:0] gm_itlb_lk_asid;
   input [ENTRIES-1:0] gm_itlb_lk_entry_valid;
-  input [ENTRIES*GM_VPN_W-1:0] gm_itlb_lk_entry_vpn;
-  input [ENTRIES*2-1:0] gm_itlb_lk_entry_size;
-  input [ENTRIES*GM_ASID_W-1:0] gm_itlb_lk_entry_asid;
-  input [ENTRIES-1:0] gm_itlb_lk_entry_g;
-  input [ENTRIES-1:0] gm_itlb_lk_entry_u;
-  input [ENTRIES-1:0] gm_itlb_lk_entry_x;
-  input [ENTRIES-1:0] gm_itlb_lk_entry_a;
+  input [ENTRIES*GM_VPN_W-1:0] gm_itlb_lk_entry_one;
+  input [ENTRIES*GM_VPN_W-1:0] gm_itlb_lk_entry_zero;
+  input [ENTRIES*GM_ASID_W-1:0] gm_itlb_lk_entry_asid_one;
+  input [ENTRIES*GM_ASID_W-1:0] gm_itlb_lk_entry_asid_zero;
+  input [ENTRIES-1:0] gm_itlb_lk_entry_va_lo;
+  input [ENTRIES-1:0] gm_itlb_lk_entry_va_mid;
+  input [ENTRIES-1:0] gm_itlb_lk_entry_exec_u;
+  input [ENTRIES-1:0] gm_itlb_lk_entry_exec_s;
   input [ENTRIES*GM_PPN_W-1:0] gm_itlb_lk_entry_ppn;
   output gm_itlb_lk_hit;
   output gm_itlb_lk_miss;
@@ -49,66 +48,64 @@ module gm_itlb_lookup (
 
   wire [GM_VPN_W-1:0] gm_itlb_va_vpn;
   wire gm_itlb_canonical;
+  wire gm_itlb_user;
   reg [ENTRIES-1:0] gm_itlb_match;
+  reg [ENTRIES-1:0] gm_itlb_permit;
   reg [GM_PPN_W-1:0] gm_itlb_sel_ppn;
-  reg [1:0] gm_itlb_sel_size;
-  reg gm_itlb_sel_u;
-  reg gm_itlb_sel_x;
-  reg gm_itlb_sel_a;
   wire gm_itlb_any;
-  wire gm_itlb_perm_ok;
+  wire gm_itlb_perm_hit;
+  wire gm_itlb_sel_lo;
+  wire gm_itlb_sel_mid;
   wire [GM_PPN_W-1:0] gm_itlb_tr_ppn;
   integer i;
 
   assign gm_itlb_va_vpn = gm_itlb_lk_va[47:12];
+  assign gm_itlb_user = (gm_itlb_lk_priv == GM_PRIV_U);
 
   // canonical form per mode
-  assign gm_itlb_canonical = (gm_itlb_lk_mode == GM_MODE_SV48) ? (&gm_itlb_lk_va[55:47] || ~|gm_itlb_lk_va[55:47]) :
-                                                      (&gm_itlb_lk_va[55:38] || ~|gm_itlb_lk_va[55:38]);
+  assign gm_itlb_canonical = (gm_itlb_lk_mode == GM_MODE_SV48) ?
+      (&gm_itlb_lk_va[55:47] || ~|gm_itlb_lk_va[55:47]) :
+      (&gm_itlb_lk_va[55:38] || ~|gm_itlb_lk_va[55:38]);
 
-  // compare and one-hot select
+  // ternary compare
+  // each stored bit is kept as a must-be-one and a must-be-zero flag with the page-size and
+  // global masks already applied, so a bit compare is one and-or gate on the address
   always @(*) begin
-    gm_itlb_match = {ENTRIES{1'b0}};
-    gm_itlb_sel_ppn = {GM_PPN_W{1'b0}};
-    gm_itlb_sel_size = 2'd0;
-    gm_itlb_sel_u = 1'b0;
-    gm_itlb_sel_x = 1'b0;
-    gm_itlb_sel_a = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
       gm_itlb_match[i] = gm_itlb_lk_entry_valid[i] &&
-          (gm_itlb_lk_entry_g[i] || (gm_itlb_lk_entry_asid[i*GM_ASID_W+:GM_ASID_W] == gm_itlb_lk_asid)) &&
-          (gm_itlb_lk_entry_vpn[i*GM_VPN_W+18+:18] == gm_itlb_va_vpn[35:18]) &&
-          ((gm_itlb_lk_entry_size[i*2+:2] != SIZE_4K && gm_itlb_lk_entry_size[i*2+:2] != SIZE_2M) ||
-           (gm_itlb_lk_entry_vpn[i*GM_VPN_W+9+:9] == gm_itlb_va_vpn[17:9])) &&
-          ((gm_itlb_lk_entry_size[i*2+:2] != SIZE_4K) || (gm_itlb_lk_entry_vpn[i*GM_VPN_W+:9] == gm_itlb_va_vpn[8:0]));
-      if (gm_itlb_match[i]) begin
-        gm_itlb_sel_ppn = gm_itlb_sel_ppn | gm_itlb_lk_entry_ppn[i*GM_PPN_W+:GM_PPN_W];
-        gm_itlb_sel_size = gm_itlb_sel_size | gm_itlb_lk_entry_size[i*2+:2];
-        gm_itlb_sel_u = gm_itlb_sel_u | gm_itlb_lk_entry_u[i];
-        gm_itlb_sel_x = gm_itlb_sel_x | gm_itlb_lk_entry_x[i];
-        gm_itlb_sel_a = gm_itlb_sel_a | gm_itlb_lk_entry_a[i];
-      end
+          ~|((gm_itlb_va_vpn & gm_itlb_lk_entry_zero[i*GM_VPN_W+:GM_VPN_W]) |
+             (~gm_itlb_va_vpn & gm_itlb_lk_entry_one[i*GM_VPN_W+:GM_VPN_W])) &&
+          ~|((gm_itlb_lk_asid & gm_itlb_lk_entry_asid_zero[i*GM_ASID_W+:GM_ASID_W]) |
+             (~gm_itlb_lk_asid & gm_itlb_lk_entry_asid_one[i*GM_ASID_W+:GM_ASID_W]));
+      gm_itlb_permit[i] = gm_itlb_user ? gm_itlb_lk_entry_exec_u[i] : gm_itlb_lk_entry_exec_s[i];
+    end
+  end
+
+  // one-hot and-or select
+  always @(*) begin
+    gm_itlb_sel_ppn = {GM_PPN_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      gm_itlb_sel_ppn = gm_itlb_sel_ppn |
+          ({GM_PPN_W{gm_itlb_match[i]}} & gm_itlb_lk_entry_ppn[i*GM_PPN_W+:GM_PPN_W]);
     end
   end
 
   assign gm_itlb_any = |gm_itlb_match;
+  assign gm_itlb_perm_hit = |(gm_itlb_match & gm_itlb_permit);
+  assign gm_itlb_sel_lo = |(gm_itlb_match & gm_itlb_lk_entry_va_lo);
+  assign gm_itlb_sel_mid = |(gm_itlb_match & gm_itlb_lk_entry_va_mid);
 
-  // execute permission, no SUM for fetch
-  assign gm_itlb_perm_ok = gm_itlb_sel_x && gm_itlb_sel_a &&
-                           ((gm_itlb_lk_priv == GM_PRIV_U) ? gm_itlb_sel_u : !gm_itlb_sel_u);
-
-  // superpage offset bits come from the address
+  // superpage offset bits come from the address, the stored ones are zero
   assign gm_itlb_tr_ppn[43:18] = gm_itlb_sel_ppn[43:18];
-  assign gm_itlb_tr_ppn[17:9] = (gm_itlb_sel_size == SIZE_4K || gm_itlb_sel_size == SIZE_2M) ?
-                                gm_itlb_sel_ppn[17:9] : gm_itlb_va_vpn[17:9];
-  assign gm_itlb_tr_ppn[8:0] = (gm_itlb_sel_size == SIZE_4K) ? gm_itlb_sel_ppn[8:0] :
-                                                                gm_itlb_va_vpn[8:0];
+  assign gm_itlb_tr_ppn[17:9] = gm_itlb_sel_ppn[17:9] | ({9{gm_itlb_sel_mid}} & gm_itlb_va_vpn[17:9]);
+  assign gm_itlb_tr_ppn[8:0] = gm_itlb_sel_ppn[8:0] | ({9{gm_itlb_sel_lo}} & gm_itlb_va_vpn[8:0]);
 
-  assign gm_itlb_lk_hit = !gm_itlb_lk_translate || (gm_itlb_canonical && gm_itlb_any && gm_itlb_perm_ok);
+  assign gm_itlb_lk_hit = !gm_itlb_lk_translate || (gm_itlb_canonical && gm_itlb_perm_hit);
   assign gm_itlb_lk_miss = gm_itlb_lk_translate && gm_itlb_canonical && !gm_itlb_any;
   assign gm_itlb_lk_ppn = gm_itlb_lk_translate ? gm_itlb_tr_ppn : gm_itlb_lk_va[55:12];
-  assign gm_itlb_lk_exc = (gm_itlb_lk_translate && (!gm_itlb_canonical || (gm_itlb_any && !gm_itlb_perm_ok))) ?
-               GM_EXC_PAGE : GM_EXC_NONE;
+  assign gm_itlb_lk_exc = (gm_itlb_lk_translate &&
+                           (!gm_itlb_canonical || (gm_itlb_any && !gm_itlb_perm_hit))) ?
+      GM_EXC_PAGE : GM_EXC_NONE;
   assign gm_itlb_lk_match = gm_itlb_match;
 
 endmodule
