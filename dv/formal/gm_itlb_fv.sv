@@ -158,13 +158,18 @@ module gm_itlb_fv (
       (dut.gm_itlb_g_q[first] || dut.gm_itlb_g_q[second] ||
        (dut.gm_itlb_asid_q[first*GM_ASID_W+:GM_ASID_W] == dut.gm_itlb_asid_q[second*GM_ASID_W+:GM_ASID_W]));
 
-  // entries hold 4 KB pages with the table's global bit, and a live walk targets a page not yet held
+  // entries hold 4 KB pages with the table's global bit and compare flags that agree with the
+  // stored page, and a live walk targets a page not yet held
   logic [ENTRIES-1:0] shape;
   logic [ENTRIES-1:0] walk_match;
   always @(*) begin
     for (int i = 0; i < ENTRIES; i++) begin
       shape[i] = !dut.gm_itlb_valid_q[i] || ((dut.gm_itlb_size_q[i*2+:2] == 2'd0) && !dut.gm_itlb_big_q[i] &&
-          (dut.gm_itlb_g_q[i] == (^(dut.gm_itlb_vpn_q[i*GM_VPN_W+:GM_VPN_W] & global_mask) ^ global_value)));
+          (dut.gm_itlb_g_q[i] == (^(dut.gm_itlb_vpn_q[i*GM_VPN_W+:GM_VPN_W] & global_mask) ^ global_value)) &&
+          (dut.gm_itlb_vpn_zero_q[i*GM_VPN_W+:GM_VPN_W] == ~dut.gm_itlb_vpn_q[i*GM_VPN_W+:GM_VPN_W]) &&
+          ((dut.gm_itlb_asid_q[i*GM_ASID_W+:GM_ASID_W] & {GM_ASID_W{dut.gm_itlb_g_q[i]}}) == '0) &&
+          (dut.gm_itlb_asid_zero_q[i*GM_ASID_W+:GM_ASID_W] ==
+           (~dut.gm_itlb_asid_q[i*GM_ASID_W+:GM_ASID_W] & {GM_ASID_W{!dut.gm_itlb_g_q[i]}})));
       walk_match[i] = dut.gm_itlb_valid_q[i] &&
           (dut.gm_itlb_vpn_q[i*GM_VPN_W+:GM_VPN_W] == dut.gm_itlb_walk_vpn_q) &&
           (dut.gm_itlb_g_q[i] || (dut.gm_itlb_asid_q[i*GM_ASID_W+:GM_ASID_W] == dut.gm_itlb_walk_asid_q));
