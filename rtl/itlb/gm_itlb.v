@@ -83,9 +83,8 @@ module gm_itlb (
   localparam [1:0] SIZE_1G = 2'd2;
 
   // entry array
-  // The VPN and ASID are kept as must-be-one flags (the walked bits with the page-size or global
-  // mask applied) beside must-be-zero flags, so a bit compare on the lookup address is one and-or
-  // gate and no mask logic sits on that path.
+  // the VPN and ASID are stored with the page-size and global masks applied (masked bits are
+  // zero) beside must-be-zero flags, and the PPN with its superpage offset bits cleared
   reg [ENTRIES-1:0] gm_itlb_valid_q;
   reg [ENTRIES*GM_VPN_W-1:0] gm_itlb_vpn_q;
   reg [ENTRIES*GM_VPN_W-1:0] gm_itlb_vpn_zero_q;
@@ -141,17 +140,6 @@ module gm_itlb (
     end
   end
 
-  // entries open to both lookups: valid, in the current address space, translation on
-  reg [ENTRIES-1:0] gm_itlb_enable;
-
-  always @(*) begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      gm_itlb_enable[i] = gm_itlb_translate && gm_itlb_valid_q[i] &&
-          ~|((gm_cfg_asid & gm_itlb_asid_zero_q[i*GM_ASID_W+:GM_ASID_W]) |
-             (~gm_cfg_asid & gm_itlb_asid_q[i*GM_ASID_W+:GM_ASID_W]));
-    end
-  end
-
   // fetch port
   gm_itlb_lookup #(
       .ENTRIES(ENTRIES)
@@ -160,9 +148,12 @@ module gm_itlb (
       .gm_itlb_lk_translate(gm_itlb_translate),
       .gm_itlb_lk_mode(gm_cfg_mode),
       .gm_itlb_lk_priv(gm_cfg_priv),
-      .gm_itlb_lk_entry_enable(gm_itlb_enable),
+      .gm_itlb_lk_asid(gm_cfg_asid),
+      .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
       .gm_itlb_lk_entry_one(gm_itlb_vpn_q),
       .gm_itlb_lk_entry_zero(gm_itlb_vpn_zero_q),
+      .gm_itlb_lk_entry_asid_one(gm_itlb_asid_q),
+      .gm_itlb_lk_entry_asid_zero(gm_itlb_asid_zero_q),
       .gm_itlb_lk_entry_va_lo(gm_itlb_va_lo),
       .gm_itlb_lk_entry_va_mid(gm_itlb_va_mid),
       .gm_itlb_lk_entry_exec_u(gm_itlb_exec_u_q),
@@ -183,9 +174,12 @@ module gm_itlb (
       .gm_itlb_lk_translate(gm_itlb_translate),
       .gm_itlb_lk_mode(gm_cfg_mode),
       .gm_itlb_lk_priv(gm_cfg_priv),
-      .gm_itlb_lk_entry_enable(gm_itlb_enable),
+      .gm_itlb_lk_asid(gm_cfg_asid),
+      .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
       .gm_itlb_lk_entry_one(gm_itlb_vpn_q),
       .gm_itlb_lk_entry_zero(gm_itlb_vpn_zero_q),
+      .gm_itlb_lk_entry_asid_one(gm_itlb_asid_q),
+      .gm_itlb_lk_entry_asid_zero(gm_itlb_asid_zero_q),
       .gm_itlb_lk_entry_va_lo(gm_itlb_va_lo),
       .gm_itlb_lk_entry_va_mid(gm_itlb_va_mid),
       .gm_itlb_lk_entry_exec_u(gm_itlb_exec_u_q),
@@ -411,7 +405,9 @@ module gm_itlb (
       gm_itlb_g_q[gm_itlb_victim] <= gm_ifu_ptw_resp_perm[GM_PERM_G];
       gm_itlb_exec_u_q[gm_itlb_victim] <= gm_itlb_new_x && gm_itlb_new_a && gm_itlb_new_u;
       gm_itlb_exec_s_q[gm_itlb_victim] <= gm_itlb_new_x && gm_itlb_new_a && !gm_itlb_new_u;
-      gm_itlb_ppn_q[gm_itlb_victim*GM_PPN_W+:GM_PPN_W] <= gm_itlb_new_ppn;
+      gm_itlb_ppn_q[gm_itlb_victim*GM_PPN_W+:GM_PPN_W] <= gm_itlb_new_ppn &
+                                                          {{(GM_PPN_W - 18) {1'b1}},
+                                                           gm_itlb_new_mask[17:0]};
     end
   end
 
