@@ -102,6 +102,10 @@ Missed targets
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - worst setup slack -59.2 ps at the slow corner on the final RTL (``make pnr``, commit ``0b4b964``); the best layout of the unit reached -32.4 ps with 15 failing ends (commit ``5eef98d``, before the redirect-order corrections and the validity of the stack in the repeated selection)
      - The failing ends are bits of ``gm_iag_fast_pc_q`` and ``gm_iag_req_target_q`` in ``gm_iag_rdrq``, reached from ``gm_ftq_res_pc`` and ``gm_ifu_res_offset``. The restart address of a not-taken branch that ends at a line end takes the line number plus one, and synthesis builds that increment as a ripple. About 1.8 ns of the 2.0 ns path are hold buffers: the capturing flops see about 450 ps of clock insertion delay while the inputs may change 50 ps after the edge, and the buffers that hold needs at the fast corner are about three times slower at the slow corner. Hold, the fast corner, routing and the equivalence check pass. The unit was laid out at -181.8 ps on commit ``eb0463e``, at -65.7 ps after the restart chain was rebuilt, at -32.4 ps after the second attempt at its port paths, and at -59.2 ps on the final RTL. A variant that increments the line in the repair cycle met every output port but missed 27 register ends by up to 53.6 ps. Two attempts were made.
+   * - Layout timing of ``gm_itlb``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - worst setup slack -6.0 ps at the slow corner with 17 failing ends (``make pnr-gm_itlb``, commit ``e4cedce``)
+     - Every failing end is an output of a lookup (``gm_itlb_pf_ppn``, ``gm_itlb_ppn_f0``) reached from ``gm_cfg_asid`` or ``gm_icache_pf_tlb_va`` on the ten paths reported, a path from port to port that gets no common clock path credit against the reference flop and loses about 22 ps to it. The unit laid out at -21.1 ps on the earlier RTL. Keeping the VPN and ASID as pre-masked must-be-1 and must-be-0 flags and the execute permission as one bit per privilege gained 15.1 ps. About 175 ps of the worst path are buffers that carry each entry's match across the die to the PPN select. A variant that shares the ASID compare between the two lookups, folds translation into the entry enable and chooses the superpage offset bits per entry laid out at -8.1 ps (commit ``89d1cf7``) and was not kept. Hold, the fast corner, routing and the equivalence check pass. Two attempts were made.
 
 Training records dropped on the program set
 -------------------------------------------

@@ -1166,6 +1166,45 @@ virtual address bits 13:6 and allocates its miss there, because a fetch of that 
 in no other set. Because the F0 read waits on the F1 decision, the F1 hit also reaches the
 prefetch handshake with the FTQ.
 
+ITLB
+~~~~
+
+``gm_itlb`` holds 48 translations in flops and translates two addresses in every cycle: the
+fetch address at F0 and the prefetch probe's address. Both lookups run from the unit's input
+ports to its output ports without a register, so the compare and the PPN select of each take
+what the port delays leave of the cycle. A miss of the fetch lookup starts a walk when none is
+outstanding, and the response fills the first free entry or else a pseudo-random one.
+
+Each entry keeps its VPN and ASID as two sets of compare flags, which a fill writes from the
+walked page:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Content
+   * - ``gm_itlb_vpn_q``
+     - VPN bits that must be 1, the walked VPN with the offset bits of a superpage cleared
+   * - ``gm_itlb_vpn_zero_q``
+     - VPN bits that must be 0, the inverted walked VPN with the same bits cleared
+   * - ``gm_itlb_asid_q``, ``gm_itlb_asid_zero_q``
+     - ASID bits that must be 1 and that must be 0, all clear for a global page
+   * - ``gm_itlb_size_q``, ``gm_itlb_big_q``
+     - page size (4 KB, 2 MB or 1 GB), and a 512 GB leaf kept as the 1 GB page that covers the walked address
+   * - ``gm_itlb_exec_u_q``, ``gm_itlb_exec_s_q``
+     - X and A set, with U set (user fetch) or U clear (supervisor fetch)
+   * - ``gm_itlb_ppn_q``
+     - PPN with the offset bits of a superpage cleared
+
+An address bit mismatches an entry where it is 1 and the must-be-0 flag is set, or where it is
+0 and the must-be-1 flag is set. A masked bit therefore never mismatches, and the page size and
+the global bit add no logic between the lookup address and the match. An entry matches when it
+is valid and no VPN or ASID bit mismatches. The PPN is an and-or of the one-hot match vector
+over the stored PPNs, and the offset bits of a superpage come from the address. The lookup hits
+when translation is off, or when the address is canonical for the mode and the matching entry
+permits the fetch at the current privilege. ``sfence.vma`` compares its address against the
+same flags, and against the top nine VPN bits alone for a 512 GB leaf.
+
 Alignment
 ~~~~~~~~~
 
