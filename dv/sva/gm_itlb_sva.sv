@@ -21,7 +21,11 @@ module gm_itlb_sva #(
     input logic [1:0] gm_ifu_ptw_req_mode,
     input logic gm_ifu_ptw_resp_valid,
     input logic gm_itlb_install,
-    input logic [ENTRIES-1:0] gm_itlb_valid_q
+    input logic [ENTRIES-1:0] gm_itlb_valid_q,
+    input logic [ENTRIES*36-1:0] gm_itlb_vpn_q,
+    input logic [ENTRIES*36-1:0] gm_itlb_vpn_zero_q,
+    input logic [ENTRIES*16-1:0] gm_itlb_asid_q,
+    input logic [ENTRIES*16-1:0] gm_itlb_asid_zero_q
 );
 
   default clocking @(posedge clk);
@@ -59,6 +63,17 @@ module gm_itlb_sva #(
   a_match_valid_pf : assert property (disable iff (!rst_n)
       (gm_itlb_pf_match_lk & ~gm_itlb_valid_q) == '0);
 
+  // no bit of a valid entry is both must-be-1 and must-be-0
+  logic [ENTRIES-1:0] flags_clash;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      flags_clash[i] = gm_itlb_valid_q[i] &&
+          (((gm_itlb_vpn_q[i*36+:36] & gm_itlb_vpn_zero_q[i*36+:36]) != '0) ||
+           ((gm_itlb_asid_q[i*16+:16] & gm_itlb_asid_zero_q[i*16+:16]) != '0));
+    end
+  end
+  a_flags_disjoint : assert property (disable iff (!rst_n) flags_clash == '0);
+
 endmodule
 
 bind gm_itlb gm_itlb_sva #(
@@ -84,5 +99,9 @@ bind gm_itlb gm_itlb_sva #(
     .gm_ifu_ptw_req_mode(gm_ifu_ptw_req_mode),
     .gm_ifu_ptw_resp_valid(gm_ifu_ptw_resp_valid),
     .gm_itlb_install(gm_itlb_install),
-    .gm_itlb_valid_q(gm_itlb_valid_q)
+    .gm_itlb_valid_q(gm_itlb_valid_q),
+    .gm_itlb_vpn_q(gm_itlb_vpn_q),
+    .gm_itlb_vpn_zero_q(gm_itlb_vpn_zero_q),
+    .gm_itlb_asid_q(gm_itlb_asid_q),
+    .gm_itlb_asid_zero_q(gm_itlb_asid_zero_q)
 );
