@@ -22,7 +22,7 @@ OPERATORS = [
 CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|ptr|state|stall|adv|hit|flush|count|full|empty|poison|epoch")
 # the unit testbench that exercises each unit
 TESTS = {"itlb": "unit-icache", "dip": "unit-btb", "ijp": "test-top"}
-UNITS = ["iag", "ftq", "ghm", "ras", "cbp", "btb", "ijp", "dip", "icache", "itlb", "align", "cfg"]
+UNITS = ["iag", "ftq", "ghm", "ras", "cbp", "btb", "ijp", "dip", "icache", "itlb", "align", "cfg", "lp"]
 
 
 def mask_assignment(code):
@@ -73,9 +73,12 @@ def open_pool(existing):
     return ["\t".join(map(str, r)) for r in pool]
 
 
-def draw(count, kind=None):
+def draw(count, kind=None, unit=None):
     existing = table_rows()
     keyed = open_pool(existing)
+    # a unit that joins later draws its share from its own lines
+    if unit:
+        keyed = [k for k in keyed if k.split("\t")[0] == unit]
     # a replacement row keeps the class of the row it replaces
     if kind:
         picked = shuf([k for k in keyed if k.endswith(kind)], count)
@@ -193,6 +196,8 @@ def run(tests, results_file=None):
 if __name__ == "__main__":
     if len(sys.argv) >= 3 and sys.argv[1] == "draw":
         draw(int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else None)
+    elif len(sys.argv) == 4 and sys.argv[1] == "draw-unit":
+        draw(int(sys.argv[3]), None, sys.argv[2])
     elif len(sys.argv) >= 4 and sys.argv[1] == "draw-lines":
         draw_lines(sys.argv[2], [int(number) for number in sys.argv[3:]])
     elif len(sys.argv) >= 4 and sys.argv[1:3] == ["run", "--results"]:
@@ -202,5 +207,5 @@ if __name__ == "__main__":
     elif len(sys.argv) == 4 and sys.argv[1] == "copy":
         copy_rtl(sys.argv[2], sys.argv[3])
     else:
-        sys.exit("usage: mutants.py draw N [control|data] | draw-lines FILE LINE.. | run [--results FILE] [passing test target ...] | "
+        sys.exit("usage: mutants.py draw N [control|data] | draw-unit UNIT N | draw-lines FILE LINE.. | run [--results FILE] [passing test target ...] | "
                  "copy ID FOLDER")
