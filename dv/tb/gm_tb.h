@@ -110,6 +110,9 @@ struct Options {
   unsigned min_injections = 0;
   unsigned min_filled_returns = 0;
   unsigned min_empty_returns = 0;
+  std::string tag_fixes;
+  unsigned order_test = 0;
+  bool successor_gap = false;
 };
 
 struct Record {
@@ -214,6 +217,8 @@ struct RestartSample {
   std::vector<uint64_t> fires;
   unsigned causes[kCauses] = {};
   bool misfetch = false;
+  bool warm = false;
+  unsigned tag_fixes = 0;
 };
 
 struct Observation {
@@ -260,6 +265,22 @@ struct DirectedSample {
   std::vector<uint64_t> expected;
   uint64_t old_epoch = 0;
   std::vector<Fire> fires;
+  bool warm = false;
+};
+
+// a redirect that must meet a misfetch or follow one with decode held
+struct OrderCase {
+  enum Phase { idle, first, misfetch, second, settle };
+  Phase phase = idle;
+  uint64_t since = 0;
+  uint64_t old_epoch = 0;
+  unsigned ftq_idx = 0;
+  size_t step = 0;
+  uint64_t block = 0;
+  uint64_t fire_cycle = 0;
+  uint64_t due = 0;
+  unsigned lead = 0;
+  bool seen_misfetch = false;
 };
 
 struct ObservedState {
@@ -371,6 +392,23 @@ class Testbench {
   void close_samples(const std::string &why, bool internal);
   void evaluate(DirectedSample &sample);
   void directed_report(std::string &text, bool &target_met);
+
+  // warm redirects, tag corrections, reconfiguration and redirect order
+  void remember_block_start(uint64_t block);
+  bool warm_start(uint64_t pc) const;
+  uint64_t corrected_start() const;
+  void observe_tag_fix(const Observation &seen);
+  void observe_reconfig(const Observation &seen);
+  void observe_reconfig_lane(const Lane &lane);
+  std::string tag_fix_report(bool &target_met);
+  std::string reconfig_report(bool &target_met);
+  std::string successor_report(bool &target_met);
+  void print_restart_kinds(bool injected);
+  void order_drive();
+  void order_present_younger();
+  void order_fetch(const Fire &fire);
+  void order_redirect(const Observation &seen, bool mine);
+  std::string order_report(bool &target_met);
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -554,6 +592,37 @@ class Testbench {
   uint64_t directed_delay_ = 0;
   uint64_t directed_bubbles_ = 0;
   uint64_t directed_evaluated_ = 0;
+  std::map<std::string, std::pair<unsigned, unsigned>> directed_warm_met_;
+  std::set<uint64_t> committed_starts_;
+  std::set<size_t> restart_steps_;
+
+  // tag corrections, by warm-up and in the five blocks after a redirect
+  uint64_t tag_fixes_cold_ = 0;
+  uint64_t tag_fixes_warm_ = 0;
+  uint64_t first_warm_tag_fix_ = 0;
+  uint64_t tag_fix_pc_ = 0;
+
+  // reconfiguration: the restart block presented at F0 and accepted
+  uint64_t reconfig_epoch_ = 0;
+  uint64_t reconfig_shown_ = 0;
+  unsigned reconfig_kind_ = 0;
+  uint64_t reconfig_shown_max_[4] = {};
+  uint64_t reconfig_accept_max_[4] = {};
+  uint64_t reconfig_kind_count_[4] = {};
+  uint64_t reconfig_deliver_max_[4] = {};
+  bool reconfig_lane_open_ = false;
+  uint64_t fetch_pc_last_ = 0;
+
+  // order of redirects
+  OrderCase order_;
+  std::set<uint64_t> order_used_;
+  uint64_t order_done_ = 0;
+  uint64_t order_missed_ = 0;
+  uint64_t order_same_cycle_ = 0;
+  uint64_t order_dropped_ = 0;
+  bool order_hold_decode_ = false;
+  std::map<int64_t, uint64_t> order_meets_;
+  std::map<uint64_t, uint64_t> order_no_misfetch_;
   // directed refetches
   bool refetch_mispredicted_pending_ = false;
   size_t refetch_mispredicted_step_ = 0;

@@ -173,6 +173,7 @@ void Testbench::drive_commit() {
     }
 
     misfetched_.erase(block.ftq_idx);
+    remember_block_start(block.id);
     for (const Record &record : records_) {
       if (record.block != block.id) continue;
       if (options_.owners) train_owner(record);
@@ -563,6 +564,7 @@ void Testbench::check_memory(const Lane &lane) {
 
 void Testbench::accept_lane(const Lane &lane) {
   last_lane_ = lane;
+  observe_reconfig_lane(lane);
   last_lane_cycle_ = cycle_;
   if (fresh_block_check_) {
     if (fresh_block_started_ && lane.ftq_idx != fresh_block_idx_) {

@@ -386,8 +386,10 @@ void Testbench::sample_and_clock() {
   // lanes taken at this edge were presented before the redirect of this cycle took effect
   if (out_of_reset) {
     observe_redirect(seen);
+    observe_reconfig(seen);
     observe_fetch(seen);
     observe_restart(seen);
+    observe_tag_fix(seen);
   }
   previous_ = seen;
   if (apb_busy_) {
@@ -553,7 +555,7 @@ int Testbench::run() {
 }
 
 void Testbench::report() {
-  char figure[1000] = "";
+  char figure[2400] = "";
   bool target_met = true;
 
   if (options_.measure == "bandwidth") {
@@ -579,9 +581,7 @@ void Testbench::report() {
                   options_.prefetch_off ? "disabled" : "enabled");
     target_met = measured_fires_ > 0;
   } else if (options_.measure == "reconfig") {
-    std::snprintf(figure, sizeof figure, "longest reconfiguration %llu cycles over %llu serializing commits (target 24)",
-                  (unsigned long long)reconfig_max_, (unsigned long long)reconfig_count_);
-    target_met = reconfig_count_ > 0 && reconfig_max_ <= 24;
+    std::snprintf(figure, sizeof figure, "%s", reconfig_report(target_met).c_str());
   }
 
   if (options_.owners && !figure[0])
@@ -631,6 +631,16 @@ void Testbench::report() {
     std::snprintf(figure, sizeof figure, "%llu younger serializing commits presented in the cycle a redirect is applied",
                   (unsigned long long)younger_serializing_);
     if (!younger_serializing_) fail("no younger serializing commit was presented");
+  }
+
+  for (int part = 0; part < 3; part++) {
+    std::string added;
+    if (part == 0 && !options_.tag_fixes.empty()) added = tag_fix_report(target_met);
+    if (part == 1 && options_.successor_gap) added = successor_report(target_met);
+    if (part == 2 && options_.order_test) added = order_report(target_met);
+    if (added.empty()) continue;
+    size_t used = std::strlen(figure);
+    std::snprintf(figure + used, sizeof figure - used, "%s%s", used ? "; " : "", added.c_str());
   }
 
   if (directed()) {
@@ -783,6 +793,10 @@ bool parse(int argc, char **argv, Options &options) {
       options.no_warm_misfetch = true;
       continue;
     }
+    if (key == "--successor-gap") {
+      options.successor_gap = true;
+      continue;
+    }
     if (key == "--owners") {
       options.owners = true;
       continue;
@@ -839,6 +853,10 @@ bool parse(int argc, char **argv, Options &options) {
     } else if (key == "--inject-rate") options.inject_rate = std::stoul(value);
     else if (key == "--streaming") options.streaming = std::stoul(value);
     else if (key == "--misfetch-race") options.misfetch_race = std::stoul(value);
+    else if (key == "--tag-fixes") {
+      if (value != "warm" && value != "redirect") return false;
+      options.tag_fixes = value;
+    } else if (key == "--order-test") options.order_test = std::stoul(value);
     else if (key == "--min-injections") options.min_injections = std::stoul(value);
     else if (key == "--min-filled-returns") options.min_filled_returns = std::stoul(value);
     else if (key == "--min-empty-returns") options.min_empty_returns = std::stoul(value);

@@ -70,7 +70,8 @@ void Testbench::observe_redirect(const Observation &seen) {
     request_ = queued_;
     queued_ = Request();
   }
-  bool mine = request_.active && ftq_idx == request_.ftq_idx;
+  bool mine = request_.active && ftq_idx == request_.ftq_idx &&
+              !(options_.order_test && kind_value == kRdrMisfetch);
   if (directed()) directed_redirect(seen, mine);
   note("redirect of entry %u, kind %llu, fetch resumes at entry %u offset %u%s", ftq_idx,
        (unsigned long long)kind_value, restart_fetch_idx_, restart_fetch_offset_, mine ? "" : " (internal)");
@@ -107,6 +108,7 @@ void Testbench::observe_redirect(const Observation &seen) {
     // a commit without a command or a change of mode restarts like a mispredict
     bool warm = ser.command == kCommandNone && mode_ == ser.mode && ctrl_pending_ == ctrl_active_ &&
                 context_pending_ == context_active_ && !flush_pending_;
+    reconfig_kind_ = ser.command == kCommandFenceI ? 1 : ser.command == kCommandSfence ? 2 : warm ? 0 : 3;
     restarts_.erase(std::remove_if(restarts_.begin(), restarts_.end(),
                                    [](const RestartSample &old) { return old.fires.size() < 5; }),
                     restarts_.end());
@@ -114,6 +116,7 @@ void Testbench::observe_redirect(const Observation &seen) {
       RestartSample sample;
       sample.label = "serialize";
       sample.presented = request_.presented;
+      sample.warm = warm_start(corrected_start());
       restarts_.push_back(sample);
     }
     uint32_t owner_before = (mode_.priv << 4) | context_active_;
@@ -149,6 +152,7 @@ void Testbench::observe_redirect(const Observation &seen) {
       apb_queue_.push_back(read);
     }
     if (!blocks_.empty() && blocks_.front().id == ser.block) {
+      remember_block_start(ser.block);
       for (const Record &record : records_) {
         if (record.block != ser.block) break;
         while (next_commit_step_ < record.step && steps_[next_commit_step_].trap) next_commit_step_++;
@@ -197,6 +201,9 @@ void Testbench::observe_redirect(const Observation &seen) {
     }
     ser_ = Serialize();
     reconfig_open_ = true;
+    reconfig_lane_open_ = true;
+    reconfig_epoch_ = fetch_epoch_;
+    reconfig_shown_ = 0;
     reconfig_presented_ = request_.presented;
     reconfig_restart_ = ser.restart & ((1ull << 56) - 1);
     check.kind = "serialize";
@@ -221,7 +228,9 @@ void Testbench::observe_redirect(const Observation &seen) {
     RestartSample sample;
     sample.label = request_.label;
     sample.presented = request_.presented;
+    sample.warm = warm_start(corrected_start());
     restarts_.push_back(sample);
+    if (request_.kind == kRefetch) restart_steps_.insert(request_.step);
   }
   std::string error = model_->redirect(event);
   if (!error.empty()) fail("reference model: " + error);
@@ -300,6 +309,7 @@ void Testbench::observe_fetch(const Observation &seen) {
   measured_fires_++;
   unsigned idx = seen.fire_idx;
   unsigned offset = seen.fire_offset;
+  fetch_pc_last_ = seen.fire_pc & ((1ull << 56) - 1);
   uint64_t epoch = seen.fire_epoch;
   uint64_t pc = seen.fire_pc;
   char text[200];
@@ -336,6 +346,7 @@ void Testbench::observe_fetch(const Observation &seen) {
   for (RestartSample &sample : restarts_) {
     if (sample.fires.size() >= 5 || sample.presented >= cycle_) continue;
     sample.fires.push_back(cycle_);
+    if (sample.fires.size() > 1 && !warm_start(pc)) sample.warm = false;
     if (sample.fires.size() == 5)
       note("restart %s from cycle %llu: first block after %llu cycles, %llu bubbles, stall %u tag %u miss %u room %u "
            "cache %u restore %u%s", sample.label.c_str(), (unsigned long long)sample.presented,
@@ -347,7 +358,11 @@ void Testbench::observe_fetch(const Observation &seen) {
 
   if (reconfig_open_ && pc == reconfig_restart_) {
     uint64_t taken = cycle_ - reconfig_presented_;
+    uint64_t shown = (reconfig_shown_ ? reconfig_shown_ : cycle_) - reconfig_presented_;
     reconfig_max_ = std::max(reconfig_max_, taken);
+    reconfig_shown_max_[reconfig_kind_] = std::max(reconfig_shown_max_[reconfig_kind_], shown);
+    reconfig_accept_max_[reconfig_kind_] = std::max(reconfig_accept_max_[reconfig_kind_], taken);
+    reconfig_kind_count_[reconfig_kind_]++;
     reconfig_count_++;
     reconfig_open_ = false;
     last_reconfig_ = taken;
@@ -398,9 +413,10 @@ void Testbench::observe_restart(const Observation &seen) {
 std::string Testbench::restart_report(bool &target_met) {
   static const char *const names[kCauses] = {"table stall", "tag correction", "BTB miss", "FTQ room",
                                              "cache not ready", "restore"};
-  // The target holds on warm tables with the corrected block's entry free and the cache ready.
-  // A redirect whose first five blocks saw a BTB miss, a misfetch, a full queue or a cache that
-  // was not ready is outside that condition, and is counted apart.
+  // The target holds on warm tables with the corrected block's entry free and the cache ready. A
+  // redirect is warm when its corrected block and the four after it start where committed blocks
+  // started, so that each can have its own BTB entry. One whose five blocks met a full queue or a
+  // cache that was not ready is outside the condition, and is counted apart.
   struct Kind {
     unsigned count = 0;
     unsigned met = 0;
@@ -411,6 +427,7 @@ std::string Testbench::restart_report(bool &target_met) {
     uint64_t bubbles = 0;
     uint64_t worst_bubbles = 0;
     uint64_t causes[kCauses] = {};
+    uint64_t tag_fixes = 0;
   };
   std::map<std::string, Kind> kinds;
   Kind all;
@@ -419,8 +436,7 @@ std::string Testbench::restart_report(bool &target_met) {
     uint64_t delay = sample.fires[0] - sample.presented;
     uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
     bool met = delay == 1 && bubbles <= 1;
-    bool eligible = !sample.misfetch && !sample.causes[kCauseBtbMiss] && !sample.causes[kCauseRoom] &&
-                    !sample.causes[kCauseCache];
+    bool eligible = sample.warm && !sample.causes[kCauseRoom] && !sample.causes[kCauseCache];
     for (Kind *kind : {&kinds[sample.label], &all}) {
       kind->count++;
       kind->met += met;
@@ -431,10 +447,12 @@ std::string Testbench::restart_report(bool &target_met) {
       kind->bubbles += bubbles;
       kind->worst_bubbles = std::max(kind->worst_bubbles, bubbles);
       for (unsigned cause = 0; cause < kCauses; cause++) kind->causes[cause] += sample.causes[cause];
+      kind->tag_fixes += sample.tag_fixes;
     }
   }
-  std::printf("restart per kind: redirects, met, warm and ready, met of those, cycles to the corrected block "
-              "(mean, worst), bubbles in five blocks (mean, worst), idle cycles by cause\n");
+  std::printf("restart per kind: redirects, met, warm with a free entry and a ready cache, met of those, cycles to "
+              "the corrected block (mean, worst), bubbles in five blocks (mean, worst), idle cycles by cause, tag "
+              "corrections\n");
   for (const auto &entry : kinds) {
     const Kind &kind = entry.second;
     std::printf("  %-36s %5u %5u %5u %5u  %.2f %llu  %.2f %llu ", entry.first.c_str(), kind.count, kind.met,
@@ -443,12 +461,12 @@ std::string Testbench::restart_report(bool &target_met) {
                 double(kind.bubbles) / kind.count, (unsigned long long)kind.worst_bubbles);
     for (unsigned cause = 0; cause < kCauses; cause++)
       std::printf(" %s %llu", names[cause], (unsigned long long)kind.causes[cause]);
-    std::printf("\n");
+    std::printf(" tag corrections %llu\n", (unsigned long long)kind.tag_fixes);
   }
   target_met = all.eligible > 0 && all.eligible_met == all.eligible;
   char text[400];
   std::snprintf(text, sizeof text,
-                "%u of %u redirects on warm tables with a free entry and a ready cache met the restart target, "
+                "%u of %u warm redirects with a free entry and a ready cache met the restart target, "
                 "%u of %u over all (corrected block after %.2f cycles, worst %llu; %.2f bubbles in five blocks, "
                 "worst %llu)",
                 all.eligible_met, all.eligible, all.met, all.count, all.count ? double(all.delay) / all.count : 0.0,

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <cstring>
 #include <string>
 #include <vector>
 
@@ -18,7 +19,7 @@ bool needs_resolve(Cti type) { return type == Cti::cond || type == Cti::ijmp || 
 
 bool Testbench::directed() const {
   return !options_.inject.empty() || options_.streaming || options_.younger_resolve || options_.redirect_pair ||
-         options_.full_ftq || options_.misfetch_race || options_.no_warm_misfetch;
+         options_.full_ftq || options_.misfetch_race || options_.no_warm_misfetch || options_.order_test;
 }
 
 // gm_iag_adv_p0 is the documented advance of the final-selection register
@@ -244,6 +245,7 @@ void Testbench::full_ftq_step() {
 
 void Testbench::directed_drive_early() {
   if (cycle_ < reset_release_ || !directed()) return;
+  order_drive();
   full_ftq_step();
   if (pair_due_ == cycle_) {
     pair_due_ = 0;
@@ -312,6 +314,7 @@ void Testbench::on_presented() {
 void Testbench::directed_drive_late() {
   if (cycle_ < reset_release_ || !directed()) return;
   present_younger();
+  order_present_younger();
   on_presented();
 }
 
@@ -321,7 +324,13 @@ void Testbench::close_samples(const std::string &why, bool internal) {
       ++sample;
       continue;
     }
-    if (sample->qualified && internal)
+    if (sample->qualified && internal) {
+      directed_met_[sample->kind].first++;
+      if (sample->warm) directed_warm_met_[sample->kind].first++;
+      note("misfetch in the five blocks after the %s redirect of cycle %llu (%s)", sample->kind.c_str(),
+           (unsigned long long)sample->presented, sample->warm ? "warm" : "cold");
+    }
+    if (sample->qualified && sample->warm && internal)
       fail("a misfetch (" + why + ") corrected block " + std::to_string(sample->fires.size() + 1) +
            " of the five blocks after the " + sample->kind + " redirect presented in cycle " +
            std::to_string(sample->presented) + " on warm code");
@@ -330,6 +339,7 @@ void Testbench::close_samples(const std::string &why, bool internal) {
 }
 
 void Testbench::directed_redirect(const Observation &seen, bool mine) {
+  order_redirect(seen, mine);
   if (!seen.redirect) return;
   if (!mine) {
     char text[120];
@@ -396,6 +406,9 @@ void Testbench::directed_redirect(const Observation &seen, bool mine) {
   bool warm = step > steps_.size() / 8;
   bool room = blocks_.size() + 1 < options_.ftq_entries;
   sample.qualified = usable && warm && room && request_.streak >= options_.streaming;
+  // warm as in every restart row: the corrected block and the four after it start where committed blocks started
+  sample.warm = sample.qualified && warm_start(corrected_start());
+  for (uint64_t pc : sample.expected) sample.warm = sample.warm && warm_start(pc);
   samples_.push_back(sample);
 }
 
@@ -429,11 +442,16 @@ void Testbench::evaluate(DirectedSample &sample) {
   auto &entry = directed_met_[sample.kind];
   entry.first++;
   if (next_cycle && few_bubbles) entry.second++;
+  if (sample.warm) {
+    auto &warm = directed_warm_met_[sample.kind];
+    warm.first++;
+    if (next_cycle && few_bubbles) warm.second++;
+  }
   directed_evaluated_++;
   directed_delay_ += first.cycle - sample.presented;
   directed_bubbles_ += sample.fires[kFiveBlocks - 1].cycle - first.cycle - (kFiveBlocks - 1);
-  note("%s redirect of cycle %llu: blocks in cycles %llu %llu %llu %llu %llu", sample.kind.c_str(),
-       (unsigned long long)sample.presented, (unsigned long long)sample.fires[0].cycle,
+  note("%s %s redirect of cycle %llu: blocks in cycles %llu %llu %llu %llu %llu", sample.warm ? "warm" : "cold",
+       sample.kind.c_str(), (unsigned long long)sample.presented, (unsigned long long)sample.fires[0].cycle,
        (unsigned long long)sample.fires[1].cycle, (unsigned long long)sample.fires[2].cycle,
        (unsigned long long)sample.fires[3].cycle, (unsigned long long)sample.fires[4].cycle);
 }
@@ -446,6 +464,7 @@ void Testbench::directed_fetch(const Observation &seen) {
   fire.epoch = seen.fire_epoch;
   recent_fires_.push_back(fire);
   while (recent_fires_.size() > 64) recent_fires_.pop_front();
+  order_fetch(fire);
   if (mark_epoch_ && fire.epoch != fetch_epoch_) {
     backend_epochs_.push_back(fire.epoch);
     if (backend_epochs_.size() > 8) backend_epochs_.pop_front();
@@ -478,7 +497,7 @@ void Testbench::directed_fetch(const Observation &seen) {
 }
 
 void Testbench::directed_report(std::string &text, bool &target_met) {
-  char part[240];
+  char part[800];
   if (!options_.inject.empty()) {
     std::snprintf(part, sizeof part, "%s%llu redirects injected, %llu presented", text.empty() ? "" : "; ",
                   (unsigned long long)injected_, (unsigned long long)presented_injections_);
@@ -535,20 +554,512 @@ void Testbench::directed_report(std::string &text, bool &target_met) {
   if (options_.measure == "restart" && !options_.inject.empty()) {
     unsigned total = 0;
     unsigned met = 0;
+    unsigned warm_total = 0;
+    unsigned warm_met = 0;
     std::string kinds;
     for (const auto &entry : directed_met_) {
+      const auto &warm = directed_warm_met_[entry.first];
       total += entry.second.first;
       met += entry.second.second;
-      kinds += ", " + entry.first + " " + std::to_string(entry.second.second) + "/" + std::to_string(entry.second.first);
+      warm_total += warm.first;
+      warm_met += warm.second;
+      kinds += ", " + entry.first + " warm " + std::to_string(warm.second) + "/" + std::to_string(warm.first) +
+               " cold " + std::to_string(entry.second.second - warm.second) + "/" +
+               std::to_string(entry.second.first - warm.first);
     }
     std::snprintf(part, sizeof part,
-                  "%u of %u warm injected redirects met the restart target (corrected block after %.2f cycles, %.2f "
-                  "bubbles in five blocks)%s; ",
-                  met, total, total ? double(directed_delay_) / total : 0.0,
-                  total ? double(directed_bubbles_) / total : 0.0, kinds.c_str());
+                  "%u of %u warm and %u of %u cold injected redirects met the restart target (corrected block after "
+                  "%.2f cycles, %.2f bubbles in five blocks)%s; ",
+                  warm_met, warm_total, met - warm_met, total - warm_total,
+                  directed_evaluated_ ? double(directed_delay_) / directed_evaluated_ : 0.0,
+                  directed_evaluated_ ? double(directed_bubbles_) / directed_evaluated_ : 0.0, kinds.c_str());
     text = part + text;
-    target_met = total >= std::max(1u, options_.min_injections) && met == total;
+    target_met = total >= std::max(1u, options_.min_injections) && warm_total > 0 && warm_met == warm_total;
+    print_restart_kinds(true);
   }
+}
+
+}  // namespace gm
+
+namespace gm {
+
+namespace {
+
+constexpr uint64_t kPcMask = (1ull << 56) - 1;
+constexpr unsigned kMisfetchLatency = 6;
+const char *const kReconfigKinds[4] = {"plain", "fence.i", "sfence.vma", "mode or register change"};
+const char *const kCauseNames[kCauses] = {"table stall", "tag correction", "BTB miss", "FTQ room", "cache not ready",
+                                          "restore"};
+
+}  // namespace
+
+// a block start is warm once a committed block has started there, so that its own BTB entry can exist
+void Testbench::remember_block_start(uint64_t block) {
+  bool first = true;
+  for (const Record &record : records_) {
+    if (record.block != block) continue;
+    if (first || restart_steps_.erase(record.step))
+      committed_starts_.insert((record.straddle ? record.pc + 2 : record.pc) & kPcMask);
+    first = false;
+  }
+}
+
+bool Testbench::warm_start(uint64_t pc) const { return committed_starts_.count(pc & kPcMask) != 0; }
+
+// the block that a redirect's lookup starts from: the rest of a not-taken mispredict is predicted from its own
+// block, every other corrected block from its own address
+uint64_t Testbench::corrected_start() const {
+  if (request_.serialize) return request_.ser.restart & kPcMask;
+  if (request_.kind == kRefetch) return steps_[request_.step].pc & kPcMask;
+  if (request_.taken) return request_.target & kPcMask;
+  uint64_t block = 0;
+  for (const Record &record : records_)
+    if (record.step == request_.step) block = record.block;
+  for (const Record &record : records_)
+    if (record.block == block) return (record.straddle ? record.pc + 2 : record.pc) & kPcMask;
+  return steps_[request_.step].pc & kPcMask;
+}
+
+// a tag correction repeats final selection with the other BTB way
+void Testbench::observe_tag_fix(const Observation &seen) {
+  if (!seen.tag_fix || !seen.other_way) return;
+  uint64_t warm_step = options_.warmup ? options_.warmup : steps_.size() / 4;
+  if (arch_ >= warm_step) {
+    if (!tag_fixes_warm_) {
+      first_warm_tag_fix_ = cycle_;
+      tag_fix_pc_ = fetch_pc_last_;
+    }
+    tag_fixes_warm_++;
+  } else {
+    tag_fixes_cold_++;
+  }
+  for (RestartSample &sample : restarts_)
+    if (sample.fires.size() < 5 && sample.presented < cycle_) sample.tag_fixes++;
+  note("tag correction");
+}
+
+std::string Testbench::tag_fix_report(bool &target_met) {
+  char text[600];
+  uint64_t warm_step = options_.warmup ? options_.warmup : steps_.size() / 4;
+  if (options_.tag_fixes == "warm") {
+    std::snprintf(text, sizeof text, "%llu tag corrections after step %llu of %zu, %llu before",
+                  (unsigned long long)tag_fixes_warm_, (unsigned long long)warm_step, steps_.size(),
+                  (unsigned long long)tag_fixes_cold_);
+    if (tag_fixes_warm_) {
+      char first[160];
+      std::snprintf(first, sizeof first, "; the first in cycle %llu, with the last fetch at %llx",
+                    (unsigned long long)first_warm_tag_fix_, (unsigned long long)tag_fix_pc_);
+      std::strncat(text, first, sizeof text - std::strlen(text) - 1);
+    }
+    target_met = target_met && tag_fixes_warm_ == 0;
+    return text;
+  }
+
+  // corrections in the five blocks after each redirect, and the warm windows where they cost the target
+  std::map<std::string, std::pair<unsigned, unsigned>> kinds;
+  unsigned windows = 0;
+  unsigned warm = 0;
+  unsigned with_fix = 0;
+  unsigned warm_with_fix = 0;
+  unsigned missed = 0;
+  uint64_t fixes = 0;
+  std::string first_missed;
+  for (const RestartSample &sample : restarts_) {
+    if (sample.fires.size() < 5) continue;
+    bool eligible = sample.warm && !sample.causes[kCauseRoom] && !sample.causes[kCauseCache];
+    uint64_t delay = sample.fires[0] - sample.presented;
+    uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
+    windows++;
+    warm += eligible;
+    fixes += sample.tag_fixes;
+    with_fix += sample.tag_fixes > 0;
+    warm_with_fix += eligible && sample.tag_fixes;
+    kinds[sample.label].first++;
+    kinds[sample.label].second += sample.tag_fixes;
+    if (eligible && sample.tag_fixes && (delay != 1 || bubbles > 1)) {
+      missed++;
+      if (first_missed.empty()) {
+        char where[200];
+        std::snprintf(where, sizeof where, "%s redirect of cycle %llu: %u tag corrections, corrected block after "
+                      "%llu cycles, %llu bubbles",
+                      sample.label.c_str(), (unsigned long long)sample.presented, sample.tag_fixes,
+                      (unsigned long long)delay, (unsigned long long)bubbles);
+        first_missed = where;
+      }
+    }
+  }
+  std::printf("tag corrections in the five blocks after a redirect, per kind: windows, corrections\n");
+  for (const auto &entry : kinds)
+    std::printf("  %-36s %5u %5u\n", entry.first.c_str(), entry.second.first, entry.second.second);
+  std::snprintf(text, sizeof text,
+                "%llu tag corrections in the five blocks after %u redirects (%u windows with one), %u of %u warm "
+                "windows with one, %u of them missing the restart target%s%s; %llu tag corrections over the run",
+                (unsigned long long)fixes, windows, with_fix, warm_with_fix, warm, missed,
+                first_missed.empty() ? "" : ", first ", first_missed.c_str(),
+                (unsigned long long)(tag_fixes_cold_ + tag_fixes_warm_));
+  if (!warm) fail("no warm redirect completed its five blocks, so tag corrections after redirects were not measured");
+  target_met = target_met && missed == 0;
+  return text;
+}
+
+// the restart block is presented at F0 when the queue offers it in the new epoch; it is accepted when the cache
+// takes it, after any fill or walk that its lookup needs
+void Testbench::observe_reconfig(const Observation &seen) {
+  if (!reconfig_open_ || reconfig_shown_) return;
+  if (seen.fetch_valid && (seen.fire_pc & kPcMask) == reconfig_restart_ && seen.fire_epoch != reconfig_epoch_) {
+    reconfig_shown_ = cycle_;
+    note("restart block of the serializing commit presented at F0 after %llu cycles",
+         (unsigned long long)(cycle_ - reconfig_presented_));
+  }
+}
+
+// the first instruction of the restart block at the decode port, after any fill the cache needed past F0
+void Testbench::observe_reconfig_lane(const Lane &lane) {
+  if (!reconfig_lane_open_ || (lane.pc & kPcMask) != reconfig_restart_) return;
+  reconfig_lane_open_ = false;
+  uint64_t delivered = cycle_ - reconfig_presented_;
+  reconfig_deliver_max_[reconfig_kind_] = std::max(reconfig_deliver_max_[reconfig_kind_], delivered);
+}
+
+std::string Testbench::reconfig_report(bool &target_met) {
+  uint64_t shown = 0;
+  uint64_t accepted = 0;
+  uint64_t delivered = 0;
+  for (unsigned kind = 0; kind < 4; kind++) {
+    shown = std::max(shown, reconfig_shown_max_[kind]);
+    accepted = std::max(accepted, reconfig_accept_max_[kind]);
+    delivered = std::max(delivered, reconfig_deliver_max_[kind]);
+  }
+  char text[700];
+  std::snprintf(text, sizeof text,
+                "restart block presented at F0 within %llu cycles (limit 24), accepted by the cache after any walk "
+                "within %llu and its first instruction at decode after any fill within %llu, over %llu serializing "
+                "commits; by kind, count and presented/accepted/decoded:",
+                (unsigned long long)shown, (unsigned long long)accepted, (unsigned long long)delivered,
+                (unsigned long long)reconfig_count_);
+  std::string out = text;
+  for (unsigned kind = 0; kind < 4; kind++) {
+    std::snprintf(text, sizeof text, "%s %s %llu %llu/%llu/%llu", kind ? "," : "", kReconfigKinds[kind],
+                  (unsigned long long)reconfig_kind_count_[kind], (unsigned long long)reconfig_shown_max_[kind],
+                  (unsigned long long)reconfig_accept_max_[kind], (unsigned long long)reconfig_deliver_max_[kind]);
+    out += text;
+  }
+  target_met = reconfig_count_ > 0 && shown <= 24;
+
+  // a program that carries a command must have it measured
+  bool fence = false;
+  bool sfence = false;
+  for (const Step &step : steps_) {
+    if (step.trap) continue;
+    Insn insn = decode(step.bits);
+    fence = fence || insn.fence_i;
+    sfence = sfence || insn.sfence_vma;
+  }
+  if ((fence && !reconfig_kind_count_[1]) || (sfence && !reconfig_kind_count_[2])) {
+    out += "; a command of the program was never measured";
+    target_met = false;
+  }
+  return out;
+}
+
+void Testbench::print_restart_kinds(bool injected) {
+  struct Kind {
+    unsigned count = 0;
+    unsigned met = 0;
+    unsigned warm = 0;
+    unsigned warm_met = 0;
+    uint64_t causes[kCauses] = {};
+    uint64_t tag_fixes = 0;
+  };
+  std::map<std::string, Kind> kinds;
+  for (const RestartSample &sample : restarts_) {
+    if (sample.fires.size() < 5) continue;
+    if (injected && sample.label.rfind("injected", 0) != 0 && sample.label != "serialize") continue;
+    uint64_t delay = sample.fires[0] - sample.presented;
+    uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
+    bool met = delay == 1 && bubbles <= 1;
+    bool warm = sample.warm && !sample.causes[kCauseRoom] && !sample.causes[kCauseCache];
+    Kind &kind = kinds[sample.label];
+    kind.count++;
+    kind.met += met;
+    kind.warm += warm;
+    kind.warm_met += warm && met;
+    kind.tag_fixes += sample.tag_fixes;
+    for (unsigned cause = 0; cause < kCauses; cause++) kind.causes[cause] += sample.causes[cause];
+  }
+  std::printf("restart per kind: warm met/warm, all met/all, idle cycles by cause, tag corrections\n");
+  for (const auto &entry : kinds) {
+    const Kind &kind = entry.second;
+    std::printf("  %-36s warm %u/%u all %u/%u ", entry.first.c_str(), kind.warm_met, kind.warm, kind.met, kind.count);
+    for (unsigned cause = 0; cause < kCauses; cause++)
+      std::printf(" %s %llu", kCauseNames[cause], (unsigned long long)kind.causes[cause]);
+    std::printf(" tag corrections %llu\n", (unsigned long long)kind.tag_fixes);
+  }
+}
+
+// the block after the corrected block: the target allows one bubble in the five blocks, wherever it falls
+std::string Testbench::successor_report(bool &target_met) {
+  std::map<uint64_t, unsigned> gaps;
+  std::map<std::string, std::pair<unsigned, unsigned>> kinds;
+  unsigned warm = 0;
+  unsigned late = 0;
+  unsigned late_missed = 0;
+  std::string first_missed;
+  for (const RestartSample &sample : restarts_) {
+    if (sample.fires.size() < 5) continue;
+    if (!sample.warm || sample.causes[kCauseRoom] || sample.causes[kCauseCache]) continue;
+    uint64_t gap = sample.fires[1] - sample.fires[0];
+    uint64_t delay = sample.fires[0] - sample.presented;
+    uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
+    warm++;
+    gaps[gap]++;
+    kinds[sample.label].first++;
+    if (gap > 1) {
+      late++;
+      kinds[sample.label].second++;
+      if (delay != 1 || bubbles > 1) {
+        late_missed++;
+        if (first_missed.empty()) {
+          char where[200];
+          std::snprintf(where, sizeof where, ", first %s redirect of cycle %llu with blocks in cycles %llu %llu %llu "
+                        "%llu %llu", sample.label.c_str(), (unsigned long long)sample.presented,
+                        (unsigned long long)sample.fires[0], (unsigned long long)sample.fires[1],
+                        (unsigned long long)sample.fires[2], (unsigned long long)sample.fires[3],
+                        (unsigned long long)sample.fires[4]);
+          first_missed = where;
+        }
+      }
+    }
+  }
+  std::string histogram;
+  for (const auto &entry : gaps)
+    histogram += (histogram.empty() ? "" : ", ") + std::to_string(entry.first) + " cycles " +
+                 std::to_string(entry.second);
+  std::string per_kind;
+  for (const auto &entry : kinds)
+    per_kind += (per_kind.empty() ? "" : ", ") + entry.first + " " + std::to_string(entry.second.second) + "/" +
+                std::to_string(entry.second.first);
+  char text[900];
+  std::snprintf(text, sizeof text,
+                "successor of the corrected block at the cache after %u warm redirects: %s; late in %u (%s), %u of "
+                "them missing the restart target%s",
+                warm, histogram.empty() ? "none" : histogram.c_str(), late, per_kind.c_str(), late_missed,
+                first_missed.c_str());
+  if (!warm) fail("no warm redirect completed its five blocks, so the successor was not measured");
+  target_met = target_met && late_missed == 0;
+  return text;
+}
+
+// redirect order, rule 1: a refetch of a call is followed, with decode held, by a misfetch on its new path and
+// then by a mispredict of a squashed instruction younger than the refetch, which must be dropped. Rule 2: after
+// a slot 0 branch mispredicted not taken, decode is held and the rest of its block, which misfetches, is met by a
+// refetch of the first instruction of the same entry, which is older than the misfetch and must be applied.
+void Testbench::order_drive() {
+  if (!options_.order_test) return;
+  if (order_hold_decode_) dut_->gm_ifu_dec_ready = 0;
+  unsigned mask = options_.ftq_entries - 1;
+  switch (order_.phase) {
+    case OrderCase::idle: {
+      if (options_.order_test != 1 || discarding_ || request_.active || queued_.active || ser_.active || trace_done_)
+        return;
+      for (const Resolve &resolve : resolves_)
+        if (resolve.kind != kResolved) return;
+      if (cycle_ < order_.since + 30 || arch_ + 64 >= steps_.size()) return;
+      for (size_t i = records_.size(); i-- > 0;) {
+        const Record &record = records_[i];
+        const Step &step = steps_[record.step];
+        if (step.trap || record.straddle) continue;
+        Insn insn = decode(step.bits);
+        if (options_.order_test == 1) {
+          if ((insn.cti != Cti::call && insn.cti != Cti::icall) || i + 1 >= records_.size()) continue;
+          const Record &after = records_[i + 1];
+          if (after.ftq_idx != ((record.ftq_idx + 1) & mask)) continue;
+          order_.ftq_idx = record.ftq_idx;
+          order_.step = after.step;
+          order_.lead = after.offset;
+        }
+        order_.old_epoch = fetch_epoch_;
+        order_.phase = OrderCase::first;
+        order_.since = cycle_;
+        order_hold_decode_ = true;
+        dut_->gm_ifu_dec_ready = 0;
+        refetch_at(i, "order-first");
+        note("order case 1: refetch at %llx (entry %u)", (unsigned long long)step.pc, record.ftq_idx);
+        return;
+      }
+      return;
+    }
+    case OrderCase::first:
+    case OrderCase::misfetch:
+      if (cycle_ > order_.since + 60) {
+        order_missed_++;
+        order_hold_decode_ = false;
+        order_.phase = OrderCase::idle;
+        order_.since = cycle_;
+        note("order case abandoned");
+      }
+      return;
+    case OrderCase::second: {
+      if (options_.order_test != 2 || cycle_ < order_.due) return;
+      if (request_.active || queued_.active) return;
+      size_t index = records_.size();
+      for (size_t i = 0; i < records_.size(); i++)
+        if (records_[i].step == order_.step) index = i;
+      if (index == records_.size()) {
+        fail("the earlier instruction of the refetched entry left the back end before its refetch");
+        order_hold_decode_ = false;
+        order_.phase = OrderCase::idle;
+        return;
+      }
+      refetch_at(index, "order-older");
+      order_.phase = OrderCase::settle;
+      order_.since = cycle_;
+      order_.due = cycle_;
+      note("order case 2: older refetch of entry %u offset %u presented %llu cycles after the fetch of the rest",
+           records_[index].ftq_idx, records_[index].offset, (unsigned long long)(cycle_ - order_.fire_cycle));
+      return;
+    }
+    case OrderCase::settle:
+      if (options_.order_test == 2 && cycle_ > order_.since + 20) {
+        order_hold_decode_ = false;
+        order_.phase = OrderCase::idle;
+        order_.since = cycle_;
+      }
+      if (options_.order_test == 1 && cycle_ > order_.since + 4) {
+        order_hold_decode_ = false;
+        order_done_++;
+        order_.phase = OrderCase::idle;
+        order_.since = cycle_;
+      }
+      return;
+  }
+}
+
+// rule 1: the younger mispredict goes on the lane the back end leaves free, after the misfetch is applied
+void Testbench::order_present_younger() {
+  if (options_.order_test != 1 || order_.phase != OrderCase::second || cycle_ < order_.due) return;
+  if (dut_->gm_ifu_ser_valid || (dut_->gm_ifu_res_valid & 2)) return;
+  unsigned lane = (dut_->gm_ifu_res_valid & 1) ? 1 : 0;
+  unsigned idx = (order_.ftq_idx + 1) & (options_.ftq_entries - 1);
+  set_bits(dut_->gm_ifu_res_ftq_idx, lane * idx_width_, idx_width_, idx);
+  set_bits(dut_->gm_ifu_res_offset, lane * 4, 4, order_.lead);
+  set_bits(dut_->gm_ifu_res_slot, lane, 1, 1);
+  set_bits(dut_->gm_ifu_res_kind, lane * 2, 2, kMispredict);
+  set_bits(dut_->gm_ifu_res_taken, lane, 1, 1);
+  set_bits(dut_->gm_ifu_res_target, lane * 64, 64, steps_.front().pc);
+  dut_->gm_ifu_res_valid |= 1u << lane;
+  order_dropped_++;
+  order_.phase = OrderCase::settle;
+  order_.since = cycle_;
+  note("order case 1: squashed mispredict of entry %u offset %u presented after the misfetch", idx, order_.lead);
+}
+
+void Testbench::order_fetch(const Fire &fire) {
+  if (options_.order_test != 2 || order_.phase != OrderCase::misfetch) return;
+  if (fire.epoch == order_.old_epoch || fire.idx != order_.ftq_idx) return;
+  order_.fire_cycle = fire.cycle;
+  // the older refetch is presented from the cycle that meets the misfetch to two cycles after it
+  order_.due = fire.cycle + kMisfetchLatency - 1 + (order_done_ + order_missed_) % 4;
+  order_.phase = OrderCase::second;
+}
+
+void Testbench::order_redirect(const Observation &seen, bool mine) {
+  if (!options_.order_test || !seen.redirect) return;
+  if (options_.order_test == 2 && order_.phase == OrderCase::idle && mine && !request_.serialize &&
+      request_.kind == kMispredict && !request_.taken && !request_.injected && cycle_ >= order_.since + 30) {
+    uint64_t block = 0;
+    for (const Record &record : records_)
+      if (record.step == request_.step) block = record.block;
+    for (const Record &record : records_) {
+      if (record.block != block) continue;
+      order_.step = record.step;
+      break;
+    }
+    order_.ftq_idx = seen.ftq_idx;
+    order_.old_epoch = fetch_epoch_;
+    order_.phase = OrderCase::misfetch;
+    order_.seen_misfetch = false;
+    order_.since = cycle_;
+    order_hold_decode_ = true;
+    note("order case 2: not-taken mispredict of entry %u applied, decode held", seen.ftq_idx);
+    return;
+  }
+  switch (order_.phase) {
+    case OrderCase::first:
+      if (!mine) return;
+      order_.phase = OrderCase::misfetch;
+      order_.seen_misfetch = false;
+      order_.old_epoch = fetch_epoch_;
+      order_.since = cycle_;
+      return;
+    case OrderCase::misfetch:
+      if (mine || options_.order_test != 1) return;
+      order_.phase = OrderCase::second;
+      order_.due = cycle_ + 1;
+      return;
+    case OrderCase::second:
+      if (!mine && options_.order_test == 2 && !order_.seen_misfetch) {
+        order_meets_[int64_t(cycle_) - int64_t(order_.due)]++;
+        order_.seen_misfetch = true;
+      }
+      return;
+    case OrderCase::settle:
+      if (options_.order_test == 1 && !mine && seen.kind != kRdrMisfetch &&
+          seen.ftq_idx == ((order_.ftq_idx + 1) & (options_.ftq_entries - 1))) {
+        fail("a mispredict of entry " + std::to_string(seen.ftq_idx) +
+             " younger than the applied refetch was applied after a misfetch, with decode held since the refetch");
+        return;
+      }
+      if (options_.order_test == 2 && !mine && !order_.seen_misfetch) {
+        order_meets_[int64_t(cycle_) - int64_t(order_.due)]++;
+        order_.seen_misfetch = true;
+        return;
+      }
+      if (options_.order_test == 2 && mine) {
+        if (!order_.seen_misfetch) order_no_misfetch_[order_.due - order_.fire_cycle]++;
+        order_done_++;
+        order_hold_decode_ = false;
+        order_.phase = OrderCase::idle;
+        order_.since = cycle_;
+      }
+      return;
+    default:
+      return;
+  }
+}
+
+std::string Testbench::order_report(bool &target_met) {
+  char text[600];
+  unsigned needed = std::max(1u, options_.min_injections);
+  if (options_.order_test == 1) {
+    std::snprintf(text, sizeof text,
+                  "%llu refetches followed, with decode held, by a misfetch and a squashed younger mispredict that "
+                  "was dropped (%llu cases without a misfetch abandoned)",
+                  (unsigned long long)order_done_, (unsigned long long)order_missed_);
+    target_met = target_met && order_done_ >= needed;
+    return text;
+  }
+  // a misfetch applied before the older refetch was presented leaves the refetch to the drop rule; with none
+  // seen, the refetch presented in the cycle before the misfetch was due met it in one cycle
+  std::string meets;
+  uint64_t met = 0;
+  for (const auto &entry : order_meets_) {
+    meets += (meets.empty() ? "" : ", ") + std::to_string(entry.first) + ": " + std::to_string(entry.second);
+    if (entry.first <= 0) met += entry.second;
+  }
+  std::string unseen;
+  for (const auto &entry : order_no_misfetch_) {
+    unseen += (unseen.empty() ? "" : ", ") + std::to_string(entry.first) + ": " + std::to_string(entry.second);
+  }
+  std::snprintf(text, sizeof text,
+                "%llu refetches of the first instruction of an entry whose rest follows a not-taken mispredict were "
+                "applied, %llu of them presented after the rest's misfetch was applied (misfetch cycle from the "
+                "refetch: %s; without a misfetch, refetch cycle from the fetch of the rest: %s); %llu cases "
+                "abandoned",
+                (unsigned long long)order_done_, (unsigned long long)met, meets.empty() ? "none" : meets.c_str(),
+                unseen.empty() ? "none" : unseen.c_str(), (unsigned long long)order_missed_);
+  target_met = target_met && order_done_ >= needed && met >= needed / 4;
+  return text;
 }
 
 }  // namespace gm
