@@ -17,11 +17,19 @@ Failing tests
    * - ``review08_restart_per_kind``
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
-     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 239 of 304 redirects on warm tables meet it, at 64 entries 311 of 356.
+     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 233 of 404 warm redirects meet it, at 64 entries 294 of 453.
    * - ``restart_kind_serialize``
-     - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m) and was never the start of a block. It is fetched as a block X of its own, predicted from X's own BTB entry in the restored row m, so the first commit that restarts at an address finds no entry, X falls through, and its misfetch is raised while the fourth or fifth of the five blocks is due. A later commit at the same address is predicted while the entry stays. Predicting X from B(m)'s record would need the tables one block behind row m and X's outcomes in the history only after the redirect, which the specified chain does not provide.
+     - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m). It is fetched as a block X of its own, predicted from X's own BTB entry, so a commit that restarts at an address where no committed block has started yet is cold and misses the target (6 of 205 cold ones meet it). Warm ones miss it too: 309 of 338 meet it. The first warm miss is a misfetch of X itself, whose start had been committed before, so X's entry was lost between the two restarts. The other warm misses show table stalls (31 idle cycles), BTB misses (35) and tag corrections (16) in their five blocks.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
-     - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed.
+     - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
+   * - ``tag_fixes_warm_restart``
+     - The restart kernel makes 448 tag corrections after its first quarter (68 before), although its blocks fit the BTB. The bandwidth kernels and ``restart_kinds`` make none. The BTB way that a block's entry predicts for its successor is trained in ``gm_btb``, which is being rebuilt.
+   * - ``tag_fixes_after_redirects``, ``tag_fixes_after_redirects_restart``
+     - On ``restart_kinds`` with every redirect kind injected, 6 of 648 five-block windows after a redirect hold a tag correction, all after a serializing commit, and 5 of them miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 108 of 1,071 windows hold one, and 58 of the 357 warm windows miss the target with one.
+   * - ``review_successor_after_redirect``
+     - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (274 of 529 warm redirects), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
+   * - ``review_order_drop_point``
+     - The design breaks the rule that the drop point stays at the oldest redirect applied since the decode port last took an instruction. With decode held, a taken mispredict of the call at ``0x80000024`` (entry 30, offset 7) was presented in cycle 2163, and the misfetch of entry 3 on its new path was applied in cycle 2175. A mispredict of entry 31, offset 0, an instruction of the squashed path younger than the call, was presented in cycle 2176. It must be dropped, and it was applied in cycle 2177, sending fetch to its target.
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50, the count that a predictor with at most 128 outcomes of history must make. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds, and the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
 
@@ -40,7 +48,7 @@ not rows of the test list.
    * - ``restart_random`` with the warm-misfetch check (``--no-warm-misfetch``), seed 151
      - 15 misfetches on warm code, one of them on the corrected block and 6 later in an epoch begun by a back-end redirect. The same check finds none on ``restart_kinds`` with or without redirects. They cost fetch bandwidth, and no instruction is lost or repeated.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
-     - The longest reconfiguration is 25 and 26 cycles, counted to the fetch of the restart block. The restart block after ``fence.i`` or ``sfence.vma`` waits for its fill or its walk, and the 24-cycle limit makes no exception for them. The rows in the suite run with short latencies, as ``reconfig_time_vm`` does.
+     - The longest reconfiguration was 25 and 26 cycles, counted to the fetch of the restart block. The measurement now counts to the cycle in which the restart block is presented at F0 and prints the acceptance by the cache and the first instruction at decode apart. ``reconfig_fence_slow_memory`` (L2 latency 30, walk latency 20) presents every restart block within 2 cycles. The cache accepts it within 26 cycles after ``sfence.vma`` or a mode change, because the lookup waits at F0 for its walk, and within 2 after ``fence.i``, whose fill follows acceptance, so its first instruction reaches decode after up to 78 cycles.
    * - ``calls`` at ``-O2``
      - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``), four past the 8 entries of the small build and never past the default 32. ``deep_recursion`` recurses 300 to 305 levels.
    * - Stack top after a redirect
@@ -98,8 +106,8 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles on average over 1,080 redirects, at most 3 (one indirect call); 274 of the 329 redirects on warm tables with a free entry and a ready cache meet the target, 327 of 1,080 over all, 2.4 bubbles in five blocks over all (``make test-top``, ``review08_restart_per_kind``)
-     - A redirect counts as warm when none of its first five blocks saw a BTB miss, a misfetch, a full queue or a cache that was not ready, and the test prints the figure with and without that condition. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so any tag correction in its next blocks misses the target. The tag corrections come from the BTB way that a block's entry predicts for its successor, and the same transitions are corrected in runs without redirects, so the way training of ``gm_btb`` decides most of the remaining misses. The others see a table stall in the same blocks. Every refetch meets the target. The run had 1,554 redirects, 663 of 686 warm ones meeting the target, before the return stack predicted past its depth: most return mispredicts, which met the target, are gone, so the warm share fell. Two design attempts were made.
+     - corrected block after 1.00 cycles on average over 1,080 redirects, at most 3 (one indirect call); 246 of the 377 warm redirects meet the target, 327 of 1,080 over all, 2.4 bubbles in five blocks over all (``review08_restart_per_kind``)
+     - Every restart row counts a redirect as warm when its corrected block and the four after it start where committed blocks have started, so that each can have its own BTB entry, and the cache took every block it was offered with no block waiting for an FTQ entry. A misfetch, a BTB miss or a tag correction in those blocks no longer makes a redirect cold. The test prints the figure per redirect kind, warm and over all, with the idle cycles by cause. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so any tag correction in its next blocks misses the target. The tag corrections come from the BTB way that a block's entry predicts for its successor, and the same transitions are corrected in runs without redirects, so the way training of ``gm_btb`` decides most of the remaining misses. The others see a table stall in the same blocks. Every refetch meets the target. The run had 1,554 redirects, 663 of 686 warm ones meeting the target, before the return stack predicted past its depth: most return mispredicts, which met the target, are gone, so the warm share fell. Two design attempts were made.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - worst setup slack -59.2 ps at the slow corner on the final RTL (``make pnr``, commit ``0b4b964``); the best layout of the unit reached -32.4 ps with 15 failing ends (commit ``5eef98d``, before the redirect-order corrections and the validity of the stack in the repeated selection)
@@ -151,7 +159,7 @@ Not built or not run
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
      - Only ``smoke_loops`` and the reset from an unknown state are run on the synthesized block (``make gate``).
-   * - Findings of the last design review without a test
-     - Three findings were not checked against the RTL and have no test: a misfetch or a repair of the block still held in final selection meeting that block's own record rewrite on the same FTQ entry, the return-table address in the repair of a block that never left final selection, and whether a redirect's clear of the fetched flags can make X's successor come through the queue a cycle late. Their severity as reviewed is a restart-target miss or prediction quality, not data loss. The fixes of the two arbitration faults (the drop point kept at the oldest redirect, the misfetch named by the first halfword of its block) have no directed top-level test. See ``doc/design_review.rst``.
+   * - Findings of the last design review
+     - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` finds X's successor a cycle late (see Failing tests). ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
    * - Waived mutants m26 and m27
      - No input sequence tells them apart from the design (see ``dv/mutants_waived.txt``). Both are proved on the current RTL by ``make mutants-equiv``, which applies each row to a copy of the RTL. m27 is proved by the equivalence check of ``gm_cfg`` from reset. m26 is proved by a miter of ``gm_cbp_bim`` against its mutated copy (unbounded, k-induction of depth 1, 646 s on a loaded machine), because the equivalence check compares the write data pins of the RAM macros also in cycles without a write and reports m26 as different there.

@@ -22,7 +22,19 @@ The FTQ level of a redirect is taken from the occupancy in the cycle before it, 
 restart already counts its corrected block in its own cycle. The redirected entry and the block
 in the final-selection register are always counted, so the FTQ is empty at two entries or
 fewer. It is full at FTQ_ENTRIES - 1 entries or more, which leaves at most the reserve entry.
-A tag correction is counted with the redirects in ``cg_redirect_ftq``.
+A tag correction is counted with the redirects in ``cg_redirect_ftq``. The top-level testbench
+counts one in each cycle in which ``gm_iag_tagfix`` and ``gm_iag_hit_other`` are both high.
+
+The restart rows count a redirect as warm when its corrected block and the four blocks after it
+start at addresses where committed blocks have started, the cache took every one of them when it
+was offered and none waited for an FTQ entry. The corrected block of a not-taken mispredict is
+counted at the start of its own block, because its rest is predicted from that block.
+
+A serializing commit's reconfiguration ends when its restart block is presented at F0, the first
+cycle in which ``gm_ftq_fetch_valid_f0`` is high with ``gm_icache_fetch_pc_f0`` at the restart
+address in the epoch begun by the commit. The testbench also prints the cycle in which the cache
+accepts the block (``gm_icache_fetch_fire_f0``) and the cycle in which its first instruction
+reaches decode.
 
 A straddle is counted when the alignment check stage first takes a block whose first
 instruction joins a carried first half. It is at a page end when the block starts on a 4 KB

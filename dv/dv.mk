@@ -13,7 +13,7 @@ export GM_ROOT
 DV_CASES := $(DV_ROOT)/tests/cases
 DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolled bw_calls restart long_pattern mid_pattern \
   btb_stride btb_skew switch_cycle switch_aligned restart_kinds restart_misfetch restart_fence restart_random \
-  refetch_fault straight vm_itlb_churn ras_fill ras_fill_small ras_fill_large restart_misfetch_dense \
+  refetch_fault straight vm_itlb_churn ras_fill ras_fill_small ras_fill_large restart_misfetch_dense order_misfetch \
   rest_misfetch return_chain
 DV_C_PROGRAMS := calls rvc_dense quicksort hash_table bytecode huffman graph_search tokenizer long_history \
   deep_recursion

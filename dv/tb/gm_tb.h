@@ -113,6 +113,7 @@ struct Options {
   std::string tag_fixes;
   unsigned order_test = 0;
   bool successor_gap = false;
+  unsigned held_misfetch = 0;
 };
 
 struct Record {
@@ -209,6 +210,15 @@ struct RecentCommit {
   bool indirect = false;
   uint32_t owner = 0;
   uint64_t cycle = 0;
+};
+
+struct RestartKind {
+  unsigned count = 0;
+  unsigned met = 0;
+  unsigned warm = 0;
+  unsigned warm_met = 0;
+  uint64_t causes[kCauses] = {};
+  uint64_t tag_fixes = 0;
 };
 
 struct RestartSample {
@@ -403,6 +413,7 @@ class Testbench {
   std::string tag_fix_report(bool &target_met);
   std::string reconfig_report(bool &target_met);
   std::string successor_report(bool &target_met);
+  std::map<std::string, RestartKind> restart_kinds(bool injected) const;
   void print_restart_kinds(bool injected);
   void order_drive();
   void order_present_younger();
@@ -592,9 +603,9 @@ class Testbench {
   uint64_t directed_delay_ = 0;
   uint64_t directed_bubbles_ = 0;
   uint64_t directed_evaluated_ = 0;
-  std::map<std::string, std::pair<unsigned, unsigned>> directed_warm_met_;
   std::set<uint64_t> committed_starts_;
   std::set<size_t> restart_steps_;
+  std::string first_warm_miss_;
 
   // tag corrections, by warm-up and in the five blocks after a redirect
   uint64_t tag_fixes_cold_ = 0;
@@ -621,6 +632,9 @@ class Testbench {
   uint64_t order_same_cycle_ = 0;
   uint64_t order_dropped_ = 0;
   bool order_hold_decode_ = false;
+  uint64_t held_misfetches_ = 0;
+  std::map<unsigned, uint64_t> held_distance_;
+  uint64_t misfetches_counted_ = 0;
   std::map<int64_t, uint64_t> order_meets_;
   std::map<uint64_t, uint64_t> order_no_misfetch_;
   // directed refetches

@@ -857,6 +857,7 @@ bool parse(int argc, char **argv, Options &options) {
       if (value != "warm" && value != "redirect") return false;
       options.tag_fixes = value;
     } else if (key == "--order-test") options.order_test = std::stoul(value);
+    else if (key == "--held-misfetch") options.held_misfetch = std::stoul(value);
     else if (key == "--min-injections") options.min_injections = std::stoul(value);
     else if (key == "--min-filled-returns") options.min_filled_returns = std::stoul(value);
     else if (key == "--min-empty-returns") options.min_empty_returns = std::stoul(value);

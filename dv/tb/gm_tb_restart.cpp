@@ -19,7 +19,8 @@ bool needs_resolve(Cti type) { return type == Cti::cond || type == Cti::ijmp || 
 
 bool Testbench::directed() const {
   return !options_.inject.empty() || options_.streaming || options_.younger_resolve || options_.redirect_pair ||
-         options_.full_ftq || options_.misfetch_race || options_.no_warm_misfetch || options_.order_test;
+         options_.full_ftq || options_.misfetch_race || options_.no_warm_misfetch || options_.order_test ||
+         options_.held_misfetch;
 }
 
 // gm_iag_adv_p0 is the documented advance of the final-selection register
@@ -326,14 +327,14 @@ void Testbench::close_samples(const std::string &why, bool internal) {
     }
     if (sample->qualified && internal) {
       directed_met_[sample->kind].first++;
-      if (sample->warm) directed_warm_met_[sample->kind].first++;
       note("misfetch in the five blocks after the %s redirect of cycle %llu (%s)", sample->kind.c_str(),
            (unsigned long long)sample->presented, sample->warm ? "warm" : "cold");
     }
-    if (sample->qualified && sample->warm && internal)
-      fail("a misfetch (" + why + ") corrected block " + std::to_string(sample->fires.size() + 1) +
-           " of the five blocks after the " + sample->kind + " redirect presented in cycle " +
-           std::to_string(sample->presented) + " on warm code");
+    // a warm redirect that a misfetch interrupts misses the target, and the run goes on to give the figure
+    if (sample->qualified && sample->warm && internal && first_warm_miss_.empty())
+      first_warm_miss_ = "a misfetch (" + why + ") corrected block " + std::to_string(sample->fires.size() + 1) +
+                         " of the five blocks after the warm " + sample->kind + " redirect presented in cycle " +
+                         std::to_string(sample->presented);
     sample = samples_.erase(sample);
   }
 }
@@ -342,6 +343,13 @@ void Testbench::directed_redirect(const Observation &seen, bool mine) {
   order_redirect(seen, mine);
   if (!seen.redirect) return;
   if (!mine) {
+    // a misfetch of the newest allocated entry while final selection is held; whether that block is still in the
+    // register is not visible from the probes, so the allocation index may lead it by one
+    misfetches_counted_++;
+    unsigned distance = (alloc_idx_.read() - seen.ftq_idx) & (options_.ftq_entries - 1);
+    if (seen.kind == kRdrMisfetch && !seen.advance && distance <= 1) held_misfetches_++;
+    if (seen.kind == kRdrMisfetch)
+      held_distance_[(seen.advance ? 100 : 0) + ((alloc_idx_.read() - seen.ftq_idx) & (options_.ftq_entries - 1))]++;
     char text[120];
     std::snprintf(text, sizeof text, "entry %u in cycle %llu", seen.ftq_idx, (unsigned long long)cycle_);
     close_samples(text, true);
@@ -427,14 +435,17 @@ void Testbench::evaluate(DirectedSample &sample) {
     fail(text);
     return;
   }
+  // a later block off the architectural path is a prediction that the back end corrects, so it only misses the
+  // target
   for (size_t i = 1; i < kFiveBlocks; i++) {
     if (sample.fires[i].pc == sample.expected[i - 1]) continue;
     std::snprintf(text, sizeof text,
-                  "block %zu after the %s redirect presented in cycle %llu fetched at %llx, the architectural "
+                  "block %zu after the warm %s redirect presented in cycle %llu fetched at %llx, the architectural "
                   "path is at %llx",
                   i + 1, sample.kind.c_str(), (unsigned long long)sample.presented,
                   (unsigned long long)sample.fires[i].pc, (unsigned long long)sample.expected[i - 1]);
-    fail(text);
+    directed_met_[sample.kind].first++;
+    if (sample.warm && first_warm_miss_.empty()) first_warm_miss_ = text;
     return;
   }
   bool next_cycle = first.cycle == sample.presented + 1;
@@ -442,11 +453,6 @@ void Testbench::evaluate(DirectedSample &sample) {
   auto &entry = directed_met_[sample.kind];
   entry.first++;
   if (next_cycle && few_bubbles) entry.second++;
-  if (sample.warm) {
-    auto &warm = directed_warm_met_[sample.kind];
-    warm.first++;
-    if (next_cycle && few_bubbles) warm.second++;
-  }
   directed_evaluated_++;
   directed_delay_ += first.cycle - sample.presented;
   directed_bubbles_ += sample.fires[kFiveBlocks - 1].cycle - first.cycle - (kFiveBlocks - 1);
@@ -541,6 +547,20 @@ void Testbench::directed_report(std::string &text, bool &target_met) {
       fail("a redirect met a misfetch in the next cycle only " + std::to_string(hits) + " times, " +
            std::to_string(options_.misfetch_race) + " needed");
   }
+  if (options_.held_misfetch) {
+    std::snprintf(part, sizeof part, "%s%llu of %llu misfetches named the newest allocated entry with final selection held",
+                  text.empty() ? "" : "; ", (unsigned long long)held_misfetches_,
+                  (unsigned long long)misfetches_counted_);
+    text += part;
+    std::string distances;
+    for (const auto &entry : held_distance_)
+      distances += (distances.empty() ? "" : " ") + std::string(entry.first >= 100 ? "advancing+" : "held+") +
+                   std::to_string(entry.first % 100) + ":" + std::to_string(entry.second);
+    std::printf("misfetches by allocation index minus misfetched entry: %s\n", distances.c_str());
+    if (held_misfetches_ < options_.held_misfetch)
+      fail("only " + std::to_string(held_misfetches_) + " misfetches of the newest entry with final selection held, " +
+           std::to_string(options_.held_misfetch) + " needed");
+  }
   if (options_.no_warm_misfetch) {
     std::snprintf(part, sizeof part,
                   "%s%llu misfetches on warm code (%llu of a corrected block, %llu later after a back-end redirect), "
@@ -557,23 +577,20 @@ void Testbench::directed_report(std::string &text, bool &target_met) {
     unsigned warm_total = 0;
     unsigned warm_met = 0;
     std::string kinds;
-    for (const auto &entry : directed_met_) {
-      const auto &warm = directed_warm_met_[entry.first];
-      total += entry.second.first;
-      met += entry.second.second;
-      warm_total += warm.first;
-      warm_met += warm.second;
-      kinds += ", " + entry.first + " warm " + std::to_string(warm.second) + "/" + std::to_string(warm.first) +
-               " cold " + std::to_string(entry.second.second - warm.second) + "/" +
-               std::to_string(entry.second.first - warm.first);
+    for (const auto &entry : restart_kinds(true)) {
+      const RestartKind &kind = entry.second;
+      total += kind.count;
+      met += kind.met;
+      warm_total += kind.warm;
+      warm_met += kind.warm_met;
+      kinds += ", " + entry.first + " warm " + std::to_string(kind.warm_met) + "/" + std::to_string(kind.warm) +
+               " cold " + std::to_string(kind.met - kind.warm_met) + "/" + std::to_string(kind.count - kind.warm);
     }
     std::snprintf(part, sizeof part,
-                  "%u of %u warm and %u of %u cold injected redirects met the restart target (corrected block after "
-                  "%.2f cycles, %.2f bubbles in five blocks)%s; ",
-                  warm_met, warm_total, met - warm_met, total - warm_total,
-                  directed_evaluated_ ? double(directed_delay_) / directed_evaluated_ : 0.0,
-                  directed_evaluated_ ? double(directed_bubbles_) / directed_evaluated_ : 0.0, kinds.c_str());
+                  "%u of %u warm and %u of %u cold injected redirects met the restart target%s; ", warm_met,
+                  warm_total, met - warm_met, total - warm_total, kinds.c_str());
     text = part + text;
+    if (!first_warm_miss_.empty()) text += "; first miss on the architectural path: " + first_warm_miss_;
     target_met = total >= std::max(1u, options_.min_injections) && warm_total > 0 && warm_met == warm_total;
     print_restart_kinds(true);
   }
@@ -762,16 +779,11 @@ std::string Testbench::reconfig_report(bool &target_met) {
   return out;
 }
 
-void Testbench::print_restart_kinds(bool injected) {
-  struct Kind {
-    unsigned count = 0;
-    unsigned met = 0;
-    unsigned warm = 0;
-    unsigned warm_met = 0;
-    uint64_t causes[kCauses] = {};
-    uint64_t tag_fixes = 0;
-  };
-  std::map<std::string, Kind> kinds;
+// per redirect kind, the redirects whose five blocks were fetched, split by the one warm condition of every
+// restart row: the corrected block and the four after it start where committed blocks started, the cache took
+// every block it was offered and no block waited for an FTQ entry
+std::map<std::string, RestartKind> Testbench::restart_kinds(bool injected) const {
+  std::map<std::string, RestartKind> kinds;
   for (const RestartSample &sample : restarts_) {
     if (sample.fires.size() < 5) continue;
     if (injected && sample.label.rfind("injected", 0) != 0 && sample.label != "serialize") continue;
@@ -779,7 +791,7 @@ void Testbench::print_restart_kinds(bool injected) {
     uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
     bool met = delay == 1 && bubbles <= 1;
     bool warm = sample.warm && !sample.causes[kCauseRoom] && !sample.causes[kCauseCache];
-    Kind &kind = kinds[sample.label];
+    RestartKind &kind = kinds[sample.label];
     kind.count++;
     kind.met += met;
     kind.warm += warm;
@@ -787,10 +799,15 @@ void Testbench::print_restart_kinds(bool injected) {
     kind.tag_fixes += sample.tag_fixes;
     for (unsigned cause = 0; cause < kCauses; cause++) kind.causes[cause] += sample.causes[cause];
   }
-  std::printf("restart per kind: warm met/warm, all met/all, idle cycles by cause, tag corrections\n");
-  for (const auto &entry : kinds) {
-    const Kind &kind = entry.second;
-    std::printf("  %-36s warm %u/%u all %u/%u ", entry.first.c_str(), kind.warm_met, kind.warm, kind.met, kind.count);
+  return kinds;
+}
+
+void Testbench::print_restart_kinds(bool injected) {
+  std::printf("restart per kind: warm met/warm, cold met/cold, idle cycles by cause, tag corrections\n");
+  for (const auto &entry : restart_kinds(injected)) {
+    const RestartKind &kind = entry.second;
+    std::printf("  %-36s warm %u/%u cold %u/%u ", entry.first.c_str(), kind.warm_met, kind.warm,
+                kind.met - kind.warm_met, kind.count - kind.warm);
     for (unsigned cause = 0; cause < kCauses; cause++)
       std::printf(" %s %llu", kCauseNames[cause], (unsigned long long)kind.causes[cause]);
     std::printf(" tag corrections %llu\n", (unsigned long long)kind.tag_fixes);
@@ -850,21 +867,23 @@ std::string Testbench::successor_report(bool &target_met) {
   return text;
 }
 
-// redirect order, rule 1: a refetch of a call is followed, with decode held, by a misfetch on its new path and
-// then by a mispredict of a squashed instruction younger than the refetch, which must be dropped. Rule 2: after
-// a slot 0 branch mispredicted not taken, decode is held and the rest of its block, which misfetches, is met by a
-// refetch of the first instruction of the same entry, which is older than the misfetch and must be applied.
+// redirect order, rule 1: a taken mispredict of a call is followed, with decode held, by a misfetch on its new
+// path and then by a mispredict of a squashed instruction younger than the call, which must be dropped. Rule 2:
+// a refetch inside a cold block, presented before the block's own misfetch, restarts at a block whose jump the
+// record does not know; with decode held, its misfetch is met by a refetch of the first instruction of the same
+// entry, which is older than the misfetch and must be applied.
 void Testbench::order_drive() {
   if (!options_.order_test) return;
   if (order_hold_decode_) dut_->gm_ifu_dec_ready = 0;
   unsigned mask = options_.ftq_entries - 1;
   switch (order_.phase) {
     case OrderCase::idle: {
-      if (options_.order_test != 1 || discarding_ || request_.active || queued_.active || ser_.active || trace_done_)
-        return;
+      if (discarding_ || request_.active || queued_.active || ser_.active || trace_done_) return;
       for (const Resolve &resolve : resolves_)
         if (resolve.kind != kResolved) return;
       if (cycle_ < order_.since + 30 || arch_ + 64 >= steps_.size()) return;
+      // rule 2 starts in the cycle after a cold block was delivered, before that block's own misfetch
+      if (options_.order_test == 2 && last_lane_cycle_ + 1 != cycle_) return;
       for (size_t i = records_.size(); i-- > 0;) {
         const Record &record = records_[i];
         const Step &step = steps_[record.step];
@@ -872,19 +891,45 @@ void Testbench::order_drive() {
         Insn insn = decode(step.bits);
         if (options_.order_test == 1) {
           if ((insn.cti != Cti::call && insn.cti != Cti::icall) || i + 1 >= records_.size()) continue;
+          if (needs_resolve(insn.cti) && !resolve_pending(record.step)) continue;
           const Record &after = records_[i + 1];
           if (after.ftq_idx != ((record.ftq_idx + 1) & mask)) continue;
           order_.ftq_idx = record.ftq_idx;
           order_.step = after.step;
           order_.lead = after.offset;
+          order_.phase = OrderCase::first;
+          order_.since = cycle_;
+          order_hold_decode_ = true;
+          dut_->gm_ifu_dec_ready = 0;
+          inject_mispredict(i, true);
+          note("order case 1: taken mispredict of the call at %llx (entry %u)", (unsigned long long)step.pc,
+               record.ftq_idx);
+          return;
         }
-        order_.old_epoch = fetch_epoch_;
+        if (is_cti(insn.cti) || record.offset < 3 || order_used_.count(step.pc)) continue;
+        size_t earlier = records_.size();
+        for (size_t j = i; j-- > 0 && records_[j].block == record.block;)
+          if (records_[j].offset >= 1 && records_[j].offset + 2 <= record.offset) earlier = j;
+        if (earlier == records_.size() || warm_start(records_[earlier].pc)) continue;
+        // the rest of the block must hold a jump, which its record does not know before the block's misfetch
+        bool jump = false;
+        for (size_t next = record.step + 1; next < record.step + 8 && next < steps_.size(); next++) {
+          Insn later = decode(steps_[next].bits);
+          if (!is_cti(later.cti)) continue;
+          jump = later.cti == Cti::jump && (steps_[next].pc >> 5) == (step.pc >> 5);
+          break;
+        }
+        if (!jump) continue;
+        order_used_.insert(step.pc);
+        order_.ftq_idx = record.ftq_idx;
+        order_.step = records_[earlier].step;
         order_.phase = OrderCase::first;
         order_.since = cycle_;
         order_hold_decode_ = true;
         dut_->gm_ifu_dec_ready = 0;
         refetch_at(i, "order-first");
-        note("order case 1: refetch at %llx (entry %u)", (unsigned long long)step.pc, record.ftq_idx);
+        note("order case 2: refetch at %llx (entry %u offset %u) before its block misfetches",
+             (unsigned long long)step.pc, record.ftq_idx, record.offset);
         return;
       }
       return;
@@ -965,25 +1010,6 @@ void Testbench::order_fetch(const Fire &fire) {
 
 void Testbench::order_redirect(const Observation &seen, bool mine) {
   if (!options_.order_test || !seen.redirect) return;
-  if (options_.order_test == 2 && order_.phase == OrderCase::idle && mine && !request_.serialize &&
-      request_.kind == kMispredict && !request_.taken && !request_.injected && cycle_ >= order_.since + 30) {
-    uint64_t block = 0;
-    for (const Record &record : records_)
-      if (record.step == request_.step) block = record.block;
-    for (const Record &record : records_) {
-      if (record.block != block) continue;
-      order_.step = record.step;
-      break;
-    }
-    order_.ftq_idx = seen.ftq_idx;
-    order_.old_epoch = fetch_epoch_;
-    order_.phase = OrderCase::misfetch;
-    order_.seen_misfetch = false;
-    order_.since = cycle_;
-    order_hold_decode_ = true;
-    note("order case 2: not-taken mispredict of entry %u applied, decode held", seen.ftq_idx);
-    return;
-  }
   switch (order_.phase) {
     case OrderCase::first:
       if (!mine) return;
@@ -1007,7 +1033,8 @@ void Testbench::order_redirect(const Observation &seen, bool mine) {
       if (options_.order_test == 1 && !mine && seen.kind != kRdrMisfetch &&
           seen.ftq_idx == ((order_.ftq_idx + 1) & (options_.ftq_entries - 1))) {
         fail("a mispredict of entry " + std::to_string(seen.ftq_idx) +
-             " younger than the applied refetch was applied after a misfetch, with decode held since the refetch");
+             " younger than the applied mispredict of the call was applied after a misfetch, with decode held since that "
+             "mispredict");
         return;
       }
       if (options_.order_test == 2 && !mine && !order_.seen_misfetch) {
@@ -1033,8 +1060,8 @@ std::string Testbench::order_report(bool &target_met) {
   unsigned needed = std::max(1u, options_.min_injections);
   if (options_.order_test == 1) {
     std::snprintf(text, sizeof text,
-                  "%llu refetches followed, with decode held, by a misfetch and a squashed younger mispredict that "
-                  "was dropped (%llu cases without a misfetch abandoned)",
+                  "%llu taken mispredicts of a call followed, with decode held, by a misfetch and a squashed younger "
+                  "mispredict that was dropped (%llu cases without a misfetch abandoned)",
                   (unsigned long long)order_done_, (unsigned long long)order_missed_);
     target_met = target_met && order_done_ >= needed;
     return text;
@@ -1052,10 +1079,9 @@ std::string Testbench::order_report(bool &target_met) {
     unseen += (unseen.empty() ? "" : ", ") + std::to_string(entry.first) + ": " + std::to_string(entry.second);
   }
   std::snprintf(text, sizeof text,
-                "%llu refetches of the first instruction of an entry whose rest follows a not-taken mispredict were "
-                "applied, %llu of them presented after the rest's misfetch was applied (misfetch cycle from the "
-                "refetch: %s; without a misfetch, refetch cycle from the fetch of the rest: %s); %llu cases "
-                "abandoned",
+                "%llu refetches of the first instruction of an entry whose later block misfetches were applied, %llu "
+                "of them presented after the misfetch was applied (misfetch cycle from the refetch: %s; without a "
+                "misfetch, refetch cycle from the fetch of the later block: %s); %llu cases abandoned",
                 (unsigned long long)order_done_, (unsigned long long)met, meets.empty() ? "none" : meets.c_str(),
                 unseen.empty() ? "none" : unseen.c_str(), (unsigned long long)order_missed_);
   target_met = target_met && order_done_ >= needed && met >= needed / 4;
