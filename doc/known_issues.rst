@@ -28,8 +28,8 @@ Failing tests
      - On ``restart_kinds`` with every redirect kind injected, 6 of 648 five-block windows after a redirect hold a tag correction, all after a serializing commit, and 5 of them miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 108 of 1,071 windows hold one, and 58 of the 357 warm windows miss the target with one.
    * - ``review_successor_after_redirect``
      - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (274 of 529 warm redirects), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
-   * - ``review_order_drop_point``
-     - The design breaks the rule that the drop point stays at the oldest redirect applied since the decode port last took an instruction. With decode held, a taken mispredict of the call at ``0x80000024`` (entry 30, offset 7) was presented in cycle 2163, and the misfetch of entry 3 on its new path was applied in cycle 2175. A mispredict of entry 31, offset 0, an instruction of the squashed path younger than the call, was presented in cycle 2176. It must be dropped, and it was applied in cycle 2177, sending fetch to its target.
+   * - ``review_order_drop_point``, ``review_order_drop_point_ftq8``
+     - The design breaks the rule that the drop point stays at the oldest redirect applied since the decode port last took an instruction. With decode held, a taken mispredict of the call at ``0x80000024`` (entry 30, offset 7) was presented in cycle 2163, and the misfetch of entry 3 on its new path was applied in cycle 2175. A mispredict of entry 31, offset 0, an instruction of the squashed path younger than the call, was presented in cycle 2176. It must be dropped, and it was applied in cycle 2177, sending fetch to its target. At 8 entries the call's mispredict in entry 7 was presented in cycle 733, the misfetch of entry 6 was applied in cycle 749, and the mispredict of entry 0 presented in cycle 750 was applied in cycle 751. Seeds 301 and 302 fail the same way at both builds.
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50, the count that a predictor with at most 128 outcomes of history must make. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds, and the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
 
