@@ -157,6 +157,8 @@ Not built or not run
      - ``make pnr`` laid the units out on four commits (``ce2791e`` for ``gm_cfg``, ``gm_btb``, ``gm_icache``, ``gm_dip`` and ``gm_itlb``, ``618a393`` for ``gm_ijp`` and ``gm_ghm``, ``a5faa7d`` for ``gm_align``, ``0b4b964`` for the rest). Each unit's own RTL, and the include files and common modules it reads, are the same at its commit and at the release, except one comment line in ``gm_iag_rdrq.v``, but the twelve units were not laid out from one commit in one run.
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
+   * - Top-level rows on the loop-predictor register layout
+     - The register header gives CTRL a reset value of 0x4FF (LP_EN set) while the RTL resets it to 0xFF, so every top-level row fails its read of ACTIVE_CTRL after reset, in cycle 16. The figures of the restart, tag-correction, redirect-order, review and reconfiguration rows above were measured with the testbench expecting 0xFF, a change that was not committed.
    * - Gate-level tests
      - Only ``smoke_loops`` and the reset from an unknown state are run on the synthesized block (``make gate``).
    * - Findings of the last design review
