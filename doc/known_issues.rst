@@ -23,7 +23,7 @@ Failing tests
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``tag_fixes_warm_restart``
-     - The restart kernel makes 448 tag corrections after its first quarter (68 before), although its blocks fit the BTB. The bandwidth kernels and ``restart_kinds`` make none. The BTB way that a block's entry predicts for its successor is trained in ``gm_btb``, which is being rebuilt.
+     - The restart kernel makes 448 tag corrections after its first quarter (68 before), although its blocks fit the BTB. 128 of the 516 fall in the five blocks after one of the kernel's own mispredicts, the others in the steady stream. The bandwidth kernels and ``restart_kinds`` make none. The BTB way that a block's entry predicts for its successor is trained in ``gm_btb``, which is being rebuilt.
    * - ``tag_fixes_after_redirects``, ``tag_fixes_after_redirects_restart``
      - On ``restart_kinds`` with every redirect kind injected, 6 of 648 five-block windows after a redirect hold a tag correction, all after a serializing commit, and 5 of them miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 108 of 1,071 windows hold one, and 58 of the 357 warm windows miss the target with one.
    * - ``review_successor_after_redirect``

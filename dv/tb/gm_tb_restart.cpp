@@ -659,9 +659,13 @@ std::string Testbench::tag_fix_report(bool &target_met) {
   char text[600];
   uint64_t warm_step = options_.warmup ? options_.warmup : steps_.size() / 4;
   if (options_.tag_fixes == "warm") {
-    std::snprintf(text, sizeof text, "%llu tag corrections after step %llu of %zu, %llu before",
+    uint64_t in_windows = 0;
+    for (const RestartSample &sample : restarts_) in_windows += sample.tag_fixes;
+    std::snprintf(text, sizeof text,
+                  "%llu tag corrections after step %llu of %zu, %llu before, %llu of all of them in the five blocks "
+                  "after one of the kernel's own redirects",
                   (unsigned long long)tag_fixes_warm_, (unsigned long long)warm_step, steps_.size(),
-                  (unsigned long long)tag_fixes_cold_);
+                  (unsigned long long)tag_fixes_cold_, (unsigned long long)in_windows);
     if (tag_fixes_warm_) {
       char first[160];
       std::snprintf(first, sizeof first, "; the first in cycle %llu, with the last fetch at %llx",
