@@ -21,8 +21,7 @@ Failing tests
    * - ``restart_kind_serialize``
      - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m). It is fetched as a block X of its own, predicted from X's own BTB entry, so a commit that restarts at an address where no committed block has started yet is cold and misses the target (6 of 205 cold ones meet it). Warm ones miss it too: 309 of 338 meet it. The first warm miss is a misfetch of X itself, whose start had been committed before, so X's entry was lost between the two restarts. The other warm misses show table stalls (31 idle cycles), BTB misses (35) and tag corrections (16) in their five blocks.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
-<<<<<<< HEAD
-     - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed.
+     - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_two_close``, ``lp_exit_in_flight``, ``lp_refetch_mid_loop``, ``lp_partition_owners`` and their FTQ twins, ``lp_diff_start_small``
      - The loop exits stay mispredicted after the warm-up, and the model agrees with the design in every lookup and count. The first iterations of a loop are predicted not taken while the BTB is cold and resolve taken, so the allocation rule of the specification (any mispredicted slot that missed) gives the branch an entry that continues on not taken, one per record in flight. Between exits every taken iteration then counts as an exit of one iteration, the entry learns a trip count of 1 and reaches confidence 3, and its override predicts taken at every real exit and not taken right after it. The counted loops in ``lp_counted`` show 54 mispredicted exits of 115 with LP_EN set against 38 with it cleared.
    * - ``lp_diff_start``, ``lp_diff_start_large``, ``lp_redirect_young_large``
@@ -35,8 +34,6 @@ Failing tests
      - At the end of the run LOOP_OVERRIDES reads 0x28ff while the status outputs of ``gm_lp`` pulsed 0x2900 times and the model agrees with every one. One increment is lost in a run with 125 owner switches and 164 enable changes, and the cycle was not isolated. The same row with reads during the run (``lp_replace_owner_change``) takes another path and passes.
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
      - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (256 of 301 warm redirects meet it) and cleared (263 of 313). Every loop predictor check of the rows passes.
-=======
-     - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``tag_fixes_warm_restart``
      - The restart kernel makes 448 tag corrections after its first quarter (68 before), although its blocks fit the BTB. 128 of the 516 fall in the five blocks after one of the kernel's own mispredicts, the others in the steady stream. The bandwidth kernels and ``restart_kinds`` make none. The BTB way that a block's entry predicts for its successor is trained in ``gm_btb``, which is being rebuilt.
    * - ``tag_fixes_after_redirects``, ``tag_fixes_after_redirects_restart``
@@ -45,9 +42,6 @@ Failing tests
      - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (274 of 529 warm redirects), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
    * - ``review_order_drop_point``, ``review_order_drop_point_ftq8``
      - The design breaks the rule that the drop point stays at the oldest redirect applied since the decode port last took an instruction. With decode held, a taken mispredict of the call at ``0x80000024`` (entry 30, offset 7) was presented in cycle 2163, and the misfetch of entry 3 on its new path was applied in cycle 2175. A mispredict of entry 31, offset 0, an instruction of the squashed path younger than the call, was presented in cycle 2176. It must be dropped, and it was applied in cycle 2177, sending fetch to its target. At 8 entries the call's mispredict in entry 7 was presented in cycle 733, the misfetch of entry 6 was applied in cycle 749, and the mispredict of entry 0 presented in cycle 750 was applied in cycle 751. Seeds 301 and 302 fail the same way at both builds.
-   * - ``table_long_history``
-     - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50, the count that a predictor with at most 128 outcomes of history must make. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds, and the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
->>>>>>> restart-verif
 
 Weaknesses found outside the suite
 ----------------------------------
