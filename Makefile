@@ -85,7 +85,7 @@ mutants:
 # waived mutants, each proved equal to the design from reset; m26 changes the write data at a RAM
 # macro pin while the macro is not written, which the equivalence check counts as a difference,
 # so it is proved by a miter that compares write data only where it is written
-MUTANT_EQUIV_CHECKS := m27
+MUTANT_EQUIV_CHECKS := m27 m43
 MUTANT_MITERS := m26
 .PHONY: mutants-equiv
 mutants-equiv:
