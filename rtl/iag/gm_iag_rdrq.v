@@ -157,28 +157,61 @@ module gm_iag_rdrq (
   // misfetch of a younger block never lets squashed requests between the two points through. A
   // take in the cycle a redirect is applied ends the held point, and the new one replaces it.
   // Both points are compared with each request side by side.
+  // A point whose entry the head has passed is older than every entry in use, and its index no
+  // longer orders against the head. It is flagged when the head moves over it and then drops
+  // every request. The flags come from registers only, so they stay off the port paths.
   reg gm_iag_guard_q;
   reg [FTQ_IDX_W-1:0] gm_iag_guard_idx_q;
   reg [GM_HW_OFF_W-1:0] gm_iag_guard_off_q;
+  reg gm_iag_guard_past_q;
+  reg [FTQ_IDX_W-1:0] gm_iag_head_prev_q;
+  wire [FTQ_IDX_W-1:0] gm_iag_head_step;
+  wire [FTQ_IDX_W-1:0] gm_iag_guard_prev_age;
+  wire [FTQ_IDX_W-1:0] gm_iag_req_prev_age;
+  wire gm_iag_guard_past;
+  wire gm_iag_req_past;
   wire gm_iag_guard_keep;
 
-  assign gm_iag_guard_keep = gm_iag_guard_q && !(gm_ifu_dec_valid && gm_ifu_dec_ready) && older(
+  // entries the head moved over at the last edge
+  assign gm_iag_head_step = gm_ftq_head_idx - gm_iag_head_prev_q;
+  assign gm_iag_guard_prev_age = gm_iag_guard_idx_q - gm_iag_head_prev_q;
+  assign gm_iag_req_prev_age = gm_iag_req_idx_q - gm_iag_head_prev_q;
+  assign gm_iag_guard_past = gm_iag_guard_past_q || (gm_iag_guard_prev_age < gm_iag_head_step);
+  assign gm_iag_req_past = gm_iag_req_prev_age < gm_iag_head_step;
+
+  assign gm_iag_guard_keep = gm_iag_guard_q && !(gm_ifu_dec_valid && gm_ifu_dec_ready) &&
+      (gm_iag_guard_past || older(
       gm_iag_guard_idx_q, gm_iag_guard_off_q, gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ftq_head_idx
-  );
+  ));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_head_prev_q <= {FTQ_IDX_W{1'b0}};
+    end else begin
+      gm_iag_head_prev_q <= gm_ftq_head_idx;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_guard_q <= 1'b0;
+      gm_iag_guard_past_q <= 1'b0;
       gm_iag_guard_idx_q <= {FTQ_IDX_W{1'b0}};
       gm_iag_guard_off_q <= {GM_HW_OFF_W{1'b0}};
     end else if (gm_iag_req_valid_q) begin
       gm_iag_guard_q <= 1'b1;
-      if (!gm_iag_guard_keep) begin
-        gm_iag_guard_idx_q <= gm_iag_req_idx_q;
-        gm_iag_guard_off_q <= gm_iag_req_offset_q;
+      if (gm_iag_guard_keep) begin
+        gm_iag_guard_past_q <= gm_iag_guard_past;
+      end else begin
+        gm_iag_guard_past_q <= gm_iag_req_past;
+        gm_iag_guard_idx_q  <= gm_iag_req_idx_q;
+        gm_iag_guard_off_q  <= gm_iag_req_offset_q;
       end
     end else if (gm_ifu_dec_valid && gm_ifu_dec_ready) begin
       gm_iag_guard_q <= 1'b0;
+      gm_iag_guard_past_q <= 1'b0;
+    end else begin
+      gm_iag_guard_past_q <= gm_iag_guard_q && gm_iag_guard_past;
     end
   end
 
@@ -201,15 +234,19 @@ module gm_iag_rdrq (
       assign gm_iag_lane_kind[l] = gm_ifu_res_kind[l*GM_RES_W+:GM_RES_W];
       assign gm_iag_lane_raw[l] = gm_ifu_res_valid[l] &&
           ((gm_iag_lane_kind[l] == GM_RES_MISPREDICT) || (gm_iag_lane_kind[l] == GM_RES_REFETCH));
-      assign gm_iag_lane_req[l] = gm_iag_lane_raw[l] && !(gm_iag_guard_q && older(
+      assign gm_iag_lane_req[l] = gm_iag_lane_raw[l] && !(gm_iag_guard_q && (gm_iag_guard_past || older(
           gm_iag_guard_idx_q,
           gm_iag_guard_off_q,
           gm_iag_lane_idx[l],
           gm_iag_lane_off[l],
           gm_ftq_head_idx
-      )) && !(gm_iag_req_valid_q && older(
-          gm_iag_req_idx_q, gm_iag_req_offset_q, gm_iag_lane_idx[l], gm_iag_lane_off[l], gm_ftq_head_idx
-      ));
+      ))) && !(gm_iag_req_valid_q && (gm_iag_req_past || older(
+          gm_iag_req_idx_q,
+          gm_iag_req_offset_q,
+          gm_iag_lane_idx[l],
+          gm_iag_lane_off[l],
+          gm_ftq_head_idx
+      )));
 
       // address after the instruction, and whether it is still inside the block
       assign gm_iag_lane_start[l] = gm_ftq_res_pc[l*GM_VA_W+:GM_VA_W];
@@ -262,17 +299,17 @@ module gm_iag_rdrq (
   // the pending misfetch names the first halfword of its block
   wire gm_iag_mf_req;
 
-  assign gm_iag_mf_req = gm_iag_mf_q && (!gm_iag_req_valid_q || older(
+  assign gm_iag_mf_req = gm_iag_mf_q && (!gm_iag_req_valid_q || !gm_iag_req_past && older(
       gm_iag_mf_idx_q, gm_iag_mf_off_q, gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ftq_head_idx
   ));
 
   wire gm_iag_ser_req;
 
-  assign gm_iag_ser_req = gm_ifu_ser_valid && !(gm_iag_guard_q && older(
+  assign gm_iag_ser_req = gm_ifu_ser_valid && !(gm_iag_guard_q && (gm_iag_guard_past || older(
       gm_iag_guard_idx_q, gm_iag_guard_off_q, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
-  )) && !(gm_iag_req_valid_q && older(
+  ))) && !(gm_iag_req_valid_q && (gm_iag_req_past || older(
       gm_iag_req_idx_q, gm_iag_req_offset_q, gm_ifu_ser_ftq_idx, gm_ifu_ser_offset, gm_ftq_head_idx
-  ));
+  )));
 
   // winner
   // Lane 0 wins a tie between the lanes. The misfetch must be strictly older than both lanes,
@@ -341,9 +378,11 @@ module gm_iag_rdrq (
       ((gm_iag_any_kind == GM_RDR_MISPRED) && gm_iag_lane_rest_win);
   assign gm_iag_fast = gm_iag_fast_entry ||
       ((gm_iag_any_kind == GM_RDR_MISPRED) && (!gm_iag_lane_taken ||
-      canonical(gm_iag_lane_target[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv))) ||
-      ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm &&
-      canonical(gm_ifu_ser_pc[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv));
+      canonical(
+      gm_iag_lane_target[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv
+  ))) || ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm && canonical(
+      gm_ifu_ser_pc[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv
+  ));
   // each lane's address is ready before the winner is known
   wire [GM_VA_W-1:0] gm_iag_lane_fast_pc[0:1];
 
@@ -384,11 +423,11 @@ module gm_iag_rdrq (
   // request data
   always @(posedge clk) begin
     if (gm_iag_any) begin
-      gm_iag_req_target_q  <= gm_iag_lane_target;
-      gm_iag_req_dinfo_q   <= gm_iag_mf_dinfo_q;
-      gm_iag_req_target0_q <= gm_iag_mf_target0_q;
-      gm_iag_req_target1_q <= gm_iag_mf_target1_q;
-      gm_iag_fast_pc_q     <= gm_iag_fast_pc;
+      gm_iag_req_target_q      <= gm_iag_lane_target;
+      gm_iag_req_dinfo_q       <= gm_iag_mf_dinfo_q;
+      gm_iag_req_target0_q     <= gm_iag_mf_target0_q;
+      gm_iag_req_target1_q     <= gm_iag_mf_target1_q;
+      gm_iag_fast_pc_q         <= gm_iag_fast_pc;
       gm_iag_req_rest_offset_q <= gm_iag_any_off + 1'b1;
     end
   end

@@ -256,7 +256,7 @@ struct Req {
 struct Stats {
   long adv = 0, tagfix = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
-  long stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
+  long past_drop = 0, stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
   long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_moved_reach = 0, lp_ser_fix = 0;
   long mf_inner = 0, mf_own_lane[2] = {0, 0};
   long lp_wait_kept = 0, lp_wait_masked = 0;
@@ -277,6 +277,8 @@ struct Model {
   Req mf;
   bool guard;
   int guard_idx, guard_off;
+  // the head has moved over the entry of the held point, or of the redirect applied now
+  bool guard_past, req_past;
   u64 rowval[64][5];
   bool row_written[64];
   bool row_pend;
@@ -957,7 +959,12 @@ class Bench {
     // Resolve and serializing requests strictly behind the point of the redirect applied in this
     // cycle, or behind the oldest point applied since the decode port last took an instruction,
     // are dropped. The pending misfetch is checked against the redirect of this cycle only.
+    // A point whose entry was committed is older than every entry in use.
     auto behind = [&](int idx, int off) {
+      return (m.guard && (m.guard_past || older(m.guard_idx, m.guard_off, idx, off, head_now))) ||
+             (m.req.valid && (m.req_past || older(m.req.idx, m.req.off, idx, off, head_now)));
+    };
+    auto behind_by_index = [&](int idx, int off) {
       return (m.guard && older(m.guard_idx, m.guard_off, idx, off, head_now)) ||
              (m.req.valid && older(m.req.idx, m.req.off, idx, off, head_now));
     };
@@ -965,12 +972,14 @@ class Bench {
     for (int l = 0; l < 2; l++) {
       lreq[l] = lanes[l].valid && !behind(lanes[l].idx, lanes[l].off);
       if (lanes[l].valid && !lreq[l]) st.stale++;
+      if (lanes[l].valid && !lreq[l] && !behind_by_index(lanes[l].idx, lanes[l].off)) st.past_drop++;
     }
     int bl = (lreq[1] && (!lreq[0] || older(lanes[1].idx, lanes[1].off, lanes[0].idx, lanes[0].off, head_now))) ? 1 : 0;
     bool lane_any = lreq[0] || lreq[1];
     const Req &best = lanes[bl];
     // a misfetch names the first halfword of the block it corrects, and must be strictly older
-    bool mf_req = m.mf.valid && (!m.req.valid || older(m.mf.idx, m.mf.off, m.req.idx, m.req.off, head_now));
+    bool mf_req =
+        m.mf.valid && (!m.req.valid || (!m.req_past && older(m.mf.idx, m.mf.off, m.req.idx, m.req.off, head_now)));
     bool mf_wins = mf_req && (!lane_any || older(m.mf.idx, m.mf.off, best.idx, best.off, head_now));
     bool rm_valid = lane_any || mf_req;
     int rm_idx = mf_wins ? m.mf.idx : best.idx;
@@ -1104,17 +1113,24 @@ class Bench {
       }
     }
     // the guard holds the last applied point until the decode port takes something
+    // an entry counts as committed once the head has moved over it at this edge
+    auto passed = [&](int i) { return age_of(i, head_now) < age_of(head, head_now); };
     if (m.req.valid) {
-      if (!(m.guard && !dec_fire && older(m.guard_idx, m.guard_off, m.req.idx, m.req.off, head_now))) {
+      if (!(m.guard && !dec_fire &&
+            (m.guard_past || older(m.guard_idx, m.guard_off, m.req.idx, m.req.off, head_now)))) {
         m.guard_idx = m.req.idx;
         m.guard_off = m.req.off;
+        m.guard_past = m.req_past;
       }
       m.guard = true;
     } else if (dec_fire) {
       m.guard = false;
+      m.guard_past = false;
     }
+    m.guard_past = m.guard && (m.guard_past || passed(m.guard_idx));
     m.req = port_win;
     m.req.valid = port_win_valid;
+    m.req_past = port_win_valid && passed(port_win.idx);
     m.mf = pending_mf;
   }
 
@@ -1649,6 +1665,7 @@ int main(int argc, char **argv) {
     total.cold += b.st.cold;
     total.rest += b.st.rest;
     total.stale += b.st.stale;
+    total.past_drop += b.st.past_drop;
     total.restore_live += b.st.restore_live;
     total.ser_drop += b.st.ser_drop;
     total.ser_over_req += b.st.ser_over_req;
@@ -1698,6 +1715,7 @@ int main(int argc, char **argv) {
                {"cold restart", total.cold},
                {"rest of block first", total.rest},
                {"stale request dropped", total.stale},
+               {"request dropped behind a committed point", total.past_drop},
                {"restore from live state", total.restore_live},
                {"serializing request dropped for an older redirect", total.ser_drop},
                {"serializing request beats a younger redirect", total.ser_over_req},
