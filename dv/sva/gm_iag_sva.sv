@@ -64,7 +64,9 @@ module gm_iag_sva #(
     input logic [57:0] gm_iag_lp_meta,
     input logic [1:0] gm_iag_sel_hist_valid,
     input logic [1:0] gm_iag_lp_same,
-    input logic [1:0] gm_iag_lp_moved
+    input logic [1:0] gm_iag_lp_moved,
+    input logic gm_ifu_dec_valid,
+    input logic gm_ifu_dec_ready
 );
 
   localparam logic [1:0] KIND_SERIAL = 2'd0;
@@ -289,6 +291,50 @@ module gm_iag_sva #(
                     gm_iag_lp_fix_reach[s]);
   end
 
+
+  // redirects applied since the decode port last took an instruction
+  // Once the head has moved over the entry of any of them, the oldest is committed too, and every
+  // resolve or serializing request names an instruction younger than it.
+  logic [FTQ_ENTRIES-1:0] applied_q;
+  logic [FTQ_ENTRIES-1:0] applied_d;
+  logic applied_gone_q;
+  logic applied_gone;
+  logic applied_gone_d;
+  logic dec_take;
+  logic rdr_gone;
+
+  assign dec_take = gm_ifu_dec_valid && gm_ifu_dec_ready;
+  assign rdr_gone = gm_iag_rdr_valid && released[gm_iag_rdr_ftq_idx];
+  assign applied_gone = applied_gone_q || |(applied_q & released);
+
+  always_comb begin
+    applied_d = applied_q;
+    applied_gone_d = applied_gone;
+    if (gm_iag_rdr_valid) begin
+      applied_d = (dec_take ? '0 : applied_q) | (FTQ_ENTRIES'(1) << gm_iag_rdr_ftq_idx);
+      applied_gone_d = (applied_gone && !dec_take) || rdr_gone;
+    end else if (dec_take) begin
+      applied_d = '0;
+      applied_gone_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_q <= '0;
+      applied_gone_q <= 1'b0;
+    end else begin
+      applied_q <= applied_d;
+      applied_gone_q <= applied_gone_d;
+    end
+  end
+
+  // a committed point drops the back end's requests, and one applied now drops the misfetch too
+  drop_behind_committed_point :
+  assert property (gm_iag_win_valid && (applied_gone || rdr_gone) |-> gm_iag_win_kind == KIND_MISFETCH);
+  drop_misfetch_behind_committed_redirect :
+  assert property (rdr_gone |-> !gm_iag_win_valid);
+
 endmodule
 
 bind gm_iag gm_iag_sva #(
@@ -357,7 +403,9 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_lp_meta(gm_iag_lp_meta),
     .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid),
     .gm_iag_lp_same(u_repair.gm_iag_lp_same),
-    .gm_iag_lp_moved(u_repair.gm_iag_lp_moved)
+    .gm_iag_lp_moved(u_repair.gm_iag_lp_moved),
+    .gm_ifu_dec_valid(gm_ifu_dec_valid),
+    .gm_ifu_dec_ready(gm_ifu_dec_ready)
 );
 
 // restart seen from the fetch side
