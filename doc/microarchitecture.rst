@@ -1035,9 +1035,20 @@ Ordering rules
 ~~~~~~~~~~~~~~
 
 * A resolve or serializing request whose point is strictly younger than the point of the
-  redirect applied in its cycle is dropped. The point of the last applied redirect keeps this
-  effect until the decode port takes an instruction, because until then a younger request can
-  only name an instruction of the squashed path, whose entry index the new path may reuse.
+  redirect applied in its cycle is dropped. ``gm_iag_rdrq`` then holds the oldest point applied
+  since the decode port last took an instruction and drops the same requests against it, because
+  until the new path delivers, a younger request can only name an instruction of the squashed
+  path, whose entry index the new path may reuse. A misfetch applied meanwhile on the new path is
+  younger, so it leaves the held point in place. Both points are compared with each request side
+  by side.
+* Ages are counted from the FTQ head, which keeps moving while decode is held. Once the head has
+  passed the entry of the held point or of the redirect applied in the cycle (the block of a
+  mispredicted call has been committed, or a serializing commit has released its own entry),
+  its index no longer orders against the head, and the point is older than every entry in use.
+  ``gm_iag_rdrq`` keeps the head of the previous cycle and flags such a point when the head moves
+  over it. A flagged point drops every resolve or serializing request, and a flagged redirect
+  applied in the cycle drops the misfetch too. The flags are built from registers only, so the
+  paths from the request ports gain one OR term.
 * ``gm_align`` presents a misfetch for one cycle, in the cycle after the check that found it
   (see "Alignment"). ``gm_iag_rdrq`` registers it and arbitrates it in the next cycle, and drops
   it unless it is strictly older than the redirect applied in that cycle. A squash suppresses
