@@ -1,28 +1,32 @@
 ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_unrolled bw_calls quicksort hash_table \
-  bytecode huffman graph_search tokenizer long_history
+  bytecode huffman graph_search tokenizer long_history loop_counts
 # blocks between a prediction and its training in the model, the FTQ occupancy at commit (about 12) plus the
 # training queue backlog (about 6) that the testbench reports for these programs
 ACCURACY_DELAY ?= 18
-# indexing options of the model for a design study, for example --path3 0 --path2 0 --offsets 0,0,0,0
+# options of the model for a design study, for example --path3 0 --path2 0 --offsets 0,0,0,0, or --loop 0
 ACCURACY_MODEL_OPTIONS ?=
-export ACCURACY_MODEL_OPTIONS
+# options added to the simulator's command line
+ACCURACY_RTL_OPTIONS ?=
+export ACCURACY_MODEL_OPTIONS ACCURACY_RTL_OPTIONS
 ACCURACY_SOURCES := $(DV_ROOT)/model/cbp/gm_cbp_accuracy.cpp $(DV_ROOT)/model/cbp/gm_cbp_model.cpp \
-  $(DV_MODEL_SOURCES)
+  $(DV_ROOT)/model/cbp/gm_lp_model.cpp $(DV_MODEL_SOURCES)
 
 .PHONY: accuracy accuracy-model
 
-$(DV_BUILD)/bin/gm_cbp_accuracy: $(ACCURACY_SOURCES) $(DV_MODEL_HEADERS) $(DV_ROOT)/model/cbp/gm_cbp_model.h
+$(DV_BUILD)/bin/gm_cbp_accuracy: $(ACCURACY_SOURCES) $(DV_MODEL_HEADERS) $(DV_ROOT)/model/cbp/gm_cbp_model.h \
+  $(DV_ROOT)/model/cbp/gm_lp_model.h
 	@mkdir -p $(@D)
 	$(DV_CXX) $(DV_CXXFLAGS) -I$(DV_ROOT)/model $(ACCURACY_SOURCES) -o $@
 
 # a prerequisite that does not build leaves its programs without a figure, so the verdict is always printed
 accuracy:
-	-$(MAKE) -k $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) $(DV_BUILD)/sim_default/Vgm_ifu \
-	  $(DV_BUILD)/bin/gm_cbp_accuracy
+	-$(MAKE) -k $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/prog/%.elf) $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) \
+	  $(DV_BUILD)/sim_default/Vgm_ifu $(DV_BUILD)/bin/gm_cbp_accuracy
 	DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)
 
 # the model's ahead lookup against the reference only, for the indexing study
 accuracy-model:
-	$(MAKE) $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) $(DV_BUILD)/bin/gm_cbp_accuracy
+	$(MAKE) $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/prog/%.elf) $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) \
+	  $(DV_BUILD)/bin/gm_cbp_accuracy
 	ACCURACY_MODEL_ONLY=1 DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) \
 	  $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)

@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "gm_cbp_model.h"
+#include "gm_lp_model.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
 #include "gm_trace.h"
@@ -21,6 +22,7 @@ struct Options {
   std::string elf;
   unsigned delay = 16;
   bool ahead = false;
+  bool loop = true;
 };
 
 unsigned slot_type(Cti cti) {
@@ -50,6 +52,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--trace") options.trace = value;
     else if (key == "--elf") options.elf = value;
     else if (key == "--delay") options.delay = std::stoul(value);
+    else if (key == "--loop") options.loop = std::stoul(value) != 0;
     else if (key == "--fly-terms") cbp_indexing().fly_terms = std::stoul(value);
     else if (key == "--fly-shift") cbp_indexing().fly_shift = std::stoi(value);
     else if (key == "--path3") cbp_indexing().path3_bits = std::stoul(value);
@@ -119,6 +122,10 @@ int main(int argc, char **argv) {
   uint64_t instructions = 0;
   uint64_t conditionals = 0;
   uint64_t mispredicts = 0;
+  uint64_t cbp_mispredicts = 0;
+  LpConfig loop_config;
+  loop_config.enable = options.loop;
+  LpRunner loop(options.ahead, options.delay);
 
   for (const Step &step : steps) instructions += !step.trap;
 
@@ -142,6 +149,7 @@ int main(int argc, char **argv) {
     record.pdiv = true;
     record.meta = meta;
     unsigned ctis = 0;
+    std::array<LpSlot, 2> loop_slot{};
     std::vector<uint8_t> outcomes;
     for (size_t i = block.first_step; i < block.first_step + block.instructions; i++) {
       Insn insn = decode(steps[i].bits);
@@ -154,10 +162,18 @@ int main(int argc, char **argv) {
       record.pdi |= slot_field(insn.cti, offset) << (8 * slot);
       record.rvalid |= 1u << slot;
       record.rtaken |= unsigned(taken) << slot;
+      loop_slot[slot] = LpSlot{insn.cti == Cti::cond, next - 2, offset, unsigned(taken)};
       if (insn.cti != Cti::cond) continue;
       conditionals++;
-      if (((meta.taken >> slot) & 1) != unsigned(taken)) mispredicts++;
       outcomes.push_back(taken);
+    }
+
+    // the loop predictor overrides the directions of the slots it is confident about
+    unsigned predicted = loop.block(loop_slot, meta.taken, loop_config);
+    for (unsigned slot = 0; slot < 2; slot++) {
+      if (!loop_slot[slot].cond) continue;
+      cbp_mispredicts += ((meta.taken >> slot) & 1) != loop_slot[slot].taken;
+      mispredicts += ((predicted >> slot) & 1) != loop_slot[slot].taken;
     }
 
     for (uint8_t outcome : outcomes) history.push_front(outcome);
@@ -172,6 +188,15 @@ int main(int argc, char **argv) {
   }
 
   double mpki = instructions ? 1000.0 * double(mispredicts) / double(instructions) : 0;
+  double cbp_mpki = instructions ? 1000.0 * double(cbp_mispredicts) / double(instructions) : 0;
+  const LpModel::Counts &lp = loop.model().counts();
+  std::printf("%s: loop predictor %s, %llu overrides (%llu wrong), %llu entries allocated, %llu allocations refused, "
+              "%llu trainings, %llu on a replaced entry; without it %llu mispredicts, MPKI %.3f without the loop "
+              "predictor\n",
+              options.name.c_str(), options.loop ? "enabled" : "disabled", (unsigned long long)lp.overrides,
+              (unsigned long long)lp.wrong, (unsigned long long)lp.allocations, (unsigned long long)lp.refused,
+              (unsigned long long)lp.trained, (unsigned long long)lp.stale, (unsigned long long)cbp_mispredicts,
+              cbp_mpki);
   std::printf("PASS %s: %llu instructions, %llu blocks, %llu conditional branches, %llu conditional mispredicts, "
               "conditional MPKI %.3f, training delay %u blocks%s\n",
               options.name.c_str(), (unsigned long long)instructions, (unsigned long long)blocks.size(),

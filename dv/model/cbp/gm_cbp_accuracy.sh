@@ -8,6 +8,7 @@ target=1.10
 timeout_seconds=${DV_TEST_TIMEOUT:-600}
 jobs_at_once=${DV_JOBS:-2}
 read -r -a model_options <<<"${ACCURACY_MODEL_OPTIONS:-}"
+read -r -a rtl_options <<<"${ACCURACY_RTL_OPTIONS:-}"
 log_dir="$build/accuracy"
 mkdir -p "$log_dir"
 
@@ -16,7 +17,7 @@ run_rtl() {
   local program=$1
   local command=("$build/sim_default/Vgm_ifu" --name "accuracy_$program" --elf "$build/prog/$program.elf"
     --trace "$build/trace/$program.trace" --btb 4096 --ftq 32 --ras 32 --ways 4 --seed 1
-    --coverage-file "$log_dir/$program.coverage.dat")
+    --coverage-file "$log_dir/$program.coverage.dat" "${rtl_options[@]}")
   if [ ! -x "${command[0]}" ]; then
     echo "FAIL accuracy_$program: ${command[0]} was not built" >"$log_dir/$program.rtl.out"
     : >"$log_dir/$program.rtl.log"
@@ -45,6 +46,40 @@ figure() {
   local figure_file=$2
   grep -qE '^PASS ' "$verdict_file" || return 1
   grep -oE 'conditional MPKI [0-9.]+' "$figure_file" | tail -1 | awk '{print $3}'
+}
+
+# the same run's conditional predictor alone, with the loop predictor's overrides
+loop_figure() {
+  grep -oE 'MPKI [0-9.]+ without the loop predictor' "$1" | tail -1 | awk '{print $2}'
+}
+
+loop_counts() {
+  grep -oE '[0-9]+ overrides \([0-9]+ wrong\)' "$1" | tail -1 | tr -d '()' | awk '{print $1 "/" $3}'
+}
+
+# per program, MPKI with and without the loop predictor in both models, and the overrides (wrong) of each
+loop_table() {
+  local ahead_on=0 ahead_off=0 model_on=0 model_off=0
+  echo "loop predictor in the models, MPKI with and without it, and overrides/wrong:"
+  printf '  %-13s %9s %9s %9s %9s %13s %13s\n' program "ahd LP" "ahd noLP" "ref LP" "ref noLP" "ahd ovr" "ref ovr"
+  for program in "${programs[@]}"; do
+    local ahead model ahead_alone model_alone
+    ahead=$(figure "$log_dir/$program.ahead.out" "$log_dir/$program.ahead.out")
+    model=$(figure "$log_dir/$program.model.out" "$log_dir/$program.model.out")
+    ahead_alone=$(loop_figure "$log_dir/$program.ahead.out")
+    model_alone=$(loop_figure "$log_dir/$program.model.out")
+    if [ -z "$ahead" ] || [ -z "$model" ] || [ -z "$ahead_alone" ] || [ -z "$model_alone" ]; then
+      printf '  %-13s no figure\n' "$program"
+      continue
+    fi
+    printf '  %-13s %9.3f %9.3f %9.3f %9.3f %13s %13s\n' "$program" "$ahead" "$ahead_alone" "$model" "$model_alone" \
+      "$(loop_counts "$log_dir/$program.ahead.out")" "$(loop_counts "$log_dir/$program.model.out")"
+    ahead_on=$(awk -v a="$ahead_on" -v b="$ahead" 'BEGIN { printf "%.3f", a + b }')
+    ahead_off=$(awk -v a="$ahead_off" -v b="$ahead_alone" 'BEGIN { printf "%.3f", a + b }')
+    model_on=$(awk -v a="$model_on" -v b="$model" 'BEGIN { printf "%.3f", a + b }')
+    model_off=$(awk -v a="$model_off" -v b="$model_alone" 'BEGIN { printf "%.3f", a + b }')
+  done
+  printf '  %-13s %9.3f %9.3f %9.3f %9.3f\n' sum "$ahead_on" "$ahead_off" "$model_on" "$model_off"
 }
 
 # the model alone compares its ahead lookup with the reference, for a design study
@@ -77,6 +112,7 @@ if [ "$model_only" = 1 ]; then
     model_sum=$(awk -v a="$model_sum" -v b="$model" 'BEGIN { printf "%.3f", a + b }')
   done
   ratio=$(awk -v r="$ahead_sum" -v m="$model_sum" 'BEGIN { printf "%.3f", r / m }')
+  loop_table
   echo "accuracy-model: ahead lookup $ahead_sum MPKI against reference $model_sum MPKI, ratio $ratio${ACCURACY_MODEL_OPTIONS:+, options $ACCURACY_MODEL_OPTIONS}"
   exit 0
 fi
@@ -127,6 +163,8 @@ printf '%-13s %9.3f %9.3f %9.3f %9.3f %7s %7s\n' sum "$rtl_sum" "$own_sum" "$ahe
   "$ahead_ratio"
 echo "RTL own: trained slots whose direction from the conditional predictor was wrong, per thousand instructions"
 
+loop_table
+
 # training records refused by the full queue, charged to the consumer that held the oldest record
 echo "training drops by program, consumer and conditional table:"
 for program in "${programs[@]}"; do
@@ -134,7 +172,7 @@ for program in "${programs[@]}"; do
   printf '  %-13s %s\n' "$program" "${line:-no figure}"
 done
 
-summary="RTL $rtl_sum MPKI against reference model $model_sum MPKI summed over $measured of ${#programs[@]} programs, ratio $ratio (target $target), model ahead lookup $ahead_sum MPKI ratio $ahead_ratio, training delay $delay blocks${ACCURACY_MODEL_OPTIONS:+, model options $ACCURACY_MODEL_OPTIONS}"
+summary="RTL $rtl_sum MPKI against reference model $model_sum MPKI summed over $measured of ${#programs[@]} programs, ratio $ratio (target $target), model ahead lookup $ahead_sum MPKI ratio $ahead_ratio, training delay $delay blocks${ACCURACY_MODEL_OPTIONS:+, model options $ACCURACY_MODEL_OPTIONS}${ACCURACY_RTL_OPTIONS:+, simulator options $ACCURACY_RTL_OPTIONS}"
 met=$(awk -v r="$rtl_sum" -v m="$model_sum" -v t="$target" 'BEGIN { print (m > 0 && r <= t * m) ? 1 : 0 }')
 if [ "$failed" -ne 0 ]; then
   echo "FAIL accuracy: $failed programs gave no figure; $summary"
