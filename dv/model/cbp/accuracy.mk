@@ -3,7 +3,8 @@ ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_u
 # blocks between a prediction and its training in the model, the FTQ occupancy at commit (about 12) plus the
 # training queue backlog (about 6) that the testbench reports for these programs
 ACCURACY_DELAY ?= 18
-# options of the model for a design study, for example --path3 0 --path2 0 --offsets 0,0,0,0, or --loop 0
+# options of the model for a design study, for example --path3 0 --path2 0 --offsets 0,0,0,0, --loop 0 or
+# --loop-turn 1
 ACCURACY_MODEL_OPTIONS ?=
 # options added to the simulator's command line
 ACCURACY_RTL_OPTIONS ?=

@@ -23,6 +23,7 @@ struct Options {
   unsigned delay = 16;
   bool ahead = false;
   bool loop = true;
+  bool loop_turn = false;
 };
 
 unsigned slot_type(Cti cti) {
@@ -53,6 +54,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--elf") options.elf = value;
     else if (key == "--delay") options.delay = std::stoul(value);
     else if (key == "--loop") options.loop = std::stoul(value) != 0;
+    else if (key == "--loop-turn") options.loop_turn = std::stoul(value) != 0;
     else if (key == "--fly-terms") cbp_indexing().fly_terms = std::stoul(value);
     else if (key == "--fly-shift") cbp_indexing().fly_shift = std::stoi(value);
     else if (key == "--path3") cbp_indexing().path3_bits = std::stoul(value);
@@ -125,6 +127,7 @@ int main(int argc, char **argv) {
   uint64_t cbp_mispredicts = 0;
   LpConfig loop_config;
   loop_config.enable = options.loop;
+  loop_config.turn = options.loop_turn;
   LpRunner loop(options.ahead, options.delay);
 
   for (const Step &step : steps) instructions += !step.trap;
@@ -191,11 +194,12 @@ int main(int argc, char **argv) {
   double cbp_mpki = instructions ? 1000.0 * double(cbp_mispredicts) / double(instructions) : 0;
   const LpModel::Counts &lp = loop.model().counts();
   std::printf("%s: loop predictor %s, %llu overrides (%llu wrong), %llu entries allocated, %llu allocations refused, "
-              "%llu trainings, %llu on a replaced entry; without it %llu mispredicts, MPKI %.3f without the loop "
+              "%llu trainings, %llu on a replaced entry, %llu turned; without it %llu mispredicts, MPKI %.3f without the loop "
               "predictor\n",
               options.name.c_str(), options.loop ? "enabled" : "disabled", (unsigned long long)lp.overrides,
               (unsigned long long)lp.wrong, (unsigned long long)lp.allocations, (unsigned long long)lp.refused,
-              (unsigned long long)lp.trained, (unsigned long long)lp.stale, (unsigned long long)cbp_mispredicts,
+              (unsigned long long)lp.trained, (unsigned long long)lp.stale, (unsigned long long)lp.turned,
+              (unsigned long long)cbp_mispredicts,
               cbp_mpki);
   std::printf("PASS %s: %llu instructions, %llu blocks, %llu conditional branches, %llu conditional mispredicts, "
               "conditional MPKI %.3f, training delay %u blocks%s\n",

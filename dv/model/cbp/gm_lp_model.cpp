@@ -105,6 +105,12 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
         if (e.synced && runs >= e.trip) e.conf = 0;
       } else if (!e.synced) {
         e.synced = true;
+      } else if (cfg.turn && m.count == 0) {
+        ++counts_.turned;
+        e.dir = out;
+        e.synced = false;
+        e.trip = 0;
+        e.conf = 0;
       } else if (m.count == kLpCountMax) {
         e.conf = 0;
       } else if (e.trip == runs) {

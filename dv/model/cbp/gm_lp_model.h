@@ -33,6 +33,9 @@ struct LpConfig {
   bool enable = true;
   bool part_en = false;
   unsigned owner = 0;
+  // study option, not in the design: a synced entry whose branch leaves twice in a row takes the
+  // direction it left in as its continuing one, and syncs again
+  bool turn = false;
 };
 
 // lookup of one slot, carried with the block to its training
@@ -88,6 +91,7 @@ class LpModel {
     uint64_t refused = 0;    // allocations that found no way and aged the set
     uint64_t trained = 0;
     uint64_t stale = 0;      // hit slots whose entry was reallocated before training
+    uint64_t turned = 0;
   };
   const Counts& counts() const { return counts_; }
 
