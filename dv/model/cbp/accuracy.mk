@@ -12,21 +12,30 @@ export ACCURACY_MODEL_OPTIONS ACCURACY_RTL_OPTIONS
 ACCURACY_SOURCES := $(DV_ROOT)/model/cbp/gm_cbp_accuracy.cpp $(DV_ROOT)/model/cbp/gm_cbp_model.cpp \
   $(DV_ROOT)/model/cbp/gm_lp_model.cpp $(DV_MODEL_SOURCES)
 
-.PHONY: accuracy accuracy-model
+.PHONY: accuracy accuracy-model lp-model-check
 
 $(DV_BUILD)/bin/gm_cbp_accuracy: $(ACCURACY_SOURCES) $(DV_MODEL_HEADERS) $(DV_ROOT)/model/cbp/gm_cbp_model.h \
   $(DV_ROOT)/model/cbp/gm_lp_model.h
 	@mkdir -p $(@D)
 	$(DV_CXX) $(DV_CXXFLAGS) -I$(DV_ROOT)/model $(ACCURACY_SOURCES) -o $@
 
+$(DV_BUILD)/bin/gm_lp_check: $(DV_ROOT)/model/cbp/gm_lp_check.cpp $(DV_ROOT)/model/cbp/gm_lp_model.cpp \
+  $(DV_ROOT)/model/cbp/gm_lp_model.h
+	@mkdir -p $(@D)
+	$(DV_CXX) $(DV_CXXFLAGS) $(DV_ROOT)/model/cbp/gm_lp_check.cpp $(DV_ROOT)/model/cbp/gm_lp_model.cpp -o $@
+
+# directed cases of the loop predictor model against its specification
+lp-model-check: $(DV_BUILD)/bin/gm_lp_check
+	$(DV_BUILD)/bin/gm_lp_check
+
 # a prerequisite that does not build leaves its programs without a figure, so the verdict is always printed
-accuracy:
+accuracy: lp-model-check
 	-$(MAKE) -k $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/prog/%.elf) $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) \
 	  $(DV_BUILD)/sim_default/Vgm_ifu $(DV_BUILD)/bin/gm_cbp_accuracy
 	DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)
 
 # the model's ahead lookup against the reference only, for the indexing study
-accuracy-model:
+accuracy-model: lp-model-check
 	$(MAKE) $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/prog/%.elf) $(ACCURACY_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) \
 	  $(DV_BUILD)/bin/gm_cbp_accuracy
 	ACCURACY_MODEL_ONLY=1 DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) \
