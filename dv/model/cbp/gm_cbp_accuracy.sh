@@ -170,6 +170,9 @@ echo "training drops by program, consumer and conditional table:"
 for program in "${programs[@]}"; do
   line=$(grep -hE 'training drops by consumer' "$log_dir/$program.rtl.log" 2>/dev/null | sed 's/^[^:]*: //')
   printf '  %-13s %s\n' "$program" "${line:-no figure}"
+  if [ -n "$line" ] && ! grep -q 'loop' <<<"$line"; then
+    printf '  %-13s the simulator names no loop predictor consumer, so its drops are not known\n' ""
+  fi
 done
 
 summary="RTL $rtl_sum MPKI against reference model $model_sum MPKI summed over $measured of ${#programs[@]} programs, ratio $ratio (target $target), model ahead lookup $ahead_sum MPKI ratio $ahead_ratio, training delay $delay blocks${ACCURACY_MODEL_OPTIONS:+, model options $ACCURACY_MODEL_OPTIONS}${ACCURACY_RTL_OPTIONS:+, simulator options $ACCURACY_RTL_OPTIONS}"
