@@ -182,6 +182,34 @@ void saturation() {
   check(e && e->trip == 300 && e->conf == 0, "an exit seen at 1,023 keeps the trip count");
 }
 
+// a record whose slot 0 raises the age of its entry and whose slot 1 fails to allocate in the
+// same set: the two cancel for that entry, and the other ways fall
+void same_record() {
+  Single s;
+  const uint64_t loop = 0x80000010;
+  for (int exit = 0; exit < 6; ++exit) {
+    for (int i = 1; i <= 10; ++i) s.run(loop, i < 10, 1);
+  }
+  for (int i = 1; i <= 3; ++i) s.run(loop + (uint64_t(i) << 16), 0, 1);
+  unsigned set = LpModel::set_of(loop);
+  for (int i = 1; i < 10; ++i) s.run(loop, 1, 1);
+  LpRecord rec;
+  rec.slot[0] = cond(loop, 0);
+  rec.slot[1] = cond(loop + (uint64_t(4) << 16), 0);
+  rec.meta = s.lp.lookup(rec.slot, s.cfg);
+  rec.cbp_taken = 3;
+  rec.predicted = s.lp.predict(rec.slot, rec.meta, rec.cbp_taken);
+  check(rec.meta[0].over && (rec.predicted & 1) == 0 && !rec.meta[1].hit, "override at the exit, slot 1 misses");
+  s.lp.update(rec, s.cfg);
+  s.lp.train(rec, s.cfg);
+  unsigned way = rec.meta[0].way;
+  check(s.lp.counts().refused == 1, "the allocation of slot 1 finds no way");
+  for (unsigned w = 0; w < kLpWays; ++w) {
+    unsigned want = w == way ? kLpAgeMax : kLpAgeMax - 1;
+    check(s.lp.entry(set, w).age == want, "an age rise and a fall of one record cancel");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -191,6 +219,7 @@ int main() {
   shared_entry();
   stale_training();
   saturation();
+  same_record();
   if (failures) return 1;
   std::printf("PASS lp_model_check\n");
   return 0;

@@ -77,9 +77,18 @@ void LpModel::update(const LpRecord& rec, const LpConfig& cfg) {
   }
 }
 
+// The victim and the ages come from the set as it was before the record, so an age rise of one
+// slot and the fall of a failed allocation of the other cancel, and an allocation replaces an
+// entry that the other slot trained.
 void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
   if (!cfg.enable) return;
+  const auto before = sets_;
+  bool rise[kLpSets][kLpWays] = {};
+  bool fall[kLpSets] = {};
   bool tried = false;
+  int alloc_set = -1;
+  int alloc_way = -1;
+  unsigned alloc_slot = 0;
   for (int s = 0; s < 2; ++s) {
     const LpSlot& slot = rec.slot[s];
     const LpSlotMeta& m = rec.meta[s];
@@ -119,7 +128,7 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
         e.trip = runs;
         e.conf = 0;
       }
-      if (m.over && predicted == out && ((rec.cbp_taken >> s) & 1) != out) e.age = std::min(e.age + 1, kLpAgeMax);
+      if (m.over && predicted == out && ((rec.cbp_taken >> s) & 1) != out) rise[set][m.way] = true;
       continue;
     }
 
@@ -128,32 +137,46 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
     tried = true;
     int way = -1;
     for (unsigned w = 0; w < kLpWays && way < 0; ++w) {
-      if (!sets_[set][w].valid) way = int(w);
+      if (!before[set][w].valid) way = int(w);
     }
     for (unsigned w = 0; w < kLpWays && way < 0 && cfg.part_en; ++w) {
-      if (sets_[set][w].owner != rec.owner) way = int(w);
+      if (before[set][w].owner != rec.owner) way = int(w);
     }
     for (unsigned w = 0; w < kLpWays && way < 0; ++w) {
-      if (sets_[set][w].age == 0) way = int(w);
+      if (before[set][w].age == 0) way = int(w);
     }
     if (way < 0) {
       ++counts_.refused;
-      for (LpEntry& e : sets_[set]) {
-        if (e.valid && e.age) --e.age;
-      }
+      fall[set] = true;
       continue;
     }
-    ++counts_.allocations;
-    LpEntry& e = sets_[set][way];
-    e = LpEntry{};
-    e.valid = true;
-    e.owner = rec.owner;
-    e.tag = tag_of(slot.address);
-    e.dir = out ^ 1;
-    e.age = kLpAgeMax;
-    e.alloc = next_alloc_;
-    next_alloc_ = (next_alloc_ + 1) & kLpAllocMask;
+    alloc_set = int(set);
+    alloc_way = way;
+    alloc_slot = unsigned(s);
   }
+
+  // ages
+  for (unsigned set = 0; set < kLpSets; ++set) {
+    for (unsigned w = 0; w < kLpWays; ++w) {
+      bool down = fall[set] && before[set][w].valid && before[set][w].age != 0;
+      LpEntry& e = sets_[set][w];
+      if (rise[set][w] && !down) e.age = std::min(e.age + 1, kLpAgeMax);
+      if (down && !rise[set][w]) --e.age;
+    }
+  }
+
+  if (alloc_set < 0) return;
+  ++counts_.allocations;
+  const LpSlot& slot = rec.slot[alloc_slot];
+  LpEntry& e = sets_[alloc_set][alloc_way];
+  e = LpEntry{};
+  e.valid = true;
+  e.owner = rec.owner;
+  e.tag = tag_of(slot.address);
+  e.dir = slot.taken ^ 1;
+  e.age = kLpAgeMax;
+  e.alloc = next_alloc_;
+  next_alloc_ = (next_alloc_ + 1) & kLpAllocMask;
 }
 
 unsigned LpRunner::block(const std::array<LpSlot, 2>& slot, unsigned cbp_taken, const LpConfig& cfg) {
