@@ -501,6 +501,35 @@ the history bits and the predicted BTB way of B(k+1). The record of B(k) is writ
 FTQ entry at the end of the cycle and holds everything the selection used, so the selection
 of any block in the FTQ can be repeated from its record.
 
+The loop predictor ``gm_lp`` looks up B(k) in the same cycle, from ``gm_iag_pc_q`` and the
+dinfo chosen by its source (``gm_iag_lp_pc``, ``gm_iag_lp_dinfo_valid``, ``gm_iag_lp_dinfo``).
+A slot whose override bit (``gm_lp_ovr_p0``) is set takes the loop predictor's direction
+(``gm_lp_dir_p0``) in place of the conditional predictor's, and the exit is then chosen from the
+final directions as usual. The override arrives about a quarter of the cycle in, so
+``gm_iag_exit`` forms the outcome of each slot for both directions from the early inputs and
+the final direction selects last. The need for the block's own BTB entry, which decides a tag
+correction and so the advance, is formed for all four direction pairs in the same way. The late
+bits therefore reach the exit bits and the advance through two multiplexer levels, and the
+candidate next addresses do not depend on them.
+
+The loop predictor's entries change with training while a block waits in the final-selection
+register, and a waiting block can be fetched and delivered before it advances. ``gm_iag``
+therefore keeps the override, direction and metadata of the block's first cycle in the register
+and selects from them while it waits, so its record never changes its exit after the aligner has
+checked it. A tag correction changes the dinfo, so the repeated selection looks up again.
+
+The record holds the final directions after any override in its TAKEN field and the loop
+metadata (``gm_lp_meta_p0``) in its LPM field. The conditional predictor trains from the
+directions in its own metadata, so an override does not change what it learns, while a repair
+and the loop predictor's training see the directions that were followed.
+
+``gm_lp`` updates its speculative counts at the end of the cycle in which B(k) advances
+(``gm_iag_lp_adv``, which is ``gm_iag_adv_p0``). The slots it counts are the conditional slots
+that the final exit reaches (``gm_iag_lp_reach``), in their final directions
+(``gm_iag_lp_taken``). A selection repeated for a tag correction does not advance, and the
+catch-up advance of a redirect (see "Checkpoint rows") raises only ``gm_iag_tbl_adv_p0``, so
+neither is counted.
+
 A direct slot can be taken only with the targets of B(k)'s own BTB entry. When a tag correction
 has found no entry for B(k) and the conditional predictor takes one of its conditional slots,
 the block is still predicted to fall through, but the slot is left out of the dinfo written to
@@ -571,6 +600,174 @@ from the count saved for entry m (the live count when B(m) is still in the final
 register) and the filled flag, and ``gm_iag`` predicts a return of the corrected block only
 while it is high. A return found by a misfetch right after a flush then falls through, as it
 would have in the original selection.
+
+Loop predictor
+--------------
+
+``gm_lp`` keeps 32 entries in flops, four ways of eight sets, with entry e = set x 4 + way.
+Every field of every entry is reset, so the count vector that goes into the checkpoint row is
+always known.
+
+.. list-table:: Loop predictor state, per entry unless noted
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Contents
+   * - ``gm_lp_valid_q``
+     - 1
+     - entry holds a branch
+   * - ``gm_lp_owner_q``
+     - 6
+     - owner of the record that allocated it
+   * - ``gm_lp_tag_q``
+     - 12
+     - tag of the branch address
+   * - ``gm_lp_dir_q``
+     - 1
+     - continuing direction (1 for taken)
+   * - ``gm_lp_trip_q``
+     - 10
+     - trip count
+   * - ``gm_lp_conf_q``, ``gm_lp_age_q``
+     - 2, 2
+     - confidence and age
+   * - ``gm_lp_synced_q``
+     - 1
+     - the count has been aligned with a committed exit
+   * - ``gm_lp_count_q``
+     - 10
+     - speculative count, driven out as ``gm_lp_snap_p0``
+   * - ``gm_lp_alloc_q``
+     - 8
+     - allocation number
+   * - ``gm_lp_exit_q``
+     - 1
+     - count + 1 equals the trip count
+   * - ``gm_lp_sure_q``
+     - 1
+     - confidence 3 and count below 1,023
+   * - ``gm_lp_next_alloc_q``
+     - 8, one
+     - number of the next allocation
+
+Lookup
+~~~~~~
+
+The lookup of B(k) is not ahead-pipelined. Each slot adds its offset to the start halfword
+inside the line (a 5-bit add) to form its set and tag. Every entry's tag, valid bit and, with
+PART_EN set, owner are compared with both slots' tags while the add runs, and the set then
+picks the four compare bits of its ways. A slot whose branch has two entries takes the lowest
+way. Hit, override and direction are an and-or of the first matching way with the set's
+``gm_lp_sure_q``, ``gm_lp_dir_q`` and ``gm_lp_exit_q`` bits, so no adder or count compare lies
+on the path into the final selection of ``gm_iag``. The two compare bits are formed from the
+next-state count and trip count and registered with them. A missed slot drives all-zero
+metadata and direction.
+
+Two slots name one entry exactly when they carry one offset, because two branch addresses in
+one line differ either in the set bits or in the two low tag bits. Slot 1 therefore misses
+when slot 0 holds a conditional branch at its offset, which keeps the way encoders off slot
+1's hit. A synthesis of ``gm_lp`` alone at the slow corner, with inputs arriving 100 ps after
+the clock, puts the hit, override and direction outputs about 700 ps after it (0.28 of the
+cycle).
+
+Each hit slot drives the metadata below, which goes into the block record and comes back with
+the correction and the training record. Slot 0 takes bits 28:0 and slot 1 bits 57:29. The set
+and way name the entry that the lookup found, and the correction and the training write that
+entry alone.
+
+.. list-table:: Loop metadata of one slot
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - hit
+   * - 1
+     - override used
+   * - 3:2
+     - way
+   * - 7:4
+     - offset looked up
+   * - 15:8
+     - allocation number
+   * - 25:16
+     - count seen
+   * - 28:26
+     - set
+
+Counts
+~~~~~~
+
+At the end of cycle k each hit slot that ``gm_iag_lp_reach`` marks sets its entry's count to
+the count plus one (held at 1,023) when ``gm_iag_lp_taken`` is the continuing direction, and
+to zero otherwise, but only with ``gm_iag_lp_adv``. The reach and taken bits come late in the
+cycle, so both outcomes and their compare bits are formed beside the other count sources and
+chosen last. A trip count learned by training in the same cycle is the count seen plus one,
+so the exit bit of that entry is the next count equal to the count seen. These compares are
+made for the two trained entries only, which keeps the adders out of the training path. In
+the same synthesis, with the update inputs arriving 1,600 ps after the clock, the latest
+register path runs from the training record register to the compare bits with 120 ps to spare.
+
+``gm_iag_lp_load`` writes all 32 counts at the end of its cycle. ``gm_iag_lp_fix`` corrects
+B(m)'s hit slots at the same edge: the count seen plus one (saturating) when the corrected path
+reaches the slot in the continuing direction, zero when it reaches it in the other direction,
+and the count seen when it does not reach it. Each slot writes the entry named by the set and
+way of its metadata, while that entry is valid and holds the recorded allocation number and,
+with PART_EN set, the record's owner. An entry of another set that holds the same way and
+number keeps its count.
+
+Training
+~~~~~~~~
+
+``gm_lp_trn_ready`` is tied high. ``gm_lp_train`` registers the record it takes, because the
+queue drives it through its read mux, and trains at the end of the next cycle. Allocation
+needs the set and tag of each slot, which are formed from the start address and the predecoded
+offset before the register, and only they are kept of the address. The status outputs come
+from the record as it is taken. A record taken in a flush cycle is dropped at the register. A hit slot trains
+the entry named by the set and way of its metadata, when predecode holds a resolved
+conditional branch at the offset of the lookup and the entry is valid with the recorded
+allocation number and, with PART_EN set, the record's owner. Training writes the trip count,
+confidence, synced bit and age, never the count.
+
+The first resolved conditional slot that missed and was mispredicted allocates in its set.
+The victim is the first invalid way, then with PART_EN set the first way of another owner,
+then the first way of age zero. The way is chosen from the set as it was before the record.
+When no way qualifies the ages of the set fall by one and nothing is allocated. A new entry
+takes the record's owner, the tag, the direction opposite to the resolved one, age 3 and the
+counter's number, and the counter advances. The counter is not cleared by a flush. With
+LP_EN clear or in a flush cycle the registered record trains nothing. The status outputs count
+every record taken, trained or not.
+
+A flush clears every valid bit at its edge and leaves the other fields. LP_EN is used as it
+arrives from ``gm_cfg``, without a register of its own.
+
+Writes that meet
+~~~~~~~~~~~~~~~~
+
+.. list-table:: Several writes to one entry at one edge
+   :header-rows: 1
+
+   * - Writes
+     - Outcome
+   * - Speculative update and load
+     - The loaded count. The update belongs to a block younger than the repaired one.
+   * - Load and correction
+     - The corrected count.
+   * - Correction of slot 0 and of slot 1
+     - Slot 0's value. The metadata of one lookup never names one entry in both slots.
+   * - Training and a count write
+     - Both apply. Training writes trip count, confidence, synced bit and age, and the count
+       is the one the update, load or correction writes.
+   * - Allocation and any count write or training
+     - The allocation replaces the entry and its count is zero.
+   * - Allocation and training of the other slot of the same record
+     - The allocation, when it picks the trained entry by its age of zero.
+   * - Age rise and the fall of a failed allocation of the same record
+     - They cancel and the age is kept.
+   * - Flush and training
+     - Every valid bit is cleared. The record taken in the cycle before trains nothing, and
+       the record taken with the flush is dropped.
 
 Redirects and restart
 ---------------------
@@ -676,6 +873,39 @@ the redirecting slot and the corrected outcomes are inserted. The return stack t
 pointer, the top and the entry below the top saved for B(m), writes both entries back and
 applies B(m)'s corrected operation.
 
+The loop predictor's counts are repaired in r+1 in two steps on one edge. ``gm_iag_lp_load``
+loads every count from the loop field of the restored row (see "Checkpoint rows"), which holds
+the counts just after B(m)'s own update. ``gm_iag_lp_fix`` then corrects the slots of B(m) that
+hit, from the metadata and owner of entry m's record (``gm_iag_lp_fix_meta``,
+``gm_iag_lp_fix_owner``) and the slots that the repeated selection reaches
+(``gm_iag_lp_fix_reach``, ``gm_iag_lp_fix_taken``). A slot is reached only while the corrected
+dinfo still holds a conditional at the offset that B(m)'s lookup used (``GM_LP_MS_OFF``), so a
+branch that a misfetch moved or removed keeps the count its lookup saw.
+
+.. list-table:: Loop predictor correction of B(m)
+   :header-rows: 1
+
+   * - Redirect
+     - Slots reached
+     - Direction
+   * - mispredict
+     - the slots that the corrected exit reaches
+     - resolved where the back end has resolved the slot (slot 0 not taken when slot 1
+       resolved), recorded otherwise
+   * - misfetch
+     - the slots that the exit of the corrected dinfo reaches
+     - recorded, or resolved where resolved
+   * - serializing commit
+     - the conditional slots before the serializing instruction
+     - recorded, or resolved where resolved
+   * - refetch
+     - none, and no load
+     -
+
+A not-taken mispredict in slot 0 that restarts at the rest of the block reaches slot 1 through
+this correction, in its recorded direction. The rest is fetched without a new selection, so
+slot 1 is counted exactly once.
+
 Ordering rules
 ~~~~~~~~~~~~~~
 
@@ -731,8 +961,11 @@ Each table exports its pipeline registers as a snapshot.
    * - ``gm_dip``
      - 40
      - registered two-ahead output with its lookup flag, read index and its valid bit
+   * - ``gm_lp``
+     - 320
+     - speculative count of every entry, entry set x 4 + way at bits entry x 10
 
-The row is 1,882 bits and is stored in eight 64x256 macros. In the cycle B(m+1) is in the
+The row is 2,202 bits and is stored in nine 64x256 macros. In the cycle B(m+1) is in the
 final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
 RAM. The row then holds the stages for positions m+1 to m+4, and none of its terms comes from
 B(m+1), so it serves any successor of B(m). On a redirect of entry m in cycle r, row m is read
@@ -766,6 +999,14 @@ reach a table. For a redirect of entry m the restored state comes from one of th
        presents until the end of r+1. No output stage of row m exists in r+1 to settle X's BTB
        way, so X may need a tag correction. If a table stalls in r+1, the tables are given the
        live snapshot instead, and ``gm_cbp`` advances its own stages as described below
+
+The loop counts come from the same sources, except in the last case. There B(m) never
+advanced, so its update was never made, the live counts are already those of row m, and
+``gm_iag_lp_load`` stays low. The correction of B(m) is made in every case. The loop field holds
+the counts of the cycle in which the row is written, so it also holds the training of the edge
+that made B(m)'s update, and of later edges when the write was displaced. An entry allocated by
+that training has a count of zero in the row and is not synced, so its count reaches no
+prediction.
 
 The live snapshot in the last case is one position behind row m: its output stage holds B(m)'s
 own lookup, so it is loaded only when a table stalls in r+1. ``gm_cbp`` recognizes that case
@@ -875,7 +1116,10 @@ Training
 --------
 
 Every committed block becomes a training record in a 16-entry commit-ordered queue in
-``gm_ghm``. Each table consumes records at its own pace and updates its rows by
+``gm_ghm``. The queue has five consumers, numbered in this order in its valid, ready and
+read-pointer vectors: ``gm_cbp``, ``gm_btb``, ``gm_ijp``, ``gm_dip`` and ``gm_lp``. The
+training record carries the block's loop metadata (``GM_TR_LPM``), and ``gm_lp`` takes a
+record every cycle. Each table consumes records at its own pace and updates its rows by
 read-modify-write through its single RAM port on a bank that the prediction reads leave free.
 A record that targets a row already being modified by an older record takes the merged row.
 
@@ -910,7 +1154,8 @@ without a free one. Its tables are trained only by a record that was mispredicte
 confident, so warm tables cause no such steal. A record older than a flush of the structure it
 trains is discarded. The records of blocks committed in the cycle of the serializing commit
 reach the queue one cycle after its flush, so the queue also discards for those tables the
-records that arrive in the cycle after a flush.
+records that arrive in the cycle after a flush. For ``gm_lp`` the flush is ``FLUSH.LP`` or a
+change of POLICY, which ``gm_cfg`` folds into ``gm_cfg_flush[GM_FL_LP]``.
 
 Only blocks committed on the commit lanes make records. A serializing commit releases its
 entry without one, so the branches of that block before the serializing instruction are not
@@ -985,7 +1230,7 @@ Contents are not reset, so every structure in RAM is qualified by reset flops.
    * - ``gm_dip`` two-ahead table
      - 1 x fakeram_256x128
    * - checkpoint RAM
-     - 8 x fakeram7_64x256
+     - 9 x fakeram7_64x256
 
 The history checkpoints of ``gm_ghm`` are not in RAM. Each FTQ entry keeps only the head
 pointer, bit count and path history after its block, in flops, and a repair rebuilds the folded
