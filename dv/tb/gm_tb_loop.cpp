@@ -795,6 +795,11 @@ void LoopCheck::edge() {
   }
 
   train();
+  // records still on their way into the entries come from blocks committed before the flush
+  if (now_.flush) {
+    discarded_before_ += pending_.size();
+    pending_.clear();
+  }
   apply_training();
   // LOOP_OVERRIDES and LOOP_WRONG are read during the run as well, and may lag the status outputs by a few cycles
   override_history_.push_back({stat_overrides_, stat_wrong_total_});
