@@ -24,18 +24,12 @@ Failing tests
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed.
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50, the count that a predictor with at most 128 outcomes of history must make. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds, and the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
-   * - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_two_close``, ``lp_exit_in_flight``, ``lp_refetch_mid_loop``, ``lp_partition_owners`` and their FTQ twins, ``lp_diff_start_small``
-     - The loop exits stay mispredicted after the warm-up, and the model agrees with the design in every lookup and count. The first iterations of a loop are predicted not taken while the BTB is cold and resolve taken, so the allocation rule of the specification (any mispredicted slot that missed) gives the branch an entry that continues on not taken, one per record in flight. Between exits every taken iteration then counts as an exit of one iteration, the entry learns a trip count of 1 and reaches confidence 3, and its override predicts taken at every real exit and not taken right after it. The counted loops in ``lp_counted`` show 54 mispredicted exits of 115 with LP_EN set against 38 with it cleared.
-   * - ``lp_diff_start``, ``lp_diff_start_large``, ``lp_redirect_young_large``
-     - A block is fetched from final selection while it waits there, and a training record changes the confidence of its slot 0 entry before it stands, so the override of slot 0 appears and disappears while the block waits. The delivered block exits at slot 0, its stand exits at slot 1, and the next block is delivered from the stand's target (in ``lp_diff_start`` at cycle 24896 the block after entry 28 starts at 0x80000040 where entry 28 exited to 0x80000058).
+   * - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_two_close``, ``lp_diff_start``, ``lp_exit_in_flight``, ``lp_partition_owners`` and their FTQ twins, ``lp_refetch_mid_loop``
+     - Loop exits stay mispredicted after the warm-up while the model agrees with the design in every lookup and count, so the rows fail on the specification. The first iterations of a loop are predicted not taken while the BTB is cold and resolve taken, and the allocation rule (any mispredicted slot that missed) gives the branch an entry that continues on not taken, one per record in flight. Between exits every taken iteration counts as an exit of one iteration, the entry learns a trip count of 1 and reaches confidence 3, and its override predicts taken at every real exit and not taken right after it. ``lp_counted`` mispredicts 54 of 115 exits with LP_EN set against 38 with it cleared, ``lp_two_close`` 113 of 113 against 21.
    * - ``lp_no_bypass_straddle``, ``lp_no_bypass_straddle_small``, ``lp_apb_changes_small``, ``lp_apb_changes_large``
-     - With POLICY set, a block whose only conditional is a straddling branch in slot 1 at offset 0 (decode information 0x108000) increments the count of the entry it hits when it stands with that slot taken, although taken is the entry's exit direction and the design's own correction zeroes the count for the same direction (``lp_no_bypass_straddle``, cycle 205, count 1 to 2 where the model sets 0).
-   * - ``lp_injected_redirects_small``
-     - A serializing commit after a not-taken mispredict in the same block corrects slot 0 with its predicted direction (taken), while the path reached the serializing instruction through slot 0 not taken, so the design sets the count to 0 where the model adds one (cycle 2807). The specification says the slots before the serializing instruction are reached in their predicted directions, which is ambiguous after such a correction.
-   * - ``lp_replace_owner_change_no_reads``
-     - At the end of the run LOOP_OVERRIDES reads 0x28ff while the status outputs of ``gm_lp`` pulsed 0x2900 times and the model agrees with every one. One increment is lost in a run with 125 owner switches and 164 enable changes, and the cycle was not isolated. The same row with reads during the run (``lp_replace_owner_change``) takes another path and passes.
+     - With POLICY set, a block whose only conditional is a straddling branch in slot 1 at offset 0 (decode information 0x108000) increments the count of the entry it hits when it stands with that slot taken, although taken is the entry's exit direction and the design's own correction zeroes the count for the same direction. The bound checker's ``a_count_update`` fires on the same cycle (``lp_no_bypass_straddle``, entry 8, cycle 207).
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
-     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (256 of 301 warm redirects meet it) and cleared (263 of 313). Every loop predictor check of the rows passes.
+     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (256 of 301 warm redirects meet it, 2.49 bubbles in five blocks) and cleared (263 of 313, 2.48). Every loop predictor check of the rows passes.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -49,6 +43,12 @@ not rows of the test list.
 
    * - Run
      - Finding
+   * - ``lp_diff_start`` (seed 210) on the design merged from ``lp-integ`` at ``7487346``
+     - A block fetched from final selection while it waited there changed its slot 0 override before it stood, because a training record raised and then cleared the entry's confidence. The block was delivered exiting at slot 0 (0x80000050 to 0x80000058) and stood exiting at slot 1, and the next block was delivered from 0x80000040 (cycle 24896). The row passes this point on the design merged at ``0b611e0``, where training takes one more cycle, which may only hide it.
+   * - ``lp_replace_owner_change`` without reads during the run, on the design merged at ``7487346``
+     - LOOP_OVERRIDES read 0x28ff at the end while the status outputs pulsed 0x2900 times. Not reproduced on the design merged at ``0b611e0``, and the cycle was not isolated.
+   * - ``lp_injected_redirects_small`` on the design merged at ``7487346``
+     - A serializing commit after a not-taken mispredict in the same block corrected slot 0 with its predicted direction (taken), although the path reached the serializing instruction through slot 0 not taken. The specification says such slots are reached in their predicted directions, which is ambiguous after a correction, and the model follows the path. Not reproduced on the design merged at ``0b611e0``.
    * - ``restart_random`` with the warm-misfetch check (``--no-warm-misfetch``), seed 151
      - 15 misfetches on warm code, one of them on the corrected block and 6 later in an epoch begun by a back-end redirect. The same check finds none on ``restart_kinds`` with or without redirects. They cost fetch bandwidth, and no instruction is lost or repeated.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
