@@ -120,6 +120,7 @@ struct Options {
   bool loop_no_reads = false;
   bool lp_no_bypass = false;
   unsigned loop_train_delay = 1;
+  bool lp_flush_phase = false;
   std::vector<std::string> loop_need;
 };
 

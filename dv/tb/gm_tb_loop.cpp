@@ -230,6 +230,13 @@ bool LoopCheck::probes() {
   ftq_entries_ = bench_.options_.ftq_entries;
   stands_.assign(ftq_entries_, LoopStand());
   committed_early_.assign(ftq_entries_, false);
+  if (bench_.options_.lp_flush_phase) {
+    phase_pc_ = bench_.image_.symbol("lp_phase2");
+    if (!phase_pc_) {
+      fail("the program has no lp_phase2 symbol for the flush");
+      ok = false;
+    }
+  }
   ready_ = ok;
   return ok;
 }
@@ -794,6 +801,19 @@ void LoopCheck::edge() {
     stands_[now_.alloc_idx % ftq_entries_].stood = false;
   }
 
+  // FLUSH.LP once the program reaches its second phase, applied by the next serializing commit
+  if (phase_pc_ && !phase_flushed_ && bench_.arch_ < bench_.steps_.size() &&
+      bench_.steps_[bench_.arch_].pc == phase_pc_ && bench_.apb_queue_.empty() && !bench_.apb_busy_) {
+    ApbAccess write;
+    write.write = true;
+    write.address = kRegFlush;
+    write.data = GM_IFU_FLUSH_LP_MASK;
+    bench_.apb_queue_.push_back(write);
+    bench_.flush_pending_ |= GM_IFU_FLUSH_LP_MASK;
+    bench_.want_synthetic_ser_ = true;
+    phase_flushed_ = true;
+  }
+
   train();
   // records still on their way into the entries come from blocks committed before the flush
   if (now_.flush) {
@@ -983,6 +1003,7 @@ void LoopCheck::report(std::string &text, bool &met) {
   if (!records_) fail("no training record was seen");
   if ((restores_ || corrections_) && !count_checks_) fail("redirects were applied and no count was checked");
   if (final_state_ != 2) fail("LOOP_OVERRIDES and LOOP_WRONG were not read at the end of the run");
+  if (phase_pc_ && !phase_flushed_) fail("the program never reached lp_phase2, so FLUSH.LP was not written");
   if (bench_.options_.loop_exits >= 0) {
     if (late) fail(std::to_string(late) + " loop exits mispredicted after " +
                    std::to_string(bench_.options_.loop_exits) + " exits of their branch");

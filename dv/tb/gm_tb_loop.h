@@ -213,6 +213,8 @@ class LoopCheck {
 
   // end of run register reads
   unsigned final_state_ = 0;
+  uint64_t phase_pc_ = 0;
+  bool phase_flushed_ = false;
   uint64_t final_quiet_ = 0;
 };
 

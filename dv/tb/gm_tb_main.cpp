@@ -838,6 +838,10 @@ bool parse(int argc, char **argv, Options &options) {
       options.lp_partition = true;
       continue;
     }
+    if (key == "--lp-flush-phase") {
+      options.lp_flush_phase = true;
+      continue;
+    }
     if (key == "--lp-no-bypass") {
       options.lp_no_bypass = true;
       continue;
