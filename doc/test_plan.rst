@@ -278,7 +278,8 @@ row that names an event with ``--loop-need`` fails when the event never happened
      - ``lp_exit_in_flight``
    * - ``gm_ifu_cov.c_lp_saturation``
      - a speculative count at 1,023
-     - ``lp_counted_on``
+     - none: the 1,500-iteration loop of ``lp_flush_warm`` gets an entry that continues on not
+       taken (see the known issues), whose count is zeroed at every taken iteration
    * - ``gm_ifu_cov.c_lp_both_slots_hit``
      - a standing block with both slots hit
      - ``lp_two_close``
@@ -295,7 +296,10 @@ row that names an event with ``--loop-need`` fails when the event never happened
      - ``lp_counted_on`` and its FTQ twins, ``lp_diff_start``, ``lp_partition_owners``
    * - ``allocation``, ``allocation_in_flight``
      - an allocation while blocks that hold the branch are in flight
-     - ``lp_counted_on``, ``lp_counted_multi_on``
+     - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_replace_queued``, ``lp_redirect_young``
+   * - ``tag_fix``
+     - a tag correction (the other BTB way hit) on a block whose slot takes the override
+     - ``lp_replace_queued``
    * - ``both_slots``
      - inner back edge in slot 0 and outer back edge in slot 1 of one block
      - ``lp_two_close`` and its FTQ twins
@@ -315,6 +319,9 @@ row that names an event with ``--loop-need`` fails when the event never happened
    * - ``disabled_record``
      - records that reach the loop predictor with LP_EN cleared
      - ``lp_counted_off``
+   * - ``flush``
+     - FLUSH.LP written once the loops of ``lp_flush`` are warm (``--lp-flush-phase``)
+     - ``lp_flush_warm``, ``lp_flush_warm_off``
 
 Partitioning and valid checks
 -----------------------------
