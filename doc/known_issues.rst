@@ -25,7 +25,7 @@ Failing tests
    * - ``table_long_history``
      - After warm-up the design makes 301 conditional mispredicts in 200 rounds against a bound of 50, the count that a predictor with at most 128 outcomes of history must make. The model in ahead mode loses the same branches (488 over the run, against 40 without ahead indexing), and in that model the loss appears between spans of 100 and 150 outcomes. The same kernel with a span of 100 (``table_mid_history``) makes one mispredict in 300 rounds, and the test 310 outcomes after its twin in ``long_history`` is predicted, so the loss depends on the pattern. It has not been analysed further.
    * - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_two_close``, ``lp_diff_start``, ``lp_exit_in_flight``, ``lp_partition_owners`` and their FTQ twins, ``lp_refetch_mid_loop``, ``lp_flush_warm``
-     - Loop exits stay mispredicted after the warm-up while the model agrees with the design in every lookup and count, so the rows fail on the specification. The first iterations of a loop are predicted not taken while the BTB is cold and resolve taken, and the allocation rule (any mispredicted slot that missed) gives the branch an entry that continues on not taken, one per record in flight. Between exits every taken iteration counts as an exit of one iteration, the entry learns a trip count of 1 and reaches confidence 3, and its override predicts taken at every real exit and not taken right after it. ``lp_counted`` mispredicts 54 of 115 exits with LP_EN set against 38 with it cleared, ``lp_two_close`` 113 of 113 against 21. A FLUSH.LP after the loops are warm (``lp_flush_warm``) does not help, because the first iteration after a call is still mispredicted not taken.
+     - Loop exits stay mispredicted after the warm-up while the model agrees with the design in every lookup and count, so the rows fail on the specification. The first iterations of a loop are predicted not taken while the BTB is cold and resolve taken, and the allocation rule (any mispredicted slot that missed) gives the branch an entry that continues on not taken, one per record in flight. Between exits every taken iteration counts as an exit of one iteration, the entry learns a trip count of 1 and reaches confidence 3, and its override predicts taken at every real exit and not taken right after it. ``lp_counted`` mispredicts 54 of 115 exits with LP_EN set against 38 with it cleared, ``lp_two_close`` 113 of 113 against 21. A FLUSH.LP after the loops are warm (``lp_flush_warm``) does not help, because the conditional predictor still predicts some iterations not taken, and the first record after the flush (cycle 4074) allocates from such an iteration.
    * - ``lp_no_bypass_straddle``, ``lp_no_bypass_straddle_small``, ``lp_apb_changes_small``, ``lp_apb_changes_large``
      - With POLICY set, a block whose only conditional is a straddling branch in slot 1 at offset 0 (decode information 0x108000) increments the count of the entry it hits when it stands with that slot taken, although taken is the entry's exit direction and the design's own correction zeroes the count for the same direction. The bound checker's ``a_count_update`` fires on the same cycle (``lp_no_bypass_straddle``, entry 8, cycle 207).
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
