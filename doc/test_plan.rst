@@ -239,13 +239,13 @@ and in the lookup metadata, because it reaches no prediction and is zeroed at th
 exit before the entry can sync.
 
 Training records are applied by the model's own rules, one cycle after ``gm_lp`` takes them
-(``--loop-train-delay``), which is the design's latency and is not fixed by the specification. The
-status outputs follow from the record alone and are compared in the cycle the record is taken.
-Records committed before a flush are told
-apart by their place in the commit order, and the count of such blocks that never reached the
-port is printed. The status outputs are compared every cycle, and LOOP_OVERRIDES and LOOP_WRONG
-are read about every thousand cycles and at the end of the run and compared with the model's
-totals (``--loop-no-reads`` keeps only the final read). Lookups within three cycles of a change of
+(``--loop-train-delay``), which is the design's latency and is not fixed by the specification.
+Records committed before a flush are told apart by their place in the commit order, records still
+on their way into the entries at a flush are dropped, and the count of blocks from before a flush
+that never reached the port is printed. The status outputs follow from the record alone and are
+compared every cycle. LOOP_OVERRIDES and LOOP_WRONG are read about every thousand cycles and at
+the end of the run and compared with the model's totals (``--loop-no-reads`` keeps only the final
+read). Lookups within three cycles of a change of
 LP_EN, PART_EN or the owner are not compared and are counted as skipped, because the design may
 apply the new setting a cycle later.
 
