@@ -251,13 +251,13 @@ and in the lookup metadata, because it reaches no prediction and is zeroed at th
 exit before the entry can sync.
 
 Training records are applied by the model's own rules, one cycle after ``gm_lp`` takes them
-(``--loop-train-delay``), which is the design's latency and is not fixed by the specification. The
-status outputs follow from the record alone and are compared in the cycle the record is taken.
-Records committed before a flush are told
-apart by their place in the commit order, and the count of such blocks that never reached the
-port is printed. The status outputs are compared every cycle, and LOOP_OVERRIDES and LOOP_WRONG
-are read about every thousand cycles and at the end of the run and compared with the model's
-totals (``--loop-no-reads`` keeps only the final read). Lookups within three cycles of a change of
+(``--loop-train-delay``), which is the design's latency and is not fixed by the specification.
+Records committed before a flush are told apart by their place in the commit order, records still
+on their way into the entries at a flush are dropped, and the count of blocks from before a flush
+that never reached the port is printed. The status outputs follow from the record alone and are
+compared every cycle. LOOP_OVERRIDES and LOOP_WRONG are read about every thousand cycles and at
+the end of the run and compared with the model's totals (``--loop-no-reads`` keeps only the final
+read). Lookups within three cycles of a change of
 LP_EN, PART_EN or the owner are not compared and are counted as skipped, because the design may
 apply the new setting a cycle later.
 
@@ -290,7 +290,8 @@ row that names an event with ``--loop-need`` fails when the event never happened
      - ``lp_exit_in_flight``
    * - ``gm_ifu_cov.c_lp_saturation``
      - a speculative count at 1,023
-     - ``lp_counted_on``
+     - none: the 1,500-iteration loop of ``lp_flush_warm`` gets an entry that continues on not
+       taken (see the known issues), whose count is zeroed at every taken iteration
    * - ``gm_ifu_cov.c_lp_both_slots_hit``
      - a standing block with both slots hit
      - ``lp_two_close``
@@ -307,7 +308,10 @@ row that names an event with ``--loop-need`` fails when the event never happened
      - ``lp_counted_on`` and its FTQ twins, ``lp_diff_start``, ``lp_partition_owners``
    * - ``allocation``, ``allocation_in_flight``
      - an allocation while blocks that hold the branch are in flight
-     - ``lp_counted_on``, ``lp_counted_multi_on``
+     - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_replace_queued``, ``lp_redirect_young``
+   * - ``tag_fix``
+     - a tag correction (the other BTB way hit) on a block whose slot takes the override
+     - ``lp_replace_queued``
    * - ``both_slots``
      - inner back edge in slot 0 and outer back edge in slot 1 of one block
      - ``lp_two_close`` and its FTQ twins
@@ -327,6 +331,9 @@ row that names an event with ``--loop-need`` fails when the event never happened
    * - ``disabled_record``
      - records that reach the loop predictor with LP_EN cleared
      - ``lp_counted_off``
+   * - ``flush``
+     - FLUSH.LP written once the loops of ``lp_flush`` are warm (``--lp-flush-phase``)
+     - ``lp_flush_warm``, ``lp_flush_warm_off``
 
 Partitioning and valid checks
 -----------------------------
