@@ -282,11 +282,11 @@ state let an old owner's addresses reach a prediction.
    * - After a back-end redirect at (3,5), the first block of the new path takes entry 4 and misfetches. The misfetch moved the drop point to entry 4, so a squashed mispredict at (3,7) presented before the new path delivered was applied and repeated the old path.
      - data corruption
      - The drop point is the oldest point applied since the decode port last took an instruction. Both the held point and the point of the redirect of the cycle are compared with each request side by side, so no comparison was added in series.
-     - ``unit-iag`` (its model drops by the same rule, 69 runs). The top-level case proposed (a stale mispredict between the back-end point and the misfetched block) was not added.
+     - ``unit-iag`` (its model drops by the same rule), ``review_order_drop_point`` and ``review_order_drop_point_ftq8``. The directed rows found that a held point whose entry the head had passed by commit looked like the youngest position and was replaced by the misfetch; such a point now drops every later request until decode takes an instruction.
    * - A misfetch named the start of its entry. After a not-taken mispredict at offset 3, the rest of the entry is fetched from offset 4 and misfetches; a refetch at offset 1 of the same entry in the misfetch's arbitration cycle was dropped as younger, although offsets 0 to 3 had been delivered and stay, and the back end waited for the refetch.
      - hang
      - A misfetch names the first halfword of its block (``gm_align_mf_offset``), which the arbitration and the drop point use.
-     - ``make test-top``. The unit bench of ``gm_iag`` drives offset 0, and no directed test of the case was added.
+     - ``unit-iag`` (the misfetch names offsets 0 to 15), ``review_order_misfetch_first_halfword``, ``review_order_misfetch_first_halfword_ftq8``
    * - With partitioning on, an owner change clears pointer, count and flag but not the slots. The new owner pops to count 0, so the top copies an old owner's slot, a block saves it, a squashed path fills the stack, and the repair writes the old owner's address back, which a filled stack then predicts.
      - target miss (partition isolation)
      - Reset and a flush clear every slot.
@@ -301,21 +301,75 @@ state let an old owner's addresses reach a prediction.
      - No directed test. The random restart rows compare history and the stack pointer with the model after every redirect.
    * - The block held in final selection rewrites its record in every cycle. A misfetch's clear of the settled bit, or a repair's record write, can meet that rewrite on the same entry.
      - not shown
-     - Not checked against the RTL.
-     - None. Listed in ``doc/known_issues.rst``.
+     - A directed top-level case holds commits so that the newest allocated entry misfetches while final selection is held. The testbench sees the allocation index, not the register itself, so it shows the case only as far as that index tells.
+     - ``review_held_block_misfetch``, ``review_held_block_misfetch_ftq8``, ``review_rest_of_block_full_ftq8``
    * - A repair of a block that never left final selection restores no checkpoint row, and the return table could then be read with the live top instead of the resolved target.
      - not shown
-     - Not checked against the RTL.
-     - None. Listed in ``doc/known_issues.rst``.
+     - A return mispredict whose corrected block is itself a return reached by a return makes no misfetch on warm code.
+     - ``review_return_to_return_block``, ``review_return_to_return_block_ftq8``
    * - ``gm_ras_rdr_valid`` has no stated ``RAS_EN`` gating, so a filled stack with ``RAS_EN`` cleared could predict a return in a repeated selection.
      - none (document)
      - It is gated with ``RAS_EN`` in ``gm_ras`` and again with the registered enable in ``gm_iag``.
      - ``unit-ras``, ``unit-iag``
    * - The microarchitecture names a pop-push operation that the interface never gives a block.
      - none (document)
-     - Final selection issues push and pop only. ``gm_ras`` still takes pop-push at its own port, which its unit bench drives.
-     - ``unit-ras``
+     - Final selection issues push and pop only. ``gm_ras`` no longer takes pop-push, and its checker asserts that the encoding never arrives on either port.
+     - ``unit-ras`` (two cases drive the encoding and expect the assertion)
    * - Every redirect clears the fetched flags of all FTQ entries, so an older unfetched entry could seem to exist and the successor of X would come through the queue a cycle late.
      - not shown
-     - Not checked against the RTL. The restart measurement sees X's successor at F0 in r+2 for warm redirects.
-     - ``review08_restart_per_kind``
+     - The successor of a corrected block reached by a taken mispredict or a serializing commit reaches the cache two cycles after it, which spends the one bubble the target allows. After a not-taken mispredict or a refetch it follows in the next cycle. Whether the clear of the fetched flags is the cause was not found.
+     - ``review_successor_after_redirect`` (fails, listed in ``doc/known_issues.rst``)
+
+Loop predictor
+--------------
+
+The loop predictor was planned after release 1.0 and reviewed from the requirements and the
+design documents before its RTL was written. The first four rows are that review's findings,
+and the plan was fixed before design. The rows after them were found while the unit was built
+and integrated, by the unit bench, the top-level rows and the accuracy model, and the
+specification in ``doc/interface.rst`` was changed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Two loops close in one block (inner back edge in slot 0, outer in slot 1, both past 512 outcomes). Entries keyed by block start with one hit per block let the inner entry stand for the block, so the outer exit never allocated and mispredicted forever.
+     - serious
+     - An entry belongs to one branch. Each conditional slot looks up its own branch address, a block can hit two entries, and allocation is judged for the mispredicted slot alone. The record carries hit, way, set, allocation number, count and override per slot.
+     - ``lp_two_close``, ``lp_two_close_small``, ``lp_two_close_large``, ``unit-lp``
+   * - A loop branch fetched in blocks with different starts (a data-dependent forward branch in the body, or a trap return into the body) was split across entries, and neither entry saw the same trip twice.
+     - serious
+     - The branch's own address (line address spliced with the slot's halfword offset) finds the entry, so the block it is fetched in does not matter.
+     - ``lp_diff_start``, ``lp_diff_start_small``, ``lp_diff_start_large``
+   * - A selection discarded by a BTB tag correction had already advanced the count, so the repeat predicted the exit one iteration early.
+     - minor
+     - Only a selection that stands updates a count, because the update is gated by the advance, which a tag correction holds.
+     - ``unit-iag``, the count check after every redirect in the ``lp_`` rows
+   * - Training and the restore correction reached an entry by its way alone. A record of a replaced loop, or of another owner, synced or wrote the new occupant, against the isolation rule.
+     - minor
+     - Every training or correction write checks the record's allocation number and, with PART_EN set, its owner against the entry.
+     - ``lp_replace_queued``, ``lp_replace_owner_change``, ``lp_partition_owners``, ``unit-lp``, the formal property ``lp.hit_owner``
+   * - The correction named its entry by way and allocation number. An entry of another set holding the same number after 256 allocations was corrected too (1 of 19,614 corrected entries in a random unit run).
+     - minor
+     - The slot metadata carries the set, so exactly one entry matches.
+     - ``unit-lp`` (``fix_one_set`` builds two such entries)
+   * - An entry allocated at a mispredicted continue took the exit direction as its continuing one, learned a trip of 1, became confident and overrode every real exit. On ``table_mid_history`` the design made 601 mispredicts against a bound of 75, and in the accuracy model the loop predictor cost 14.7 MPKI instead of gaining.
+     - serious
+     - A synced entry that sees its exit direction twice in a row (n = 0) turns: the resolved direction becomes its continuing one and it learns again.
+     - ``table_mid_history``, ``unit-lp`` (``turn``), ``make accuracy``
+   * - A block waiting in final selection can be delivered before it advances, while training changes the entry it hit, so its exit changed after delivery.
+     - data corruption
+     - A waiting block keeps its first lookup for prediction and record, and its update applies only to an entry it hit then and still hits.
+     - ``smoke_loops``, ``unit-iag`` (two cover counts)
+   * - A misfetch that moved a looked-up branch from one slot to the other counted it as not reached, so each such misfetch lost one iteration and a confident override was wrong once per loop run (``lp_two_close``, 13 misfetches per repeat).
+     - minor
+     - The correction finds the looked-up branch in whichever corrected slot holds it at the looked-up offset.
+     - ``unit-iag`` (cover counts for a moved branch), ``lp_two_close``
+   * - The count update chose slot 0's direction whenever slot 0's entry index matched, even when slot 0 did not update that entry.
+     - minor
+     - The choice is qualified by slot 0's update.
+     - ``apb_mode_changes``, ``owner_isolation`` (the checker of ``gm_lp`` fired), ``unit-lp``
