@@ -54,12 +54,14 @@ LoopLookup LoopModel::lookup(uint64_t pc, bool dinfo_valid, uint64_t dinfo, bool
   return result;
 }
 
-void LoopModel::advance(const LoopLookup &lookup, const bool reach[2], const bool taken[2]) {
+void LoopModel::advance(const LoopLookup &lookup, const bool reach[2], const bool taken[2], bool partition) {
   for (unsigned s = 0; s < 2; s++) {
     const LoopSlot &slot = lookup.slot[s];
     if (!slot.hit || !reach[s]) continue;
     LoopEntry &entry = entries_[slot.set * kLoopWays + slot.way];
-    if (taken[s] == entry.continue_taken) {
+    // a lookup kept while its block waited updates only an entry that it still hits
+    if (!entry.valid || entry.tag != slot.tag || (partition && entry.owner != lookup.owner)) continue;
+    if (taken[s] == slot.continue_taken) {
       if (entry.count < kLoopCountMax && ++entry.count == kLoopCountMax) saturations_++;
     } else {
       entry.count = 0;
@@ -112,6 +114,13 @@ LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool parti
         if (entry.synced && seen + 1 >= entry.trip) entry.confidence = 0;
       } else if (!entry.synced) {
         entry.synced = true;
+      } else if (seen == 0) {
+        // the other direction twice in a row: the entry turns
+        entry.continue_taken = resolved;
+        entry.trip = 0;
+        entry.confidence = 0;
+        entry.synced = false;
+        result.turned = true;
       } else if (seen == kLoopCountMax) {
         entry.confidence = 0;
       } else if (entry.trip == seen + 1) {

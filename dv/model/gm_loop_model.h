@@ -79,6 +79,7 @@ struct LoopTraining {
   bool override_wrong[2] = {false, false};
   bool allocated = false;
   bool aged = false;
+  bool turned = false;
   unsigned entry = 0;
   bool confident = false;
 };
@@ -107,7 +108,7 @@ class LoopModel {
 
   LoopLookup lookup(uint64_t pc, bool dinfo_valid, uint64_t dinfo, bool enabled, bool partition,
                     unsigned owner) const;
-  void advance(const LoopLookup &lookup, const bool reach[2], const bool taken[2]);
+  void advance(const LoopLookup &lookup, const bool reach[2], const bool taken[2], bool partition = false);
   // returns the entries whose count the correction wrote
   unsigned correct(const LoopLookup &lookup, const LoopFix &fix, bool partition);
   LoopTraining train(const LoopRecord &record, bool enabled, bool partition);

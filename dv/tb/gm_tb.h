@@ -500,7 +500,7 @@ class Testbench {
   uint64_t training_drops_ = 0;
   // drops charged to each queue consumer holding the oldest record, and within the conditional
   // predictor to each table (bimodal last) whose engine held its record
-  uint64_t consumer_drops_[4] = {};
+  uint64_t consumer_drops_[5] = {};
   uint64_t cbp_table_drops_[5] = {};
   // trained slots whose direction from the conditional predictor was wrong, in the records it
   // took, whatever direction the front end followed

@@ -254,6 +254,7 @@ void LoopCheck::reset() {
   sampled_ = false;
   uncertain_ = 0;
   final_state_ = 0;
+  held_ = Held();
 }
 
 void LoopCheck::sample() {
@@ -393,7 +394,7 @@ void LoopCheck::redirect(const LoopRedirect &redirect) {
 }
 
 // the slots of the block as predecode finds them in memory
-bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix) {
+bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2]) {
   struct Found {
     bool valid = false;
     bool conditional = false;
@@ -426,18 +427,26 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix) {
     }
     pc += length;
   }
-  bool kept[2];
+  // direction of each corrected slot, unknown where an override of another branch decided it
+  bool known[2];
+  for (unsigned k = 0; k < 2; k++) {
+    const LoopSlot &slot = stand.lookup.slot[k];
+    bool same = slot.conditional && found[k].conditional && found[k].offset == slot.offset;
+    known[k] = same || !(slot.hit && slot.override_used);
+  }
+  bool first_taken = found[0].conditional && stand.direction[0];
   for (unsigned s = 0; s < 2; s++) {
     const LoopSlot &slot = stand.lookup.slot[s];
-    kept[s] = slot.conditional && found[s].conditional && found[s].offset == slot.offset && !stand.gone[s];
+    int at = -1;
+    if (slot.conditional && !stand.gone[s])
+      for (unsigned k = 0; k < 2 && at < 0; k++)
+        if (found[k].conditional && found[k].offset == slot.offset) at = int(k);
+    gone[s] = slot.conditional && at < 0;
+    if (at < 0) continue;
+    if (slot.hit && (!known[at] || (at == 1 && !known[0]))) return false;
+    fix.reach[s] = at == 0 || !first_taken;
+    fix.taken[s] = stand.direction[at];
   }
-  // a conditional in slot 0 that the lookup did not see has a direction the model cannot know
-  if (found[0].conditional && !kept[0] && stand.lookup.slot[1].hit) return false;
-  bool first_taken = kept[0] && stand.direction[0];
-  fix.reach[0] = kept[0];
-  fix.taken[0] = stand.direction[0];
-  fix.reach[1] = kept[1] && !first_taken;
-  fix.taken[1] = stand.direction[1];
   return true;
 }
 
@@ -469,7 +478,7 @@ void LoopCheck::apply_redirect() {
       taken[0] = stand.direction[0];
       taken[1] = stand.direction[1];
     } else {
-      lookup = lookup_now();
+      lookup = held_.same(now_) ? held_.lookup : lookup_now();
       for (unsigned s = 0; s < 2; s++) {
         const LoopSlot &slot = lookup.slot[s];
         taken[s] = slot.hit && slot.override_used ? slot.direction : bool((now_.cbp_taken >> s) & 1);
@@ -502,19 +511,20 @@ void LoopCheck::apply_redirect() {
   }
 
   LoopFix fix;
+  bool moved_gone[2] = {false, false};
   if (redirect.kind == LoopRedirect::misfetch) {
     LoopStand probe = stand;
     probe.lookup = lookup;
     probe.direction[0] = taken[0];
     probe.direction[1] = taken[1];
-    if (!misfetch_fix(probe, fix)) {
+    if (!misfetch_fix(probe, fix, moved_gone)) {
       for (unsigned s = 0; s < 2; s++)
         if (lookup.slot[s].hit) uncertain_ |= 1ull << (lookup.slot[s].set * kLoopWays + lookup.slot[s].way);
       uncertain_events_++;
       return;
     }
     for (unsigned s = 0; s < 2; s++)
-      if (lookup.slot[s].conditional && !fix.reach[s] && !(s == 1 && fix.reach[0] && taken[0])) stand.gone[s] = true;
+      if (moved_gone[s]) stand.gone[s] = true;
   } else {
     bool none[2] = {false, false};
     fix = LoopModel::redirect_fix(lookup, taken, in_selection ? none : stand.gone,
@@ -538,7 +548,7 @@ void LoopCheck::apply_redirect() {
   if (in_selection) {
     bool gone[2] = {stand.stood && stand.gone[0], stand.stood && stand.gone[1]};
     if (redirect.kind == LoopRedirect::misfetch)
-      for (unsigned s = 0; s < 2; s++) gone[s] = lookup.slot[s].conditional && !fix.reach[s] && !(s == 1 && taken[0]);
+      for (unsigned s = 0; s < 2; s++) gone[s] = moved_gone[s];
     stand = LoopStand();
     stand.stood = true;
     stand.sequence = ++sequence_;
@@ -745,8 +755,28 @@ void LoopCheck::edge() {
   bool redirected = redirect_.active;
   if (redirected) apply_redirect();
 
-  // a block squashed by this cycle's redirect is not compared
+  // a block waiting in final selection keeps its first lookup
   LoopLookup lookup = lookup_now();
+  bool present = now_.block_valid || now_.advance;
+  if (redirected) held_.valid = false;
+  if (present && held_.same(now_)) {
+    lookup = held_.lookup;
+    held_lookups_++;
+  } else if (present) {
+    held_ = Held();
+    held_.valid = true;
+    held_.idx = now_.alloc_idx;
+    held_.pc = now_.pc;
+    held_.dinfo_valid = now_.dinfo_valid;
+    held_.dinfo = now_.dinfo;
+    held_.owner = now_.owner;
+    held_.enabled = now_.enabled;
+    held_.partition = now_.partition;
+    held_.lookup = lookup;
+  }
+  if (now_.advance || !now_.block_valid) held_.valid = false;
+
+  // a block squashed by this cycle's redirect is not compared
   if (now_.advance || (now_.block_valid && !redirected)) compare_lookup(lookup);
   if (now_.tag_fix)
     for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += lookup.slot[s].hit && lookup.slot[s].override_used;
@@ -772,7 +802,7 @@ void LoopCheck::edge() {
     bool reach[2] = {bool(now_.reach & 1), bool(now_.reach & 2)};
     bool taken[2] = {bool(now_.taken & 1), bool(now_.taken & 2)};
     std::vector<unsigned> before_counts = model_.counts();
-    model_.advance(lookup, reach, taken);
+    model_.advance(lookup, reach, taken, now_.partition);
     for (unsigned e = 0; e < kLoopEntries; e++)
       if (before_counts[e] != model_.entry(e).count)
         bench_.note("loop: stand of entry %u moves entry %u from %u to %u", now_.alloc_idx, e, before_counts[e],

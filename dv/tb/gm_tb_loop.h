@@ -124,7 +124,7 @@ class LoopCheck {
   LoopLookup lookup_now() const;
   void compare_lookup(const LoopLookup &lookup);
   void apply_redirect();
-  bool misfetch_fix(const LoopStand &stand, LoopFix &fix);
+  bool misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2]);
   void train();
   void apply_training();
   bool counts_match(std::string &difference) const;
@@ -149,6 +149,24 @@ class LoopCheck {
   // read only for the verbose log, never by the model
   Probe fix_reach_, fix_taken_;
   unsigned ftq_entries_ = 32;
+
+  // the first lookup of the block waiting in final selection
+  struct Held {
+    bool valid = false;
+    unsigned idx = 0;
+    uint64_t pc = 0;
+    bool dinfo_valid = false;
+    uint64_t dinfo = 0;
+    unsigned owner = 0;
+    bool enabled = false;
+    bool partition = false;
+    LoopLookup lookup;
+    bool same(const LoopPorts &p) const {
+      return valid && idx == p.alloc_idx && pc == p.pc && dinfo_valid == p.dinfo_valid && dinfo == p.dinfo &&
+             owner == p.owner && enabled == p.enabled && partition == p.partition;
+    }
+  } held_;
+  uint64_t held_lookups_ = 0;
 
   std::vector<LoopStand> stands_;
   std::vector<unsigned> released_;

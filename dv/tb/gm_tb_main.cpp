@@ -121,7 +121,8 @@ void Testbench::charge_drops() {
   uint64_t mask = (1ull << width) - 1;
   uint64_t head = queue_head_.read();
   uint64_t reads = queue_reads_.read();
-  for (int consumer = 0; consumer < 4; consumer++) {
+  unsigned consumers = std::min<unsigned>(5, queue_reads_.width() / width);
+  for (unsigned consumer = 0; consumer < consumers; consumer++) {
     if (((reads >> (consumer * width)) & mask) != head) continue;
     consumer_drops_[consumer] += drops;
     if (consumer != 0 || !cbp_record_valid_.read()) continue;
@@ -721,10 +722,13 @@ void Testbench::report() {
                "%s: %llu trained slots with a wrong direction from the conditional predictor, its own MPKI %.3f\n",
                options_.name.c_str(), (unsigned long long)cbp_wrong_slots_, own);
   std::fprintf(stderr,
-               "%s: training drops by consumer: conditional %llu, BTB %llu, indirect %llu, decode %llu; "
+               "%s: training drops by consumer: conditional %llu, BTB %llu, indirect %llu, decode %llu, loop %s; "
                "by conditional table: t0 %llu, t1 %llu, t2 %llu, t3 %llu, bimodal %llu\n",
                options_.name.c_str(), (unsigned long long)consumer_drops_[0], (unsigned long long)consumer_drops_[1],
                (unsigned long long)consumer_drops_[2], (unsigned long long)consumer_drops_[3],
+               queue_reads_.width() / std::max(1u, queue_head_.width()) >= 5
+                   ? std::to_string(consumer_drops_[4]).c_str()
+                   : "not counted (no fifth read pointer)",
                (unsigned long long)cbp_table_drops_[0], (unsigned long long)cbp_table_drops_[1],
                (unsigned long long)cbp_table_drops_[2], (unsigned long long)cbp_table_drops_[3],
                (unsigned long long)cbp_table_drops_[4]);

@@ -4,7 +4,7 @@ ACCURACY_PROGRAMS ?= loops calls rvc_dense straddle restart callret bw_loop bw_u
 # training queue backlog (about 6) that the testbench reports for these programs
 ACCURACY_DELAY ?= 18
 # options of the model for a design study, for example --path3 0 --path2 0 --offsets 0,0,0,0, --loop 0 or
-# --loop-turn 1
+# --loop-turn 0 (the rule without the turn)
 ACCURACY_MODEL_OPTIONS ?=
 # options added to the simulator's command line
 ACCURACY_RTL_OPTIONS ?=

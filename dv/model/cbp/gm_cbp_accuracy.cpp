@@ -23,7 +23,7 @@ struct Options {
   unsigned delay = 16;
   bool ahead = false;
   bool loop = true;
-  bool loop_turn = false;
+  bool loop_turn = true;
 };
 
 unsigned slot_type(Cti cti) {

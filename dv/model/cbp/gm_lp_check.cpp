@@ -87,6 +87,7 @@ void counted_loop() {
 // other way and learns a trip count of one
 void inverted_allocation() {
   Single s;
+  s.cfg.turn = false;
   const uint64_t a = 0x80000040;
   s.run(a, 1, 0);
   const LpEntry* e = s.find(a);
@@ -99,12 +100,16 @@ void inverted_allocation() {
   check(e && e->conf == 0 && e->trip == 1, "the loop's own exit clears the confidence of an inverted entry");
 
   Single t;
-  t.cfg.turn = true;
   t.run(a, 1, 0);
   t.run(a, 1, 1);
   t.run(a, 1, 1);
   e = t.find(a);
-  check(e && e->dir == 1 && !e->synced && t.lp.counts().turned == 1, "the study option turns the entry");
+  check(e && e->dir == 1 && !e->synced && e->trip == 0 && e->conf == 0 && t.lp.counts().turned == 1,
+        "a synced entry that sees the exit direction twice in a row turns");
+  for (int i = 0; i < 6; ++i) t.run(a, 1, 1);
+  t.run(a, 0, 0);
+  e = t.find(a);
+  check(e && e->dir == 1 && e->synced, "a turned entry continues in the direction it turned to");
 }
 
 // four entries of one set, then a fifth branch: three refusals age the set to zero, and the

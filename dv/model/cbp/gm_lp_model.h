@@ -33,9 +33,9 @@ struct LpConfig {
   bool enable = true;
   bool part_en = false;
   unsigned owner = 0;
-  // study option, not in the design: a synced entry whose branch leaves twice in a row takes the
-  // direction it left in as its continuing one, and syncs again
-  bool turn = false;
+  // a synced entry whose branch leaves twice in a row takes the direction it left in as its
+  // continuing one and syncs again; clear only to study the rule without the turn
+  bool turn = true;
 };
 
 // lookup of one slot, carried with the block to its training
