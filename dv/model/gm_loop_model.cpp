@@ -61,7 +61,8 @@ void LoopModel::advance(const LoopLookup &lookup, const bool reach[2], const boo
     LoopEntry &entry = entries_[slot.set * kLoopWays + slot.way];
     // a lookup kept while its block waited updates only an entry that it still hits
     if (!entry.valid || entry.tag != slot.tag || (partition && entry.owner != lookup.owner)) continue;
-    if (taken[s] == slot.continue_taken) {
+    // the entry's direction before this cycle's training, as a turn in the same cycle writes after the update
+    if (taken[s] == entry.continue_taken) {
       if (entry.count < kLoopCountMax && ++entry.count == kLoopCountMax) saturations_++;
     } else {
       entry.count = 0;
@@ -79,7 +80,7 @@ unsigned LoopModel::correct(const LoopLookup &lookup, const LoopFix &fix, bool p
     if (entry.allocation != slot.allocation || (partition && entry.owner != lookup.owner)) continue;
     if (!fix.reach[s])
       entry.count = slot.count;
-    else if (fix.taken[s] == slot.continue_taken)
+    else if (fix.taken[s] == entry.continue_taken)
       entry.count = std::min(slot.count + 1, kLoopCountMax);
     else
       entry.count = 0;

@@ -755,8 +755,9 @@ void LoopCheck::edge() {
   bool redirected = redirect_.active;
   if (redirected) apply_redirect();
 
-  // a block waiting in final selection keeps its first lookup
-  LoopLookup lookup = lookup_now();
+  // the ports show every cycle's lookup, and a block waiting in final selection keeps its first one
+  LoopLookup live = lookup_now();
+  LoopLookup lookup = live;
   bool present = now_.block_valid || now_.advance;
   if (redirected) held_.valid = false;
   if (present && held_.same(now_)) {
@@ -777,17 +778,17 @@ void LoopCheck::edge() {
   if (now_.advance || !now_.block_valid) held_.valid = false;
 
   // a block squashed by this cycle's redirect is not compared
-  if (now_.advance || (now_.block_valid && !redirected)) compare_lookup(lookup);
+  if (now_.advance || (now_.block_valid && !redirected)) compare_lookup(live);
   if (now_.tag_fix)
-    for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += lookup.slot[s].hit && lookup.slot[s].override_used;
+    for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += live.slot[s].hit && live.slot[s].override_used;
 
   bench_.note("loop: pc %llx dinfo %d/%06llx valid %d adv %d alloc %u reach %u taken %u hit %u/%u ovr %u/%u load %d fix %d "
               "record %d valid %llx flush %d en %d counts%s",
               (unsigned long long)now_.pc, now_.dinfo_valid, (unsigned long long)now_.dinfo, now_.block_valid,
               now_.advance, now_.alloc_idx, now_.reach, now_.taken, now_.hit,
-              unsigned(lookup.slot[0].hit) | unsigned(lookup.slot[1].hit) << 1, now_.override_bits,
-              unsigned(lookup.slot[0].hit && lookup.slot[0].override_used) |
-                  unsigned(lookup.slot[1].hit && lookup.slot[1].override_used) << 1,
+              unsigned(live.slot[0].hit) | unsigned(live.slot[1].hit) << 1, now_.override_bits,
+              unsigned(live.slot[0].hit && live.slot[0].override_used) |
+                  unsigned(live.slot[1].hit && live.slot[1].override_used) << 1,
               now_.load, now_.fix, now_.record_valid, (unsigned long long)now_.valid, now_.flush, now_.enabled,
               [this]() {
                 std::string text;
