@@ -22,14 +22,16 @@ Failing tests
      - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m). It is fetched as a block X of its own, predicted from X's own BTB entry, so a commit that restarts at an address where no committed block has started yet is cold and misses the target (6 of 205 cold ones meet it). Warm ones miss it too: 309 of 338 meet it. The first warm miss is a misfetch of X itself, whose start had been committed before, so X's entry was lost between the two restarts. The other warm misses show table stalls (31 idle cycles), BTB misses (35) and tag corrections (16) in their five blocks.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
-   * - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_two_close``, ``lp_exit_in_flight``, ``lp_refetch_mid_loop``, ``lp_partition_owners`` and their FTQ twins, ``lp_diff_start_small``
-     - The loop exits stay mispredicted after the warm-up, and the model agrees with the design in every lookup and count. The first iterations of a loop are predicted not taken while the BTB is cold and resolve taken, so the allocation rule of the specification (any mispredicted slot that missed) gives the branch an entry that continues on not taken, one per record in flight. Between exits every taken iteration then counts as an exit of one iteration, the entry learns a trip count of 1 and reaches confidence 3, and its override predicts taken at every real exit and not taken right after it. The counted loops in ``lp_counted`` show 54 mispredicted exits of 115 with LP_EN set against 38 with it cleared.
-   * - ``lp_diff_start``, ``lp_diff_start_large``, ``lp_redirect_young_large``
-     - A block is fetched from final selection while it waits there, and a training record changes the confidence of its slot 0 entry before it stands, so the override of slot 0 appears and disappears while the block waits. The delivered block exits at slot 0, its stand exits at slot 1, and the next block is delivered from the stand's target (in ``lp_diff_start`` at cycle 24896 the block after entry 28 starts at 0x80000040 where entry 28 exited to 0x80000058).
-   * - ``lp_no_bypass_straddle``, ``lp_no_bypass_straddle_small``, ``lp_apb_changes_small``, ``lp_apb_changes_large``
-     - With POLICY set, a block whose only conditional is a straddling branch in slot 1 at offset 0 (decode information 0x108000) increments the count of the entry it hits when it stands with that slot taken, although taken is the entry's exit direction and the design's own correction zeroes the count for the same direction. The bound checker's ``a_count_update`` fires on the same cycle (``lp_no_bypass_straddle``, entry 8, cycle 207).
+   * - ``lp_two_close`` and its FTQ twins
+     - The model agrees with the design in every lookup and count, so the loss follows from the specified predictor. The inner back edge (0x80000048) takes the override at 39 of its 98 exits and 13 of those overrides are wrong, so 16 exits are mispredicted (12 after the warm-up of 8 exits). The outer back edge shares every block with it (29,128 lookups hit both slots). With LP_EN cleared the program mispredicts 20 of 113 exits, with it set 22.
+   * - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``
+     - The model agrees with the design in every lookup and count. The loop branch at 0x8000005a shares its set with the program's other conditionals, which allocate on every mispredict: 86 allocations, 61 of them refused and only aging the set, and 19 records of entries replaced while in flight. The entry rarely becomes confident (7 overrides used), so all 12 exits are mispredicted (4 after the warm-up), the same as with LP_EN cleared (13 of 13).
+   * - ``lp_partition_owners`` and its FTQ twins
+     - The model agrees with the design in every lookup and count. With PART_EN set every owner needs its own entry for the one loop branch (0x80000086). The run makes 86 allocations, 22 of them refused, and no entry reaches confidence 3. No override is used, and 28 of 29 exits are mispredicted, as in ``lp_shared_owners`` with PART_EN cleared.
+   * - ``lp_flush_warm``
+     - The second loop (0x800000c6) runs 1,500 iterations, past the 10-bit count. The count saturates at 1,023 at each of its 14 exits, which the specification answers by clearing the confidence, so the branch is never overridden and all 14 exits are mispredicted, the same as with LP_EN cleared.
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
-     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (256 of 301 warm redirects meet it) and cleared (263 of 313). Every loop predictor check of the rows passes.
+     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (252 of 409 warm redirects with a free entry and a ready cache meet it) and cleared (236 of 385). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
      - The restart kernel makes 448 tag corrections after its first quarter (68 before), although its blocks fit the BTB. 128 of the 516 fall in the five blocks after one of the kernel's own mispredicts, the others in the steady stream. The bandwidth kernels and ``restart_kinds`` make none. The BTB way that a block's entry predicts for its successor is trained in ``gm_btb``, which is being rebuilt.
    * - ``tag_fixes_after_redirects``, ``tag_fixes_after_redirects_restart``

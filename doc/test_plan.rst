@@ -236,12 +236,16 @@ testbench (``dv/tb/gm_tb_loop.cpp`` with ``dv/model/gm_loop_model.cpp``), enable
 ``--loop-check``. The model keeps its own 32 entries. Every cycle with a block in final selection
 it looks the block up from ``gm_iag_lp_pc`` and ``gm_iag_lp_dinfo`` and compares its hits,
 overrides, override directions and slot metadata with ``gm_lp_hit_p0``, ``gm_lp_ovr_p0``,
-``gm_lp_dir_p0`` and ``gm_lp_meta_p0``. A block that stands (``gm_iag_lp_adv``) updates the
+``gm_lp_dir_p0`` and ``gm_lp_meta_p0``. A block that waits in final selection keeps the model's
+lookup from its first cycle there for its update, stand and corrections, while the ports are compared
+with every cycle's lookup, because the first outcome is held in final selection. A block that stands (``gm_iag_lp_adv``) updates the
 model's counts from ``gm_iag_lp_reach`` and ``gm_iag_lp_taken``, and the model keeps its own count
 snapshot and lookup per FTQ entry. At a mispredict, misfetch or serializing commit the model
 restores its snapshot and corrects the block's slots from the redirect itself (kind, offset,
-direction, and for a misfetch the block predecoded from memory), not from the design's repair
-inputs. A slot's corrected direction is the conditional predictor's direction after the override
+direction, and for a misfetch the block predecoded from memory, where a slot's branch is found by
+its offset in either corrected slot), not from the design's repair inputs. A count update or
+correction compares with the entry's continuing direction before that cycle's training, so an
+update in the cycle of a turn uses the old direction. A slot's corrected direction is the conditional predictor's direction after the override
 (``gm_cbp_taken_p0`` at the lookup), because a repair follows it once predecode supplies a target
 that final selection lacked. A block that is redirected while it is still in final selection
 (``gm_iag_idx_q`` names it) is corrected without a restore. The counts and valid bits
@@ -290,8 +294,7 @@ row that names an event with ``--loop-need`` fails when the event never happened
      - ``lp_exit_in_flight``
    * - ``gm_ifu_cov.c_lp_saturation``
      - a speculative count at 1,023
-     - none: the 1,500-iteration loop of ``lp_flush_warm`` gets an entry that continues on not
-       taken (see the known issues), whose count is zeroed at every taken iteration
+     - ``lp_flush_warm`` (its 1,500-iteration loop saturates at each of its 14 exits)
    * - ``gm_ifu_cov.c_lp_both_slots_hit``
      - a standing block with both slots hit
      - ``lp_two_close``
