@@ -54,7 +54,7 @@ not rows of the test list.
    * - Run
      - Finding
    * - ``make accuracy`` with and without ``ACCURACY_RTL_OPTIONS=--lp-off``
-     - The design mispredicts more with the loop predictor than without it, 189.551 against 188.506 MPKI summed over the 17 programs, while both models gain from it (ahead lookup 188.709 against 190.600, reference 174.418 against 177.384). Most of the design's loss is in ``restart`` (23.820 against 22.625), where the ahead model gains 0.335. The accuracy runs do not run the loop check, so the cause was not isolated. Both runs meet the 1.10 limit (1.087 and 1.081). With the rule before the turn (``--loop-turn 0``) the ahead model rises to 206.905 MPKI and the reference to 192.785.
+     - The design mispredicts more with the loop predictor than without it, 189.551 against 188.506 MPKI summed over the 17 programs, while both models gain from it (ahead lookup 188.709 against 190.600, reference 174.418 against 177.384). Most of the design's loss is in ``restart`` (23.820 against 22.625), where the ahead model gains 0.335. The accuracy runs do not run the loop check. ``lp_restart_per_kind`` runs the same kernel with it, and its 20,238 lookups and 2,922 count checks after redirects all agree with the testbench's model, so the design follows the specification there and the difference is thought to lie in what the trace models leave out (wrong-path updates and repairs), which was not confirmed. Both runs meet the 1.10 limit (1.087 and 1.081). With the rule before the turn (``--loop-turn 0``) the ahead model rises to 206.905 MPKI and the reference to 192.785.
    * - ``lp_diff_start`` (seed 210) on the design merged from ``lp-integ`` at ``7487346``
      - A block fetched from final selection while it waited there changed its slot 0 override before it stood, because a training record raised and then cleared the entry's confidence. The block was delivered exiting at slot 0 (0x80000050 to 0x80000058) and stood exiting at slot 1, and the next block was delivered from 0x80000040 (cycle 24896). The row passes this point on the design merged at ``0b611e0``, where training takes one more cycle, which may only hide it.
    * - ``lp_replace_owner_change`` without reads during the run, on the design merged at ``7487346``
