@@ -747,7 +747,7 @@ Requests that meet
    * - Two misses to one line
      - A line never has two MSHRs. While IC_EN is set and the first miss fills the cache, the second joins it and is served from its fill buffer, so one burst is issued. Otherwise (IC_EN clear, or the first miss is an uncached read) the second waits until the first retires and then issues its own read.
    * - Loop predictor training and a count update or correction on one entry in one cycle
-     - Both apply. An allocation replaces the entry and its count is zero, whatever the update or correction would have written. Other training changes the trip count, confidence, age, synced bit and, when the entry turns, the continuing direction, and the count is the one the update or correction writes. A count update in the cycle of a turn compares with the continuing direction from before the turn, which its lookup used.
+     - Both apply. An allocation replaces the entry and its count is zero, whatever the update or correction would have written. Other training changes the trip count, confidence, age, synced bit and, when the entry turns, the continuing direction, and the count is the one the update or correction writes. A count update or correction compares with the continuing direction that the entry holds in its cycle, and a turn in the same cycle takes effect after it.
    * - Commit and resolve naming one entry in one cycle
      - The order is free for the block's state: the resolve is recorded before the entry is released.
 
