@@ -229,12 +229,30 @@ module gm_lp_sva (
     logic turn_here;
     assign turn_here = (gm_lp_trn_we_t[0] && gm_lp_trn_turn_t[0] && (gm_lp_trn_entry_t[4:0] == 5'(e))) ||
         (gm_lp_trn_we_t[1] && gm_lp_trn_turn_t[1] && (gm_lp_trn_entry_t[9:5] == 5'(e)));
+    logic dir_prev_q;
+    logic may_move_q;
+    logic turned_q;
+    logic seen_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        seen_q <= 1'b0;
+        dir_prev_q <= 1'b0;
+        may_move_q <= 1'b0;
+        turned_q <= 1'b0;
+      end else begin
+        seen_q <= 1'b1;
+        dir_prev_q <= gm_lp_dir_q[e];
+        may_move_q <= alloc_here || turn_here;
+        turned_q <= turn_here && !alloc_here;
+      end
+    end
+
     a_dir_moves :
-    assert property (gm_lp_dir_q[e] != $past(gm_lp_dir_q[e]) |-> $past(alloc_here || turn_here));
+    assert property (seen_q && (gm_lp_dir_q[e] != dir_prev_q) |-> may_move_q);
     a_turn_clears :
-    assert property (turn_here && !alloc_here |=> gm_lp_dir_q[e] != $past(
-        gm_lp_dir_q[e]
-    ) && trip == '0 && gm_lp_conf_q[e*2+:2] == '0 && !gm_lp_exit_q[e]);
+    assert property (turned_q |-> gm_lp_dir_q[e] != dir_prev_q && trip == '0 &&
+                     gm_lp_conf_q[e*2+:2] == '0 && !gm_lp_exit_q[e]);
 
     // An update in the cycle of a turn compares with the continuing direction its lookup used,
     // recovered here from the looked-up direction and the exit bit rather than from gm_lp_dir_q.
