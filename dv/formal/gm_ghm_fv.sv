@@ -3,14 +3,14 @@ module gm_ghm_fv (
     input logic rst_n,
     input logic [1:0] trn_valid,
     input logic [2047:0] trn_payload,
-    input logic [8:0] flush,
+    input logic [9:0] flush,
     input logic policy,
-    input logic [3:0] ready
+    input logic [4:0] ready
 );
 
   `include "gm_defs.vh"
 
-  localparam integer TABLES = 4;
+  localparam integer TABLES = 5;
   localparam integer DEPTH = 16;
   localparam integer SEQ_W = 5;
 
@@ -73,6 +73,7 @@ module gm_ghm_fv (
   assign flushed[1] = flush[GM_FL_BTB] || policy_change;
   assign flushed[2] = flush[GM_FL_IJP];
   assign flushed[3] = flush[GM_FL_DIP] || policy_change;
+  assign flushed[4] = flush[GM_FL_LP] || policy_change;
   assign discard = flushed | flushed_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) flushed_q <= '0;
@@ -151,6 +152,15 @@ module gm_ghm_fv (
   end
 
   // queued records keep their numbers
+  logic [TABLES*SEQ_W-1:0] expect_all;
+  logic [TABLES-1:0] behind;
+  always @(*) begin
+    for (int t = 0; t < TABLES; t++) begin
+      expect_all[t*SEQ_W+:SEQ_W] = expect_q[t];
+      behind[t] = SEQ_W'(tail_q - expect_q[t]) <= since_q[t];
+    end
+  end
+
   logic [DEPTH-1:0] stored;
   always @(*) begin
     for (int k = 0; k < DEPTH; k++) begin
@@ -168,14 +178,13 @@ module gm_ghm_fv (
       a_drop: assert (drop == pulse_q);
       h_window: assert (used <= SEQ_W'(DEPTH));
       h_tail: assert (dut.gm_ghm_tail_t_q == tail_q);
-      h_read: assert (dut.gm_ghm_read_t_q == {expect_q[3], expect_q[2], expect_q[1], expect_q[0]});
+      h_read: assert (dut.gm_ghm_read_t_q == expect_all);
       h_head: assert (dut.gm_ghm_head_t_q == SEQ_W'(tail_q - used));
       h_debt: assert ((dut.gm_ghm_debt_t_q == owed_q) && (dut.gm_ghm_drop_t_q == pulse_q));
       h_policy: assert (dut.gm_ghm_policy_t_q == policy_q);
       h_flushed: assert (dut.gm_ghm_flush_t_q == flushed_q);
       h_stamps: assert (&stored);
-      h_since: assert ((SEQ_W'(tail_q - expect_q[0]) <= since_q[0]) && (SEQ_W'(tail_q - expect_q[1]) <= since_q[1]) &&
-                       (SEQ_W'(tail_q - expect_q[2]) <= since_q[2]) && (SEQ_W'(tail_q - expect_q[3]) <= since_q[3]));
+      h_since: assert (&behind);
     end
   end
 `else

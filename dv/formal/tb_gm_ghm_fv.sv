@@ -4,16 +4,16 @@ module tb_gm_ghm_fv;
 
   logic [1:0] trn_valid;
   logic [2047:0] trn_payload;
-  logic [8:0] flush;
+  logic [9:0] flush;
   logic policy;
-  logic [3:0] ready;
+  logic [4:0] ready;
 
   always @(negedge clk) begin
     trn_valid = 2'($urandom);
     trn_payload = {64{$urandom}};
-    flush = (($urandom % 32) == 0) ? 9'($urandom) : 9'd0;
+    flush = (($urandom % 32) == 0) ? 10'($urandom) : 10'd0;
     policy = (($urandom % 64) == 0) ? !policy : policy;
-    ready = 4'($urandom) & 4'($urandom);
+    ready = 5'($urandom) & 5'($urandom);
   end
 
   initial policy = 1'b0;
