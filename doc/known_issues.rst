@@ -75,39 +75,36 @@ not rows of the test list.
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2). ``make accuracy-model ACCURACY_MODEL_OPTIONS=--cur-whole`` adds a hash of the whole start address of B(k) to the tag of the model's lookup, which keeps every pair apart. The ahead lookup then falls from 189.5 to 187.2 MPKI summed over the sixteen programs (1.2 %), most of it in ``hash_table`` (1.0), ``quicksort`` (0.9) and ``tokenizer`` (0.5), and ``loops`` rises by 0.3. The stages cannot add that hash in cycle k, and a third bit of B(k) would double the candidates that cycle k-1 hands to the provider choice, so the sharing is kept.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
-build and with only its seed changed. The model rows and the rows with ``--measure`` were left
-out, and so were the six ``table_`` rows, ``smoke_loops``, ``second05_sfence_512g`` and
-``second06_non_canonical_pc``, which have no random stimulus option, and ``reset_outputs_quiet``,
-which checks the ports over its first 400 cycles. Rows that differ from another only in their
-seed (``walker_faults_302``, ``walker_faults_312``, the seven ``walker_faults_70NN`` rows and
-``walker_faults_refetch_mispredicted_312``) were run once as the row they repeat. That makes 62
-rows (38 at the default build, 19 at the small and 5 at the large) and 620 runs. The sweep was
-made twice.
+build and with only its seed changed. The model rows, the rows with ``--measure``,
+``--tag-fixes`` or ``--successor-gap``, the ``table_`` rows, ``smoke_loops``,
+``second05_sfence_512g``, ``second06_non_canonical_pc`` and ``reset_outputs_quiet`` were left out,
+and rows that differ from another only in their seed were run once. Earlier sweeps ran 62 rows
+and 620 runs twice (commits ``7f47ab8`` and ``aa92545``) and found no mismatch of the committed
+stream, lost or repeated block, history, pointer or stack-top mismatch, hang or assertion. On
+the RTL of this landing the rule gives 130 rows. The 85 rows outside the loop predictor's were
+run in full on commit ``25191cd`` (850 runs, 470 at the default build, 290 at the small and 90
+at the large, with the RTL of this landing). The 45 loop predictor rows were stopped after 63 of
+their 450 runs on commit ``f8ac7b9``, to leave the machine to the CI run.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 10 10 60
 
-   * - Commit
+   * - Rows
      - Runs
      - Passed
      - Failures
-   * - ``7f47ab8``
-     - 620
-     - 618
-     - ``owner_isolation`` with seed 7110 and ``owner_isolation_small`` with seed 7101
-   * - ``aa92545`` (``618a393`` with the owner fix of the testbench)
-     - 620
-     - 618
-     - ``restart_fault1_misfetch`` with seeds 7103 and 7105 (see Failing tests)
+   * - outside the loop predictor
+     - 850
+     - 847
+     - ``restart_fault1_misfetch`` with seeds 7103 and 7105 (see Failing tests), and ``ras_filled_apb_clear_large`` with seed 7106, which committed the whole trace but checked no return at count zero on a filled stack, against its own minimum of one (227 on a stack that had not filled)
+   * - loop predictor, stopped early
+     - 63
+     - 62
+     - ``lp_counted_on_large`` with seed 7102: the design agreed with the loop model in 24,747 lookups and 306 count checks, and the row failed its own rule that no loop branch is mispredicted with the override used (one was; 25 of 115 exits were mispredicted, none after the warm-up). The cause was not traced
 
-The two ``owner_isolation`` runs committed the whole trace with every checked prediction correct
-for its owner, but the random choice of owner never chose one of the four, so the test failed
-its own count of active owners. The testbench now chooses an owner not yet chosen first. Both
-seeds are rows of their own (``owner_isolation_7110`` and ``owner_isolation_small_7101``) and
-pass, and every ``owner_isolation`` run of the second sweep passed. Neither sweep found a
-mismatch of the committed stream, a lost or repeated block, a history, pointer or stack-top
-mismatch, a hang or an assertion.
+Neither part found a mismatch of the committed stream, a lost or repeated block, a history,
+pointer, stack-top or loop-count mismatch, a hang or an assertion.
 
 Missed targets
 --------------
@@ -135,11 +132,8 @@ Training records dropped on the program set
 A record that commits while the 16-entry training queue is full is dropped for every table.
 ``make accuracy`` prints the drops of each program and charges each drop to the queue consumer
 that still holds the oldest record, and inside ``gm_cbp`` to the table whose engine held the
-record being dispatched. Over the sixteen programs 7,246 records were dropped on the final RTL,
-7,505 before ``gm_cbp`` allocated in two tables, and 16,572 on the RTL before the return stack
-predicted past its depth and the misfetch request was registered. The fall from 16,572, mostly
-in ``quicksort`` (5,783 records held by table 0 of ``gm_cbp`` then, 144 now), was not traced to
-one change.
+record being dispatched. Over the seventeen programs 946 records were dropped on the RTL of this
+landing, against 7,246 over sixteen programs before ``gm_btb`` trained through its pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -149,17 +143,20 @@ one change.
      - Drops
      - Cause
    * - ``gm_cbp``
-     - 551
-     - 331 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (144 in ``quicksort``, 94 in ``graph_search``, 61 in ``huffman``). There were 482 and 286 before the allocation in two tables.
+     - 752
+     - 369 were also charged to the engine of table 0, the first choice for an allocation, which holds an operation and a waiting one after a run of mispredicts (181 in ``quicksort``, 80 in ``graph_search``, 63 in ``huffman``). ``loop_counts``, added to the set for the loop predictor, adds 197.
    * - ``gm_btb``
-     - 6,549
-     - Most are in ``long_history`` (4,691) and ``bytecode`` (1,176). The BTB makes one or two read-modify-write operations for a record that needs them, one record at a time.
+     - 0
+     - The training pipeline takes a record in every cycle in which its operation queue has room for two operations. There were 6,549 before it.
    * - ``gm_ijp``
-     - 142
+     - 175
      - The indirect predictor trains in cycles that the prediction read leaves free, steals a cycle when the queue is urgent, and steals after 32 waiting cycles.
    * - ``gm_dip``
-     - 11
+     - 19
      - Not analysed.
+   * - ``gm_lp``
+     - 0
+     - The loop predictor takes a record in every cycle.
 
 Not built or not run
 --------------------
