@@ -14,12 +14,14 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``coverage``
+     - Lines (99.2 %) and branches (98.1 %) meet the 90 % target, but 94 of the 95 cover points are hit. ``gm_iag_sva.c_lp_fix_moved_reached``, a misfetch repair that finds a looked-up loop branch in the other corrected slot and reaches it, is hit by ``unit-iag`` (5 to 7 times per FTQ size) and by no top-level row. No program makes a misfetch move a loop branch between slots.
    * - ``review08_restart_per_kind``
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
-     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 233 of 404 warm redirects meet it, at 64 entries 294 of 453.
+     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 223 of 406 warm redirects meet it, at 64 entries 255 of 363.
    * - ``restart_kind_serialize``
-     - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m). It is fetched as a block X of its own, predicted from X's own BTB entry, so a commit that restarts at an address where no committed block has started yet is cold and misses the target (6 of 205 cold ones meet it). Warm ones miss it too: 309 of 338 meet it. The first warm miss is a misfetch of X itself, whose start had been committed before, so X's entry was lost between the two restarts. The other warm misses show table stalls (31 idle cycles), BTB misses (35) and tag corrections (16) in their five blocks.
+     - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m). It is fetched as a block X of its own, predicted from X's own BTB entry, so a commit that restarts at an address where no committed block has started yet is cold and misses the target (20 of 202 cold ones meet it). Warm ones miss it too: 270 of 309 meet it. The first warm miss is a misfetch of X itself, whose start had been committed before, so X's entry was lost between the two restarts. The other warm misses show table stalls (31 idle cycles), BTB misses (35) and tag corrections (16) in their five blocks.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``lp_two_close`` and its FTQ twins
@@ -33,11 +35,11 @@ Failing tests
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
      - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (252 of 409 warm redirects with a free entry and a ready cache meet it) and cleared (236 of 385). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
-     - The restart kernel makes 448 tag corrections after its first quarter (68 before), although its blocks fit the BTB. 128 of the 516 fall in the five blocks after one of the kernel's own mispredicts, the others in the steady stream. The bandwidth kernels and ``restart_kinds`` make none. ``gm_btb`` now trains at the commit rate and drops no record, and the corrections remain: the row of a block's entry depends on the path that reached it, so one block has entries in several rows, sometimes in different ways, and the single way bit that the predecessor's entry holds for each exit cannot name both. An indirect jump with several targets has the same limit. A fixed way per address cut the corrections but cost BTB misses, and choosing the replacement way from the predecessor's bit made ``long_history`` 17 % slower, so neither was kept.
+     - The restart kernel makes 466 tag corrections after its first quarter (64 before), although its blocks fit the BTB. 129 of the 530 fall in the five blocks after one of the kernel's own redirects, the others in the steady stream. The bandwidth kernels and ``restart_kinds`` make none. ``gm_btb`` now trains at the commit rate and drops no record, and the corrections remain: the row of a block's entry depends on the path that reached it, so one block has entries in several rows, sometimes in different ways, and the single way bit that the predecessor's entry holds for each exit cannot name both. An indirect jump with several targets has the same limit. A fixed way per address cut the corrections but cost BTB misses, and choosing the replacement way from the predecessor's bit made ``long_history`` 17 % slower, so neither was kept.
    * - ``tag_fixes_after_redirects``, ``tag_fixes_after_redirects_restart``
-     - On ``restart_kinds`` with every redirect kind injected, 6 of 648 five-block windows after a redirect hold a tag correction, all after a serializing commit, and 5 of them miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 108 of 1,071 windows hold one, and 58 of the 357 warm windows miss the target with one.
+     - On ``restart_kinds`` with every redirect kind injected, 5 of 638 five-block windows after a redirect hold a tag correction, after serializing commits, and all 5 miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 110 of 1,077 windows hold one, and 52 of the 69 warm windows with one miss the target.
    * - ``review_successor_after_redirect``
-     - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (274 of 529 warm redirects), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
+     - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (258 of 521 warm redirects two cycles after, one four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -119,8 +121,12 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles on average; RESTART_WARM of the warm redirects meet the target, RESTART_ALL over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries RESTART_8, at 64 RESTART_64
+     - corrected block after 1.00 cycles on average; 252 of 409 of the warm redirects meet the target, 313 of 1,086 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 223 of 406 warm, at 64 255 of 363 warm
      - Every restart row counts a redirect as warm when its corrected block and the four after it start where committed blocks have started, so that each can have its own BTB entry, and the cache took every block it was offered with no block waiting for an FTQ entry. The rows print the figure per redirect kind, warm and over all, with the idle cycles by cause. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so a tag correction, a BTB miss or a table stall in its next blocks misses the target. Three design attempts were made: the restart chain, its follow-up, and the BTB training pipeline, which trains at the commit rate and drops no record (6,857 drops before) but left the warm share about where it was (264 of 312 against 274 of 329 on the same measurement). The remaining tag corrections come from the path-dependent BTB index (see ``tag_fixes_warm_restart``), the BTB misses from sets that more blocks share than they have entries (see ``restart_random``), and the table stalls from training steals outside the five-cycle window after a redirect. Every refetch meets the target.
+   * - Layout timing of ``gm_iag``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - worst setup slack -55.7 ps at the slow corner, with failing ends only on paths from input to output ports (``make pnr-gm_iag``, commit ``6729978``), -53.8 ps in the run of every unit (``make pnr``, commit ``5dabf80``); paths between registers meet with 900.7 ps to spare. The best figure was +7.7 ps, on the RTL before the loop predictor with the constraint file of this landing (``make pnr-gm_iag``, commit ``a1af4ba``)
+     - The port delays now count from the clock at a flop of the unit, which removed the earlier miss of 59.2 ps on paths from input ports into registers. The failing paths run through the repeated selection of ``gm_iag_repair`` from the FTQ record of B(m) (``gm_ftq_rd_pdi_valid``, ``gm_ftq_rd_rec``) to the record rewrite, the restart fetch index and the return-stack push address (``gm_iag_ftq_rec_p0``, ``gm_iag_rdr_fetch_idx``, ``gm_iag_rdr_ras_push_pc``). In the whole block they run from the repair registers through ``gm_ftq``'s record read to other units' registers, but a unit laid out alone charges them 900 ps at each port, which leaves about 635 ps for the logic at the slow corner, and a path from port to port gets no common clock path credit (15 to 30 ps here). The loop predictor's correction added the selection that finds the looked-up branch in the corrected decode information to this logic. Two RTL attempts at the unit's ports were made before this landing, and the constraint change counts as a third. The paths were not restructured again.
    * - Layout timing of ``gm_itlb``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - worst setup slack -6.0 ps at the slow corner with 17 failing ends (``make pnr-gm_itlb``, commit ``e4cedce``)
@@ -168,7 +174,7 @@ Not built or not run
    * - Item
      - Reason
    * - Layout on the final RTL
-     - ``make pnr`` laid the units out on four commits (``ce2791e`` for ``gm_cfg``, ``gm_btb``, ``gm_icache``, ``gm_dip`` and ``gm_itlb``, ``618a393`` for ``gm_ijp`` and ``gm_ghm``, ``a5faa7d`` for ``gm_align``, ``0b4b964`` for the rest). Each unit's own RTL, and the include files and common modules it reads, are the same at its commit and at the release, except one comment line in ``gm_iag_rdrq.v``, but the twelve units were not laid out from one commit in one run.
+     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run. Only ``gm_iag_rdrq.v`` changed after it, and ``gm_iag`` was laid out again on the final RTL (commit ``6729978``, ``make pnr-gm_iag``); the other units' RTL, include files and common modules are the same at both commits (``git diff``).
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
