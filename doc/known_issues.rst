@@ -175,6 +175,8 @@ Not built or not run
      - Reason
    * - Layout on the final RTL
      - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run. Only ``gm_iag_rdrq.v`` changed after it, and ``gm_iag`` was laid out again on the final RTL (commit ``6729978``, ``make pnr-gm_iag``); the other units' RTL, include files and common modules are the same at both commits (``git diff``).
+   * - CI time on an idle machine
+     - ``.ci/run`` now runs its checks in lanes side by side on one build of each simulator model. Its one run in a fresh clone (commit ``6729978``) took 42 minutes from start to the closing line while the layout of every unit and a seed sweep ran beside it on the same 8 cores, with the coverage lane the longest (2,026 s). It was not timed on an idle machine, so whether it meets the half-hour aim is not known.
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
