@@ -507,10 +507,8 @@ unless ``ACCURACY_MODEL_OPTIONS`` says otherwise.
 
 The earlier RTL figures were measured before the return stack predicted past its depth and
 before the misfetch request was registered. The release RTL was measured against the default
-reference only. The figures of the release RTL and of the RTL before the two changes come from
-a testbench built against the register header of commit ``97dcefd``, because the header of the
-commit that added the loop predictor's register bits expects ``LP_EN`` in the reset value of
-``ACTIVE_CTRL``, which the RTL of these commits does not have yet.
+reference only. All of them were measured without the loop predictor, which was added later
+and whose own figures are in the README.
 
 Index functions
 ~~~~~~~~~~~~~~~
