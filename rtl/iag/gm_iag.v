@@ -838,16 +838,17 @@ module gm_iag (
   // lookup and still hits in the same way (the set follows from the address).
   wire [1:0] gm_iag_lp_still;
 
-  assign gm_iag_lp_still[0] = gm_iag_lp_fresh_q ||
-      (gm_iag_lp_meta_q[GM_LP_MS_HIT_BIT] && gm_lp_hit_p0[0] &&
-       (gm_iag_lp_meta_q[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] ==
-        gm_lp_meta_p0[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]));
-  assign gm_iag_lp_still[1] = gm_iag_lp_fresh_q ||
-      (gm_iag_lp_meta_q[GM_LP_MS_W+GM_LP_MS_HIT_BIT] && gm_lp_hit_p0[1] &&
-       (gm_iag_lp_meta_q[GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] ==
-        gm_lp_meta_p0[GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]));
+  genvar ls;
+  generate
+    for (ls = 0; ls < 2; ls = ls + 1) begin : g_lp_still
+      assign gm_iag_lp_still[ls] = gm_iag_lp_fresh_q ||
+          (gm_iag_lp_meta_q[ls*GM_LP_MS_W+GM_LP_MS_HIT_BIT] && gm_lp_hit_p0[ls] &&
+           (gm_iag_lp_meta_q[ls*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] ==
+            gm_lp_meta_p0[ls*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]));
+    end
+  endgenerate
 
-  assign gm_iag_lp_adv = gm_iag_adv_p0;
+  assign gm_iag_lp_adv   = gm_iag_adv_p0;
   assign gm_iag_lp_reach = gm_iag_sel_hist_valid & gm_iag_lp_still;
   assign gm_iag_lp_taken = gm_iag_sel_hist_taken;
 

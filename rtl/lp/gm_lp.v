@@ -230,7 +230,7 @@ module gm_lp (
 
   // correction of the repaired block's hit slots
   reg [2*GM_LP_ENTRIES-1:0] gm_lp_fix_we;
-  reg [2*GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_fix_val;
+  reg [2*GM_LP_CNT_W-1:0] gm_lp_fix_val;
   reg [GM_LP_MS_W-1:0] gm_lp_fix_ms;
   reg [GM_LP_CNT_W-1:0] gm_lp_fix_seen;
   reg [ENTRY_W-1:0] gm_lp_fix_e;
@@ -242,6 +242,9 @@ module gm_lp (
       gm_lp_fix_e = {
         gm_lp_fix_ms[GM_LP_MS_SET_LSB+:GM_LP_SET_W], gm_lp_fix_ms[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]
       };
+      gm_lp_fix_val[s*GM_LP_CNT_W+:GM_LP_CNT_W] = !gm_iag_lp_fix_reach[s] ? gm_lp_fix_seen :
+          (gm_iag_lp_fix_taken[s] == gm_lp_dir_q[gm_lp_fix_e]) ? count_inc(gm_lp_fix_seen) :
+          {GM_LP_CNT_W{1'b0}};
       for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
         gm_lp_fix_we[s*GM_LP_ENTRIES+e] = gm_iag_lp_fix && gm_lp_fix_ms[GM_LP_MS_HIT_BIT] &&
             (e[ENTRY_W-1:0] == gm_lp_fix_e) && gm_lp_valid_q[e] &&
@@ -249,10 +252,6 @@ module gm_lp (
              gm_lp_fix_ms[GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W]) &&
             (!gm_cfg_part_en ||
              (gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W] == gm_iag_lp_fix_owner));
-        gm_lp_fix_val[(s*GM_LP_ENTRIES+e)*GM_LP_CNT_W+:GM_LP_CNT_W] =
-            !gm_iag_lp_fix_reach[s] ? gm_lp_fix_seen :
-            (gm_iag_lp_fix_taken[s] == gm_lp_dir_q[e]) ? count_inc(gm_lp_fix_seen) :
-            {GM_LP_CNT_W{1'b0}};
       end
     end
   end
@@ -328,11 +327,10 @@ module gm_lp (
       gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
       gm_lp_keep[e] = 1'b1;
       if (gm_lp_fix_we[e]) begin
-        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[0+:GM_LP_CNT_W];
         gm_lp_keep[e] = 1'b0;
       end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
-        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] =
-            gm_lp_fix_val[(GM_LP_ENTRIES+e)*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[GM_LP_CNT_W+:GM_LP_CNT_W];
         gm_lp_keep[e] = 1'b0;
       end else if (gm_iag_lp_load) begin
         gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];
