@@ -117,7 +117,7 @@ localparam integer GM_EN_IJP = 3;
 localparam integer GM_EN_RAS = 4;
 localparam integer GM_EN_DIP = 5;
 localparam integer GM_EN_IC = 6;
-localparam integer GM_FL_W = 10;
+localparam integer GM_FL_W = 11;
 localparam integer GM_FL_BIM = 0;
 localparam integer GM_FL_TAGE = 1;
 localparam integer GM_FL_BTB = 2;
@@ -128,6 +128,7 @@ localparam integer GM_FL_IC = 6;
 localparam integer GM_FL_ITLB = 7;
 localparam integer GM_FL_HIST = 8;
 localparam integer GM_FL_LP = 9;
+localparam integer GM_FL_TPF = 10;
 
 // fetch-block policy
 localparam GM_POLICY_BYPASS1 = 1'b0;
@@ -138,6 +139,8 @@ localparam integer GM_AXI_ID_W = 2;
 localparam integer GM_AXI_DATA_W = 256;
 localparam [1:0] GM_AXI_BURST_WRAP = 2'b10;
 localparam [2:0] GM_AXI_SIZE_32B = 3'd5;
+// ruser bit 0: the line missed in L2
+localparam integer GM_AXI_RUSER_W = 1;
 localparam [1:0] GM_AXI_RESP_OKAY = 2'b00;
 
 // page walker response level
