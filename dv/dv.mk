@@ -27,7 +27,7 @@ DV_TARGET_FLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -mno-relax -nostdli
 DV_C_FLAGS := -O2 -ffreestanding -fno-inline
 
 DV_MODEL_SOURCES := $(addprefix $(DV_ROOT)/model/,gm_rv.cpp gm_image.cpp gm_trace.cpp gm_refmodel.cpp gm_loop_model.cpp \
-  gm_loop_trace.cpp)
+  gm_loop_trace.cpp gm_tpf_model.cpp)
 DV_MODEL_HEADERS := $(wildcard $(DV_ROOT)/model/*.h)
 DV_TB_SOURCES := $(wildcard $(DV_ROOT)/tb/*.cpp) $(addprefix $(DV_ROOT)/model/cbp/,gm_cbp_model.cpp gm_cbp_replay.cpp)
 DV_TB_HEADERS := $(wildcard $(DV_ROOT)/tb/*.h) $(DV_ROOT)/tb/gm_tb.vlt $(GM_ROOT)/sw/include/gm_ifu_regs.h \

@@ -16,6 +16,7 @@
 #include "gm_tb_loop.h"
 #include "gm_tb_memory.h"
 #include "gm_tb_signals.h"
+#include "gm_tb_tpf.h"
 #include "gm_trace.h"
 
 namespace gm {
@@ -127,6 +128,18 @@ struct Options {
   unsigned order_test = 0;
   bool successor_gap = false;
   unsigned held_misfetch = 0;
+  unsigned l2_lines = 16384;
+  int l2_miss_min = -1;
+  int l2_miss_max = -1;
+  bool l2_interleave = false;
+  unsigned beat_rate = 800;
+  unsigned hint_ready = 900;
+  std::vector<std::pair<uint64_t, uint64_t>> hint_holds;
+  bool tpf_off = false;
+  bool tpf_compare = false;
+  bool tpf_check = false;
+  std::string tpf_case;
+  std::vector<std::string> tpf_need;
 };
 
 struct Record {
@@ -343,6 +356,7 @@ struct ApbAccess {
 
 class Testbench {
   friend class LoopCheck;
+  friend class TpfCheck;
 
  public:
   explicit Testbench(const Options &options);
@@ -694,6 +708,8 @@ class Testbench {
   bool prefetch_checked_ = false;
 
   std::unique_ptr<LoopCheck> loop_;
+  std::unique_ptr<HintPort> hint_port_;
+  std::unique_ptr<TpfCheck> tpf_;
 };
 
 bool parse(int argc, char **argv, Options &options);

@@ -110,6 +110,7 @@ bool Testbench::probes_ready() {
     loop_.reset(new LoopCheck(*this));
     ready = loop_->probes() && ready;
   }
+  ready = tpf_->probes() && ready;
   return ready;
 }
 
@@ -170,6 +171,7 @@ void Testbench::restart_program() {
   history_sample_next_ = false;
   reconfigs_ = 0;
   if (loop_) loop_->reset();
+  tpf_->reset();
 }
 
 void Testbench::hard_reset(unsigned cycles) {
@@ -205,6 +207,7 @@ void Testbench::hard_reset(unsigned cycles) {
     if (dut_->gm_ifu_ptw_req_valid) active += " walk request";
     if (dut_->gm_ifu_pready) active += " PREADY";
     if (dut_->gm_ifu_r_ready) active += " RREADY";
+    tpf_->in_reset();
     // before the first edge after power-on nothing has been reset yet
     if (!active.empty() && cycle_ != 0) fail("port active during reset:" + active);
     dut_->clk = 1;
@@ -233,11 +236,11 @@ void Testbench::hard_reset(unsigned cycles) {
   params.what = "PARAMS";
   apb_queue_.push_back(params);
   ApbAccess unlisted;
-  unlisted.address = 0x038;
+  unlisted.address = 0x044;
   unlisted.expect = 0;
   unlisted.expect_mask = ~0u;
   unlisted.expect_error = true;
-  unlisted.what = "unlisted offset 0x038";
+  unlisted.what = "unlisted offset 0x044";
   apb_queue_.push_back(unlisted);
   ApbAccess mode;
   mode.address = kRegActiveMode;
@@ -265,6 +268,8 @@ void Testbench::hard_reset(unsigned cycles) {
     apb_queue_.push_back(write);
     want_synthetic_ser_ = true;
   }
+
+  tpf_->after_reset();
 
   // the measured run restarts once under the prefetch setting it asks for
   if (options_.measure == "prefetch") {
@@ -348,6 +353,7 @@ void Testbench::sample_and_clock() {
 
   Observation seen = observe();
   if (loop_) loop_->sample();
+  tpf_->sample();
   if (out_of_reset && directed()) track_advance(seen);
   if (out_of_reset && options_.owners && cycle_ > config_changed_ + 4) {
     bool hit = btb_hit_.read();
@@ -411,6 +417,7 @@ void Testbench::sample_and_clock() {
     observe_fetch(seen);
     observe_restart(seen);
     observe_tag_fix(seen);
+    tpf_->edge();
   }
   previous_ = seen;
   if (loop_ && out_of_reset) loop_->edge();
@@ -487,6 +494,15 @@ int Testbench::run() {
   l2_.reset(new L2Model(image_, random_));
   l2_->latency_min = options_.l2_min;
   l2_->latency_max = options_.l2_max;
+  l2_->miss_min = options_.l2_miss_min >= 0 ? unsigned(options_.l2_miss_min) : options_.l2_min;
+  l2_->miss_max = options_.l2_miss_max >= 0 ? unsigned(options_.l2_miss_max) : options_.l2_max;
+  l2_->lines.capacity = options_.l2_lines;
+  l2_->interleave = options_.l2_interleave;
+  l2_->beat_per_mille = options_.beat_rate;
+  hint_port_.reset(new HintPort(options_.seed));
+  hint_port_->ready_per_mille = options_.hint_ready;
+  hint_port_->holds = options_.hint_holds;
+  tpf_.reset(new TpfCheck(*this));
   walker_.reset(new WalkerModel(image_, random_));
   walker_->latency_min = options_.walk_min;
   walker_->latency_max = options_.walk_max;
@@ -541,13 +557,24 @@ int Testbench::run() {
       hard_reset(random_.range(1, 6));
       continue;
     }
+    if (tpf_->want_reset()) {
+      hard_reset(random_.range(1, 6));
+      continue;
+    }
     drive();
     sample_and_clock();
     if (context_->gotError() || context_->gotFinish()) {
       fail("an assertion failed or the simulation stopped (message above)");
       break;
     }
-    if (trace_done_ && blocks_.empty() && !ser_.active && (!loop_ || loop_->finished())) break;
+    if (trace_done_ && blocks_.empty() && !ser_.active && (!loop_ || loop_->finished())) {
+      // the compared kernel runs again from reset with the prefetcher on
+      if (tpf_->another_phase()) {
+        hard_reset(5);
+        continue;
+      }
+      break;
+    }
     if (cycle_ - last_progress_ > options_.watchdog) {
       fail("watchdog: nothing committed for " + std::to_string(options_.watchdog) + " cycles (" +
            std::to_string(committed_) + " of " + std::to_string(steps_.size()) + " trace steps committed)");
@@ -681,6 +708,11 @@ void Testbench::report() {
   if (loop_) {
     std::string text = figure;
     loop_->report(text, target_met);
+    std::snprintf(figure, sizeof figure, "%s", text.c_str());
+  }
+  {
+    std::string text = figure;
+    tpf_->report(text, target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
 
@@ -871,6 +903,22 @@ bool parse(int argc, char **argv, Options &options) {
       options.loop_no_reads = true;
       continue;
     }
+    if (key == "--l2-interleave") {
+      options.l2_interleave = true;
+      continue;
+    }
+    if (key == "--tpf-off") {
+      options.tpf_off = true;
+      continue;
+    }
+    if (key == "--tpf-compare") {
+      options.tpf_compare = true;
+      continue;
+    }
+    if (key == "--tpf-check") {
+      options.tpf_check = true;
+      continue;
+    }
     if (i + 1 >= argc) return false;
     std::string value = argv[++i];
     if (key == "--name") options.name = value;
@@ -892,7 +940,21 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--walk-faults") options.walk_faults = std::stoul(value);
     else if (key == "--refetch-mispredicted") options.refetch_mispredicted = std::stoul(value);
     else if (key == "--refetch-fault") options.refetch_fault = std::stoul(value);
-    else if (key == "--l2-latency") {
+    else if (key == "--l2-lines") options.l2_lines = std::stoul(value);
+    else if (key == "--beat-rate") options.beat_rate = std::stoul(value);
+    else if (key == "--hint-ready") options.hint_ready = std::stoul(value);
+    else if (key == "--tpf-case") options.tpf_case = value;
+    else if (key == "--tpf-need") options.tpf_need.push_back(value);
+    else if (key == "--hint-hold") {
+      size_t comma = value.find(',');
+      if (comma == std::string::npos) return false;
+      options.hint_holds.push_back({std::stoull(value.substr(0, comma)), std::stoull(value.substr(comma + 1))});
+    } else if (key == "--l2-miss-latency") {
+      size_t comma = value.find(',');
+      if (comma == std::string::npos) return false;
+      options.l2_miss_min = std::stoi(value.substr(0, comma));
+      options.l2_miss_max = std::stoi(value.substr(comma + 1));
+    } else if (key == "--l2-latency") {
       size_t comma = value.find(',');
       options.l2_min = std::stoul(value.substr(0, comma));
       options.l2_max = std::stoul(value.substr(comma + 1));

@@ -1,9 +1,12 @@
 #pragma once
+#include <algorithm>
 #include <cstdint>
+#include <list>
 #include <map>
 #include <random>
 #include <set>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "gm_image.h"
@@ -25,6 +28,58 @@ struct Beat {
   uint8_t data[32] = {};
   unsigned resp = 0;
   bool last = false;
+  bool user = false;
+};
+
+// lines held by L2, least recently used first; a hinted line is in flight until its fetch from memory ends
+class L2Lines {
+ public:
+  unsigned capacity = 16384;
+  uint64_t evictions = 0;
+
+  void clear() {
+    order_.clear();
+    where_.clear();
+    fetching_.clear();
+  }
+
+  void settle(uint64_t cycle) {
+    for (auto it = fetching_.begin(); it != fetching_.end();) {
+      if (it->second > cycle) {
+        ++it;
+        continue;
+      }
+      install(it->first);
+      it = fetching_.erase(it);
+    }
+  }
+
+  bool present(uint64_t line) const { return where_.count(line) != 0; }
+  bool in_flight(uint64_t line, uint64_t &ready) const {
+    auto found = fetching_.find(line);
+    if (found == fetching_.end()) return false;
+    ready = found->second;
+    return true;
+  }
+  size_t fetches() const { return fetching_.size(); }
+  void fetch(uint64_t line, uint64_t ready) { fetching_[line] = ready; }
+
+  void install(uint64_t line) {
+    auto found = where_.find(line);
+    if (found != where_.end()) order_.erase(found->second);
+    order_.push_back(line);
+    where_[line] = std::prev(order_.end());
+    while (capacity && where_.size() > capacity) {
+      where_.erase(order_.front());
+      order_.pop_front();
+      evictions++;
+    }
+  }
+
+ private:
+  std::list<uint64_t> order_;
+  std::unordered_map<uint64_t, std::list<uint64_t>::iterator> where_;
+  std::map<uint64_t, uint64_t> fetching_;
 };
 
 class L2Model {
@@ -33,10 +88,16 @@ class L2Model {
   unsigned latency_max = 30;
   unsigned ready_per_mille = 850;
   unsigned beat_per_mille = 800;
+  unsigned miss_min = 4;
+  unsigned miss_max = 30;
+  bool interleave = false;
   std::map<uint64_t, unsigned> error_lines;
   std::vector<std::string> errors;
   uint64_t requests = 0;
   uint64_t error_responses = 0;
+  uint64_t misses = 0;
+  uint64_t late_hinted = 0;
+  L2Lines lines;
 
   L2Model(const Image &image, Random &random) : image_(image), random_(random) {}
 
@@ -60,8 +121,24 @@ class L2Model {
     Burst burst_entry;
     burst_entry.id = id;
     burst_entry.address = address;
-    burst_entry.due = cycle + random_.range(latency_min, latency_max);
     uint64_t line = address & ~63ull;
+    lines.settle(cycle);
+    uint64_t ready = 0;
+    if (!image_.in_ram(address)) {
+      burst_entry.due = cycle + random_.range(latency_min, latency_max);
+    } else if (lines.present(line)) {
+      burst_entry.due = cycle + random_.range(latency_min, latency_max);
+      lines.install(line);
+    } else if (lines.in_flight(line, ready)) {
+      // the read joins the hint's fetch from memory, so it is not a miss of its own
+      burst_entry.due = std::max(cycle + random_.range(latency_min, latency_max), ready);
+      late_hinted++;
+    } else {
+      burst_entry.due = cycle + random_.range(miss_min, miss_max);
+      burst_entry.user = true;
+      misses++;
+      lines.install(line);
+    }
     auto found = error_lines.find(line);
     if (!image_.in_ram(address)) {
       burst_entry.resp = 3;
@@ -80,6 +157,13 @@ class L2Model {
     std::vector<size_t> ready;
     for (size_t i = 0; i < bursts_.size(); i++)
       if (bursts_[i].due <= cycle) ready.push_back(i);
+    // first beats go ahead of second ones, so that bursts end in consecutive cycles
+    if (interleave) {
+      std::vector<size_t> first;
+      for (size_t i : ready)
+        if (bursts_[i].beats == 0) first.push_back(i);
+      if (!first.empty()) ready = first;
+    }
     if (ready.empty() || !random_.chance(beat_per_mille)) return held_;
     Burst &burst = bursts_[ready[random_.range(0, ready.size() - 1)]];
     uint64_t address = burst.beats == 0 ? burst.address : burst.address ^ 32;
@@ -88,6 +172,7 @@ class L2Model {
     for (unsigned byte = 0; byte < 32; byte++) held_.data[byte] = image_.read8(address + byte);
     held_.resp = burst.resp;
     held_.last = burst.beats == 1;
+    held_.user = burst.user;
     return held_;
   }
 
@@ -101,8 +186,22 @@ class L2Model {
     held_ = Beat();
   }
 
+  const Beat &current() const { return held_; }
   bool injected(uint64_t line) const { return injected_.count(line) != 0; }
   size_t outstanding() const { return bursts_.size(); }
+
+  // a hint starts a fetch from memory unless the line is held or on its way, or too many hint fetches are open
+  enum HintOutcome { hint_fetched, hint_present, hint_busy, hint_outside };
+  unsigned hint_fetch_limit = 8;
+  HintOutcome hint(uint64_t cycle, uint64_t line, Random &random) {
+    lines.settle(cycle);
+    uint64_t ready = 0;
+    if (!image_.in_ram(line)) return hint_outside;
+    if (lines.present(line) || lines.in_flight(line, ready)) return hint_present;
+    if (lines.fetches() >= hint_fetch_limit) return hint_busy;
+    lines.fetch(line, cycle + random.range(miss_min, miss_max));
+    return hint_fetched;
+  }
 
  private:
   struct Burst {
@@ -111,6 +210,7 @@ class L2Model {
     uint64_t due = 0;
     unsigned beats = 0;
     unsigned resp = 0;
+    bool user = false;
   };
   const Image &image_;
   Random &random_;
@@ -118,6 +218,52 @@ class L2Model {
   std::set<uint64_t> injected_;
   Beat held_;
   bool ready_ = false;
+};
+
+// the L2's prefetch hint port: ready at random, held low over the given windows and while a directed
+// case asks for it, with its own random stream so that the other models draw as they did without it
+class HintPort {
+ public:
+  unsigned ready_per_mille = 900;
+  std::vector<std::pair<uint64_t, uint64_t>> holds;
+  bool held = false;
+  uint64_t accepted = 0;
+  uint64_t fetched = 0;
+  uint64_t dropped_present = 0;
+  uint64_t dropped_busy = 0;
+  uint64_t dropped_outside = 0;
+  uint64_t held_cycles = 0;
+  Random random;
+
+  explicit HintPort(uint64_t seed) : random(seed ^ 0x68696e74ull) {}
+
+  bool ready(uint64_t cycle) {
+    bool low = held;
+    for (const auto &hold : holds) low = low || (cycle >= hold.first && cycle < hold.first + hold.second);
+    if (low) {
+      held_cycles++;
+      return false;
+    }
+    return random.chance(ready_per_mille);
+  }
+
+  void take(uint64_t cycle, uint64_t line, L2Model &l2) {
+    accepted++;
+    switch (l2.hint(cycle, line, random)) {
+      case L2Model::hint_fetched:
+        fetched++;
+        break;
+      case L2Model::hint_present:
+        dropped_present++;
+        break;
+      case L2Model::hint_busy:
+        dropped_busy++;
+        break;
+      case L2Model::hint_outside:
+        dropped_outside++;
+        break;
+    }
+  }
 };
 
 struct WalkResponse {

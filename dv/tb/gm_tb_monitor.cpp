@@ -147,6 +147,7 @@ void Testbench::observe_redirect(const Observation &seen) {
     }
     mode_ = ser.mode;
     reconfigs_++;
+    tpf_->serialized(ctrl_before, flushes, owner_before, ser.command);
     if (options_.owners) {
       if (owner_before != owner_after) owner_switches_++;
       apply_owner_config(ctrl_before, flushes);

@@ -1,0 +1,199 @@
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "gm_tb_signals.h"
+#include "gm_tpf_model.h"
+
+namespace gm {
+
+class Testbench;
+
+// a top without the hint port and RUSER builds too, and the prefetcher rows then fail on it
+template <typename Top>
+auto hint_port_of(Top &top, int) -> decltype(top.gm_ifu_hint_valid, top.gm_ifu_r_user, bool()) {
+  return true;
+}
+template <typename Top>
+bool hint_port_of(Top &, long) {
+  return false;
+}
+template <typename Top>
+auto hint_valid_of(Top &top, int) -> decltype(top.gm_ifu_hint_valid, bool()) {
+  return top.gm_ifu_hint_valid;
+}
+template <typename Top>
+bool hint_valid_of(Top &, long) {
+  return false;
+}
+template <typename Top>
+auto hint_addr_of(Top &top, int) -> decltype(top.gm_ifu_hint_addr, uint64_t()) {
+  return uint64_t(top.gm_ifu_hint_addr);
+}
+template <typename Top>
+uint64_t hint_addr_of(Top &, long) {
+  return 0;
+}
+template <typename Top>
+auto set_hint_ready(Top &top, bool ready, int) -> decltype(top.gm_ifu_hint_ready, void()) {
+  top.gm_ifu_hint_ready = ready;
+}
+template <typename Top>
+void set_hint_ready(Top &, bool, long) {}
+template <typename Top>
+auto set_r_user(Top &top, bool user, int) -> decltype(top.gm_ifu_r_user, void()) {
+  top.gm_ifu_r_user = user;
+}
+template <typename Top>
+void set_r_user(Top &, bool, long) {}
+
+class TpfCheck {
+ public:
+  explicit TpfCheck(Testbench &bench);
+  bool probes();
+  void reset();
+  void after_reset();
+  void in_reset();
+  void drive();
+  void sample();
+  void edge();
+  void serialized(uint32_t ctrl_before, uint32_t flushes, uint32_t owner_before, unsigned command);
+  bool want_reset();
+  bool another_phase();
+  void report(std::string &text, bool &met);
+
+ private:
+  struct Burst {
+    bool active = false;
+    uint64_t line = 0;
+    bool cacheable = false;
+    bool triggered = false;
+    uint64_t trigger_cycle = 0;
+    unsigned owner = 0;
+    bool hinted = false;
+    bool record_enable = true;
+    bool poisoned = false;
+    bool maybe_poisoned = false;
+    bool bad = false;
+    unsigned beats = 0;
+  };
+  struct Trigger {
+    uint64_t cycle = 0;
+    uint64_t line = 0;
+    unsigned owner = 0;
+    bool hinted = false;
+    bool record_enable = true;
+    bool matched = false;
+  };
+  struct Fill {
+    uint64_t line = 0;
+    unsigned owner = 0;
+    bool hinted = false;
+    bool record_enable = true;
+    bool l2_miss = false;
+    bool optional = false;
+    uint64_t cycle = 0;
+  };
+  struct Sampled {
+    bool hint_valid = false;
+    bool hint_ready = false;
+    uint64_t hint_addr = 0;
+    bool ar_fire = false;
+    unsigned ar_id = 0;
+    uint64_t ar_addr = 0;
+    unsigned ar_cache = 0;
+    bool r_fire = false;
+    unsigned r_id = 0;
+    unsigned r_resp = 0;
+    bool r_last = false;
+    bool r_user = false;
+    bool trigger = false;
+    uint64_t trigger_line = 0;
+    bool trigger_hit = false;
+    bool fill = false;
+    uint64_t fill_line = 0;
+    bool restart = false;
+    bool push = false;
+    uint64_t push_line = 0;
+    bool fetch_stall = false;
+  };
+
+  void fail(const std::string &reason);
+  void apply_change(uint64_t cycle);
+  void directed();
+  void queue_write(unsigned address, uint32_t data);
+  bool presented_now() const { return now_.hint_valid && !now_.hint_ready; }
+  void need(const std::string &event, uint64_t count, std::string &text, bool &met);
+
+  Testbench &bench_;
+  bool ports_ = false;
+  bool checking_ = false;
+  TpfModel model_;
+  Sampled now_;
+  bool sampled_ = false;
+
+  Probe trigger_valid_, trigger_line_, trigger_hit_, fill_valid_, fill_line_, restart_, push_valid_, push_line_;
+  Probe fill_hinted_, fill_record_, fill_miss_;
+
+  Burst bursts_[4];
+  std::deque<Trigger> triggers_;
+  std::deque<Fill> fills_;
+  std::deque<Burst> poisoned_done_;
+
+  // a change applied in this cycle
+  bool change_pending_ = false;
+  TpfModel::Change change_;
+  unsigned change_before_owner_ = 0;
+  bool fence_now_ = false;
+  bool hint_ready_ = false;
+  bool l2_user_ = false;
+  uint64_t register_drops_ = 0;
+  uint64_t last_change_ = 0;
+
+  // hint port
+  bool was_valid_ = false;
+  uint64_t was_addr_ = 0;
+  bool was_ready_ = false;
+  unsigned idle_with_hints_ = 0;
+  uint64_t last_send_cycle_ = 0;
+
+  // figures
+  uint64_t cycles_ = 0;
+  uint64_t stall_cycles_ = 0;
+  uint64_t fetch_misses_ = 0;
+  uint64_t hints_sent_ = 0;
+  uint64_t uncached_bursts_ = 0;
+  uint64_t error_bursts_ = 0;
+  uint64_t poisoned_bursts_ = 0;
+  uint64_t flushed_misses_ = 0;
+  uint64_t kept_after_[4] = {};
+  uint64_t owner_checked_ = 0;
+  uint64_t partition_changes_ = 0;
+  uint64_t resets_mid_stream_ = 0;
+  uint64_t register_reads_ = 0;
+  uint64_t max_fill_run_ = 0;
+  uint64_t fill_run_ = 0;
+  uint64_t last_fill_ = 0;
+
+  // pass boundaries of the compared kernel
+  std::vector<size_t> pass_steps_;
+  bool after_first_pass_ = false;
+  uint64_t pass_cycles_ = 0, pass_stalls_ = 0, pass_misses_ = 0, pass_hints_ = 0;
+  unsigned phase_ = 0;
+  struct Figures {
+    uint64_t cycles = 0, stalls = 0, misses = 0, hints = 0;
+    uint64_t late_cycles = 0, late_stalls = 0, late_misses = 0;
+  } figures_[2];
+
+  // directed stimulus
+  unsigned step_ = 0;
+  uint64_t step_since_ = 0;
+  bool reset_wanted_ = false;
+  unsigned resets_done_ = 0;
+  unsigned next_context_ = 5;
+};
+
+}  // namespace gm
