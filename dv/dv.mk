@@ -15,7 +15,8 @@ DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolle
   btb_stride btb_skew switch_cycle switch_aligned restart_kinds restart_misfetch restart_fence restart_random \
   refetch_fault straight vm_itlb_churn ras_fill ras_fill_small ras_fill_large lp_counted lp_counted_multi \
   lp_two_close lp_diff_start lp_replace lp_owners \
-  restart_misfetch_dense order_misfetch rest_misfetch return_chain lp_flush
+  restart_misfetch_dense order_misfetch rest_misfetch return_chain lp_flush \
+  tpf_kernel tpf_kernel_long tpf_sequences tpf_shared tpf_long
 DV_C_PROGRAMS := calls rvc_dense quicksort hash_table bytecode huffman graph_search tokenizer long_history \
   deep_recursion
 DV_PROGRAMS := $(DV_ASM_PROGRAMS) $(DV_C_PROGRAMS)
@@ -59,6 +60,8 @@ $(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_tes
 # the shorter-span kernel is the long one with other values
 $(DV_BUILD)/prog/mid_pattern.elf: $(DV_CASES)/long_pattern.S
 $(DV_BUILD)/prog/ras_fill_small.elf $(DV_BUILD)/prog/ras_fill_large.elf: $(DV_CASES)/ras_fill.S
+$(DV_BUILD)/prog/tpf_kernel_long.elf: $(DV_CASES)/tpf_kernel.S
+$(DV_BUILD)/prog/tpf_shared.elf $(DV_BUILD)/prog/tpf_long.elf: $(DV_CASES)/tpf_sequences.S
 
 $(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.c $(DV_CASES)/gm_crt.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_test.ld
 	@mkdir -p $(@D)

@@ -1,0 +1,2 @@
+#define PASSES 8
+#include "tpf_kernel.S"

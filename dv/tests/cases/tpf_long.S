@@ -1,0 +1,2 @@
+#define LONG
+#include "tpf_sequences.S"
