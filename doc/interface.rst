@@ -19,7 +19,7 @@ reset, ``rst_n``. Reset is asserted asynchronously and released two rising edges
 ``rst_n`` goes high. Because there is one clock domain, a reset always resets the whole block.
 
 While the block is in reset no port accepts a transfer: ``gm_ifu_dec_valid``,
-``gm_ifu_ar_valid`` and ``gm_ifu_ptw_req_valid`` are low, ``gm_ifu_pready`` is low,
+``gm_ifu_ar_valid``, ``gm_ifu_hint_valid`` and ``gm_ifu_ptw_req_valid`` are low, ``gm_ifu_pready`` is low,
 ``gm_ifu_r_ready`` is low, and the resolve, commit, serializing and walker response inputs
 are ignored. Outstanding AXI reads and walks are forgotten, so the testbench must not return
 responses that were requested before the reset. After reset the block fetches from
@@ -499,6 +499,145 @@ LOOP_OVERRIDES and LOOP_WRONG registers count, over the committed blocks whose r
 loop predictor, the resolved slots that the override predicted and those of them whose resolved
 direction was the other one.
 
+Temporal instruction prefetcher
+-------------------------------
+
+The temporal prefetcher records the order in which instruction lines missed in L2 and, when a
+line of a recorded sequence misses again, sends a hint on the hint port for each line that
+followed it. It installs nothing in the cache and takes no miss status register (MSHR). The
+lines it hints are fetched later by fetch or by the cache's own prefetcher, which then find
+them in L2.
+
+Lines are physical line addresses ``L`` (address bits 55:6). The owner of a trigger or a fill
+is the owner in effect when its MSHR was allocated. With TPF_EN clear the prefetcher takes no
+trigger, records nothing and pushes no hint.
+
+Triggers and fills
+~~~~~~~~~~~~~~~~~~
+
+A trigger is every allocation of an MSHR for a cacheable read, made for a fetch or for the
+cache's prefetcher. Each trigger issues exactly one burst with ``gm_ifu_ar_cache`` 0b1111, with
+the MSHR number as its ID. Triggers are taken in the order of their allocation, at most one per
+cycle. A burst leaves after its allocation, and bursts leave in allocation order except that a
+fetch's burst may pass waiting prefetch bursts. Reads made while IC_EN is clear are not
+triggers.
+
+Each trigger is answered in its own cycle by the window check below. The MSHR keeps the answer
+as its hinted bit. It also has a record-enable bit, set at allocation and cleared in every MSHR
+in flight, and in one allocated in that cycle, when FLUSH.TPF is applied.
+
+A fill is reported when a cacheable burst ends with OKAY on both beats and the MSHR was not
+poisoned by ``fence.i``. It carries the line, the owner, the hinted bit, the record-enable bit
+and the L2-miss bit (``gm_ifu_r_user`` bit 0 of the last beat). Fills are reported in the order
+of their last beats, at most one per cycle. A reported fill is recorded when TPF_EN is set in
+its cycle, its record-enable bit is set and its L2-miss bit or its hinted bit is set. Recorded
+fills enter the record queue (four entries), which never overflows.
+
+History and index
+~~~~~~~~~~~~~~~~~
+
+Recording appends the record (line and owner) to the history, a circular buffer of 2,048
+records. The head ``h`` is the position, modulo 2,048, that the next record takes. It is zero
+after reset, and a flush does not move it. Records leave the record queue in order, and each
+one's position is the head when it leaves.
+
+The index has 256 sets of 8 ways. A way holds a valid bit, a 15-bit tag, an owner and a history
+position. The set of line ``L`` is ``L[7:0] XOR L[15:8]`` and its tag is ``L[22:8]``. Two lines
+whose addresses differ only above bit 28 therefore share a set and a tag.
+
+After a record of line ``L`` is appended at position ``p``, its set is updated. The way written
+is the first of these:
+
+1. the valid way whose tag is ``L``'s tag, whatever its owner;
+2. the lowest-numbered invalid way;
+3. the way whose record is oldest, that is the way with the largest age
+   ``(p - 1 - q) mod 2048``, where ``q`` is the way's position, and the lowest-numbered of them
+   on a tie.
+
+The way becomes valid with ``L``'s tag, the record's owner and position ``p``. Index updates
+are made in record order, and each update is complete before the next update or lookup reads
+the set.
+
+Window check and stream
+~~~~~~~~~~~~~~~~~~~~~~~
+
+There is one stream. It holds its next position, its end position, an ``ahead`` count and a
+window of the lines it pushed most recently, at most 8. A trigger is in the window when its
+line equals a window line.
+
+A trigger in the window gets the hinted answer. Let ``k`` be the number of lines pushed after
+the newest window line equal to the trigger's line. ``ahead`` becomes ``k``. Nothing else is
+done for it.
+
+A trigger not in the window gets the not-hinted answer. It enters the trigger queue (four
+entries) when the queue held fewer than four triggers at the start of the cycle, and otherwise it is dropped and counted in
+TPF_TRIGGER_DROPS. Queued triggers are looked up in order. A lookup reads the trigger line's
+set and hits a way that is valid, holds the line's tag and, with PART_EN set, holds the current
+owner. On a hit at position ``q`` the stream restarts: the window is cleared, ``ahead`` becomes
+0, the end is latched as the head at the lookup, and the stream reads position ``q`` first. The
+hint queue is kept. On
+a miss nothing changes. The lookup sees every record reported before the trigger, and records
+of fills reported after the trigger may or may not be seen.
+
+The first record read after a restart is checked and never pushed. When its line is not the
+trigger's line, or with PART_EN set its owner is not the current owner, the stream stops.
+Otherwise it goes on with the next position. A record that is not the first is pushed into the
+hint queue and the window, and ``ahead`` rises by one. The stream stops instead of pushing when
+the position is its end, or, with PART_EN set, when the record's owner is not the current owner.
+A stream pushes only while ``ahead`` is below 8 and the hint queue has room, and it pauses
+otherwise. A record is read as it stands in the history when the stream reads it.
+
+A stream therefore hints, in history order, the records after the trigger line's latest record
+up to the record before the head at its lookup, at most 8 beyond the newest line fetch has
+missed on within the window. A stopped stream keeps its window, so later triggers can still be
+hinted, but it pushes nothing until a lookup restarts it.
+
+The hint queue holds four lines and presents its oldest on the hint port. Lines leave it in the
+order they were pushed. A hint is counted in TPF_HINTS when it is sent. A recorded fill with
+its hinted bit set is counted in TPF_HINTED_FILLS.
+
+Changes and reset
+~~~~~~~~~~~~~~~~~
+
+The changes below are applied with the serializing commit that applies the pending registers.
+Each of them clears the stream, its window and the trigger queue, and clears the hint queue
+except the hint that the port presents in the cycle the change is applied. That hint stays
+until it is sent, so at most one hint from before a change is sent after it, and none when the
+hint was sent in that cycle.
+
+.. list-table:: Changes of the temporal prefetcher
+   :header-rows: 1
+
+   * - Change
+     - Further effect
+   * - FLUSH.TPF
+     - Every index way becomes invalid, the record queue is emptied, an index update in progress
+       is dropped, and the record-enable bit of every MSHR in flight is cleared. No record of a
+       line requested before the flush is reachable after it.
+   * - TPF_EN cleared
+     - The record queue is emptied, and no fill is recorded while TPF_EN is clear.
+   * - Change of owner (privilege or CTX)
+     - none
+   * - Change of PART_EN
+     - none
+
+A change of POLICY, ``fence.i``, ``sfence.vma`` and the cache flush do not touch the temporal
+prefetcher. Reset clears the valid bits of the index, the stream, every queue and the head, and
+``gm_ifu_hint_valid`` is low until the reset ends.
+
+Timing
+~~~~~~
+
+The order of triggers, fills, records, lookups and hints is as above. Their cycles are not
+fixed, except for the window check in the trigger's own cycle and the rules of the hint port.
+A stream pushes at most one line per cycle. An appended record is in the index within 4 cycles
+when no other record waits, and a flush or disable may drop a recorded fill reported within
+10 cycles before it. For checking, the testbench may read the boundary of the prefetcher inside
+``gm_ifu``: triggers (``gm_icache_tpf_trig_valid``, ``gm_icache_tpf_trig_line`` with the answer
+``gm_tpf_trig_hit``), fills (``gm_icache_tpf_fill_valid`` and its fields), lookups that hit
+(``gm_tpf_restart``) and pushes into the hint queue (``gm_tpf_push_valid``,
+``gm_tpf_push_line``).
+
 AXI4 read master
 ----------------
 
@@ -549,11 +688,41 @@ AXI4 read master
      - in
      - 2, 256, 2, 1
      - read data beat
+   * - ``gm_ifu_r_user``
+     - in
+     - 1
+     - bit 0 set: L2 had to fetch the line from beyond L2 (an L2 miss); the same on both beats
 
 Each line miss issues one two-beat WRAP burst. At most four bursts are outstanding, one per
 ID. Beats of different IDs may return in any order and interleaved. A response other than
 OKAY on either beat makes the whole line an access fault for the fetch that needs it, and
-the line is not installed.
+the line is not installed. The block takes ``gm_ifu_r_user`` from the last beat of a burst.
+
+L2 prefetch hint port
+---------------------
+
+The hint port sends the L2 the physical address of a line that the temporal prefetcher expects
+fetch to miss on soon. A hint has no response, and the L2 may drop it.
+
+.. list-table:: L2 prefetch hint port
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``gm_ifu_hint_valid``, ``gm_ifu_hint_ready``
+     - out, in
+     - 1
+     - handshake; a hint is sent in a cycle with both high at the rising edge
+   * - ``gm_ifu_hint_addr``
+     - out
+     - 56
+     - physical line address, bits 5:0 zero
+
+Once ``gm_ifu_hint_valid`` is high it stays high, with ``gm_ifu_hint_addr`` unchanged, until
+the hint is sent. This holds across every flush, disable and owner change. Valid is low in
+reset, and ready is ignored in reset.
 
 Page-walker port
 ----------------
@@ -635,8 +804,8 @@ follow the write with a serializing instruction.
    * - 0x000
      - CTRL
      - RW, pending
-     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 7 PF_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN, 10 LP_EN
-     - 0x0000_04FF
+     - 0 BIM_EN, 1 TAGE_EN, 2 BTB_EN, 3 IJP_EN, 4 RAS_EN, 5 DIP_EN, 6 IC_EN, 7 PF_EN, 8 POLICY (0 bypass one not-taken branch, 1 no bypass), 9 PART_EN, 10 LP_EN, 11 TPF_EN
+     - 0x0000_0CFF
    * - 0x004
      - CONTEXT
      - RW, pending
@@ -645,13 +814,13 @@ follow the write with a serializing instruction.
    * - 0x008
      - FLUSH
      - write 1 to set, pending
-     - 0 BIM, 1 TAGE, 2 BTB, 3 IJP, 4 RAS, 5 DIP, 6 IC, 7 ITLB, 8 HIST, 9 LP; reads return the pending bits
+     - 0 BIM, 1 TAGE, 2 BTB, 3 IJP, 4 RAS, 5 DIP, 6 IC, 7 ITLB, 8 HIST, 9 LP, 10 TPF; reads return the pending bits
      - 0
    * - 0x00C
      - ACTIVE_CTRL
      - RO
      - CTRL in effect
-     - 0x0000_04FF
+     - 0x0000_0CFF
    * - 0x010
      - ACTIVE_MODE
      - RO
@@ -702,6 +871,21 @@ follow the write with a serializing instruction.
      - RO, a write clears
      - of those, slots whose resolved direction was not the override's (saturating)
      - 0
+   * - 0x038
+     - TPF_HINTS
+     - RO, a write clears
+     - hints sent on the hint port (saturating)
+     - 0
+   * - 0x03C
+     - TPF_HINTED_FILLS
+     - RO, a write clears
+     - fills recorded by the temporal prefetcher whose hinted bit was set (saturating)
+     - 0
+   * - 0x040
+     - TPF_TRIGGER_DROPS
+     - RO, a write clears
+     - triggers dropped because the trigger queue was full (saturating)
+     - 0
 
 The owner of a predictor entry is the pair of privilege level and CTX. An entry belongs to the
 owner in effect when the block that trains it commits. With PART_EN set, a
@@ -748,6 +932,14 @@ Requests that meet
      - A line never has two MSHRs. While IC_EN is set and the first miss fills the cache, the second joins it and is served from its fill buffer, so one burst is issued. Otherwise (IC_EN clear, or the first miss is an uncached read) the second waits until the first retires and then issues its own read.
    * - Loop predictor training and a count update or correction on one entry in one cycle
      - Both apply. An allocation replaces the entry and its count is zero, whatever the update or correction would have written. Other training changes the trip count, confidence, age, synced bit and, when the entry turns, the continuing direction, and the count is the one the update or correction writes. A count update or correction compares with the continuing direction that the entry holds in its cycle, and a turn in the same cycle takes effect after it.
+   * - Trigger in the cycle a change of the temporal prefetcher is applied
+     - It is answered from the window as it stood before the change, and it is neither queued nor counted as dropped.
+   * - Fill reported in the cycle FLUSH.TPF or the clearing of TPF_EN is applied
+     - It is not recorded.
+   * - Change of the temporal prefetcher while a hint is presented and ``gm_ifu_hint_ready`` is low
+     - The presented hint stays until it is sent, and the hints behind it are dropped.
+   * - Trigger lookup and the recording of the trigger's own line
+     - The order is free for records of fills reported after the trigger. A lookup that sees the line's new record restarts the stream at it, and that stream has nothing to push.
    * - Commit and resolve naming one entry in one cycle
      - The order is free for the block's state: the resolve is recorded before the entry is released.
 
