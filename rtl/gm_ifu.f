@@ -17,6 +17,7 @@ ${GM_ROOT}/rtl/common/gm_wait_timer.v
 -f ${GM_ROOT}/rtl/dip/gm_dip.f
 -f ${GM_ROOT}/rtl/lp/gm_lp.f
 -f ${GM_ROOT}/rtl/icache/gm_icache.f
+-f ${GM_ROOT}/rtl/tpf/gm_tpf.f
 -f ${GM_ROOT}/rtl/itlb/gm_itlb.f
 -f ${GM_ROOT}/rtl/align/gm_align.f
 ${GM_ROOT}/rtl/top/gm_ifu.v

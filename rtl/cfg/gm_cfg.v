@@ -37,6 +37,8 @@ module gm_cfg (
     gm_cfg_policy,
     gm_cfg_part_en,
     gm_cfg_lp_en,
+    gm_cfg_tpf_en,
+    gm_cfg_tpf_end,
     gm_cfg_owner,
     gm_cfg_priv,
     gm_cfg_mode,
@@ -51,6 +53,9 @@ module gm_cfg (
     gm_ghm_trn_drop,
     gm_lp_stat_ovr,
     gm_lp_stat_wrong,
+    gm_tpf_stat_hint,
+    gm_tpf_stat_hinted_fill,
+    gm_tpf_stat_drop,
     gm_icache_fetch_fire_f0,
     gm_icache_fetch_pc_f0,
     gm_align_mf_valid
@@ -102,6 +107,8 @@ module gm_cfg (
   output gm_cfg_policy;
   output gm_cfg_part_en;
   output gm_cfg_lp_en;
+  output gm_cfg_tpf_en;
+  output gm_cfg_tpf_end;
   output [GM_OWNER_W-1:0] gm_cfg_owner;
   output [GM_PRIV_W-1:0] gm_cfg_priv;
   output [GM_MODE_W-1:0] gm_cfg_mode;
@@ -116,6 +123,9 @@ module gm_cfg (
   input gm_ghm_trn_drop;
   input [1:0] gm_lp_stat_ovr;
   input [1:0] gm_lp_stat_wrong;
+  input gm_tpf_stat_hint;
+  input gm_tpf_stat_hinted_fill;
+  input gm_tpf_stat_drop;
   input gm_icache_fetch_fire_f0;
   input [GM_VA_W-1:0] gm_icache_fetch_pc_f0;
   input gm_align_mf_valid;
@@ -135,15 +145,19 @@ module gm_cfg (
   localparam [9:0] REG_ID = 10'h00B;
   localparam [9:0] REG_LOOP_OVERRIDES = 10'h00C;
   localparam [9:0] REG_LOOP_WRONG = 10'h00D;
+  localparam [9:0] REG_TPF_HINTS = 10'h00E;
+  localparam [9:0] REG_TPF_HINTED_FILLS = 10'h00F;
+  localparam [9:0] REG_TPF_TRIGGER_DROPS = 10'h010;
 
   // CTRL fields
-  localparam integer CTRL_W = 11;
+  localparam integer CTRL_W = 12;
   localparam integer CTRL_PF_EN = 7;
   localparam integer CTRL_POLICY = 8;
   localparam integer CTRL_PART_EN = 9;
   localparam integer CTRL_LP_EN = 10;
-  localparam [CTRL_W-1:0] CTRL_RESET = 11'h4FF;
-  localparam [CTRL_W-1:0] CTRL_FIELDS = 11'h7FF;
+  localparam integer CTRL_TPF_EN = 11;
+  localparam [CTRL_W-1:0] CTRL_RESET = 12'hCFF;
+  localparam [CTRL_W-1:0] CTRL_FIELDS = 12'hFFF;
   localparam [31:0] ID_VALUE = 32'h474D_4946;
 
   // satp MODE values
@@ -192,7 +206,7 @@ module gm_cfg (
   wire gm_cfg_access = gm_ifu_psel & gm_ifu_penable;
   wire gm_cfg_aligned = gm_ifu_paddr[1:0] == 2'b00;
   wire [9:0] gm_cfg_reg = gm_ifu_paddr[11:2];
-  wire gm_cfg_mapped = gm_cfg_aligned & (gm_cfg_reg <= REG_LOOP_WRONG);
+  wire gm_cfg_mapped = gm_cfg_aligned & (gm_cfg_reg <= REG_TPF_TRIGGER_DROPS);
   wire gm_cfg_wr = gm_cfg_access & gm_ifu_pwrite & gm_cfg_mapped;
   wire [31:0] gm_cfg_bytes = {
     {8{gm_ifu_pstrb[3]}}, {8{gm_ifu_pstrb[2]}}, {8{gm_ifu_pstrb[1]}}, {8{gm_ifu_pstrb[0]}}
@@ -207,6 +221,9 @@ module gm_cfg (
   wire gm_cfg_wr_misfetches = gm_cfg_wr & (gm_cfg_reg == REG_MISFETCHES);
   wire gm_cfg_wr_loop_ovr = gm_cfg_wr & (gm_cfg_reg == REG_LOOP_OVERRIDES);
   wire gm_cfg_wr_loop_wrong = gm_cfg_wr & (gm_cfg_reg == REG_LOOP_WRONG);
+  wire gm_cfg_wr_tpf_hints = gm_cfg_wr & (gm_cfg_reg == REG_TPF_HINTS);
+  wire gm_cfg_wr_tpf_hinted = gm_cfg_wr & (gm_cfg_reg == REG_TPF_HINTED_FILLS);
+  wire gm_cfg_wr_tpf_drops = gm_cfg_wr & (gm_cfg_reg == REG_TPF_TRIGGER_DROPS);
 
   // pending versus active
   wire [GM_OWNER_W-1:0] gm_cfg_act_owner = {gm_cfg_act_priv_q, gm_cfg_act_ctx_q};
@@ -277,6 +294,11 @@ module gm_cfg (
   assign gm_cfg_policy = gm_cfg_act_ctrl_q[CTRL_POLICY];
   assign gm_cfg_part_en = gm_cfg_act_ctrl_q[CTRL_PART_EN];
   assign gm_cfg_lp_en = gm_cfg_act_ctrl_q[CTRL_LP_EN];
+  assign gm_cfg_tpf_en = gm_cfg_act_ctrl_q[CTRL_TPF_EN];
+
+  // the temporal prefetcher's stream ends with an owner or partitioning change
+  assign gm_cfg_tpf_end = gm_cfg_serial & (gm_cfg_owner_change |
+      (gm_cfg_ctrl_q[CTRL_PART_EN] != gm_cfg_act_ctrl_q[CTRL_PART_EN]));
   assign gm_cfg_owner = gm_cfg_act_owner;
   assign gm_cfg_priv = gm_cfg_act_priv_q;
   assign gm_cfg_asid = gm_cfg_act_asid_q;
@@ -405,6 +427,35 @@ module gm_cfg (
     end
   end
 
+  // temporal prefetcher counters
+  reg [31:0] gm_cfg_tpf_hints_q;
+  reg [31:0] gm_cfg_tpf_hinted_q;
+  reg [31:0] gm_cfg_tpf_drops_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_cfg_tpf_hints_q  <= 32'd0;
+      gm_cfg_tpf_hinted_q <= 32'd0;
+      gm_cfg_tpf_drops_q  <= 32'd0;
+    end else begin
+      if (gm_cfg_wr_tpf_hints) begin
+        gm_cfg_tpf_hints_q <= {31'd0, gm_tpf_stat_hint};
+      end else if (gm_tpf_stat_hint && gm_cfg_tpf_hints_q != 32'hFFFF_FFFF) begin
+        gm_cfg_tpf_hints_q <= gm_cfg_tpf_hints_q + 32'd1;
+      end
+      if (gm_cfg_wr_tpf_hinted) begin
+        gm_cfg_tpf_hinted_q <= {31'd0, gm_tpf_stat_hinted_fill};
+      end else if (gm_tpf_stat_hinted_fill && gm_cfg_tpf_hinted_q != 32'hFFFF_FFFF) begin
+        gm_cfg_tpf_hinted_q <= gm_cfg_tpf_hinted_q + 32'd1;
+      end
+      if (gm_cfg_wr_tpf_drops) begin
+        gm_cfg_tpf_drops_q <= {31'd0, gm_tpf_stat_drop};
+      end else if (gm_tpf_stat_drop && gm_cfg_tpf_drops_q != 32'hFFFF_FFFF) begin
+        gm_cfg_tpf_drops_q <= gm_cfg_tpf_drops_q + 32'd1;
+      end
+    end
+  end
+
   // reconfiguration time
   // the count starts when the commit arrives on the port and is kept only if the request is
   // accepted, so a dropped commit leaves the last measurement in place
@@ -455,6 +506,9 @@ module gm_cfg (
       REG_ID: gm_cfg_rdata = ID_VALUE;
       REG_LOOP_OVERRIDES: gm_cfg_rdata = gm_cfg_loop_ovr_q;
       REG_LOOP_WRONG: gm_cfg_rdata = gm_cfg_loop_wrong_q;
+      REG_TPF_HINTS: gm_cfg_rdata = gm_cfg_tpf_hints_q;
+      REG_TPF_HINTED_FILLS: gm_cfg_rdata = gm_cfg_tpf_hinted_q;
+      REG_TPF_TRIGGER_DROPS: gm_cfg_rdata = gm_cfg_tpf_drops_q;
       default: gm_cfg_rdata = 32'd0;
     endcase
   end

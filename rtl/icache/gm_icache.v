@@ -30,6 +30,8 @@ module gm_icache (
     gm_cfg_pf_en,
     gm_cfg_fencei,
     gm_cfg_priv,
+    gm_cfg_owner,
+    gm_cfg_tpf_flush,
     gm_icache_valid_f1,
     gm_icache_data_f1,
     gm_icache_pc_f1,
@@ -52,7 +54,17 @@ module gm_icache (
     gm_ifu_r_id,
     gm_ifu_r_data,
     gm_ifu_r_resp,
-    gm_ifu_r_last
+    gm_ifu_r_last,
+    gm_ifu_r_user,
+    gm_icache_tpf_trig_valid,
+    gm_icache_tpf_trig_line,
+    gm_tpf_trig_hit,
+    gm_icache_tpf_fill_valid,
+    gm_icache_tpf_fill_line,
+    gm_icache_tpf_fill_owner,
+    gm_icache_tpf_fill_hinted,
+    gm_icache_tpf_fill_rec_en,
+    gm_icache_tpf_fill_l2miss
 );
 
   `include "gm_defs.vh"
@@ -92,6 +104,8 @@ module gm_icache (
   input gm_cfg_pf_en;
   input gm_cfg_fencei;
   input [GM_PRIV_W-1:0] gm_cfg_priv;
+  input [GM_OWNER_W-1:0] gm_cfg_owner;
+  input gm_cfg_tpf_flush;
   output gm_icache_valid_f1;
   output [255:0] gm_icache_data_f1;
   output [GM_VA_W-1:0] gm_icache_pc_f1;
@@ -115,6 +129,16 @@ module gm_icache (
   input [GM_AXI_DATA_W-1:0] gm_ifu_r_data;
   input [1:0] gm_ifu_r_resp;
   input gm_ifu_r_last;
+  input [GM_AXI_RUSER_W-1:0] gm_ifu_r_user;
+  output gm_icache_tpf_trig_valid;
+  output [GM_PA_W-7:0] gm_icache_tpf_trig_line;
+  input gm_tpf_trig_hit;
+  output gm_icache_tpf_fill_valid;
+  output [GM_PA_W-7:0] gm_icache_tpf_fill_line;
+  output [GM_OWNER_W-1:0] gm_icache_tpf_fill_owner;
+  output gm_icache_tpf_fill_hinted;
+  output gm_icache_tpf_fill_rec_en;
+  output gm_icache_tpf_fill_l2miss;
 
   localparam integer SETS = 256;
   localparam integer MSHRS = 4;
@@ -199,7 +223,10 @@ module gm_icache (
       .gm_icache_alloc_demand(gm_icache_cand_f1),
       .gm_icache_alloc_prot(gm_icache_alloc_prot),
       .gm_icache_alloc_cache(gm_icache_alloc_cache),
+      .gm_icache_alloc_owner(gm_cfg_owner),
+      .gm_icache_alloc_hinted(gm_tpf_trig_hit),
       .gm_icache_fencei(gm_cfg_fencei),
+      .gm_icache_tpf_flush(gm_cfg_tpf_flush),
       .gm_icache_waiter(gm_icache_waiter),
       .gm_icache_mshr_free_idx(gm_icache_free_idx),
       .gm_icache_mshr_free_any(gm_icache_free_any),
@@ -235,7 +262,14 @@ module gm_icache (
       .gm_ifu_r_id(gm_ifu_r_id),
       .gm_ifu_r_data(gm_ifu_r_data),
       .gm_ifu_r_resp(gm_ifu_r_resp),
-      .gm_ifu_r_last(gm_ifu_r_last)
+      .gm_ifu_r_last(gm_ifu_r_last),
+      .gm_ifu_r_user(gm_ifu_r_user),
+      .gm_icache_tpf_fill_valid(gm_icache_tpf_fill_valid),
+      .gm_icache_tpf_fill_line(gm_icache_tpf_fill_line),
+      .gm_icache_tpf_fill_owner(gm_icache_tpf_fill_owner),
+      .gm_icache_tpf_fill_hinted(gm_icache_tpf_fill_hinted),
+      .gm_icache_tpf_fill_rec_en(gm_icache_tpf_fill_rec_en),
+      .gm_icache_tpf_fill_l2miss(gm_icache_tpf_fill_l2miss)
   );
 
   // fetch stage registers
@@ -549,6 +583,10 @@ module gm_icache (
                               !gm_icache_pf_inflight && gm_icache_free_two &&
                               gm_icache_victim_ok_pf;
   assign gm_icache_alloc = gm_icache_alloc_f1 || gm_icache_alloc_pf;
+
+  // every cacheable allocation is a trigger of the temporal prefetcher
+  assign gm_icache_tpf_trig_valid = gm_icache_alloc && gm_icache_alloc_install;
+  assign gm_icache_tpf_trig_line = gm_icache_alloc_pline;
 
   assign gm_icache_leave_f1 = gm_icache_deliver || !gm_icache_live_f1;
 

@@ -11,7 +11,10 @@ module gm_icache_mshr (
     gm_icache_alloc_demand,
     gm_icache_alloc_prot,
     gm_icache_alloc_cache,
+    gm_icache_alloc_owner,
+    gm_icache_alloc_hinted,
     gm_icache_fencei,
+    gm_icache_tpf_flush,
     gm_icache_waiter,
     gm_icache_mshr_free_idx,
     gm_icache_mshr_free_any,
@@ -47,7 +50,14 @@ module gm_icache_mshr (
     gm_ifu_r_id,
     gm_ifu_r_data,
     gm_ifu_r_resp,
-    gm_ifu_r_last
+    gm_ifu_r_last,
+    gm_ifu_r_user,
+    gm_icache_tpf_fill_valid,
+    gm_icache_tpf_fill_line,
+    gm_icache_tpf_fill_owner,
+    gm_icache_tpf_fill_hinted,
+    gm_icache_tpf_fill_rec_en,
+    gm_icache_tpf_fill_l2miss
 );
 
   `include "gm_defs.vh"
@@ -70,7 +80,10 @@ module gm_icache_mshr (
   input gm_icache_alloc_demand;
   input [2:0] gm_icache_alloc_prot;
   input [3:0] gm_icache_alloc_cache;
+  input [GM_OWNER_W-1:0] gm_icache_alloc_owner;
+  input gm_icache_alloc_hinted;
   input gm_icache_fencei;
+  input gm_icache_tpf_flush;
   input [MSHRS-1:0] gm_icache_waiter;
   output [GM_AXI_ID_W-1:0] gm_icache_mshr_free_idx;
   output gm_icache_mshr_free_any;
@@ -107,6 +120,13 @@ module gm_icache_mshr (
   input [GM_AXI_DATA_W-1:0] gm_ifu_r_data;
   input [1:0] gm_ifu_r_resp;
   input gm_ifu_r_last;
+  input [GM_AXI_RUSER_W-1:0] gm_ifu_r_user;
+  output gm_icache_tpf_fill_valid;
+  output [PLINE_W-1:0] gm_icache_tpf_fill_line;
+  output [GM_OWNER_W-1:0] gm_icache_tpf_fill_owner;
+  output gm_icache_tpf_fill_hinted;
+  output gm_icache_tpf_fill_rec_en;
+  output gm_icache_tpf_fill_l2miss;
 
   // miss status registers
   reg [MSHRS-1:0] gm_icache_mshr_valid_q;
@@ -124,6 +144,9 @@ module gm_icache_mshr (
   reg [MSHRS-1:0] gm_icache_mshr_done_q;
   reg [MSHRS-1:0] gm_icache_mshr_err_q;
   reg [MSHRS*LINE_W-1:0] gm_icache_mshr_fill_q;
+  reg [MSHRS*GM_OWNER_W-1:0] gm_icache_mshr_owner_q;
+  reg [MSHRS-1:0] gm_icache_mshr_hinted_q;
+  reg [MSHRS-1:0] gm_icache_mshr_rec_en_q;
 
   // free slots
   reg [GM_AXI_ID_W-1:0] gm_icache_free_idx;
@@ -150,16 +173,19 @@ module gm_icache_mshr (
   reg [GM_AXI_ID_W-1:0] gm_icache_r_id_q;
   reg [GM_AXI_DATA_W-1:0] gm_icache_r_data_q;
   reg gm_icache_r_err_q;
+  reg gm_icache_r_l2miss_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_r_valid_q <= 1'b0;
       gm_icache_r_id_q <= {GM_AXI_ID_W{1'b0}};
       gm_icache_r_err_q <= 1'b0;
+      gm_icache_r_l2miss_q <= 1'b0;
     end else begin
       gm_icache_r_valid_q <= gm_ifu_r_valid;
       gm_icache_r_id_q <= gm_ifu_r_id;
       gm_icache_r_err_q <= (gm_ifu_r_resp != GM_AXI_RESP_OKAY);
+      gm_icache_r_l2miss_q <= gm_ifu_r_user[0];
     end
   end
 
@@ -195,6 +221,15 @@ module gm_icache_mshr (
   assign gm_icache_fill_install = gm_icache_fill_wr && gm_icache_beat_last && !gm_icache_fencei &&
                                   !gm_icache_r_err_q && !gm_icache_mshr_err_q[gm_icache_r_id_q];
   assign gm_icache_fill_install_set = gm_icache_fill_wr_set;
+
+  // fill report for the temporal prefetcher, made as the line installs
+  assign gm_icache_tpf_fill_valid = gm_icache_fill_install;
+  assign gm_icache_tpf_fill_line = gm_icache_mshr_pline_q[gm_icache_r_id_q*PLINE_W+:PLINE_W];
+  assign gm_icache_tpf_fill_owner = gm_icache_mshr_owner_q[gm_icache_r_id_q*GM_OWNER_W+:GM_OWNER_W];
+  assign gm_icache_tpf_fill_hinted = gm_icache_mshr_hinted_q[gm_icache_r_id_q];
+  assign gm_icache_tpf_fill_rec_en = gm_icache_mshr_rec_en_q[gm_icache_r_id_q] &&
+                                     !gm_icache_tpf_flush;
+  assign gm_icache_tpf_fill_l2miss = gm_icache_r_l2miss_q;
   assign gm_icache_fill_install_way = gm_icache_fill_wr_way;
 
   // address channel register
@@ -277,6 +312,8 @@ module gm_icache_mshr (
       gm_icache_mshr_demand_q <= {MSHRS{1'b0}};
       gm_icache_mshr_prot_q <= {(MSHRS * 3) {1'b0}};
       gm_icache_mshr_cache_q <= {(MSHRS * 4) {1'b0}};
+      gm_icache_mshr_owner_q <= {(MSHRS * GM_OWNER_W) {1'b0}};
+      gm_icache_mshr_hinted_q <= {MSHRS{1'b0}};
     end else begin
       for (i = 0; i < MSHRS; i = i + 1) begin
         if (gm_icache_alloc_load && !gm_icache_mshr_valid_q[i] &&
@@ -289,6 +326,8 @@ module gm_icache_mshr (
           gm_icache_mshr_demand_q[i] <= gm_icache_alloc_demand;
           gm_icache_mshr_prot_q[i*3+:3] <= gm_icache_alloc_prot;
           gm_icache_mshr_cache_q[i*4+:4] <= gm_icache_alloc_cache;
+          gm_icache_mshr_owner_q[i*GM_OWNER_W+:GM_OWNER_W] <= gm_icache_alloc_owner;
+          gm_icache_mshr_hinted_q[i] <= gm_icache_alloc_hinted;
         end
       end
     end
@@ -303,6 +342,7 @@ module gm_icache_mshr (
       gm_icache_mshr_beat_q <= {MSHRS{1'b0}};
       gm_icache_mshr_done_q <= {MSHRS{1'b0}};
       gm_icache_mshr_err_q <= {MSHRS{1'b0}};
+      gm_icache_mshr_rec_en_q <= {MSHRS{1'b0}};
     end else begin
       for (i = 0; i < MSHRS; i = i + 1) begin
         if (gm_icache_alloc && (gm_icache_free_idx == i[GM_AXI_ID_W-1:0])) begin
@@ -312,7 +352,11 @@ module gm_icache_mshr (
           gm_icache_mshr_beat_q[i] <= 1'b0;
           gm_icache_mshr_done_q[i] <= 1'b0;
           gm_icache_mshr_err_q[i] <= 1'b0;
+          gm_icache_mshr_rec_en_q[i] <= !gm_icache_tpf_flush;
         end else begin
+          if (gm_icache_tpf_flush) begin
+            gm_icache_mshr_rec_en_q[i] <= 1'b0;
+          end
           if (gm_icache_fencei && gm_icache_mshr_valid_q[i]) begin
             gm_icache_mshr_poison_q[i] <= 1'b1;
           end

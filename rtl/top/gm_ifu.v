@@ -49,6 +49,10 @@ module gm_ifu (
     gm_ifu_r_data,
     gm_ifu_r_resp,
     gm_ifu_r_last,
+    gm_ifu_r_user,
+    gm_ifu_hint_valid,
+    gm_ifu_hint_ready,
+    gm_ifu_hint_addr,
     gm_ifu_ptw_req_valid,
     gm_ifu_ptw_req_ready,
     gm_ifu_ptw_req_vpn,
@@ -76,7 +80,7 @@ module gm_ifu (
     gm_ifu_dec_exc_tval
 );
 
-`include "gm_defs.vh"
+  `include "gm_defs.vh"
 
   parameter integer BTB_ENTRIES = 4096;
   parameter integer FTQ_ENTRIES = 32;
@@ -135,6 +139,10 @@ module gm_ifu (
   input [GM_AXI_DATA_W-1:0] gm_ifu_r_data;
   input [1:0] gm_ifu_r_resp;
   input gm_ifu_r_last;
+  input [GM_AXI_RUSER_W-1:0] gm_ifu_r_user;
+  output gm_ifu_hint_valid;
+  input gm_ifu_hint_ready;
+  output [GM_PA_W-1:0] gm_ifu_hint_addr;
   output gm_ifu_ptw_req_valid;
   input gm_ifu_ptw_req_ready;
   output [GM_VPN_W-1:0] gm_ifu_ptw_req_vpn;
@@ -172,6 +180,20 @@ module gm_ifu (
   wire gm_cfg_policy;
   wire gm_cfg_part_en;
   wire gm_cfg_lp_en;
+  wire gm_cfg_tpf_en;
+  wire gm_cfg_tpf_end;
+  wire gm_tpf_stat_hint;
+  wire gm_tpf_stat_hinted_fill;
+  wire gm_tpf_stat_drop;
+  wire gm_icache_tpf_trig_valid;
+  wire [GM_PA_W-7:0] gm_icache_tpf_trig_line;
+  wire gm_tpf_trig_hit;
+  wire gm_icache_tpf_fill_valid;
+  wire [GM_PA_W-7:0] gm_icache_tpf_fill_line;
+  wire [GM_OWNER_W-1:0] gm_icache_tpf_fill_owner;
+  wire gm_icache_tpf_fill_hinted;
+  wire gm_icache_tpf_fill_rec_en;
+  wire gm_icache_tpf_fill_l2miss;
   wire [GM_OWNER_W-1:0] gm_cfg_owner;
   wire [GM_PRIV_W-1:0] gm_cfg_priv;
   wire [GM_MODE_W-1:0] gm_cfg_mode;
@@ -405,6 +427,8 @@ module gm_ifu (
       .gm_cfg_policy(gm_cfg_policy),
       .gm_cfg_part_en(gm_cfg_part_en),
       .gm_cfg_lp_en(gm_cfg_lp_en),
+      .gm_cfg_tpf_en(gm_cfg_tpf_en),
+      .gm_cfg_tpf_end(gm_cfg_tpf_end),
       .gm_cfg_owner(gm_cfg_owner),
       .gm_cfg_priv(gm_cfg_priv),
       .gm_cfg_mode(gm_cfg_mode),
@@ -419,6 +443,9 @@ module gm_ifu (
       .gm_ghm_trn_drop(gm_ghm_trn_drop),
       .gm_lp_stat_ovr(gm_lp_stat_ovr),
       .gm_lp_stat_wrong(gm_lp_stat_wrong),
+      .gm_tpf_stat_hint(gm_tpf_stat_hint),
+      .gm_tpf_stat_hinted_fill(gm_tpf_stat_hinted_fill),
+      .gm_tpf_stat_drop(gm_tpf_stat_drop),
       .gm_icache_fetch_fire_f0(gm_icache_fetch_fire_f0),
       .gm_icache_fetch_pc_f0(gm_icache_fetch_pc_f0),
       .gm_align_mf_valid(gm_align_mf_valid)
@@ -427,7 +454,7 @@ module gm_ifu (
   // final selection
   gm_iag #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_iag (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
@@ -561,7 +588,7 @@ module gm_ifu (
   // fetch target queue
   gm_ftq #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_ftq (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
@@ -641,7 +668,7 @@ module gm_ifu (
   // history and training queue
   gm_ghm #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_ghm (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
@@ -687,7 +714,7 @@ module gm_ifu (
   // return stack
   gm_ras #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W),
+      .FTQ_IDX_W  (FTQ_IDX_W),
       .RAS_ENTRIES(RAS_ENTRIES)
   ) u_ras (
       .clk(clk),
@@ -716,7 +743,7 @@ module gm_ifu (
   // conditional predictor
   gm_cbp #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_cbp (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
@@ -748,7 +775,7 @@ module gm_ifu (
   // branch target buffer
   gm_btb #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W),
+      .FTQ_IDX_W  (FTQ_IDX_W),
       .BTB_ENTRIES(BTB_ENTRIES)
   ) u_btb (
       .clk(clk),
@@ -781,7 +808,7 @@ module gm_ifu (
   // indirect predictor
   gm_ijp #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_ijp (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
@@ -812,7 +839,7 @@ module gm_ifu (
   // decode-information prediction
   gm_dip #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_dip (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
@@ -913,6 +940,8 @@ module gm_ifu (
       .gm_cfg_pf_en(gm_cfg_pf_en),
       .gm_cfg_fencei(gm_cfg_fencei),
       .gm_cfg_priv(gm_cfg_priv),
+      .gm_cfg_owner(gm_cfg_owner),
+      .gm_cfg_tpf_flush(gm_cfg_flush[GM_FL_TPF]),
       .gm_icache_valid_f1(gm_icache_valid_f1),
       .gm_icache_data_f1(gm_icache_data_f1),
       .gm_icache_pc_f1(gm_icache_pc_f1),
@@ -935,13 +964,49 @@ module gm_ifu (
       .gm_ifu_r_id(gm_ifu_r_id),
       .gm_ifu_r_data(gm_ifu_r_data),
       .gm_ifu_r_resp(gm_ifu_r_resp),
-      .gm_ifu_r_last(gm_ifu_r_last)
+      .gm_ifu_r_last(gm_ifu_r_last),
+      .gm_ifu_r_user(gm_ifu_r_user),
+      .gm_icache_tpf_trig_valid(gm_icache_tpf_trig_valid),
+      .gm_icache_tpf_trig_line(gm_icache_tpf_trig_line),
+      .gm_tpf_trig_hit(gm_tpf_trig_hit),
+      .gm_icache_tpf_fill_valid(gm_icache_tpf_fill_valid),
+      .gm_icache_tpf_fill_line(gm_icache_tpf_fill_line),
+      .gm_icache_tpf_fill_owner(gm_icache_tpf_fill_owner),
+      .gm_icache_tpf_fill_hinted(gm_icache_tpf_fill_hinted),
+      .gm_icache_tpf_fill_rec_en(gm_icache_tpf_fill_rec_en),
+      .gm_icache_tpf_fill_l2miss(gm_icache_tpf_fill_l2miss)
+  );
+
+  // temporal instruction prefetcher
+  gm_tpf u_tpf (
+      .clk(clk),
+      .rst_n(gm_ifu_rst_n),
+      .gm_cfg_tpf_en(gm_cfg_tpf_en),
+      .gm_cfg_tpf_flush(gm_cfg_flush[GM_FL_TPF]),
+      .gm_cfg_tpf_end(gm_cfg_tpf_end),
+      .gm_cfg_part_en(gm_cfg_part_en),
+      .gm_cfg_owner(gm_cfg_owner),
+      .gm_icache_tpf_trig_valid(gm_icache_tpf_trig_valid),
+      .gm_icache_tpf_trig_line(gm_icache_tpf_trig_line),
+      .gm_tpf_trig_hit(gm_tpf_trig_hit),
+      .gm_icache_tpf_fill_valid(gm_icache_tpf_fill_valid),
+      .gm_icache_tpf_fill_line(gm_icache_tpf_fill_line),
+      .gm_icache_tpf_fill_owner(gm_icache_tpf_fill_owner),
+      .gm_icache_tpf_fill_hinted(gm_icache_tpf_fill_hinted),
+      .gm_icache_tpf_fill_rec_en(gm_icache_tpf_fill_rec_en),
+      .gm_icache_tpf_fill_l2miss(gm_icache_tpf_fill_l2miss),
+      .gm_ifu_hint_valid(gm_ifu_hint_valid),
+      .gm_ifu_hint_ready(gm_ifu_hint_ready),
+      .gm_ifu_hint_addr(gm_ifu_hint_addr),
+      .gm_tpf_stat_hint(gm_tpf_stat_hint),
+      .gm_tpf_stat_hinted_fill(gm_tpf_stat_hinted_fill),
+      .gm_tpf_stat_drop(gm_tpf_stat_drop)
   );
 
   // instruction tlb
   gm_itlb #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_itlb (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
@@ -982,7 +1047,7 @@ module gm_ifu (
   // predecode and alignment
   gm_align #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
-      .FTQ_IDX_W(FTQ_IDX_W)
+      .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_align (
       .clk(clk),
       .rst_n(gm_ifu_rst_n),
