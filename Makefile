@@ -100,7 +100,7 @@ FLOW_HOME ?= /opt/orfs/flow
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 3
 PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb gm_align gm_ghm gm_ftq \
-  $(if $(wildcard rtl/lp/gm_lp.f),gm_lp)
+  $(if $(wildcard rtl/lp/gm_lp.f),gm_lp) gm_tpf
 
 # the final selection has 6,422 port bits beside eight RAM macros, and its global route
 # ran out of tracks along the die edge at the common utilization, so its core is larger

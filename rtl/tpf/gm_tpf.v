@@ -249,7 +249,7 @@ module gm_tpf (
       gm_tpf_hq_count_q <= 3'd0;
     end else if (gm_tpf_clear) begin
       gm_tpf_hq_rd_q <= gm_tpf_hq_rd_q + {1'b0, gm_tpf_hint_fire};
-      gm_tpf_hq_wr_q <= gm_tpf_hq_rd_q + gm_tpf_hq_kept[1:0];
+      gm_tpf_hq_wr_q <= gm_tpf_hq_rd_q + {1'b0, gm_tpf_hint_fire} + gm_tpf_hq_kept[1:0];
       gm_tpf_hq_count_q <= gm_tpf_hq_kept;
     end else begin
       if (gm_tpf_push_valid) begin
