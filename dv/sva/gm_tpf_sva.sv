@@ -31,30 +31,44 @@ module gm_tpf_sva (
   default disable iff (!rst_n);
 
   // queues
-  a_rq_bound : assert property (gm_tpf_rq_count_q <= 3'd4);
-  a_rq_no_overflow : assert property (gm_tpf_rq_push && (gm_tpf_rq_count_q == 3'd4) |-> gm_tpf_rq_pop);
-  a_rq_pop_live : assert property (gm_tpf_rq_pop |-> gm_tpf_rq_count_q != 3'd0);
-  a_tq_bound : assert property (gm_tpf_tq_count_q <= 3'd4);
-  a_tq_push_room : assert property (gm_tpf_tq_push |-> gm_tpf_tq_count_q != 3'd4);
-  a_tq_pop_live : assert property (gm_tpf_tq_pop |-> gm_tpf_tq_count_q != 3'd0);
-  a_tq_drop_full : assert property (gm_tpf_tq_drop |-> gm_tpf_tq_count_q == 3'd4 && !gm_tpf_trig_hit);
-  a_hq_bound : assert property (gm_tpf_hq_count_q <= 3'd4);
-  a_hq_push_room : assert property (gm_tpf_push_valid |-> gm_tpf_hq_count_q != 3'd4);
-  a_clear_keeps_one : assert property (gm_tpf_clear |=> gm_tpf_hq_count_q <= 3'd1);
-  a_kill_empties_rq : assert property (gm_tpf_kill |=> gm_tpf_rq_count_q == 3'd0);
+  a_rq_bound :
+  assert property (gm_tpf_rq_count_q <= 3'd4);
+  a_rq_no_overflow :
+  assert property (gm_tpf_rq_push && (gm_tpf_rq_count_q == 3'd4) |-> gm_tpf_rq_pop);
+  a_rq_pop_live :
+  assert property (gm_tpf_rq_pop |-> gm_tpf_rq_count_q != 3'd0);
+  a_tq_bound :
+  assert property (gm_tpf_tq_count_q <= 3'd4);
+  a_tq_push_room :
+  assert property (gm_tpf_tq_push |-> gm_tpf_tq_count_q != 3'd4);
+  a_tq_pop_live :
+  assert property (gm_tpf_tq_pop |-> gm_tpf_tq_count_q != 3'd0);
+  a_tq_drop_full :
+  assert property (gm_tpf_tq_drop |-> gm_tpf_tq_count_q == 3'd4 && !gm_tpf_trig_hit);
+  a_hq_bound :
+  assert property (gm_tpf_hq_count_q <= 3'd4);
+  a_hq_push_room :
+  assert property (gm_tpf_push_valid |-> gm_tpf_hq_count_q != 3'd4);
+  a_clear_keeps_one :
+  assert property (gm_tpf_clear |=> gm_tpf_hq_count_q <= 3'd1);
+  a_kill_empties_rq :
+  assert property (gm_tpf_kill |=> gm_tpf_rq_count_q == 3'd0);
 
   // hint handshake
   a_hint_stable :
-  assert property (gm_ifu_hint_valid && !gm_ifu_hint_ready |=>
-      gm_ifu_hint_valid && $stable(gm_ifu_hint_addr));
-  a_hint_line : assert property (gm_ifu_hint_valid |-> gm_ifu_hint_addr[5:0] == 6'd0);
+  assert property (gm_ifu_hint_valid && !gm_ifu_hint_ready |=> gm_ifu_hint_valid && $stable(
+      gm_ifu_hint_addr
+  ));
+  a_hint_line :
+  assert property (gm_ifu_hint_valid |-> gm_ifu_hint_addr[5:0] == 6'd0);
 
   // owner rule and a quiet prefetcher while disabled
   a_push_owner :
   assert property (gm_tpf_push_valid && gm_cfg_part_en |-> gm_tpf_rd_owner == gm_cfg_owner);
   a_disabled_quiet :
   assert property (!gm_cfg_tpf_en |-> !gm_tpf_push_valid && !gm_tpf_rq_push && !gm_tpf_tq_push);
-  a_window_not_queued : assert property (gm_tpf_trig_hit |-> !gm_tpf_tq_push && !gm_tpf_tq_drop);
+  a_window_not_queued :
+  assert property (gm_tpf_trig_hit |-> !gm_tpf_tq_push && !gm_tpf_tq_drop);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -63,12 +77,18 @@ module gm_tpf_sva (
   end
 
   // cover points
-  c_stream_started : cover property (gm_tpf_restart_live);
-  c_window_advance : cover property (gm_tpf_trig_hit);
-  c_first_record_failed : cover property (gm_tpf_check_fail);
-  c_hint_queue_full : cover property (gm_tpf_hq_count_q == 3'd4);
-  c_trigger_dropped : cover property (gm_tpf_tq_drop);
-  c_hinted_fill_recorded : cover property (gm_tpf_stat_hinted_fill);
+  c_stream_started :
+  cover property (gm_tpf_restart_live);
+  c_window_advance :
+  cover property (gm_tpf_trig_hit);
+  c_first_record_failed :
+  cover property (gm_tpf_check_fail);
+  c_hint_queue_full :
+  cover property (gm_tpf_hq_count_q == 3'd4);
+  c_trigger_dropped :
+  cover property (gm_tpf_tq_drop);
+  c_hinted_fill_recorded :
+  cover property (gm_tpf_stat_hinted_fill);
 
 endmodule
 
