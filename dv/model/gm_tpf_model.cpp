@@ -282,8 +282,11 @@ bool TpfModel::stream_active() const {
 
 std::string TpfModel::push(uint64_t cycle, uint64_t line, unsigned sends_this_cycle) {
   if (!enable_) return "line " + hex(line) + " pushed while TPF_EN is clear";
-  if (ahead_ >= kWindow) return "line " + hex(line) + " pushed with 8 lines ahead of the newest trigger in the window";
-  if (hints_.size() >= kHintQueue + sends_this_cycle) return "line " + hex(line) + " pushed into a full hint queue";
+  // the rules of room are reported after the push is taken, so that the model stays in step
+  std::string room;
+  if (ahead_ >= kWindow)
+    room = "line " + hex(line) + " pushed with 8 lines already pushed after the newest window line a trigger found";
+  if (hints_.size() >= kHintQueue + sends_this_cycle) room = "line " + hex(line) + " pushed into a full hint queue";
   std::vector<Stream> matched;
   std::string expected;
   for (const Stream &stream : candidates_) {
@@ -317,7 +320,7 @@ std::string TpfModel::push(uint64_t cycle, uint64_t line, unsigned sends_this_cy
   if (hints_.size() >= kHintQueue) counts_.hint_queue_full++;
   counts_.pushes++;
   last_push_ = cycle;
-  return "";
+  return room;
 }
 
 std::string TpfModel::send(uint64_t cycle, uint64_t line) {
@@ -338,14 +341,17 @@ std::string TpfModel::presented(uint64_t line) const {
 
 std::string TpfModel::idle_check(uint64_t cycle, bool sent_this_cycle) {
   (void)sent_this_cycle;
-  if (!enable_ || candidates_.empty() || ahead_ >= kWindow || hints_.size() >= kHintQueue) return "";
-  uint64_t quiet_since = std::max(last_push_, last_restart_);
-  if (cycle < quiet_since + stall_bound) return "";
+  bool owed = enable_ && !candidates_.empty() && ahead_ < kWindow && hints_.size() < kHintQueue;
   for (const Stream &stream : candidates_) {
     const Record *record = nullptr;
     std::string why;
-    if (!pushable(stream, record, why) || stream.next >= stream.end_low) return "";
+    owed = owed && pushable(stream, record, why) && stream.next < stream.end_low;
   }
+  if (!owed || last_push_ == cycle || last_restart_ == cycle) {
+    owed_cycles_ = 0;
+    return "";
+  }
+  if (++owed_cycles_ != stall_bound) return "";
   const Stream &stream = candidates_.front();
   return "the stream has line " + hex(read(stream.next)->line) + " at position " + std::to_string(stream.next) +
          " to push, room in the window and the hint queue, and pushed nothing for " + std::to_string(stall_bound) +

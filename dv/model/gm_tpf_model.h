@@ -97,7 +97,7 @@ class TpfModel {
   }
   uint64_t shared_line = 0;
   unsigned stall_bound = 64;
-  unsigned lookup_bound = 256;
+  unsigned lookup_bound = 64;
 
  private:
   struct Trigger {
@@ -153,6 +153,7 @@ class TpfModel {
   std::deque<uint64_t> hints_;
   uint64_t last_push_ = 0;
   uint64_t last_send_ = 0;
+  unsigned owed_cycles_ = 0;
   uint64_t last_fill_cycle_ = ~0ull;
   Counts counts_;
   std::vector<std::string> problems_;

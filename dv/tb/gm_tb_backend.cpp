@@ -19,7 +19,7 @@ void Testbench::drive() {
   dut_->gm_ifu_r_id = beat.id;
   dut_->gm_ifu_r_resp = beat.resp;
   dut_->gm_ifu_r_last = beat.last;
-  set_r_user(*dut_, beat.user, 0);
+  dut_->gm_ifu_r_user = beat.user;
   for (unsigned byte = 0; byte < 32; byte++) set_bits(dut_->gm_ifu_r_data, 8 * byte, 8, beat.data[byte]);
 
   WalkResponse walk = walker_->respond(cycle_);

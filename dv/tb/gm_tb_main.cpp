@@ -191,6 +191,9 @@ void Testbench::hard_reset(unsigned cycles) {
   dut_->gm_ifu_dec_ready = 0;
   dut_->gm_ifu_ar_ready = 0;
   dut_->gm_ifu_ptw_req_ready = 0;
+  dut_->gm_ifu_r_user = 0;
+  // ready is ignored in reset, so it is left high
+  dut_->gm_ifu_hint_ready = 1;
   dut_->gm_ifu_reset_pc = steps_.front().pc;
   // at power-on the reset synchronizer needs two edges before the block is in reset, so the
   // bound checkers are enabled only from then on
@@ -207,7 +210,7 @@ void Testbench::hard_reset(unsigned cycles) {
     if (dut_->gm_ifu_ptw_req_valid) active += " walk request";
     if (dut_->gm_ifu_pready) active += " PREADY";
     if (dut_->gm_ifu_r_ready) active += " RREADY";
-    tpf_->in_reset();
+    if (dut_->gm_ifu_hint_valid) active += " hint valid";
     // before the first edge after power-on nothing has been reset yet
     if (!active.empty() && cycle_ != 0) fail("port active during reset:" + active);
     dut_->clk = 1;

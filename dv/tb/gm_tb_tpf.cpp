@@ -23,7 +23,6 @@ enum ChangeKind { kKeptFlush, kKeptDisable, kKeptOwner, kKeptPartition };
 }  // namespace
 
 TpfCheck::TpfCheck(Testbench &bench) : bench_(bench) {
-  ports_ = hint_port_of(*bench_.dut_, 0);
   const Options &options = bench_.options_;
   checking_ = options.tpf_check;
   uint64_t pass = bench_.image_.symbol("tpf_pass");
@@ -36,12 +35,6 @@ TpfCheck::TpfCheck(Testbench &bench) : bench_(bench) {
 void TpfCheck::fail(const std::string &reason) { bench_.fail("temporal prefetcher: " + reason); }
 
 bool TpfCheck::probes() {
-  const Options &options = bench_.options_;
-  bool wanted = options.tpf_check || options.tpf_compare || !options.tpf_case.empty();
-  if (wanted && !ports_) {
-    fail("the top has no hint port or RUSER input, so the prefetcher rows cannot run");
-    return false;
-  }
   if (!checking_) return true;
   const std::string top = "TOP.gm_ifu.";
   trigger_valid_ = Probe(top + "gm_icache_tpf_trig_valid");
@@ -49,15 +42,15 @@ bool TpfCheck::probes() {
   trigger_hit_ = Probe(top + "gm_tpf_trig_hit");
   fill_valid_ = Probe(top + "gm_icache_tpf_fill_valid");
   fill_line_ = Probe(top + "gm_icache_tpf_fill_line");
-  restart_ = Probe(top + "gm_tpf_restart");
-  push_valid_ = Probe(top + "gm_tpf_push_valid");
-  push_line_ = Probe(top + "gm_tpf_push_line");
+  restart_ = Probe(top + "u_tpf.gm_tpf_restart");
+  push_valid_ = Probe(top + "u_tpf.gm_tpf_push_valid");
+  push_line_ = Probe(top + "u_tpf.gm_tpf_push_line");
   fill_hinted_ = Probe(top + "gm_icache_tpf_fill_hinted");
   fill_record_ = Probe(top + "gm_icache_tpf_fill_rec_en");
   fill_miss_ = Probe(top + "gm_icache_tpf_fill_l2miss");
   bool ready = true;
-  for (const Probe *probe : {&trigger_valid_, &trigger_line_, &trigger_hit_, &fill_valid_, &fill_line_, &restart_,
-                             &push_valid_, &push_line_}) {
+  for (const Probe *probe : {&trigger_valid_, &trigger_line_, &trigger_hit_, &fill_valid_, &fill_line_, &fill_hinted_,
+                             &fill_record_, &fill_miss_, &restart_, &push_valid_, &push_line_}) {
     if (probe->found()) continue;
     fail("observation point " + probe->path() + " is missing");
     ready = false;
@@ -104,11 +97,6 @@ void TpfCheck::queue_write(unsigned address, uint32_t data) {
   bench_.want_synthetic_ser_ = true;
 }
 
-void TpfCheck::in_reset() {
-  if (hint_valid_of(*bench_.dut_, 0) && bench_.cycle_ != 0) fail("hint valid during reset");
-  was_valid_ = false;
-}
-
 bool TpfCheck::want_reset() {
   if (!reset_wanted_) return false;
   reset_wanted_ = false;
@@ -138,7 +126,7 @@ void TpfCheck::drive() {
   // an access in the first cycle after a reset
   if (resets_done_ && cycle == bench_.reset_release_) ready = true;
   hint_ready_ = ready;
-  set_hint_ready(*bench_.dut_, ready, 0);
+  bench_.dut_->gm_ifu_hint_ready = ready;
   if (cycle >= bench_.reset_release_) directed();
 }
 
@@ -146,8 +134,8 @@ void TpfCheck::sample() {
   Vgm_ifu &dut = *bench_.dut_;
   Sampled &now = now_;
   now = Sampled();
-  now.hint_valid = hint_valid_of(dut, 0);
-  now.hint_addr = hint_addr_of(dut, 0);
+  now.hint_valid = dut.gm_ifu_hint_valid;
+  now.hint_addr = dut.gm_ifu_hint_addr;
   now.hint_ready = hint_ready_;
   l2_user_ = bench_.l2_->current().user;
   now.ar_fire = dut.gm_ifu_ar_valid && dut.gm_ifu_ar_ready;
@@ -165,6 +153,9 @@ void TpfCheck::sample() {
     now.trigger_hit = trigger_hit_.read();
     now.fill = fill_valid_.read();
     now.fill_line = fill_line_.read();
+    now.fill_hinted = fill_hinted_.read();
+    now.fill_record = fill_record_.read();
+    now.fill_miss = fill_miss_.read();
     now.restart = restart_.read();
     now.push = push_valid_.read();
     now.push_line = push_line_.read();
@@ -253,6 +244,8 @@ void TpfCheck::edge() {
     if (hinted != now.trigger_hit)
       fail("trigger of line " + hex(now.trigger_line) + " answered " + (now.trigger_hit ? "hinted" : "not hinted") +
            " where the window gives " + (hinted ? "hinted" : "not hinted"));
+    bench_.note("trigger of line %llx answered %d, model %d", (unsigned long long)now.trigger_line, now.trigger_hit,
+                hinted);
     Trigger trigger;
     trigger.cycle = cycle;
     trigger.line = now.trigger_line;
@@ -287,6 +280,8 @@ void TpfCheck::edge() {
         break;
       }
       if (!burst.triggered) fail("cacheable burst for line " + hex(burst.line) + " without a trigger");
+      bench_.note("burst ID %u for line %llx, trigger in cycle %llu, hinted %d", now.ar_id,
+                  (unsigned long long)burst.line, (unsigned long long)burst.trigger_cycle, burst.hinted);
     } else {
       uncached_bursts_++;
     }
@@ -294,11 +289,13 @@ void TpfCheck::edge() {
 
   // restart, pushes, the presented hint and the sent one
   if (now.restart) {
+    bench_.note("stream restart");
     std::string problem = model_.restart(cycle);
     if (!problem.empty()) fail(problem);
   }
   size_t queued_before = model_.hint_queue();
   if (now.push) {
+    bench_.note("push of line %llx", (unsigned long long)now.push_line);
     std::string problem = model_.push(cycle, now.push_line, sent ? 1 : 0);
     if (!problem.empty()) fail(problem);
     if (bench_.ctrl_active_ & kCtrlPartition) owner_checked_++;
@@ -313,6 +310,7 @@ void TpfCheck::edge() {
     idle_with_hints_ = 0;
   }
   if (sent) {
+    bench_.note("hint %llx sent", (unsigned long long)now.hint_addr);
     std::string problem = model_.send(cycle, now.hint_addr >> 6);
     if (!problem.empty()) fail(problem);
   }
@@ -321,6 +319,11 @@ void TpfCheck::edge() {
   change_pending_ = false;
 
   // read beats, in the order of their last beats
+  if (now.r_fire)
+    bench_.note("read beat ID %u resp %u last %d RUSER %d", now.r_id, now.r_resp, now.r_last, l2_user_);
+  if (now.fill)
+    bench_.note("fill of line %llx, L2 miss %d, hinted %d, record enable %d", (unsigned long long)now.fill_line,
+                now.fill_miss, now.fill_hinted, now.fill_record);
   if (now.r_fire) {
     Burst &burst = bursts_[now.r_id & 3];
     if (!burst.active) {
@@ -356,12 +359,13 @@ void TpfCheck::edge() {
       fills_.pop_front();
       if (fill.line != now.fill_line)
         fail("fill of line " + hex(now.fill_line) + " reported where the next ended burst is for line " + hex(fill.line));
-      if (fill_hinted_.found() && fill_hinted_.read() != fill.hinted)
+      if (now.fill_hinted != fill.hinted)
         fail("fill of line " + hex(fill.line) + " carries a hinted bit other than its trigger's answer");
-      if (fill_record_.found() && fill_record_.read() != fill.record_enable)
+      if (now.fill_record != fill.record_enable)
         fail("fill of line " + hex(fill.line) + " carries a record-enable bit other than the flushes give");
-      if (fill_miss_.found() && fill_miss_.read() != fill.l2_miss)
-        fail("fill of line " + hex(fill.line) + " carries an L2-miss bit other than RUSER");
+      if (now.fill_miss != fill.l2_miss)
+        fail("fill of line " + hex(fill.line) + " carries L2-miss bit " + std::to_string(now.fill_miss) +
+             " where RUSER of its last beat was " + std::to_string(fill.l2_miss));
       model_.fill(cycle, fill.line, fill.owner, fill.hinted, fill.record_enable, fill.l2_miss);
       fill_run_ = last_fill_ + 1 == cycle ? fill_run_ + 1 : 1;
       max_fill_run_ = std::max(max_fill_run_, fill_run_);

@@ -12,51 +12,12 @@ namespace gm {
 
 class Testbench;
 
-// a top without the hint port and RUSER builds too, and the prefetcher rows then fail on it
-template <typename Top>
-auto hint_port_of(Top &top, int) -> decltype(top.gm_ifu_hint_valid, top.gm_ifu_r_user, bool()) {
-  return true;
-}
-template <typename Top>
-bool hint_port_of(Top &, long) {
-  return false;
-}
-template <typename Top>
-auto hint_valid_of(Top &top, int) -> decltype(top.gm_ifu_hint_valid, bool()) {
-  return top.gm_ifu_hint_valid;
-}
-template <typename Top>
-bool hint_valid_of(Top &, long) {
-  return false;
-}
-template <typename Top>
-auto hint_addr_of(Top &top, int) -> decltype(top.gm_ifu_hint_addr, uint64_t()) {
-  return uint64_t(top.gm_ifu_hint_addr);
-}
-template <typename Top>
-uint64_t hint_addr_of(Top &, long) {
-  return 0;
-}
-template <typename Top>
-auto set_hint_ready(Top &top, bool ready, int) -> decltype(top.gm_ifu_hint_ready, void()) {
-  top.gm_ifu_hint_ready = ready;
-}
-template <typename Top>
-void set_hint_ready(Top &, bool, long) {}
-template <typename Top>
-auto set_r_user(Top &top, bool user, int) -> decltype(top.gm_ifu_r_user, void()) {
-  top.gm_ifu_r_user = user;
-}
-template <typename Top>
-void set_r_user(Top &, bool, long) {}
-
 class TpfCheck {
  public:
   explicit TpfCheck(Testbench &bench);
   bool probes();
   void reset();
   void after_reset();
-  void in_reset();
   void drive();
   void sample();
   void edge();
@@ -115,6 +76,9 @@ class TpfCheck {
     bool trigger_hit = false;
     bool fill = false;
     uint64_t fill_line = 0;
+    bool fill_hinted = false;
+    bool fill_record = false;
+    bool fill_miss = false;
     bool restart = false;
     bool push = false;
     uint64_t push_line = 0;
@@ -129,7 +93,6 @@ class TpfCheck {
   void need(const std::string &event, uint64_t count, std::string &text, bool &met);
 
   Testbench &bench_;
-  bool ports_ = false;
   bool checking_ = false;
   TpfModel model_;
   Sampled now_;
