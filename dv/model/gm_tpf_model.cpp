@@ -98,6 +98,8 @@ bool TpfModel::trigger(uint64_t cycle, uint64_t line, unsigned owner, bool in_ch
   for (size_t newer = 0; newer < window_.size(); newer++) {
     if (window_[newer] != line) continue;
     ahead_ = unsigned(newer);
+    advance_cycle_ = cycle;
+    advance_met_push_ = false;
     counts_.window_hits++;
     counts_.advances++;
     return true;
@@ -222,6 +224,7 @@ std::string TpfModel::restart(uint64_t cycle) {
            (lines.empty() ? std::string(" none") : lines) + ")";
   }
   counts_.restarts++;
+  stream_pushes_ = 0;
   window_.clear();
   ahead_ = 0;
   candidates_.clear();
@@ -285,8 +288,11 @@ std::string TpfModel::push(uint64_t cycle, uint64_t line, unsigned sends_this_cy
   // the rules of room are reported after the push is taken, so that the model stays in step
   std::string room;
   if (ahead_ >= kWindow)
-    room = "line " + hex(line) + " pushed with 8 lines already pushed after the newest window line a trigger found";
+    room = "line " + hex(line) + " pushed with 8 lines already pushed after the newest window line a trigger found" +
+           (advance_met_push_ ? " (that trigger, in cycle " + std::to_string(advance_cycle_) + ", met a push in its cycle)"
+                              : std::string());
   if (hints_.size() >= kHintQueue + sends_this_cycle) room = "line " + hex(line) + " pushed into a full hint queue";
+  if (advance_cycle_ == cycle) advance_met_push_ = true;
   std::vector<Stream> matched;
   std::string expected;
   for (const Stream &stream : candidates_) {
@@ -319,6 +325,7 @@ std::string TpfModel::push(uint64_t cycle, uint64_t line, unsigned sends_this_cy
   hints_.push_back(line);
   if (hints_.size() >= kHintQueue) counts_.hint_queue_full++;
   counts_.pushes++;
+  counts_.longest_stream = std::max(counts_.longest_stream, ++stream_pushes_);
   last_push_ = cycle;
   return room;
 }

@@ -67,6 +67,7 @@ class TpfModel {
     uint64_t consecutive_fills = 0;
     uint64_t shared_line_streams = 0;
     uint64_t late_hinted_records = 0;
+    uint64_t longest_stream = 0;
   };
 
   static unsigned set_of(uint64_t line) { return unsigned((line ^ (line >> 8)) & 0xff); }
@@ -154,6 +155,9 @@ class TpfModel {
   uint64_t last_push_ = 0;
   uint64_t last_send_ = 0;
   unsigned owed_cycles_ = 0;
+  uint64_t stream_pushes_ = 0;
+  uint64_t advance_cycle_ = ~0ull;
+  bool advance_met_push_ = false;
   uint64_t last_fill_cycle_ = ~0ull;
   Counts counts_;
   std::vector<std::string> problems_;

@@ -195,6 +195,15 @@ void TpfCheck::apply_change(uint64_t cycle) {
   for (Trigger &trigger : triggers_) {
     if (trigger.matched) continue;
     if (change_.flush) trigger.record_enable = false;
+    if (fence_now_) {
+      if (trigger.cycle < cycle) trigger.poisoned = true;
+      else trigger.maybe_poisoned = true;
+    }
+  }
+  // a burst that has ended but whose fill is not reported yet may count as in flight
+  for (Fill &fill : fills_) {
+    if (change_.flush) fill.record_known = false;
+    if (fence_now_) fill.optional = true;
   }
   model_.change(cycle, change_, presented_now());
   last_change_ = cycle;
@@ -277,6 +286,8 @@ void TpfCheck::edge() {
         burst.owner = trigger.owner;
         burst.hinted = trigger.hinted;
         burst.record_enable = trigger.record_enable;
+        burst.poisoned = trigger.poisoned;
+        burst.maybe_poisoned = trigger.maybe_poisoned;
         break;
       }
       if (!burst.triggered) fail("cacheable burst for line " + hex(burst.line) + " without a trigger");
@@ -361,6 +372,7 @@ void TpfCheck::edge() {
         fail("fill of line " + hex(now.fill_line) + " reported where the next ended burst is for line " + hex(fill.line));
       if (now.fill_hinted != fill.hinted)
         fail("fill of line " + hex(fill.line) + " carries a hinted bit other than its trigger's answer");
+      if (!fill.record_known) fill.record_enable = now.fill_record;
       if (now.fill_record != fill.record_enable)
         fail("fill of line " + hex(fill.line) + " carries a record-enable bit other than the flushes give");
       if (now.fill_miss != fill.l2_miss)
@@ -435,7 +447,7 @@ void TpfCheck::directed() {
     if (round >= 3) return;
     switch (step_ % 4) {
       case 0:
-        if (model_.hint_queue() >= 2 && now_.hint_valid && cycle > last_change_ + 200) {
+        if (now_.hint_valid && model_.stream_active() && cycle > last_change_ + 200) {
           port.held = true;
           step_since_ = cycle;
           step_++;
@@ -494,7 +506,7 @@ void TpfCheck::directed() {
   } else if (kind == "reset") {
     // a reset while the stream has lines to send
     if (resets_done_ >= 2 || model_.record_count() < 64) return;
-    if (now_.hint_valid && model_.hint_queue() >= 2) {
+    if (now_.hint_valid && model_.stream_active()) {
       resets_mid_stream_++;
       reset_wanted_ = true;
     }
@@ -546,7 +558,7 @@ void TpfCheck::report(std::string &text, bool &met) {
     std::snprintf(line, sizeof line,
                   "; model: %llu triggers (%llu in the window), %llu lookups queued (%llu possibly dropped, %llu read "
                   "in TPF_TRIGGER_DROPS), %llu restarts (%llu stopped at the first record, %llu of them stale), %llu "
-                  "pushes, %llu sends, %llu fills (longest run of consecutive cycles %llu), %llu records (%llu hinted, "
+                  "pushes (longest stream %llu), %llu sends, %llu fills (longest run of consecutive cycles %llu), %llu records (%llu hinted, "
                   "%llu hinted after leaving the window, %llu optional), %llu changes (%llu kept hints, %llu hints "
                   "cleared), hint queue full %llu times, %llu streams from the shared line, %llu pushes checked "
                   "against the owner; %llu uncached, %llu failed and %llu poisoned bursts, %llu L2 misses whose "
@@ -556,7 +568,8 @@ void TpfCheck::report(std::string &text, bool &met) {
                   (unsigned long long)counts.queued, (unsigned long long)counts.drops_possible,
                   (unsigned long long)register_drops_, (unsigned long long)counts.restarts,
                   (unsigned long long)counts.first_record_failed, (unsigned long long)counts.stale_first_record,
-                  (unsigned long long)counts.pushes, (unsigned long long)counts.sends,
+                  (unsigned long long)counts.pushes, (unsigned long long)counts.longest_stream,
+                  (unsigned long long)counts.sends,
                   (unsigned long long)counts.fills, (unsigned long long)max_fill_run_,
                   (unsigned long long)counts.records, (unsigned long long)counts.hinted_records,
                   (unsigned long long)counts.late_hinted_records, (unsigned long long)counts.optional_records,
@@ -572,6 +585,7 @@ void TpfCheck::report(std::string &text, bool &met) {
   }
   need("stream", counts.restarts, own, met);
   need("advance", counts.advances, own, met);
+  need("long_stream", counts.longest_stream > 2 * TpfModel::kWindow, own, met);
   need("first_record_failed", counts.first_record_failed, own, met);
   need("stale", counts.stale_first_record, own, met);
   need("wrapped", model_.record_count() > TpfModel::kRecords, own, met);

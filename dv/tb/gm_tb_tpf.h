@@ -47,6 +47,8 @@ class TpfCheck {
     unsigned owner = 0;
     bool hinted = false;
     bool record_enable = true;
+    bool poisoned = false;
+    bool maybe_poisoned = false;
     bool matched = false;
   };
   struct Fill {
@@ -56,6 +58,7 @@ class TpfCheck {
     bool record_enable = true;
     bool l2_miss = false;
     bool optional = false;
+    bool record_known = true;
     uint64_t cycle = 0;
   };
   struct Sampled {
