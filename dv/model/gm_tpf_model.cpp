@@ -112,7 +112,7 @@ bool TpfModel::trigger(uint64_t cycle, uint64_t line, unsigned owner, bool in_ch
     std::vector<uint64_t> hits;
     bool misses = old.misses;
     lookup_both(old.line, hits, misses);
-    if (!old.hits.empty() && !misses && !hits.empty() && !old.droppable)
+    if (!old.hits.empty() && !misses && !hits.empty() && !old.droppable && !old.maybe_served)
       problem("cycle " + std::to_string(cycle) + ": trigger of line " + hex(old.line) + " in cycle " +
            std::to_string(old.cycle) + " finds its line in the index but restarted no stream within " +
            std::to_string(lookup_bound) + " cycles");
@@ -215,7 +215,7 @@ std::string TpfModel::restart(uint64_t cycle) {
     if (hits.empty()) continue;
     if (chosen == pending_.size()) chosen = i;
     for (uint64_t position : hits) positions.push_back({position, &entry});
-    if (!misses && !entry.droppable) break;
+    if (!misses && !entry.droppable && !entry.maybe_served) break;
   }
   if (chosen == pending_.size()) {
     std::string lines;
@@ -236,6 +236,7 @@ std::string TpfModel::restart(uint64_t cycle) {
     shared = shared || (shared_line && entry.line == shared_line);
     Stream stream;
     stream.trigger_line = entry.line;
+    stream.trigger_cycle = entry.cycle;
     stream.first_position = position;
     const Record *first = read(position);
     if (first && first->line == entry.line && (!partition_ || first->owner == owner_)) {
@@ -249,6 +250,13 @@ std::string TpfModel::restart(uint64_t cycle) {
     }
     candidates_.push_back(stream);
   }
+  last_restart_text_ = "restart taken for";
+  for (const auto &candidate : positions)
+    last_restart_text_ += " line " + hex(candidate.second->line) + " (cycle " + std::to_string(candidate.second->cycle) +
+                          ") at position " + std::to_string(candidate.first);
+  last_restart_text_ += ", " + std::to_string(pending_.size()) + " queued";
+  // the younger triggers that could have been this lookup's are settled by the first push
+  for (const auto &candidate : positions) const_cast<Trigger *>(candidate.second)->maybe_served = true;
   pending_.erase(pending_.begin(), pending_.begin() + chosen + 1);
   if (!any_reading) counts_.first_record_failed++;
   if (shared) counts_.shared_line_streams++;
@@ -319,6 +327,9 @@ std::string TpfModel::push(uint64_t cycle, uint64_t line, unsigned sends_this_cy
   if (matched.empty())
     return "line " + hex(line) + " pushed where the model expects " + (expected.empty() ? "no stream" : expected);
   candidates_ = matched;
+  bool one_trigger = true;
+  for (const Stream &stream : candidates_) one_trigger = one_trigger && stream.trigger_cycle == candidates_[0].trigger_cycle;
+  while (one_trigger && !pending_.empty() && pending_.front().cycle <= candidates_[0].trigger_cycle) pending_.pop_front();
   window_.push_front(line);
   if (window_.size() > kWindow) window_.pop_back();
   ahead_++;

@@ -97,6 +97,7 @@ class TpfModel {
     return taken;
   }
   uint64_t shared_line = 0;
+  std::string last_restart_text_;
   unsigned stall_bound = 64;
   unsigned lookup_bound = 64;
 
@@ -107,6 +108,8 @@ class TpfModel {
     unsigned owner = 0;
     uint64_t head_before = 0;
     bool droppable = false;
+    // an earlier restart may have been this trigger's
+    bool maybe_served = false;
     // lookups on the index as it stood at the trigger, with and without the optional records
     std::vector<uint64_t> hits;
     bool misses = false;
@@ -118,6 +121,7 @@ class TpfModel {
     uint64_t end_low = 0;
     uint64_t end_high = 0;
     uint64_t trigger_line = 0;
+    uint64_t trigger_cycle = 0;
     uint64_t first_position = 0;
   };
 

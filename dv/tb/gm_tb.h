@@ -138,6 +138,7 @@ struct Options {
   bool tpf_off = false;
   bool tpf_compare = false;
   bool tpf_check = false;
+  bool tpf_no_drops = false;
   std::string tpf_case;
   std::vector<std::string> tpf_need;
 };

@@ -922,6 +922,10 @@ bool parse(int argc, char **argv, Options &options) {
       options.tpf_check = true;
       continue;
     }
+    if (key == "--tpf-no-drops") {
+      options.tpf_no_drops = true;
+      continue;
+    }
     if (i + 1 >= argc) return false;
     std::string value = argv[++i];
     if (key == "--name") options.name = value;

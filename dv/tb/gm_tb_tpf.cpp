@@ -255,6 +255,15 @@ void TpfCheck::edge() {
            " where the window gives " + (hinted ? "hinted" : "not hinted"));
     bench_.note("trigger of line %llx answered %d, model %d", (unsigned long long)now.trigger_line, now.trigger_hit,
                 hinted);
+    // three queued triggers within 16 cycles of the end of four fills in consecutive cycles, while their
+    // records take the index port
+    if (!hinted && !change_pending_ && (bench_.ctrl_active_ & kTpfEnable)) {
+      queued_cycles_.push_back(cycle);
+      if (queued_cycles_.size() > 3) queued_cycles_.pop_front();
+      if (queued_cycles_.size() == 3 && max_fill_run_ >= 4 && queued_cycles_.front() > last_fill_run_end_ &&
+          cycle <= last_fill_run_end_ + 16)
+        trigger_bursts_++;
+    }
     Trigger trigger;
     trigger.cycle = cycle;
     trigger.line = now.trigger_line;
@@ -303,6 +312,7 @@ void TpfCheck::edge() {
     bench_.note("stream restart");
     std::string problem = model_.restart(cycle);
     if (!problem.empty()) fail(problem);
+    bench_.note("%s", model_.last_restart_text_.c_str());
   }
   size_t queued_before = model_.hint_queue();
   if (now.push) {
@@ -381,6 +391,7 @@ void TpfCheck::edge() {
       model_.fill(cycle, fill.line, fill.owner, fill.hinted, fill.record_enable, fill.l2_miss);
       fill_run_ = last_fill_ + 1 == cycle ? fill_run_ + 1 : 1;
       max_fill_run_ = std::max(max_fill_run_, fill_run_);
+      if (fill_run_ >= 4) last_fill_run_end_ = cycle;
       last_fill_ = cycle;
     }
   }
@@ -413,6 +424,8 @@ void TpfCheck::edge() {
     drops.what = "TPF_TRIGGER_DROPS";
     drops.check = [this](uint32_t value) -> std::string {
       register_drops_ = value;
+      if (value && bench_.options_.tpf_no_drops)
+        return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + ", and a queue of one entry per MSHR drops nothing here";
       if (value <= model_.counts().drops_possible) return "";
       return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + " where at most " +
              std::to_string(model_.counts().drops_possible) + " triggers found the queue possibly full";
@@ -563,7 +576,8 @@ void TpfCheck::report(std::string &text, bool &met) {
                   "cleared), hint queue full %llu times, %llu streams from the shared line, %llu pushes checked "
                   "against the owner; %llu uncached, %llu failed and %llu poisoned bursts, %llu L2 misses whose "
                   "record a flush disabled, %llu PART_EN changes with a busy stream, kept after flush %llu, disable "
-                  "%llu, owner change %llu, %llu resets in mid-stream, %llu register reads",
+                  "%llu, owner change %llu, %llu resets in mid-stream, %llu register reads, %llu times three queued "
+                  "triggers after four consecutive fills",
                   (unsigned long long)counts.triggers, (unsigned long long)counts.window_hits,
                   (unsigned long long)counts.queued, (unsigned long long)counts.drops_possible,
                   (unsigned long long)register_drops_, (unsigned long long)counts.restarts,
@@ -580,7 +594,8 @@ void TpfCheck::report(std::string &text, bool &met) {
                   (unsigned long long)poisoned_bursts_, (unsigned long long)flushed_misses_,
                   (unsigned long long)partition_changes_, (unsigned long long)kept_after_[kKeptFlush],
                   (unsigned long long)kept_after_[kKeptDisable], (unsigned long long)kept_after_[kKeptOwner],
-                  (unsigned long long)resets_mid_stream_, (unsigned long long)register_reads_);
+                  (unsigned long long)resets_mid_stream_, (unsigned long long)register_reads_,
+                  (unsigned long long)trigger_bursts_);
     own += line;
   }
   need("stream", counts.restarts, own, met);
@@ -605,6 +620,7 @@ void TpfCheck::report(std::string &text, bool &met) {
   need("reset_mid_stream", resets_mid_stream_, own, met);
   need("owner_checked", owner_checked_, own, met);
   need("drops", register_drops_, own, met);
+  need("trigger_burst", trigger_bursts_, own, met);
   bool wanted = options.tpf_check || options.tpf_compare || !options.tpf_case.empty() || !options.tpf_need.empty();
   if (wanted)
     text += (text.empty() ? "" : "; ") + own;

@@ -143,6 +143,9 @@ class TpfCheck {
   uint64_t max_fill_run_ = 0;
   uint64_t fill_run_ = 0;
   uint64_t last_fill_ = 0;
+  uint64_t last_fill_run_end_ = 0;
+  uint64_t trigger_bursts_ = 0;
+  std::deque<uint64_t> queued_cycles_;
 
   // pass boundaries of the compared kernel
   std::vector<size_t> pass_steps_;
