@@ -43,7 +43,7 @@
 #else
   // a short sequence, enough other records to wrap the history past it, and the short one again
   runs 2, sequence_short
-  runs 36, sequence_other
+  runs 30, sequence_other
   runs 3, sequence_short
 #endif
   gm_exit
@@ -87,7 +87,7 @@ sequence_short:
 
   .balign 64
 sequence_other:
-  lines 64
+  lines 128
   ret
 
   gm_stack
