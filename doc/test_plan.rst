@@ -385,3 +385,197 @@ removing the valid term: the return-decode, two-ahead and bimodal checks in
 ``apb_mode_changes_small``, the BTB checks in ``smoke_loops`` and the ``gm_ijp`` entry check in
 ``apb_mode_changes``, the ITLB check in ``vm_sv39_pages`` (prefetch port first) and the cache
 check in ``smoke_loops``. These copies are not kept in the repository.
+
+L2 and hint port models
+-----------------------
+
+The L2 model answers every burst after a latency drawn uniformly from a range, and marks the
+burst with ``gm_ifu_r_user`` bit 0 on both beats when it had to fetch the line from beyond L2.
+It holds lines up to its capacity and replaces the least recently used one. A line is held
+once a burst or a hint has fetched it. A burst for a held line takes the hit latency, a burst
+for a line that is not held takes the miss latency and sets RUSER, and a burst for a line that
+a hint is still fetching waits for that fetch (at least the hit latency) without RUSER. A reset
+of the block leaves the held lines as they are. A line outside the program's memory is answered
+with DECERR and is never held.
+
+The hint port model takes a hint in a cycle with ready high and starts a fetch of the line from
+beyond L2, which ends after a miss latency and makes the line held. It drops the hint when the
+line is held or already being fetched, or when 8 hint fetches are open. Ready is drawn every
+cycle from its own random stream, so that the other models draw exactly as they do without the
+hint port, and it is high in reset.
+
+The defaults keep the latencies of rows that do not ask for the capacity model: the capacity is
+larger than any program, and the miss latency equals the hit latency, so a row sees the latencies
+it saw before RUSER existed and only its first access to each line is marked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Option
+     - Default
+     - Meaning
+   * - ``--l2-latency MIN,MAX``
+     - 4,30
+     - hit latency in cycles, from the address handshake to the first beat being offered
+   * - ``--l2-miss-latency MIN,MAX``
+     - the hit latency
+     - latency of a burst or hint fetch for a line that is not held
+   * - ``--l2-lines N``
+     - 16,384 (1 MB)
+     - capacity in 64-byte lines
+   * - ``--beat-rate P``
+     - 800
+     - chance in 1,000 that a due beat is offered in a cycle (ARREADY is high with 850 in 1,000)
+   * - ``--l2-interleave``
+     - off
+     - beats wait until every open burst is due or the oldest has waited 16 cycles, and first beats
+       go before second beats, so that four bursts end in consecutive cycles
+   * - ``--hint-ready P``
+     - 900
+     - chance in 1,000 that ``gm_ifu_hint_ready`` is high in a cycle
+   * - ``--hint-hold START,CYCLES``
+     - none
+     - ready held low from cycle START for CYCLES cycles (repeatable)
+
+Every row prints its fetch stall cycles (``gm_ftq_fetch_valid_f0`` high with
+``gm_icache_fetch_ready_f0`` low), its L2 misses seen by fetch (bursts whose last beat carried
+RUSER), its cycles out of reset and its hints sent. Rows with a prefetcher option put them in
+the verdict line, the others in the log.
+
+Temporal prefetcher
+-------------------
+
+The temporal prefetcher is checked by a transaction-level model (``dv/model/gm_tpf_model.cpp``,
+driven by ``dv/tb/gm_tb_tpf.cpp``), enabled by ``--tpf-check``. The model keeps its own history of
+2,048 records, an index of 256 sets of 8 ways with the specification's set, tag and replacement,
+the stream with its end, first-record check and ahead count, the window and the hint queue.
+
+Triggers and fills are derived at the ports and timed by the boundary that the specification
+names. Every trigger (``gm_icache_tpf_trig_valid``) must be followed by a burst with ARCACHE
+0b1111 for its line, and every such burst must have had a trigger. The owner of a trigger is the
+owner in effect in its cycle, and in the cycle that applies a change it is the owner from before
+the change. The window answer of every trigger is computed by the model and compared with
+``gm_tpf_trig_hit``. A burst becomes an expected fill when its last beat is taken with OKAY on
+both beats and it was not poisoned, with the L2-miss bit from RUSER of its last beat, the hinted
+bit from its trigger's answer and the record-enable bit from the flushes since its trigger. Fills
+(``gm_icache_tpf_fill_valid``) must come in the order of the last beats, and their line and
+fields are compared with the expected ones. The model records the expected fill, not the design's.
+Each lookup that hits (``u_tpf.gm_tpf_restart``) restarts the model's stream, and each push
+(``u_tpf.gm_tpf_push_valid``) must be the line that the model's stream reads next, with the ahead
+count below 8 and room in the hint queue. The presented hint must be the oldest line of the
+model's hint queue, it must stay until it is sent, and the sent hint leaves the queue.
+``TPF_HINTS``, ``TPF_HINTED_FILLS`` and ``TPF_TRIGGER_DROPS`` are read about every thousand cycles.
+Hints must equal the hints sent, hinted fills must lie within the model's count, and drops may not
+exceed the triggers that could have found the queue full.
+
+Where the specification leaves the order or the cycle free, the model keeps every outcome it
+allows. A lookup may see the records of fills reported after its trigger, so it is evaluated
+with and without them. A lookup that hits may belong to the oldest queued trigger that can hit,
+or to a younger one when every trigger before it can have missed or been dropped, and the first
+push settles which. A burst whose fill was not yet reported when a ``fence.i`` was applied, or whose
+trigger came in that cycle, may be poisoned. A burst whose fill was not yet reported when FLUSH.TPF
+was applied may have lost its record-enable bit, and a record reported within 10 cycles before a
+flush or a disable may have been dropped. The model
+also uses bounds that the specification does not give: a trigger not looked up within 64 cycles
+is taken as looked up, and a lookup that had to hit and restarted nothing by then fails the row;
+a stream that owes a push and has room pushes within 64 cycles; a trigger issues its burst within
+400 cycles; and a fill is reported within 64 cycles of its last beat.
+
+Directed stimulus is chosen with ``--tpf-case``. ``hold`` holds ready low for 300 cycles behind a
+busy stream and then applies FLUSH.TPF, in the next round a clear of TPF_EN and in the third an
+owner change, each with a hint presented. ``flush_miss`` applies FLUSH.TPF while a cacheable burst
+is open, every few thousand cycles. ``partition`` turns PART_EN over with the stream busy and no
+owner change. ``cache_off`` clears IC_EN for 6,000 cycles after the first pass. ``owners`` sets
+PART_EN and switches CTX between 0 and 5 every 4,000 cycles. ``reset`` resets the block while a
+hint is presented, and ready is high in the first cycle after the reset. ``--tpf-compare`` runs the
+program with TPF_EN clear, then resets and clears the L2 model and runs it again with TPF_EN set,
+and fails unless the second run has fewer L2 misses seen by fetch after the first pass (from the
+second time the program reaches its ``tpf_pass`` label). ``--tpf-off`` runs with TPF_EN clear.
+
+A row names the events it must reach with ``--tpf-need``, and fails when one was not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Event
+     - Case
+     - Rows that require it
+   * - ``stream``, ``advance``
+     - a lookup that restarts the stream, a trigger found in the window
+     - ``tpf_kernel_compare``, ``tpf_kernel_check`` and most other rows
+   * - ``shared_line``
+     - a stream restarted by the line that two sequences share (``tpf_shared`` label)
+     - ``tpf_shared_line``
+   * - ``long_stream``
+     - one stream pushes more than 16 lines, twice the window
+     - ``tpf_long_sequence``
+   * - ``wrapped``, ``stale``, ``first_record_failed``
+     - more than 2,048 records, an index entry whose history position was overwritten, and the
+       first-record check stopping the stream
+     - ``tpf_history_wrap``
+   * - ``consecutive_fills``
+     - four fills reported in consecutive cycles
+     - ``tpf_interleaved_fills``, ``tpf_review_full_trigger_queue``
+   * - ``trigger_burst``
+     - three queued triggers within 16 cycles after four fills in consecutive cycles, while the
+       fills' records take the index port (``--tpf-no-drops`` fails on any drop)
+     - ``tpf_review_full_trigger_queue``
+   * - ``hint_queue_full``
+     - four lines in the hint queue
+     - ``tpf_kernel_check``
+   * - ``late_hinted_record``
+     - a recorded fill whose hinted bit is set and whose line has left the window
+     - ``tpf_review_late_hinted_fill``
+   * - ``kept_flush``, ``kept_disable``, ``kept_owner``
+     - FLUSH.TPF, a clear of TPF_EN and an owner change applied while a hint is presented and ready
+       is low
+     - ``tpf_hint_port_held``
+   * - ``flushed_miss``
+     - a fill with RUSER set whose record-enable bit a flush cleared
+     - ``tpf_review_flush_outstanding``
+   * - ``partition_change``
+     - PART_EN changed without an owner change while the stream or the hint queue is busy
+     - ``tpf_review_partition_change``
+   * - ``uncached``
+     - bursts made while IC_EN is clear
+     - ``tpf_review_cache_disabled``
+   * - ``owner_checked``
+     - pushes checked against the current owner while PART_EN is set
+     - ``tpf_owners_partitioned``
+   * - ``poisoned``
+     - a cacheable burst poisoned by ``fence.i``
+     - ``tpf_fence_i_outstanding``
+   * - ``error_burst``
+     - a cacheable burst answered with an error
+     - ``tpf_axi_error``
+   * - ``reset_mid_stream``
+     - a reset while a hint is presented and the stream is reading
+     - ``tpf_reset_mid_stream``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Cover point
+     - Case
+     - Test expected to hit it
+   * - ``gm_tpf_sva.c_stream_started``
+     - a lookup restarts the stream and its first record holds the trigger's line
+     - ``tpf_kernel_check``
+   * - ``gm_tpf_sva.c_window_advance``
+     - a trigger found in the window
+     - ``tpf_kernel_check``
+   * - ``gm_tpf_sva.c_first_record_failed``
+     - the first-record check stops the stream
+     - ``tpf_history_wrap``
+   * - ``gm_tpf_sva.c_hint_queue_full``
+     - four lines in the hint queue
+     - ``tpf_kernel_check``, ``tpf_hint_port_held``
+   * - ``gm_tpf_sva.c_trigger_dropped``
+     - a trigger dropped by a full trigger queue
+     - ``unit-tpf`` only (no top-level row drops a trigger)
+   * - ``gm_tpf_sva.c_hinted_fill_recorded``
+     - a recorded fill whose hinted bit is set
+     - ``tpf_review_late_hinted_fill``
