@@ -373,3 +373,47 @@ specification in ``doc/interface.rst`` was changed for each.
      - minor
      - The choice is qualified by slot 0's update.
      - ``apb_mode_changes``, ``owner_isolation`` (the checker of ``gm_lp`` fired), ``unit-lp``
+
+Temporal instruction prefetcher
+-------------------------------
+
+The temporal prefetcher was planned after release 1.0 and reviewed from the requirements and the
+design documents before its RTL was written. The plan was fixed for each finding before design,
+and each finding has a directed top-level row, checked against the prefetcher's reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A hinted line's fill returns after the stream has moved on, so its line is no longer in the window, it is not recorded, and the next pass replays the wrong lines.
+     - serious
+     - The window is checked when the trigger arrives and the MSHR keeps the answer as a hinted bit. A fill is recorded when its hinted bit or its L2-miss bit is set.
+     - ``tpf_review_late_hinted_fill`` (hinted fills recorded after their line left the window); the hinted bit of every fill is compared in every ``tpf_`` row
+   * - An L2-missing fill outstanding at a flush is recorded after it and later replayed.
+     - serious
+     - A flush clears a record-enable bit in every MSHR in flight, and the trigger queue.
+     - ``tpf_review_flush_outstanding``, ``tpf_hint_port_held``
+   * - 256 direct-mapped index entries for 1,024 records find about 37 % of lines after 256 records, and the history held no more lines than the cache.
+     - serious
+     - A history of 2,048 records, four to a row in two 256x256 macros, and an 8-way index of 2,048 entries in one, updated by read-modify-write.
+     - ``tpf_history_wrap`` (more than 2,048 records, stale entries stopped by the first-record check), ``tpf_kernel_compare`` (fewer L2 misses seen by fetch); the index replacement is the model's in every ``tpf_`` row
+   * - A flush while the L2 holds hint ready low withdraws a presented hint.
+     - serious
+     - The presented hint stays until it is sent, and only the entries behind it are cleared.
+     - ``tpf_hint_port_held`` (FLUSH.TPF, a clear of TPF_EN and an owner change after 300 cycles of ready low)
+   * - Partitioning turned on with no owner change leaves another owner's lines in the window and the hint queue.
+     - serious
+     - A change of PART_EN ends the stream like an owner change.
+     - ``tpf_review_partition_change`` (fails, listed in ``doc/known_issues.rst``), ``tpf_owners_partitioned``
+   * - Interleaved read data completes four fills in consecutive cycles, so a 2-entry trigger queue drops triggers.
+     - minor
+     - The record and trigger queues have one entry per MSHR.
+     - ``tpf_interleaved_fills``, ``tpf_review_full_trigger_queue`` (fails on any drop)
+   * - With the cache disabled every fetch is a trigger and a fill, and a stream that follows the moving head replays what it has just recorded.
+     - minor
+     - Uncached reads are neither triggers nor fills, and the stream's end is latched at its start.
+     - ``tpf_review_cache_disabled``; the latched end is the model's in every ``tpf_`` row

@@ -40,6 +40,8 @@ Failing tests
      - On ``restart_kinds`` with every redirect kind injected, 5 of 638 five-block windows after a redirect hold a tag correction, after serializing commits, and all 5 miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 110 of 1,077 windows hold one, and 52 of the 69 warm windows with one miss the target.
    * - ``review_successor_after_redirect``
      - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (258 of 521 warm redirects two cycles after, one four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
+   * - ``tpf_kernel_check``, ``tpf_history_wrap``, ``tpf_review_partition_change``, ``tpf_owners_partitioned``, ``tpf_fence_i_outstanding``
+     - The temporal prefetcher pushes a ninth line after the newest window line that a trigger found. It happens when a trigger finds its line in the window in the same cycle as a push: the design then behaves as if the ahead count took the trigger's k without that cycle's push, so the stream runs one line past the specification's limit of 8 (``tpf_kernel_check``, seed 300: trigger of line 0x2004210 in cycle 14278 with 7 lines pushed after it, push of 0x200431f in the same cycle, push of 0x2004323 in cycle 14279). The hint is still a line of the stream, in order. Run with ``--keep-going``, the five rows find no other mismatch and reach the cases they name.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -75,6 +77,12 @@ not rows of the test list.
      - The reference model checks every delivered return against the count and the filled state of the stack. A squashed path can fill the stack with blocks that were selected but never delivered, so after a squash the model leaves a return at count zero unchecked while those blocks could have reached the depth. It assumes at most two such blocks more than there are FTQ entries, and at most one for each cycle after the cycle in which the stack was cleared, up to the repair cycle of the squash. With 8 FTQ entries and an 8-entry stack the first limit never applies, so a return at count zero is checked only while every squash since the clear was repaired within seven cycles of it. In ``ras_fill_squashed_small`` the misfetch of the first user block after the owner change is repaired seven cycles after the clear, and a misfetch one cycle later would leave all 12 of its returns at count zero unchecked. In the logs of ``make test-top``, ``ras_filled_apb_clear_small`` leaves 1,617 of 1,832 returns at count zero unchecked and ``ras_filled_apb_clear`` 984 of 1,699. The predicted target is compared only while the top entry is known, as for the stack top above (103 of 1,848 returns in ``ras_filled_recursion``).
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2). ``make accuracy-model ACCURACY_MODEL_OPTIONS=--cur-whole`` adds a hash of the whole start address of B(k) to the tag of the model's lookup, which keeps every pair apart. The ahead lookup then falls from 189.5 to 187.2 MPKI summed over the sixteen programs (1.2 %), most of it in ``hash_table`` (1.0), ``quicksort`` (0.9) and ``tokenizer`` (0.5), and ``loops`` rises by 0.3. The stages cannot add that hash in cycle k, and a third bit of B(k) would double the candidates that cycle k-1 hands to the provider choice, so the sharing is kept.
+   * - ``gm_tpf_sva.c_trigger_dropped`` at the top level
+     - No top-level row drops a trigger. With four MSHRs a fifth trigger needs a fill to end before its own trigger's lookup, and four fills in consecutive cycles followed by new triggers (``tpf_review_full_trigger_queue``) did not starve the lookups, also with L2 latencies of 1 to 8 cycles. ``unit-tpf`` drops triggers behind six misses, and the top-level coverage run will report the point as missed.
+   * - Bounds of the temporal prefetcher's model
+     - Where the specification gives no cycle, the model assumes that a lookup is made within 64 cycles of its trigger, that a stream owing a push makes it within 64 cycles, that a trigger issues its burst within 400 cycles and that a fill is reported within 64 cycles of its last beat. A design slower than these would fail rows without breaking the specification. A trigger in the cycle that applies an owner change is given the owner from before the change.
+   * - Checks of the temporal prefetcher that are weaker than the specification
+     - The trigger queue's level is not visible at the ports, so TPF_TRIGGER_DROPS is only checked against the number of triggers that could have found it full, and a lookup that had to hit but may have been dropped is not reported. A record that a flush or disable may have dropped is kept by the model with both outcomes allowed, and a record that is overwritten while a stream is still to read it is read as the model holds it.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows, the rows with ``--measure``,
