@@ -233,11 +233,11 @@ void Testbench::hard_reset(unsigned cycles) {
   params.what = "PARAMS";
   apb_queue_.push_back(params);
   ApbAccess unlisted;
-  unlisted.address = 0x038;
+  unlisted.address = 0x044;
   unlisted.expect = 0;
   unlisted.expect_mask = ~0u;
   unlisted.expect_error = true;
-  unlisted.what = "unlisted offset 0x038";
+  unlisted.what = "unlisted offset 0x044";
   apb_queue_.push_back(unlisted);
   ApbAccess mode;
   mode.address = kRegActiveMode;
