@@ -3,7 +3,7 @@ module gm_ghm_fv (
     input logic rst_n,
     input logic [1:0] trn_valid,
     input logic [2047:0] trn_payload,
-    input logic [9:0] flush,
+    input logic [10:0] flush,
     input logic policy,
     input logic [4:0] ready
 );

@@ -8,7 +8,7 @@ module gm_itlb_fv (
     input logic [1:0] priv,
     input logic [1:0] mode,
     input logic [15:0] asid,
-    input logic [9:0] flush,
+    input logic [10:0] flush,
     input logic sfence,
     input logic sfence_addr_valid,
     input logic sfence_asid_valid,

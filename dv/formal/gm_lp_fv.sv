@@ -4,7 +4,7 @@ module gm_lp_fv (
     input logic lp_en,
     input logic part_en,
     input logic [5:0] owner,
-    input logic [9:0] flush,
+    input logic [10:0] flush,
     input logic [55:0] pc,
     input logic dinfo_valid,
     input logic [20:0] dinfo,

@@ -12,7 +12,7 @@ module gm_ras_fv (
     input logic [1:0] rdr_op,
     input logic [55:0] rdr_push_pc,
     input logic [6:0] enable,
-    input logic [9:0] flush
+    input logic [10:0] flush
 );
 
   `include "gm_defs.vh"

@@ -7,7 +7,7 @@ module tb_gm_ras_fv;
   logic [2:0] ftq_idx, rdr_m;
   logic [55:0] push_pc, rdr_push_pc;
   logic [6:0] enable;
-  logic [9:0] flush;
+  logic [10:0] flush;
 
   always @(negedge clk) begin
     {adv_req, valid, rdr_kind, op, rdr_op, ftq_idx, rdr_m} = 15'($urandom);
@@ -18,7 +18,7 @@ module tb_gm_ras_fv;
     push_pc = {$urandom, $urandom};
     rdr_push_pc = {$urandom, $urandom};
     enable = (($urandom % 16) == 0) ? 7'($urandom) : 7'h7f;
-    flush = (($urandom % 64) == 0) ? 10'h3ff : 10'd0;
+    flush = (($urandom % 64) == 0) ? 11'h3ff : 11'd0;
   end
 
   gm_ras_fv dut (.*);

@@ -20,7 +20,7 @@ module gm_cfg_sva (
     input logic [5:0] gm_cfg_owner,
     input logic [1:0] gm_cfg_mode,
     input logic [15:0] gm_cfg_asid,
-    input logic [9:0] gm_cfg_flush,
+    input logic [10:0] gm_cfg_flush,
     input logic gm_cfg_fencei,
     input logic gm_cfg_sfence,
     input logic [1:0] gm_lp_stat_ovr,
