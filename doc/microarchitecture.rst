@@ -1285,6 +1285,93 @@ address keeps the full target only in ``gm_iag``, which stops prediction at the 
 refetch that delivers the corrected exit again gives it that full target in
 ``gm_ifu_dec_pred_target``.
 
+Temporal prefetcher
+-------------------
+
+``gm_tpf`` sits beside the cache. It takes a trigger from every cacheable MSHR allocation and a
+fill report from every cacheable fill that installs, and it drives the hint port. It is split
+into the history (``gm_tpf_hist``), the index (``gm_tpf_index``) and the stream
+(``gm_tpf_stream``), with the record, trigger and hint queues in ``gm_tpf``.
+
+.. list-table:: Temporal prefetcher state
+   :header-rows: 1
+
+   * - Structure
+     - Storage
+     - Contents
+   * - history
+     - 2 x fakeram7_256x256 (512 rows of four 64-bit records), a 256-bit write buffer and the 11-bit head in flops
+     - line address and owner of each record
+   * - index
+     - 1 x fakeram7_256x256 (256 rows of eight 32-bit ways), 256 set valid flops
+     - 15-bit tag, owner and 11-bit history position per way
+   * - stream
+     - flops
+     - next and end positions, trigger line of the first-record check, ``ahead`` count, window of 8 lines with valid bits, one read in flight
+   * - record queue, trigger queue, hint queue
+     - flops, 4 entries each
+     - line and owner, line, line
+
+Cache side
+~~~~~~~~~~
+
+The trigger is ``gm_icache_alloc`` qualified by the install bit, with the allocation's line. The
+window check in ``gm_tpf_stream`` compares it with the eight window lines, and the answer goes
+straight back into the hinted bit of the MSHR that is being loaded. Each MSHR also holds the
+owner at allocation and a record-enable bit, which a TPF flush clears in every MSHR and in the
+one allocated in that cycle. The fill report is ``gm_icache_fill_install`` of the last beat, so
+an error on either beat, a poisoned MSHR and a ``fence.i`` in the install cycle report nothing.
+RUSER is registered with the beat, like the data and the response.
+
+Index pipeline
+~~~~~~~~~~~~~~
+
+The index RAM has one port and serves updates and lookups in order. A record at the head of the
+record queue is popped when the port is free, which appends it to the history at the head in
+the same cycle and reads its set. In the next cycle the row comes out of the macro, the way is
+chosen and the merged row is written back, so the port is busy and no read can start. An update
+therefore takes two cycles and the next read always sees the written row, which is why no
+forwarding is needed. A lookup reads the set of the trigger queue's head in any free cycle
+without a waiting record, and its hit, position and line go to the stream in the next cycle.
+
+Ways never become invalid one by one, so the set valid flop stands for the whole row. A row
+written while its set is invalid takes the record in way 0 and marks the other seven ways with
+owner 0b100000, a privilege that never occurs. The oldest way is found by a tree of three levels
+of 11-bit compares of ``(p - 1 - q) mod 2048``, in which the lower way wins a tie. The update
+path (macro output, eight tag compares, eight subtractions, the tree and the row mux into the
+macro's data input) is the longest path of the unit.
+
+Stream
+~~~~~~
+
+A restart loads the position, latches the end from the head and sets the check flag. The
+stream then issues one history read per cycle. A read is issued while the check flag is set,
+or while the position is not the end, ``ahead`` plus the read in flight is below 8 and the
+hint queue has room for it and the read in flight. A read of a record that sits in the write
+buffer (same row as the head, below the head) is served from the buffer, and any other read
+waits for a cycle without a row write. The record arrives in the next cycle. The first one is
+compared with the trigger line and never pushed. Any other is pushed into the hint queue and the
+window unless it belongs to another owner with partitioning on, which stops the stream. A
+restart, a stop or a clear drops the read in flight.
+
+The window is a shift register, newest line first. A trigger that hits it sets ``ahead`` to the
+index of the newest matching line, plus one when a line is pushed in the same cycle.
+
+Changes
+~~~~~~~
+
+``gm_cfg`` drives ``gm_cfg_flush[GM_FL_TPF]`` in the serializing cycle, and
+``gm_cfg_tpf_end`` in the same cycle when the owner or PART_EN changes. A flush or a cleared
+TPF_EN drops the record queue and any index update in progress, a flush also clears the set
+valid flops, and all three changes clear the stream, the window and the trigger queue and cut
+the hint queue back to the presented hint. TPF_EN is held low for as long as it is clear, so the
+clear repeats every cycle and the presented hint is still sent when the L2 takes it.
+
+The record queue cannot overflow. Fills complete at most one per cycle and need two beats each
+on the one read channel, so at most four fills (one per MSHR) complete back to back, after
+which they come at most one every two cycles. The queue drains one record every two cycles.
+The bound checker ``gm_tpf_sva`` asserts the limit.
+
 Training
 --------
 
@@ -1497,6 +1584,10 @@ Contents are not reset, so every structure in RAM is qualified by reset flops.
      - 1 x fakeram_256x128
    * - checkpoint RAM
      - 9 x fakeram7_64x256
+   * - ``gm_tpf`` history
+     - 2 x fakeram7_256x256 (two deep)
+   * - ``gm_tpf`` index
+     - 1 x fakeram7_256x256
 
 The history checkpoints of ``gm_ghm`` are not in RAM. Each FTQ entry keeps only the head
 pointer, bit count and path history after its block, in flops, and a repair rebuilds the folded
