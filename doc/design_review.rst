@@ -373,3 +373,54 @@ specification in ``doc/interface.rst`` was changed for each.
      - minor
      - The choice is qualified by slot 0's update.
      - ``apb_mode_changes``, ``owner_isolation`` (the checker of ``gm_lp`` fired), ``unit-lp``
+
+Temporal prefetcher
+-------------------
+
+The temporal prefetcher was planned after release 1.0 and reviewed from the requirements and the
+design documents before its RTL was written. The first seven rows are that review's findings,
+and the plan was fixed before design. The last row was found by the unit bench while the unit was
+built. Directed top-level rows for the findings need the testbench's L2 model with RUSER and a
+hint port, which the suite does not have yet, so the column names the unit-level runs that cover
+each fix today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A hinted line's fill returns after the stream has moved on, so it is no longer in the window, is not recorded, and the next pass replays the wrong lines.
+     - serious
+     - The window is checked when the trigger arrives, the MSHR keeps a hinted bit, and a fill is recorded when that bit or its L2-miss bit is set.
+     - ``unit-tpf`` (random cases with hinted fills that missed nothing in L2), cover point ``gm_tpf_sva.c_hinted_fill_recorded``
+   * - An L2-missing fill outstanding at a flush is recorded after it and later replayed.
+     - serious
+     - A flush clears a record-enable bit in every MSHR in flight, the record queue and the trigger queue.
+     - formal property ``tpf.flush_owner`` (bounded, depth 16) and its simulation twin, ``unit-tpf`` (``tpf_changes_while_presented``); the MSHR bit has no test of its own yet
+   * - 256 direct-mapped index entries for 1,024 records find about 37% of lines after 256 records, and the history held no more lines than the L1.
+     - serious
+     - History of 2,048 records four to a row in two 256x256 macros, and an 8-way index of 2,048 entries in one, updated by read-modify-write.
+     - ``unit-tpf`` (``tpf_replay``, ``tpf_history_wrap``), ``make synth`` macro count
+   * - A flush while the L2 holds hint-ready low withdraws a presented hint.
+     - serious
+     - The presented hint stays until accepted, and only the entries behind it are cleared.
+     - ``unit-tpf`` (``tpf_changes_while_presented``, 300 cycles not ready), ``gm_tpf_sva.a_hint_stable``, formal property ``tpf.flush_owner``
+   * - Partitioning turned on with no owner change leaves another owner's lines in the window and the hint queue.
+     - serious
+     - A change of the partitioning enable ends the stream like an owner change.
+     - ``unit-tpf`` (random cases toggle PART_EN), formal property ``tpf.flush_owner``
+   * - Interleaved read data completes four fills in consecutive cycles, so a 2-entry trigger queue drops triggers.
+     - minor
+     - Record and trigger queues have one entry per MSHR.
+     - ``unit-tpf`` (``tpf_burst``), ``gm_tpf_sva.a_rq_no_overflow``
+   * - With the cache disabled every fetch is a trigger and a fill, and a stream following the moving head replays what it just recorded.
+     - minor
+     - Uncached fetches are neither, and the stream's end is latched at its start.
+     - ``unit-tpf`` (``tpf_end_latched``); the uncached case has no test of its own yet
+   * - A clear of the hint queue in a cycle that also sent a hint set the write pointer one slot behind the read pointer, so later hints were presented from stale slots and changed while presented.
+     - serious
+     - The kept count and the sent hint both move the write pointer.
+     - ``unit-tpf`` (random cases), ``gm_tpf_sva.a_hint_stable``
