@@ -16,6 +16,7 @@ module gm_tpf_sva (
     input logic gm_tpf_tq_drop,
     input logic [2:0] gm_tpf_tq_count_q,
     input logic [2:0] gm_tpf_hq_count_q,
+    input logic [3:0] gm_tpf_ahead_q,
     input logic gm_tpf_push_valid,
     input logic [5:0] gm_tpf_rd_owner,
     input logic gm_tpf_restart_live,
@@ -53,6 +54,10 @@ module gm_tpf_sva (
   assert property (gm_tpf_clear |=> gm_tpf_hq_count_q <= 3'd1);
   a_kill_empties_rq :
   assert property (gm_tpf_kill |=> gm_tpf_rq_count_q == 3'd0);
+
+  // never more than the window ahead of the newest trigger in it
+  a_ahead_bound :
+  assert property (gm_tpf_ahead_q <= 4'd8);
 
   // hint handshake
   a_hint_stable :
@@ -110,6 +115,7 @@ bind gm_tpf gm_tpf_sva u_gm_tpf_sva (
     .gm_tpf_tq_drop(gm_tpf_tq_drop),
     .gm_tpf_tq_count_q(gm_tpf_tq_count_q),
     .gm_tpf_hq_count_q(gm_tpf_hq_count_q),
+    .gm_tpf_ahead_q(u_stream.gm_tpf_ahead_q),
     .gm_tpf_push_valid(gm_tpf_push_valid),
     .gm_tpf_rd_owner(gm_tpf_rd_owner),
     .gm_tpf_restart_live(gm_tpf_restart_live),

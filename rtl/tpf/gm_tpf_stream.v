@@ -101,10 +101,15 @@ module gm_tpf_stream (
 
   // next read; a record in flight is counted against the window and the hint queue
   wire gm_tpf_fly_push = gm_tpf_fly_q && !gm_tpf_fly_first_q;
-  wire [AHEAD_W-1:0] gm_tpf_ahead_fly = gm_tpf_ahead_q + {{(AHEAD_W - 1) {1'b0}}, gm_tpf_fly_push};
+  // A trigger in the window can raise the count in the cycle of a read, so the read is judged
+  // against both counts and the late trigger only selects, to keep it off the ram enable.
+  wire [AHEAD_W-1:0] gm_tpf_fly_inc = {{(AHEAD_W - 1) {1'b0}}, gm_tpf_fly_push};
+  wire gm_tpf_room_ahead = (gm_tpf_ahead_q + gm_tpf_fly_inc) < WIN[AHEAD_W-1:0];
+  wire gm_tpf_room_after = (gm_tpf_win_after + gm_tpf_fly_inc) < WIN[AHEAD_W-1:0];
+  wire gm_tpf_room_window = gm_tpf_trig_hit ? gm_tpf_room_after : gm_tpf_room_ahead;
   wire [2:0] gm_tpf_room_fly = gm_tpf_hq_room - {2'd0, gm_tpf_fly_push};
   wire gm_tpf_more = gm_tpf_check_q ||
-      ((gm_tpf_pos_q != gm_tpf_end_q) && (gm_tpf_ahead_fly < WIN[AHEAD_W-1:0]) && (gm_tpf_room_fly != 3'd0));
+      ((gm_tpf_pos_q != gm_tpf_end_q) && gm_tpf_room_window && (gm_tpf_room_fly != 3'd0));
 
   assign gm_tpf_rd_req = gm_tpf_active_q && !gm_tpf_stop && gm_tpf_more && !gm_tpf_clear &&
       !gm_tpf_restart;
