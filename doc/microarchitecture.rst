@@ -1348,7 +1348,9 @@ Stream
 A restart loads the position, latches the end from the head and sets the check flag. The
 stream then issues one history read per cycle. A read is issued while the check flag is set,
 or while the position is not the end, ``ahead`` plus the read in flight is below 8 and the
-hint queue has room for it and the read in flight. A read of a record that sits in the write
+hint queue has room for it and the read in flight. A trigger in the window can raise ``ahead``
+in the cycle of a read, so both counts are compared with 8 early in the cycle and the trigger
+only selects between the results. A read of a record that sits in the write
 buffer (same row as the head, below the head) is served from the buffer, and any other read
 waits for a cycle without a row write. The record arrives in the next cycle. The first one is
 compared with the trigger line and never pushed. Any other is pushed into the hint queue and the
