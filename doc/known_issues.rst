@@ -183,5 +183,11 @@ Not built or not run
      - ``make gate`` (``smoke_loops`` and the reset from an unknown state on the synthesized block) was not run on the RTL with the loop predictor, and its observation points do not yet cover the nets of ``gm_lp`` that the loop check probes.
    * - Findings of the last design review
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` finds X's successor a cycle late (see Failing tests). ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
+   * - Top-level rows of the temporal prefetcher
+     - The suite has none yet. The testbench's L2 model drives ``gm_ifu_r_user`` low and holds ``gm_ifu_hint_ready`` low, so in every row the temporal prefetcher is enabled but records nothing and sends no hint. Its unit bench (``make unit-tpf``) and the formal property ``tpf.flush_owner`` cover it alone.
+   * - Trigger and fill outputs of the cache
+     - No test checks the cache's triggers, fill reports, hinted bits or record-enable bits. ``make unit-icache`` passes with the new outputs unchecked.
+   * - Depth of the temporal prefetcher's proof
+     - ``tpf.flush_owner`` is a bounded proof at depth 16 at eight records and two index sets, and it covers the prefetcher alone, with the fill reports free. The MSHR record-enable bit that a flush clears is outside it.
    * - Waived mutants m26, m27 and m43
      - The specification allows at most two waived mutants, and three are waived. m43 was drawn this time from the lines of ``gm_lp`` and raises the bound of a loop over the entries by one, which only adds writes outside the entry vectors. The equivalence check proves ``gm_lp`` with it equal to the design from reset, so no test can kill it, and a row leaves the table only when it does not build or its line is gone. No input sequence tells any of the three apart from the design (see ``dv/mutants_waived.txt``). All three are proved on the current RTL by ``make mutants-equiv``, which applies each row to a copy of the RTL. m27 and m43 are proved by the equivalence check of ``gm_cfg`` and ``gm_lp`` from reset. m26 is proved by a miter of ``gm_cbp_bim`` against its mutated copy (unbounded, k-induction of depth 1, 646 s on a loaded machine), because the equivalence check compares the write data pins of the RAM macros also in cycles without a write and reports m26 as different there.
