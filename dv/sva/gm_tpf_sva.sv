@@ -19,7 +19,7 @@ module gm_tpf_sva (
     input logic [3:0] gm_tpf_ahead_q,
     input logic gm_tpf_push_valid,
     input logic [5:0] gm_tpf_rd_owner,
-    input logic gm_tpf_restart_live,
+    input logic gm_tpf_restart,
     input logic gm_tpf_check_fail,
     input logic gm_tpf_stat_hinted_fill,
     input logic gm_ifu_hint_valid,
@@ -83,7 +83,7 @@ module gm_tpf_sva (
 
   // cover points
   c_stream_started :
-  cover property (gm_tpf_restart_live);
+  cover property (gm_tpf_restart);
   c_window_advance :
   cover property (gm_tpf_trig_hit);
   c_first_record_failed :
@@ -118,7 +118,7 @@ bind gm_tpf gm_tpf_sva u_gm_tpf_sva (
     .gm_tpf_ahead_q(u_stream.gm_tpf_ahead_q),
     .gm_tpf_push_valid(gm_tpf_push_valid),
     .gm_tpf_rd_owner(gm_tpf_rd_owner),
-    .gm_tpf_restart_live(gm_tpf_restart_live),
+    .gm_tpf_restart(gm_tpf_restart),
     .gm_tpf_check_fail(gm_tpf_check_fail),
     .gm_tpf_stat_hinted_fill(gm_tpf_stat_hinted_fill),
     .gm_ifu_hint_valid(gm_ifu_hint_valid),

@@ -168,7 +168,7 @@ module gm_tpf (
 
   // index
   wire gm_tpf_lk_done;
-  wire gm_tpf_restart;
+  wire gm_tpf_lk_hit;
   wire [POS_W-1:0] gm_tpf_restart_pos;
   wire [LINE_W-1:0] gm_tpf_restart_line;
 
@@ -191,13 +191,13 @@ module gm_tpf (
       .gm_tpf_lk_line(gm_tpf_tq_q[gm_tpf_tq_rd_q*LINE_W+:LINE_W]),
       .gm_tpf_lk_take(gm_tpf_tq_pop),
       .gm_tpf_lk_done(gm_tpf_lk_done),
-      .gm_tpf_lk_hit(gm_tpf_restart),
+      .gm_tpf_lk_hit(gm_tpf_lk_hit),
       .gm_tpf_lk_pos(gm_tpf_restart_pos),
       .gm_tpf_lk_line_out(gm_tpf_restart_line)
   );
 
   // lookups are not read in a cycle that clears the stream, so only the result cycle is gated
-  wire gm_tpf_restart_live = gm_tpf_restart && !gm_tpf_clear;
+  wire gm_tpf_restart = gm_tpf_lk_hit && !gm_tpf_clear;
 
   // stream
   reg [2:0] gm_tpf_hq_count_q;
@@ -216,7 +216,7 @@ module gm_tpf (
       .gm_tpf_trig_valid(gm_icache_tpf_trig_valid),
       .gm_tpf_trig_line(gm_icache_tpf_trig_line),
       .gm_tpf_trig_hit(gm_tpf_trig_hit_int),
-      .gm_tpf_restart(gm_tpf_restart_live),
+      .gm_tpf_restart(gm_tpf_restart),
       .gm_tpf_restart_pos(gm_tpf_restart_pos),
       .gm_tpf_restart_line(gm_tpf_restart_line),
       .gm_tpf_head(gm_tpf_head),
