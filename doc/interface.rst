@@ -565,9 +565,10 @@ There is one stream. It holds its next position, its end position, an ``ahead`` 
 window of the lines it pushed most recently, at most 8. A trigger is in the window when its
 line equals a window line.
 
-A trigger in the window gets the hinted answer. Let ``k`` be the number of lines pushed after
-the newest window line equal to the trigger's line. ``ahead`` becomes ``k``. Nothing else is
-done for it.
+A trigger is checked against the window as it stands at the start of its cycle. A trigger in
+the window gets the hinted answer. Let ``k`` be the number of lines pushed after the newest
+window line equal to the trigger's line, counting a line pushed in the trigger's own cycle.
+``ahead`` becomes ``k``. Nothing else is done for it.
 
 A trigger not in the window gets the not-hinted answer. It enters the trigger queue (four
 entries) when the queue held fewer than four triggers at the start of the cycle, and otherwise it is dropped and counted in
@@ -576,8 +577,8 @@ set and hits a way that is valid, holds the line's tag and, with PART_EN set, ho
 owner. On a hit at position ``q`` the stream restarts: the window is cleared, ``ahead`` becomes
 0, the end is latched as the head at the lookup, and the stream reads position ``q`` first. The
 hint queue is kept. On
-a miss nothing changes. The lookup sees every record reported before the trigger, and records
-of fills reported after the trigger may or may not be seen.
+a miss nothing changes. The lookup sees every record of a fill reported up to the trigger's cycle,
+and records of fills reported after it may or may not be seen.
 
 The first record read after a restart is checked and never pushed. When its line is not the
 trigger's line, or with PART_EN set its owner is not the current owner, the stream stops.
@@ -615,7 +616,7 @@ hint was sent in that cycle.
        is dropped, and the record-enable bit of every MSHR in flight is cleared. No record of a
        line requested before the flush is reachable after it.
    * - TPF_EN cleared
-     - The record queue is emptied, and no fill is recorded while TPF_EN is clear.
+     - The record queue is emptied, an index update in progress is dropped, and no fill is recorded while TPF_EN is clear.
    * - Change of owner (privilege or CTX)
      - none
    * - Change of PART_EN
