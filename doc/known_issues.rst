@@ -184,7 +184,7 @@ Not built or not run
    * - Findings of the last design review
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` finds X's successor a cycle late (see Failing tests). ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
    * - Top-level rows of the temporal prefetcher
-     - The suite has none yet. The testbench's L2 model drives ``gm_ifu_r_user`` low and holds ``gm_ifu_hint_ready`` low, so in every row the temporal prefetcher is enabled but records nothing and sends no hint. Its unit bench (``make unit-tpf``) and the formal property ``tpf.flush_owner`` cover it alone.
+     - The suite has none yet. The testbench's L2 model drives ``gm_ifu_r_user`` low and holds ``gm_ifu_hint_ready`` low, so in every row the temporal prefetcher is enabled but records nothing and sends no hint. Its unit bench (``make unit-tpf``) and the formal property ``tpf.flush_owner`` cover it alone. The six cover points of ``gm_tpf_sva`` are therefore not hit by the top-level rows, and ``make coverage`` reports them missed.
    * - Trigger and fill outputs of the cache
      - No test checks the cache's triggers, fill reports, hinted bits or record-enable bits. ``make unit-icache`` passes with the new outputs unchecked.
    * - Depth of the temporal prefetcher's proof
