@@ -40,8 +40,6 @@ Failing tests
      - On ``restart_kinds`` with every redirect kind injected, 5 of 638 five-block windows after a redirect hold a tag correction, after serializing commits, and all 5 miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 110 of 1,077 windows hold one, and 52 of the 69 warm windows with one miss the target.
    * - ``review_successor_after_redirect``
      - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (258 of 521 warm redirects two cycles after, one four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
-   * - ``tpf_kernel_check``, ``tpf_history_wrap``, ``tpf_review_partition_change``, ``tpf_owners_partitioned``, ``tpf_fence_i_outstanding``
-     - The temporal prefetcher pushes a ninth line after the newest window line that a trigger found. It happens when a trigger finds its line in the window in the same cycle as a push: the design then behaves as if the ahead count took the trigger's k without that cycle's push, so the stream runs one line past the specification's limit of 8 (``tpf_kernel_check``, seed 300: trigger of line 0x2004210 in cycle 14278 with 7 lines pushed after it, push of 0x200431f in the same cycle, push of 0x2004323 in cycle 14279). The hint is still a line of the stream, in order. Run with ``--keep-going``, the five rows find no other mismatch and reach the cases they name.
 
 Weaknesses found outside the suite
 ----------------------------------
