@@ -101,7 +101,6 @@ bool TpfModel::trigger(uint64_t cycle, uint64_t line, unsigned owner, bool in_ch
     advance_cycle_ = cycle;
     advance_met_push_ = false;
     counts_.window_hits++;
-    counts_.advances++;
     return true;
   }
   if (in_change_cycle) return false;
@@ -133,8 +132,6 @@ bool TpfModel::trigger(uint64_t cycle, uint64_t line, unsigned owner, bool in_ch
 
 bool TpfModel::fill(uint64_t cycle, uint64_t line, unsigned owner, bool hinted, bool record_enable, bool l2_miss) {
   counts_.fills++;
-  if (last_fill_cycle_ + 1 == cycle) counts_.consecutive_fills++;
-  last_fill_cycle_ = cycle;
   if (!enable_ || !record_enable || !(l2_miss || hinted)) return false;
   Record record;
   record.line = line;
@@ -235,9 +232,7 @@ std::string TpfModel::restart(uint64_t cycle) {
     const Trigger &entry = *candidate.second;
     shared = shared || (shared_line && entry.line == shared_line);
     Stream stream;
-    stream.trigger_line = entry.line;
     stream.trigger_cycle = entry.cycle;
-    stream.first_position = position;
     const Record *first = read(position);
     if (first && first->line == entry.line && (!partition_ || first->owner == owner_)) {
       stream.reading = true;
@@ -341,8 +336,7 @@ std::string TpfModel::push(uint64_t cycle, uint64_t line, unsigned sends_this_cy
   return room;
 }
 
-std::string TpfModel::send(uint64_t cycle, uint64_t line) {
-  last_send_ = cycle;
+std::string TpfModel::send(uint64_t line) {
   counts_.sends++;
   if (hints_.empty()) return "hint " + hex(line) + " sent, but the model has no line in the hint queue";
   uint64_t expected = hints_.front();
@@ -357,8 +351,7 @@ std::string TpfModel::presented(uint64_t line) const {
   return "";
 }
 
-std::string TpfModel::idle_check(uint64_t cycle, bool sent_this_cycle) {
-  (void)sent_this_cycle;
+std::string TpfModel::idle_check(uint64_t cycle) {
   bool owed = enable_ && !candidates_.empty() && ahead_ < kWindow && hints_.size() < kHintQueue;
   for (const Stream &stream : candidates_) {
     const Record *record = nullptr;

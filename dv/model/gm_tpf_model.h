@@ -50,21 +50,16 @@ class TpfModel {
     uint64_t restarts = 0;
     uint64_t first_record_failed = 0;
     uint64_t stale_first_record = 0;
-    uint64_t owner_stops = 0;
-    uint64_t end_stops = 0;
-    uint64_t advances = 0;
     uint64_t pushes = 0;
     uint64_t sends = 0;
     uint64_t fills = 0;
     uint64_t records = 0;
     uint64_t hinted_records = 0;
     uint64_t optional_records = 0;
-    uint64_t hinted_fill_records = 0;
     uint64_t kept_hints = 0;
     uint64_t cleared_hints = 0;
     uint64_t changes = 0;
     uint64_t hint_queue_full = 0;
-    uint64_t consecutive_fills = 0;
     uint64_t shared_line_streams = 0;
     uint64_t late_hinted_records = 0;
     uint64_t longest_stream = 0;
@@ -83,9 +78,9 @@ class TpfModel {
   void change(uint64_t cycle, const Change &change, bool hint_presented_unsent);
   std::string restart(uint64_t cycle);
   std::string push(uint64_t cycle, uint64_t line, unsigned sends_this_cycle);
-  std::string send(uint64_t cycle, uint64_t line);
+  std::string send(uint64_t line);
   std::string presented(uint64_t line) const;
-  std::string idle_check(uint64_t cycle, bool sent_this_cycle);
+  std::string idle_check(uint64_t cycle);
 
   const Counts &counts() const { return counts_; }
   size_t hint_queue() const { return hints_.size(); }
@@ -120,9 +115,7 @@ class TpfModel {
     uint64_t next = 0;
     uint64_t end_low = 0;
     uint64_t end_high = 0;
-    uint64_t trigger_line = 0;
     uint64_t trigger_cycle = 0;
-    uint64_t first_position = 0;
   };
 
   struct Index {
@@ -157,12 +150,10 @@ class TpfModel {
   unsigned ahead_ = 0;
   std::deque<uint64_t> hints_;
   uint64_t last_push_ = 0;
-  uint64_t last_send_ = 0;
   unsigned owed_cycles_ = 0;
   uint64_t stream_pushes_ = 0;
   uint64_t advance_cycle_ = ~0ull;
   bool advance_met_push_ = false;
-  uint64_t last_fill_cycle_ = ~0ull;
   Counts counts_;
   std::vector<std::string> problems_;
 };

@@ -18,7 +18,7 @@ std::string hex(uint64_t value) {
 constexpr uint32_t kTpfEnable = GM_IFU_CTRL_TPF_EN_MASK;
 constexpr uint32_t kFlushTpf = GM_IFU_FLUSH_TPF_MASK;
 constexpr unsigned kHoldCycles = 300;
-enum ChangeKind { kKeptFlush, kKeptDisable, kKeptOwner, kKeptPartition };
+enum ChangeKind { kKeptFlush, kKeptDisable, kKeptOwner };
 
 }  // namespace
 
@@ -70,7 +70,7 @@ void TpfCheck::reset() {
   idle_with_hints_ = 0;
   after_first_pass_ = false;
   cycles_ = stall_cycles_ = fetch_misses_ = hints_sent_ = 0;
-  pass_cycles_ = pass_stalls_ = pass_misses_ = pass_hints_ = 0;
+  pass_cycles_ = pass_stalls_ = pass_misses_ = 0;
   step_ = 0;
   step_since_ = 0;
   bench_.hint_port_->held = false;
@@ -110,7 +110,6 @@ bool TpfCheck::another_phase() {
   figures.cycles = cycles_;
   figures.stalls = stall_cycles_;
   figures.misses = fetch_misses_;
-  figures.hints = hints_sent_;
   figures.late_cycles = cycles_ - pass_cycles_;
   figures.late_stalls = stall_cycles_ - pass_stalls_;
   figures.late_misses = fetch_misses_ - pass_misses_;
@@ -179,7 +178,6 @@ void TpfCheck::serialized(uint32_t ctrl_before, uint32_t flushes, uint32_t owner
     if (change_.flush) kept_after_[kKeptFlush]++;
     if ((ctrl_before & kTpfEnable) && !change_.enable) kept_after_[kKeptDisable]++;
     if (owner_before != change_.owner) kept_after_[kKeptOwner]++;
-    if ((ctrl ^ ctrl_before) & kCtrlPartition) kept_after_[kKeptPartition]++;
   }
 }
 
@@ -238,7 +236,6 @@ void TpfCheck::edge() {
     pass_cycles_ = cycles_;
     pass_stalls_ = stall_cycles_;
     pass_misses_ = fetch_misses_;
-    pass_hints_ = hints_sent_;
   }
 
   if (!checking_) {
@@ -332,7 +329,7 @@ void TpfCheck::edge() {
   }
   if (sent) {
     bench_.note("hint %llx sent", (unsigned long long)now.hint_addr);
-    std::string problem = model_.send(cycle, now.hint_addr >> 6);
+    std::string problem = model_.send(now.hint_addr >> 6);
     if (!problem.empty()) fail(problem);
   }
 
@@ -402,7 +399,7 @@ void TpfCheck::edge() {
     fills_.pop_front();
   }
 
-  std::string problem = model_.idle_check(cycle, sent);
+  std::string problem = model_.idle_check(cycle);
   if (!problem.empty()) fail(problem);
   for (const std::string &text : model_.take_problems()) fail(text);
 
@@ -539,12 +536,23 @@ void TpfCheck::report(std::string &text, bool &met) {
   const TpfModel::Counts &counts = model_.counts();
   const Options &options = bench_.options_;
   std::string own;
-  char line[900];
+  char line[2000];
   std::snprintf(line, sizeof line,
                 "%llu fetch stall cycles, %llu L2 misses seen by fetch, %llu cycles, %llu hints sent",
                 (unsigned long long)stall_cycles_, (unsigned long long)fetch_misses_, (unsigned long long)cycles_,
                 (unsigned long long)hints_sent_);
   own = line;
+  const L2Model &l2 = *bench_.l2_;
+  const HintPort &port = *bench_.hint_port_;
+  std::snprintf(line, sizeof line,
+                "; L2 model: %llu misses, %llu reads that joined a hint's fetch, %llu lines replaced; hint port: %llu "
+                "fetched, %llu dropped as held, %llu dropped at the fetch limit, %llu outside memory, ready held low "
+                "for %llu cycles",
+                (unsigned long long)l2.misses, (unsigned long long)l2.late_hinted,
+                (unsigned long long)l2.lines.evictions, (unsigned long long)port.fetched,
+                (unsigned long long)port.dropped_present, (unsigned long long)port.dropped_busy,
+                (unsigned long long)port.dropped_outside, (unsigned long long)port.held_cycles);
+  std::string models = line;
   if (options.tpf_compare) {
     const Figures &off = figures_[0];
     uint64_t late_misses = fetch_misses_ - pass_misses_;
@@ -599,7 +607,7 @@ void TpfCheck::report(std::string &text, bool &met) {
     own += line;
   }
   need("stream", counts.restarts, own, met);
-  need("advance", counts.advances, own, met);
+  need("advance", counts.window_hits, own, met);
   need("long_stream", counts.longest_stream > 2 * TpfModel::kWindow, own, met);
   need("first_record_failed", counts.first_record_failed, own, met);
   need("stale", counts.stale_first_record, own, met);
@@ -621,6 +629,7 @@ void TpfCheck::report(std::string &text, bool &met) {
   need("owner_checked", owner_checked_, own, met);
   need("drops", register_drops_, own, met);
   need("trigger_burst", trigger_bursts_, own, met);
+  own += models;
   bool wanted = options.tpf_check || options.tpf_compare || !options.tpf_case.empty() || !options.tpf_need.empty();
   if (wanted)
     text += (text.empty() ? "" : "; ") + own;

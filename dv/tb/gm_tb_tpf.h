@@ -107,7 +107,6 @@ class TpfCheck {
   Burst bursts_[4];
   std::deque<Trigger> triggers_;
   std::deque<Fill> fills_;
-  std::deque<Burst> poisoned_done_;
 
   // a change applied in this cycle
   bool change_pending_ = false;
@@ -135,7 +134,7 @@ class TpfCheck {
   uint64_t error_bursts_ = 0;
   uint64_t poisoned_bursts_ = 0;
   uint64_t flushed_misses_ = 0;
-  uint64_t kept_after_[4] = {};
+  uint64_t kept_after_[3] = {};
   uint64_t owner_checked_ = 0;
   uint64_t partition_changes_ = 0;
   uint64_t resets_mid_stream_ = 0;
@@ -150,10 +149,10 @@ class TpfCheck {
   // pass boundaries of the compared kernel
   std::vector<size_t> pass_steps_;
   bool after_first_pass_ = false;
-  uint64_t pass_cycles_ = 0, pass_stalls_ = 0, pass_misses_ = 0, pass_hints_ = 0;
+  uint64_t pass_cycles_ = 0, pass_stalls_ = 0, pass_misses_ = 0;
   unsigned phase_ = 0;
   struct Figures {
-    uint64_t cycles = 0, stalls = 0, misses = 0, hints = 0;
+    uint64_t cycles = 0, stalls = 0, misses = 0;
     uint64_t late_cycles = 0, late_stalls = 0, late_misses = 0;
   } figures_[2];
 
