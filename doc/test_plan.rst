@@ -440,8 +440,9 @@ it saw before RUSER existed and only its first access to each line is marked.
 
 Every row prints its fetch stall cycles (``gm_ftq_fetch_valid_f0`` high with
 ``gm_icache_fetch_ready_f0`` low), its L2 misses seen by fetch (bursts whose last beat carried
-RUSER), its cycles out of reset and its hints sent. Rows with a prefetcher option put them in
-the verdict line, the others in the log.
+RUSER), its cycles out of reset and its hints sent, with the counts of both models (misses, reads
+that joined a hint's fetch, replaced lines, hints fetched and dropped). Rows with a prefetcher
+option put them in the verdict line, the others in the log.
 
 Temporal prefetcher
 -------------------
