@@ -429,8 +429,8 @@ it saw before RUSER existed and only its first access to each line is marked.
      - chance in 1,000 that a due beat is offered in a cycle (ARREADY is high with 850 in 1,000)
    * - ``--l2-interleave``
      - off
-     - beats wait until every open burst is due or the oldest has waited 16 cycles, and first beats
-       go before second beats, so that four bursts end in consecutive cycles
+     - beats wait until four bursts are open and due or the oldest has waited 32 cycles, and first
+       beats go before second beats, so that four bursts end in consecutive cycles
    * - ``--hint-ready P``
      - 900
      - chance in 1,000 that ``gm_ifu_hint_ready`` is high in a cycle
