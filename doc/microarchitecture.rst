@@ -1339,7 +1339,7 @@ written while its set is invalid takes the record in way 0 and marks the other s
 owner 0b100000, a privilege that never occurs. The oldest way is found by a tree of three levels
 of 11-bit compares of ``(p - 1 - q) mod 2048``, in which the lower way wins a tie. The update
 path (macro output, eight tag compares, eight subtractions, the tree and the row mux into the
-macro's data input) fits one cycle. The routed unit keeps 308 ps of register-to-register setup
+macro's data input) fits one cycle. The routed unit keeps 356 ps of register-to-register setup
 slack at the slow corner (``make pnr-gm_tpf``).
 
 Stream
