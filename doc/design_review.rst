@@ -379,8 +379,8 @@ Temporal prefetcher
 
 The temporal prefetcher was planned after release 1.0 and reviewed from the requirements and the
 design documents before its RTL was written. The first seven rows are that review's findings,
-and the plan was fixed before design. The last row was found by the unit bench while the unit was
-built. Directed top-level rows for the findings need the testbench's L2 model with RUSER and a
+and the plan was fixed before design. The last two rows were found while the unit was built, by
+the unit bench and by the top-level testbench. Directed top-level rows for the findings need the testbench's L2 model with RUSER and a
 hint port, which the suite does not have yet, so the column names the unit-level runs that cover
 each fix today.
 
@@ -424,3 +424,7 @@ each fix today.
      - serious
      - The kept count and the sent hint both move the write pointer.
      - ``unit-tpf`` (random cases), ``gm_tpf_sva.a_hint_stable``
+   * - A trigger found in the window raised the ``ahead`` count in the cycle of a history read that had been issued against the lower count, so the read pushed a ninth line ahead of the newest line fetch had missed on.
+     - minor
+     - The read is judged against the count that a trigger in the window sets in its cycle.
+     - ``tpf_kernel_compare``, ``gm_tpf_sva.a_ahead_bound``, ``unit-tpf`` (``tpf_stress``)

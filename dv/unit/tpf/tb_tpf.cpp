@@ -164,6 +164,18 @@ class Bench {
     cycle_++;
   }
 
+  // one clock without the model, counting sent hints
+  void tick_unchecked() {
+    dut_->gm_ifu_hint_ready = ready_percent_ >= 100 || (int)(rng_() % 100) < ready_percent_;
+    dut_->eval();
+    if (dut_->rst_n && dut_->gm_ifu_hint_valid && dut_->gm_ifu_hint_ready) sent_++;
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    cycle_++;
+  }
+
   // wait until the hint queue is empty and stays so
   void settle() {
     int quiet = 0;
@@ -439,6 +451,45 @@ int test_random(uint32_t seed) {
   return report(("tpf_random_seed" + std::to_string(seed)).c_str(), b);
 }
 
+// events in every cycle with no settling, checked by the bound checker alone
+int test_stress(uint32_t seed) {
+  Bench b(seed);
+  std::mt19937 rng(seed * 104729u);
+  b.ready_percent_ = 50;
+  // read beats the channel has delivered and no fill has used yet: one per cycle, at most two
+  // for each of the four MSHRs, and two for every fill
+  int beats = 0;
+  for (int cycle = 0; cycle < 40000; cycle++) {
+    b.idle();
+    int pick = (int)(rng() % 100);
+    beats = beats < 8 ? beats + 1 : 8;
+    if (pick < 30 && beats >= 2) {
+      beats -= 2;
+      b.dut_->gm_icache_tpf_fill_valid = 1;
+      b.dut_->gm_icache_tpf_fill_line = line_at((int)(rng() % 24));
+      b.dut_->gm_icache_tpf_fill_owner = 0x10 + (int)(rng() % 2);
+      b.dut_->gm_icache_tpf_fill_l2miss = rng() % 2;
+      b.dut_->gm_icache_tpf_fill_hinted = rng() % 2;
+      b.dut_->gm_icache_tpf_fill_rec_en = rng() % 8 != 0;
+    }
+    if (pick % 3 == 0) {
+      b.dut_->gm_icache_tpf_trig_valid = 1;
+      b.dut_->gm_icache_tpf_trig_line = line_at((int)(rng() % 24));
+    }
+    if (rng() % 500 == 0) b.dut_->gm_cfg_tpf_flush = 1;
+    if (rng() % 300 == 0) {
+      b.dut_->gm_cfg_tpf_end = 1;
+      b.part_ = !b.part_;
+    }
+    if (rng() % 700 == 0) b.en_ = !b.en_;
+    b.dut_->gm_cfg_tpf_en = b.en_;
+    b.ready_percent_ = (rng() % 8 == 0) ? 0 : 50;
+    b.tick_unchecked();
+  }
+  std::printf("PASS tpf_stress_seed%u (%llu hints)\n", seed, (unsigned long long)b.sent_);
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -454,6 +505,7 @@ int main(int argc, char** argv) {
   count(test_owner(6));
   count(test_burst(7));
   for (uint32_t seed = 1; seed <= 3; seed++) count(test_random(seed));
+  for (uint32_t seed = 1; seed <= 2; seed++) count(test_stress(seed));
   std::printf("tpf: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
