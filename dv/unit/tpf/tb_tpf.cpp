@@ -168,7 +168,11 @@ class Bench {
   void tick_unchecked() {
     dut_->gm_ifu_hint_ready = ready_percent_ >= 100 || (int)(rng_() % 100) < ready_percent_;
     dut_->eval();
-    if (dut_->rst_n && dut_->gm_ifu_hint_valid && dut_->gm_ifu_hint_ready) sent_++;
+    if (dut_->rst_n && dut_->gm_ifu_hint_valid && dut_->gm_ifu_hint_ready) {
+      sent_++;
+      recent_.push_front((dut_->gm_ifu_hint_addr >> 6) & kLineMask);
+      if (recent_.size() > kWindow) recent_.pop_back();
+    }
     dut_->clk = 1;
     dut_->eval();
     dut_->clk = 0;
@@ -260,6 +264,7 @@ class Bench {
   int owner_ = 0x30;
   int ready_percent_ = 100;
   bool presented_ = false;
+  std::deque<uint64_t> recent_;
   uint64_t cycle_ = 0;
   uint64_t sent_ = 0;
   int failures_ = 0;
@@ -472,9 +477,12 @@ int test_stress(uint32_t seed) {
       b.dut_->gm_icache_tpf_fill_hinted = rng() % 2;
       b.dut_->gm_icache_tpf_fill_rec_en = rng() % 8 != 0;
     }
+    // half of the triggers are lines hinted lately, so they meet the window at every depth
     if (pick % 3 == 0) {
       b.dut_->gm_icache_tpf_trig_valid = 1;
       b.dut_->gm_icache_tpf_trig_line = line_at((int)(rng() % 24));
+      if (!b.recent_.empty() && rng() % 2 == 0)
+        b.dut_->gm_icache_tpf_trig_line = b.recent_[rng() % b.recent_.size()];
     }
     if (rng() % 500 == 0) b.dut_->gm_cfg_tpf_flush = 1;
     if (rng() % 300 == 0) {
@@ -483,7 +491,7 @@ int test_stress(uint32_t seed) {
     }
     if (rng() % 700 == 0) b.en_ = !b.en_;
     b.dut_->gm_cfg_tpf_en = b.en_;
-    b.ready_percent_ = (rng() % 8 == 0) ? 0 : 50;
+    b.ready_percent_ = (rng() % 8 == 0) ? 0 : 90;
     b.tick_unchecked();
   }
   std::printf("PASS tpf_stress_seed%u (%llu hints)\n", seed, (unsigned long long)b.sent_);
