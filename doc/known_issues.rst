@@ -187,6 +187,8 @@ Not built or not run
      - The suite has none yet. The testbench's L2 model drives ``gm_ifu_r_user`` low and holds ``gm_ifu_hint_ready`` low, so in every row the temporal prefetcher is enabled but records nothing and sends no hint. Its unit bench (``make unit-tpf``) and the formal property ``tpf.flush_owner`` cover it alone. The six cover points of ``gm_tpf_sva`` are therefore not hit by the top-level rows, and ``make coverage`` reports them missed.
    * - Trigger and fill outputs of the cache
      - No test compares the cache's triggers and fill reports with a model. ``make unit-icache`` passes with these outputs unchecked, and the checker ``gm_tpf_mshr_sva`` asserts the hinted and record-enable bits of the MSHRs in the top-level rows, none of which writes FLUSH.TPF yet.
+   * - Layout with the temporal prefetcher
+     - ``make pnr-gm_tpf`` (commit ``0d4b70a``, the unit's final RTL) and ``make pnr-gm_icache`` (commit ``46850ae``, the cache's final RTL) pass at both corners with their equivalence checks. The other units were not laid out again, and ``gm_cfg``, whose RTL gained the prefetcher's enable, stream end and counters, has no layout on this RTL.
    * - Depth of the temporal prefetcher's proof
      - ``tpf.flush_owner`` is a bounded proof at depth 16 at eight records and two index sets, and it covers the prefetcher alone, with the fill reports free. The MSHR record-enable bit that a flush clears is outside it.
    * - Waived mutants m26, m27 and m43
