@@ -571,14 +571,14 @@ window line equal to the trigger's line, counting a line pushed in the trigger's
 ``ahead`` becomes ``k``. Nothing else is done for it.
 
 A trigger not in the window gets the not-hinted answer. It enters the trigger queue (four
-entries) when the queue held fewer than four triggers at the start of the cycle, and otherwise it is dropped and counted in
-TPF_TRIGGER_DROPS. Queued triggers are looked up in order. A lookup reads the trigger line's
-set and hits a way that is valid, holds the line's tag and, with PART_EN set, holds the current
-owner. On a hit at position ``q`` the stream restarts: the window is cleared, ``ahead`` becomes
-0, the end is latched as the head at the lookup, and the stream reads position ``q`` first. The
-hint queue is kept. On
-a miss nothing changes. The lookup sees every record of a fill reported up to the trigger's cycle,
-and records of fills reported after it may or may not be seen.
+entries) when the queue held fewer than four triggers at the start of the cycle, and otherwise
+it is dropped and counted in TPF_TRIGGER_DROPS. Queued triggers are looked up in order. A
+lookup reads the trigger line's set and hits a way that is valid, holds the line's tag and, with
+PART_EN set, holds the current owner. On a hit at position ``q`` the stream restarts: the window
+is cleared, ``ahead`` becomes 0, the end is latched as the head at the lookup, and the stream
+reads position ``q`` first. The hint queue is kept. On a miss nothing changes. The lookup sees
+every record of a fill reported up to the trigger's cycle, and records of fills reported after
+it may or may not be seen.
 
 The first record read after a restart is checked and never pushed. When its line is not the
 trigger's line, or with PART_EN set its owner is not the current owner, the stream stops.
@@ -616,7 +616,8 @@ hint was sent in that cycle.
        is dropped, and the record-enable bit of every MSHR in flight is cleared. No record of a
        line requested before the flush is reachable after it.
    * - TPF_EN cleared
-     - The record queue is emptied, an index update in progress is dropped, and no fill is recorded while TPF_EN is clear.
+     - The record queue is emptied, an index update in progress is dropped, and no fill is
+       recorded while TPF_EN is clear.
    * - Change of owner (privilege or CTX)
      - none
    * - Change of PART_EN
