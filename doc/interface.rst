@@ -513,7 +513,7 @@ is the owner in effect when its MSHR was allocated. With TPF_EN clear the prefet
 trigger, records nothing and pushes no hint.
 
 Triggers and fills
-~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^
 
 A trigger is every allocation of an MSHR for a cacheable read, made for a fetch or for the
 cache's prefetcher. Each trigger issues exactly one burst with ``gm_ifu_ar_cache`` 0b1111, with
@@ -534,7 +534,7 @@ its cycle, its record-enable bit is set and its L2-miss bit or its hinted bit is
 fills enter the record queue (four entries), which never overflows.
 
 History and index
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 Recording appends the record (line and owner) to the history, a circular buffer of 2,048
 records. The head ``h`` is the position, modulo 2,048, that the next record takes. It is zero
@@ -559,7 +559,7 @@ are made in record order, and each update is complete before the next update or 
 the set.
 
 Window check and stream
-~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^
 
 There is one stream. It holds its next position, its end position, an ``ahead`` count and a
 window of the lines it pushed most recently, at most 8. A trigger is in the window when its
@@ -598,7 +598,7 @@ order they were pushed. A hint is counted in TPF_HINTS when it is sent. A record
 its hinted bit set is counted in TPF_HINTED_FILLS.
 
 Changes and reset
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 The changes below are applied with the serializing commit that applies the pending registers.
 Each of them clears the stream, its window and the trigger queue, and clears the hint queue
@@ -628,7 +628,7 @@ prefetcher. Reset clears the valid bits of the index, the stream, every queue an
 ``gm_ifu_hint_valid`` is low until the reset ends.
 
 Timing
-~~~~~~
+^^^^^^
 
 The order of triggers, fills, records, lookups and hints is as above. Their cycles are not
 fixed, except for the window check in the trigger's own cycle and the rules of the hint port.
