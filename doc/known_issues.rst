@@ -188,7 +188,7 @@ Not built or not run
    * - Trigger and fill outputs of the cache
      - No test compares the cache's triggers and fill reports with a model. ``make unit-icache`` passes with these outputs unchecked, and the checker ``gm_tpf_mshr_sva`` asserts the hinted and record-enable bits of the MSHRs in the top-level rows, none of which writes FLUSH.TPF yet.
    * - Layout with the temporal prefetcher
-     - ``make pnr-gm_tpf`` (commit ``0d4b70a``, the unit's final RTL) and ``make pnr-gm_icache`` (commit ``46850ae``, the cache's final RTL) pass at both corners with their equivalence checks. The other units were not laid out again, and ``gm_cfg``, whose RTL gained the prefetcher's enable, stream end and counters, has no layout on this RTL.
+     - ``make pnr-gm_tpf`` (commit ``0d4b70a``), ``make pnr-gm_icache`` (commit ``46850ae``) and ``make pnr-gm_cfg`` (commit ``dc8682b``), each on its unit's final RTL, pass at both corners with their equivalence checks. The other units, whose RTL did not change, were not laid out again.
    * - Depth of the temporal prefetcher's proof
      - ``tpf.flush_owner`` is a bounded proof at depth 16 at eight records and two index sets, and it covers the prefetcher alone, with the fill reports free. The MSHR record-enable bit that a flush clears is outside it.
    * - Waived mutants m26, m27 and m43
