@@ -379,9 +379,10 @@ Temporal prefetcher
 
 The temporal prefetcher was planned after release 1.0 and reviewed from the requirements and the
 design documents before its RTL was written. The first seven rows are that review's findings,
-and the plan was fixed before design. The last row was found by the unit bench while the unit was
-built. Each finding has a directed top-level row, checked trigger by trigger and hint by hint
-against the prefetcher's reference model, beside the unit-level runs.
+and the plan was fixed before design. The last two rows were found while the unit was built, by
+the unit bench and by the top-level testbench. Each finding has a directed top-level row, checked
+trigger by trigger and hint by hint against the prefetcher's reference model, beside the
+unit-level runs.
 
 .. list-table::
    :header-rows: 1
@@ -423,3 +424,7 @@ against the prefetcher's reference model, beside the unit-level runs.
      - serious
      - The kept count and the sent hint both move the write pointer.
      - ``unit-tpf`` (random cases), ``gm_tpf_sva.a_hint_stable``
+   * - A trigger found in the window raised the ``ahead`` count in the cycle of a history read that had been issued against the lower count, so the read pushed a ninth line ahead of the newest line fetch had missed on.
+     - minor
+     - The read is judged against the count that a trigger in the window sets in its cycle.
+     - ``tpf_kernel_check``, ``tpf_history_wrap``, ``tpf_review_partition_change``, ``tpf_owners_partitioned`` and ``tpf_fence_i_outstanding`` (each failed on the earlier RTL), ``gm_tpf_sva.a_ahead_bound``, ``unit-tpf`` (``tpf_stress``)

@@ -513,7 +513,7 @@ is the owner in effect when its MSHR was allocated. With TPF_EN clear the prefet
 trigger, records nothing and pushes no hint.
 
 Triggers and fills
-~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^
 
 A trigger is every allocation of an MSHR for a cacheable read, made for a fetch or for the
 cache's prefetcher. Each trigger issues exactly one burst with ``gm_ifu_ar_cache`` 0b1111, with
@@ -534,7 +534,7 @@ its cycle, its record-enable bit is set and its L2-miss bit or its hinted bit is
 fills enter the record queue (four entries), which never overflows.
 
 History and index
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 Recording appends the record (line and owner) to the history, a circular buffer of 2,048
 records. The head ``h`` is the position, modulo 2,048, that the next record takes. It is zero
@@ -559,7 +559,7 @@ are made in record order, and each update is complete before the next update or 
 the set.
 
 Window check and stream
-~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^
 
 There is one stream. It holds its next position, its end position, an ``ahead`` count and a
 window of the lines it pushed most recently, at most 8. A trigger is in the window when its
@@ -571,14 +571,14 @@ window line equal to the trigger's line, counting a line pushed in the trigger's
 ``ahead`` becomes ``k``. Nothing else is done for it.
 
 A trigger not in the window gets the not-hinted answer. It enters the trigger queue (four
-entries) when the queue held fewer than four triggers at the start of the cycle, and otherwise it is dropped and counted in
-TPF_TRIGGER_DROPS. Queued triggers are looked up in order. A lookup reads the trigger line's
-set and hits a way that is valid, holds the line's tag and, with PART_EN set, holds the current
-owner. On a hit at position ``q`` the stream restarts: the window is cleared, ``ahead`` becomes
-0, the end is latched as the head at the lookup, and the stream reads position ``q`` first. The
-hint queue is kept. On
-a miss nothing changes. The lookup sees every record of a fill reported up to the trigger's cycle,
-and records of fills reported after it may or may not be seen.
+entries) when the queue held fewer than four triggers at the start of the cycle, and otherwise
+it is dropped and counted in TPF_TRIGGER_DROPS. Queued triggers are looked up in order. A
+lookup reads the trigger line's set and hits a way that is valid, holds the line's tag and, with
+PART_EN set, holds the current owner. On a hit at position ``q`` the stream restarts: the window
+is cleared, ``ahead`` becomes 0, the end is latched as the head at the lookup, and the stream
+reads position ``q`` first. The hint queue is kept. On a miss nothing changes. The lookup sees
+every record of a fill reported up to the trigger's cycle, and records of fills reported after
+it may or may not be seen.
 
 The first record read after a restart is checked and never pushed. When its line is not the
 trigger's line, or with PART_EN set its owner is not the current owner, the stream stops.
@@ -598,7 +598,7 @@ order they were pushed. A hint is counted in TPF_HINTS when it is sent. A record
 its hinted bit set is counted in TPF_HINTED_FILLS.
 
 Changes and reset
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 The changes below are applied with the serializing commit that applies the pending registers.
 Each of them clears the stream, its window and the trigger queue, and clears the hint queue
@@ -616,7 +616,8 @@ hint was sent in that cycle.
        is dropped, and the record-enable bit of every MSHR in flight is cleared. No record of a
        line requested before the flush is reachable after it.
    * - TPF_EN cleared
-     - The record queue is emptied, an index update in progress is dropped, and no fill is recorded while TPF_EN is clear.
+     - The record queue is emptied, an index update in progress is dropped, and no fill is
+       recorded while TPF_EN is clear.
    * - Change of owner (privilege or CTX)
      - none
    * - Change of PART_EN
@@ -627,7 +628,7 @@ prefetcher. Reset clears the valid bits of the index, the stream, every queue an
 ``gm_ifu_hint_valid`` is low until the reset ends.
 
 Timing
-~~~~~~
+^^^^^^
 
 The order of triggers, fills, records, lookups and hints is as above. Their cycles are not
 fixed, except for the window check in the trigger's own cycle and the rules of the hint port.

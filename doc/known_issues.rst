@@ -191,6 +191,8 @@ Not built or not run
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` finds X's successor a cycle late (see Failing tests). ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
    * - Trigger and fill outputs of the cache
      - ``make unit-icache`` passes with these outputs unchecked. They are compared with the bursts and read beats at the ports only in the top-level ``tpf_`` rows, where the checker ``gm_tpf_mshr_sva`` also asserts the hinted and record-enable bits of the MSHRs.
+   * - Layout with the temporal prefetcher
+     - ``make pnr-gm_tpf`` (commit ``0d4b70a``), ``make pnr-gm_icache`` (commit ``46850ae``) and ``make pnr-gm_cfg`` (commit ``dc8682b``), each on its unit's final RTL, pass at both corners with their equivalence checks. The other units, whose RTL did not change, were not laid out again.
    * - Depth of the temporal prefetcher's proof
      - ``tpf.flush_owner`` is a bounded proof at depth 16 at eight records and two index sets, and it covers the prefetcher alone, with the fill reports free. The MSHR record-enable bit that a flush clears is outside it.
    * - Waived mutants m26, m27 and m43
