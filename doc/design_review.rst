@@ -373,3 +373,58 @@ specification in ``doc/interface.rst`` was changed for each.
      - minor
      - The choice is qualified by slot 0's update.
      - ``apb_mode_changes``, ``owner_isolation`` (the checker of ``gm_lp`` fired), ``unit-lp``
+
+Temporal prefetcher
+-------------------
+
+The temporal prefetcher was planned after release 1.0 and reviewed from the requirements and the
+design documents before its RTL was written. The first seven rows are that review's findings,
+and the plan was fixed before design. The last two rows were found while the unit was built, by
+the unit bench and by the top-level testbench. Each finding has a directed top-level row, checked
+trigger by trigger and hint by hint against the prefetcher's reference model, beside the
+unit-level runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A hinted line's fill returns after the stream has moved on, so it is no longer in the window, is not recorded, and the next pass replays the wrong lines.
+     - serious
+     - The window is checked when the trigger arrives, the MSHR keeps a hinted bit, and a fill is recorded when that bit or its L2-miss bit is set.
+     - ``tpf_review_late_hinted_fill`` (hinted fills recorded after their line left the window; the hinted bit of every fill is compared in every ``tpf_`` row), ``unit-tpf`` (random cases with hinted fills that missed nothing in L2), cover point ``gm_tpf_sva.c_hinted_fill_recorded``
+   * - An L2-missing fill outstanding at a flush is recorded after it and later replayed.
+     - serious
+     - A flush clears a record-enable bit in every MSHR in flight, the record queue and the trigger queue.
+     - ``tpf_review_flush_outstanding``, ``tpf_hint_port_held``, formal property ``tpf.flush_owner`` (bounded, depth 16) and its simulation twin, ``unit-tpf`` (``tpf_changes_while_presented``)
+   * - 256 direct-mapped index entries for 1,024 records find about 37% of lines after 256 records, and the history held no more lines than the L1.
+     - serious
+     - History of 2,048 records four to a row in two 256x256 macros, and an 8-way index of 2,048 entries in one, updated by read-modify-write.
+     - ``tpf_history_wrap`` (more than 2,048 records, stale entries stopped by the first-record check), ``tpf_kernel_compare`` (fewer L2 misses seen by fetch), ``unit-tpf`` (``tpf_replay``, ``tpf_history_wrap``), ``make synth`` macro count
+   * - A flush while the L2 holds hint-ready low withdraws a presented hint.
+     - serious
+     - The presented hint stays until accepted, and only the entries behind it are cleared.
+     - ``tpf_hint_port_held`` (FLUSH.TPF, a clear of TPF_EN and an owner change after 300 cycles of ready low), ``unit-tpf`` (``tpf_changes_while_presented``), ``gm_tpf_sva.a_hint_stable``, formal property ``tpf.flush_owner``
+   * - Partitioning turned on with no owner change leaves another owner's lines in the window and the hint queue.
+     - serious
+     - A change of the partitioning enable ends the stream like an owner change.
+     - ``tpf_review_partition_change``, ``tpf_owners_partitioned``, ``unit-tpf`` (random cases toggle PART_EN), formal property ``tpf.flush_owner``
+   * - Interleaved read data completes four fills in consecutive cycles, so a 2-entry trigger queue drops triggers.
+     - minor
+     - Record and trigger queues have one entry per MSHR.
+     - ``tpf_interleaved_fills``, ``tpf_review_full_trigger_queue`` (fails on any drop), ``unit-tpf`` (``tpf_burst``), ``gm_tpf_sva.a_rq_no_overflow``
+   * - With the cache disabled every fetch is a trigger and a fill, and a stream following the moving head replays what it just recorded.
+     - minor
+     - Uncached fetches are neither, and the stream's end is latched at its start.
+     - ``tpf_review_cache_disabled`` (the latched end is the model's in every ``tpf_`` row), ``unit-tpf`` (``tpf_end_latched``)
+   * - A clear of the hint queue in a cycle that also sent a hint set the write pointer one slot behind the read pointer, so later hints were presented from stale slots and changed while presented.
+     - serious
+     - The kept count and the sent hint both move the write pointer.
+     - ``unit-tpf`` (random cases), ``gm_tpf_sva.a_hint_stable``
+   * - A trigger found in the window raised the ``ahead`` count in the cycle of a history read that had been issued against the lower count, so the read pushed a ninth line ahead of the newest line fetch had missed on.
+     - minor
+     - The read is judged against the count that a trigger in the window sets in its cycle.
+     - ``tpf_kernel_check``, ``tpf_history_wrap``, ``tpf_review_partition_change``, ``tpf_owners_partitioned`` and ``tpf_fence_i_outstanding`` (each failed on the earlier RTL), ``gm_tpf_sva.a_ahead_bound``, ``unit-tpf`` (``tpf_stress``)

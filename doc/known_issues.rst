@@ -75,6 +75,12 @@ not rows of the test list.
      - The reference model checks every delivered return against the count and the filled state of the stack. A squashed path can fill the stack with blocks that were selected but never delivered, so after a squash the model leaves a return at count zero unchecked while those blocks could have reached the depth. It assumes at most two such blocks more than there are FTQ entries, and at most one for each cycle after the cycle in which the stack was cleared, up to the repair cycle of the squash. With 8 FTQ entries and an 8-entry stack the first limit never applies, so a return at count zero is checked only while every squash since the clear was repaired within seven cycles of it. In ``ras_fill_squashed_small`` the misfetch of the first user block after the owner change is repaired seven cycles after the clear, and a misfetch one cycle later would leave all 12 of its returns at count zero unchecked. In the logs of ``make test-top``, ``ras_filled_apb_clear_small`` leaves 1,617 of 1,832 returns at count zero unchecked and ``ras_filled_apb_clear`` 984 of 1,699. The predicted target is compared only while the top entry is known, as for the stack top above (103 of 1,848 returns in ``ras_filled_recursion``).
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2). ``make accuracy-model ACCURACY_MODEL_OPTIONS=--cur-whole`` adds a hash of the whole start address of B(k) to the tag of the model's lookup, which keeps every pair apart. The ahead lookup then falls from 189.5 to 187.2 MPKI summed over the sixteen programs (1.2 %), most of it in ``hash_table`` (1.0), ``quicksort`` (0.9) and ``tokenizer`` (0.5), and ``loops`` rises by 0.3. The stages cannot add that hash in cycle k, and a third bit of B(k) would double the candidates that cycle k-1 hands to the provider choice, so the sharing is kept.
+   * - ``gm_tpf_sva.c_trigger_dropped`` at the top level
+     - No top-level row drops a trigger. With four MSHRs a fifth trigger needs a fill to end before its own trigger's lookup, and four fills in consecutive cycles followed by new triggers (``tpf_review_full_trigger_queue``) did not starve the lookups, also with L2 latencies of 1 to 8 cycles. ``unit-tpf`` drops triggers behind six misses, and the top-level coverage run will report the point as missed.
+   * - Bounds of the temporal prefetcher's model
+     - Where the specification gives no cycle, the model assumes that a lookup is made within 64 cycles of its trigger, that a stream owing a push makes it within 64 cycles, that a trigger issues its burst within 400 cycles and that a fill is reported within 64 cycles of its last beat. A design slower than these would fail rows without breaking the specification. A trigger in the cycle that applies an owner change is given the owner from before the change.
+   * - Checks of the temporal prefetcher that are weaker than the specification
+     - The trigger queue's level is not visible at the ports, so TPF_TRIGGER_DROPS is only checked against the number of triggers that could have found it full, and a lookup that had to hit but may have been dropped is not reported. A record that a flush or disable may have dropped is kept by the model with both outcomes allowed, and a record that is overwritten while a stream is still to read it is read as the model holds it.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows, the rows with ``--measure``,
@@ -183,5 +189,11 @@ Not built or not run
      - ``make gate`` (``smoke_loops`` and the reset from an unknown state on the synthesized block) was not run on the RTL with the loop predictor, and its observation points do not yet cover the nets of ``gm_lp`` that the loop check probes.
    * - Findings of the last design review
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` finds X's successor a cycle late (see Failing tests). ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
+   * - Trigger and fill outputs of the cache
+     - ``make unit-icache`` passes with these outputs unchecked. They are compared with the bursts and read beats at the ports only in the top-level ``tpf_`` rows, where the checker ``gm_tpf_mshr_sva`` also asserts the hinted and record-enable bits of the MSHRs.
+   * - Layout with the temporal prefetcher
+     - ``make pnr-gm_tpf`` (commit ``0d4b70a``), ``make pnr-gm_icache`` (commit ``46850ae``) and ``make pnr-gm_cfg`` (commit ``dc8682b``), each on its unit's final RTL, pass at both corners with their equivalence checks. The other units, whose RTL did not change, were not laid out again.
+   * - Depth of the temporal prefetcher's proof
+     - ``tpf.flush_owner`` is a bounded proof at depth 16 at eight records and two index sets, and it covers the prefetcher alone, with the fill reports free. The MSHR record-enable bit that a flush clears is outside it.
    * - Waived mutants m26, m27 and m43
      - The specification allows at most two waived mutants, and three are waived. m43 was drawn this time from the lines of ``gm_lp`` and raises the bound of a loop over the entries by one, which only adds writes outside the entry vectors. The equivalence check proves ``gm_lp`` with it equal to the design from reset, so no test can kill it, and a row leaves the table only when it does not build or its line is gone. No input sequence tells any of the three apart from the design (see ``dv/mutants_waived.txt``). All three are proved on the current RTL by ``make mutants-equiv``, which applies each row to a copy of the RTL. m27 and m43 are proved by the equivalence check of ``gm_cfg`` and ``gm_lp`` from reset. m26 is proved by a miter of ``gm_cbp_bim`` against its mutated copy (unbounded, k-induction of depth 1, 646 s on a loaded machine), because the equivalence check compares the write data pins of the RAM macros also in cycles without a write and reports m26 as different there.
