@@ -260,7 +260,7 @@ module gm_icache (
 
   // prefetch probe stage
   reg gm_icache_pf_valid_q;
-  reg [PLINE_W-1:0] gm_icache_pf_pline_q;
+  reg [5:0] gm_icache_pf_vline_q;
   reg [7:0] gm_icache_pf_set_q;
   reg gm_icache_pf_crit_q;
 
@@ -420,6 +420,13 @@ module gm_icache (
 
   assign gm_icache_pf_set = gm_icache_pf_set_q;
 
+  // the ITLB answers a probe in the next cycle, from its own register
+  wire gm_icache_pf_valid;
+  wire [PLINE_W-1:0] gm_icache_pf_pline;
+
+  assign gm_icache_pf_valid = gm_icache_pf_valid_q && gm_itlb_pf_hit;
+  assign gm_icache_pf_pline = {gm_itlb_pf_ppn, gm_icache_pf_vline_q};
+
   always @(*) begin
     gm_icache_hit_line_f1 = {LINE_W{1'b0}};
     for (w = 0; w < IC_WAYS; w = w + 1) begin
@@ -429,7 +436,7 @@ module gm_icache (
         gm_icache_hit_line_f1 = gm_icache_hit_line_f1 | gm_icache_data_q[w*LINE_W+:LINE_W];
       end
       gm_icache_pf_way_hit[w] = gm_icache_valid_row_pf[w] &&
-          (gm_icache_tag_q[w*64+:TAG_W] == gm_icache_pf_pline_q[PLINE_W-1:6]);
+          (gm_icache_tag_q[w*64+:TAG_W] == gm_icache_pf_pline[PLINE_W-1:6]);
     end
   end
 
@@ -474,7 +481,7 @@ module gm_icache (
         gm_icache_inflight_f1 = 1'b1;
       end
       if (gm_icache_mshr_valid[m] &&
-          (gm_icache_mshr_pline[m*PLINE_W+:PLINE_W] == gm_icache_pf_pline_q)) begin
+          (gm_icache_mshr_pline[m*PLINE_W+:PLINE_W] == gm_icache_pf_pline)) begin
         gm_icache_pf_inflight = 1'b1;
       end
     end
@@ -544,7 +551,7 @@ module gm_icache (
   // (cache disabled, or an uncached read in flight) re-reads until that MSHR retires
   assign gm_icache_alloc_f1 = gm_icache_lookup_f1 && !gm_icache_hit_f1 && gm_icache_free_any &&
       !gm_icache_inflight_f1 && (!gm_icache_enabled || gm_icache_victim_ok_f1);
-  assign gm_icache_alloc_pf = gm_icache_pf_valid_q && gm_icache_enabled &&
+  assign gm_icache_alloc_pf = gm_icache_pf_valid && gm_icache_enabled &&
                               !gm_icache_alloc_f1 && !(|gm_icache_pf_way_hit) &&
                               !gm_icache_pf_inflight && gm_icache_free_two &&
                               gm_icache_victim_ok_pf;
@@ -564,7 +571,7 @@ module gm_icache (
       gm_icache_alloc_way = gm_icache_victim_f1;
       gm_icache_alloc_install = gm_icache_enabled;
     end else begin
-      gm_icache_alloc_pline = gm_icache_pf_pline_q;
+      gm_icache_alloc_pline = gm_icache_pf_pline;
       gm_icache_alloc_crit = gm_icache_pf_crit_q;
       gm_icache_alloc_set = gm_icache_pf_set;
       gm_icache_alloc_way = gm_icache_victim_pf;
@@ -708,13 +715,13 @@ module gm_icache (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_icache_pf_valid_q <= 1'b0;
-      gm_icache_pf_pline_q <= {PLINE_W{1'b0}};
+      gm_icache_pf_vline_q <= 6'd0;
       gm_icache_pf_set_q   <= 8'd0;
       gm_icache_pf_crit_q  <= 1'b0;
     end else begin
-      gm_icache_pf_valid_q <= gm_icache_pf_probe && gm_itlb_pf_hit;
+      gm_icache_pf_valid_q <= gm_icache_pf_probe;
       if (gm_icache_pf_probe) begin
-        gm_icache_pf_pline_q <= {gm_itlb_pf_ppn, gm_ftq_pf_pc[11:6]};
+        gm_icache_pf_vline_q <= gm_ftq_pf_pc[11:6];
         gm_icache_pf_set_q   <= gm_ftq_pf_pc[13:6];
         gm_icache_pf_crit_q  <= gm_ftq_pf_pc[5];
       end

@@ -114,6 +114,15 @@ module gm_itlb (
 
   reg [LFSR_W-1:0] gm_itlb_lfsr_q;
 
+  // own copy of the translation mode
+  reg [GM_PRIV_W-1:0] gm_itlb_cur_priv_q;
+  reg [GM_MODE_W-1:0] gm_itlb_cur_mode_q;
+  reg [GM_ASID_W-1:0] gm_itlb_cur_asid_q;
+
+  // registered prefetch answer
+  reg gm_itlb_pf_hit_q;
+  reg [GM_PPN_W-1:0] gm_itlb_pf_ppn_q;
+
   wire gm_itlb_translate;
   wire gm_itlb_hit_lk;
   wire gm_itlb_miss_lk;
@@ -126,7 +135,21 @@ module gm_itlb (
   wire [GM_EXC_W-1:0] gm_itlb_pf_exc_lk;
   wire [ENTRIES-1:0] gm_itlb_pf_match_lk;
 
-  assign gm_itlb_translate = (gm_cfg_mode != GM_MODE_BARE) && (gm_cfg_priv != GM_PRIV_M);
+  // the mode changes only at a serializing commit, and no lookup is made in the cycle after it,
+  // so a copy one cycle behind gm_cfg keeps the mode and ASID off the lookup paths
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_itlb_cur_priv_q <= GM_PRIV_M;
+      gm_itlb_cur_mode_q <= GM_MODE_BARE;
+      gm_itlb_cur_asid_q <= {GM_ASID_W{1'b0}};
+    end else begin
+      gm_itlb_cur_priv_q <= gm_cfg_priv;
+      gm_itlb_cur_mode_q <= gm_cfg_mode;
+      gm_itlb_cur_asid_q <= gm_cfg_asid;
+    end
+  end
+
+  assign gm_itlb_translate = (gm_itlb_cur_mode_q != GM_MODE_BARE) && (gm_itlb_cur_priv_q != GM_PRIV_M);
 
   // superpage offset fields taken from the address
   reg [ENTRIES-1:0] gm_itlb_va_lo;
@@ -146,9 +169,9 @@ module gm_itlb (
   ) u_lookup_f0 (
       .gm_itlb_lk_va(gm_icache_tlb_va_f0[GM_VA_W-1:12]),
       .gm_itlb_lk_translate(gm_itlb_translate),
-      .gm_itlb_lk_mode(gm_cfg_mode),
-      .gm_itlb_lk_priv(gm_cfg_priv),
-      .gm_itlb_lk_asid(gm_cfg_asid),
+      .gm_itlb_lk_mode(gm_itlb_cur_mode_q),
+      .gm_itlb_lk_priv(gm_itlb_cur_priv_q),
+      .gm_itlb_lk_asid(gm_itlb_cur_asid_q),
       .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
       .gm_itlb_lk_entry_one(gm_itlb_vpn_q),
       .gm_itlb_lk_entry_zero(gm_itlb_vpn_zero_q),
@@ -172,9 +195,9 @@ module gm_itlb (
   ) u_lookup_pf (
       .gm_itlb_lk_va(gm_icache_pf_tlb_va[GM_VA_W-1:12]),
       .gm_itlb_lk_translate(gm_itlb_translate),
-      .gm_itlb_lk_mode(gm_cfg_mode),
-      .gm_itlb_lk_priv(gm_cfg_priv),
-      .gm_itlb_lk_asid(gm_cfg_asid),
+      .gm_itlb_lk_mode(gm_itlb_cur_mode_q),
+      .gm_itlb_lk_priv(gm_itlb_cur_priv_q),
+      .gm_itlb_lk_asid(gm_itlb_cur_asid_q),
       .gm_itlb_lk_entry_valid(gm_itlb_valid_q),
       .gm_itlb_lk_entry_one(gm_itlb_vpn_q),
       .gm_itlb_lk_entry_zero(gm_itlb_vpn_zero_q),
@@ -204,8 +227,23 @@ module gm_itlb (
   assign gm_itlb_exc_f0 = !gm_icache_tlb_req_f0 ? GM_EXC_NONE :
                           gm_itlb_fault_hit ? gm_itlb_fault_exc_q : gm_itlb_exc_lk;
 
-  assign gm_itlb_pf_hit = gm_icache_pf_tlb_req && gm_itlb_pf_hit_lk;
-  assign gm_itlb_pf_ppn = gm_itlb_pf_ppn_lk;
+  // the prefetch answer follows its request by one cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_itlb_pf_hit_q <= 1'b0;
+    end else begin
+      gm_itlb_pf_hit_q <= gm_icache_pf_tlb_req && gm_itlb_pf_hit_lk;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gm_icache_pf_tlb_req) begin
+      gm_itlb_pf_ppn_q <= gm_itlb_pf_ppn_lk;
+    end
+  end
+
+  assign gm_itlb_pf_hit = gm_itlb_pf_hit_q;
+  assign gm_itlb_pf_ppn = gm_itlb_pf_ppn_q;
 
   // events that void a walk in flight
   wire gm_itlb_flush_all;
@@ -213,7 +251,8 @@ module gm_itlb (
 
   assign gm_itlb_flush_all = gm_cfg_flush[GM_FL_ITLB];
   assign gm_itlb_kill = gm_iag_rdr_valid || gm_cfg_sfence || gm_itlb_flush_all ||
-                        (gm_cfg_mode != gm_itlb_walk_mode_q) || (gm_cfg_asid != gm_itlb_walk_asid_q);
+                        (gm_itlb_cur_mode_q != gm_itlb_walk_mode_q) ||
+                        (gm_itlb_cur_asid_q != gm_itlb_walk_asid_q);
 
   wire gm_itlb_walk_start;
   wire gm_itlb_resp;
@@ -248,8 +287,8 @@ module gm_itlb (
       gm_itlb_walk_req_q  <= gm_itlb_walk_start;
       gm_itlb_walk_drop_q <= 1'b0;
       gm_itlb_walk_vpn_q  <= gm_icache_tlb_va_f0[47:12];
-      gm_itlb_walk_asid_q <= gm_cfg_asid;
-      gm_itlb_walk_mode_q <= gm_cfg_mode;
+      gm_itlb_walk_asid_q <= gm_itlb_cur_asid_q;
+      gm_itlb_walk_mode_q <= gm_itlb_cur_mode_q;
     end else begin
       if (gm_itlb_walk_req_q && gm_ifu_ptw_req_ready) begin
         gm_itlb_walk_req_q <= 1'b0;
@@ -278,8 +317,8 @@ module gm_itlb (
         gm_itlb_fault_mode_q  <= gm_itlb_walk_mode_q;
         gm_itlb_fault_exc_q   <= gm_ifu_ptw_resp_access_fault ? GM_EXC_ACCESS : GM_EXC_PAGE;
       end else if (gm_iag_rdr_valid || gm_cfg_sfence || gm_itlb_flush_all ||
-                   gm_itlb_walk_start || (gm_cfg_mode != gm_itlb_fault_mode_q) ||
-                   (gm_cfg_asid != gm_itlb_fault_asid_q)) begin
+                   gm_itlb_walk_start || (gm_itlb_cur_mode_q != gm_itlb_fault_mode_q) ||
+                   (gm_itlb_cur_asid_q != gm_itlb_fault_asid_q)) begin
         gm_itlb_fault_valid_q <= 1'b0;
       end
     end

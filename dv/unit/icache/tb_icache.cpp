@@ -196,6 +196,10 @@ class Bench {
   std::deque<std::pair<uint64_t, int>> priv_history_;
   bool enabled_ = true;
   bool in_reset_ = false;
+  bool pf_hit_next_ = false;
+  bool pf_hit_q_ = false;
+  uint64_t pf_ppn_next_ = 0;
+  uint64_t pf_ppn_q_ = 0;
   int reset_left_ = 0;
   bool stopped_ = false;  // after a fault block, until the next redirect
   uint64_t stop_since_ = 0;
@@ -351,9 +355,12 @@ void Bench::settle() {
   d->gm_itlb_miss_f0 = d->gm_icache_tlb_req_f0 && a.miss;
   d->gm_itlb_ppn_f0 = a.ppn;
   d->gm_itlb_exc_f0 = d->gm_icache_tlb_req_f0 ? a.exc : kExcNone;
+  // the prefetch answer comes from a register, one cycle after its request
   TlbAnswer p = tlb(d->gm_icache_pf_tlb_va, false);
-  d->gm_itlb_pf_hit = d->gm_icache_pf_tlb_req && p.hit;
-  d->gm_itlb_pf_ppn = p.ppn;
+  pf_hit_next_ = d->gm_icache_pf_tlb_req && p.hit;
+  if (d->gm_icache_pf_tlb_req) pf_ppn_next_ = p.ppn;
+  d->gm_itlb_pf_hit = pf_hit_q_;
+  d->gm_itlb_pf_ppn = pf_ppn_q_;
   d->eval();
 }
 
@@ -586,6 +593,10 @@ void Bench::edge() {
   Vgm_icache* d = dut_.get();
   d->clk = 1;
   d->eval();
+  pf_hit_q_ = d->rst_n && pf_hit_next_;
+  pf_ppn_q_ = pf_ppn_next_;
+  d->gm_itlb_pf_hit = pf_hit_q_;
+  d->gm_itlb_pf_ppn = pf_ppn_q_;
   d->clk = 0;
   d->eval();
   cycle_++;

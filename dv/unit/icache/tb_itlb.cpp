@@ -111,6 +111,7 @@ class Bench {
 
   uint64_t va_ = 0;
   bool req_ = false;
+  bool mode_settling_ = false;
   uint64_t miss_run_ = 0;
 
   // walker model
@@ -311,11 +312,13 @@ bool Bench::run() {
     d->gm_cfg_sfence_vpn = (sf_va >> 12) & ((1ull << 36) - 1);
     d->gm_cfg_sfence_asid = sf_asid_v;
 
-    req_ = uni() < 0.9;
+    // no lookup in the cycle after a change of mode, as at a serializing commit
+    req_ = !mode_settling_ && uni() < 0.9;
+    bool pf_req = !mode_settling_;
     d->gm_icache_tlb_req_f0 = req_;
     d->gm_icache_tlb_va_f0 = va_;
     uint64_t pf_va = pick_va();
-    d->gm_icache_pf_tlb_req = 1;
+    d->gm_icache_pf_tlb_req = pf_req;
     d->gm_icache_pf_tlb_va = pf_va;
     d->gm_ifu_ptw_req_ready = uni() < k_.p_walk_ready;
 
@@ -352,7 +355,6 @@ bool Bench::run() {
     // answers
     if (req_) check_lookup(va_, d->gm_itlb_hit_f0, d->gm_itlb_miss_f0, d->gm_itlb_ppn_f0, d->gm_itlb_exc_f0, true);
     if (!req_ && (d->gm_itlb_hit_f0 || d->gm_itlb_miss_f0 || d->gm_itlb_exc_f0)) fail("answer without request");
-    if (d->gm_itlb_pf_hit) check_lookup(pf_va, true, false, d->gm_itlb_pf_ppn, 0, false);
 
     // walk request
     if (d->gm_ifu_ptw_req_valid) {
@@ -398,6 +400,11 @@ bool Bench::run() {
     d->eval();
     cycle_++;
 
+    // the prefetch answer is registered, so it is checked against the state of its request
+    if (d->gm_itlb_pf_hit && !pf_req) fail("prefetch answer without request");
+    if (d->gm_itlb_pf_hit) check_lookup(pf_va, true, false, d->gm_itlb_pf_ppn, 0, false);
+
+    mode_settling_ = rdr && (new_mode != mode_ || new_priv != priv_ || new_asid != asid_);
     if (rdr) {
       fault_for_va_ = false;
       if (sf) {
