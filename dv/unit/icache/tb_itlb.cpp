@@ -111,7 +111,7 @@ class Bench {
 
   uint64_t va_ = 0;
   bool req_ = false;
-  bool mode_settling_ = false;
+  bool mode_settling_ = true;
   uint64_t miss_run_ = 0;
 
   // walker model
@@ -261,6 +261,7 @@ bool Bench::run() {
       pend_doomed_ = false;
       fault_for_va_ = false;
       miss_run_ = 0;
+      mode_settling_ = true;
     }
 
     // serializing events, always with a redirect
@@ -312,7 +313,8 @@ bool Bench::run() {
     d->gm_cfg_sfence_vpn = (sf_va >> 12) & ((1ull << 36) - 1);
     d->gm_cfg_sfence_asid = sf_asid_v;
 
-    // no lookup in the cycle after a change of mode, as at a serializing commit
+    // no lookup in the cycle after a change of mode, as at a serializing commit, or after a
+    // reset, which takes the mode to machine mode
     req_ = !mode_settling_ && uni() < 0.9;
     bool pf_req = !mode_settling_;
     d->gm_icache_tlb_req_f0 = req_;
