@@ -67,7 +67,7 @@ define gate_synth
 	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
 	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(PNR_SYNTH_THREADS) -D GM_SYNTH \
 	  --keep gm_ifu --keep gm_iag --keep gm_cbp --keep gm_cbp_train --keep gm_btb --keep gm_btb_train \
-	  --keep gm_ghm --keep gm_ghm_trnq --keep gm_ras \
+	  --keep gm_ghm --keep gm_ghm_trnq --keep gm_ras --keep gm_lp \
 	  --blackbox gm_gate_observe \
 	  --stat $(1)/stat.txt -o $(1)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f \
 	  $(GM_ROOT)/dv/gate/gm_gate_observe.v $(GM_ROOT)/dv/gate/gm_gate_bind.sv > $(1)/synth.log 2>&1
