@@ -141,6 +141,8 @@ pnr-equiv-%:
 # gate-level runs of the synthesized block: one top-level test, and the reset from unknown state
 GATE_BUILD := $(BUILD)/gate
 GATE_TEST ?= smoke_loops
+# the loop predictor's check runs beside the row's own, so its observation points are read too
+GATE_CHECKS ?= --loop-check
 GATE_CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
@@ -171,7 +173,7 @@ gate-top: $(GATE_BUILD)/sim/Vgm_ifu dv-model
 	mkdir -p $(GATE_BUILD)/log
 	nice -n 5 $(GATE_BUILD)/sim/Vgm_ifu --name $(GATE_TEST) --elf $(DV_BUILD)/prog/$(word 3,$(GATE_ROW)).elf \
 	  --trace $(DV_BUILD)/trace/$(word 3,$(GATE_ROW)).trace --btb 4096 --ftq 32 --ras 32 --ways 4 \
-	  $(wordlist 4,100,$(GATE_ROW)) > $(GATE_BUILD)/log/$(GATE_TEST).out 2> $(GATE_BUILD)/log/$(GATE_TEST).log
+	  $(wordlist 4,100,$(GATE_ROW)) $(GATE_CHECKS) > $(GATE_BUILD)/log/$(GATE_TEST).out 2> $(GATE_BUILD)/log/$(GATE_TEST).log
 	grep -E '^(PASS|FAIL) ' $(GATE_BUILD)/log/$(GATE_TEST).out | tail -1 | grep '^PASS'
 
 # from unknown state through the reset; the run without a reset must fail the same check
