@@ -82,11 +82,12 @@ clean:
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_TESTS)
 
-# waived mutants, each proved equal to the design from reset; m26 changes the write data at a RAM
-# macro pin while the macro is not written, which the equivalence check counts as a difference,
-# so it is proved by a miter that compares write data only where it is written
-MUTANT_EQUIV_CHECKS := m27 m43
-MUTANT_MITERS := m26
+# surviving mutants proved equal to the design from reset (dv/mutants_survivors.txt); a row that
+# changes the write data at a RAM macro pin while the macro is not written is counted as a
+# difference by the equivalence check, so it is proved by a miter that compares written data only
+MUTANT_SURVIVORS := dv/mutants_survivors.txt
+MUTANT_EQUIV_CHECKS := $(shell awk -F'\t' '$$2 == "equivalence" {print $$1}' $(MUTANT_SURVIVORS))
+MUTANT_MITERS := $(shell awk -F'\t' '$$2 == "miter" {print $$1}' $(MUTANT_SURVIVORS))
 .PHONY: mutants-equiv
 mutants-equiv:
 	@mkdir -p $(BUILD)/results

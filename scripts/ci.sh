@@ -40,9 +40,16 @@ succeeded() {
   [ "$(cat "build/ci/$1.status" 2>/dev/null)" = 0 ]
 }
 
-# a failing check named in dv/known_failures.txt is a known issue and does not fail the run
+# a failing check named in dv/known_failures.txt, or a waived mutant, is a known issue and does
+# not fail the run
 is_known() {
-  grep -qx "$1" dv/known_failures.txt 2>/dev/null || grep -q "^$1	" dv/mutants_waived.txt 2>/dev/null
+  grep -qx "$1" dv/known_failures.txt 2>/dev/null || grep -q "^$1	waived	" dv/mutants_survivors.txt 2>/dev/null
+}
+
+# a surviving mutant passes when its proof of equality with the design passed in this run
+proved_equal() {
+  grep -Eq "^$1	(equivalence|miter)	" dv/mutants_survivors.txt 2>/dev/null &&
+    grep -Eq "^PASS $1-(equiv|miter) " build/results/mutants_equiv.txt 2>/dev/null
 }
 
 verdict() {
@@ -77,7 +84,10 @@ tally() {
     case "$verdict" in
       PASS) passed=$((passed + 1)) ;;
       FAIL)
-        if is_known "$name"; then
+        if [ "${rest%% *}" = survived ] && proved_equal "$name"; then
+          passed=$((passed + 1))
+          echo "PASS $name $rest, and is proved equal to the design (make mutants-equiv)"
+        elif is_known "$name"; then
           known=$((known + 1))
           echo "KNOWN $name $rest"
         else
@@ -193,6 +203,11 @@ grep '^SKIP' build/ci/mutants.log | while read -r skip ident rest; do
 done
 [ -f build/results/mutants_units.txt ] || rm -f build/results/mutants.txt
 tally build/results/mutants.txt allow-empty
+waivers=$(awk -F'\t' '$2 == "waived"' dv/mutants_survivors.txt | wc -l)
+if [ "$waivers" -gt 2 ]; then
+  echo "FAIL mutant waivers: $waivers rows of dv/mutants_survivors.txt are waived, at most two may be"
+  failed=$((failed + 1))
+fi
 
 echo "times in seconds: $(sort -k2 -n -r build/ci/times.txt | tr '\n' ' ')"
 echo "known issues: $known (doc/known_issues.rst)"
