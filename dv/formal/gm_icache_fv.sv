@@ -47,8 +47,11 @@ module gm_icache_fv (
   always @(*) assume (!(tlb_hit && tlb_miss));
 
 `ifdef GM_FV_NO_HIT_INFLIGHT
-  // pages whose address bits 13:12 translate unchanged, so both paths index one set
-  always @(*) assume ((tlb_ppn[1:0] == fetch_pc[13:12]) && (pf_tlb_ppn[1:0] == pf_pc[13:12]));
+  // pages whose address bits 13:12 translate unchanged, so both paths index one set; the
+  // prefetch answer belongs to the address of the cycle before
+  logic [1:0] pf_pc_bits_q;
+  always @(posedge clk) pf_pc_bits_q <= pf_pc[13:12];
+  always @(*) assume ((tlb_ppn[1:0] == fetch_pc[13:12]) && (pf_tlb_ppn[1:0] == pf_pc_bits_q));
 `endif
 
 `ifdef GM_FV_RETIRE
