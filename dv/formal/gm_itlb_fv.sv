@@ -8,6 +8,7 @@ module gm_itlb_fv (
     input logic [1:0] priv,
     input logic [1:0] mode,
     input logic [15:0] asid,
+    input logic ser_load,
     input logic [9:0] flush,
     input logic sfence,
     input logic sfence_addr_valid,
@@ -85,9 +86,10 @@ module gm_itlb_fv (
       .gm_icache_pf_tlb_va(pf_va),
       .gm_itlb_pf_hit(),
       .gm_itlb_pf_ppn(),
-      .gm_cfg_priv(priv),
-      .gm_cfg_mode(mode),
-      .gm_cfg_asid(asid),
+      .gm_cfg_ser_load(ser_load),
+      .gm_cfg_ser_priv(priv),
+      .gm_cfg_ser_mode(mode),
+      .gm_cfg_ser_asid(asid),
       .gm_cfg_flush(flush),
       .gm_cfg_sfence(sfence),
       .gm_cfg_sfence_addr_valid(sfence_addr_valid),
@@ -198,7 +200,8 @@ module gm_itlb_fv (
       h_shape: assert (&shape);
       h_walk: assert (!walk_live || (walk_match == '0));
       h_domain: assert ((&in_domain) && (dut.gm_itlb_walk_vpn_q[GM_VPN_W-1:2] == '0) &&
-                        (dut.gm_itlb_walk_asid_q[GM_ASID_W-1:1] == '0));
+                        (dut.gm_itlb_walk_asid_q[GM_ASID_W-1:1] == '0) &&
+                        (dut.gm_itlb_cur_asid_q[GM_ASID_W-1:1] == '0));
 `endif
       h_busy: assert ((walks_q == 2'(outstanding_q)) && (!outstanding_q || (dut.gm_itlb_walk_busy_q &&
                                                                                !dut.gm_itlb_walk_req_q)) &&

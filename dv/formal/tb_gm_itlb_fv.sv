@@ -2,7 +2,7 @@
 module tb_gm_itlb_fv;
   `include "tb_formal_sva.svh"
 
-  logic tlb_req, pf_req, sfence, sfence_addr_valid, sfence_asid_valid, rdr_valid, req_ready, resp_valid;
+  logic tlb_req, pf_req, ser_load, sfence, sfence_addr_valid, sfence_asid_valid, rdr_valid, req_ready, resp_valid;
   logic resp_page_fault, resp_access_fault;
   logic [1:0] priv, mode, rdr_kind;
   logic [3:0] resp_perm;
@@ -18,6 +18,7 @@ module tb_gm_itlb_fv;
     {resp_page_fault, resp_access_fault} = (($urandom % 8) == 0) ? 2'($urandom) : 2'b00;
     sfence = ($urandom % 32) == 0;
     rdr_valid = ($urandom % 16) == 0;
+    ser_load = ($urandom % 16) == 0;
     priv = 2'd1;
     mode = 2'd1;
     rdr_kind = 2'($urandom);

@@ -135,7 +135,7 @@ bind gm_cfg gm_cfg_sva u_gm_cfg_sva (
     .gm_cfg_lp_en(gm_cfg_lp_en),
     .gm_cfg_owner(gm_cfg_owner),
     .gm_cfg_mode(gm_cfg_mode),
-    .gm_cfg_asid(gm_cfg_asid),
+    .gm_cfg_asid(gm_cfg_act_asid_q),
     .gm_cfg_flush(gm_cfg_flush),
     .gm_cfg_fencei(gm_cfg_fencei),
     .gm_cfg_sfence(gm_cfg_sfence),

@@ -9,12 +9,6 @@ module gm_itlb_sva #(
     input logic [1:0] gm_itlb_exc_f0,
     input logic gm_icache_pf_tlb_req,
     input logic gm_itlb_pf_hit,
-    input logic [1:0] gm_cfg_priv,
-    input logic [1:0] gm_cfg_mode,
-    input logic [15:0] gm_cfg_asid,
-    input logic [1:0] gm_itlb_cur_priv_q,
-    input logic [1:0] gm_itlb_cur_mode_q,
-    input logic [15:0] gm_itlb_cur_asid_q,
     input logic gm_itlb_translate,
     input logic [ENTRIES-1:0] gm_itlb_match_lk,
     input logic [ENTRIES-1:0] gm_itlb_pf_match_lk,
@@ -58,11 +52,7 @@ module gm_itlb_sva #(
   a_answer_needs_request : assert property (disable iff (!rst_n)
       !gm_icache_tlb_req_f0 |-> !gm_itlb_hit_f0 && !gm_itlb_miss_f0 && gm_itlb_exc_f0 == 2'd0);
 
-  // lookups use the unit's copy of the mode, so none may be made while it lags gm_cfg
-  a_lookup_mode_current : assert property (disable iff (!rst_n)
-      gm_icache_tlb_req_f0 || gm_icache_pf_tlb_req |->
-      gm_itlb_cur_priv_q == gm_cfg_priv && gm_itlb_cur_mode_q == gm_cfg_mode &&
-      gm_itlb_cur_asid_q == gm_cfg_asid);
+  // the prefetch answer is registered
   a_pf_answer_needs_request : assert property (disable iff (!rst_n)
       gm_itlb_pf_hit |-> $past(gm_icache_pf_tlb_req));
 
@@ -102,12 +92,6 @@ bind gm_itlb gm_itlb_sva #(
     .gm_itlb_exc_f0(gm_itlb_exc_f0),
     .gm_icache_pf_tlb_req(gm_icache_pf_tlb_req),
     .gm_itlb_pf_hit(gm_itlb_pf_hit),
-    .gm_cfg_priv(gm_cfg_priv),
-    .gm_cfg_mode(gm_cfg_mode),
-    .gm_cfg_asid(gm_cfg_asid),
-    .gm_itlb_cur_priv_q(gm_itlb_cur_priv_q),
-    .gm_itlb_cur_mode_q(gm_itlb_cur_mode_q),
-    .gm_itlb_cur_asid_q(gm_itlb_cur_asid_q),
     .gm_itlb_translate(gm_itlb_translate),
     .gm_itlb_match_lk(gm_itlb_match_lk),
     .gm_itlb_pf_match_lk(gm_itlb_pf_match_lk),

@@ -40,7 +40,10 @@ module gm_cfg (
     gm_cfg_owner,
     gm_cfg_priv,
     gm_cfg_mode,
-    gm_cfg_asid,
+    gm_cfg_ser_load,
+    gm_cfg_ser_priv,
+    gm_cfg_ser_mode,
+    gm_cfg_ser_asid,
     gm_cfg_flush,
     gm_cfg_fencei,
     gm_cfg_sfence,
@@ -105,7 +108,10 @@ module gm_cfg (
   output [GM_OWNER_W-1:0] gm_cfg_owner;
   output [GM_PRIV_W-1:0] gm_cfg_priv;
   output [GM_MODE_W-1:0] gm_cfg_mode;
-  output [GM_ASID_W-1:0] gm_cfg_asid;
+  output gm_cfg_ser_load;
+  output [GM_PRIV_W-1:0] gm_cfg_ser_priv;
+  output [GM_MODE_W-1:0] gm_cfg_ser_mode;
+  output [GM_ASID_W-1:0] gm_cfg_ser_asid;
   output [GM_FL_W-1:0] gm_cfg_flush;
   output gm_cfg_fencei;
   output gm_cfg_sfence;
@@ -279,10 +285,16 @@ module gm_cfg (
   assign gm_cfg_lp_en = gm_cfg_act_ctrl_q[CTRL_LP_EN];
   assign gm_cfg_owner = gm_cfg_act_owner;
   assign gm_cfg_priv = gm_cfg_act_priv_q;
-  assign gm_cfg_asid = gm_cfg_act_asid_q;
 
   // machine mode fetches untranslated whatever satp holds
   assign gm_cfg_mode = (gm_cfg_act_priv_q == GM_PRIV_M) ? GM_MODE_BARE : gm_cfg_act_satp_q;
+
+  // the mode that the pending serializing commit makes active and its load, for copies kept in
+  // other units
+  assign gm_cfg_ser_load = gm_cfg_serial;
+  assign gm_cfg_ser_priv = gm_cfg_ser_priv_q;
+  assign gm_cfg_ser_mode = (gm_cfg_ser_priv_q == GM_PRIV_M) ? GM_MODE_BARE : gm_cfg_new_satp;
+  assign gm_cfg_ser_asid = gm_cfg_ser_asid_q;
 
   // serializing commit register
   always @(posedge clk or negedge rst_n) begin

@@ -11,9 +11,10 @@ module gm_itlb (
     gm_icache_pf_tlb_va,
     gm_itlb_pf_hit,
     gm_itlb_pf_ppn,
-    gm_cfg_priv,
-    gm_cfg_mode,
-    gm_cfg_asid,
+    gm_cfg_ser_load,
+    gm_cfg_ser_priv,
+    gm_cfg_ser_mode,
+    gm_cfg_ser_asid,
     gm_cfg_flush,
     gm_cfg_sfence,
     gm_cfg_sfence_addr_valid,
@@ -52,9 +53,10 @@ module gm_itlb (
   input [GM_VA_W-1:0] gm_icache_pf_tlb_va;
   output gm_itlb_pf_hit;
   output [GM_PPN_W-1:0] gm_itlb_pf_ppn;
-  input [GM_PRIV_W-1:0] gm_cfg_priv;
-  input [GM_MODE_W-1:0] gm_cfg_mode;
-  input [GM_ASID_W-1:0] gm_cfg_asid;
+  input gm_cfg_ser_load;
+  input [GM_PRIV_W-1:0] gm_cfg_ser_priv;
+  input [GM_MODE_W-1:0] gm_cfg_ser_mode;
+  input [GM_ASID_W-1:0] gm_cfg_ser_asid;
   input [GM_FL_W-1:0] gm_cfg_flush;
   input gm_cfg_sfence;
   input gm_cfg_sfence_addr_valid;
@@ -114,7 +116,7 @@ module gm_itlb (
 
   reg [LFSR_W-1:0] gm_itlb_lfsr_q;
 
-  // own copy of the translation mode
+  // active mode
   reg [GM_PRIV_W-1:0] gm_itlb_cur_priv_q;
   reg [GM_MODE_W-1:0] gm_itlb_cur_mode_q;
   reg [GM_ASID_W-1:0] gm_itlb_cur_asid_q;
@@ -135,17 +137,17 @@ module gm_itlb (
   wire [GM_EXC_W-1:0] gm_itlb_pf_exc_lk;
   wire [ENTRIES-1:0] gm_itlb_pf_match_lk;
 
-  // the mode changes only at a serializing commit, and no lookup is made in the cycle after it,
-  // so a copy one cycle behind gm_cfg keeps the mode and ASID off the lookup paths
+  // own copy of the active mode, loaded at the same edge as gm_cfg's, so gm_cfg stays off the
+  // lookup paths
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_itlb_cur_priv_q <= GM_PRIV_M;
       gm_itlb_cur_mode_q <= GM_MODE_BARE;
       gm_itlb_cur_asid_q <= {GM_ASID_W{1'b0}};
-    end else begin
-      gm_itlb_cur_priv_q <= gm_cfg_priv;
-      gm_itlb_cur_mode_q <= gm_cfg_mode;
-      gm_itlb_cur_asid_q <= gm_cfg_asid;
+    end else if (gm_cfg_ser_load) begin
+      gm_itlb_cur_priv_q <= gm_cfg_ser_priv;
+      gm_itlb_cur_mode_q <= gm_cfg_ser_mode;
+      gm_itlb_cur_asid_q <= gm_cfg_ser_asid;
     end
   end
 

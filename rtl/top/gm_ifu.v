@@ -167,6 +167,10 @@ module gm_ifu (
   wire [GM_HW_OFF_W-1:0] gm_cfg_ser_offset;
   wire [GM_XLEN-1:0] gm_cfg_ser_pc;
   wire gm_cfg_ser_cold;
+  wire gm_cfg_ser_load;
+  wire [GM_PRIV_W-1:0] gm_cfg_ser_priv;
+  wire [GM_MODE_W-1:0] gm_cfg_ser_mode;
+  wire [GM_ASID_W-1:0] gm_cfg_ser_asid;
   wire [GM_EN_W-1:0] gm_cfg_enable;
   wire gm_cfg_pf_en;
   wire gm_cfg_policy;
@@ -175,7 +179,6 @@ module gm_ifu (
   wire [GM_OWNER_W-1:0] gm_cfg_owner;
   wire [GM_PRIV_W-1:0] gm_cfg_priv;
   wire [GM_MODE_W-1:0] gm_cfg_mode;
-  wire [GM_ASID_W-1:0] gm_cfg_asid;
   wire [GM_FL_W-1:0] gm_cfg_flush;
   wire gm_cfg_fencei;
   wire gm_cfg_sfence;
@@ -408,7 +411,10 @@ module gm_ifu (
       .gm_cfg_owner(gm_cfg_owner),
       .gm_cfg_priv(gm_cfg_priv),
       .gm_cfg_mode(gm_cfg_mode),
-      .gm_cfg_asid(gm_cfg_asid),
+      .gm_cfg_ser_load(gm_cfg_ser_load),
+      .gm_cfg_ser_priv(gm_cfg_ser_priv),
+      .gm_cfg_ser_mode(gm_cfg_ser_mode),
+      .gm_cfg_ser_asid(gm_cfg_ser_asid),
       .gm_cfg_flush(gm_cfg_flush),
       .gm_cfg_fencei(gm_cfg_fencei),
       .gm_cfg_sfence(gm_cfg_sfence),
@@ -955,9 +961,10 @@ module gm_ifu (
       .gm_icache_pf_tlb_va(gm_icache_pf_tlb_va),
       .gm_itlb_pf_hit(gm_itlb_pf_hit),
       .gm_itlb_pf_ppn(gm_itlb_pf_ppn),
-      .gm_cfg_priv(gm_cfg_priv),
-      .gm_cfg_mode(gm_cfg_mode),
-      .gm_cfg_asid(gm_cfg_asid),
+      .gm_cfg_ser_load(gm_cfg_ser_load),
+      .gm_cfg_ser_priv(gm_cfg_ser_priv),
+      .gm_cfg_ser_mode(gm_cfg_ser_mode),
+      .gm_cfg_ser_asid(gm_cfg_ser_asid),
       .gm_cfg_flush(gm_cfg_flush),
       .gm_cfg_sfence(gm_cfg_sfence),
       .gm_cfg_sfence_addr_valid(gm_cfg_sfence_addr_valid),

@@ -319,7 +319,14 @@ bool Bench::run(int cycles) {
     if (d.gm_cfg_owner != m_.owner()) return fail("owner", d.gm_cfg_owner, m_.owner());
     if (d.gm_cfg_priv != m_.act_priv) return fail("priv", d.gm_cfg_priv, m_.act_priv);
     if (d.gm_cfg_mode != m_.mode()) return fail("mode", d.gm_cfg_mode, m_.mode());
-    if (d.gm_cfg_asid != m_.act_asid) return fail("asid", d.gm_cfg_asid, m_.act_asid);
+    if (d.gm_cfg_ser_load != serial) return fail("mode load", d.gm_cfg_ser_load, serial);
+    if (serial) {
+      uint32_t priv = static_cast<uint32_t>(ser.priv);
+      uint32_t mode = priv == 3 ? 0 : satp_mode(ser.satp, m_.act_satp);
+      if (d.gm_cfg_ser_priv != priv) return fail("loaded priv", d.gm_cfg_ser_priv, priv);
+      if (d.gm_cfg_ser_mode != mode) return fail("loaded mode", d.gm_cfg_ser_mode, mode);
+      if (d.gm_cfg_ser_asid != ser.asid) return fail("loaded asid", d.gm_cfg_ser_asid, ser.asid);
+    }
 
     bool access = phase == 2;
     if (access) {

@@ -111,7 +111,7 @@ class Bench {
 
   uint64_t va_ = 0;
   bool req_ = false;
-  bool mode_settling_ = true;
+  bool mode_unloaded_ = true;
   uint64_t miss_run_ = 0;
 
   // walker model
@@ -261,7 +261,7 @@ bool Bench::run() {
       pend_doomed_ = false;
       fault_for_va_ = false;
       miss_run_ = 0;
-      mode_settling_ = true;
+      mode_unloaded_ = true;
     }
 
     // serializing events, always with a redirect
@@ -301,9 +301,12 @@ bool Bench::run() {
       }
     }
 
-    d->gm_cfg_mode = mode_;
-    d->gm_cfg_priv = priv_;
-    d->gm_cfg_asid = asid_;
+    // the mode takes effect at the edge of the serializing commit that carries it; after a reset
+    // the unit is in machine mode, so the bench's mode is loaded in the first cycle
+    d->gm_cfg_ser_load = rdr || mode_unloaded_;
+    d->gm_cfg_ser_mode = (new_priv == kPrivM) ? kModeBare : new_mode;
+    d->gm_cfg_ser_priv = new_priv;
+    d->gm_cfg_ser_asid = new_asid;
     d->gm_iag_rdr_valid = rdr;
     d->gm_iag_rdr_kind = 0;
     d->gm_cfg_flush = flush ? (1 << kFlushItlb) : 0;
@@ -313,10 +316,8 @@ bool Bench::run() {
     d->gm_cfg_sfence_vpn = (sf_va >> 12) & ((1ull << 36) - 1);
     d->gm_cfg_sfence_asid = sf_asid_v;
 
-    // no lookup in the cycle after a change of mode, as at a serializing commit, or after a
-    // reset, which takes the mode to machine mode
-    req_ = !mode_settling_ && uni() < 0.9;
-    bool pf_req = !mode_settling_;
+    req_ = !mode_unloaded_ && uni() < 0.9;
+    bool pf_req = !mode_unloaded_;
     d->gm_icache_tlb_req_f0 = req_;
     d->gm_icache_tlb_va_f0 = va_;
     uint64_t pf_va = pick_va();
@@ -406,7 +407,7 @@ bool Bench::run() {
     if (d->gm_itlb_pf_hit && !pf_req) fail("prefetch answer without request");
     if (d->gm_itlb_pf_hit) check_lookup(pf_va, true, false, d->gm_itlb_pf_ppn, 0, false);
 
-    mode_settling_ = rdr && (new_mode != mode_ || new_priv != priv_ || new_asid != asid_);
+    mode_unloaded_ = false;
     if (rdr) {
       fault_for_va_ = false;
       if (sf) {
