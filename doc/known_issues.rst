@@ -14,8 +14,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``coverage``
-     - Lines (99.2 %) and branches (98.1 %) meet the 90 % target, but 94 of the 95 cover points are hit. ``gm_iag_sva.c_lp_fix_moved_reached``, a misfetch repair that finds a looked-up loop branch in the other corrected slot and reaches it, is hit by ``unit-iag`` (5 to 7 times per FTQ size) and by no top-level row. No program makes a misfetch move a loop branch between slots.
    * - ``review08_restart_per_kind``
      - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
    * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
@@ -40,6 +38,8 @@ Failing tests
      - On ``restart_kinds`` with every redirect kind injected, 5 of 638 five-block windows after a redirect hold a tag correction, after serializing commits, and all 5 miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 110 of 1,077 windows hold one, and 52 of the 69 warm windows with one miss the target.
    * - ``review_successor_after_redirect``
      - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (258 of 521 warm redirects two cycles after, one four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
+   * - ``lp_smc_moved``
+     - Each round rewrites the conditional ahead of the loop's back edge (0x8050004c) into a nop or back and runs ``fence.i``, so the BTB entry of the loop block is stale, its next fetch misfetches, and the repair finds the looked-up back edge in the other corrected slot (``gm_iag_sva.c_lp_fix_moved_reached``, 8 times before the run stops). The 1,553 lookups and 191 count checks agree with the model, and 3 of the 243 records were not matched to a prediction, but the record of block 0x80500040 committed in cycle 1751 raises ``gm_lp_stat_ovr`` and ``gm_lp_stat_wrong`` for slot 1, which the corrected decode information gives to the return. The model counts an override only for a resolved conditional slot. ``gm_lp`` counts the override bit of each lookup slot against the resolved direction of the same record slot without checking that the slot still holds a conditional branch, so LOOP_OVERRIDES and LOOP_WRONG count a return as a wrong override.
 
 Weaknesses found outside the suite
 ----------------------------------
