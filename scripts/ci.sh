@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/ci build/results
-rm -f build/ci/*.status build/ci/times.txt
+rm -f build/ci/*.status build/ci/times.txt build/ci/coverage.jobs build/ci/mutants-top.log
 rm -f build/results/top.txt build/results/formal.txt build/results/mutants_equiv.txt build/results/mutants*.txt
 passed=0
 failed=0
@@ -155,7 +155,22 @@ lane_top() {
   start test-top make test-top DV_TEST_JOBS="$(share 2)"
   start accuracy make accuracy DV_JOBS="$(share 2)"
   await coverage-build
-  start coverage make coverage DV_TEST_JOBS="$(share 3)"
+  echo "$(share 3)" >build/ci/coverage.jobs
+  start coverage env DV_TEST_JOBS_FILE="$PWD/build/ci/coverage.jobs" make coverage DV_TEST_JOBS="$(share 3)"
+  # the coverage rows take over the cores of the top-level tests and the accuracy set as each
+  # finishes, because the coverage run ends last; the top-level mutants take them back while
+  # they run
+  local shares
+  while [ ! -f build/ci/coverage.status ]; do
+    shares=3
+    if [ -f build/ci/test-top.status ] &&
+      { [ ! -f build/ci/mutants-top.log ] || [ -f build/ci/mutants-top.status ]; }; then
+      shares=$((shares + 2))
+    fi
+    [ -f build/ci/accuracy.status ] && shares=$((shares + 2))
+    echo "$(share "$shares")" >build/ci/coverage.jobs
+    sleep 5
+  done
   wait
 }
 

@@ -13,8 +13,17 @@ if [ -n "$results" ]; then
   : >"$results"
 fi
 timeout_seconds=${DV_TEST_TIMEOUT:-600}
-# rows run side by side, each on one core
+# rows run side by side, each on one core; a file named by DV_TEST_JOBS_FILE can raise the count
+# while the run goes on, when other runs leave their cores to it
 jobs=${DV_TEST_JOBS:-$(($(nproc) > 1 ? $(nproc) / 2 : 1))}
+job_limit() {
+  local limit
+  limit=$(cat "${DV_TEST_JOBS_FILE:-/dev/null}" 2>/dev/null)
+  case "$limit" in
+    '' | *[!0-9]* | 0) echo "$jobs" ;;
+    *) echo "$limit" ;;
+  esac
+}
 mkdir -p "$build/log"
 
 declare -A config_args=(
@@ -61,10 +70,10 @@ while read -r name config program args; do
   rm -f "$build/log/$name.log.verdict"
   run_row "$name" "$config" "$program" "$args" &
   running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
+  while [ "$running" -ge "$(job_limit)" ]; do
     wait -n
     running=$((running - 1))
-  fi
+  done
 done <"$list"
 wait
 
