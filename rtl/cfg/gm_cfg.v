@@ -289,13 +289,6 @@ module gm_cfg (
   // machine mode fetches untranslated whatever satp holds
   assign gm_cfg_mode = (gm_cfg_act_priv_q == GM_PRIV_M) ? GM_MODE_BARE : gm_cfg_act_satp_q;
 
-  // the mode that the pending serializing commit makes active and its load, for copies kept in
-  // other units
-  assign gm_cfg_ser_load = gm_cfg_serial;
-  assign gm_cfg_ser_priv = gm_cfg_ser_priv_q;
-  assign gm_cfg_ser_mode = (gm_cfg_ser_priv_q == GM_PRIV_M) ? GM_MODE_BARE : gm_cfg_new_satp;
-  assign gm_cfg_ser_asid = gm_cfg_ser_asid_q;
-
   // serializing commit register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,10 +464,17 @@ module gm_cfg (
     endcase
   end
 
+  // the mode that the pending serializing commit makes active and its load, for copies kept in
+  // other units
+  assign gm_cfg_ser_load = gm_cfg_serial;
+  assign gm_cfg_ser_priv = gm_cfg_ser_priv_q;
+  assign gm_cfg_ser_mode = (gm_cfg_ser_priv_q == GM_PRIV_M) ? GM_MODE_BARE : gm_cfg_new_satp;
+  assign gm_cfg_ser_asid = gm_cfg_ser_asid_q;
+
   // the synchronized reset is a flop output, so it serves as the ready level directly
-  assign gm_ifu_pready  = rst_n;
-  assign gm_ifu_prdata  = (gm_cfg_access & !gm_ifu_pwrite & gm_cfg_mapped) ? gm_cfg_rdata : 32'd0;
-  assign gm_ifu_pslverr = gm_cfg_access & !gm_cfg_mapped;
+  assign gm_ifu_pready   = rst_n;
+  assign gm_ifu_prdata   = (gm_cfg_access & !gm_ifu_pwrite & gm_cfg_mapped) ? gm_cfg_rdata : 32'd0;
+  assign gm_ifu_pslverr  = gm_cfg_access & !gm_cfg_mapped;
 
   wire gm_cfg_unused = &{
     1'b0,
