@@ -53,11 +53,13 @@ test: unit smoke test-top
 # line and branch coverage of the top-level tests and the checkers' cover points, measured with
 # the open-source simulator; a test that fails its checks still counts, a missing build does not
 # programs, traces and the reference model are those of the top-level tests
+# the hot code is compiled at -O1, where the rows ran about seven times faster than at -O0 for
+# under twice the build time and gave the same coverage counts
 COV_BUILD := $(BUILD)/cov
 .PHONY: coverage-sim
 coverage-sim:
 	$(MAKE) -j2 dv-sim DV_BUILD=$(COV_BUILD) VERILATE="$(VERILATE_COVERAGE)" \
-	  DV_COVERAGE_FLAGS='--coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"' \
+	  DV_COVERAGE_FLAGS='--coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"' \
 	  || { echo "FAIL coverage: a coverage build of the simulator failed"; exit 1; }
 
 coverage:
