@@ -39,10 +39,13 @@ def module_at(position):
 found = set()
 
 
-# a port of a kept module already carries its RTL name
+# a port of a kept module already carries its RTL name, unless synthesis split it into bits
+# (escaped names such as \name[3]), which it does when some bits are constant or unused
 def module_ports(module):
     header = re.search(r"^module\s+" + re.escape(module) + r"\s*\((.*?)\);", text, re.M | re.S)
-    return set(re.findall(r"\w+", header.group(1))) if header else set()
+    if not header:
+        return set()
+    return {port.strip() for port in header.group(1).split(",") if re.fullmatch(r"\w+", port.strip())}
 
 
 def add_probe(match):
