@@ -127,10 +127,6 @@ Missed targets
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - worst setup slack -55.7 ps at the slow corner, with failing ends only on paths from input to output ports (``make pnr-gm_iag``, commit ``6729978``), -53.8 ps in the run of every unit (``make pnr``, commit ``5dabf80``); paths between registers meet with 900.7 ps to spare. The best figure was +7.7 ps, on the RTL before the loop predictor with the constraint file of this landing (``make pnr-gm_iag``, commit ``a1af4ba``)
      - The port delays now count from the clock at a flop of the unit, which removed the earlier miss of 59.2 ps on paths from input ports into registers. The failing paths run through the repeated selection of ``gm_iag_repair`` from the FTQ record of B(m) (``gm_ftq_rd_pdi_valid``, ``gm_ftq_rd_rec``) to the record rewrite, the restart fetch index and the return-stack push address (``gm_iag_ftq_rec_p0``, ``gm_iag_rdr_fetch_idx``, ``gm_iag_rdr_ras_push_pc``). In the whole block they run from the repair registers through ``gm_ftq``'s record read to other units' registers, but a unit laid out alone charges them 900 ps at each port, which leaves about 635 ps for the logic at the slow corner, and a path from port to port gets no common clock path credit (15 to 30 ps here). The loop predictor's correction added the selection that finds the looked-up branch in the corrected decode information to this logic. Two RTL attempts at the unit's ports were made before this landing, and the constraint change counts as a third. The paths were not restructured again.
-   * - Layout timing of ``gm_itlb``
-     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - worst setup slack -6.0 ps at the slow corner with 17 failing ends (``make pnr-gm_itlb``, commit ``e4cedce``)
-     - Every failing end is an output of a lookup (``gm_itlb_pf_ppn``, ``gm_itlb_ppn_f0``) reached from ``gm_cfg_asid`` or ``gm_icache_pf_tlb_va`` on the ten paths reported, a path from port to port that gets no common clock path credit against the reference flop and loses about 22 ps to it. The unit laid out at -21.1 ps on the earlier RTL. Keeping the VPN and ASID as pre-masked must-be-1 and must-be-0 flags and the execute permission as one bit per privilege gained 15.1 ps. About 175 ps of the worst path are buffers that carry each entry's match across the die to the PPN select. A variant that shares the ASID compare between the two lookups, folds translation into the entry enable and chooses the superpage offset bits per entry laid out at -8.1 ps (commit ``89d1cf7``) and was not kept. Hold, the fast corner, routing and the equivalence check pass. Two attempts were made.
 
 Surviving mutants
 -----------------
@@ -140,7 +136,7 @@ and only a survivor that is neither is waived. No mutant is waived. Three surviv
 equal to the design from reset on the current RTL by ``make mutants-equiv``, which applies each
 row to a copy of the RTL, so no input sequence tells them apart and no test can kill them.
 ``dv/mutants_survivors.txt`` gives the argument for each, and ``make ci`` counts such a row as
-passed only when its proof passes in the same run. At most two survivors may be waived, each
+passed only when its proof passes in the same run. On this branch ``make mutants-equiv`` proved all three in 865 s (m27 113 s, m43 110 s, m26 575 s, on a loaded machine). At most two survivors may be waived, each
 with its reason in that file, and ``make ci`` fails with a third.
 
 .. list-table::
@@ -202,9 +198,9 @@ Not built or not run
    * - Item
      - Reason
    * - Layout on the final RTL
-     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run. Only ``gm_iag_rdrq.v`` changed after it, and ``gm_iag`` was laid out again on the final RTL (commit ``6729978``, ``make pnr-gm_iag``); the other units' RTL, include files and common modules are the same at both commits (``git diff``).
+     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run. ``gm_iag_rdrq.v`` changed after it, and ``gm_iag`` was laid out again (commit ``6729978``, ``make pnr-gm_iag``). ``gm_itlb`` keeps its own copy of the mode and registers its prefetch answer, which ``gm_icache`` now takes a cycle later, and ``gm_cfg`` gained the outputs that load the copy, so these three were laid out again, each alone. ``make pnr-gm_itlb`` (commit ``abd41e9``) gave setup +32.5 ps and hold +66.1 ps at the slow corner and +328.6 ps and +36.2 ps at the fast corner, 55,160 cells, where the earlier RTL missed setup by 6.0 ps. ``make pnr-gm_icache`` (commit ``73b4096``) gave +406.3, +53.3, +529.4 and +26.9 ps with 45,033 cells, and ``make pnr-gm_cfg`` (commit ``41dfc9c``) gave +124.0, +91.6, +412.8 and +39.3 ps with 3,517 cells. Each had no router DRC violation or unrouted net and passed the equivalence check. The whole ``make pnr`` was not run again.
    * - CI time on an idle machine
-     - ``.ci/run`` now runs its checks in lanes side by side on one build of each simulator model. Its one run in a fresh clone (commit ``6729978``) took 42 minutes from start to the closing line while the layout of every unit and a seed sweep ran beside it on the same 8 cores, with the coverage lane the longest (2,026 s). It was not timed on an idle machine, so whether it meets the half-hour aim is not known.
+     - ``.ci/run`` now runs its checks in lanes side by side on one build of each simulator model. Its one run in a fresh clone (commit ``6729978``) took 42 minutes from start to the closing line while the layout of every unit and a seed sweep ran beside it on the same 8 cores, with the coverage lane the longest (2,026 s). It was not timed on an idle machine, so whether it meets the half-hour aim is not known. Two changes shorten the coverage lane and were not timed in a whole run either. The coverage models now compile their hot code at -O1: four rows (``smoke_loops``, ``walker_faults``, ``review08_restart_per_kind``, ``lp_counted_multi_on``) took 22.0 s of processor time against 155.2 s at -O0, with equal coverage files, and the default model took 272 s of processor time to build against 166 s. The coverage run also takes over the cores of ``make test-top`` and ``make accuracy`` as each finishes.
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests

@@ -1189,17 +1189,32 @@ A prefetch probe takes every cycle in which the tag RAMs are free, that is, with
 F1 re-read and no tag write, so a fetch held in F1 by a full alignment stage or a miss leaves
 the probe its cycles. It reads the tags, valid bits and NRU bits of the set given by its
 virtual address bits 13:6 and allocates its miss there, because a fetch of that address looks
-in no other set. Because the F0 read waits on the F1 decision, the F1 hit also reaches the
+in no other set. The ITLB answers the probe's translation from a register in the next cycle,
+where the tags are compared with it. Because the F0 read waits on the F1 decision, the F1 hit also reaches the
 prefetch handshake with the FTQ.
 
 ITLB
 ~~~~
 
 ``gm_itlb`` holds 48 translations in flops and translates two addresses in every cycle: the
-fetch address at F0 and the prefetch probe's address. Both lookups run from the unit's input
-ports to its output ports without a register, so the compare and the PPN select of each take
-what the port delays leave of the cycle. A miss of the fetch lookup starts a walk when none is
+fetch address at F0 and the prefetch probe's address. The fetch lookup runs from the address
+port to the output ports without a register, so its compare and PPN select take what the port
+delays leave of the cycle. The prefetch lookup is registered at its output
+(``gm_itlb_pf_hit``, ``gm_itlb_pf_ppn``) and answers in the cycle after its request, because
+the prefetch is not latency-critical. A miss of the fetch lookup starts a walk when none is
 outstanding, and the response fills the first free entry or else a pseudo-random one.
+
+Both lookups and the walk request take the privilege, translation mode and ASID from the
+unit's own copy (``gm_itlb_cur_priv_q``, ``gm_itlb_cur_mode_q``, ``gm_itlb_cur_asid_q``), which
+keeps ``gm_cfg`` off the lookup paths. The copy is loaded from the values that the pending
+serializing commit makes active (``gm_cfg_ser_priv``, ``gm_cfg_ser_mode``, ``gm_cfg_ser_asid``)
+when ``gm_cfg_ser_load`` is asserted in the repair cycle r+1 of that commit, at the same edge as
+the active registers of ``gm_cfg``. The restart block of a commit that changes the mode is at
+F0 in r+2, the first cycle of the new mode, so the copy must be written by the edge that ends
+r+1. A copy registered from ``gm_cfg``'s active outputs would be written one cycle too late. The
+commit's values are registered at least one cycle before its repair cycle, so the load adds no
+logic to the lookup. ``gm_ifu_sva`` asserts
+that the copy always equals the active registers of ``gm_cfg``.
 
 Each entry keeps its VPN and ASID as two sets of compare flags, which a fill writes from the
 walked page:
