@@ -204,6 +204,6 @@ Not built or not run
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
-     - ``make gate`` was not run on the integrated RTL. On the RTL of this branch (netlist from commit ``1b97875``; the later commit ``da0b71c`` only moves four assignments within ``gm_cfg.v``) its observation points cover every net of ``gm_lp`` that the loop check probes, and the row runs with ``--loop-check``. ``smoke_loops`` passed on the 496,843-cell netlist (7,624 cycles, 12,575 instructions committed, 7,048 loop lookups and 568 count checks against the model with none different), and the reset check passed, while the same run without a reset failed it as it must.
+     - ``make gate`` was not run on the integrated RTL. On the RTL of this branch (commit ``efca698``) its observation points cover every net of ``gm_lp`` that the loop check probes, and the row runs with ``--loop-check``. ``smoke_loops`` passed on the 496,843-cell netlist (7,624 cycles, 12,575 instructions committed, 7,048 loop lookups and 568 count checks against the model with none different), and the reset check passed, while the same run without a reset failed it as it must.
    * - Findings of the last design review
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` finds X's successor a cycle late (see Failing tests). ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
