@@ -53,11 +53,13 @@ test: unit smoke test-top
 # line and branch coverage of the top-level tests and the checkers' cover points, measured with
 # the open-source simulator; a test that fails its checks still counts, a missing build does not
 # programs, traces and the reference model are those of the top-level tests
+# the hot code is compiled at -O1, where the rows ran about seven times faster than at -O0 for
+# under twice the build time and gave the same coverage counts
 COV_BUILD := $(BUILD)/cov
 .PHONY: coverage-sim
 coverage-sim:
 	$(MAKE) -j2 dv-sim DV_BUILD=$(COV_BUILD) VERILATE="$(VERILATE_COVERAGE)" \
-	  DV_COVERAGE_FLAGS='--coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"' \
+	  DV_COVERAGE_FLAGS='--coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"' \
 	  || { echo "FAIL coverage: a coverage build of the simulator failed"; exit 1; }
 
 coverage:
@@ -82,11 +84,12 @@ clean:
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_TESTS)
 
-# waived mutants, each proved equal to the design from reset; m26 changes the write data at a RAM
-# macro pin while the macro is not written, which the equivalence check counts as a difference,
-# so it is proved by a miter that compares write data only where it is written
-MUTANT_EQUIV_CHECKS := m27 m43
-MUTANT_MITERS := m26
+# surviving mutants proved equal to the design from reset (dv/mutants_survivors.txt); a row that
+# changes the write data at a RAM macro pin while the macro is not written is counted as a
+# difference by the equivalence check, so it is proved by a miter that compares written data only
+MUTANT_SURVIVORS := dv/mutants_survivors.txt
+MUTANT_EQUIV_CHECKS := $(shell awk -F'\t' '$$2 == "equivalence" {print $$1}' $(MUTANT_SURVIVORS))
+MUTANT_MITERS := $(shell awk -F'\t' '$$2 == "miter" {print $$1}' $(MUTANT_SURVIVORS))
 .PHONY: mutants-equiv
 mutants-equiv:
 	@mkdir -p $(BUILD)/results
@@ -141,6 +144,8 @@ pnr-equiv-%:
 # gate-level runs of the synthesized block: one top-level test, and the reset from unknown state
 GATE_BUILD := $(BUILD)/gate
 GATE_TEST ?= smoke_loops
+# the loop predictor's check runs beside the row's own, so its observation points are read too
+GATE_CHECKS ?= --loop-check
 GATE_CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
@@ -171,7 +176,7 @@ gate-top: $(GATE_BUILD)/sim/Vgm_ifu dv-model
 	mkdir -p $(GATE_BUILD)/log
 	nice -n 5 $(GATE_BUILD)/sim/Vgm_ifu --name $(GATE_TEST) --elf $(DV_BUILD)/prog/$(word 3,$(GATE_ROW)).elf \
 	  --trace $(DV_BUILD)/trace/$(word 3,$(GATE_ROW)).trace --btb 4096 --ftq 32 --ras 32 --ways 4 \
-	  $(wordlist 4,100,$(GATE_ROW)) > $(GATE_BUILD)/log/$(GATE_TEST).out 2> $(GATE_BUILD)/log/$(GATE_TEST).log
+	  $(wordlist 4,100,$(GATE_ROW)) $(GATE_CHECKS) > $(GATE_BUILD)/log/$(GATE_TEST).out 2> $(GATE_BUILD)/log/$(GATE_TEST).log
 	grep -E '^(PASS|FAIL) ' $(GATE_BUILD)/log/$(GATE_TEST).out | tail -1 | grep '^PASS'
 
 # from unknown state through the reset; the run without a reset must fail the same check

@@ -8,6 +8,7 @@ module gm_itlb_sva #(
     input logic gm_itlb_miss_f0,
     input logic [1:0] gm_itlb_exc_f0,
     input logic gm_icache_pf_tlb_req,
+    input logic gm_itlb_pf_hit,
     input logic gm_itlb_translate,
     input logic [ENTRIES-1:0] gm_itlb_match_lk,
     input logic [ENTRIES-1:0] gm_itlb_pf_match_lk,
@@ -51,6 +52,10 @@ module gm_itlb_sva #(
   a_answer_needs_request : assert property (disable iff (!rst_n)
       !gm_icache_tlb_req_f0 |-> !gm_itlb_hit_f0 && !gm_itlb_miss_f0 && gm_itlb_exc_f0 == 2'd0);
 
+  // the prefetch answer is registered
+  a_pf_answer_needs_request : assert property (disable iff (!rst_n)
+      gm_itlb_pf_hit |-> $past(gm_icache_pf_tlb_req));
+
   // never two entries for one page
   a_unique_f0 : assert property (disable iff (!rst_n)
       gm_icache_tlb_req_f0 && gm_itlb_translate |-> $onehot0(gm_itlb_match_lk));
@@ -86,6 +91,7 @@ bind gm_itlb gm_itlb_sva #(
     .gm_itlb_miss_f0(gm_itlb_miss_f0),
     .gm_itlb_exc_f0(gm_itlb_exc_f0),
     .gm_icache_pf_tlb_req(gm_icache_pf_tlb_req),
+    .gm_itlb_pf_hit(gm_itlb_pf_hit),
     .gm_itlb_translate(gm_itlb_translate),
     .gm_itlb_match_lk(gm_itlb_match_lk),
     .gm_itlb_pf_match_lk(gm_itlb_pf_match_lk),

@@ -42,7 +42,10 @@ module gm_cfg (
     gm_cfg_owner,
     gm_cfg_priv,
     gm_cfg_mode,
-    gm_cfg_asid,
+    gm_cfg_ser_load,
+    gm_cfg_ser_priv,
+    gm_cfg_ser_mode,
+    gm_cfg_ser_asid,
     gm_cfg_flush,
     gm_cfg_fencei,
     gm_cfg_sfence,
@@ -112,7 +115,10 @@ module gm_cfg (
   output [GM_OWNER_W-1:0] gm_cfg_owner;
   output [GM_PRIV_W-1:0] gm_cfg_priv;
   output [GM_MODE_W-1:0] gm_cfg_mode;
-  output [GM_ASID_W-1:0] gm_cfg_asid;
+  output gm_cfg_ser_load;
+  output [GM_PRIV_W-1:0] gm_cfg_ser_priv;
+  output [GM_MODE_W-1:0] gm_cfg_ser_mode;
+  output [GM_ASID_W-1:0] gm_cfg_ser_asid;
   output [GM_FL_W-1:0] gm_cfg_flush;
   output gm_cfg_fencei;
   output gm_cfg_sfence;
@@ -301,7 +307,6 @@ module gm_cfg (
       (gm_cfg_ctrl_q[CTRL_PART_EN] != gm_cfg_act_ctrl_q[CTRL_PART_EN]));
   assign gm_cfg_owner = gm_cfg_act_owner;
   assign gm_cfg_priv = gm_cfg_act_priv_q;
-  assign gm_cfg_asid = gm_cfg_act_asid_q;
 
   // machine mode fetches untranslated whatever satp holds
   assign gm_cfg_mode = (gm_cfg_act_priv_q == GM_PRIV_M) ? GM_MODE_BARE : gm_cfg_act_satp_q;
@@ -513,10 +518,17 @@ module gm_cfg (
     endcase
   end
 
+  // the mode that the pending serializing commit makes active and its load, for copies kept in
+  // other units
+  assign gm_cfg_ser_load = gm_cfg_serial;
+  assign gm_cfg_ser_priv = gm_cfg_ser_priv_q;
+  assign gm_cfg_ser_mode = (gm_cfg_ser_priv_q == GM_PRIV_M) ? GM_MODE_BARE : gm_cfg_new_satp;
+  assign gm_cfg_ser_asid = gm_cfg_ser_asid_q;
+
   // the synchronized reset is a flop output, so it serves as the ready level directly
-  assign gm_ifu_pready  = rst_n;
-  assign gm_ifu_prdata  = (gm_cfg_access & !gm_ifu_pwrite & gm_cfg_mapped) ? gm_cfg_rdata : 32'd0;
-  assign gm_ifu_pslverr = gm_cfg_access & !gm_cfg_mapped;
+  assign gm_ifu_pready   = rst_n;
+  assign gm_ifu_prdata   = (gm_cfg_access & !gm_ifu_pwrite & gm_cfg_mapped) ? gm_cfg_rdata : 32'd0;
+  assign gm_ifu_pslverr  = gm_cfg_access & !gm_cfg_mapped;
 
   wire gm_cfg_unused = &{
     1'b0,

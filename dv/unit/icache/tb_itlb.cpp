@@ -111,6 +111,7 @@ class Bench {
 
   uint64_t va_ = 0;
   bool req_ = false;
+  bool mode_unloaded_ = true;
   uint64_t miss_run_ = 0;
 
   // walker model
@@ -260,6 +261,7 @@ bool Bench::run() {
       pend_doomed_ = false;
       fault_for_va_ = false;
       miss_run_ = 0;
+      mode_unloaded_ = true;
     }
 
     // serializing events, always with a redirect
@@ -299,9 +301,12 @@ bool Bench::run() {
       }
     }
 
-    d->gm_cfg_mode = mode_;
-    d->gm_cfg_priv = priv_;
-    d->gm_cfg_asid = asid_;
+    // the mode takes effect at the edge of the serializing commit that carries it; after a reset
+    // the unit is in machine mode, so the bench's mode is loaded in the first cycle
+    d->gm_cfg_ser_load = rdr || mode_unloaded_;
+    d->gm_cfg_ser_mode = (new_priv == kPrivM) ? kModeBare : new_mode;
+    d->gm_cfg_ser_priv = new_priv;
+    d->gm_cfg_ser_asid = new_asid;
     d->gm_iag_rdr_valid = rdr;
     d->gm_iag_rdr_kind = 0;
     d->gm_cfg_flush = flush ? (1 << kFlushItlb) : 0;
@@ -311,11 +316,12 @@ bool Bench::run() {
     d->gm_cfg_sfence_vpn = (sf_va >> 12) & ((1ull << 36) - 1);
     d->gm_cfg_sfence_asid = sf_asid_v;
 
-    req_ = uni() < 0.9;
+    req_ = !mode_unloaded_ && uni() < 0.9;
+    bool pf_req = !mode_unloaded_;
     d->gm_icache_tlb_req_f0 = req_;
     d->gm_icache_tlb_va_f0 = va_;
     uint64_t pf_va = pick_va();
-    d->gm_icache_pf_tlb_req = 1;
+    d->gm_icache_pf_tlb_req = pf_req;
     d->gm_icache_pf_tlb_va = pf_va;
     d->gm_ifu_ptw_req_ready = uni() < k_.p_walk_ready;
 
@@ -352,7 +358,6 @@ bool Bench::run() {
     // answers
     if (req_) check_lookup(va_, d->gm_itlb_hit_f0, d->gm_itlb_miss_f0, d->gm_itlb_ppn_f0, d->gm_itlb_exc_f0, true);
     if (!req_ && (d->gm_itlb_hit_f0 || d->gm_itlb_miss_f0 || d->gm_itlb_exc_f0)) fail("answer without request");
-    if (d->gm_itlb_pf_hit) check_lookup(pf_va, true, false, d->gm_itlb_pf_ppn, 0, false);
 
     // walk request
     if (d->gm_ifu_ptw_req_valid) {
@@ -398,6 +403,11 @@ bool Bench::run() {
     d->eval();
     cycle_++;
 
+    // the prefetch answer is registered, so it is checked against the state of its request
+    if (d->gm_itlb_pf_hit && !pf_req) fail("prefetch answer without request");
+    if (d->gm_itlb_pf_hit) check_lookup(pf_va, true, false, d->gm_itlb_pf_ppn, 0, false);
+
+    mode_unloaded_ = false;
     if (rdr) {
       fault_for_va_ = false;
       if (sf) {
