@@ -416,7 +416,7 @@ the tag is A[15:4] XOR A[27:16]. A branch therefore finds the same entry whichev
 fetched in and in whichever slot.
 
 Lookup
-~~~~~~
+^^^^^^
 
 Every predicted block looks up each slot whose predicted decode information holds a
 conditional branch. A slot hits an entry of its set that is valid and has its tag, and, with
@@ -431,7 +431,7 @@ continuing direction otherwise. The block's exit is then chosen as usual from th
 directions.
 
 Speculative counts
-~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^
 
 A speculative count changes only for a block whose selection stands, that is a block that is
 predicted and followed by its successor. A selection that is repeated with another BTB way
@@ -462,7 +462,7 @@ A count set back in this way may belong to an entry that was allocated after B w
 Such an entry is not yet synced, so the count does not reach a prediction.
 
 Training
-~~~~~~~~
+^^^^^^^^
 
 Every committed block trains the loop predictor in commit order, through the training queue,
 with the owner it was predicted under. Training uses the block's decode information as

@@ -140,7 +140,7 @@ module gm_ghm_trnq_sva (
     input logic clk,
     input logic rst_n,
     input logic [1:0] gm_ftq_trn_valid,
-    input logic [9:0] gm_cfg_flush,
+    input logic [10:0] gm_cfg_flush,
     input logic gm_ghm_policy_change_t,
     input logic [4:0] gm_ghm_trn_valid_t,
     input logic [4:0] gm_ghm_trn_ready_t,

@@ -4,7 +4,7 @@ module gm_lp_sva (
     input logic gm_cfg_lp_en,
     input logic gm_cfg_part_en,
     input logic [5:0] gm_cfg_owner,
-    input logic [9:0] gm_cfg_flush,
+    input logic [10:0] gm_cfg_flush,
     input logic [55:0] gm_iag_lp_pc,
     input logic gm_iag_lp_dinfo_valid,
     input logic [20:0] gm_iag_lp_dinfo,

@@ -14,7 +14,7 @@ module gm_ras_sva #(
     input logic [55:0] gm_iag_ras_push_pc_p0,
     input logic [1:0] gm_iag_rdr_ras_op,
     input logic [6:0] gm_cfg_enable,
-    input logic [9:0] gm_cfg_flush,
+    input logic [10:0] gm_cfg_flush,
     input logic gm_ras_valid_p0,
     input logic [55:0] gm_ras_top_p0,
     input logic gm_ras_rdr_valid,
