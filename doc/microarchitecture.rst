@@ -586,7 +586,8 @@ the end offset used when no slot is taken, and the straddle flag. The dinfo of B
 from the first source that applies:
 
 1. B(k) was reached by a taken direct branch, a jump or an indirect jump: B(k)'s own BTB
-   entry, checked by its partial tag.
+   entry. Each way's entry gives its own dinfo, and the partial tags select late (see "Final
+   selection").
 2. B(k) was reached by a return: the return-decode table, read in the cycle B(k-1) advances
    with the stack top of that cycle, or in the repair cycle of a redirect with the restart
    block's own address. The answer is held while B(k) waits in the final-selection register,
@@ -603,58 +604,87 @@ Final selection
 In cycle k ``gm_iag`` computes the exit of B(k) from its dinfo and slot predictions and picks
 the next address among the fallthrough, the two BTB targets (stored as address bits 20:1 with a
 region code), the indirect target and the stack top. The same exit selects the stack operation,
-the history bits and the predicted BTB way of B(k+1). The record of B(k) is written into its
-FTQ entry at the end of the cycle and holds everything the selection used, so the selection
-of any block in the FTQ can be repeated from its record.
+the history bits and the way bit passed to B(k+1). The record of B(k) is written into its FTQ
+entry at the end of the cycle and holds everything the selection used, so the selection of any
+block in the FTQ can be repeated from its record.
 
-The loop predictor ``gm_lp`` looks up B(k) in the same cycle, from ``gm_iag_pc_q`` and the
-dinfo chosen by its source (``gm_iag_lp_pc``, ``gm_iag_lp_dinfo_valid``, ``gm_iag_lp_dinfo``).
-A slot whose override bit (``gm_lp_ovr_p0``) is set takes the loop predictor's direction
-(``gm_lp_dir_p0``) in place of the conditional predictor's, and the exit is then chosen from the
-final directions as usual. The override arrives about a quarter of the cycle in, so
-``gm_iag_exit`` forms the outcome of each slot for both directions from the early inputs and
-the final direction selects last. The need for the block's own BTB entry, which decides a tag
-correction and so the advance, is formed for all four direction pairs in the same way. The late
-bits therefore reach the exit bits and the advance through two multiplexer levels, and the
-candidate next addresses do not depend on them.
+Both BTB ways are registered for cycle k, and the selection is formed three times in parallel
+by three copies of ``gm_iag_exit``: with the entry of way 0, with the entry of way 1, and with
+no entry. Each copy forms the exit, the next address, the stack operation and push address, the
+history bits, the dinfo written to the record, both targets, the way bits and the way bit of
+the exit, the fallthrough-successor dinfo, the reach and dinfo source of the successor, and the
+loop-predictor result. ``gm_btb`` compares the two 12-bit partial tags with the registered
+start of B(k) (``gm_btb_hit_p0``) beside this work, and ``gm_iag`` selects among the three
+copies with one and-or level at the end of the cycle.
+
+.. list-table:: Late way select
+   :header-rows: 1
+
+   * - Ways whose tag matches
+     - Copy that stands
+   * - none
+     - no entry
+   * - way 0 or way 1 alone
+     - that way's
+   * - both
+     - the way named by the way bit of B(k-1)'s exit (``gm_iag_way_q``)
+
+A block never repeats its selection for the BTB way, and no redirect is raised for it. When the
+dinfo comes from B(k)'s own entry, the no-entry copy has no dinfo and runs to the block limit.
+With any other dinfo source the three copies share the dinfo and differ in the targets of the
+direct slots only. A direct slot can be taken only with the targets of an entry. When the
+no-entry copy stands and the conditional predictor takes one of its conditional slots, the
+block is predicted to fall through and the slot is left out of the dinfo written to the record.
+The aligner then finds the slot in the predecoded block and raises a misfetch, and the repair
+follows the recorded direction to the predecoded target. A repair of any kind keeps the outcome
+of every slot that the back end has already resolved.
+
+The way bits of an entry are read only to break a tie, so ``gm_btb`` writes them only for a
+committed block whose lookup found both ways matching. The bit of the predecessor's exit is then
+set to the way whose entry the block's own training operation keeps (way 0 on a tie). A block
+that matches in one way costs no write for its predecessor. The bits are also written when a
+fallthrough-successor update rewrites the predecessor's entry.
+
+The loop predictor ``gm_lp`` looks up B(k) in the same cycle, once for each way's dinfo
+(``gm_iag_lp_way_dinfo_valid``, ``gm_iag_lp_way_dinfo``). When the dinfo comes from another
+source, both lookups see that dinfo. Each copy of the selection takes the override and direction
+of its own lookup (``gm_lp_way_ovr_p0``, ``gm_lp_way_dir_p0``), and the no-entry copy of a block
+that needed its own entry takes none. ``gm_iag_lp_sel`` names the lookup that stands (one-hot,
+clear when the no-entry copy of such a block stands), and ``gm_lp`` counts with that lookup.
+The override arrives about a quarter of the cycle in, so ``gm_iag_exit`` forms the outcome of
+each slot for both directions from the early inputs and the final direction selects last. The
+candidate next addresses do not depend on it.
 
 The loop predictor's entries change with training while a block waits in the final-selection
 register, and a waiting block can be fetched and delivered before it advances. ``gm_iag``
-therefore keeps the override, direction and metadata of the block's first cycle in the register
-and selects from them while it waits, so its record never changes its exit after the aligner has
-checked it. A tag correction changes the dinfo, so the repeated selection looks up again.
+therefore keeps the override, direction and metadata of the copy that stood in the block's
+first cycle and selects from them while it waits, so its record never changes its exit after
+the aligner has checked it. The BTB output stage holds while the block waits, so the same copy
+stands in every cycle of the wait.
 
 The record holds the final directions after any override in its TAKEN field and the loop
-metadata (``gm_lp_meta_p0``) in its LPM field. The conditional predictor trains from the
-directions in its own metadata, so an override does not change what it learns, while a repair
-and the loop predictor's training see the directions that were followed.
+metadata in its LPM field. The conditional predictor trains from the directions in its own
+metadata, so an override does not change what it learns, while a repair and the loop
+predictor's training see the directions that were followed.
 
 ``gm_lp`` updates its speculative counts at the end of the cycle in which B(k) advances
 (``gm_iag_lp_adv``, which is ``gm_iag_adv_p0``). The slots it counts are the conditional slots
 that the final exit reaches (``gm_iag_lp_reach``), in their final directions
-(``gm_iag_lp_taken``). A selection repeated for a tag correction does not advance, and the
-catch-up advance of a redirect (see "Checkpoint rows") raises only ``gm_iag_tbl_adv_p0``, so
-neither is counted.
+(``gm_iag_lp_taken``). The catch-up advance of a redirect (see "Checkpoint rows") raises only
+``gm_iag_tbl_adv_p0``, so it is not counted.
 
 ``gm_lp`` writes the counts of the entries named by its live lookup, while a block that waited
 was predicted from its first lookup. ``gm_iag`` therefore clears a slot's reach bit when the
 block has waited, unless the held metadata hit, the live lookup hits and both name the same way.
 The set needs no compare because the address has not changed.
 
-A direct slot can be taken only with the targets of B(k)'s own BTB entry. When a tag correction
-has found no entry for B(k) and the conditional predictor takes one of its conditional slots,
-the block is still predicted to fall through, but the slot is left out of the dinfo written to
-the record. The aligner then finds the slot in the predecoded block and raises a misfetch, and
-the repair follows the recorded direction to the predecoded target. A repair of any kind keeps
-the outcome of every slot that the back end has already resolved.
-
 The structure enables of ``gm_cfg_enable`` are registered in ``gm_iag`` and act one cycle
 after ``gm_cfg``. They change only at a serializing commit, which restarts cold, and X then
 enters final selection without dinfo, so the late copy never steers a selection.
 
 ``gm_iag`` advances only when the FTQ has room for two more blocks (one is kept for the block
-a redirect creates), no table stalls, no tag correction or target check is pending, and no
-redirect request is on the ports or being applied.
+a redirect creates), no table stalls, no target check is pending, and no redirect request is
+on the ports or being applied.
 
 Return stack
 ------------
@@ -909,13 +939,10 @@ Redirects and restart
    * - misfetch
      - ``gm_align``
      - the exit of entry m is recomputed from the corrected dinfo
-   * - BTB tag correction
-     - ``gm_iag``
-     - the selection is repeated one cycle later, and the other units do not see a redirect
 
 Requests are taken oldest first, by FTQ age and then offset. A redirect squashes by position:
-each unit drops what is younger than the redirect point. Every redirect but the tag correction
-starts a new epoch, which guards responses that return late and the reuse of FTQ indices.
+each unit drops what is younger than the redirect point. Every redirect starts a new epoch,
+which guards responses that return late and the reuse of FTQ indices.
 
 A redirect takes two cycles in ``gm_iag``, arbitration in cycle r and repair in cycle r+1.
 
@@ -977,8 +1004,7 @@ the fetch and the corrected record agree.
 
 When B(m) is still in the final-selection register, its record is read from entry m like any
 other. The block rewrites its record in every cycle it is valid, so entry m holds the record of
-cycle r, and no table output reaches the repair outputs in the same cycle. A tag correction
-made in cycle r is not seen by the repair.
+cycle r, and no table output reaches the repair outputs in the same cycle.
 
 The block of r+1 needs X's entry when it is X. When X's entry is the uncommitted head (the
 reserve entry is already in use), nothing is fetched in r+1 and X waits in the final-selection
@@ -1051,15 +1077,10 @@ Ordering rules
   (see "Alignment"). ``gm_iag_rdrq`` registers it and arbitrates it in the next cycle, and drops
   it unless it is strictly older than the redirect applied in that cycle. A squash suppresses
   the misfetch presented in its own cycle, so a misfetch never names a block of an older epoch.
-* When X is the block fetched in r+1, its address is a register in r+1, so its partial tag is
-  compared there with both BTB ways of the output stage of row m. X enters the final-selection
-  register with the way that hits, or marked as having no entry when neither hits, and needs no
-  tag correction.
 * The FTQ keeps a settled bit per entry. It is cleared when the entry is released and when a
-  misfetch of the entry is arbitrated, and a record write sets it unless final selection repeats
-  that block for a tag correction in the same cycle. ``gm_align`` compares predecode only with a
-  settled record, so a block is never checked against the record of an earlier lap or one
-  written before its tag correction.
+  misfetch of the entry is arbitrated, and every record write sets it. ``gm_align`` compares
+  predecode only with a settled record, so a block is never checked against the record of an
+  earlier lap or against the record of a misfetched block before its repair.
 * A misfetch that moves the exit of entry m later keeps the misfetched block in the check
   stage, which delivers it to the corrected exit, and fetch resumes at the rest of entry m. That
   copy delivers nothing and reads no record, so it passes the check stage without waiting for
@@ -1130,8 +1151,7 @@ reach a table. For a redirect of entry m the restored state comes from one of th
        B(m)'s corrected outcome. Every table advances its stages in r+1 from B(m), which is still
        in the register, exactly as a normal advance (``gm_iag_tbl_adv_p0`` high,
        ``gm_iag_restore_p0`` low), with the folded history and path up to B(m-1) that ``gm_ghm``
-       presents until the end of r+1. No output stage of row m exists in r+1 to settle X's BTB
-       way, so X may need a tag correction. If a table stalls in r+1, the tables are given the
+       presents until the end of r+1. If a table stalls in r+1, the tables are given the
        live snapshot instead, and ``gm_cbp`` advances its own stages as described below
 
 The loop counts come from the same sources, except in the last case. There B(m) never
@@ -1419,11 +1439,10 @@ With the prediction side idle, one operation issues per cycle unless the write o
 uses a bank it needs to read. An operation after a missed lookup reads both ways, so a run of
 them issues about one every one and a half cycles (the unit bench requires two at most).
 
-Way prediction converges where a block keeps one entry for each lookup context. The way bit of
-an entry serves every successor reached through that exit, and the row of a block depends on
-the path (B(k-3) and the history before it), so a block with entries in both ways under one
-predecessor entry, or an indirect jump with several targets, still needs tag corrections. All
-successors of a block in one context also share the two entries of one row pair and column,
+The row of a block depends on the path (B(k-3) and the history before it), so one block can
+have entries in several rows and in both ways. Final selection selects the way late by the
+partial tags (see "Final selection"), so such a block costs no cycle, and the way bits are
+written only for blocks that match in both ways. All successors of a block in one context also share the two entries of one row pair and column,
 because neither B(k-1) nor B(k) enters the row. Three of them evict each other, and each
 evicted block misses at its next lookup.
 

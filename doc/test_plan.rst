@@ -22,8 +22,6 @@ The FTQ level of a redirect is taken from the occupancy in the cycle before it, 
 restart already counts its corrected block in its own cycle. The redirected entry and the block
 in the final-selection register are always counted, so the FTQ is empty at two entries or
 fewer. It is full at FTQ_ENTRIES - 1 entries or more, which leaves at most the reserve entry.
-A tag correction is counted with the redirects in ``cg_redirect_ftq``. The top-level testbench
-counts one in each cycle in which ``gm_iag_tagfix`` and ``gm_iag_hit_other`` are both high.
 
 The restart rows count a redirect as warm when its corrected block and the four blocks after it
 start at addresses where committed blocks have started, the cache took every one of them when it
@@ -75,20 +73,11 @@ Cross-unit points
    * - ``cg_redirect_ftq.kind_by_level.serializing_x_full``
      - serializing commit with the FTQ full
      - ``smc_fence_i``
-   * - ``cg_redirect_ftq.kind_by_level.tag_correction_x_empty``
-     - BTB tag correction with the FTQ empty
-     - ``smoke_loops``
-   * - ``cg_redirect_ftq.kind_by_level.tag_correction_x_full``
-     - BTB tag correction with the FTQ full
-     - ``loops_small``
    * - ``cg_redirect_ftq.kind.*``, ``cg_redirect_ftq.level.*``
      - each redirect kind and each FTQ level on its own
      - ``smoke_loops``, ``random_loops``, ``smc_fence_i``
    * - ``gm_ifu_cov.c_redirect_reads_in_flight``
      - redirect while the reads for the blocks ahead are in flight: every stage of the conditional predictor, the BTB and the indirect predictor valid
-     - ``smoke_loops``
-   * - ``gm_ifu_cov.c_tag_correction``
-     - BTB tag correction
      - ``smoke_loops``
    * - ``cg_dinfo_source.source.own_entry``
      - dinfo source 1, the block's own BTB entry after a taken exit

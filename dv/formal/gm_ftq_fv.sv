@@ -174,7 +174,6 @@ module gm_ftq_fv (
       .gm_iag_epoch(epoch_q),
       .gm_iag_fast_valid(fast_valid),
       .gm_iag_fast_pc(block_pc),
-      .gm_iag_ftq_wr_settled(1'b1),
       .gm_iag_sq_valid(1'b0),
       .gm_iag_sq_kind(GM_RDR_SERIAL),
       .gm_iag_sq_ftq_idx({W{1'b0}}),

@@ -32,6 +32,12 @@ module gm_lp_fv (
 
   logic [1:0] hit;
   logic [GM_LP_META_W-1:0] meta;
+  logic [3:0] way_hit;
+  logic [2*GM_LP_META_W-1:0] way_meta;
+
+  // one decode information, presented as way 0's
+  assign hit  = way_hit[1:0];
+  assign meta = way_meta[GM_LP_META_W-1:0];
 
   gm_lp dut (
       .clk(clk),
@@ -41,12 +47,13 @@ module gm_lp_fv (
       .gm_cfg_owner(owner),
       .gm_cfg_flush(flush),
       .gm_iag_lp_pc(pc),
-      .gm_iag_lp_dinfo_valid(dinfo_valid),
-      .gm_iag_lp_dinfo(dinfo),
-      .gm_lp_hit_p0(hit),
-      .gm_lp_ovr_p0(),
-      .gm_lp_dir_p0(),
-      .gm_lp_meta_p0(meta),
+      .gm_iag_lp_way_dinfo_valid({1'b0, dinfo_valid}),
+      .gm_iag_lp_way_dinfo({dinfo, dinfo}),
+      .gm_lp_way_hit_p0(way_hit),
+      .gm_lp_way_ovr_p0(),
+      .gm_lp_way_dir_p0(),
+      .gm_lp_way_meta_p0(way_meta),
+      .gm_iag_lp_sel(2'b01),
       .gm_iag_lp_adv(adv),
       .gm_iag_lp_reach(reach),
       .gm_iag_lp_taken(taken),

@@ -26,8 +26,6 @@ bind gm_ifu gm_gate_observe #(.W($bits(gm_cbp_stall_p0))) u_observe_cbp_stall (.
 bind gm_ifu gm_gate_observe #(.W($bits(gm_btb_stall_p0))) u_observe_btb_stall (.value(gm_btb_stall_p0));
 bind gm_ifu gm_gate_observe #(.W($bits(gm_ijp_stall_p0))) u_observe_ijp_stall (.value(gm_ijp_stall_p0));
 bind gm_ifu gm_gate_observe #(.W($bits(gm_dip_stall_p0))) u_observe_dip_stall (.value(gm_dip_stall_p0));
-bind gm_iag gm_gate_observe #(.W($bits(gm_iag_hit_other))) u_observe_hit_other (.value(gm_iag_hit_other));
-bind gm_iag gm_gate_observe #(.W($bits(gm_iag_tagfix))) u_observe_tagfix (.value(gm_iag_tagfix));
 bind gm_iag gm_gate_observe #(.W($bits(gm_iag_wait_q))) u_observe_wait (.value(gm_iag_wait_q));
 bind gm_iag gm_gate_observe #(.W($bits(gm_iag_x_free))) u_observe_x_free (.value(gm_iag_x_free));
 bind gm_cbp_train gm_gate_observe #(.W($bits(gm_cbp_rec_valid_q))) u_observe_rec_valid (.value(gm_cbp_rec_valid_q));
@@ -52,6 +50,6 @@ bind gm_cbp_train gm_gate_observe #(.W($bits(gm_cbp_out_t))) u_observe_cbp_out_t
 bind gm_cbp_train gm_gate_observe #(.W($bits(gm_cbp_taken_t))) u_observe_cbp_taken_t (.value(gm_cbp_taken_t));
 bind gm_cbp_train gm_gate_observe #(.W($bits(gm_cbp_trn_t))) u_observe_cbp_trn_t (.value(gm_cbp_trn_t));
 bind gm_iag gm_gate_observe #(.W($bits(gm_iag_dinfo_valid))) u_observe_iag_dinfo_valid (.value(gm_iag_dinfo_valid));
-bind gm_iag gm_gate_observe #(.W($bits(gm_iag_noent_q))) u_observe_iag_noent_q (.value(gm_iag_noent_q));
+bind gm_iag gm_gate_observe #(.W($bits(gm_iag_noent))) u_observe_iag_noent (.value(gm_iag_noent));
 bind gm_iag gm_gate_observe #(.W($bits(gm_iag_sel_dinfo))) u_observe_iag_sel_dinfo (.value(gm_iag_sel_dinfo));
 bind gm_iag gm_gate_observe #(.W($bits(gm_iag_sel_hist_taken))) u_observe_iag_sel_hist_taken (.value(gm_iag_sel_hist_taken));

@@ -24,7 +24,6 @@ module gm_iag_sva #(
     input logic gm_btb_stall_p0,
     input logic gm_ijp_stall_p0,
     input logic gm_dip_stall_p0,
-    input logic gm_iag_tagfix,
     input logic gm_iag_rdr_restart,
     input logic gm_iag_live_sel,
     input logic gm_iag_catch_up,
@@ -44,7 +43,10 @@ module gm_iag_sva #(
     input logic gm_iag_row_pend_q,
     input logic gm_iag_ckpt_done,
     input logic gm_cfg_ser_warm,
-    input logic gm_iag_entry_use,
+    input logic gm_iag_entry_valid,
+    input logic [1:0] gm_iag_way_hit,
+    input logic [2:0] gm_iag_pick,
+    input logic gm_iag_way_q,
     input logic gm_iag_lp_dinfo_valid,
     input logic [20:0] gm_iag_lp_dinfo,
     input logic [1:0] gm_lp_hit_p0,
@@ -133,8 +135,6 @@ module gm_iag_sva #(
   adv_needs_no_stall :
   assert property (gm_iag_adv_p0 |-> !(gm_cbp_stall_p0 || gm_btb_stall_p0 ||
                                                            gm_ijp_stall_p0 || gm_dip_stall_p0));
-  adv_not_in_tag_fix :
-  assert property (gm_iag_tagfix |-> !gm_iag_adv_p0);
   adv_not_in_restore :
   assert property (gm_iag_restore_p0 |-> !gm_iag_adv_p0);
   adv_not_with_request :
@@ -220,11 +220,26 @@ module gm_iag_sva #(
   stopped_until_redirect :
   assert property (gm_iag_stop_q && !gm_iag_rdr_restart |=> !gm_iag_valid_p0);
 
-  // loop predictor: only a standing selection counts, never a tag correction or a catch-up
+  // late way select: exactly one candidate stands, a matching way always wins over no entry,
+  // and the predicted way only breaks a tie
+  way_pick_one_hot :
+  assert property ($onehot(gm_iag_pick));
+  way_pick_hit :
+  assert property (gm_iag_pick[0] |-> gm_iag_way_hit[0]);
+  way_pick_hit1 :
+  assert property (gm_iag_pick[1] |-> gm_iag_way_hit[1]);
+  way_pick_none :
+  assert property (gm_iag_pick[2] |-> gm_iag_way_hit == 2'b00);
+  way_pick_tie :
+  assert property (gm_iag_way_hit == 2'b11 |-> gm_iag_pick[gm_iag_way_q]);
+  c_way_tie :
+  cover property (gm_iag_valid_p0 && gm_iag_way_hit == 2'b11);
+
+  // loop predictor: only a standing selection counts, never a catch-up
   lp_adv_is_advance :
   assert property (gm_iag_lp_adv == gm_iag_adv_p0);
   lp_adv_not_catch_up :
-  assert property (gm_iag_catch_up || gm_iag_tagfix |-> !gm_iag_lp_adv);
+  assert property (gm_iag_catch_up |-> !gm_iag_lp_adv);
 
   // a reached slot is a valid conditional of the looked-up decode information
   for (genvar s = 0; s < 2; s++) begin : g_lp_slot
@@ -235,7 +250,7 @@ module gm_iag_sva #(
     assert property (gm_lp_ovr_p0[s] |-> gm_lp_hit_p0[s]);
     // a reached slot with its target at hand goes the override's way
     lp_override_steers :
-    assert property (gm_iag_lp_reach[s] && gm_iag_lp_ovr[s] && gm_iag_entry_use
+    assert property (gm_iag_lp_reach[s] && gm_iag_lp_ovr[s] && gm_iag_entry_valid
                      |-> gm_iag_lp_taken[s] == gm_iag_lp_dir[s]);
   end
 
@@ -363,7 +378,6 @@ bind gm_iag gm_iag_sva #(
     .gm_btb_stall_p0(gm_btb_stall_p0),
     .gm_ijp_stall_p0(gm_ijp_stall_p0),
     .gm_dip_stall_p0(gm_dip_stall_p0),
-    .gm_iag_tagfix(gm_iag_tagfix),
     .gm_iag_rdr_restart(gm_iag_rdr_restart),
     .gm_iag_live_sel(gm_iag_live_sel),
     .gm_iag_catch_up(gm_iag_catch_up),
@@ -383,12 +397,18 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_row_pend_q(gm_iag_row_pend_q),
     .gm_iag_ckpt_done(gm_iag_ckpt_done),
     .gm_cfg_ser_warm(gm_cfg_ser_warm),
-    .gm_iag_entry_use(gm_iag_entry_use),
-    .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
-    .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
-    .gm_lp_hit_p0(gm_lp_hit_p0),
-    .gm_lp_ovr_p0(gm_lp_ovr_p0),
-    .gm_lp_dir_p0(gm_lp_dir_p0),
+    .gm_iag_entry_valid(gm_iag_entry_valid),
+    .gm_iag_way_hit(gm_iag_way_hit),
+    .gm_iag_pick(gm_iag_pick),
+    .gm_iag_way_q(gm_iag_way_q),
+    .gm_iag_lp_dinfo_valid(gm_iag_dinfo_valid),
+    .gm_iag_lp_dinfo(gm_iag_sel_dinfo),
+    .gm_lp_hit_p0(({2{gm_iag_lp_sel[0]}} & gm_lp_way_hit_p0[1:0]) |
+                  ({2{gm_iag_lp_sel[1]}} & gm_lp_way_hit_p0[3:2])),
+    .gm_lp_ovr_p0(({2{gm_iag_lp_sel[0]}} & gm_lp_way_ovr_p0[1:0]) |
+                  ({2{gm_iag_lp_sel[1]}} & gm_lp_way_ovr_p0[3:2])),
+    .gm_lp_dir_p0(({2{gm_iag_lp_sel[0]}} & gm_lp_way_dir_p0[1:0]) |
+                  ({2{gm_iag_lp_sel[1]}} & gm_lp_way_dir_p0[3:2])),
     .gm_iag_lp_fresh_q(gm_iag_lp_fresh_q),
     .gm_iag_lp_ovr(gm_iag_lp_ovr),
     .gm_iag_lp_dir(gm_iag_lp_dir),
@@ -399,7 +419,8 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_lp_fix(gm_iag_lp_fix),
     .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
     .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
-    .gm_lp_meta_p0(gm_lp_meta_p0),
+    .gm_lp_meta_p0(({58{gm_iag_lp_sel[0]}} & gm_lp_way_meta_p0[57:0]) |
+                   ({58{gm_iag_lp_sel[1]}} & gm_lp_way_meta_p0[115:58])),
     .gm_iag_lp_meta(gm_iag_lp_meta),
     .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid),
     .gm_iag_lp_same(u_repair.gm_iag_lp_same),

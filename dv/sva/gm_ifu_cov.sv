@@ -12,7 +12,6 @@ module gm_ifu_cov #(
     input logic [FTQ_IDX_W-1:0] gm_iag_alloc_idx,
     input logic [FTQ_IDX_W-1:0] gm_iag_idx_q,
     input logic gm_iag_ser_accept,
-    input logic gm_iag_tagfix,
     input logic gm_iag_req_valid_q,
     input logic gm_iag_is_mispred,
     input logic gm_iag_req_rest,
@@ -95,7 +94,6 @@ module gm_ifu_cov #(
   localparam logic [2:0] EVENT_REFETCH = 3'd2;
   localparam logic [2:0] EVENT_MISFETCH = 3'd3;
   localparam logic [2:0] EVENT_SERIAL = 3'd4;
-  localparam logic [2:0] EVENT_TAGFIX = 3'd5;
 
   logic [2:0] redirect_event;
   logic [1:0] ftq_level;
@@ -109,8 +107,6 @@ module gm_ifu_cov #(
         GM_RDR_MISFETCH: redirect_event = EVENT_MISFETCH;
         default: redirect_event = EVENT_SERIAL;
       endcase
-    end else if (gm_iag_tagfix) begin
-      redirect_event = EVENT_TAGFIX;
     end
   end
 
@@ -134,7 +130,6 @@ module gm_ifu_cov #(
       bins refetch = {EVENT_REFETCH};
       bins misfetch = {EVENT_MISFETCH};
       bins serializing = {EVENT_SERIAL};
-      bins tag_correction = {EVENT_TAGFIX};
     }
     level: coverpoint ftq_level iff (rst_n && redirect_event != EVENT_NONE) {
       bins empty = {2'd0}; bins full = {2'd2};
@@ -238,10 +233,6 @@ module gm_ifu_cov #(
   cover property (gm_ijp_steal_q);
   c_train_steal_dip :
   cover property (gm_dip_steal_go);
-
-  // tag correction
-  c_tag_correction :
-  cover property (gm_iag_tagfix);
 
   // misfetches
   c_misfetch_buffer_full :
@@ -350,7 +341,6 @@ bind gm_ifu gm_ifu_cov #(
     .gm_iag_alloc_idx(gm_iag_alloc_idx),
     .gm_iag_idx_q(u_iag.gm_iag_idx_q),
     .gm_iag_ser_accept(gm_iag_ser_accept),
-    .gm_iag_tagfix(u_iag.gm_iag_tagfix),
     .gm_iag_req_valid_q(u_iag.gm_iag_req_valid_q),
     .gm_iag_is_mispred(u_iag.gm_iag_is_mispred),
     .gm_iag_req_rest(u_iag.gm_iag_req_rest_q),
@@ -363,7 +353,7 @@ bind gm_ifu gm_ifu_cov #(
     .gm_iag_ser_req(u_iag.u_rdrq.gm_iag_ser_req),
     .gm_iag_dsrc_eff(u_iag.gm_iag_dsrc_eff),
     .gm_iag_entry_valid(u_iag.gm_iag_entry_valid),
-    .gm_iag_dinfo(u_iag.gm_iag_dinfo),
+    .gm_iag_dinfo(u_iag.gm_iag_sel_dinfo),
     .gm_cfg_ser_req(gm_cfg_ser_req),
     .gm_cfg_ser_cold(gm_cfg_ser_cold),
     .gm_cfg_owner_change(u_cfg.gm_cfg_owner_change),

@@ -14,9 +14,7 @@ public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_used_t"
 public_flat_rd -module "gm_ifu" -var "gm_*_stall_p0"
 public_flat_rd -module "gm_ifu" -var "gm_ftq_room_p0"
 public_flat_rd -module "gm_ifu" -var "gm_iag_valid_p0"
-public_flat_rd -module "gm_iag" -var "gm_iag_tagfix"
 public_flat_rd -module "gm_iag" -var "gm_iag_wait_q"
-public_flat_rd -module "gm_iag" -var "gm_iag_hit_other"
 public_flat_rd -module "gm_iag" -var "gm_iag_x_free"
 public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_drops_t"
 public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_head_t_q"
@@ -36,7 +34,7 @@ public_flat_rd -module "gm_btb_train" -var "gm_btb_in_found"
 public_flat_rd -module "gm_btb_train" -var "gm_btb_merge"
 public_flat_rd -module "gm_btb_train" -var "gm_btb_in_b"
 public_flat_rd -module "gm_btb_train" -var "gm_btb_rec_vld_t_q"
-public_flat_rd -module "gm_iag" -var "gm_iag_noent_q"
+public_flat_rd -module "gm_iag" -var "gm_iag_noent"
 public_flat_rd -module "gm_iag" -var "gm_iag_sel_dinfo"
 public_flat_rd -module "gm_iag" -var "gm_iag_dinfo_valid"
 public_flat_rd -module "gm_iag" -var "gm_iag_sel_hist_taken"

@@ -188,7 +188,7 @@ bool LoopCheck::probes() {
       ok = false;
     }
   }
-  for (const Probe *probe : {&bench_.block_valid_, &bench_.tag_fix_, &bench_.training_queue_, &bench_.iag_directions_}) {
+  for (const Probe *probe : {&bench_.block_valid_, &bench_.training_queue_, &bench_.iag_directions_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ok = false;

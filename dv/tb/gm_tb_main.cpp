@@ -47,7 +47,6 @@ bool Testbench::probes_ready() {
   cbp_training_ready_ = Probe(top + "gm_cbp_trn_ready");
   fetch_valid_ = Probe(top + "gm_ftq_fetch_valid_f0");
   fetch_ready_ = Probe(top + "gm_icache_fetch_ready_f0");
-  tag_fix_ = Probe(top + "u_iag.gm_iag_tagfix");
   cbp_stall_ = Probe(top + "gm_cbp_stall_p0");
   btb_stall_ = Probe(top + "gm_btb_stall_p0");
   ijp_stall_ = Probe(top + "gm_ijp_stall_p0");
@@ -55,7 +54,6 @@ bool Testbench::probes_ready() {
   room_ = Probe(top + "gm_ftq_room_p0");
   block_valid_ = Probe(top + "gm_iag_valid_p0");
   entry_wait_ = Probe(top + "u_iag.gm_iag_wait_q");
-  other_way_ = Probe(top + "u_iag.gm_iag_hit_other");
   entry_free_ = Probe(top + "u_iag.gm_iag_x_free");
   queue_drops_ = Probe(top + "u_ghm.u_trnq.gm_ghm_drops_t");
   queue_head_ = Probe(top + "u_ghm.u_trnq.gm_ghm_head_t_q");
@@ -69,7 +67,7 @@ bool Testbench::probes_ready() {
   cbp_outcomes_ = Probe(top + "u_cbp.u_train.gm_cbp_out_t");
   cbp_directions_ = Probe(top + "u_cbp.u_train.gm_cbp_taken_t");
   iag_advance_ = Probe(top + "gm_iag_adv_p0");
-  iag_no_entry_ = Probe(top + "u_iag.gm_iag_noent_q");
+  iag_no_entry_ = Probe(top + "u_iag.gm_iag_noent");
   iag_dinfo_ = Probe(top + "u_iag.gm_iag_sel_dinfo");
   iag_dinfo_valid_ = Probe(top + "u_iag.gm_iag_dinfo_valid");
   iag_directions_ = Probe(top + "gm_cbp_taken_p0");
@@ -93,8 +91,8 @@ bool Testbench::probes_ready() {
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
                              &ras_pointer_, &ras_top_, &alloc_idx_, &training_queue_,
                              &training_drop_, &cbp_training_valid_, &cbp_training_ready_, &fetch_valid_,
-                             &fetch_ready_, &tag_fix_, &cbp_stall_, &btb_stall_, &ijp_stall_, &dip_stall_, &room_,
-                             &block_valid_, &entry_wait_, &other_way_, &entry_free_, &queue_drops_,
+                             &fetch_ready_, &cbp_stall_, &btb_stall_, &ijp_stall_, &dip_stall_, &room_,
+                             &block_valid_, &entry_wait_, &entry_free_, &queue_drops_,
                              &queue_head_, &queue_reads_, &cbp_record_valid_, &cbp_need_, &cbp_ready_,
                              &cbp_bim_need_, &cbp_bim_ready_, &cbp_trained_slots_, &cbp_outcomes_,
                              &cbp_directions_, &iag_advance_, &iag_no_entry_, &iag_dinfo_,

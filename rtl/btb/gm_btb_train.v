@@ -195,6 +195,7 @@ module gm_btb_train (
   wire gm_btb_in_set_ftdi;
   wire gm_btb_in_set_way;
   wire gm_btb_in_want_ftdi;
+  wire gm_btb_in_tie;
   wire gm_btb_in_want_way;
   wire gm_btb_in_do_b;
 
@@ -212,8 +213,11 @@ module gm_btb_train (
   assign gm_btb_in_set_way = gm_btb_in_p_valid && gm_btb_in_need && gm_btb_in_p_exit_ok;
   assign gm_btb_in_want_ftdi = gm_btb_in_set_ftdi && (gm_btb_in_p_last ||
       !(gm_btb_in_p_ftdiv && (gm_btb_in_p_ftdi == gm_btb_in_pdi)));
-  assign gm_btb_in_want_way = gm_btb_in_set_way && (gm_btb_in_p_last || !gm_btb_in_found ||
-      (gm_btb_in_p_exit_way != gm_btb_in_hitway));
+  // Final selection reads the way bit only when both ways match the block, so only such a
+  // record asks for a write. The bit then names the way whose entry training keeps.
+  assign gm_btb_in_tie = gm_btb_in_found && (gm_btb_in_meta[GM_BTB_M_HIT_LSB+:2] == 2'b11);
+  assign gm_btb_in_want_way = gm_btb_in_set_way && gm_btb_in_tie &&
+      (gm_btb_in_p_last || (gm_btb_in_p_exit_way != gm_btb_in_hitway));
   assign gm_btb_in_do_b = gm_btb_in_p_valid && (gm_btb_in_p_found || gm_btb_in_p_last) &&
       (gm_btb_in_want_ftdi || gm_btb_in_want_way);
 

@@ -20,7 +20,6 @@ module gm_ftq (
     gm_iag_epoch,
     gm_iag_fast_valid,
     gm_iag_fast_pc,
-    gm_iag_ftq_wr_settled,
     gm_iag_sq_valid,
     gm_iag_sq_kind,
     gm_iag_sq_ftq_idx,
@@ -100,7 +99,6 @@ module gm_ftq (
   input [GM_EPOCH_W-1:0] gm_iag_epoch;
   input gm_iag_fast_valid;
   input [GM_VA_W-1:0] gm_iag_fast_pc;
-  input gm_iag_ftq_wr_settled;
   input gm_iag_sq_valid;
   input [GM_RDR_W-1:0] gm_iag_sq_kind;
   input [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
@@ -481,8 +479,8 @@ module gm_ftq (
   endgenerate
 
   // settled records
-  // A record written in a cycle whose selection is repeated for a tag correction is not final,
-  // nor is the record of a misfetched block until its repair, so the check stage waits.
+  // The record of a misfetched block is not final until its repair, and a freed entry holds
+  // the record of an earlier lap, so the check stage waits for the next write.
   reg [FTQ_ENTRIES-1:0] gm_ftq_settled_q;
   integer si;
 
@@ -495,7 +493,7 @@ module gm_ftq (
             (gm_iag_sq_ftq_idx == si[FTQ_IDX_W-1:0]))) begin
           gm_ftq_settled_q[si] <= 1'b0;
         end else if (gm_iag_ftq_wr_p0 && (gm_iag_ftq_wr_idx_p0 == si[FTQ_IDX_W-1:0])) begin
-          gm_ftq_settled_q[si] <= gm_iag_ftq_wr_settled;
+          gm_ftq_settled_q[si] <= 1'b1;
         end
       end
     end

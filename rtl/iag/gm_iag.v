@@ -42,7 +42,6 @@ module gm_iag (
     gm_iag_sq_ftq_idx,
     gm_iag_fast_valid,
     gm_iag_fast_pc,
-    gm_iag_ftq_wr_settled,
     gm_iag_trn_urgent,
     gm_ghm_trn_urgent,
     gm_ifu_res_valid,
@@ -109,12 +108,13 @@ module gm_iag (
     gm_ras_top_p0,
     gm_ras_rdr_valid,
     gm_iag_lp_pc,
-    gm_iag_lp_dinfo_valid,
-    gm_iag_lp_dinfo,
-    gm_lp_hit_p0,
-    gm_lp_ovr_p0,
-    gm_lp_dir_p0,
-    gm_lp_meta_p0,
+    gm_iag_lp_way_dinfo_valid,
+    gm_iag_lp_way_dinfo,
+    gm_lp_way_hit_p0,
+    gm_lp_way_ovr_p0,
+    gm_lp_way_dir_p0,
+    gm_lp_way_meta_p0,
+    gm_iag_lp_sel,
     gm_iag_lp_adv,
     gm_iag_lp_reach,
     gm_iag_lp_taken,
@@ -176,7 +176,6 @@ module gm_iag (
   output [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
   output gm_iag_fast_valid;
   output [GM_VA_W-1:0] gm_iag_fast_pc;
-  output gm_iag_ftq_wr_settled;
   output gm_iag_trn_urgent;
   input gm_ghm_trn_urgent;
   input [1:0] gm_ifu_res_valid;
@@ -243,12 +242,13 @@ module gm_iag (
   input [GM_VA_W-1:0] gm_ras_top_p0;
   input gm_ras_rdr_valid;
   output [GM_VA_W-1:0] gm_iag_lp_pc;
-  output gm_iag_lp_dinfo_valid;
-  output [GM_DINFO_W-1:0] gm_iag_lp_dinfo;
-  input [1:0] gm_lp_hit_p0;
-  input [1:0] gm_lp_ovr_p0;
-  input [1:0] gm_lp_dir_p0;
-  input [GM_LP_META_W-1:0] gm_lp_meta_p0;
+  output [1:0] gm_iag_lp_way_dinfo_valid;
+  output [2*GM_DINFO_W-1:0] gm_iag_lp_way_dinfo;
+  input [3:0] gm_lp_way_hit_p0;
+  input [3:0] gm_lp_way_ovr_p0;
+  input [3:0] gm_lp_way_dir_p0;
+  input [2*GM_LP_META_W-1:0] gm_lp_way_meta_p0;
+  output [1:0] gm_iag_lp_sel;
   output gm_iag_lp_adv;
   output [1:0] gm_iag_lp_reach;
   output [1:0] gm_iag_lp_taken;
@@ -267,6 +267,8 @@ module gm_iag (
   localparam integer HI_W = GM_VA_W - GM_BTBT_LOW_W - 1;
   localparam integer LINE_W = GM_VA_W - 6;
   localparam [2:0] RESTART_QUIET = 3'd5;
+  localparam integer CANDS = 3;
+  localparam integer CAND_NONE = 2;
 
   function [FTQ_IDX_W-1:0] idx_inc;
     input [FTQ_IDX_W-1:0] idx;
@@ -289,23 +291,6 @@ module gm_iag (
         field[GM_BTBT_LOW_W-1:0],
         1'b0
       };
-    end
-  endfunction
-
-  // a direct slot that would be taken needs the block's own entry
-  function need_entry;
-    input [GM_DINFO_W-1:0] dinfo;
-    input [1:0] cond_taken;
-    reg [GM_TYPE_W-1:0] type0;
-    reg [GM_TYPE_W-1:0] type1;
-    begin
-      type0 = dinfo[GM_DI_SLOT0_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W];
-      type1 = dinfo[GM_DI_SLOT1_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W];
-      need_entry = (dinfo[GM_DI_SLOT0_LSB+GM_SLOT_VALID_BIT] &&
-          (((type0 == GM_TYPE_COND) && cond_taken[0]) || (type0 == GM_TYPE_JUMP) ||
-          (type0 == GM_TYPE_CALL))) || (dinfo[GM_DI_SLOT1_LSB+GM_SLOT_VALID_BIT] &&
-          (((type1 == GM_TYPE_COND) && cond_taken[1]) || (type1 == GM_TYPE_JUMP) ||
-          (type1 == GM_TYPE_CALL)));
     end
   endfunction
 
@@ -332,8 +317,6 @@ module gm_iag (
   reg gm_iag_live_q;
   reg gm_iag_check_q;
   reg gm_iag_row_pend_q;
-  reg gm_iag_noent_q;
-  reg gm_iag_fixed_q;
   reg gm_iag_way_q;
   reg gm_iag_ftdi_valid_q;
   reg [GM_VA_W-1:0] gm_iag_pc_q;
@@ -387,164 +370,300 @@ module gm_iag (
   assign gm_iag_bad_pc = gm_iag_bad_pc_q;
   assign gm_iag_stall = gm_cbp_stall_p0 || gm_btb_stall_p0 || gm_ijp_stall_p0 || gm_dip_stall_p0;
 
-  // btb entry of the predicted way
-  wire [GM_BTBE_W-1:0] gm_iag_entry;
-  wire gm_iag_hit_pred;
-  wire gm_iag_hit_other;
-  wire gm_iag_entry_use;
-  wire gm_iag_entry_valid;
-  wire [HI_W-1:0] gm_iag_hi;
-  wire [HI_W-1:0] gm_iag_hi_up;
-  wire [HI_W-1:0] gm_iag_hi_down;
-  wire [LINE_W-1:0] gm_iag_line_inc;
-  wire [GM_VA_W-1:0] gm_iag_target0;
-  wire [GM_VA_W-1:0] gm_iag_target1;
-  wire [2:0] gm_iag_ways;
-
-  assign gm_iag_entry = gm_iag_way_q ? gm_btb_way1_p0 : gm_btb_way0_p0;
-  assign gm_iag_hit_pred = gm_iag_way_q ? gm_btb_hit_p0[1] : gm_btb_hit_p0[0];
-  assign gm_iag_hit_other = gm_iag_way_q ? gm_btb_hit_p0[0] : gm_btb_hit_p0[1];
-  assign gm_iag_entry_use = !gm_iag_noent_q && gm_iag_en_btb;
-  assign gm_iag_entry_valid = gm_iag_entry_use && gm_iag_hit_pred;
-  assign gm_iag_hi = gm_iag_pc_q[GM_VA_W-1:GM_BTBT_LOW_W+1];
-  assign gm_iag_hi_up = gm_iag_hi + 1'b1;
-  assign gm_iag_hi_down = gm_iag_hi - 1'b1;
-  assign gm_iag_line_inc = gm_iag_pc_q[GM_VA_W-1:6] + 1'b1;
-  assign gm_iag_target0 = expand_target(
-      gm_iag_entry[GM_BTBE_TGT0_LSB+:GM_BTBT_W], gm_iag_hi, gm_iag_hi_up, gm_iag_hi_down
-  );
-  assign gm_iag_target1 = expand_target(
-      gm_iag_entry[GM_BTBE_TGT1_LSB+:GM_BTBT_W], gm_iag_hi, gm_iag_hi_up, gm_iag_hi_down
-  );
-  assign gm_iag_ways = gm_iag_entry_valid ? gm_iag_entry[GM_BTBE_WAYS_LSB+:3] : 3'b000;
-
-  // decode information source
-  reg gm_iag_dinfo_valid;
-  reg [GM_DINFO_W-1:0] gm_iag_dinfo;
+  // decode information of the sources other than the block's own entry
+  reg gm_iag_src_valid;
+  reg [GM_DINFO_W-1:0] gm_iag_src_dinfo;
+  wire gm_iag_own;
 
   always @(*) begin
     case (gm_iag_dsrc_q)
-      GM_DSRC_OWN: begin
-        gm_iag_dinfo_valid = gm_iag_entry_use;
-        gm_iag_dinfo = gm_iag_entry[GM_BTBE_DINFO_LSB+:GM_DINFO_W];
-      end
       GM_DSRC_RET: begin
-        gm_iag_dinfo_valid = gm_dip_ret_valid_p0 && gm_iag_en_dip;
-        gm_iag_dinfo = gm_dip_ret_dinfo_p0;
+        gm_iag_src_valid = gm_dip_ret_valid_p0 && gm_iag_en_dip;
+        gm_iag_src_dinfo = gm_dip_ret_dinfo_p0;
       end
       GM_DSRC_FTSUCC: begin
-        gm_iag_dinfo_valid = gm_iag_ftdi_valid_q;
-        gm_iag_dinfo = gm_iag_ftdi_q;
+        gm_iag_src_valid = gm_iag_ftdi_valid_q;
+        gm_iag_src_dinfo = gm_iag_ftdi_q;
       end
       GM_DSRC_TWO: begin
-        gm_iag_dinfo_valid = gm_dip_two_valid_p0 && gm_iag_en_dip;
-        gm_iag_dinfo = gm_dip_two_dinfo_p0;
+        gm_iag_src_valid = gm_dip_two_valid_p0 && gm_iag_en_dip;
+        gm_iag_src_dinfo = gm_dip_two_dinfo_p0;
       end
       default: begin
-        gm_iag_dinfo_valid = 1'b0;
-        gm_iag_dinfo = gm_dip_two_dinfo_p0;
+        gm_iag_src_valid = 1'b0;
+        gm_iag_src_dinfo = gm_dip_two_dinfo_p0;
       end
     endcase
   end
 
-  // loop predictor lookup of the block in the register
+  assign gm_iag_own = gm_iag_dsrc_q == GM_DSRC_OWN;
+
+  // late btb way select
+  // B(k) is selected once with each way's entry and once without an entry, and the two
+  // partial-tag compares pick one of the three at the end of the cycle. When both ways match,
+  // the way bit named by B(k-1)'s exit breaks the tie.
+  wire [1:0] gm_iag_way_hit;
+  wire [CANDS-1:0] gm_iag_pick;
+
+  assign gm_iag_way_hit = gm_btb_hit_p0 & {2{gm_iag_en_btb}};
+  assign gm_iag_pick[0] = gm_iag_way_hit[0] && !(gm_iag_way_hit[1] && gm_iag_way_q);
+  assign gm_iag_pick[1] = gm_iag_way_hit[1] && !(gm_iag_way_hit[0] && !gm_iag_way_q);
+  assign gm_iag_pick[CAND_NONE] = !(|gm_iag_way_hit);
+
+  // loop predictor lookup per way
+  // Each way's decode information is looked up on its own when the block's decode
+  // information is its own entry's. Otherwise both lookups see the same source.
   assign gm_iag_lp_pc = gm_iag_pc_q;
-  assign gm_iag_lp_dinfo_valid = gm_iag_dinfo_valid;
-  assign gm_iag_lp_dinfo = gm_iag_dinfo;
+  assign gm_iag_lp_way_dinfo_valid[0] = gm_iag_own ? gm_iag_en_btb : gm_iag_src_valid;
+  assign gm_iag_lp_way_dinfo_valid[1] = gm_iag_own ? gm_iag_en_btb : gm_iag_src_valid;
+  assign gm_iag_lp_way_dinfo[0+:GM_DINFO_W] = gm_iag_own ?
+      gm_btb_way0_p0[GM_BTBE_DINFO_LSB+:GM_DINFO_W] : gm_iag_src_dinfo;
+  assign gm_iag_lp_way_dinfo[GM_DINFO_W+:GM_DINFO_W] = gm_iag_own ?
+      gm_btb_way1_p0[GM_BTBE_DINFO_LSB+:GM_DINFO_W] : gm_iag_src_dinfo;
+  assign gm_iag_lp_sel = {
+    gm_iag_pick[1], gm_iag_pick[0] || (gm_iag_pick[CAND_NONE] && !gm_iag_own)
+  };
 
   // loop predictor result of a waiting block
   // Training changes the loop predictor's entries while a block waits in the register, and a
   // waiting block can be fetched and delivered before it advances. The result of its first
   // lookup is kept, so the exit in its record never changes after the fetch side has checked it.
-  // A tag correction changes the decode information, so the repeated selection looks up again.
+  // The way that stands does not change while the block waits, so only its result is kept.
   reg gm_iag_lp_fresh_q;
   reg [1:0] gm_iag_lp_ovr_q;
   reg [1:0] gm_iag_lp_dir_q;
   reg [GM_LP_META_W-1:0] gm_iag_lp_meta_q;
-  wire [1:0] gm_iag_lp_ovr;
-  wire [1:0] gm_iag_lp_dir;
-  wire [GM_LP_META_W-1:0] gm_iag_lp_meta;
 
-  assign gm_iag_lp_ovr  = gm_iag_lp_fresh_q ? gm_lp_ovr_p0 : gm_iag_lp_ovr_q;
-  assign gm_iag_lp_dir  = gm_iag_lp_fresh_q ? gm_lp_dir_p0 : gm_iag_lp_dir_q;
-  assign gm_iag_lp_meta = gm_iag_lp_fresh_q ? gm_lp_meta_p0 : gm_iag_lp_meta_q;
-
-  // conditional directions after the loop override
-  // The override is known only a quarter of the cycle in. Everything that depends on a
-  // conditional direction is formed for both directions of each slot, and the final direction
-  // selects last.
+  // shared fields of every candidate
+  wire [HI_W-1:0] gm_iag_hi;
+  wire [HI_W-1:0] gm_iag_hi_up;
+  wire [HI_W-1:0] gm_iag_hi_down;
+  wire [LINE_W-1:0] gm_iag_line_inc;
   wire [1:0] gm_iag_cbp_dir;
-  wire [1:0] gm_iag_dir;
 
+  assign gm_iag_hi = gm_iag_pc_q[GM_VA_W-1:GM_BTBT_LOW_W+1];
+  assign gm_iag_hi_up = gm_iag_hi + 1'b1;
+  assign gm_iag_hi_down = gm_iag_hi - 1'b1;
+  assign gm_iag_line_inc = gm_iag_pc_q[GM_VA_W-1:6] + 1'b1;
   assign gm_iag_cbp_dir = gm_cbp_taken_p0 & {2{gm_iag_en_cond}};
-  assign gm_iag_dir = (gm_iag_lp_ovr & gm_iag_lp_dir) | (~gm_iag_lp_ovr & gm_iag_cbp_dir);
 
-  // final selection
+  // selection per candidate: way 0, way 1, no entry
+  wire [GM_BTBE_W-1:0] gm_iag_c_entry[0:CANDS-1];
+  wire gm_iag_c_entry_valid[0:CANDS-1];
+  wire [GM_VA_W-1:0] gm_iag_c_target0[0:CANDS-1];
+  wire [GM_VA_W-1:0] gm_iag_c_target1[0:CANDS-1];
+  wire gm_iag_c_dinfo_valid[0:CANDS-1];
+  wire [GM_DINFO_W-1:0] gm_iag_c_dinfo[0:CANDS-1];
+  wire [1:0] gm_iag_c_lp_ovr[0:CANDS-1];
+  wire [1:0] gm_iag_c_lp_dir[0:CANDS-1];
+  wire [GM_LP_META_W-1:0] gm_iag_c_lp_meta[0:CANDS-1];
+  wire [1:0] gm_iag_c_dir[0:CANDS-1];
+  wire [GM_EXIT_W-1:0] gm_iag_c_exit[0:CANDS-1];
+  wire [GM_VA_W-1:0] gm_iag_c_next_slot0[0:CANDS-1];
+  wire [GM_VA_W-1:0] gm_iag_c_next_slot1[0:CANDS-1];
+  wire [GM_VA_W-1:0] gm_iag_c_next_fall[0:CANDS-1];
+  wire [GM_VA_W-1:0] gm_iag_c_next[0:CANDS-1];
+  wire [GM_TYPE_W-1:0] gm_iag_c_type[0:CANDS-1];
+  wire [GM_RAS_OP_W-1:0] gm_iag_c_ras_op[0:CANDS-1];
+  wire [GM_VA_W-1:0] gm_iag_c_push[0:CANDS-1];
+  wire [1:0] gm_iag_c_hist_valid[0:CANDS-1];
+  wire [1:0] gm_iag_c_hist_taken[0:CANDS-1];
+  wire [GM_DINFO_W-1:0] gm_iag_c_dinfo_eff[0:CANDS-1];
+  wire [1:0] gm_iag_c_no_target[0:CANDS-1];
+  wire [GM_DINFO_W-1:0] gm_iag_c_rec_dinfo[0:CANDS-1];
+  wire [2:0] gm_iag_c_ways[0:CANDS-1];
+  wire gm_iag_c_next_way[0:CANDS-1];
+  wire gm_iag_c_ftdi_valid[0:CANDS-1];
+  wire [GM_REACH_W-1:0] gm_iag_c_next_reach[0:CANDS-1];
+  wire [GM_DSRC_W-1:0] gm_iag_c_next_dsrc[0:CANDS-1];
+
+  genvar c;
+  generate
+    for (c = 0; c < CANDS; c = c + 1) begin : g_cand
+      // the no-entry candidate reads way 0's fields and marks them invalid
+      assign gm_iag_c_entry[c] = (c == 1) ? gm_btb_way1_p0 : gm_btb_way0_p0;
+      assign gm_iag_c_entry_valid[c] = (c != CAND_NONE) && gm_iag_en_btb;
+      assign gm_iag_c_target0[c] = expand_target(
+          gm_iag_c_entry[c][GM_BTBE_TGT0_LSB+:GM_BTBT_W], gm_iag_hi, gm_iag_hi_up, gm_iag_hi_down
+      );
+      assign gm_iag_c_target1[c] = expand_target(
+          gm_iag_c_entry[c][GM_BTBE_TGT1_LSB+:GM_BTBT_W], gm_iag_hi, gm_iag_hi_up, gm_iag_hi_down
+      );
+      assign gm_iag_c_dinfo_valid[c] = gm_iag_own ? gm_iag_c_entry_valid[c] : gm_iag_src_valid;
+      assign gm_iag_c_dinfo[c] = gm_iag_own ? gm_iag_c_entry[c][GM_BTBE_DINFO_LSB+:GM_DINFO_W] :
+          gm_iag_src_dinfo;
+
+      // loop override of this candidate's lookup
+      // Without an entry of its own the block has no decode information to look up. A waiting
+      // block keeps the result of its first cycle, which was this one's.
+      if (c == CAND_NONE) begin : g_lp_none
+        wire gm_iag_lp_none;
+
+        assign gm_iag_lp_none = gm_iag_own && gm_iag_lp_fresh_q;
+        assign gm_iag_c_lp_ovr[c] = gm_iag_lp_none ? 2'b00 :
+            gm_iag_lp_fresh_q ? gm_lp_way_ovr_p0[1:0] : gm_iag_lp_ovr_q;
+        assign gm_iag_c_lp_dir[c] = gm_iag_lp_none ? 2'b00 :
+            gm_iag_lp_fresh_q ? gm_lp_way_dir_p0[1:0] : gm_iag_lp_dir_q;
+        assign gm_iag_c_lp_meta[c] = gm_iag_lp_none ? {GM_LP_META_W{1'b0}} :
+            gm_iag_lp_fresh_q ? gm_lp_way_meta_p0[0+:GM_LP_META_W] : gm_iag_lp_meta_q;
+      end else begin : g_lp_way
+        assign gm_iag_c_lp_ovr[c] = gm_iag_lp_fresh_q ? gm_lp_way_ovr_p0[2*c+:2] : gm_iag_lp_ovr_q;
+        assign gm_iag_c_lp_dir[c] = gm_iag_lp_fresh_q ? gm_lp_way_dir_p0[2*c+:2] : gm_iag_lp_dir_q;
+        assign gm_iag_c_lp_meta[c] = gm_iag_lp_fresh_q ?
+            gm_lp_way_meta_p0[c*GM_LP_META_W+:GM_LP_META_W] : gm_iag_lp_meta_q;
+      end
+
+      // The override is known only a quarter of the cycle in. gm_iag_exit forms everything that
+      // depends on a conditional direction for both directions of each slot, and the final
+      // direction selects last.
+      assign gm_iag_c_dir[c] = (gm_iag_c_lp_ovr[c] & gm_iag_c_lp_dir[c]) |
+          (~gm_iag_c_lp_ovr[c] & gm_iag_cbp_dir);
+
+      gm_iag_exit u_sel (
+          .gm_iag_pc(gm_iag_pc_q[GM_VA_W-1:1]),
+          .gm_iag_line_inc(gm_iag_line_inc),
+          .gm_iag_dinfo_valid(gm_iag_c_dinfo_valid[c]),
+          .gm_iag_dinfo(gm_iag_c_dinfo[c]),
+          .gm_iag_cond_taken(gm_iag_c_dir[c]),
+          .gm_iag_dir_valid({2{gm_iag_c_entry_valid[c]}}),
+          .gm_iag_target0(gm_iag_c_target0[c]),
+          .gm_iag_target1(gm_iag_c_target1[c]),
+          .gm_iag_ras_valid(gm_ras_valid_p0 && gm_iag_en_ras),
+          .gm_iag_ras_top(gm_ras_top_p0),
+          .gm_iag_ind_valid(gm_ijp_valid_p0 && gm_iag_en_ijp),
+          .gm_iag_ind_target(gm_ijp_target_p0),
+          .gm_iag_ovr_valid(2'b00),
+          .gm_iag_ovr_taken(2'b00),
+          .gm_iag_ovr_target(gm_ijp_target_p0),
+          .gm_iag_exit(gm_iag_c_exit[c]),
+          .gm_iag_next_slot0(gm_iag_c_next_slot0[c]),
+          .gm_iag_next_slot1(gm_iag_c_next_slot1[c]),
+          .gm_iag_next_fall(gm_iag_c_next_fall[c]),
+          .gm_iag_exit_type(gm_iag_c_type[c]),
+          .gm_iag_ras_op(gm_iag_c_ras_op[c]),
+          .gm_iag_push_pc(gm_iag_c_push[c]),
+          .gm_iag_hist_valid(gm_iag_c_hist_valid[c]),
+          .gm_iag_hist_taken(gm_iag_c_hist_taken[c]),
+          .gm_iag_dinfo_eff(gm_iag_c_dinfo_eff[c])
+      );
+
+      // one-hot exit bits select in one and-or level
+      assign gm_iag_c_next[c] = ({GM_VA_W{gm_iag_c_exit[c][0]}} & gm_iag_c_next_slot0[c]) |
+          ({GM_VA_W{gm_iag_c_exit[c][1]}} & gm_iag_c_next_slot1[c]) |
+          ({GM_VA_W{gm_iag_c_exit[c] == GM_EXIT_FALL}} & gm_iag_c_next_fall[c]);
+
+      // A conditional slot that the predictor takes has no target without the block's own
+      // entry. The slot is left out of the record's decode information, so the aligner finds it
+      // and the misfetch repair follows the recorded direction to the predecoded target.
+      if (c == CAND_NONE) begin : g_drop
+        assign gm_iag_c_no_target[c] = {2{gm_iag_en_btb}} & gm_iag_c_dir[c] &
+            gm_iag_c_hist_valid[c];
+      end else begin : g_keep
+        assign gm_iag_c_no_target[c] = 2'b00;
+      end
+      assign gm_iag_c_rec_dinfo[c] = drop_slots(gm_iag_c_dinfo_eff[c], gm_iag_c_no_target[c]);
+
+      // successor
+      assign gm_iag_c_ways[c] = gm_iag_c_entry_valid[c] ?
+          gm_iag_c_entry[c][GM_BTBE_WAYS_LSB+:3] : 3'b000;
+      assign gm_iag_c_next_way[c] = way_bit(gm_iag_c_ways[c], gm_iag_c_exit[c]);
+      assign gm_iag_c_ftdi_valid[c] = gm_iag_c_entry_valid[c] &&
+          gm_iag_c_entry[c][GM_BTBE_FTDI_VALID_BIT];
+      assign gm_iag_c_next_reach[c] = (gm_iag_c_exit[c] == GM_EXIT_FALL) ? GM_REACH_FALL :
+          (gm_iag_c_type[c] == GM_TYPE_RET) ? GM_REACH_RET : GM_REACH_TAKEN;
+      assign gm_iag_c_next_dsrc[c] = (gm_iag_c_next_reach[c] == GM_REACH_TAKEN) ? GM_DSRC_OWN :
+          (gm_iag_c_next_reach[c] == GM_REACH_RET) ? GM_DSRC_RET :
+          gm_iag_c_ftdi_valid[c] ? GM_DSRC_FTSUCC : GM_DSRC_TWO;
+    end
+  endgenerate
+
+  // the tag compares select
   wire [GM_EXIT_W-1:0] gm_iag_sel_exit;
   wire [GM_VA_W-1:0] gm_iag_sel_next;
-  wire [GM_VA_W-1:0] gm_iag_sel_next_slot0;
-  wire [GM_VA_W-1:0] gm_iag_sel_next_slot1;
-  wire [GM_VA_W-1:0] gm_iag_sel_next_fall;
-  wire [GM_TYPE_W-1:0] gm_iag_sel_type;
   wire [GM_RAS_OP_W-1:0] gm_iag_sel_ras_op;
   wire [GM_VA_W-1:0] gm_iag_sel_push;
   wire [1:0] gm_iag_sel_hist_valid;
   wire [1:0] gm_iag_sel_hist_taken;
   wire [GM_DINFO_W-1:0] gm_iag_sel_dinfo;
+  wire gm_iag_dinfo_valid;
+  wire [GM_DINFO_W-1:0] gm_iag_rec_dinfo;
+  wire [1:0] gm_iag_dir;
+  wire [GM_VA_W-1:0] gm_iag_target0;
+  wire [GM_VA_W-1:0] gm_iag_target1;
+  wire gm_iag_entry_valid;
+  wire [2:0] gm_iag_ways;
+  wire gm_iag_next_ftdi_valid;
+  wire [GM_DINFO_W-1:0] gm_iag_next_ftdi;
+  wire gm_iag_next_way;
+  wire [GM_REACH_W-1:0] gm_iag_next_reach;
+  wire [GM_DSRC_W-1:0] gm_iag_next_dsrc;
+  wire [1:0] gm_iag_lp_ovr;
+  wire [1:0] gm_iag_lp_dir;
+  wire [GM_LP_META_W-1:0] gm_iag_lp_meta;
+  wire gm_iag_noent;
 
-  gm_iag_exit u_sel (
-      .gm_iag_pc(gm_iag_pc_q[GM_VA_W-1:1]),
-      .gm_iag_line_inc(gm_iag_line_inc),
-      .gm_iag_dinfo_valid(gm_iag_dinfo_valid),
-      .gm_iag_dinfo(gm_iag_dinfo),
-      .gm_iag_cond_taken(gm_iag_dir),
-      .gm_iag_dir_valid({2{gm_iag_entry_use}}),
-      .gm_iag_target0(gm_iag_target0),
-      .gm_iag_target1(gm_iag_target1),
-      .gm_iag_ras_valid(gm_ras_valid_p0 && gm_iag_en_ras),
-      .gm_iag_ras_top(gm_ras_top_p0),
-      .gm_iag_ind_valid(gm_ijp_valid_p0 && gm_iag_en_ijp),
-      .gm_iag_ind_target(gm_ijp_target_p0),
-      .gm_iag_ovr_valid(2'b00),
-      .gm_iag_ovr_taken(2'b00),
-      .gm_iag_ovr_target(gm_ijp_target_p0),
-      .gm_iag_exit(gm_iag_sel_exit),
-      .gm_iag_next_slot0(gm_iag_sel_next_slot0),
-      .gm_iag_next_slot1(gm_iag_sel_next_slot1),
-      .gm_iag_next_fall(gm_iag_sel_next_fall),
-      .gm_iag_exit_type(gm_iag_sel_type),
-      .gm_iag_ras_op(gm_iag_sel_ras_op),
-      .gm_iag_push_pc(gm_iag_sel_push),
-      .gm_iag_hist_valid(gm_iag_sel_hist_valid),
-      .gm_iag_hist_taken(gm_iag_sel_hist_taken),
-      .gm_iag_dinfo_eff(gm_iag_sel_dinfo)
-  );
+  assign gm_iag_sel_exit = ({GM_EXIT_W{gm_iag_pick[0]}} & gm_iag_c_exit[0]) |
+      ({GM_EXIT_W{gm_iag_pick[1]}} & gm_iag_c_exit[1]) |
+      ({GM_EXIT_W{gm_iag_pick[2]}} & gm_iag_c_exit[2]);
+  assign gm_iag_sel_next = ({GM_VA_W{gm_iag_pick[0]}} & gm_iag_c_next[0]) |
+      ({GM_VA_W{gm_iag_pick[1]}} & gm_iag_c_next[1]) |
+      ({GM_VA_W{gm_iag_pick[2]}} & gm_iag_c_next[2]);
+  assign gm_iag_sel_ras_op = ({GM_RAS_OP_W{gm_iag_pick[0]}} & gm_iag_c_ras_op[0]) |
+      ({GM_RAS_OP_W{gm_iag_pick[1]}} & gm_iag_c_ras_op[1]) |
+      ({GM_RAS_OP_W{gm_iag_pick[2]}} & gm_iag_c_ras_op[2]);
+  assign gm_iag_sel_push = ({GM_VA_W{gm_iag_pick[0]}} & gm_iag_c_push[0]) |
+      ({GM_VA_W{gm_iag_pick[1]}} & gm_iag_c_push[1]) |
+      ({GM_VA_W{gm_iag_pick[2]}} & gm_iag_c_push[2]);
+  assign gm_iag_sel_hist_valid = ({2{gm_iag_pick[0]}} & gm_iag_c_hist_valid[0]) |
+      ({2{gm_iag_pick[1]}} & gm_iag_c_hist_valid[1]) |
+      ({2{gm_iag_pick[2]}} & gm_iag_c_hist_valid[2]);
+  assign gm_iag_sel_hist_taken = ({2{gm_iag_pick[0]}} & gm_iag_c_hist_taken[0]) |
+      ({2{gm_iag_pick[1]}} & gm_iag_c_hist_taken[1]) |
+      ({2{gm_iag_pick[2]}} & gm_iag_c_hist_taken[2]);
+  assign gm_iag_sel_dinfo = ({GM_DINFO_W{gm_iag_pick[0]}} & gm_iag_c_dinfo_eff[0]) |
+      ({GM_DINFO_W{gm_iag_pick[1]}} & gm_iag_c_dinfo_eff[1]) |
+      ({GM_DINFO_W{gm_iag_pick[2]}} & gm_iag_c_dinfo_eff[2]);
+  assign gm_iag_dinfo_valid = (gm_iag_pick[0] && gm_iag_c_dinfo_valid[0]) ||
+      (gm_iag_pick[1] && gm_iag_c_dinfo_valid[1]) || (gm_iag_pick[2] && gm_iag_c_dinfo_valid[2]);
+  assign gm_iag_rec_dinfo = ({GM_DINFO_W{gm_iag_pick[0]}} & gm_iag_c_rec_dinfo[0]) |
+      ({GM_DINFO_W{gm_iag_pick[1]}} & gm_iag_c_rec_dinfo[1]) |
+      ({GM_DINFO_W{gm_iag_pick[2]}} & gm_iag_c_rec_dinfo[2]);
+  assign gm_iag_dir = ({2{gm_iag_pick[0]}} & gm_iag_c_dir[0]) |
+      ({2{gm_iag_pick[1]}} & gm_iag_c_dir[1]) | ({2{gm_iag_pick[2]}} & gm_iag_c_dir[2]);
+  assign gm_iag_target0 = gm_iag_pick[1] ? gm_iag_c_target0[1] : gm_iag_c_target0[0];
+  assign gm_iag_target1 = gm_iag_pick[1] ? gm_iag_c_target1[1] : gm_iag_c_target1[0];
+  assign gm_iag_entry_valid = !gm_iag_pick[CAND_NONE];
+  assign gm_iag_ways = gm_iag_pick[1] ? gm_iag_c_ways[1] : gm_iag_pick[0] ? gm_iag_c_ways[0] :
+      3'b000;
+  assign gm_iag_next_ftdi_valid = (gm_iag_pick[0] && gm_iag_c_ftdi_valid[0]) ||
+      (gm_iag_pick[1] && gm_iag_c_ftdi_valid[1]);
+  assign gm_iag_next_ftdi = gm_iag_pick[1] ? gm_iag_c_entry[1][GM_BTBE_FTDI_LSB+:GM_DINFO_W] :
+      gm_iag_c_entry[0][GM_BTBE_FTDI_LSB+:GM_DINFO_W];
+  assign gm_iag_next_way = (gm_iag_pick[0] && gm_iag_c_next_way[0]) ||
+      (gm_iag_pick[1] && gm_iag_c_next_way[1]);
+  assign gm_iag_next_reach = ({GM_REACH_W{gm_iag_pick[0]}} & gm_iag_c_next_reach[0]) |
+      ({GM_REACH_W{gm_iag_pick[1]}} & gm_iag_c_next_reach[1]) |
+      ({GM_REACH_W{gm_iag_pick[2]}} & gm_iag_c_next_reach[2]);
+  assign gm_iag_next_dsrc = ({GM_DSRC_W{gm_iag_pick[0]}} & gm_iag_c_next_dsrc[0]) |
+      ({GM_DSRC_W{gm_iag_pick[1]}} & gm_iag_c_next_dsrc[1]) |
+      ({GM_DSRC_W{gm_iag_pick[2]}} & gm_iag_c_next_dsrc[2]);
+  assign gm_iag_lp_ovr = ({2{gm_iag_pick[0]}} & gm_iag_c_lp_ovr[0]) |
+      ({2{gm_iag_pick[1]}} & gm_iag_c_lp_ovr[1]) | ({2{gm_iag_pick[2]}} & gm_iag_c_lp_ovr[2]);
+  assign gm_iag_lp_dir = ({2{gm_iag_pick[0]}} & gm_iag_c_lp_dir[0]) |
+      ({2{gm_iag_pick[1]}} & gm_iag_c_lp_dir[1]) | ({2{gm_iag_pick[2]}} & gm_iag_c_lp_dir[2]);
+  assign gm_iag_lp_meta = ({GM_LP_META_W{gm_iag_pick[0]}} & gm_iag_c_lp_meta[0]) |
+      ({GM_LP_META_W{gm_iag_pick[1]}} & gm_iag_c_lp_meta[1]) |
+      ({GM_LP_META_W{gm_iag_pick[2]}} & gm_iag_c_lp_meta[2]);
+  assign gm_iag_noent = gm_iag_pick[CAND_NONE] && gm_iag_en_btb;
 
-  // one-hot exit bits select in one and-or level
-  assign gm_iag_sel_next = ({GM_VA_W{gm_iag_sel_exit[0]}} & gm_iag_sel_next_slot0) |
-      ({GM_VA_W{gm_iag_sel_exit[1]}} & gm_iag_sel_next_slot1) |
-      ({GM_VA_W{gm_iag_sel_exit == GM_EXIT_FALL}} & gm_iag_sel_next_fall);
+  // selection results read by the testbench only
+  wire gm_iag_unused;
+  assign gm_iag_unused = ^{gm_iag_sel_dinfo, gm_iag_noent};
 
-  // partial-tag check where the entry matters
-  // The need for the entry is formed for both directions of each slot before the override
-  // selects, which keeps the late direction two gates from the advance.
-  wire [3:0] gm_iag_need_dir;
-  wire gm_iag_sel_need_entry;
-  wire gm_iag_matters;
-  wire gm_iag_tagfix;
-
-  assign gm_iag_need_dir[0] = need_entry(gm_iag_sel_dinfo, 2'b00);
-  assign gm_iag_need_dir[1] = need_entry(gm_iag_sel_dinfo, 2'b01);
-  assign gm_iag_need_dir[2] = need_entry(gm_iag_sel_dinfo, 2'b10);
-  assign gm_iag_need_dir[3] = need_entry(gm_iag_sel_dinfo, 2'b11);
-  assign gm_iag_sel_need_entry = gm_iag_need_dir[gm_iag_dir];
-  assign gm_iag_matters = ((gm_iag_dsrc_q == GM_DSRC_OWN) || gm_iag_sel_need_entry) &&
-      gm_iag_entry_use && !gm_iag_fixed_q;
   // the canonical check of a target has a cycle of its own, so it stays off the advance path
   wire gm_iag_ready;
 
-  assign gm_iag_ready  = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_check_q;
-  assign gm_iag_tagfix = gm_iag_ready && gm_iag_matters && !gm_iag_hit_pred;
+  assign gm_iag_ready = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_check_q;
 
   // redirect requests
   wire gm_iag_win_valid;
@@ -644,25 +763,11 @@ module gm_iag (
   assign gm_iag_sq_kind = gm_iag_win_kind;
   assign gm_iag_sq_ftq_idx = gm_iag_win_idx;
 
-  // A conditional slot that the predictor takes has no target without the block's own entry.
-  // Its slot is left out of the record's decode information, so the aligner finds it and the
-  // misfetch repair follows the recorded direction to the predecoded target.
-  wire [1:0] gm_iag_no_target;
-  wire [GM_DINFO_W-1:0] gm_iag_rec_dinfo;
-
-  assign gm_iag_no_target[0] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_dir[0] &&
-      gm_iag_sel_hist_valid[0];
-  assign gm_iag_no_target[1] = gm_iag_en_btb && gm_iag_noent_q && gm_iag_dir[1] &&
-      gm_iag_sel_hist_valid[1];
-  assign gm_iag_rec_dinfo = drop_slots(gm_iag_sel_dinfo, gm_iag_no_target);
-
   // record of the block in the register
-  reg [GM_FR_W-1:0] gm_iag_rec;
+  reg  [  GM_FR_W-1:0] gm_iag_rec;
   wire [GM_DSRC_W-1:0] gm_iag_dsrc_eff;
-  wire gm_iag_next_ftdi_valid;
 
   assign gm_iag_dsrc_eff = gm_iag_dinfo_valid ? gm_iag_dsrc_q : GM_DSRC_NONE;
-  assign gm_iag_next_ftdi_valid = gm_iag_entry_valid && gm_iag_entry[GM_BTBE_FTDI_VALID_BIT];
 
   always @(*) begin
     gm_iag_rec = {GM_FR_W{1'b0}};
@@ -678,7 +783,7 @@ module gm_iag (
     gm_iag_rec[GM_FR_RAS_LSB+:GM_VA_W] = gm_ras_top_p0;
     gm_iag_rec[GM_FR_WAYS_LSB+:3] = gm_iag_ways;
     gm_iag_rec[GM_FR_BTBHIT_LSB+:2] = gm_btb_hit_p0 & {2{gm_iag_en_btb}};
-    gm_iag_rec[GM_FR_FTDI_LSB+:GM_DINFO_W] = gm_iag_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W];
+    gm_iag_rec[GM_FR_FTDI_LSB+:GM_DINFO_W] = gm_iag_next_ftdi;
     gm_iag_rec[GM_FR_FTDIV_BIT] = gm_iag_next_ftdi_valid;
     gm_iag_rec[GM_FR_EXIT_LSB+:GM_EXIT_W] = gm_iag_sel_exit;
     gm_iag_rec[GM_FR_OWNER_LSB+:GM_OWNER_W] = gm_cfg_owner;
@@ -819,8 +924,8 @@ module gm_iag (
   // advance
   wire gm_iag_fault_write;
 
-  assign gm_iag_adv_p0 = gm_iag_ready && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_tagfix &&
-      !gm_iag_req_valid_q && !gm_iag_port_req;
+  assign gm_iag_adv_p0 = gm_iag_ready && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_req_valid_q &&
+      !gm_iag_port_req;
   assign gm_iag_fault_write = gm_iag_has_entry && gm_iag_fault_q && !gm_iag_stop_q &&
       !gm_iag_rdr_restart;
 
@@ -832,19 +937,26 @@ module gm_iag (
   assign gm_iag_ras_push_pc_p0 = gm_iag_sel_push;
 
   // loop predictor speculative update
-  // A selection repeated for a tag correction and the catch-up advance of a block that never
-  // left the register are not advances, so neither counts. The loop predictor updates from its
-  // live lookup, so a block that waited updates only the entries that it hit in its first
-  // lookup and still hits in the same way (the set follows from the address).
+  // The catch-up advance of a block that never left the register is not an advance, so it does
+  // not count. The loop predictor updates from its live lookup, so a block that waited updates
+  // only the entries that it hit in its first lookup and still hits in the same way (the set
+  // follows from the address).
+  wire [1:0] gm_iag_lp_live_hit;
   wire [1:0] gm_iag_lp_still;
+
+  assign gm_iag_lp_live_hit = gm_iag_pick[1] ? gm_lp_way_hit_p0[3:2] : gm_lp_way_hit_p0[1:0];
 
   genvar ls;
   generate
     for (ls = 0; ls < 2; ls = ls + 1) begin : g_lp_still
+      wire [GM_LP_WAY_W-1:0] gm_iag_lp_live_way;
+
+      assign gm_iag_lp_live_way = gm_iag_pick[1] ?
+          gm_lp_way_meta_p0[GM_LP_META_W+ls*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] :
+          gm_lp_way_meta_p0[ls*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W];
       assign gm_iag_lp_still[ls] = gm_iag_lp_fresh_q ||
-          (gm_iag_lp_meta_q[ls*GM_LP_MS_W+GM_LP_MS_HIT_BIT] && gm_lp_hit_p0[ls] &&
-           (gm_iag_lp_meta_q[ls*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] ==
-            gm_lp_meta_p0[ls*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]));
+          (gm_iag_lp_meta_q[ls*GM_LP_MS_W+GM_LP_MS_HIT_BIT] && gm_iag_lp_live_hit[ls] &&
+           (gm_iag_lp_meta_q[ls*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] == gm_iag_lp_live_way));
     end
   endgenerate
 
@@ -877,16 +989,10 @@ module gm_iag (
   // level. The record itself leaves that field clear.
   wire [GM_VA_W-1:0] gm_iag_live_next;
 
-  assign gm_iag_live_next = ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[0]}} &
-      gm_iag_sel_next_slot0) | ({GM_VA_W{gm_iag_wr_live && gm_iag_sel_exit[1]}} &
-      gm_iag_sel_next_slot1) | ({GM_VA_W{gm_iag_wr_live && (gm_iag_sel_exit == GM_EXIT_FALL)}} &
-      gm_iag_sel_next_fall);
+  assign gm_iag_live_next = {GM_VA_W{gm_iag_wr_live}} & gm_iag_sel_next;
   assign gm_iag_ftq_rec_p0 = ({GM_FR_W{gm_iag_wr_fix}} & gm_iag_fix_rec) |
       ({GM_FR_W{gm_iag_wr_fault}} & gm_iag_fault_rec) | ({GM_FR_W{gm_iag_wr_live}} & gm_iag_rec) |
       ({{(GM_FR_W - GM_FR_NEXT_LSB - GM_VA_W) {1'b0}}, gm_iag_live_next, {GM_FR_NEXT_LSB{1'b0}}});
-
-  // a record written before its tag correction is not final, and the check stage waits for it
-  assign gm_iag_ftq_wr_settled = gm_iag_rdr_restart || gm_iag_fault_q || !gm_iag_tagfix;
 
   assign gm_iag_alloc_idx = gm_iag_rdr_restart ? (gm_iag_x_free ? idx_inc(
       gm_iag_m_next
@@ -962,40 +1068,6 @@ module gm_iag (
   // the return table is read only for an X reached by a return
   assign gm_iag_restart_pc = gm_iag_x_ret_pc;
 
-  // way of X from the restored row
-  // When X was fetched from the request, its address is a register, so its BTB ways are
-  // checked against the output stage of row m in the repair cycle. X then enters with its way
-  // settled and needs no tag correction, and its record is final from its first write.
-  wire [GM_BTB_P_W-1:0] gm_iag_x_out[0:1];
-  wire [GM_BTB_TAG_W-1:0] gm_iag_x_tag;
-  wire gm_iag_x_look;
-  wire [1:0] gm_iag_x_hit;
-  wire gm_iag_x_settle;
-  wire gm_iag_x_way_settled;
-
-  assign gm_iag_x_out[0] = gm_iag_restore_btb[GM_BTB_S_OUT_E_LSB+:GM_BTB_P_W];
-  assign gm_iag_x_out[1] = gm_iag_restore_btb[GM_BTB_S_OUT_E_LSB+GM_BTB_P_W+:GM_BTB_P_W];
-  assign gm_iag_x_tag = gm_iag_fast_pc_q[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
-      gm_iag_fast_pc_q[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
-  assign gm_iag_x_look = gm_iag_restore_btb[GM_BTB_S_OUT_VLD_BIT] && gm_iag_en_btb;
-  assign gm_iag_x_hit[0] = gm_iag_x_look && gm_iag_x_out[0][GM_BTB_P_OK_BIT] &&
-      (gm_iag_x_out[0][GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_iag_x_tag);
-  assign gm_iag_x_hit[1] = gm_iag_x_look && gm_iag_x_out[1][GM_BTB_P_OK_BIT] &&
-      (gm_iag_x_out[1][GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_iag_x_tag);
-  assign gm_iag_x_settle = gm_iag_restore_p0 && gm_iag_fast_q && !gm_iag_fast_entry_q;
-  assign gm_iag_x_way_settled = gm_iag_x_hit[gm_iag_x_way] ? gm_iag_x_way :
-      gm_iag_x_hit[!gm_iag_x_way] ? !gm_iag_x_way : gm_iag_x_way;
-
-  // next block
-  wire [GM_REACH_W-1:0] gm_iag_next_reach;
-  wire [ GM_DSRC_W-1:0] gm_iag_next_dsrc;
-
-  assign gm_iag_next_reach = (gm_iag_sel_exit == GM_EXIT_FALL) ? GM_REACH_FALL :
-      (gm_iag_sel_type == GM_TYPE_RET) ? GM_REACH_RET : GM_REACH_TAKEN;
-  assign gm_iag_next_dsrc = (gm_iag_next_reach == GM_REACH_TAKEN) ? GM_DSRC_OWN :
-      (gm_iag_next_reach == GM_REACH_RET) ? GM_DSRC_RET :
-      gm_iag_next_ftdi_valid ? GM_DSRC_FTSUCC : GM_DSRC_TWO;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_lp_fresh_q <= 1'b1;
@@ -1003,11 +1075,11 @@ module gm_iag (
       gm_iag_lp_dir_q   <= 2'b00;
       gm_iag_lp_meta_q  <= {GM_LP_META_W{1'b0}};
     end else begin
-      gm_iag_lp_fresh_q <= gm_iag_boot_q || gm_iag_rdr_restart || gm_iag_adv_p0 || gm_iag_tagfix;
+      gm_iag_lp_fresh_q <= gm_iag_boot_q || gm_iag_rdr_restart || gm_iag_adv_p0;
       if (gm_iag_lp_fresh_q) begin
-        gm_iag_lp_ovr_q  <= gm_lp_ovr_p0;
-        gm_iag_lp_dir_q  <= gm_lp_dir_p0;
-        gm_iag_lp_meta_q <= gm_lp_meta_p0;
+        gm_iag_lp_ovr_q  <= gm_iag_lp_ovr;
+        gm_iag_lp_dir_q  <= gm_iag_lp_dir;
+        gm_iag_lp_meta_q <= gm_iag_lp_meta;
       end
     end
   end
@@ -1029,8 +1101,6 @@ module gm_iag (
       gm_iag_stop_q <= 1'b0;
       gm_iag_check_q <= 1'b0;
       gm_iag_row_pend_q <= 1'b0;
-      gm_iag_noent_q <= 1'b0;
-      gm_iag_fixed_q <= 1'b0;
       gm_iag_way_q <= 1'b0;
       gm_iag_ftdi_valid_q <= 1'b0;
       gm_iag_pc_q <= {GM_VA_W{1'b0}};
@@ -1059,9 +1129,7 @@ module gm_iag (
         gm_iag_stop_q <= 1'b0;
         gm_iag_check_q <= gm_iag_x_check && !gm_iag_fast_q;
         gm_iag_row_pend_q <= 1'b1;
-        gm_iag_noent_q <= gm_iag_x_settle && !(|gm_iag_x_hit);
-        gm_iag_fixed_q <= gm_iag_x_settle;
-        gm_iag_way_q <= gm_iag_x_settle ? gm_iag_x_way_settled : gm_iag_x_way;
+        gm_iag_way_q <= gm_iag_x_way;
         gm_iag_ftdi_valid_q <= gm_iag_x_ftdi_valid;
         gm_iag_pc_q <= gm_iag_x_pc;
         gm_iag_idx_q <= gm_iag_m_next;
@@ -1075,16 +1143,14 @@ module gm_iag (
       end else if (gm_iag_adv_p0) begin
         gm_iag_check_q <= 1'b0;
         gm_iag_row_pend_q <= 1'b1;
-        gm_iag_noent_q <= 1'b0;
-        gm_iag_fixed_q <= 1'b0;
-        gm_iag_way_q <= way_bit(gm_iag_ways, gm_iag_sel_exit);
+        gm_iag_way_q <= gm_iag_next_way;
         gm_iag_ftdi_valid_q <= gm_iag_next_ftdi_valid;
         gm_iag_pc_q <= gm_iag_sel_next;
         gm_iag_idx_q <= gm_iag_next_idx;
         gm_iag_prev_idx_q <= gm_iag_idx_q;
         gm_iag_reach_q <= gm_iag_next_reach;
         gm_iag_dsrc_q <= gm_iag_next_dsrc;
-        gm_iag_ftdi_q <= gm_iag_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W];
+        gm_iag_ftdi_q <= gm_iag_next_ftdi;
       end else begin
         // a row write displaced by a checkpoint read stays pending until it is done
         gm_iag_check_q <= 1'b0;
@@ -1093,11 +1159,6 @@ module gm_iag (
         gm_iag_row_pend_q <= gm_iag_row_pend_q && !gm_iag_ckpt_done;
         if (gm_iag_wait_q && (gm_ftq_head_idx != gm_iag_idx_q)) begin
           gm_iag_wait_q <= 1'b0;
-        end
-        if (gm_iag_tagfix) begin
-          gm_iag_way_q   <= gm_iag_hit_other ? !gm_iag_way_q : gm_iag_way_q;
-          gm_iag_noent_q <= !gm_iag_hit_other;
-          gm_iag_fixed_q <= 1'b1;
         end
       end
     end

@@ -6,12 +6,13 @@ module gm_lp (
     gm_cfg_owner,
     gm_cfg_flush,
     gm_iag_lp_pc,
-    gm_iag_lp_dinfo_valid,
-    gm_iag_lp_dinfo,
-    gm_lp_hit_p0,
-    gm_lp_ovr_p0,
-    gm_lp_dir_p0,
-    gm_lp_meta_p0,
+    gm_iag_lp_way_dinfo_valid,
+    gm_iag_lp_way_dinfo,
+    gm_lp_way_hit_p0,
+    gm_lp_way_ovr_p0,
+    gm_lp_way_dir_p0,
+    gm_lp_way_meta_p0,
+    gm_iag_lp_sel,
     gm_iag_lp_adv,
     gm_iag_lp_reach,
     gm_iag_lp_taken,
@@ -41,12 +42,13 @@ module gm_lp (
   input [GM_OWNER_W-1:0] gm_cfg_owner;
   input [GM_FL_W-1:0] gm_cfg_flush;
   input [GM_VA_W-1:0] gm_iag_lp_pc;
-  input gm_iag_lp_dinfo_valid;
-  input [GM_DINFO_W-1:0] gm_iag_lp_dinfo;
-  output [1:0] gm_lp_hit_p0;
-  output [1:0] gm_lp_ovr_p0;
-  output [1:0] gm_lp_dir_p0;
-  output [GM_LP_META_W-1:0] gm_lp_meta_p0;
+  input [1:0] gm_iag_lp_way_dinfo_valid;
+  input [2*GM_DINFO_W-1:0] gm_iag_lp_way_dinfo;
+  output [3:0] gm_lp_way_hit_p0;
+  output [3:0] gm_lp_way_ovr_p0;
+  output [3:0] gm_lp_way_dir_p0;
+  output [2*GM_LP_META_W-1:0] gm_lp_way_meta_p0;
+  input [1:0] gm_iag_lp_sel;
   input gm_iag_lp_adv;
   input [1:0] gm_iag_lp_reach;
   input [1:0] gm_iag_lp_taken;
@@ -67,6 +69,7 @@ module gm_lp (
   integer s;
   integer e;
   integer w;
+  integer q;
 
   function automatic [GM_LP_CNT_W-1:0] count_inc;
     input [GM_LP_CNT_W-1:0] count;
@@ -107,118 +110,143 @@ module gm_lp (
   assign gm_lp_en = gm_cfg_lp_en;
   assign gm_lp_flush = gm_cfg_flush[GM_FL_LP];
 
-  // lookup of both slots
-  wire [2*GM_LP_SET_W-1:0] gm_lp_set_p0;
-  wire [2*GM_LP_TAG_W-1:0] gm_lp_tag_p0;
+  // lookup of both slots, once per btb way's decode information
+  // Lookup q serves slot q % 2 of way q / 2. The final selection names the way that stands
+  // (gm_iag_lp_sel, one-hot, clear when the block has no decode information of its own).
+  wire [4*GM_LP_SET_W-1:0] gm_lp_set_p0;
+  wire [4*GM_LP_TAG_W-1:0] gm_lp_tag_p0;
 
   genvar g;
   generate
-    for (g = 0; g < 2; g = g + 1) begin : g_index
+    for (g = 0; g < 4; g = g + 1) begin : g_index
       gm_lp_index u_index (
-          .gm_lp_pc (gm_iag_lp_pc),
-          .gm_lp_off(gm_iag_lp_dinfo[g*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W]),
+          .gm_lp_pc(gm_iag_lp_pc),
+          .gm_lp_off(gm_iag_lp_way_dinfo[(g/2)*GM_DINFO_W+(g%2)*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W]),
           .gm_lp_set(gm_lp_set_p0[g*GM_LP_SET_W+:GM_LP_SET_W]),
           .gm_lp_tag(gm_lp_tag_p0[g*GM_LP_TAG_W+:GM_LP_TAG_W])
       );
     end
   endgenerate
 
-  // Every entry is compared with both slots' tags while the sets are formed, and the set then
+  // Every entry is compared with each lookup's tag while the sets are formed, and the set then
   // picks four compare bits, which keeps the tag mux off the lookup path.
-  reg [1:0] gm_lp_cond_p0;
+  reg [3:0] gm_lp_cond_p0;
   reg [GM_LP_ENTRIES-1:0] gm_lp_tag_hit_p0;
-  reg [2*GM_LP_WAYS-1:0] gm_lp_match_p0;
-  reg [2*GM_LP_WAY_W-1:0] gm_lp_way_p0;
-  reg [2*GM_LP_WAYS-1:0] gm_lp_first_p0;
-  reg [2*GM_LP_WAYS-1:0] gm_lp_dir_bit_p0;
-  reg [2*GM_LP_WAYS-1:0] gm_lp_sure_bit_p0;
+  reg [4*GM_LP_WAYS-1:0] gm_lp_match_p0;
+  reg [4*GM_LP_WAY_W-1:0] gm_lp_way_p0;
+  reg [4*GM_LP_WAYS-1:0] gm_lp_first_p0;
+  reg [4*GM_LP_WAYS-1:0] gm_lp_dir_bit_p0;
+  reg [4*GM_LP_WAYS-1:0] gm_lp_sure_bit_p0;
   reg [GM_SLOT_W-1:0] gm_lp_slot_p0;
   reg [ENTRY_W-1:0] gm_lp_look_e_p0;
 
   always @(*) begin
-    for (s = 0; s < 2; s = s + 1) begin
-      gm_lp_slot_p0 = gm_iag_lp_dinfo[s*GM_SLOT_W+:GM_SLOT_W];
-      gm_lp_cond_p0[s] = gm_iag_lp_dinfo_valid && gm_lp_slot_p0[GM_SLOT_VALID_BIT] &&
+    for (q = 0; q < 4; q = q + 1) begin
+      gm_lp_slot_p0 = gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+(q%2)*GM_SLOT_W+:GM_SLOT_W];
+      gm_lp_cond_p0[q] = gm_iag_lp_way_dinfo_valid[q/2] && gm_lp_slot_p0[GM_SLOT_VALID_BIT] &&
           (gm_lp_slot_p0[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND);
       for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
         gm_lp_tag_hit_p0[e] = gm_lp_valid_q[e] &&
-            (gm_lp_tag_q[e*GM_LP_TAG_W+:GM_LP_TAG_W] == gm_lp_tag_p0[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
+            (gm_lp_tag_q[e*GM_LP_TAG_W+:GM_LP_TAG_W] == gm_lp_tag_p0[q*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
             (!gm_cfg_part_en || (gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W] == gm_cfg_owner));
       end
       for (w = 0; w < GM_LP_WAYS; w = w + 1) begin
-        gm_lp_look_e_p0 = {gm_lp_set_p0[s*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
-        gm_lp_match_p0[s*GM_LP_WAYS+w] = gm_lp_tag_hit_p0[gm_lp_look_e_p0];
-        gm_lp_dir_bit_p0[s*GM_LP_WAYS+w] =
+        gm_lp_look_e_p0 = {gm_lp_set_p0[q*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
+        gm_lp_match_p0[q*GM_LP_WAYS+w] = gm_lp_tag_hit_p0[gm_lp_look_e_p0];
+        gm_lp_dir_bit_p0[q*GM_LP_WAYS+w] =
             gm_lp_dir_q[gm_lp_look_e_p0] ^ gm_lp_exit_q[gm_lp_look_e_p0];
-        gm_lp_sure_bit_p0[s*GM_LP_WAYS+w] = gm_lp_sure_q[gm_lp_look_e_p0];
+        gm_lp_sure_bit_p0[q*GM_LP_WAYS+w] = gm_lp_sure_q[gm_lp_look_e_p0];
       end
       // the lowest way wins when a branch has two entries
-      gm_lp_way_p0[s*GM_LP_WAY_W+:GM_LP_WAY_W] = {GM_LP_WAY_W{1'b0}};
-      gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] = {GM_LP_WAYS{1'b0}};
+      gm_lp_way_p0[q*GM_LP_WAY_W+:GM_LP_WAY_W] = {GM_LP_WAY_W{1'b0}};
+      gm_lp_first_p0[q*GM_LP_WAYS+:GM_LP_WAYS] = {GM_LP_WAYS{1'b0}};
       for (w = GM_LP_WAYS - 1; w >= 0; w = w - 1) begin
-        if (gm_lp_match_p0[s*GM_LP_WAYS+w]) begin
-          gm_lp_way_p0[s*GM_LP_WAY_W+:GM_LP_WAY_W] = w[GM_LP_WAY_W-1:0];
-          gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] = {GM_LP_WAYS{1'b0}};
-          gm_lp_first_p0[s*GM_LP_WAYS+w] = 1'b1;
+        if (gm_lp_match_p0[q*GM_LP_WAYS+w]) begin
+          gm_lp_way_p0[q*GM_LP_WAY_W+:GM_LP_WAY_W] = w[GM_LP_WAY_W-1:0];
+          gm_lp_first_p0[q*GM_LP_WAYS+:GM_LP_WAYS] = {GM_LP_WAYS{1'b0}};
+          gm_lp_first_p0[q*GM_LP_WAYS+w] = 1'b1;
         end
       end
     end
   end
 
-  wire [ENTRY_W-1:0] gm_lp_entry0_p0;
-  wire [ENTRY_W-1:0] gm_lp_entry1_p0;
-  wire [1:0] gm_lp_hit;
-
-  assign gm_lp_entry0_p0 = {gm_lp_set_p0[0+:GM_LP_SET_W], gm_lp_way_p0[0+:GM_LP_WAY_W]};
-  assign gm_lp_entry1_p0 = {
-    gm_lp_set_p0[GM_LP_SET_W+:GM_LP_SET_W], gm_lp_way_p0[GM_LP_WAY_W+:GM_LP_WAY_W]
-  };
-
   // Two slots name one entry exactly when they carry one offset, because different offsets in
   // one line differ in the set or in the low tag bits. Slot 1 gives way to slot 0 then, and the
   // offset compare keeps the way encoders off the path of slot 1's hit.
-  wire gm_lp_same_off_p0;
-
-  assign gm_lp_same_off_p0 = gm_iag_lp_dinfo[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] ==
-      gm_iag_lp_dinfo[GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
-  assign gm_lp_hit[0] = gm_lp_en && gm_lp_cond_p0[0] && (|gm_lp_match_p0[0+:GM_LP_WAYS]);
-  assign gm_lp_hit[1] = gm_lp_en && gm_lp_cond_p0[1] && (|gm_lp_match_p0[GM_LP_WAYS+:GM_LP_WAYS]) &&
-      !(gm_lp_cond_p0[0] && gm_lp_same_off_p0);
-
-  // outputs of the lookup
-  reg [1:0] gm_lp_ovr;
-  reg [1:0] gm_lp_dir;
-  reg [GM_LP_META_W-1:0] gm_lp_meta;
+  reg [3:0] gm_lp_look_hit;
+  reg [4*ENTRY_W-1:0] gm_lp_look_e;
+  reg [3:0] gm_lp_look_ovr;
+  reg [3:0] gm_lp_look_dir;
+  reg [2*GM_LP_META_W-1:0] gm_lp_look_meta;
   reg [ENTRY_W-1:0] gm_lp_out_e;
 
   always @(*) begin
-    gm_lp_meta = {GM_LP_META_W{1'b0}};
-    for (s = 0; s < 2; s = s + 1) begin
-      gm_lp_out_e = (s == 0) ? gm_lp_entry0_p0 : gm_lp_entry1_p0;
-      gm_lp_ovr[s] = gm_lp_hit[s] &&
-          (|(gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_sure_bit_p0[s*GM_LP_WAYS+:GM_LP_WAYS]));
-      gm_lp_dir[s] = gm_lp_hit[s] &&
-          (|(gm_lp_first_p0[s*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_dir_bit_p0[s*GM_LP_WAYS+:GM_LP_WAYS]));
-      if (gm_lp_hit[s]) begin
-        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] = 1'b1;
-        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT] = gm_lp_ovr[s];
-        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] = gm_lp_out_e[GM_LP_WAY_W-1:0];
-        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W] =
-            gm_iag_lp_dinfo[s*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
-        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] =
+    gm_lp_look_meta = {(2 * GM_LP_META_W) {1'b0}};
+    for (q = 0; q < 4; q = q + 1) begin
+      gm_lp_out_e = {
+        gm_lp_set_p0[q*GM_LP_SET_W+:GM_LP_SET_W], gm_lp_way_p0[q*GM_LP_WAY_W+:GM_LP_WAY_W]
+      };
+      gm_lp_look_e[q*ENTRY_W+:ENTRY_W] = gm_lp_out_e;
+      gm_lp_look_hit[q] = gm_lp_en && gm_lp_cond_p0[q] &&
+          (|gm_lp_match_p0[q*GM_LP_WAYS+:GM_LP_WAYS]);
+      if (q % 2 == 1) begin
+        gm_lp_look_hit[q] = gm_lp_look_hit[q] && !(gm_lp_cond_p0[q-1] &&
+            (gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] ==
+             gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W]));
+      end
+      gm_lp_look_ovr[q] = gm_lp_look_hit[q] &&
+          (|(gm_lp_first_p0[q*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_sure_bit_p0[q*GM_LP_WAYS+:GM_LP_WAYS]));
+      gm_lp_look_dir[q] = gm_lp_look_hit[q] &&
+          (|(gm_lp_first_p0[q*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_dir_bit_p0[q*GM_LP_WAYS+:GM_LP_WAYS]));
+      if (gm_lp_look_hit[q]) begin
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_HIT_BIT] = 1'b1;
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_OVR_BIT] = gm_lp_look_ovr[q];
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] = gm_lp_out_e[GM_LP_WAY_W-1:0];
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W] =
+            gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+(q%2)*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] =
             gm_lp_alloc_q[gm_lp_out_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
-        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
             gm_lp_count_q[gm_lp_out_e*GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_meta[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] = gm_lp_out_e[ENTRY_W-1:GM_LP_WAY_W];
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] =
+            gm_lp_out_e[ENTRY_W-1:GM_LP_WAY_W];
       end
     end
   end
 
-  assign gm_lp_hit_p0  = gm_lp_hit;
-  assign gm_lp_ovr_p0  = gm_lp_ovr;
-  assign gm_lp_dir_p0  = gm_lp_dir;
-  assign gm_lp_meta_p0 = gm_lp_meta;
+  assign gm_lp_way_hit_p0 = gm_lp_look_hit;
+  assign gm_lp_way_ovr_p0 = gm_lp_look_ovr;
+  assign gm_lp_way_dir_p0 = gm_lp_look_dir;
+  assign gm_lp_way_meta_p0 = gm_lp_look_meta;
   assign gm_lp_snap_p0 = gm_lp_count_q;
+
+  // lookup of the way that stands
+  wire gm_iag_lp_dinfo_valid;
+  wire [GM_DINFO_W-1:0] gm_iag_lp_dinfo;
+  wire [1:0] gm_lp_hit_p0;
+  wire [1:0] gm_lp_ovr_p0;
+  wire [1:0] gm_lp_dir_p0;
+  wire [GM_LP_META_W-1:0] gm_lp_meta_p0;
+  wire [1:0] gm_lp_hit;
+  wire [ENTRY_W-1:0] gm_lp_entry0_p0;
+  wire [ENTRY_W-1:0] gm_lp_entry1_p0;
+
+  assign gm_iag_lp_dinfo_valid = |(gm_iag_lp_sel & gm_iag_lp_way_dinfo_valid);
+  assign gm_iag_lp_dinfo = gm_iag_lp_sel[1] ? gm_iag_lp_way_dinfo[GM_DINFO_W+:GM_DINFO_W] :
+      gm_iag_lp_way_dinfo[0+:GM_DINFO_W];
+  assign gm_lp_hit_p0 = ({2{gm_iag_lp_sel[0]}} & gm_lp_look_hit[1:0]) |
+      ({2{gm_iag_lp_sel[1]}} & gm_lp_look_hit[3:2]);
+  assign gm_lp_ovr_p0 = ({2{gm_iag_lp_sel[0]}} & gm_lp_look_ovr[1:0]) |
+      ({2{gm_iag_lp_sel[1]}} & gm_lp_look_ovr[3:2]);
+  assign gm_lp_dir_p0 = ({2{gm_iag_lp_sel[0]}} & gm_lp_look_dir[1:0]) |
+      ({2{gm_iag_lp_sel[1]}} & gm_lp_look_dir[3:2]);
+  assign gm_lp_meta_p0 = ({GM_LP_META_W{gm_iag_lp_sel[0]}} & gm_lp_look_meta[0+:GM_LP_META_W]) |
+      ({GM_LP_META_W{gm_iag_lp_sel[1]}} & gm_lp_look_meta[GM_LP_META_W+:GM_LP_META_W]);
+  assign gm_lp_hit = gm_lp_hit_p0;
+  assign gm_lp_entry0_p0 = gm_iag_lp_sel[1] ? gm_lp_look_e[2*ENTRY_W+:ENTRY_W] :
+      gm_lp_look_e[0+:ENTRY_W];
+  assign gm_lp_entry1_p0 = gm_iag_lp_sel[1] ? gm_lp_look_e[3*ENTRY_W+:ENTRY_W] :
+      gm_lp_look_e[ENTRY_W+:ENTRY_W];
 
   // speculative update of a standing selection
   wire [1:0] gm_lp_upd;
@@ -314,9 +342,11 @@ module gm_lp (
 
   assign gm_lp_trn_ready = 1'b1;
 
-  // training activity, read by the checker
+  // training activity and the standing lookup, read by the checkers
   wire gm_lp_unused;
-  assign gm_lp_unused = gm_lp_take_t;
+  assign gm_lp_unused = ^{
+    gm_lp_take_t, gm_iag_lp_dinfo_valid, gm_iag_lp_dinfo, gm_lp_ovr_p0, gm_lp_dir_p0, gm_lp_meta_p0
+  };
 
   // count sources other than the update: correction, then load
   reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_base;

@@ -224,7 +224,6 @@ module gm_ifu (
   wire [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
   wire gm_iag_fast_valid;
   wire [GM_VA_W-1:0] gm_iag_fast_pc;
-  wire gm_iag_ftq_wr_settled;
   wire [2*GM_VA_W-1:0] gm_ftq_res_pc;
   wire gm_ftq_al_settled;
   wire gm_cfg_ser_warm;
@@ -329,12 +328,13 @@ module gm_ifu (
   wire gm_align_pd_straddle_valid;
   wire [15:0] gm_align_pd_straddle_hw;
   wire [GM_VA_W-1:0] gm_iag_lp_pc;
-  wire gm_iag_lp_dinfo_valid;
-  wire [GM_DINFO_W-1:0] gm_iag_lp_dinfo;
-  wire [1:0] gm_lp_hit_p0;
-  wire [1:0] gm_lp_ovr_p0;
-  wire [1:0] gm_lp_dir_p0;
-  wire [GM_LP_META_W-1:0] gm_lp_meta_p0;
+  wire [1:0] gm_iag_lp_way_dinfo_valid;
+  wire [2*GM_DINFO_W-1:0] gm_iag_lp_way_dinfo;
+  wire [3:0] gm_lp_way_hit_p0;
+  wire [3:0] gm_lp_way_ovr_p0;
+  wire [3:0] gm_lp_way_dir_p0;
+  wire [2*GM_LP_META_W-1:0] gm_lp_way_meta_p0;
+  wire [1:0] gm_iag_lp_sel;
   wire gm_iag_lp_adv;
   wire [1:0] gm_iag_lp_reach;
   wire [1:0] gm_iag_lp_taken;
@@ -472,7 +472,6 @@ module gm_ifu (
       .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
       .gm_iag_fast_valid(gm_iag_fast_valid),
       .gm_iag_fast_pc(gm_iag_fast_pc),
-      .gm_iag_ftq_wr_settled(gm_iag_ftq_wr_settled),
       .gm_iag_trn_urgent(gm_iag_trn_urgent),
       .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
       .gm_ifu_res_valid(gm_ifu_res_valid),
@@ -539,12 +538,13 @@ module gm_ifu (
       .gm_ras_top_p0(gm_ras_top_p0),
       .gm_ras_rdr_valid(gm_ras_rdr_valid),
       .gm_iag_lp_pc(gm_iag_lp_pc),
-      .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
-      .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
-      .gm_lp_hit_p0(gm_lp_hit_p0),
-      .gm_lp_ovr_p0(gm_lp_ovr_p0),
-      .gm_lp_dir_p0(gm_lp_dir_p0),
-      .gm_lp_meta_p0(gm_lp_meta_p0),
+      .gm_iag_lp_way_dinfo_valid(gm_iag_lp_way_dinfo_valid),
+      .gm_iag_lp_way_dinfo(gm_iag_lp_way_dinfo),
+      .gm_lp_way_hit_p0(gm_lp_way_hit_p0),
+      .gm_lp_way_ovr_p0(gm_lp_way_ovr_p0),
+      .gm_lp_way_dir_p0(gm_lp_way_dir_p0),
+      .gm_lp_way_meta_p0(gm_lp_way_meta_p0),
+      .gm_iag_lp_sel(gm_iag_lp_sel),
       .gm_iag_lp_adv(gm_iag_lp_adv),
       .gm_iag_lp_reach(gm_iag_lp_reach),
       .gm_iag_lp_taken(gm_iag_lp_taken),
@@ -584,7 +584,6 @@ module gm_ifu (
       .gm_iag_epoch(gm_iag_epoch),
       .gm_iag_fast_valid(gm_iag_fast_valid),
       .gm_iag_fast_pc(gm_iag_fast_pc),
-      .gm_iag_ftq_wr_settled(gm_iag_ftq_wr_settled),
       .gm_iag_sq_valid(gm_iag_sq_valid),
       .gm_iag_sq_kind(gm_iag_sq_kind),
       .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
@@ -852,12 +851,13 @@ module gm_ifu (
       .gm_cfg_owner(gm_cfg_owner),
       .gm_cfg_flush(gm_cfg_flush),
       .gm_iag_lp_pc(gm_iag_lp_pc),
-      .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
-      .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
-      .gm_lp_hit_p0(gm_lp_hit_p0),
-      .gm_lp_ovr_p0(gm_lp_ovr_p0),
-      .gm_lp_dir_p0(gm_lp_dir_p0),
-      .gm_lp_meta_p0(gm_lp_meta_p0),
+      .gm_iag_lp_way_dinfo_valid(gm_iag_lp_way_dinfo_valid),
+      .gm_iag_lp_way_dinfo(gm_iag_lp_way_dinfo),
+      .gm_lp_way_hit_p0(gm_lp_way_hit_p0),
+      .gm_lp_way_ovr_p0(gm_lp_way_ovr_p0),
+      .gm_lp_way_dir_p0(gm_lp_way_dir_p0),
+      .gm_lp_way_meta_p0(gm_lp_way_meta_p0),
+      .gm_iag_lp_sel(gm_iag_lp_sel),
       .gm_iag_lp_adv(gm_iag_lp_adv),
       .gm_iag_lp_reach(gm_iag_lp_reach),
       .gm_iag_lp_taken(gm_iag_lp_taken),

@@ -308,9 +308,10 @@ module tb_btb;
              prev_entry[GM_BTBE_FTDI_LSB+:GM_DINFO_W],
              blk_di[i]
              ));
-      if (!h[prev_entry[GM_BTBE_WAYS_LSB+blk_exit[p]]])
-        fail($sformatf("block %0d: way bit of exit %0d points to a way that misses", p, blk_exit[p]
-             ));
+      // the way bit only breaks a tie, and a tie trains it to the way that keeps the entry
+      if (h == 2'b11 && prev_entry[GM_BTBE_WAYS_LSB+blk_exit[p]])
+        fail($sformatf("block %0d: way bit of exit %0d names way 1 although both ways match", p,
+                       blk_exit[p]));
     end
   endtask
 

@@ -484,7 +484,6 @@ class Bench {
     stim.fast_pc = random_pc();
     dut->gm_iag_fast_valid = stim.fast;
     dut->gm_iag_fast_pc = stim.fast_pc;
-    dut->gm_iag_ftq_wr_settled = 1;
     dut->gm_iag_rdr_kind = stim.rdr_kind;
     dut->gm_iag_rdr_ftq_idx = stim.rdr_m;
     dut->gm_iag_rdr_fetch_idx = stim.fetch_idx;

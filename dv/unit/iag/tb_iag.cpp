@@ -163,14 +163,6 @@ static SelOut select_block(const SelIn &in) {
   return o;
 }
 
-static bool needs_entry(u32 deff, const int cond[2]) {
-  for (int s = 0; s < 2; s++) {
-    int t = slot_type(deff, s);
-    if (slot_valid(deff, s) && ((t == T_COND && cond[s]) || t == T_JUMP || t == T_CALL)) return true;
-  }
-  return false;
-}
-
 static u64 expand_target(u64 pc, u32 field) {
   u64 hi = pc >> 21;
   int region = (field >> 20) & 3;
@@ -232,8 +224,9 @@ struct Tables {
   u64 ras;
   int rdr_rasv;
   int stall[4];
-  int lp_hit, lp_ovr, lp_dir;
-  u64 lp_meta;
+  // loop predictor lookups of way 0's and way 1's decode information
+  int lp_hit[2], lp_ovr[2], lp_dir[2];
+  u64 lp_meta[2];
 };
 
 struct Req {
@@ -254,7 +247,7 @@ struct Req {
 };
 
 struct Stats {
-  long adv = 0, tagfix = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
+  long adv = 0, ties = 0, noent = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long past_drop = 0, stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
   long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_moved_reach = 0, lp_ser_fix = 0;
@@ -265,7 +258,7 @@ struct Stats {
 // reference state of gm_iag
 struct Model {
   bool boot;
-  bool valid, wait, fault, stop, check, noent, fixed, ftdiv;
+  bool valid, wait, fault, stop, check, ftdiv;
   int way;
   u64 pc;
   int idx;
@@ -292,7 +285,7 @@ struct Model {
 };
 
 struct Expect {
-  bool valid, adv, tbl_adv, wr, rdr, ser_accept, restore, settled;
+  bool valid, adv, tbl_adv, wr, rdr, ser_accept, restore;
   bool sq, fast, urgent;
   int sq_kind, sq_idx;
   u64 fast_pc;
@@ -311,8 +304,8 @@ struct Expect {
   u64 rs[4];
   bool lp_adv, lp_load, lp_fix;
   int lp_reach, lp_taken, lp_fix_reach, lp_fix_taken;
-  bool lp_dv;
-  u32 lp_dinfo;
+  int lp_dv, lp_sel;
+  u32 lp_dinfo[2];
   u64 lp_counts, lp_fix_meta;
 };
 
@@ -485,44 +478,47 @@ class Bench {
     top->btb_stall = t.stall[1];
     top->ijp_stall = t.stall[2];
     top->dip_stall = t.stall[3];
-    top->lp_hit = t.lp_hit;
-    top->lp_ovr = t.lp_ovr;
-    top->lp_dir = t.lp_dir;
-    top->lp_meta = t.lp_meta;
+    top->lp_hit = t.lp_hit[0] | (t.lp_hit[1] << 2);
+    top->lp_ovr = t.lp_ovr[0] | (t.lp_ovr[1] << 2);
+    top->lp_dir = t.lp_dir[0] | (t.lp_dir[1] << 2);
+    top->lp_meta0 = t.lp_meta[0];
+    top->lp_meta1 = t.lp_meta[1];
     top->lp_seed = seed[4];
   }
 
-  // loop predictor stand-in: hits only on conditional slots of the decode information the
+  // loop predictor stand-in: hits only on conditional slots of the decode information each
   // lookup sees, mostly at their own offsets
   void make_lp() {
     Tables &t = tab;
-    bool dv;
-    u32 d;
-    current_dinfo(dv, d);
     int ms_w = top->lp_ms_w, off_lsb = top->lp_ms_off_lsb;
-    t.lp_hit = t.lp_ovr = t.lp_dir = 0;
-    t.lp_meta = 0;
-    for (int s = 0; s < 2; s++) {
-      bool cond = dv && slot_valid(d, s) && slot_type(d, s) == T_COND;
-      int hit = cond && rng.chance(1, 2);
-      int ovr = hit && rng.chance(2, 3);
-      int dir = (int)rng.below(2);
-      t.lp_hit |= hit << s;
-      t.lp_ovr |= ovr << s;
-      t.lp_dir |= dir << s;
-      u64 field = rng.next() & ((1ULL << ms_w) - 1);
-      field &= ~3ULL;
-      field |= (u64)hit | ((u64)ovr << 1);
-      int off = rng.chance(7, 8) ? slot_off(d, s) : (int)rng.below(16);
-      field &= ~(15ULL << off_lsb);
-      field |= (u64)off << off_lsb;
-      // slot 1 misses when it would hit slot 0's entry, as the loop predictor does
-      if (s == 1 && hit && (t.lp_hit & 1) && off == lp_meta_off(t.lp_meta, 0)) {
-        t.lp_hit &= 1;
-        t.lp_ovr &= 1;
+    for (int l = 0; l < 2; l++) {
+      bool dv;
+      u32 d;
+      lookup_dinfo(l, dv, d);
+      t.lp_hit[l] = t.lp_ovr[l] = t.lp_dir[l] = 0;
+      t.lp_meta[l] = 0;
+      for (int s = 0; s < 2; s++) {
+        bool cond = dv && slot_valid(d, s) && slot_type(d, s) == T_COND;
+        int hit = cond && rng.chance(1, 2);
+        int ovr = hit && rng.chance(2, 3);
+        int dir = (int)rng.below(2);
+        t.lp_hit[l] |= hit << s;
+        t.lp_ovr[l] |= ovr << s;
+        t.lp_dir[l] |= dir << s;
+        u64 field = rng.next() & ((1ULL << ms_w) - 1);
         field &= ~3ULL;
+        field |= (u64)hit | ((u64)ovr << 1);
+        int off = rng.chance(7, 8) ? slot_off(d, s) : (int)rng.below(16);
+        field &= ~(15ULL << off_lsb);
+        field |= (u64)off << off_lsb;
+        // slot 1 misses when it would hit slot 0's entry, as the loop predictor does
+        if (s == 1 && hit && (t.lp_hit[l] & 1) && off == lp_meta_off(t.lp_meta[l], 0)) {
+          t.lp_hit[l] &= 1;
+          t.lp_ovr[l] &= 1;
+          field &= ~3ULL;
+        }
+        t.lp_meta[l] |= field << (s * ms_w);
       }
-      t.lp_meta |= field << (s * ms_w);
     }
   }
 
@@ -581,22 +577,22 @@ class Bench {
   // block record and selection of the block in the register
   Rec cur_rec;
   SelOut cur_sel;
-  bool cur_tagfix = false, cur_hit_other = false, cur_entry_valid = false;
+  bool cur_entry_valid = false;
   bool cur_dv = false;
-  u32 cur_dinfo = 0;
+  int cur_pick = 0;
+  int cur_lp_sel = 0;
   int cur_cbp_cond = 0;
   int cur_lp_ovr = 0, cur_lp_dir = 0;
   u64 cur_lp_meta = 0;
 
-  // decode information of the block in the register, as its source gives it
-  void current_dinfo(bool &dv, u32 &d) {
+  bool own() const { return m.dsrc == D_OWN; }
+
+  // decode information of the block in the register from any source but its own entry
+  void source_dinfo(bool &dv, u32 &d) {
     const Tables &t = tab;
-    int w = m.way;
-    bool entry_use = !m.noent && ((enable_late >> EN_BTB) & 1);
     dv = false;
     d = 0;
     switch (m.dsrc) {
-      case D_OWN: dv = entry_use; d = t.w_dinfo[w]; break;
       case D_RET: dv = t.retv && ((enable_late >> EN_DIP) & 1); d = t.retd; break;
       case D_FTSUCC: dv = m.ftdiv; d = m.ftdi; break;
       case D_TWO: dv = t.twov && ((enable_late >> EN_DIP) & 1); d = t.twod; break;
@@ -604,51 +600,76 @@ class Bench {
     }
   }
 
-  void select_current(int cond_en) {
+  // decode information that the loop lookup of way l sees
+  void lookup_dinfo(int l, bool &dv, u32 &d) {
+    if (own()) {
+      dv = (enable_late >> EN_BTB) & 1;
+      d = tab.w_dinfo[l];
+    } else {
+      source_dinfo(dv, d);
+    }
+  }
+
+  // candidate c (way 0, way 1, or 2 for no entry), selected as if its way were the one that hits
+  void select_candidate(int c, int cond_en, SelIn &in, SelOut &out, int &lp_ovr, int &lp_dir, u64 &lp_meta) {
     const Tables &t = tab;
-    int w = m.way;
-    int hit_pred = (t.hit >> w) & 1;
-    cur_hit_other = (t.hit >> (1 - w)) & 1;
-    bool entry_use = !m.noent && ((enable_late >> EN_BTB) & 1);
-    cur_entry_valid = entry_use && hit_pred;
-    bool dv = false;
-    u32 d = 0;
-    current_dinfo(dv, d);
-    cur_dv = dv;
-    cur_dinfo = d;
-    SelIn in;
+    bool btb_en = (enable_late >> EN_BTB) & 1;
+    bool entry = c != 2 && btb_en;
+    int w = c == 1 ? 1 : 0;
     memset(&in, 0, sizeof(in));
     in.pc = m.pc;
-    in.dv = dv;
-    in.dinfo = d;
+    if (own()) {
+      in.dv = entry;
+      in.dinfo = t.w_dinfo[w];
+    } else {
+      bool dv;
+      u32 d;
+      source_dinfo(dv, d);
+      in.dv = dv;
+      in.dinfo = d;
+    }
     // a loop override replaces the conditional predictor's direction of its slot; a block that
     // waits in the register keeps the result of its first lookup
-    cur_lp_ovr = m.lp_fresh ? t.lp_ovr : m.lp_ovr_q;
-    cur_lp_dir = m.lp_fresh ? t.lp_dir : m.lp_dir_q;
-    cur_lp_meta = m.lp_fresh ? t.lp_meta : m.lp_meta_q;
+    bool none = c == 2 && own() && m.lp_fresh;
+    lp_ovr = none ? 0 : m.lp_fresh ? t.lp_ovr[w] : m.lp_ovr_q;
+    lp_dir = none ? 0 : m.lp_fresh ? t.lp_dir[w] : m.lp_dir_q;
+    lp_meta = none ? 0 : m.lp_fresh ? t.lp_meta[w] : m.lp_meta_q;
     for (int s = 0; s < 2; s++) {
       in.cond[s] = cond_en && ((t.cbp_taken >> s) & 1);
-      if ((cur_lp_ovr >> s) & 1) in.cond[s] = (cur_lp_dir >> s) & 1;
+      if ((lp_ovr >> s) & 1) in.cond[s] = (lp_dir >> s) & 1;
     }
-    cur_cbp_cond = (cond_en ? t.cbp_taken : 0) & 3;
-    in.dirv[0] = in.dirv[1] = entry_use;
+    in.dirv[0] = in.dirv[1] = entry;
     in.tgt[0] = expand_target(m.pc, t.w_tgt[w][0]);
     in.tgt[1] = expand_target(m.pc, t.w_tgt[w][1]);
     in.rasv = t.rasv && ((enable_late >> EN_RAS) & 1);
     in.ras = t.ras;
     in.ijv = t.ijpv && ((enable_late >> EN_IJP) & 1);
     in.ijt = t.ijpt;
-    cur_sel = select_block(in);
-    bool matters = (m.dsrc == D_OWN || needs_entry(cur_sel.deff, in.cond)) && entry_use && !m.fixed;
-    cur_tagfix = matters && !hit_pred;
+    out = select_block(in);
+  }
+
+  void select_current(int cond_en) {
+    const Tables &t = tab;
+    bool btb_en = (enable_late >> EN_BTB) & 1;
+    // the partial-tag compares pick a candidate, and the predicted way breaks a tie
+    int hits = btb_en ? t.hit : 0;
+    cur_pick = hits == 3 ? m.way : hits == 2 ? 1 : hits == 1 ? 0 : 2;
+    cur_lp_sel = cur_pick == 1 ? 2 : (cur_pick == 0 || !own()) ? 1 : 0;
+    int c = cur_pick;
+    int w = c == 1 ? 1 : 0;
+    SelIn in;
+    select_candidate(c, cond_en, in, cur_sel, cur_lp_ovr, cur_lp_dir, cur_lp_meta);
+    cur_entry_valid = c != 2;
+    cur_dv = in.dv;
+    cur_cbp_cond = (cond_en ? t.cbp_taken : 0) & 3;
     Rec &r = cur_rec;
     memset(&r, 0, sizeof(r));
     r.pc = m.pc;
     r.dinfo = cur_sel.deff;
     // a conditional slot taken without the block's entry is left out, to force a misfetch
     for (int s = 0; s < 2; s++)
-      if (((enable_late >> EN_BTB) & 1) && m.noent && cur_sel.hv[s] && in.cond[s]) r.dinfo &= ~(1u << (7 + 8 * s));
-    r.dsrc = dv ? m.dsrc : D_NONE;
+      if (btb_en && c == 2 && cur_sel.hv[s] && in.cond[s]) r.dinfo &= ~(1u << (7 + 8 * s));
+    r.dsrc = in.dv ? m.dsrc : D_NONE;
     r.taken = in.cond[0] | (in.cond[1] << 1);
     r.tgt[0] = in.tgt[0];
     r.tgt[1] = in.tgt[1];
@@ -657,7 +678,7 @@ class Bench {
     r.ijpv = in.ijv;
     r.ras = t.ras;
     r.ways = cur_entry_valid ? t.w_ways[w] : 0;
-    r.btbhit = ((enable_late >> EN_BTB) & 1) ? t.hit : 0;
+    r.btbhit = hits;
     r.ftdi = t.w_ftdi[w];
     r.ftdiv = cur_entry_valid && t.w_ftdiv[w];
     r.exit = cur_sel.exit;
@@ -679,10 +700,7 @@ class Bench {
   int x_reach, x_dsrc, x_way;
   bool cold_now = false;
   bool catch_up = false;
-  bool tagfix = false;
   bool ckpt_read = false;
-  bool x_settle = false;
-  int x_hits = 0;
   int m_idx = 0;
   Req pending_mf;
 
@@ -695,7 +713,6 @@ class Bench {
     int cond_en = ((enable_late >> EN_BIM) & 1) || ((enable_late >> EN_TAGE) & 1);
     select_current(cond_en);
     bool ready = has_entry() && !m.fault && !m.stop && !m.check;
-    tagfix = ready && cur_tagfix;
     bool stall = tab.stall[0] || tab.stall[1] || tab.stall[2] || tab.stall[3];
 
     // the request registered in the previous cycle is applied
@@ -705,21 +722,28 @@ class Bench {
     rdr_restart = rdr_any && kind != K_REFETCH;
     m_idx = m.req.idx;
     bool port_req = lanes[0].valid || lanes[1].valid || m.mf.valid || ser_pending;
-    adv = ready && room && !stall && !tagfix && !m.req.valid && !port_req;
+    adv = ready && room && !stall && !m.req.valid && !port_req;
     fault_write = has_entry() && m.fault && !m.stop && !rdr_restart;
     cold_now = ser_wins && ser_q_cold;
 
     e.valid = valid_p0;
-    e.lp_dv = cur_dv;
-    e.lp_dinfo = cur_dinfo;
+    for (int l = 0; l < 2; l++) {
+      bool dv;
+      u32 d;
+      lookup_dinfo(l, dv, d);
+      e.lp_dv |= (int)dv << l;
+      e.lp_dinfo[l] = d;
+    }
+    e.lp_sel = cur_lp_sel;
     // a block that waited updates only an entry that its first lookup hit and the live lookup
     // still hits in the same way
     int lp_still = 0;
     for (int sl = 0; sl < 2; sl++) {
       int ms_w = top->lp_ms_w, way_lsb = top->lp_ms_way_lsb, way_w = (int)top->lp_ms_off_lsb - way_lsb;
-      u64 held = m.lp_meta_q >> (sl * ms_w), live = tab.lp_meta >> (sl * ms_w);
+      int lw = cur_pick == 1 ? 1 : 0;
+      u64 held = m.lp_meta_q >> (sl * ms_w), live = tab.lp_meta[lw] >> (sl * ms_w);
       u64 way_mask = (1ULL << way_w) - 1;
-      bool same = (held & 1) && ((tab.lp_hit >> sl) & 1) &&
+      bool same = (held & 1) && ((tab.lp_hit[lw] >> sl) & 1) &&
                   ((held >> way_lsb) & way_mask) == ((live >> way_lsb) & way_mask);
       lp_still |= (int)(m.lp_fresh || same) << sl;
       if (adv && cur_sel.hv[sl] && !m.lp_fresh) (same ? st.lp_wait_kept : st.lp_wait_masked)++;
@@ -738,23 +762,8 @@ class Bench {
                valid_p0 && !stall;
     e.tbl_adv = adv || catch_up;
     e.restore = rdr_restart && !cold_now && !catch_up;
-    x_settle = false;
-    x_hits = 0;
     if (e.restore) {
       for (int t = 0; t < 4; t++) e.rs[t] = m.restore_live ? seeds_now[t] : m.rowval[m_idx][t];
-      x_settle = m.req.fast && !m.req.fast_entry;
-      u64 b = e.rs[1];
-      auto bit = [&](int i) { return (int)((b >> (i % 64)) & 1); };
-      int pw = top->btb_p_w, tl = top->btb_tag_lsb, vb = top->btb_vld_bit;
-      u64 pc = m.req.fast_pc;
-      int tag = (int)(((pc >> 1) ^ (pc >> 13)) & 0xfff);
-      bool look = bit(vb) && ((enable_late >> EN_BTB) & 1);
-      for (int w = 0; w < 2; w++) {
-        int et = 0;
-        for (int k = 0; k < 12; k++) et |= bit(w * pw + tl + k) << k;
-        bool ok = bit(w * pw + pw - 1);
-        if (look && ok && et == tag) x_hits |= 1 << w;
-      }
     }
     if (adv) {
       for (int sl = 0; sl < 2; sl++)
@@ -926,7 +935,6 @@ class Bench {
 
     // queue write
     e.wr = rdr_restart || fault_write || e.valid;
-    e.settled = rdr_restart || m.fault || !tagfix;
     e.meta_live = true;
     if (rdr_restart) {
       e.wr_idx = m_idx;
@@ -1033,12 +1041,13 @@ class Bench {
   u64 seeds_now[5];
 
   void model_edge(int head_now) {
-    bool lp_fresh_next = m.boot || rdr_restart || adv || tagfix;
+    bool lp_fresh_next = m.boot || rdr_restart || adv;
+    int lw = cur_pick == 1 ? 1 : 0;
     if (m.lp_fresh) {
-      m.lp_ovr_q = tab.lp_ovr;
-      m.lp_dir_q = tab.lp_dir;
-      m.lp_meta_q = tab.lp_meta;
-    } else if (ex.valid && (tab.lp_ovr != m.lp_ovr_q || tab.lp_dir != m.lp_dir_q)) {
+      m.lp_ovr_q = cur_lp_ovr;
+      m.lp_dir_q = cur_lp_dir;
+      m.lp_meta_q = cur_lp_meta;
+    } else if (ex.valid && cur_lp_sel && (tab.lp_ovr[lw] != m.lp_ovr_q || tab.lp_dir[lw] != m.lp_dir_q)) {
       st.lp_held++;
     }
     m.lp_fresh = lp_fresh_next;
@@ -1077,14 +1086,7 @@ class Bench {
       m.fault = m.stop = false;
       m.check = x_check && !m.req.fast;
       if (x_check) m.bad_pc = x_bad;
-      m.noent = m.fixed = false;
       m.way = x_way;
-      if (x_settle) {
-        // the way of a block fetched from the request is checked against the restored row
-        if (!((x_hits >> x_way) & 1) && ((x_hits >> (x_way ^ 1)) & 1)) m.way = x_way ^ 1;
-        m.noent = x_hits == 0;
-        m.fixed = true;
-      }
       m.ftdi = fix_rec.ftdi;
       m.ftdiv = fix_rec.ftdiv;
       m.pc = x_pc;
@@ -1093,7 +1095,6 @@ class Bench {
       m.dsrc = x_dsrc;
     } else if (adv) {
       m.check = false;
-      m.noent = m.fixed = false;
       m.way = way_for_exit(cur_rec.ways, cur_sel.exit);
       m.ftdiv = cur_rec.ftdiv;
       m.ftdi = cur_rec.ftdi;
@@ -1106,11 +1107,6 @@ class Bench {
       m.fault = m.fault || bad_now;
       m.stop = m.stop || fault_write;
       if (m.wait && head_now != m.idx) m.wait = false;
-      if (tagfix) {
-        if (cur_hit_other) m.way ^= 1;
-        m.noent = !cur_hit_other;
-        m.fixed = true;
-      }
     }
     // the guard holds the last applied point until the decode port takes something
     // an entry counts as committed once the head has moved over it at this edge
@@ -1154,7 +1150,6 @@ class Bench {
     check("ftq_wr", top->wr, e.wr);
     if (e.wr && top->wr) {
       const Rec &r = e.rec;
-      check("wr_settled", top->wr_settled, e.settled);
       check("wr_idx", top->wr_idx, e.wr_idx);
       check("rec.pc", top->w_pc, r.pc);
       check("rec.exit", top->w_exit, r.exit);
@@ -1213,7 +1208,9 @@ class Bench {
     // loop predictor lookup, speculative update and correction
     check("lp_pc", top->lp_pc, e.pc);
     check("lp_dinfo_valid", top->lp_dinfo_valid, e.lp_dv);
-    if (e.lp_dv) check("lp_dinfo", top->lp_dinfo, e.lp_dinfo);
+    if (e.lp_dv & 1) check("lp_dinfo0", top->lp_dinfo0, e.lp_dinfo[0]);
+    if (e.lp_dv & 2) check("lp_dinfo1", top->lp_dinfo1, e.lp_dinfo[1]);
+    check("lp_sel", top->lp_sel, e.lp_sel);
     check("lp_adv", top->lp_adv, e.lp_adv);
     check("lp_reach", top->lp_reach, e.lp_reach);
     check("lp_taken", top->lp_taken & top->lp_reach, e.lp_taken & e.lp_reach);
@@ -1476,7 +1473,8 @@ class Bench {
         st.warm_cycles++;
         if (top->adv) st.warm_adv++;
       }
-      if (tagfix) st.tagfix++;
+      if (has_entry() && ((enable_late >> EN_BTB) & 1) && tab.hit == 3) st.ties++;
+      if (has_entry() && ((enable_late >> EN_BTB) & 1) && tab.hit == 0) st.noent++;
       if (ex.rdr) st.rdr[ex.rdr_kind]++;
       if (ex.rdr && live_sel) st.live++;
       if (ex.rdr && ex.rdr_cold) st.cold++;
@@ -1648,16 +1646,17 @@ int main(int argc, char **argv) {
     snprintf(name, sizeof(name), "ftq%d-seed%d-rate%d", N, s + 1, rates[s % 3]);
     Bench b((u64)(s + 1) * 7919 + N, name, rates[s % 3]);
     bool ok = b.run(cycles);
-    printf("%s %s: %ld adv, %ld tag fixes, rdr ser/mp/rf/mf %ld/%ld/%ld/%ld, live %ld, full %ld, fault %ld, cold %ld,"
+    printf("%s %s: %ld adv, %ld way ties, rdr ser/mp/rf/mf %ld/%ld/%ld/%ld, live %ld, full %ld, fault %ld, cold %ld,"
            " rest %ld, stale %ld, live restore %ld, %ld errors\n",
-           ok ? "PASS" : "FAIL", name, b.st.adv, b.st.tagfix, b.st.rdr[0], b.st.rdr[1], b.st.rdr[2], b.st.rdr[3],
+           ok ? "PASS" : "FAIL", name, b.st.adv, b.st.ties, b.st.rdr[0], b.st.rdr[1], b.st.rdr[2], b.st.rdr[3],
            b.st.live, b.st.full_redirect, b.st.fault, b.st.cold, b.st.rest, b.st.stale, b.st.restore_live, b.errors);
     if (ok)
       sum.passed++;
     else
       sum.failed++;
     total.adv += b.st.adv;
-    total.tagfix += b.st.tagfix;
+    total.ties += b.st.ties;
+    total.noent += b.st.noent;
     for (int k = 0; k < 4; k++) total.rdr[k] += b.st.rdr[k];
     total.live += b.st.live;
     total.full_redirect += b.st.full_redirect;
@@ -1704,7 +1703,8 @@ int main(int argc, char **argv) {
     const char *what;
     long n;
   } cover[] = {{"advance", total.adv},
-               {"tag correction", total.tagfix},
+               {"both btb ways match", total.ties},
+               {"no btb way matches", total.noent},
                {"serializing redirect", total.rdr[K_SERIAL]},
                {"mispredict redirect", total.rdr[K_MISPRED]},
                {"refetch redirect", total.rdr[K_REFETCH]},

@@ -101,10 +101,11 @@ module tb_iag_top (
     input  logic [55:0] ras_top,
     input  logic        ras_rdr_valid,
     // loop predictor
-    input  logic [ 1:0] lp_hit,
-    input  logic [ 1:0] lp_ovr,
-    input  logic [ 1:0] lp_dir,
-    input  logic [63:0] lp_meta,
+    input  logic [ 3:0] lp_hit,
+    input  logic [ 3:0] lp_ovr,
+    input  logic [ 3:0] lp_dir,
+    input  logic [63:0] lp_meta0,
+    input  logic [63:0] lp_meta1,
     input  logic [63:0] lp_seed,
     input  logic [63:0] rd_lpm,
     // outputs
@@ -173,15 +174,13 @@ module tb_iag_top (
     output logic [ 7:0] sq_idx,
     output logic        fast_valid,
     output logic [55:0] fast_pc,
-    output logic        wr_settled,
     output logic        trn_urgent,
-    output logic [15:0] btb_p_w,
-    output logic [15:0] btb_tag_lsb,
-    output logic [15:0] btb_vld_bit,
     output logic [63:0] w_lpm,
     output logic [55:0] lp_pc,
-    output logic        lp_dinfo_valid,
-    output logic [20:0] lp_dinfo,
+    output logic [ 1:0] lp_dinfo_valid,
+    output logic [20:0] lp_dinfo0,
+    output logic [20:0] lp_dinfo1,
+    output logic [ 1:0] lp_sel,
     output logic        lp_adv,
     output logic [ 1:0] lp_reach,
     output logic [ 1:0] lp_taken,
@@ -316,7 +315,6 @@ module tb_iag_top (
       .gm_iag_sq_ftq_idx(sq_idx_w),
       .gm_iag_fast_valid(fast_valid),
       .gm_iag_fast_pc(fast_pc),
-      .gm_iag_ftq_wr_settled(wr_settled),
       .gm_iag_trn_urgent(trn_urgent),
       .gm_ghm_trn_urgent(urgent),
       .gm_ifu_res_valid(res_valid),
@@ -383,12 +381,13 @@ module tb_iag_top (
       .gm_ras_top_p0(ras_top),
       .gm_ras_rdr_valid(ras_rdr_valid),
       .gm_iag_lp_pc(lp_pc),
-      .gm_iag_lp_dinfo_valid(lp_dinfo_valid),
-      .gm_iag_lp_dinfo(lp_dinfo),
-      .gm_lp_hit_p0(lp_hit),
-      .gm_lp_ovr_p0(lp_ovr),
-      .gm_lp_dir_p0(lp_dir),
-      .gm_lp_meta_p0(GM_LP_META_W'(lp_meta)),
+      .gm_iag_lp_way_dinfo_valid(lp_dinfo_valid),
+      .gm_iag_lp_way_dinfo({lp_dinfo1, lp_dinfo0}),
+      .gm_lp_way_hit_p0(lp_hit),
+      .gm_lp_way_ovr_p0(lp_ovr),
+      .gm_lp_way_dir_p0(lp_dir),
+      .gm_lp_way_meta_p0({GM_LP_META_W'(lp_meta1), GM_LP_META_W'(lp_meta0)}),
+      .gm_iag_lp_sel(lp_sel),
       .gm_iag_lp_adv(lp_adv),
       .gm_iag_lp_reach(lp_reach),
       .gm_iag_lp_taken(lp_taken),
@@ -463,9 +462,6 @@ module tb_iag_top (
   assign rs_ijp = 64'(restore_ijp);
   assign rs_dip = 64'(restore_dip);
   // layout of the BTB output stage inside its checkpoint field
-  assign btb_p_w = 16'(GM_BTB_P_W);
-  assign btb_tag_lsb = 16'(GM_BTB_E_TAG_LSB);
-  assign btb_vld_bit = 16'(GM_BTB_S_OUT_VLD_BIT);
   assign snap_w_cbp = 16'(GM_CBP_SNAP_W);
   assign snap_w_btb = 16'(GM_BTB_SNAP_W);
   assign snap_w_ijp = 16'(GM_IJP_SNAP_W);

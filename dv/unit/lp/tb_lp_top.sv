@@ -74,6 +74,17 @@ module tb_lp_top (
     rec[GM_TR_LPM_LSB+:GM_LP_META_W] = trn_meta;
   end
 
+  // the bench looks up one decode information, presented as way 0's
+  logic [3:0] way_hit;
+  logic [3:0] way_ovr;
+  logic [3:0] way_dir;
+  logic [2*GM_LP_META_W-1:0] way_meta;
+
+  assign hit  = way_hit[1:0];
+  assign ovr  = way_ovr[1:0];
+  assign dir  = way_dir[1:0];
+  assign meta = way_meta[GM_LP_META_W-1:0];
+
   gm_lp u_lp (
       .clk(clk),
       .rst_n(rst_n),
@@ -82,12 +93,13 @@ module tb_lp_top (
       .gm_cfg_owner(owner),
       .gm_cfg_flush(flush),
       .gm_iag_lp_pc(pc),
-      .gm_iag_lp_dinfo_valid(dinfo_valid),
-      .gm_iag_lp_dinfo(dinfo),
-      .gm_lp_hit_p0(hit),
-      .gm_lp_ovr_p0(ovr),
-      .gm_lp_dir_p0(dir),
-      .gm_lp_meta_p0(meta),
+      .gm_iag_lp_way_dinfo_valid({1'b0, dinfo_valid}),
+      .gm_iag_lp_way_dinfo({dinfo, dinfo}),
+      .gm_lp_way_hit_p0(way_hit),
+      .gm_lp_way_ovr_p0(way_ovr),
+      .gm_lp_way_dir_p0(way_dir),
+      .gm_lp_way_meta_p0(way_meta),
+      .gm_iag_lp_sel(2'b01),
       .gm_iag_lp_adv(adv),
       .gm_iag_lp_reach(reach),
       .gm_iag_lp_taken(taken),
