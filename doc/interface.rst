@@ -434,8 +434,8 @@ Speculative counts
 ~~~~~~~~~~~~~~~~~~
 
 A speculative count changes only for a block whose selection stands, that is a block that is
-predicted and followed by its successor. A selection that is repeated with another BTB way
-before it stands counts once. For each slot that hit and that the block's predicted exit
+predicted and followed by its successor. The counts follow the decode information of the BTB
+way that final selection takes for the block. For each slot that hit and that the block's predicted exit
 reaches (slot 0 always, slot 1 unless slot 0 is predicted taken), the count of the entry is
 incremented when the slot's predicted direction, after any override, is the continuing
 direction, and set to zero otherwise. The count saturates at 1,023. A block that waits in final

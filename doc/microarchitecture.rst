@@ -1365,10 +1365,12 @@ block is its fallthrough successor, and the way bit of the exit taken, when the 
 entry. It is made in two cases:
 
 * The predecessor's lookup hit and the entry state that lookup saw differs from what the record
-  asks for: another fallthrough dinfo, or a way bit that differs from the way the block's own
-  lookup hit in. A block whose own lookup missed always makes one, because its entry is placed
-  by its own-entry operation.
-* The record before was the predecessor's own and made an own-entry operation. That operation
+  asks for: another fallthrough dinfo, or, when the block's own lookup matched in both ways, a
+  way bit that differs from way 0, the way whose entry the block's own-entry operation keeps.
+  A block that matched in one way or in none asks for no way bit, because final selection
+  reads the bit only to break a tie.
+* The record before was the predecessor's own and made an own-entry operation, and the record
+  asks for a fallthrough dinfo or its block matched in both ways. That operation
   may have allocated the entry or reset its bits after the lookup, so the state seen there is
   not trusted. When the predecessor's lookup missed, the operation reads both rows of that
   lookup and finds the entry by its tag.
