@@ -1190,6 +1190,13 @@ cycle. Ages count from the head h, so entry e is younger when (e - h) mod N is g
 (m - h) mod N, where N is the number of entries. Any redirect, a refetch included, clears the
 fetched and prefetched flags of all entries.
 
+Each entry also prepares the inputs of a repair from its own flops: the predecoded dinfo and
+targets once ``gm_align`` has written them back, else those of the record, with both targets
+marked valid in the first case. The read port of the repair (``gm_iag_ftq_rd_idx``) only
+selects the prepared values (``gm_ftq_rd_fix_dinfo``, ``gm_ftq_rd_fix_target0``,
+``gm_ftq_rd_fix_target1``, ``gm_ftq_rd_fix_dir_valid``), so no select on the predecode valid
+flag lies on the paths from the record read to the repair outputs of ``gm_iag``.
+
 Fetch side
 ----------
 

@@ -27,10 +27,10 @@ module gm_ftq (
     gm_ftq_head_idx,
     gm_iag_ftq_rd_idx,
     gm_ftq_rd_rec,
-    gm_ftq_rd_pdi_valid,
-    gm_ftq_rd_pdi,
-    gm_ftq_rd_pd_target0,
-    gm_ftq_rd_pd_target1,
+    gm_ftq_rd_fix_dinfo,
+    gm_ftq_rd_fix_target0,
+    gm_ftq_rd_fix_target1,
+    gm_ftq_rd_fix_dir_valid,
     gm_ftq_rd_res_taken,
     gm_ftq_rd_res_valid,
     gm_ftq_fetch_valid_f0,
@@ -106,10 +106,10 @@ module gm_ftq (
   output [FTQ_IDX_W-1:0] gm_ftq_head_idx;
   input [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
   output [GM_FR_W-1:0] gm_ftq_rd_rec;
-  output gm_ftq_rd_pdi_valid;
-  output [GM_DINFO_W-1:0] gm_ftq_rd_pdi;
-  output [GM_VA_W-1:0] gm_ftq_rd_pd_target0;
-  output [GM_VA_W-1:0] gm_ftq_rd_pd_target1;
+  output [GM_DINFO_W-1:0] gm_ftq_rd_fix_dinfo;
+  output [GM_VA_W-1:0] gm_ftq_rd_fix_target0;
+  output [GM_VA_W-1:0] gm_ftq_rd_fix_target1;
+  output [1:0] gm_ftq_rd_fix_dir_valid;
   output [1:0] gm_ftq_rd_res_taken;
   output [1:0] gm_ftq_rd_res_valid;
   output gm_ftq_fetch_valid_f0;
@@ -499,12 +499,38 @@ module gm_ftq (
     end
   end
 
+  // repair inputs prepared per entry
+  // A mispredict or serializing repair takes the predecoded decode information and targets once
+  // the aligner has written them, else the record's. The choice is made here from the entry's
+  // own flops, so the redirect's index only selects the result.
+  wire [FTQ_ENTRIES*GM_DINFO_W-1:0] gm_ftq_ent_fix_dinfo;
+  wire [FTQ_ENTRIES*GM_VA_W-1:0] gm_ftq_ent_fix_tgt0;
+  wire [FTQ_ENTRIES*GM_VA_W-1:0] gm_ftq_ent_fix_tgt1;
+  wire [FTQ_ENTRIES*2-1:0] gm_ftq_ent_fix_dirv;
+
+  genvar fe;
+  generate
+    for (fe = 0; fe < FTQ_ENTRIES; fe = fe + 1) begin : g_fix
+      localparam integer REC = fe * GM_FR_W;
+
+      assign gm_ftq_ent_fix_dinfo[fe*GM_DINFO_W+:GM_DINFO_W] = gm_ftq_ent_pdi_valid[fe] ?
+          gm_ftq_ent_pdi[fe*GM_DINFO_W+:GM_DINFO_W] :
+          gm_ftq_ent_rec[REC+GM_FR_DINFO_LSB+:GM_DINFO_W];
+      assign gm_ftq_ent_fix_tgt0[fe*GM_VA_W+:GM_VA_W] = gm_ftq_ent_pdi_valid[fe] ?
+          gm_ftq_ent_pd_tgt0[fe*GM_VA_W+:GM_VA_W] : gm_ftq_ent_rec[REC+GM_FR_TGT0_LSB+:GM_VA_W];
+      assign gm_ftq_ent_fix_tgt1[fe*GM_VA_W+:GM_VA_W] = gm_ftq_ent_pdi_valid[fe] ?
+          gm_ftq_ent_pd_tgt1[fe*GM_VA_W+:GM_VA_W] : gm_ftq_ent_rec[REC+GM_FR_TGT1_LSB+:GM_VA_W];
+      assign gm_ftq_ent_fix_dirv[fe*2+:2] = gm_ftq_ent_pdi_valid[fe] ? 2'b11 :
+          gm_ftq_ent_rec[REC+GM_FR_TGTV_LSB+:2];
+    end
+  endgenerate
+
   // read ports
   assign gm_ftq_rd_rec = gm_ftq_ent_rec[gm_iag_ftq_rd_idx*GM_FR_W+:GM_FR_W];
-  assign gm_ftq_rd_pdi_valid = gm_ftq_ent_pdi_valid[gm_iag_ftq_rd_idx];
-  assign gm_ftq_rd_pdi = gm_ftq_ent_pdi[gm_iag_ftq_rd_idx*GM_DINFO_W+:GM_DINFO_W];
-  assign gm_ftq_rd_pd_target0 = gm_ftq_ent_pd_tgt0[gm_iag_ftq_rd_idx*GM_VA_W+:GM_VA_W];
-  assign gm_ftq_rd_pd_target1 = gm_ftq_ent_pd_tgt1[gm_iag_ftq_rd_idx*GM_VA_W+:GM_VA_W];
+  assign gm_ftq_rd_fix_dinfo = gm_ftq_ent_fix_dinfo[gm_iag_ftq_rd_idx*GM_DINFO_W+:GM_DINFO_W];
+  assign gm_ftq_rd_fix_target0 = gm_ftq_ent_fix_tgt0[gm_iag_ftq_rd_idx*GM_VA_W+:GM_VA_W];
+  assign gm_ftq_rd_fix_target1 = gm_ftq_ent_fix_tgt1[gm_iag_ftq_rd_idx*GM_VA_W+:GM_VA_W];
+  assign gm_ftq_rd_fix_dir_valid = gm_ftq_ent_fix_dirv[gm_iag_ftq_rd_idx*2+:2];
   assign gm_ftq_rd_res_taken = gm_ftq_ent_res_tk[gm_iag_ftq_rd_idx*2+:2];
   assign gm_ftq_rd_res_valid = gm_ftq_ent_res_valid[gm_iag_ftq_rd_idx*2+:2];
 

@@ -76,10 +76,10 @@ module gm_iag (
     gm_ftq_head_idx,
     gm_iag_ftq_rd_idx,
     gm_ftq_rd_rec,
-    gm_ftq_rd_pdi_valid,
-    gm_ftq_rd_pdi,
-    gm_ftq_rd_pd_target0,
-    gm_ftq_rd_pd_target1,
+    gm_ftq_rd_fix_dinfo,
+    gm_ftq_rd_fix_target0,
+    gm_ftq_rd_fix_target1,
+    gm_ftq_rd_fix_dir_valid,
     gm_ftq_rd_res_taken,
     gm_ftq_rd_res_valid,
     gm_cbp_taken_p0,
@@ -210,10 +210,10 @@ module gm_iag (
   input [FTQ_IDX_W-1:0] gm_ftq_head_idx;
   output [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
   input [GM_FR_W-1:0] gm_ftq_rd_rec;
-  input gm_ftq_rd_pdi_valid;
-  input [GM_DINFO_W-1:0] gm_ftq_rd_pdi;
-  input [GM_VA_W-1:0] gm_ftq_rd_pd_target0;
-  input [GM_VA_W-1:0] gm_ftq_rd_pd_target1;
+  input [GM_DINFO_W-1:0] gm_ftq_rd_fix_dinfo;
+  input [GM_VA_W-1:0] gm_ftq_rd_fix_target0;
+  input [GM_VA_W-1:0] gm_ftq_rd_fix_target1;
+  input [1:0] gm_ftq_rd_fix_dir_valid;
   input [1:0] gm_ftq_rd_res_taken;
   input [1:0] gm_ftq_rd_res_valid;
   input [1:0] gm_cbp_taken_p0;
@@ -660,10 +660,10 @@ module gm_iag (
       .gm_cfg_ser_pc(gm_cfg_ser_pc[GM_VA_W-1:0]),
       .gm_ftq_head_idx(gm_ftq_head_idx),
       .gm_ftq_rd_rec(gm_ftq_rd_rec),
-      .gm_ftq_rd_pdi_valid(gm_ftq_rd_pdi_valid),
-      .gm_ftq_rd_pdi(gm_ftq_rd_pdi),
-      .gm_ftq_rd_pd_target0(gm_ftq_rd_pd_target0),
-      .gm_ftq_rd_pd_target1(gm_ftq_rd_pd_target1),
+      .gm_ftq_rd_fix_dinfo(gm_ftq_rd_fix_dinfo),
+      .gm_ftq_rd_fix_target0(gm_ftq_rd_fix_target0),
+      .gm_ftq_rd_fix_target1(gm_ftq_rd_fix_target1),
+      .gm_ftq_rd_fix_dir_valid(gm_ftq_rd_fix_dir_valid),
       .gm_ftq_rd_res_taken(gm_ftq_rd_res_taken),
       .gm_ftq_rd_res_valid(gm_ftq_rd_res_valid),
       .gm_iag_m_next(gm_iag_m_next),

@@ -20,10 +20,10 @@ module gm_iag_repair (
     gm_cfg_ser_pc,
     gm_ftq_head_idx,
     gm_ftq_rd_rec,
-    gm_ftq_rd_pdi_valid,
-    gm_ftq_rd_pdi,
-    gm_ftq_rd_pd_target0,
-    gm_ftq_rd_pd_target1,
+    gm_ftq_rd_fix_dinfo,
+    gm_ftq_rd_fix_target0,
+    gm_ftq_rd_fix_target1,
+    gm_ftq_rd_fix_dir_valid,
     gm_ftq_rd_res_taken,
     gm_ftq_rd_res_valid,
     gm_iag_m_next,
@@ -75,10 +75,10 @@ module gm_iag_repair (
   input [GM_VA_W-1:0] gm_cfg_ser_pc;
   input [FTQ_IDX_W-1:0] gm_ftq_head_idx;
   input [GM_FR_W-1:0] gm_ftq_rd_rec;
-  input gm_ftq_rd_pdi_valid;
-  input [GM_DINFO_W-1:0] gm_ftq_rd_pdi;
-  input [GM_VA_W-1:0] gm_ftq_rd_pd_target0;
-  input [GM_VA_W-1:0] gm_ftq_rd_pd_target1;
+  input [GM_DINFO_W-1:0] gm_ftq_rd_fix_dinfo;
+  input [GM_VA_W-1:0] gm_ftq_rd_fix_target0;
+  input [GM_VA_W-1:0] gm_ftq_rd_fix_target1;
+  input [1:0] gm_ftq_rd_fix_dir_valid;
   input [1:0] gm_ftq_rd_res_taken;
   input [1:0] gm_ftq_rd_res_valid;
   output [FTQ_IDX_W-1:0] gm_iag_m_next;
@@ -127,21 +127,20 @@ module gm_iag_repair (
   // valid. The record read in the repair cycle is the one it wrote in the arbitration cycle.
   wire [GM_FR_W-1:0] gm_iag_mrec;
   wire [GM_VA_W-1:1] gm_iag_m_pc;
-  wire [GM_DINFO_W-1:0] gm_iag_m_dinfo;
   wire [1:0] gm_iag_m_taken;
   wire [GM_EXIT_W-1:0] gm_iag_m_exit;
   wire [LINE_W-1:0] gm_iag_m_line_inc;
 
   assign gm_iag_mrec = gm_ftq_rd_rec;
   assign gm_iag_m_pc = gm_iag_mrec[GM_FR_PC_LSB+1+:GM_VA_W-1];
-  assign gm_iag_m_dinfo = gm_iag_mrec[GM_FR_DINFO_LSB+:GM_DINFO_W];
   assign gm_iag_m_taken = gm_iag_mrec[GM_FR_TAKEN_LSB+:2];
   assign gm_iag_m_exit = gm_iag_mrec[GM_FR_EXIT_LSB+:GM_EXIT_W];
   assign gm_iag_m_line_inc = gm_iag_m_pc[GM_VA_W-1:6] + 1'b1;
   assign gm_iag_m_next = (gm_iag_m == IDX_LAST) ? {FTQ_IDX_W{1'b0}} : gm_iag_m + 1'b1;
 
   // corrected inputs: predecode wins over the prediction it replaced
-  wire gm_iag_use_pdi;
+  // The FTQ entry has already chosen between its predecoded and its recorded decode information
+  // and targets, so only the misfetch's own correction is selected here.
   wire [GM_DINFO_W-1:0] gm_iag_rep_dinfo;
   wire [GM_VA_W-1:0] gm_iag_rep_target0;
   wire [GM_VA_W-1:0] gm_iag_rep_target1;
@@ -150,22 +149,10 @@ module gm_iag_repair (
   wire [1:0] gm_iag_ovr_valid;
   wire [1:0] gm_iag_ovr_taken;
 
-  // the late predecode valid selects in the last and-or level
-  wire gm_iag_use_rec;
-
-  assign gm_iag_use_pdi = (gm_iag_is_mispred || gm_iag_ser_wins) && gm_ftq_rd_pdi_valid;
-  assign gm_iag_use_rec = !gm_iag_is_misfetch && !gm_iag_use_pdi;
-  assign gm_iag_rep_dinfo = ({GM_DINFO_W{gm_iag_is_misfetch}} & gm_iag_req_dinfo_q) |
-      ({GM_DINFO_W{gm_iag_use_pdi}} & gm_ftq_rd_pdi) |
-      ({GM_DINFO_W{gm_iag_use_rec}} & gm_iag_m_dinfo);
-  assign gm_iag_rep_target0 = ({GM_VA_W{gm_iag_is_misfetch}} & gm_iag_req_target0_q) |
-      ({GM_VA_W{gm_iag_use_pdi}} & gm_ftq_rd_pd_target0) |
-      ({GM_VA_W{gm_iag_use_rec}} & gm_iag_mrec[GM_FR_TGT0_LSB+:GM_VA_W]);
-  assign gm_iag_rep_target1 = ({GM_VA_W{gm_iag_is_misfetch}} & gm_iag_req_target1_q) |
-      ({GM_VA_W{gm_iag_use_pdi}} & gm_ftq_rd_pd_target1) |
-      ({GM_VA_W{gm_iag_use_rec}} & gm_iag_mrec[GM_FR_TGT1_LSB+:GM_VA_W]);
-  assign gm_iag_rep_dir_valid = (gm_iag_is_misfetch || gm_iag_use_pdi) ? 2'b11 :
-      gm_iag_mrec[GM_FR_TGTV_LSB+:2];
+  assign gm_iag_rep_dinfo = gm_iag_is_misfetch ? gm_iag_req_dinfo_q : gm_ftq_rd_fix_dinfo;
+  assign gm_iag_rep_target0 = gm_iag_is_misfetch ? gm_iag_req_target0_q : gm_ftq_rd_fix_target0;
+  assign gm_iag_rep_target1 = gm_iag_is_misfetch ? gm_iag_req_target1_q : gm_ftq_rd_fix_target1;
+  assign gm_iag_rep_dir_valid = gm_iag_is_misfetch ? 2'b11 : gm_ftq_rd_fix_dir_valid;
   // a resolved slot keeps its outcome in every repair, because the record's direction is still
   // the prediction after a mispredict repair
   assign gm_iag_rep_cond[0] = gm_ftq_rd_res_valid[0] ? gm_ftq_rd_res_taken[0] : gm_iag_m_taken[0];
@@ -241,9 +228,9 @@ module gm_iag_repair (
 
   assign gm_iag_pred_exit_off = exit_offset(
       gm_iag_m_exit,
-      gm_iag_m_dinfo[GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
-      gm_iag_m_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
-      gm_iag_m_dinfo[GM_DI_END_LSB+:GM_HW_OFF_W]
+      gm_iag_mrec[GM_FR_DINFO_LSB+GM_DI_SLOT0_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
+      gm_iag_mrec[GM_FR_DINFO_LSB+GM_DI_SLOT1_LSB+GM_SLOT_OFF_LSB+:GM_HW_OFF_W],
+      gm_iag_mrec[GM_FR_DINFO_LSB+GM_DI_END_LSB+:GM_HW_OFF_W]
   );
   assign gm_iag_rep_exit_off = exit_offset(
       gm_iag_rep_exit,

@@ -230,10 +230,10 @@ module gm_ifu (
   wire gm_ftq_room_p0;
   wire [FTQ_IDX_W-1:0] gm_ftq_head_idx;
   wire [GM_FR_W-1:0] gm_ftq_rd_rec;
-  wire gm_ftq_rd_pdi_valid;
-  wire [GM_DINFO_W-1:0] gm_ftq_rd_pdi;
-  wire [GM_VA_W-1:0] gm_ftq_rd_pd_target0;
-  wire [GM_VA_W-1:0] gm_ftq_rd_pd_target1;
+  wire [GM_DINFO_W-1:0] gm_ftq_rd_fix_dinfo;
+  wire [GM_VA_W-1:0] gm_ftq_rd_fix_target0;
+  wire [GM_VA_W-1:0] gm_ftq_rd_fix_target1;
+  wire [1:0] gm_ftq_rd_fix_dir_valid;
   wire [1:0] gm_ftq_rd_res_taken;
   wire [1:0] gm_ftq_rd_res_valid;
   wire gm_ftq_fetch_valid_f0;
@@ -506,10 +506,10 @@ module gm_ifu (
       .gm_ftq_head_idx(gm_ftq_head_idx),
       .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
       .gm_ftq_rd_rec(gm_ftq_rd_rec),
-      .gm_ftq_rd_pdi_valid(gm_ftq_rd_pdi_valid),
-      .gm_ftq_rd_pdi(gm_ftq_rd_pdi),
-      .gm_ftq_rd_pd_target0(gm_ftq_rd_pd_target0),
-      .gm_ftq_rd_pd_target1(gm_ftq_rd_pd_target1),
+      .gm_ftq_rd_fix_dinfo(gm_ftq_rd_fix_dinfo),
+      .gm_ftq_rd_fix_target0(gm_ftq_rd_fix_target0),
+      .gm_ftq_rd_fix_target1(gm_ftq_rd_fix_target1),
+      .gm_ftq_rd_fix_dir_valid(gm_ftq_rd_fix_dir_valid),
       .gm_ftq_rd_res_taken(gm_ftq_rd_res_taken),
       .gm_ftq_rd_res_valid(gm_ftq_rd_res_valid),
       .gm_cbp_taken_p0(gm_cbp_taken_p0),
@@ -591,10 +591,10 @@ module gm_ifu (
       .gm_ftq_head_idx(gm_ftq_head_idx),
       .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
       .gm_ftq_rd_rec(gm_ftq_rd_rec),
-      .gm_ftq_rd_pdi_valid(gm_ftq_rd_pdi_valid),
-      .gm_ftq_rd_pdi(gm_ftq_rd_pdi),
-      .gm_ftq_rd_pd_target0(gm_ftq_rd_pd_target0),
-      .gm_ftq_rd_pd_target1(gm_ftq_rd_pd_target1),
+      .gm_ftq_rd_fix_dinfo(gm_ftq_rd_fix_dinfo),
+      .gm_ftq_rd_fix_target0(gm_ftq_rd_fix_target0),
+      .gm_ftq_rd_fix_target1(gm_ftq_rd_fix_target1),
+      .gm_ftq_rd_fix_dir_valid(gm_ftq_rd_fix_dir_valid),
       .gm_ftq_rd_res_taken(gm_ftq_rd_res_taken),
       .gm_ftq_rd_res_valid(gm_ftq_rd_res_valid),
       .gm_ftq_fetch_valid_f0(gm_ftq_fetch_valid_f0),

@@ -782,14 +782,26 @@ class Bench {
       Bits seen = from_port(dut->gm_ftq_rd_rec, layout("GM_FR_W"));
       expect(seen == rd.rec, "read port record", rd_idx, 0);
     }
-    expect(dut->gm_ftq_rd_pdi_valid == rd.pdi_valid, "read port predecode valid", dut->gm_ftq_rd_pdi_valid,
-           rd.pdi_valid);
+    // the repair inputs are the predecoded ones once written, else the record's
     if (rd.pdi_valid) {
-      expect(dut->gm_ftq_rd_pdi == rd.pdi, "read port predecode", dut->gm_ftq_rd_pdi, rd.pdi);
-      expect(dut->gm_ftq_rd_pd_target0 == rd.pd_target[0], "read port target 0", dut->gm_ftq_rd_pd_target0,
-             rd.pd_target[0]);
-      expect(dut->gm_ftq_rd_pd_target1 == rd.pd_target[1], "read port target 1", dut->gm_ftq_rd_pd_target1,
-             rd.pd_target[1]);
+      expect(dut->gm_ftq_rd_fix_dinfo == rd.pdi, "read port repair dinfo", dut->gm_ftq_rd_fix_dinfo, rd.pdi);
+      expect(dut->gm_ftq_rd_fix_target0 == rd.pd_target[0], "read port repair target 0",
+             dut->gm_ftq_rd_fix_target0, rd.pd_target[0]);
+      expect(dut->gm_ftq_rd_fix_target1 == rd.pd_target[1], "read port repair target 1",
+             dut->gm_ftq_rd_fix_target1, rd.pd_target[1]);
+      expect(dut->gm_ftq_rd_fix_dir_valid == 3, "read port repair target valid", dut->gm_ftq_rd_fix_dir_valid, 3);
+    } else if (rd.written) {
+      uint64_t dinfo = rd.rec.get(layout("GM_FR_DINFO_LSB"), 21);
+      uint64_t target0 = rd.rec.get(layout("GM_FR_TGT0_LSB"), kVa);
+      uint64_t target1 = rd.rec.get(layout("GM_FR_TGT1_LSB"), kVa);
+      uint64_t dir_valid = rd.rec.get(layout("GM_FR_TGTV_LSB"), 2);
+      expect(dut->gm_ftq_rd_fix_dinfo == dinfo, "read port repair dinfo", dut->gm_ftq_rd_fix_dinfo, dinfo);
+      expect(dut->gm_ftq_rd_fix_target0 == target0, "read port repair target 0", dut->gm_ftq_rd_fix_target0,
+             target0);
+      expect(dut->gm_ftq_rd_fix_target1 == target1, "read port repair target 1", dut->gm_ftq_rd_fix_target1,
+             target1);
+      expect(dut->gm_ftq_rd_fix_dir_valid == dir_valid, "read port repair target valid",
+             dut->gm_ftq_rd_fix_dir_valid, dir_valid);
     }
     uint32_t res_valid = (rd.res_valid[1] ? 2 : 0) | (rd.res_valid[0] ? 1 : 0);
     expect(dut->gm_ftq_rd_res_valid == res_valid, "read port resolved valid", dut->gm_ftq_rd_res_valid, res_valid);
