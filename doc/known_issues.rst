@@ -33,11 +33,13 @@ Failing tests
    * - ``lp_flush_warm``
      - The second loop (0x800000c6) runs 1,500 iterations, past the 10-bit count. The count saturates at 1,023 at each of its 14 exits, which the specification answers by clearing the confidence, so the branch is never overridden and all 14 exits are mispredicted, the same as with LP_EN cleared.
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
-     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (252 of 409 warm redirects with a free entry and a ready cache meet it) and cleared (236 of 385). Every loop predictor check of the rows passes.
+     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 353 warm redirects with a free entry and a ready cache meet it) and cleared (410 of 421). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
      - The restart kernel makes 466 tag corrections after its first quarter (64 before), although its blocks fit the BTB. 129 of the 530 fall in the five blocks after one of the kernel's own redirects, the others in the steady stream. The bandwidth kernels and ``restart_kinds`` make none. ``gm_btb`` now trains at the commit rate and drops no record, and the corrections remain: the row of a block's entry depends on the path that reached it, so one block has entries in several rows, sometimes in different ways, and the single way bit that the predecessor's entry holds for each exit cannot name both. An indirect jump with several targets has the same limit. A fixed way per address cut the corrections but cost BTB misses, and choosing the replacement way from the predecessor's bit made ``long_history`` 17 % slower, so neither was kept.
    * - ``tag_fixes_after_redirects``, ``tag_fixes_after_redirects_restart``
      - On ``restart_kinds`` with every redirect kind injected, 5 of 638 five-block windows after a redirect hold a tag correction, after serializing commits, and all 5 miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 110 of 1,077 windows hold one, and 52 of the 69 warm windows with one miss the target.
+   * - ``lp_replace_queued``
+     - The row requires the loop-check event ``tag_fix``, a BTB tag correction on a block whose slot takes the loop override. Final selection now picks the BTB way late by the partial tags and makes no tag correction, so the event cannot happen. Every loop predictor check of the row passes. The row's requirement needs replacing.
    * - ``review_successor_after_redirect``
      - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (258 of 521 warm redirects two cycles after, one four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
 
@@ -121,12 +123,12 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles on average; 252 of 409 of the warm redirects meet the target, 313 of 1,086 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 223 of 406 warm, at 64 255 of 363 warm
-     - Every restart row counts a redirect as warm when its corrected block and the four after it start where committed blocks have started, so that each can have its own BTB entry, and the cache took every block it was offered with no block waiting for an FTQ entry. The rows print the figure per redirect kind, warm and over all, with the idle cycles by cause. A taken redirect spends its one allowed bubble in r+2, where X's successor is selected, so a tag correction, a BTB miss or a table stall in its next blocks misses the target. Three design attempts were made: the restart chain, its follow-up, and the BTB training pipeline, which trains at the commit rate and drops no record (6,857 drops before) but left the warm share about where it was (264 of 312 against 274 of 329 on the same measurement). The remaining tag corrections come from the path-dependent BTB index (see ``tag_fixes_warm_restart``), the BTB misses from sets that more blocks share than they have entries (see ``restart_random``), and the table stalls from training steals outside the five-cycle window after a redirect. Every refetch meets the target.
+     - corrected block after 1.00 cycles on average; 348 of 353 warm redirects with a free entry and a ready cache meet the target, 514 of 1,077 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 387 of 393 warm, at 64 375 of 379 warm; serializing commits 299 of 307 warm (``restart_kind_serialize``)
+     - Final selection picks the BTB way late by the partial tags, so no tag correction is made (there were 466 on the warm restart kernel). By kind in ``review08_restart_per_kind`` (warm met of warm): not-taken slot 0 148 of 151, taken slot 0 71 of 73, taken indirect jump 72 of 72, indirect jump not taken 13 of 13, indirect call 9 of 9, return 7 of 7, refetch 28 of 28. The five warm misses hold table stalls from training steals in their five blocks (17 idle cycles after not-taken and 22 after taken mispredicts over all redirects of each kind). X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``). Selecting it in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built. The redirects counted as cold miss the target mostly because the cache was not ready or the blocks had not been committed before.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - worst setup slack -55.7 ps at the slow corner, with failing ends only on paths from input to output ports (``make pnr-gm_iag``, commit ``6729978``), -53.8 ps in the run of every unit (``make pnr``, commit ``5dabf80``); paths between registers meet with 900.7 ps to spare. The best figure was +7.7 ps, on the RTL before the loop predictor with the constraint file of this landing (``make pnr-gm_iag``, commit ``a1af4ba``)
-     - The port delays now count from the clock at a flop of the unit, which removed the earlier miss of 59.2 ps on paths from input ports into registers. The failing paths run through the repeated selection of ``gm_iag_repair`` from the FTQ record of B(m) (``gm_ftq_rd_pdi_valid``, ``gm_ftq_rd_rec``) to the record rewrite, the restart fetch index and the return-stack push address (``gm_iag_ftq_rec_p0``, ``gm_iag_rdr_fetch_idx``, ``gm_iag_rdr_ras_push_pc``). In the whole block they run from the repair registers through ``gm_ftq``'s record read to other units' registers, but a unit laid out alone charges them 900 ps at each port, which leaves about 635 ps for the logic at the slow corner, and a path from port to port gets no common clock path credit (15 to 30 ps here). The loop predictor's correction added the selection that finds the looked-up branch in the corrected decode information to this logic. Two RTL attempts at the unit's ports were made before this landing, and the constraint change counts as a third. The paths were not restructured again.
+     - setup slack +14.5 ps and hold slack +57.0 ps at the slow corner, +335.3 ps and +27.1 ps at the fast corner, no router DRC violation, equivalence proved (``make pnr-gm_iag``, commit ``3d0c960``); the run of every unit (``make pnr``) was not repeated
+     - The unit meets its target alone. The worst path runs from the prepared repair dinfo of the FTQ read (``gm_ftq_rd_fix_dinfo``) to the restart fetch index (``gm_iag_rdr_fetch_idx``). The line stays until a run of every unit confirms the figure.
    * - Layout timing of ``gm_itlb``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - worst setup slack -6.0 ps at the slow corner with 17 failing ends (``make pnr-gm_itlb``, commit ``e4cedce``)
