@@ -124,7 +124,7 @@ Missed targets
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
      - corrected block after 1.00 cycles on average; 348 of 353 warm redirects with a free entry and a ready cache meet the target, 514 of 1,077 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 387 of 393 warm, at 64 375 of 379 warm; serializing commits 299 of 307 warm (``restart_kind_serialize``)
-     - Final selection picks the BTB way late by the partial tags, so no tag correction is made (there were 466 on the warm restart kernel). By kind in ``review08_restart_per_kind`` (warm met of warm): not-taken slot 0 148 of 151, taken slot 0 71 of 73, taken indirect jump 72 of 72, indirect jump not taken 13 of 13, indirect call 9 of 9, return 7 of 7, refetch 28 of 28. The five warm misses hold table stalls from training steals in their five blocks (17 idle cycles after not-taken and 22 after taken mispredicts over all redirects of each kind). X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``). Selecting it in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built. The redirects counted as cold miss the target mostly because the cache was not ready or the blocks had not been committed before.
+     - Final selection picks the BTB way late by the partial tags, so no tag correction is made. By kind in ``review08_restart_per_kind`` (warm met of warm): not-taken slot 0 148 of 151, taken slot 0 71 of 73, taken indirect jump 72 of 72, indirect jump not taken 13 of 13, indirect call 9 of 9, return 7 of 7, refetch 28 of 28. The row prints idle cycles by cause over all redirects of a kind, not for the five warm misses alone: no tag correction and no BTB miss, table stalls from training (17 idle cycles after not-taken and 22 after taken slot 0 mispredicts), the cache not ready, and the restore cycle described next. X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``). Selecting it in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - setup slack +14.5 ps and hold slack +57.0 ps at the slow corner, +335.3 ps and +27.1 ps at the fast corner, no router DRC violation, equivalence proved (``make pnr-gm_iag``, commit ``3d0c960``); the run of every unit (``make pnr``) was not repeated
