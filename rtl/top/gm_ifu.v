@@ -249,17 +249,16 @@ module gm_ifu (
   wire [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
   wire gm_iag_fast_valid;
   wire [GM_VA_W-1:0] gm_iag_fast_pc;
-  wire gm_iag_ftq_wr_settled;
   wire [2*GM_VA_W-1:0] gm_ftq_res_pc;
   wire gm_ftq_al_settled;
   wire gm_cfg_ser_warm;
   wire gm_ftq_room_p0;
   wire [FTQ_IDX_W-1:0] gm_ftq_head_idx;
   wire [GM_FR_W-1:0] gm_ftq_rd_rec;
-  wire gm_ftq_rd_pdi_valid;
-  wire [GM_DINFO_W-1:0] gm_ftq_rd_pdi;
-  wire [GM_VA_W-1:0] gm_ftq_rd_pd_target0;
-  wire [GM_VA_W-1:0] gm_ftq_rd_pd_target1;
+  wire [GM_DINFO_W-1:0] gm_ftq_rd_fix_dinfo;
+  wire [GM_VA_W-1:0] gm_ftq_rd_fix_target0;
+  wire [GM_VA_W-1:0] gm_ftq_rd_fix_target1;
+  wire [1:0] gm_ftq_rd_fix_dir_valid;
   wire [1:0] gm_ftq_rd_res_taken;
   wire [1:0] gm_ftq_rd_res_valid;
   wire gm_ftq_fetch_valid_f0;
@@ -354,12 +353,13 @@ module gm_ifu (
   wire gm_align_pd_straddle_valid;
   wire [15:0] gm_align_pd_straddle_hw;
   wire [GM_VA_W-1:0] gm_iag_lp_pc;
-  wire gm_iag_lp_dinfo_valid;
-  wire [GM_DINFO_W-1:0] gm_iag_lp_dinfo;
-  wire [1:0] gm_lp_hit_p0;
-  wire [1:0] gm_lp_ovr_p0;
-  wire [1:0] gm_lp_dir_p0;
-  wire [GM_LP_META_W-1:0] gm_lp_meta_p0;
+  wire [1:0] gm_iag_lp_way_dinfo_valid;
+  wire [2*GM_DINFO_W-1:0] gm_iag_lp_way_dinfo;
+  wire [3:0] gm_lp_way_hit_p0;
+  wire [3:0] gm_lp_way_ovr_p0;
+  wire [3:0] gm_lp_way_dir_p0;
+  wire [2*GM_LP_META_W-1:0] gm_lp_way_meta_p0;
+  wire [1:0] gm_iag_lp_sel;
   wire gm_iag_lp_adv;
   wire [1:0] gm_iag_lp_reach;
   wire [1:0] gm_iag_lp_taken;
@@ -505,7 +505,6 @@ module gm_ifu (
       .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
       .gm_iag_fast_valid(gm_iag_fast_valid),
       .gm_iag_fast_pc(gm_iag_fast_pc),
-      .gm_iag_ftq_wr_settled(gm_iag_ftq_wr_settled),
       .gm_iag_trn_urgent(gm_iag_trn_urgent),
       .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
       .gm_ifu_res_valid(gm_ifu_res_valid),
@@ -540,10 +539,10 @@ module gm_ifu (
       .gm_ftq_head_idx(gm_ftq_head_idx),
       .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
       .gm_ftq_rd_rec(gm_ftq_rd_rec),
-      .gm_ftq_rd_pdi_valid(gm_ftq_rd_pdi_valid),
-      .gm_ftq_rd_pdi(gm_ftq_rd_pdi),
-      .gm_ftq_rd_pd_target0(gm_ftq_rd_pd_target0),
-      .gm_ftq_rd_pd_target1(gm_ftq_rd_pd_target1),
+      .gm_ftq_rd_fix_dinfo(gm_ftq_rd_fix_dinfo),
+      .gm_ftq_rd_fix_target0(gm_ftq_rd_fix_target0),
+      .gm_ftq_rd_fix_target1(gm_ftq_rd_fix_target1),
+      .gm_ftq_rd_fix_dir_valid(gm_ftq_rd_fix_dir_valid),
       .gm_ftq_rd_res_taken(gm_ftq_rd_res_taken),
       .gm_ftq_rd_res_valid(gm_ftq_rd_res_valid),
       .gm_cbp_taken_p0(gm_cbp_taken_p0),
@@ -572,12 +571,13 @@ module gm_ifu (
       .gm_ras_top_p0(gm_ras_top_p0),
       .gm_ras_rdr_valid(gm_ras_rdr_valid),
       .gm_iag_lp_pc(gm_iag_lp_pc),
-      .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
-      .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
-      .gm_lp_hit_p0(gm_lp_hit_p0),
-      .gm_lp_ovr_p0(gm_lp_ovr_p0),
-      .gm_lp_dir_p0(gm_lp_dir_p0),
-      .gm_lp_meta_p0(gm_lp_meta_p0),
+      .gm_iag_lp_way_dinfo_valid(gm_iag_lp_way_dinfo_valid),
+      .gm_iag_lp_way_dinfo(gm_iag_lp_way_dinfo),
+      .gm_lp_way_hit_p0(gm_lp_way_hit_p0),
+      .gm_lp_way_ovr_p0(gm_lp_way_ovr_p0),
+      .gm_lp_way_dir_p0(gm_lp_way_dir_p0),
+      .gm_lp_way_meta_p0(gm_lp_way_meta_p0),
+      .gm_iag_lp_sel(gm_iag_lp_sel),
       .gm_iag_lp_adv(gm_iag_lp_adv),
       .gm_iag_lp_reach(gm_iag_lp_reach),
       .gm_iag_lp_taken(gm_iag_lp_taken),
@@ -617,7 +617,6 @@ module gm_ifu (
       .gm_iag_epoch(gm_iag_epoch),
       .gm_iag_fast_valid(gm_iag_fast_valid),
       .gm_iag_fast_pc(gm_iag_fast_pc),
-      .gm_iag_ftq_wr_settled(gm_iag_ftq_wr_settled),
       .gm_iag_sq_valid(gm_iag_sq_valid),
       .gm_iag_sq_kind(gm_iag_sq_kind),
       .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
@@ -625,10 +624,10 @@ module gm_ifu (
       .gm_ftq_head_idx(gm_ftq_head_idx),
       .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
       .gm_ftq_rd_rec(gm_ftq_rd_rec),
-      .gm_ftq_rd_pdi_valid(gm_ftq_rd_pdi_valid),
-      .gm_ftq_rd_pdi(gm_ftq_rd_pdi),
-      .gm_ftq_rd_pd_target0(gm_ftq_rd_pd_target0),
-      .gm_ftq_rd_pd_target1(gm_ftq_rd_pd_target1),
+      .gm_ftq_rd_fix_dinfo(gm_ftq_rd_fix_dinfo),
+      .gm_ftq_rd_fix_target0(gm_ftq_rd_fix_target0),
+      .gm_ftq_rd_fix_target1(gm_ftq_rd_fix_target1),
+      .gm_ftq_rd_fix_dir_valid(gm_ftq_rd_fix_dir_valid),
       .gm_ftq_rd_res_taken(gm_ftq_rd_res_taken),
       .gm_ftq_rd_res_valid(gm_ftq_rd_res_valid),
       .gm_ftq_fetch_valid_f0(gm_ftq_fetch_valid_f0),
@@ -885,12 +884,13 @@ module gm_ifu (
       .gm_cfg_owner(gm_cfg_owner),
       .gm_cfg_flush(gm_cfg_flush),
       .gm_iag_lp_pc(gm_iag_lp_pc),
-      .gm_iag_lp_dinfo_valid(gm_iag_lp_dinfo_valid),
-      .gm_iag_lp_dinfo(gm_iag_lp_dinfo),
-      .gm_lp_hit_p0(gm_lp_hit_p0),
-      .gm_lp_ovr_p0(gm_lp_ovr_p0),
-      .gm_lp_dir_p0(gm_lp_dir_p0),
-      .gm_lp_meta_p0(gm_lp_meta_p0),
+      .gm_iag_lp_way_dinfo_valid(gm_iag_lp_way_dinfo_valid),
+      .gm_iag_lp_way_dinfo(gm_iag_lp_way_dinfo),
+      .gm_lp_way_hit_p0(gm_lp_way_hit_p0),
+      .gm_lp_way_ovr_p0(gm_lp_way_ovr_p0),
+      .gm_lp_way_dir_p0(gm_lp_way_dir_p0),
+      .gm_lp_way_meta_p0(gm_lp_way_meta_p0),
+      .gm_iag_lp_sel(gm_iag_lp_sel),
       .gm_iag_lp_adv(gm_iag_lp_adv),
       .gm_iag_lp_reach(gm_iag_lp_reach),
       .gm_iag_lp_taken(gm_iag_lp_taken),
