@@ -111,6 +111,36 @@ std::vector<ArchBlock> partition(const std::vector<Step> &steps, bool no_bypass,
   return blocks;
 }
 
+const char *const kRestartCauseNames[kCauses] = {"cache stall", "training steal", "BTB miss", "hold",
+                                                 "steal in the first five cycles", "restart"};
+
+void RestartWindow::step(uint64_t cycle, const RestartCycle &seen) {
+  if (complete() || cycle <= presented_) return;
+  cache_wait_ = cache_wait_ || seen.cache_wait;
+  hold_ = hold_ || seen.hold;
+  btb_miss_ = btb_miss_ || seen.btb_miss;
+  if (seen.fire) {
+    fires_.push_back(cycle);
+    return;
+  }
+  RestartCause cause = kCauseRestart;
+  bool quiet = cycle - 1 > presented_ && cycle - 1 <= presented_ + kQuietCycles;
+  if (seen.hold)
+    cause = kCauseHold;
+  else if (seen.cache_wait)
+    cause = kCauseCache;
+  else if (seen.btb_miss)
+    cause = kCauseBtbMiss;
+  else if (seen.steal)
+    cause = quiet ? kCauseEarlySteal : kCauseSteal;
+  causes_[cause]++;
+  last_cause_ = cause;
+}
+
+bool RestartWindow::target_met() const {
+  return complete() && fires_[0] == presented_ + 1 && fires_[kBlocks - 1] <= presented_ + 1 + kBlocks;
+}
+
 FetchModel::FetchModel(const ModelConfig &config) : config_(config) { reset(0); }
 
 void FetchModel::reset(uint64_t reset_pc) {

@@ -74,6 +74,59 @@ struct ArchBlock {
 
 std::vector<ArchBlock> partition(const std::vector<Step> &steps, bool no_bypass, std::string &error);
 
+// what the testbench sees in one cycle after a back-end redirect presented in cycle r
+struct RestartCycle {
+  // the cache accepted a block
+  bool fire = false;
+  // F0 offered a block that the cache did not accept
+  bool cache_wait = false;
+  // a training steal held final selection in the cycle before
+  bool steal = false;
+  // final selection was held for FTQ room in the cycle before, or the corrected block waited for its entry
+  bool hold = false;
+  // a misfetch corrected a block of the window, so the tables were not warm for it
+  bool btb_miss = false;
+};
+
+enum RestartCause { kCauseCache, kCauseSteal, kCauseBtbMiss, kCauseHold, kCauseEarlySteal, kCauseRestart, kCauses };
+extern const char *const kRestartCauseNames[kCauses];
+
+// The corrected block is due at the cache in r+1 and each of the next four blocks in the cycle after the one
+// before. A cycle without a block is charged to a stall (the cache or a training steal), a BTB miss or a hold
+// seen in it, and otherwise to the restart itself. A steal in the five cycles after the redirect is not excused,
+// because the specification lets training take no prediction cycle there.
+class RestartWindow {
+ public:
+  RestartWindow() = default;
+  explicit RestartWindow(uint64_t presented) : presented_(presented) {}
+
+  void step(uint64_t cycle, const RestartCycle &seen);
+  bool complete() const { return fires_.size() >= kBlocks; }
+  uint64_t presented() const { return presented_; }
+  const std::vector<uint64_t> &fires() const { return fires_; }
+  unsigned charged(RestartCause cause) const { return causes_[cause]; }
+  RestartCause last_cause() const { return last_cause_; }
+  unsigned restart_bubbles() const { return causes_[kCauseRestart] + causes_[kCauseEarlySteal]; }
+  // outside the conditions of the target: the cache refused a block, a block waited for room or an entry, or
+  // the tables missed
+  bool excused() const { return cache_wait_ || hold_ || btb_miss_; }
+  bool target_met() const;
+  uint64_t delay() const { return fires_.empty() ? 0 : fires_[0] - presented_; }
+  uint64_t bubbles() const { return complete() ? fires_[kBlocks - 1] - fires_[0] - (kBlocks - 1) : 0; }
+
+  static constexpr unsigned kBlocks = 5;
+  static constexpr unsigned kQuietCycles = 5;
+
+ private:
+  uint64_t presented_ = 0;
+  std::vector<uint64_t> fires_;
+  unsigned causes_[kCauses] = {};
+  RestartCause last_cause_ = kCauseRestart;
+  bool cache_wait_ = false;
+  bool hold_ = false;
+  bool btb_miss_ = false;
+};
+
 class FetchModel {
  public:
   explicit FetchModel(const ModelConfig &config);

@@ -1,5 +1,6 @@
 #pragma once
 #include <cstdint>
+#include <cstddef>
 #include <deque>
 #include <functional>
 #include <map>
@@ -123,10 +124,16 @@ struct Options {
   unsigned loop_train_delay = 1;
   bool lp_flush_phase = false;
   std::vector<std::string> loop_need;
-  std::string tag_fixes;
+  std::string window_check;
   unsigned order_test = 0;
   bool successor_gap = false;
   unsigned held_misfetch = 0;
+  unsigned misfetch_then_older = 0;
+  unsigned min_hold_first = 0;
+  unsigned x_redirect = 0;
+  unsigned return_x = 0;
+  unsigned trap_owner_flush = 0;
+  unsigned min_both_ways = 0;
 };
 
 struct Record {
@@ -202,8 +209,6 @@ struct Request {
   unsigned streak = 0;
 };
 
-// causes of a cycle without a fetch while a restart is measured
-enum RestartCause { kCauseStall, kCauseTagFix, kCauseBtbMiss, kCauseRoom, kCauseCache, kCauseRestore, kCauses };
 // a directed refetch of a marked instruction once its page has left the ITLB
 struct FaultTarget {
   enum State { idle, held, refetched, done };
@@ -230,18 +235,24 @@ struct RestartKind {
   unsigned met = 0;
   unsigned warm = 0;
   unsigned warm_met = 0;
+  uint64_t delay = 0;
+  uint64_t worst_delay = 0;
+  uint64_t bubbles = 0;
+  uint64_t worst_bubbles = 0;
   uint64_t causes[kCauses] = {};
-  uint64_t tag_fixes = 0;
 };
 
+// the five blocks after one back-end redirect; warm when each starts where a committed block started
 struct RestartSample {
   std::string label;
-  uint64_t presented = 0;
-  std::vector<uint64_t> fires;
-  unsigned causes[kCauses] = {};
+  RestartWindow window;
+  size_t step = 0;
   bool misfetch = false;
   bool warm = false;
-  unsigned tag_fixes = 0;
+  // a hold in the first cycle after the redirect, and whether the blocks left the architectural path
+  bool hold_first = false;
+  std::vector<uint64_t> pcs;
+  bool eligible() const { return warm && !window.excused(); }
 };
 
 struct Observation {
@@ -262,8 +273,6 @@ struct Observation {
   uint64_t top = 0;
   bool fetch_valid = false;
   bool fetch_ready = false;
-  bool tag_fix = false;
-  bool other_way = false;
   bool table_stall = false;
   bool room = false;
   bool block_valid = false;
@@ -423,16 +432,25 @@ class Testbench {
   void evaluate(DirectedSample &sample);
   void directed_report(std::string &text, bool &target_met);
 
-  // warm redirects, tag corrections, reconfiguration and redirect order
+  // warm redirects, restart windows, reconfiguration and redirect order
   void remember_block_start(uint64_t block);
   bool warm_start(uint64_t pc) const;
   uint64_t corrected_start() const;
-  void observe_tag_fix(const Observation &seen);
   void observe_reconfig(const Observation &seen);
   void observe_reconfig_lane(const Lane &lane);
-  std::string tag_fix_report(bool &target_met);
+  std::string window_report(bool &target_met);
   std::string reconfig_report(bool &target_met);
   std::string successor_report(bool &target_met);
+
+  // directed cases of the restart without a structural bubble
+  bool finding_rows() const {
+    return options_.misfetch_then_older || options_.min_hold_first || options_.x_redirect || options_.return_x ||
+           options_.trap_owner_flush || options_.min_both_ways;
+  }
+  void finding_drive();
+  void finding_redirect(const Observation &seen, bool mine);
+  void finding_serialize(uint32_t owner_before, uint32_t owner_after, uint32_t flushes);
+  std::string finding_report(bool &target_met);
   std::map<std::string, RestartKind> restart_kinds(bool injected) const;
   void print_restart_kinds(bool injected);
   void order_drive();
@@ -458,8 +476,8 @@ class Testbench {
   Probe fire_, fetch_idx_, fetch_epoch_probe_, fetch_offset_, fetch_pc_;
   Probe history_, history_count_, ras_pointer_, ras_top_;
   Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
-  Probe fetch_valid_, fetch_ready_, tag_fix_, cbp_stall_, btb_stall_, ijp_stall_, dip_stall_, room_;
-  Probe block_valid_, entry_wait_, other_way_, entry_free_;
+  Probe fetch_valid_, fetch_ready_, cbp_stall_, btb_stall_, ijp_stall_, dip_stall_, room_;
+  Probe block_valid_, entry_wait_, entry_free_, way_matches_;
   Observation previous_;
   Probe queue_drops_, queue_head_, queue_reads_;
   Probe cbp_record_valid_, cbp_need_, cbp_ready_, cbp_bim_need_, cbp_bim_ready_;
@@ -627,11 +645,6 @@ class Testbench {
   std::set<size_t> restart_steps_;
   std::string first_warm_miss_;
 
-  // tag corrections, by warm-up and in the five blocks after a redirect
-  uint64_t tag_fixes_cold_ = 0;
-  uint64_t tag_fixes_warm_ = 0;
-  uint64_t first_warm_tag_fix_ = 0;
-  uint64_t tag_fix_pc_ = 0;
 
   // reconfiguration: the restart block presented at F0 and accepted
   uint64_t reconfig_epoch_ = 0;
@@ -692,6 +705,40 @@ class Testbench {
   uint64_t last_fire_cycle_ = 0;
   uint64_t measured_fires_ = 0;
   bool prefetch_checked_ = false;
+
+  // directed cases of the restart without a structural bubble
+  struct OlderAfterMisfetch {
+    bool armed = false;
+    unsigned ftq_idx = 0;
+    uint64_t since = 0;
+    uint64_t old_epoch = 0;
+  } older_after_misfetch_;
+  uint64_t older_after_misfetch_done_ = 0;
+  uint64_t older_after_misfetch_seen_ = 0;
+  uint64_t hold_first_windows_ = 0;
+  struct XWatch {
+    bool armed = false;
+    size_t first_step = 0;
+    uint64_t since = 0;
+    size_t injected_step = SIZE_MAX;
+  } x_watch_;
+  uint64_t x_injections_ = 0;
+  struct ReturnX {
+    bool armed = false;
+    unsigned ftq_idx = 0;
+    uint64_t since = 0;
+    uint64_t target = 0;
+    bool warm = false;
+  } return_x_;
+  uint64_t return_x_cases_ = 0;
+  uint64_t return_x_warm_ = 0;
+  uint64_t return_x_misfetches_ = 0;
+  std::map<uint64_t, unsigned> committed_block_starts_;
+  uint64_t trap_owner_flushes_ = 0;
+  uint64_t trap_commits_ = 0;
+  bool strict_owner_check_ = false;
+  uint64_t strict_owner_lanes_ = 0;
+  uint64_t both_way_blocks_ = 0;
 
   std::unique_ptr<LoopCheck> loop_;
 };

@@ -188,7 +188,7 @@ bool LoopCheck::probes() {
       ok = false;
     }
   }
-  for (const Probe *probe : {&bench_.block_valid_, &bench_.tag_fix_, &bench_.training_queue_, &bench_.iag_directions_}) {
+  for (const Probe *probe : {&bench_.block_valid_, &bench_.training_queue_, &bench_.iag_directions_}) {
     if (!probe->found()) {
       fail("observation point " + probe->path() + " is missing");
       ok = false;
@@ -286,7 +286,7 @@ void LoopCheck::sample() {
   p.fix = fix_.read();
   p.alloc_idx = unsigned(selection_idx_.read());
   p.block_valid = bench_.block_valid_.read();
-  p.tag_fix = bench_.tag_fix_.read();
+  p.both_ways = bench_.way_matches_.found() && bench_.way_matches_.read() == 3;
   p.cbp_taken = unsigned(bench_.iag_directions_.read());
   sampled_ = true;
 
@@ -464,6 +464,12 @@ void LoopCheck::apply_redirect() {
     return;
   }
 
+  // a redirect at a corrected block whose lookup met counts that its own restore changed
+  if (x_changed_.size() == ftq_entries_ && x_changed_[m]) {
+    x_redirects_++;
+    x_changed_[m] = false;
+  }
+
   // a block still in final selection never made its own update, so the live counts are its own
   bool in_selection = now_.block_valid && now_.alloc_idx == m && !now_.advance;
   LoopLookup lookup;
@@ -489,7 +495,12 @@ void LoopCheck::apply_redirect() {
       fail(redirect_name_ + " names a block the model never saw stand");
       return;
     }
+    std::vector<unsigned> live = model_.counts();
     model_.load(stand.counts);
+    restored_changed_ = 0;
+    for (unsigned e = 0; e < kLoopEntries; e++)
+      if (model_.entry(e).valid && model_.entry(e).synced && live[e] != model_.entry(e).count)
+        restored_changed_ |= 1ull << e;
     restores_++;
     if (bench_.cycle_ <= stand.cycle + 2) young_redirects_++;
     redirect_ages_[std::min<uint64_t>(bench_.cycle_ - stand.cycle, 7)]++;
@@ -541,6 +552,7 @@ void LoopCheck::apply_redirect() {
                 counts.c_str());
   }
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
+  x_pending_ = !in_selection;
   count_checks_pending_ = 2;
   first_difference_.clear();
 
@@ -779,8 +791,8 @@ void LoopCheck::edge() {
 
   // a block squashed by this cycle's redirect is not compared
   if (now_.advance || (now_.block_valid && !redirected)) compare_lookup(live);
-  if (now_.tag_fix)
-    for (unsigned s = 0; s < 2; s++) tag_fix_overrides_ += live.slot[s].hit && live.slot[s].override_used;
+  if (now_.both_ways && now_.advance)
+    for (unsigned s = 0; s < 2; s++) both_way_overrides_ += live.slot[s].hit && live.slot[s].override_used;
 
   bench_.note("loop: pc %llx dinfo %d/%06llx valid %d adv %d alloc %u reach %u taken %u hit %u/%u ovr %u/%u load %d fix %d "
               "record %d valid %llx flush %d en %d counts%s",
@@ -810,6 +822,16 @@ void LoopCheck::edge() {
                     model_.entry(e).count);
     for (unsigned s = 0; s < 2; s++) overrides_used_ += lookup.slot[s].hit && lookup.slot[s].override_used && reach[s];
     both_slots_ += lookup.slot[0].hit && lookup.slot[1].hit;
+    // the first block to stand after a restore is the corrected block
+    if (x_pending_) {
+      bool changed = false;
+      for (unsigned s = 0; s < 2; s++)
+        changed = changed || (lookup.slot[s].hit &&
+                              ((restored_changed_ >> (lookup.slot[s].set * kLoopWays + lookup.slot[s].way)) & 1));
+      x_changed_.resize(ftq_entries_, false);
+      x_changed_[now_.alloc_idx % ftq_entries_] = changed;
+      x_pending_ = false;
+    }
     LoopStand &stand = stands_[now_.alloc_idx % ftq_entries_];
     stand = LoopStand();
     stand.stood = true;
@@ -996,7 +1018,7 @@ void LoopCheck::report(std::string &text, bool &met) {
                "the branch in flight, %llu failed), %llu records of replaced entries, %llu entries confident, "
                "%llu restores (%llu loads seen), %llu corrections, %llu redirects of the block in final selection, "
                "%llu within two cycles of the stand, %llu lookups with both slots hit, %llu saturations, %llu "
-               "tag corrections on an override, %llu flushes (%llu blocks from before one never reached the port), "
+               "blocks with both BTB ways matching on an override, %llu flushes (%llu blocks from before one never reached the port), "
                "%llu unsure events, %llu register reads during the run\n",
                bench_.options_.name.c_str(), (unsigned long long)lookups_compared_,
                (unsigned long long)lookups_skipped_, (unsigned long long)lookup_mismatches_,
@@ -1009,7 +1031,7 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)confident_, (unsigned long long)restores_, (unsigned long long)loads_seen_,
                (unsigned long long)corrections_, (unsigned long long)selection_redirects_,
                (unsigned long long)young_redirects_, (unsigned long long)both_slots_,
-               (unsigned long long)model_.saturations(), (unsigned long long)tag_fix_overrides_,
+               (unsigned long long)model_.saturations(), (unsigned long long)both_way_overrides_,
                (unsigned long long)flushes_, (unsigned long long)discarded_before_,
                (unsigned long long)uncertain_events_, (unsigned long long)register_reads_);
 
@@ -1019,6 +1041,8 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)redirect_ages_[3], (unsigned long long)redirect_ages_[4],
                (unsigned long long)redirect_ages_[5], (unsigned long long)redirect_ages_[6],
                (unsigned long long)redirect_ages_[7]);
+  std::fprintf(stderr, "%s: %llu redirects at a corrected block whose lookup hit a count that its restore changed\n",
+               bench_.options_.name.c_str(), (unsigned long long)x_redirects_);
   std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
                bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",
@@ -1045,7 +1069,7 @@ void LoopCheck::report(std::string &text, bool &met) {
       {"allocation_in_flight", allocations_in_flight_}, {"failed_allocation", failed_allocations_},
       {"replaced_record", replaced_records_}, {"restore", restores_}, {"selection_redirect", selection_redirects_},
       {"young_redirect", young_redirects_}, {"both_slots", both_slots_}, {"saturation", model_.saturations()},
-      {"tag_fix", tag_fix_overrides_}, {"flush", flushes_}, {"stale_record", records_stale_},
+      {"x_in_flight", x_redirects_}, {"tag_fix", both_way_overrides_}, {"both_ways", both_way_overrides_}, {"flush", flushes_}, {"stale_record", records_stale_},
       {"confident", confident_}, {"disabled_record", records_disabled_}, {"discarded", discarded_before_}};
   for (const std::string &need : bench_.options_.loop_need) {
     auto found = points.find(need);

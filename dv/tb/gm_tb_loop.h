@@ -71,7 +71,8 @@ struct LoopPorts {
   bool fix = false;
   unsigned alloc_idx = 0;
   bool block_valid = false;
-  bool tag_fix = false;
+  // both BTB ways matched the block in final selection, so the late way select took the predicted way
+  bool both_ways = false;
   unsigned cbp_taken = 0;
 };
 
@@ -214,7 +215,12 @@ class LoopCheck {
   uint64_t selection_redirects_ = 0;
   uint64_t young_redirects_ = 0;
   uint64_t redirect_ages_[8] = {};
-  uint64_t tag_fix_overrides_ = 0;
+  uint64_t both_way_overrides_ = 0;
+  // entries whose count a restore changed, and corrected blocks that hit one of them
+  uint64_t restored_changed_ = 0;
+  bool x_pending_ = false;
+  std::vector<bool> x_changed_;
+  uint64_t x_redirects_ = 0;
   uint64_t flushes_ = 0;
   uint64_t loads_seen_ = 0;
   uint64_t confident_ = 0;

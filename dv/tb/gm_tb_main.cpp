@@ -47,7 +47,6 @@ bool Testbench::probes_ready() {
   cbp_training_ready_ = Probe(top + "gm_cbp_trn_ready");
   fetch_valid_ = Probe(top + "gm_ftq_fetch_valid_f0");
   fetch_ready_ = Probe(top + "gm_icache_fetch_ready_f0");
-  tag_fix_ = Probe(top + "u_iag.gm_iag_tagfix");
   cbp_stall_ = Probe(top + "gm_cbp_stall_p0");
   btb_stall_ = Probe(top + "gm_btb_stall_p0");
   ijp_stall_ = Probe(top + "gm_ijp_stall_p0");
@@ -55,8 +54,8 @@ bool Testbench::probes_ready() {
   room_ = Probe(top + "gm_ftq_room_p0");
   block_valid_ = Probe(top + "gm_iag_valid_p0");
   entry_wait_ = Probe(top + "u_iag.gm_iag_wait_q");
-  other_way_ = Probe(top + "u_iag.gm_iag_hit_other");
   entry_free_ = Probe(top + "u_iag.gm_iag_x_free");
+  way_matches_ = Probe(top + "u_iag.gm_iag_way_match");
   queue_drops_ = Probe(top + "u_ghm.u_trnq.gm_ghm_drops_t");
   queue_head_ = Probe(top + "u_ghm.u_trnq.gm_ghm_head_t_q");
   queue_reads_ = Probe(top + "u_ghm.u_trnq.gm_ghm_read_t_q");
@@ -93,8 +92,8 @@ bool Testbench::probes_ready() {
                              &fetch_idx_, &fetch_epoch_probe_, &fetch_offset_, &fetch_pc_, &history_, &history_count_,
                              &ras_pointer_, &ras_top_, &alloc_idx_, &training_queue_,
                              &training_drop_, &cbp_training_valid_, &cbp_training_ready_, &fetch_valid_,
-                             &fetch_ready_, &tag_fix_, &cbp_stall_, &btb_stall_, &ijp_stall_, &dip_stall_, &room_,
-                             &block_valid_, &entry_wait_, &other_way_, &entry_free_, &queue_drops_,
+                             &fetch_ready_, &cbp_stall_, &btb_stall_, &ijp_stall_, &dip_stall_, &room_,
+                             &block_valid_, &entry_wait_, &entry_free_, &queue_drops_,
                              &queue_head_, &queue_reads_, &cbp_record_valid_, &cbp_need_, &cbp_ready_,
                              &cbp_bim_need_, &cbp_bim_ready_, &cbp_trained_slots_, &cbp_outcomes_,
                              &cbp_directions_, &iag_advance_, &iag_no_entry_, &iag_dinfo_,
@@ -266,6 +265,20 @@ void Testbench::hard_reset(unsigned cycles) {
     want_synthetic_ser_ = true;
   }
 
+  // partitioning is on from the first serializing commit for the traps that change the owner
+  if (options_.trap_owner_flush) {
+    ApbAccess write;
+    write.write = true;
+    write.address = kRegCtrl;
+    write.data = kCtrlReset | kCtrlPartition;
+    ctrl_pending_ = write.data;
+    apb_queue_.push_back(write);
+    write.address = kRegFlush;
+    write.data = kFlushBtb;
+    flush_pending_ |= kFlushBtb;
+    apb_queue_.push_back(write);
+  }
+
   // the measured run restarts once under the prefetch setting it asks for
   if (options_.measure == "prefetch") {
     ApbAccess write;
@@ -379,6 +392,7 @@ void Testbench::sample_and_clock() {
     btb_busy_cycles_ += btb_busy_.read();
     if (iag_advance_.read()) {
       iag_blocks_++;
+      if (way_matches_.found() && way_matches_.read() == 3) both_way_blocks_++;
       iag_no_entry_blocks_ += iag_no_entry_.read();
       iag_no_dinfo_blocks_ += !iag_dinfo_valid_.read();
       uint64_t dinfo = iag_dinfo_.read();
@@ -410,7 +424,6 @@ void Testbench::sample_and_clock() {
     observe_reconfig(seen);
     observe_fetch(seen);
     observe_restart(seen);
-    observe_tag_fix(seen);
   }
   previous_ = seen;
   if (loop_ && out_of_reset) loop_->edge();
@@ -663,11 +676,12 @@ void Testbench::report() {
     if (!younger_serializing_) fail("no younger serializing commit was presented");
   }
 
-  for (int part = 0; part < 3; part++) {
+  for (int part = 0; part < 4; part++) {
     std::string added;
-    if (part == 0 && !options_.tag_fixes.empty()) added = tag_fix_report(target_met);
+    if (part == 0 && !options_.window_check.empty()) added = window_report(target_met);
     if (part == 1 && options_.successor_gap) added = successor_report(target_met);
     if (part == 2 && options_.order_test) added = order_report(target_met);
+    if (part == 3 && finding_rows()) added = finding_report(target_met);
     if (added.empty()) continue;
     size_t used = std::strlen(figure);
     std::snprintf(figure + used, sizeof figure - used, "%s%s", used ? "; " : "", added.c_str());
@@ -919,11 +933,18 @@ bool parse(int argc, char **argv, Options &options) {
     } else if (key == "--inject-rate") options.inject_rate = std::stoul(value);
     else if (key == "--streaming") options.streaming = std::stoul(value);
     else if (key == "--misfetch-race") options.misfetch_race = std::stoul(value);
+    // the option keeps the name of the rows that counted BTB tag corrections in the same windows
     else if (key == "--tag-fixes") {
       if (value != "warm" && value != "redirect") return false;
-      options.tag_fixes = value;
+      options.window_check = value;
     } else if (key == "--order-test") options.order_test = std::stoul(value);
     else if (key == "--held-misfetch") options.held_misfetch = std::stoul(value);
+    else if (key == "--misfetch-then-older") options.misfetch_then_older = std::stoul(value);
+    else if (key == "--min-hold-first") options.min_hold_first = std::stoul(value);
+    else if (key == "--x-redirect") options.x_redirect = std::stoul(value);
+    else if (key == "--return-x") options.return_x = std::stoul(value);
+    else if (key == "--trap-owner-flush") options.trap_owner_flush = std::stoul(value);
+    else if (key == "--min-both-ways") options.min_both_ways = std::stoul(value);
     else if (key == "--min-injections") options.min_injections = std::stoul(value);
     else if (key == "--min-filled-returns") options.min_filled_returns = std::stoul(value);
     else if (key == "--min-empty-returns") options.min_empty_returns = std::stoul(value);

@@ -27,8 +27,6 @@ Observation Testbench::observe() {
   seen.top = ras_top_.read();
   seen.fetch_valid = fetch_valid_.read();
   seen.fetch_ready = fetch_ready_.read();
-  seen.tag_fix = tag_fix_.read();
-  seen.other_way = other_way_.read();
   seen.table_stall = cbp_stall_.read() || btb_stall_.read() || ijp_stall_.read() || dip_stall_.read();
   seen.room = room_.read();
   seen.block_valid = block_valid_.read();
@@ -73,6 +71,7 @@ void Testbench::observe_redirect(const Observation &seen) {
   bool mine = request_.active && ftq_idx == request_.ftq_idx &&
               !(options_.order_test && kind_value == kRdrMisfetch);
   if (directed()) directed_redirect(seen, mine);
+  if (finding_rows()) finding_redirect(seen, mine);
   if (loop_) {
     LoopRedirect redirect;
     redirect.ftq_idx = ftq_idx;
@@ -99,7 +98,7 @@ void Testbench::observe_redirect(const Observation &seen) {
       late_mispredicts_["any"]++;
     }
     for (RestartSample &sample : restarts_)
-      if (sample.fires.size() < 5) sample.misfetch = true;
+      if (!sample.window.complete()) sample.misfetch = true;
     misfetched_.insert(ftq_idx);
     rdr_kinds_[kind_value] = "misfetch";
     event.kind = FetchModel::Kind::misfetch;
@@ -121,13 +120,16 @@ void Testbench::observe_redirect(const Observation &seen) {
                 context_pending_ == context_active_ && !flush_pending_;
     reconfig_kind_ = ser.command == kCommandFenceI ? 1 : ser.command == kCommandSfence ? 2 : warm ? 0 : 3;
     restarts_.erase(std::remove_if(restarts_.begin(), restarts_.end(),
-                                   [](const RestartSample &old) { return old.fires.size() < 5; }),
+                                   [](const RestartSample &old) { return !old.window.complete(); }),
                     restarts_.end());
     if (warm) {
       RestartSample sample;
       sample.label = "serialize";
-      sample.presented = request_.presented;
+      sample.window = RestartWindow(request_.presented);
+      sample.step = arch_;
       sample.warm = warm_start(corrected_start());
+      sample.hold_first = seen.block_valid && !seen.room;
+      hold_first_windows_ += sample.hold_first;
       restarts_.push_back(sample);
     }
     uint32_t owner_before = (mode_.priv << 4) | context_active_;
@@ -147,10 +149,11 @@ void Testbench::observe_redirect(const Observation &seen) {
     }
     mode_ = ser.mode;
     reconfigs_++;
-    if (options_.owners) {
+    if (options_.owners || options_.trap_owner_flush) {
       if (owner_before != owner_after) owner_switches_++;
       apply_owner_config(ctrl_before, flushes);
     }
+    finding_serialize(owner_before, owner_after, flushes);
     misfetched_.clear();
     if (options_.measure == "prefetch") {
       first_fire_cycle_ = 0;
@@ -234,12 +237,15 @@ void Testbench::observe_redirect(const Observation &seen) {
     event.target = request_.target;
     check.kind = request_.label;
     restarts_.erase(std::remove_if(restarts_.begin(), restarts_.end(),
-                                   [](const RestartSample &old) { return old.fires.size() < 5; }),
+                                   [](const RestartSample &old) { return !old.window.complete(); }),
                     restarts_.end());
     RestartSample sample;
     sample.label = request_.label;
-    sample.presented = request_.presented;
+    sample.window = RestartWindow(request_.presented);
+    sample.step = arch_;
     sample.warm = warm_start(corrected_start());
+    sample.hold_first = seen.block_valid && !seen.room;
+    hold_first_windows_ += sample.hold_first;
     restarts_.push_back(sample);
     if (request_.kind == kRefetch) restart_steps_.insert(request_.step);
   }
@@ -354,19 +360,6 @@ void Testbench::observe_fetch(const Observation &seen) {
   fetch_epoch_ = epoch;
   last_fetch_idx_ = idx;
 
-  for (RestartSample &sample : restarts_) {
-    if (sample.fires.size() >= 5 || sample.presented >= cycle_) continue;
-    sample.fires.push_back(cycle_);
-    if (sample.fires.size() > 1 && !warm_start(pc)) sample.warm = false;
-    if (sample.fires.size() == 5)
-      note("restart %s from cycle %llu: first block after %llu cycles, %llu bubbles, stall %u tag %u miss %u room %u "
-           "cache %u restore %u%s", sample.label.c_str(), (unsigned long long)sample.presented,
-           (unsigned long long)(sample.fires[0] - sample.presented),
-           (unsigned long long)(sample.fires[4] - sample.fires[0] - 4), sample.causes[kCauseStall],
-           sample.causes[kCauseTagFix], sample.causes[kCauseBtbMiss], sample.causes[kCauseRoom],
-           sample.causes[kCauseCache], sample.causes[kCauseRestore], sample.misfetch ? ", misfetch" : "");
-  }
-
   if (reconfig_open_ && pc == reconfig_restart_) {
     uint64_t taken = cycle_ - reconfig_presented_;
     uint64_t shown = (reconfig_shown_ ? reconfig_shown_ : cycle_) - reconfig_presented_;
@@ -389,100 +382,67 @@ void Testbench::observe_fetch(const Observation &seen) {
   }
 }
 
-// A cycle without a fetch between the redirect and the fifth block is charged to the cache when a
-// block waited at F0, and otherwise to what held final selection in the cycle before: the repair
-// of a redirect, a tag correction (the other BTB way hit) or a BTB miss of a block that needs its
-// entry, a table stall, a full queue or an entry not yet free. The repair and what remains (a
-// target check or the restart of a misfetch) are charged to the restore.
+// Every cycle from the redirect to the fifth block goes to the window of each redirect still open. A cycle
+// without a fetch is charged to a hold when the corrected block waited for its entry or final selection had no
+// FTQ room in the cycle before, to the cache when F0 offered a block that it did not take, to a BTB miss once a
+// misfetch has corrected a block of the window, and to a training steal that held final selection in the cycle
+// before.
 void Testbench::observe_restart(const Observation &seen) {
-  if (seen.fire) return;
-  RestartCause cause = kCauseRestore;
   bool restart_kind = seen.redirect && seen.kind != kRdrMisfetch && seen.kind != kRdrRefetch;
-  if (seen.fetch_valid && !seen.fetch_ready)
-    cause = kCauseCache;
-  else if ((restart_kind && !seen.entry_free) || seen.entry_wait)
-    cause = kCauseRoom;
-  else if (previous_.redirect)
-    cause = kCauseRestore;
-  else if (previous_.tag_fix)
-    cause = previous_.other_way ? kCauseTagFix : kCauseBtbMiss;
-  else if (previous_.table_stall)
-    cause = kCauseStall;
-  else if ((previous_.block_valid && !previous_.room) || previous_.entry_wait)
-    cause = kCauseRoom;
-  bool open = false;
+  RestartCycle cycle;
+  cycle.fire = seen.fire;
+  cycle.cache_wait = seen.fetch_valid && !seen.fetch_ready;
+  cycle.steal = previous_.table_stall;
+  cycle.hold = (restart_kind && !seen.entry_free) || seen.entry_wait || (previous_.block_valid && !previous_.room) ||
+               previous_.entry_wait;
+  uint64_t pc = seen.fire_pc & ((1ull << 56) - 1);
   for (RestartSample &sample : restarts_) {
-    if (sample.fires.size() >= 5 || sample.presented >= cycle_) continue;
-    sample.causes[cause]++;
-    open = true;
+    if (sample.window.complete() || cycle_ <= sample.window.presented()) continue;
+    RestartCycle own = cycle;
+    own.btb_miss = sample.misfetch;
+    sample.window.step(cycle_, own);
+    if (seen.fire) {
+      sample.pcs.push_back(pc);
+      if (sample.pcs.size() > 1 && !warm_start(pc)) sample.warm = false;
+    } else {
+      note("no fetch after the %s redirect of cycle %llu: %s", sample.label.c_str(),
+           (unsigned long long)sample.window.presented(), kRestartCauseNames[sample.window.last_cause()]);
+    }
+    if (sample.window.complete())
+      note("restart %s from cycle %llu: first block after %llu cycles, %llu bubbles%s", sample.label.c_str(),
+           (unsigned long long)sample.window.presented(), (unsigned long long)sample.window.delay(),
+           (unsigned long long)sample.window.bubbles(), sample.misfetch ? ", misfetch" : "");
   }
-  static const char *const labels[kCauses] = {"table stall", "tag correction", "BTB miss", "FTQ room",
-                                              "cache not ready", "restore"};
-  if (open) note("no fetch after a redirect: %s", labels[cause]);
 }
 
 std::string Testbench::restart_report(bool &target_met) {
-  static const char *const names[kCauses] = {"table stall", "tag correction", "BTB miss", "FTQ room",
-                                             "cache not ready", "restore"};
-  // The target holds on warm tables with the corrected block's entry free and the cache ready. A
-  // redirect is warm when its corrected block and the four after it start where committed blocks
-  // started, so that each can have its own BTB entry. One whose five blocks met a full queue or a
-  // cache that was not ready is outside the condition, and is counted apart.
-  struct Kind {
-    unsigned count = 0;
-    unsigned met = 0;
-    unsigned eligible = 0;
-    unsigned eligible_met = 0;
-    uint64_t delay = 0;
-    uint64_t worst_delay = 0;
-    uint64_t bubbles = 0;
-    uint64_t worst_bubbles = 0;
-    uint64_t causes[kCauses] = {};
-    uint64_t tag_fixes = 0;
-  };
-  std::map<std::string, Kind> kinds;
-  Kind all;
-  for (const RestartSample &sample : restarts_) {
-    if (sample.fires.size() < 5) continue;
-    uint64_t delay = sample.fires[0] - sample.presented;
-    uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
-    bool met = delay == 1 && bubbles <= 1;
-    bool eligible = sample.warm && !sample.causes[kCauseRoom] && !sample.causes[kCauseCache];
-    for (Kind *kind : {&kinds[sample.label], &all}) {
-      kind->count++;
-      kind->met += met;
-      kind->eligible += eligible;
-      kind->eligible_met += eligible && met;
-      kind->delay += delay;
-      kind->worst_delay = std::max(kind->worst_delay, delay);
-      kind->bubbles += bubbles;
-      kind->worst_bubbles = std::max(kind->worst_bubbles, bubbles);
-      for (unsigned cause = 0; cause < kCauses; cause++) kind->causes[cause] += sample.causes[cause];
-      kind->tag_fixes += sample.tag_fixes;
-    }
-  }
-  std::printf("restart per kind: redirects, met, warm with a free entry and a ready cache, met of those, cycles to "
-              "the corrected block (mean, worst), bubbles in five blocks (mean, worst), idle cycles by cause, tag "
-              "corrections\n");
+  std::map<std::string, RestartKind> kinds = restart_kinds(false);
+  RestartKind all;
   for (const auto &entry : kinds) {
-    const Kind &kind = entry.second;
-    std::printf("  %-36s %5u %5u %5u %5u  %.2f %llu  %.2f %llu ", entry.first.c_str(), kind.count, kind.met,
-                kind.eligible, kind.eligible_met,
-                double(kind.delay) / kind.count, (unsigned long long)kind.worst_delay,
-                double(kind.bubbles) / kind.count, (unsigned long long)kind.worst_bubbles);
-    for (unsigned cause = 0; cause < kCauses; cause++)
-      std::printf(" %s %llu", names[cause], (unsigned long long)kind.causes[cause]);
-    std::printf(" tag corrections %llu\n", (unsigned long long)kind.tag_fixes);
+    const RestartKind &kind = entry.second;
+    all.count += kind.count;
+    all.met += kind.met;
+    all.warm += kind.warm;
+    all.warm_met += kind.warm_met;
+    all.delay += kind.delay;
+    all.worst_delay = std::max(all.worst_delay, kind.worst_delay);
+    all.bubbles += kind.bubbles;
+    all.worst_bubbles = std::max(all.worst_bubbles, kind.worst_bubbles);
+    for (unsigned cause = 0; cause < kCauses; cause++) all.causes[cause] += kind.causes[cause];
   }
-  target_met = all.eligible > 0 && all.eligible_met == all.eligible;
-  char text[400];
+  print_restart_kinds(false);
+  target_met = all.warm > 0 && all.warm_met == all.warm;
+  std::string causes;
+  for (unsigned cause = 0; cause < kCauses; cause++)
+    causes += std::string(cause ? ", " : "") + kRestartCauseNames[cause] + " " + std::to_string(all.causes[cause]);
+  char text[700];
   std::snprintf(text, sizeof text,
                 "%u of %u warm redirects with a free entry and a ready cache met the restart target, "
                 "%u of %u over all (corrected block after %.2f cycles, worst %llu; %.2f bubbles in five blocks, "
-                "worst %llu)",
-                all.eligible_met, all.eligible, all.met, all.count, all.count ? double(all.delay) / all.count : 0.0,
+                "worst %llu; idle cycles by cause: %s)",
+                all.warm_met, all.warm, all.met, all.count, all.count ? double(all.delay) / all.count : 0.0,
                 (unsigned long long)all.worst_delay, all.count ? double(all.bubbles) / all.count : 0.0,
-                (unsigned long long)all.worst_bubbles);
+                (unsigned long long)all.worst_bubbles, causes.c_str());
   return text;
 }
 
@@ -497,7 +457,9 @@ void Testbench::check_owner_prediction(const Lane &lane) {
   Cti kind = decode(lane.bits).cti;
   bool direct = kind == Cti::cond || kind == Cti::jump || kind == Cti::call;
   bool indirect = kind == Cti::ijmp || kind == Cti::icall;
-  bool settled = cycle_ > config_changed_ + 4;
+  // after a trap that flushed the BTB, no prediction is excused, not even in the first cycles
+  bool settled = cycle_ > config_changed_ + 4 || strict_owner_check_;
+  if (strict_owner_check_) strict_owner_lanes_++;
   if (kind == Cti::ret && !(ctrl_active_ & kCtrlRasEnable) && settled) {
     ras_off_returns_++;
     if (lane.pred_taken) {

@@ -605,8 +605,6 @@ namespace {
 constexpr uint64_t kPcMask = (1ull << 56) - 1;
 constexpr unsigned kMisfetchLatency = 6;
 const char *const kReconfigKinds[4] = {"plain", "fence.i", "sfence.vma", "mode or register change"};
-const char *const kCauseNames[kCauses] = {"table stall", "tag correction", "BTB miss", "FTQ room", "cache not ready",
-                                          "restore"};
 
 }  // namespace
 
@@ -615,6 +613,7 @@ void Testbench::remember_block_start(uint64_t block) {
   bool first = true;
   for (const Record &record : records_) {
     if (record.block != block) continue;
+    if (first) committed_block_starts_[(record.straddle ? record.pc + 2 : record.pc) & kPcMask]++;
     if (first || restart_steps_.erase(record.step))
       committed_starts_.insert((record.straddle ? record.pc + 2 : record.pc) & kPcMask);
     first = false;
@@ -637,89 +636,57 @@ uint64_t Testbench::corrected_start() const {
   return steps_[request_.step].pc & kPcMask;
 }
 
-// a tag correction repeats final selection with the other BTB way
-void Testbench::observe_tag_fix(const Observation &seen) {
-  if (!seen.tag_fix || !seen.other_way) return;
+// Each window of five blocks after a redirect must keep the restart's timing: every cycle without a block is
+// charged to a stall, a BTB miss or a hold. The warm mode takes the windows of redirects after the warm-up step,
+// the redirect mode those whose blocks start where committed blocks started.
+std::string Testbench::window_report(bool &target_met) {
   uint64_t warm_step = options_.warmup ? options_.warmup : steps_.size() / 4;
-  if (arch_ >= warm_step) {
-    if (!tag_fixes_warm_) {
-      first_warm_tag_fix_ = cycle_;
-      tag_fix_pc_ = fetch_pc_last_;
-    }
-    tag_fixes_warm_++;
-  } else {
-    tag_fixes_cold_++;
-  }
-  for (RestartSample &sample : restarts_)
-    if (sample.fires.size() < 5 && sample.presented < cycle_) sample.tag_fixes++;
-  note("tag correction");
-}
-
-std::string Testbench::tag_fix_report(bool &target_met) {
-  char text[600];
-  uint64_t warm_step = options_.warmup ? options_.warmup : steps_.size() / 4;
-  if (options_.tag_fixes == "warm") {
-    uint64_t in_windows = 0;
-    for (const RestartSample &sample : restarts_) in_windows += sample.tag_fixes;
-    std::snprintf(text, sizeof text,
-                  "%llu tag corrections after step %llu of %zu, %llu before, %llu of all of them in the five blocks "
-                  "after one of the kernel's own redirects",
-                  (unsigned long long)tag_fixes_warm_, (unsigned long long)warm_step, steps_.size(),
-                  (unsigned long long)tag_fixes_cold_, (unsigned long long)in_windows);
-    if (tag_fixes_warm_) {
-      char first[160];
-      std::snprintf(first, sizeof first, "; the first in cycle %llu, with the last fetch at %llx",
-                    (unsigned long long)first_warm_tag_fix_, (unsigned long long)tag_fix_pc_);
-      std::strncat(text, first, sizeof text - std::strlen(text) - 1);
-    }
-    target_met = target_met && tag_fixes_warm_ == 0;
-    return text;
-  }
-
-  // corrections in the five blocks after each redirect, and the warm windows where they cost the target
+  bool warm_mode = options_.window_check == "warm";
   std::map<std::string, std::pair<unsigned, unsigned>> kinds;
   unsigned windows = 0;
-  unsigned warm = 0;
-  unsigned with_fix = 0;
-  unsigned warm_with_fix = 0;
-  unsigned missed = 0;
-  uint64_t fixes = 0;
-  std::string first_missed;
+  unsigned checked = 0;
+  unsigned failed = 0;
+  uint64_t bubbles = 0;
+  uint64_t causes[kCauses] = {};
+  std::string first_failed;
   for (const RestartSample &sample : restarts_) {
-    if (sample.fires.size() < 5) continue;
-    bool eligible = sample.warm && !sample.causes[kCauseRoom] && !sample.causes[kCauseCache];
-    uint64_t delay = sample.fires[0] - sample.presented;
-    uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
+    if (!sample.window.complete()) continue;
     windows++;
-    warm += eligible;
-    fixes += sample.tag_fixes;
-    with_fix += sample.tag_fixes > 0;
-    warm_with_fix += eligible && sample.tag_fixes;
+    bool in_scope = warm_mode ? sample.step >= warm_step : sample.warm;
+    if (!in_scope) continue;
+    checked++;
+    for (unsigned cause = 0; cause < kCauses; cause++) causes[cause] += sample.window.charged(RestartCause(cause));
+    unsigned extra = sample.window.restart_bubbles();
     kinds[sample.label].first++;
-    kinds[sample.label].second += sample.tag_fixes;
-    if (eligible && sample.tag_fixes && (delay != 1 || bubbles > 1)) {
-      missed++;
-      if (first_missed.empty()) {
-        char where[200];
-        std::snprintf(where, sizeof where, "%s redirect of cycle %llu: %u tag corrections, corrected block after "
-                      "%llu cycles, %llu bubbles",
-                      sample.label.c_str(), (unsigned long long)sample.presented, sample.tag_fixes,
-                      (unsigned long long)delay, (unsigned long long)bubbles);
-        first_missed = where;
-      }
+    kinds[sample.label].second += extra;
+    bubbles += extra;
+    if (!extra) continue;
+    failed++;
+    if (first_failed.empty()) {
+      const std::vector<uint64_t> &fires = sample.window.fires();
+      char where[240];
+      std::snprintf(where, sizeof where,
+                    ", first the %s redirect of cycle %llu with blocks in cycles %llu %llu %llu %llu %llu",
+                    sample.label.c_str(), (unsigned long long)sample.window.presented(), (unsigned long long)fires[0],
+                    (unsigned long long)fires[1], (unsigned long long)fires[2], (unsigned long long)fires[3],
+                    (unsigned long long)fires[4]);
+      first_failed = where;
     }
   }
-  std::printf("tag corrections in the five blocks after a redirect, per kind: windows, corrections\n");
+  std::printf("bubbles of the restart itself in the five blocks after a redirect, per kind: windows, bubbles\n");
   for (const auto &entry : kinds)
     std::printf("  %-36s %5u %5u\n", entry.first.c_str(), entry.second.first, entry.second.second);
+  std::string charged;
+  for (unsigned cause = 0; cause < kCauses; cause++)
+    charged += std::string(cause ? ", " : "") + kRestartCauseNames[cause] + " " + std::to_string(causes[cause]);
+  char text[900];
   std::snprintf(text, sizeof text,
-                "%llu tag corrections in the five blocks after %u redirects (%u windows with one), %u of %u warm "
-                "windows with one, %u of them missing the restart target%s%s; %llu tag corrections over the run",
-                (unsigned long long)fixes, windows, with_fix, warm_with_fix, warm, missed,
-                first_missed.empty() ? "" : ", first ", first_missed.c_str(),
-                (unsigned long long)(tag_fixes_cold_ + tag_fixes_warm_));
-  if (!warm) fail("no warm redirect completed its five blocks, so tag corrections after redirects were not measured");
-  target_met = target_met && missed == 0;
+                "%u of %u windows of five blocks after a redirect checked (%s), %u with a bubble of the restart "
+                "itself (%llu bubbles)%s; idle cycles by cause: %s",
+                checked, windows, warm_mode ? ("after step " + std::to_string(warm_step)).c_str() : "warm blocks",
+                failed, (unsigned long long)bubbles, first_failed.c_str(), charged.c_str());
+  if (!checked) fail("no window of five blocks after a redirect was in scope, so the restart timing was not checked");
+  target_met = target_met && failed == 0;
   return text;
 }
 
@@ -784,37 +751,42 @@ std::string Testbench::reconfig_report(bool &target_met) {
 }
 
 // per redirect kind, the redirects whose five blocks were fetched, split by the one warm condition of every
-// restart row: the corrected block and the four after it start where committed blocks started, the cache took
-// every block it was offered and no block waited for an FTQ entry
+// restart row: the corrected block and the four after it start where committed blocks started, and no stall of
+// the cache, hold or BTB miss is seen in the window
 std::map<std::string, RestartKind> Testbench::restart_kinds(bool injected) const {
   std::map<std::string, RestartKind> kinds;
   for (const RestartSample &sample : restarts_) {
-    if (sample.fires.size() < 5) continue;
+    if (!sample.window.complete()) continue;
     if (injected && sample.label.rfind("injected", 0) != 0 && sample.label != "serialize") continue;
-    uint64_t delay = sample.fires[0] - sample.presented;
-    uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
-    bool met = delay == 1 && bubbles <= 1;
-    bool warm = sample.warm && !sample.causes[kCauseRoom] && !sample.causes[kCauseCache];
+    bool met = sample.window.target_met();
+    bool warm = sample.eligible();
     RestartKind &kind = kinds[sample.label];
     kind.count++;
     kind.met += met;
     kind.warm += warm;
     kind.warm_met += warm && met;
-    kind.tag_fixes += sample.tag_fixes;
-    for (unsigned cause = 0; cause < kCauses; cause++) kind.causes[cause] += sample.causes[cause];
+    kind.delay += sample.window.delay();
+    kind.worst_delay = std::max(kind.worst_delay, sample.window.delay());
+    kind.bubbles += sample.window.bubbles();
+    kind.worst_bubbles = std::max(kind.worst_bubbles, sample.window.bubbles());
+    for (unsigned cause = 0; cause < kCauses; cause++) kind.causes[cause] += sample.window.charged(RestartCause(cause));
   }
   return kinds;
 }
 
 void Testbench::print_restart_kinds(bool injected) {
-  std::printf("restart per kind: warm met/warm, cold met/cold, idle cycles by cause, tag corrections\n");
+  std::printf("restart per kind at FTQ %u: warm met/warm, cold met/cold, cycles to the corrected block (mean, worst), "
+              "bubbles in five blocks (mean, worst), idle cycles by cause\n",
+              options_.ftq_entries);
   for (const auto &entry : restart_kinds(injected)) {
     const RestartKind &kind = entry.second;
-    std::printf("  %-36s warm %u/%u cold %u/%u ", entry.first.c_str(), kind.warm_met, kind.warm,
-                kind.met - kind.warm_met, kind.count - kind.warm);
+    std::printf("  %-36s warm %u/%u cold %u/%u  %.2f %llu  %.2f %llu ", entry.first.c_str(), kind.warm_met, kind.warm,
+                kind.met - kind.warm_met, kind.count - kind.warm, double(kind.delay) / kind.count,
+                (unsigned long long)kind.worst_delay, double(kind.bubbles) / kind.count,
+                (unsigned long long)kind.worst_bubbles);
     for (unsigned cause = 0; cause < kCauses; cause++)
-      std::printf(" %s %llu", kCauseNames[cause], (unsigned long long)kind.causes[cause]);
-    std::printf(" tag corrections %llu\n", (unsigned long long)kind.tag_fixes);
+      std::printf(" %s %llu,", kRestartCauseNames[cause], (unsigned long long)kind.causes[cause]);
+    std::printf("\n");
   }
 }
 
@@ -827,26 +799,23 @@ std::string Testbench::successor_report(bool &target_met) {
   unsigned late_missed = 0;
   std::string first_missed;
   for (const RestartSample &sample : restarts_) {
-    if (sample.fires.size() < 5) continue;
-    if (!sample.warm || sample.causes[kCauseRoom] || sample.causes[kCauseCache]) continue;
-    uint64_t gap = sample.fires[1] - sample.fires[0];
-    uint64_t delay = sample.fires[0] - sample.presented;
-    uint64_t bubbles = sample.fires[4] - sample.fires[0] - 4;
+    if (!sample.window.complete() || !sample.eligible()) continue;
+    const std::vector<uint64_t> &fires = sample.window.fires();
+    uint64_t gap = fires[1] - fires[0];
     warm++;
     gaps[gap]++;
     kinds[sample.label].first++;
     if (gap > 1) {
       late++;
       kinds[sample.label].second++;
-      if (delay != 1 || bubbles > 1) {
+      if (!sample.window.target_met()) {
         late_missed++;
         if (first_missed.empty()) {
           char where[200];
           std::snprintf(where, sizeof where, ", first %s redirect of cycle %llu with blocks in cycles %llu %llu %llu "
-                        "%llu %llu", sample.label.c_str(), (unsigned long long)sample.presented,
-                        (unsigned long long)sample.fires[0], (unsigned long long)sample.fires[1],
-                        (unsigned long long)sample.fires[2], (unsigned long long)sample.fires[3],
-                        (unsigned long long)sample.fires[4]);
+                        "%llu %llu", sample.label.c_str(), (unsigned long long)sample.window.presented(),
+                        (unsigned long long)fires[0], (unsigned long long)fires[1], (unsigned long long)fires[2],
+                        (unsigned long long)fires[3], (unsigned long long)fires[4]);
           first_missed = where;
         }
       }
