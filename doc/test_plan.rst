@@ -22,13 +22,42 @@ The FTQ level of a redirect is taken from the occupancy in the cycle before it, 
 restart already counts its corrected block in its own cycle. The redirected entry and the block
 in the final-selection register are always counted, so the FTQ is empty at two entries or
 fewer. It is full at FTQ_ENTRIES - 1 entries or more, which leaves at most the reserve entry.
-A tag correction is counted with the redirects in ``cg_redirect_ftq``. The top-level testbench
-counts one in each cycle in which ``gm_iag_tagfix`` and ``gm_iag_hit_other`` are both high.
+After a back-end redirect presented in cycle r the testbench expects the corrected block at the
+cache (``gm_icache_fetch_fire_f0``) in r+1 and each of the next four blocks in the cycle after the
+one before. Every cycle of that window without a block is charged to the first cause in the table
+that is seen. The timing model is ``RestartWindow`` in ``dv/model/gm_refmodel.cpp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cause
+     - Seen when
+   * - hold
+     - the corrected block waits for its entry (``gm_iag_wait_q`` high, or ``gm_iag_x_free`` low in
+       the cycle the redirect is applied), or in the cycle before final selection held a valid
+       block without FTQ room (``gm_iag_valid_p0`` high, ``gm_ftq_room_p0`` low)
+   * - cache stall
+     - F0 offers a block that the cache does not take (``gm_ftq_fetch_valid_f0`` high,
+       ``gm_icache_fetch_ready_f0`` low)
+   * - BTB miss
+     - a misfetch has corrected a block of the window, because the tables were not warm for it
+   * - training steal
+     - a table stalled final selection in the cycle before (``gm_cbp_stall_p0``,
+       ``gm_btb_stall_p0``, ``gm_ijp_stall_p0`` or ``gm_dip_stall_p0``), more than five cycles
+       after the redirect
+   * - steal in the first five cycles
+     - the same in cycles r+1 to r+5, where the specification lets training take no prediction
+       cycle, so it is not excused
+   * - restart
+     - none of the above, a bubble of the restart itself
 
 The restart rows count a redirect as warm when its corrected block and the four blocks after it
-start at addresses where committed blocks have started, the cache took every one of them when it
-was offered and none waited for an FTQ entry. The corrected block of a not-taken mispredict is
-counted at the start of its own block, because its rest is predicted from that block.
+start at addresses where committed blocks have started and its window holds no hold, cache stall
+or BTB miss. Such a redirect must meet the target. The corrected block of a not-taken mispredict
+is counted at the start of its own block, because its rest is predicted from that block. The rows
+with ``--tag-fixes`` fail on any bubble of the restart itself in their windows: ``warm`` takes
+every window opened after the warm-up step, ``redirect`` every warm window.
 
 A serializing commit's reconfiguration ends when its restart block is presented at F0, the first
 cycle in which ``gm_ftq_fetch_valid_f0`` is high with ``gm_icache_fetch_pc_f0`` at the restart
@@ -312,9 +341,14 @@ row that names an event with ``--loop-need`` fails when the event never happened
    * - ``allocation``, ``allocation_in_flight``
      - an allocation while blocks that hold the branch are in flight
      - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_replace_queued``, ``lp_redirect_young``
-   * - ``tag_fix``
-     - a tag correction (the other BTB way hit) on a block whose slot takes the override
+   * - ``tag_fix``, ``both_ways``
+     - a standing block selected with both BTB ways matching, whose slot takes the override (tag
+       corrections no longer exist, and the event kept its name so that the row is unchanged)
      - ``lp_replace_queued``
+   * - ``x_in_flight``
+     - a redirect at a corrected block X whose lookup hit an entry whose count X's own restore
+       changed, that is with iterations of the loop in flight on the squashed path
+     - ``finding_loop_x_redirect``
    * - ``both_slots``
      - inner back edge in slot 0 and outer back edge in slot 1 of one block
      - ``lp_two_close`` and its FTQ twins
@@ -337,6 +371,48 @@ row that names an event with ``--loop-need`` fails when the event never happened
    * - ``flush``
      - FLUSH.LP written once the loops of ``lp_flush`` are warm (``--lp-flush-phase``)
      - ``lp_flush_warm``, ``lp_flush_warm_off``
+
+Restart without a structural bubble
+-----------------------------------
+
+Each finding of the design review of this restart has a directed top-level row. The row counts
+the occurrences of its case and fails below its minimum, and it runs with ``--loop-check``, so the
+committed stream, the history, the stack pointer and top after every redirect, the loop lookups
+and the loop counts are compared with the models as in every other row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Option
+     - Case counted
+     - Row
+   * - ``--misfetch-then-older N``
+     - a misfetch of entry m, then a mispredict of the slot 0 conditional of entry m, presented
+       with its architectural outcome once the corrected block has been delivered
+     - ``finding_misfetch_then_older``
+   * - ``--min-hold-first N``
+     - a back-end redirect with a valid block and no FTQ room in final selection in the cycle the
+       redirect is applied (``gm_iag_valid_p0`` high, ``gm_ftq_room_p0`` low)
+     - ``finding_hold_first_ftq8``
+   * - ``--x-redirect N``
+     - a mispredict at a conditional branch of the corrected block X of an injected taken
+       mispredict, before that branch resolves (with the ``x_in_flight`` event above)
+     - ``finding_loop_x_redirect``
+   * - ``--return-x N``
+     - a not-taken slot 0 mispredict followed in its block by a return, whose corrected block
+       after the rest of the block is a return target committed at least four times; the row
+       fails on a misfetch of that target's entry
+     - ``finding_return_target_x``
+   * - ``--trap-owner-flush N``
+     - a trap or trap return of the program that changes the owner with PART_EN set and applies
+       FLUSH.BTB, written before it; every taken prediction after it must carry a target that
+       its owner trained after the flush, with no settling cycles
+     - ``finding_trap_owner_flush``
+   * - ``--min-both-ways N``
+     - a block that advances from final selection with both BTB ways matching its start
+       (``gm_iag_way_match`` equal to 3)
+     - ``finding_both_btb_ways_small``
 
 Partitioning and valid checks
 -----------------------------

@@ -39,6 +39,7 @@ void Testbench::drive() {
   }
   if (cycle_ >= reset_release_) {
     directed_drive_early();
+    if (finding_rows()) finding_drive();
     drive_commit();
     drive_serialize();
     drive_resolve();
@@ -181,7 +182,7 @@ void Testbench::drive_commit() {
     remember_block_start(block.id);
     for (const Record &record : records_) {
       if (record.block != block.id) continue;
-      if (options_.owners) train_owner(record);
+      if (options_.owners || options_.trap_owner_flush) train_owner(record);
       if (!steps_[record.step].trap) {
         committed_instructions_++;
         if (decode(steps_[record.step].bits).cti == Cti::cond) committed_conditionals_++;
@@ -591,7 +592,7 @@ void Testbench::accept_lane(const Lane &lane) {
   std::string error = model_->deliver(lane);
   if (!error.empty()) fail("reference model: " + error);
   check_memory(lane);
-  if (options_.owners && !in_reset_) check_owner_prediction(lane);
+  if ((options_.owners || options_.trap_owner_flush) && !in_reset_) check_owner_prediction(lane);
 
   if (discarding_ || trace_done_) {
     wrong_path_++;
