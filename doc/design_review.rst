@@ -373,3 +373,46 @@ specification in ``doc/interface.rst`` was changed for each.
      - minor
      - The choice is qualified by slot 0's update.
      - ``apb_mode_changes``, ``owner_isolation`` (the checker of ``gm_lp`` fired), ``unit-lp``
+
+Restart without a structural bubble
+-----------------------------------
+
+After three designs missed the restart target, the plan was changed so that X's successor is
+selected in r+1 from the checkpoint RAM output, the reads for positions m+2 to m+4 are presented
+in r from addresses kept in B(m)'s record, and the BTB way is selected late by the partial tags,
+with no tag correction. The change was reviewed from the requirements and the plan, and the plan
+was fixed before design. Each row has a directed top-level row that counts its case and fails
+when the case is reached fewer times than its minimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A misfetch at entry m makes X the block m+1 in r+1, and the usual rule then writes row m from the registers of the squashed path. A later mispredict of an older slot of B(m) restores that row, loop counts included.
+     - serious
+     - No checkpoint row is written in r+1. Row m stays valid, because none of its fields depends on B(m)'s exit.
+     - ``finding_misfetch_then_older``
+   * - Final selection holds in r+1 (FTQ of 8, commit stalled). The RAM output is gone when X advances, so X's successor is selected from stale registers and X's count update is applied twice.
+     - serious
+     - The inputs taken from the RAM output and the merged fields are registered at the end of r+1 whether or not final selection advances, and X's counts change only when X advances.
+     - ``finding_hold_first_ftq8``
+   * - X holds a loop branch while iterations of the loop are in flight on the squashed path. X's lookup in r+1 takes the live count (0 after a squashed exit), so commit trains a trip of 1 and a later restore at X loads 0.
+     - serious
+     - X's record takes its count from the row m output corrected for B(m).
+     - ``finding_loop_x_redirect``
+   * - B(m) holds a slot 0 branch predicted taken and a return in slot 1. The branch resolves not taken, so X is the return target, but the return-decode table was read with the stack top of the squashed path and row m does not hold its output, so X misfetches.
+     - serious
+     - Row m holds the return-decode output registered for position m+1, and a mispredicted return reads the table in r with the resolved target.
+     - ``finding_return_target_x``
+   * - A trap commit changes the owner with partitioning on. The restart takes row m's predictions of the old owner, hashes the reads for m+2 to m+4 with history that the owner change clears, and passes over a BTB flush or disable applied by that commit.
+     - serious
+     - The checkpoint serves mispredicts, misfetches and serializing commits that change nothing. Any other serializing commit refills the pipelines from the restart address under the new mode.
+     - ``finding_trap_owner_flush``
+   * - The plan's sections on decode information and the loop predictor still named the predicted way and one registered dinfo.
+     - minor
+     - Targets and the loop lookup are formed for each BTB way and selected late, and the predicted way only breaks a tie between two matching ways.
+     - ``finding_both_btb_ways_small``, ``lp_replace_queued`` (its ``tag_fix`` event counts overrides on blocks selected from the way that their predecessor did not name)

@@ -42,11 +42,11 @@ that is seen. The timing model is ``RestartWindow`` in ``dv/model/gm_refmodel.cp
        ``gm_icache_fetch_ready_f0`` low)
    * - BTB miss
      - a misfetch has corrected a block of the window, because the tables were not warm for it
-   * - training steal
+   * - table stall
      - a table stalled final selection in the cycle before (``gm_cbp_stall_p0``,
-       ``gm_btb_stall_p0``, ``gm_ijp_stall_p0`` or ``gm_dip_stall_p0``), more than five cycles
-       after the redirect
-   * - steal in the first five cycles
+       ``gm_btb_stall_p0``, ``gm_ijp_stall_p0`` or ``gm_dip_stall_p0``), as a training steal
+       does, more than five cycles after the redirect
+   * - table stall in the first five cycles
      - the same in cycles r+1 to r+5, where the specification lets training take no prediction
        cycle, so it is not excused
    * - restart
@@ -341,10 +341,14 @@ row that names an event with ``--loop-need`` fails when the event never happened
    * - ``allocation``, ``allocation_in_flight``
      - an allocation while blocks that hold the branch are in flight
      - ``lp_counted_on``, ``lp_counted_multi_on``, ``lp_replace_queued``, ``lp_redirect_young``
-   * - ``tag_fix``, ``both_ways``
-     - a standing block selected with both BTB ways matching, whose slot takes the override (tag
-       corrections no longer exist, and the event kept its name so that the row is unchanged)
+   * - ``tag_fix``
+     - a standing block whose slot takes the override, selected from the BTB way that its
+       predecessor did not name because only that way matched (``gm_iag_way_hit`` and
+       ``gm_iag_way_q``), the case that a tag correction handled before the late way select
      - ``lp_replace_queued``
+   * - ``both_ways``
+     - the same with both BTB ways matching, where the named way wins
+     -
    * - ``x_in_flight``
      - a redirect at a corrected block X whose lookup hit an entry whose count X's own restore
        changed, that is with iterations of the loop in flight on the squashed path
@@ -401,7 +405,7 @@ and the loop counts are compared with the models as in every other row.
      - ``finding_loop_x_redirect``
    * - ``--return-x N``
      - a not-taken slot 0 mispredict followed in its block by a return, whose corrected block
-       after the rest of the block is a return target committed at least four times; the row
+       after the rest of the block is a return target committed at least 16 times; the row
        fails on a misfetch of that target's entry
      - ``finding_return_target_x``
    * - ``--trap-owner-flush N``
@@ -411,7 +415,7 @@ and the loop counts are compared with the models as in every other row.
      - ``finding_trap_owner_flush``
    * - ``--min-both-ways N``
      - a block that advances from final selection with both BTB ways matching its start
-       (``gm_iag_way_match`` equal to 3)
+       (``gm_iag_way_hit`` equal to 3)
      - ``finding_both_btb_ways_small``
 
 Partitioning and valid checks

@@ -111,8 +111,8 @@ std::vector<ArchBlock> partition(const std::vector<Step> &steps, bool no_bypass,
   return blocks;
 }
 
-const char *const kRestartCauseNames[kCauses] = {"cache stall", "training steal", "BTB miss", "hold",
-                                                 "steal in the first five cycles", "restart"};
+const char *const kRestartCauseNames[kCauses] = {"cache stall", "table stall", "BTB miss", "hold",
+                                                 "table stall in the first five cycles", "restart"};
 
 void RestartWindow::step(uint64_t cycle, const RestartCycle &seen) {
   if (complete() || cycle <= presented_) return;

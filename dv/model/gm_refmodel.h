@@ -80,7 +80,7 @@ struct RestartCycle {
   bool fire = false;
   // F0 offered a block that the cache did not accept
   bool cache_wait = false;
-  // a training steal held final selection in the cycle before
+  // a table stalled final selection in the cycle before, which training may do by taking its port
   bool steal = false;
   // final selection was held for FTQ room in the cycle before, or the corrected block waited for its entry
   bool hold = false;
@@ -92,9 +92,9 @@ enum RestartCause { kCauseCache, kCauseSteal, kCauseBtbMiss, kCauseHold, kCauseE
 extern const char *const kRestartCauseNames[kCauses];
 
 // The corrected block is due at the cache in r+1 and each of the next four blocks in the cycle after the one
-// before. A cycle without a block is charged to a stall (the cache or a training steal), a BTB miss or a hold
-// seen in it, and otherwise to the restart itself. A steal in the five cycles after the redirect is not excused,
-// because the specification lets training take no prediction cycle there.
+// before. A cycle without a block is charged to a stall (of the cache or of a table), a BTB miss or a hold seen
+// in it, and otherwise to the restart itself. A table stall in the five cycles after the redirect is not
+// excused, because the specification lets training take no prediction cycle there.
 class RestartWindow {
  public:
   RestartWindow() = default;

@@ -477,7 +477,7 @@ class Testbench {
   Probe history_, history_count_, ras_pointer_, ras_top_;
   Probe alloc_idx_, training_queue_, training_drop_, cbp_training_valid_, cbp_training_ready_;
   Probe fetch_valid_, fetch_ready_, cbp_stall_, btb_stall_, ijp_stall_, dip_stall_, room_;
-  Probe block_valid_, entry_wait_, entry_free_, way_matches_;
+  Probe block_valid_, entry_wait_, entry_free_, way_matches_, predicted_way_;
   Observation previous_;
   Probe queue_drops_, queue_head_, queue_reads_;
   Probe cbp_record_valid_, cbp_need_, cbp_ready_, cbp_bim_need_, cbp_bim_ready_;
@@ -733,6 +733,7 @@ class Testbench {
   uint64_t return_x_cases_ = 0;
   uint64_t return_x_warm_ = 0;
   uint64_t return_x_misfetches_ = 0;
+  std::string first_return_x_misfetch_;
   std::map<uint64_t, unsigned> committed_block_starts_;
   uint64_t trap_owner_flushes_ = 0;
   uint64_t trap_commits_ = 0;

@@ -44,3 +44,5 @@ public_flat_rd -module "gm_ifu" -var "gm_cbp_taken_p0"
 public_flat_rd -module "gm_ifu" -var "gm_btb_hit_p0"
 public_flat_rd -module "gm_lp" -var "gm_*"
 public_flat_rd -module "gm_iag" -var "gm_iag_idx_q"
+public_flat_rd -module "gm_iag" -var "gm_iag_way_hit"
+public_flat_rd -module "gm_iag" -var "gm_iag_way_q"

@@ -8,7 +8,7 @@ namespace gm {
 
 namespace {
 
-constexpr unsigned kWarmReturnTarget = 4;
+constexpr unsigned kWarmReturnTarget = 16;
 constexpr uint64_t kWatchCycles = 60;
 
 }  // namespace
@@ -87,12 +87,12 @@ void Testbench::finding_redirect(const Observation &seen, bool mine) {
       return_x_.armed = false;
       if (return_x_.warm) {
         return_x_misfetches_++;
-        char text[200];
-        std::snprintf(text, sizeof text,
-                      "the return target %llx after a not-taken slot 0 mispredict misfetched (entry %u) although it "
-                      "was committed before",
-                      (unsigned long long)return_x_.target, seen.ftq_idx);
-        fail(text);
+        if (first_return_x_misfetch_.empty()) {
+          char text[200];
+          std::snprintf(text, sizeof text, "; the first at return target %llx (entry %u) in cycle %llu",
+                        (unsigned long long)return_x_.target, seen.ftq_idx, (unsigned long long)cycle_);
+          first_return_x_misfetch_ = text;
+        }
       }
     }
     return;
@@ -178,11 +178,15 @@ std::string Testbench::finding_report(bool &target_met) {
   if (options_.return_x) {
     std::snprintf(part, sizeof part,
                   "%s%llu not-taken slot 0 mispredicts whose corrected block is the return target of their block "
-                  "(%llu with a committed target), %llu misfetches of that target",
+                  "(%llu with a target committed at least 16 times), %llu misfetches of that target",
                   text.empty() ? "" : "; ", (unsigned long long)return_x_cases_, (unsigned long long)return_x_warm_,
                   (unsigned long long)return_x_misfetches_);
     text += part;
+    text += first_return_x_misfetch_;
     need(return_x_warm_, options_.return_x, "not-taken slot 0 mispredicts before a committed return target");
+    if (return_x_misfetches_)
+      fail(std::to_string(return_x_misfetches_) + " return targets committed before misfetched after a not-taken "
+           "slot 0 mispredict of their block");
   }
   if (options_.trap_owner_flush) {
     std::snprintf(part, sizeof part,

@@ -286,7 +286,8 @@ void LoopCheck::sample() {
   p.fix = fix_.read();
   p.alloc_idx = unsigned(selection_idx_.read());
   p.block_valid = bench_.block_valid_.read();
-  p.both_ways = bench_.way_matches_.found() && bench_.way_matches_.read() == 3;
+  p.way_hits = bench_.way_matches_.found() ? unsigned(bench_.way_matches_.read()) : 0;
+  p.predicted_way = unsigned(bench_.predicted_way_.read() & 1);
   p.cbp_taken = unsigned(bench_.iag_directions_.read());
   sampled_ = true;
 
@@ -791,8 +792,15 @@ void LoopCheck::edge() {
 
   // a block squashed by this cycle's redirect is not compared
   if (now_.advance || (now_.block_valid && !redirected)) compare_lookup(live);
-  if (now_.both_ways && now_.advance)
-    for (unsigned s = 0; s < 2; s++) both_way_overrides_ += live.slot[s].hit && live.slot[s].override_used;
+  // the late way select in the two cases that differ from a plain hit of the predicted way
+  if (now_.advance) {
+    bool other_only = now_.way_hits == (1u << (1 - now_.predicted_way));
+    for (unsigned s = 0; s < 2; s++) {
+      bool used = live.slot[s].hit && live.slot[s].override_used;
+      both_way_overrides_ += used && now_.way_hits == 3;
+      other_way_overrides_ += used && other_only;
+    }
+  }
 
   bench_.note("loop: pc %llx dinfo %d/%06llx valid %d adv %d alloc %u reach %u taken %u hit %u/%u ovr %u/%u load %d fix %d "
               "record %d valid %llx flush %d en %d counts%s",
@@ -1018,7 +1026,7 @@ void LoopCheck::report(std::string &text, bool &met) {
                "the branch in flight, %llu failed), %llu records of replaced entries, %llu entries confident, "
                "%llu restores (%llu loads seen), %llu corrections, %llu redirects of the block in final selection, "
                "%llu within two cycles of the stand, %llu lookups with both slots hit, %llu saturations, %llu "
-               "blocks with both BTB ways matching on an override, %llu flushes (%llu blocks from before one never reached the port), "
+               "overrides on blocks with both BTB ways matching, %llu with only the other way matching, %llu flushes (%llu blocks from before one never reached the port), "
                "%llu unsure events, %llu register reads during the run\n",
                bench_.options_.name.c_str(), (unsigned long long)lookups_compared_,
                (unsigned long long)lookups_skipped_, (unsigned long long)lookup_mismatches_,
@@ -1032,6 +1040,7 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)corrections_, (unsigned long long)selection_redirects_,
                (unsigned long long)young_redirects_, (unsigned long long)both_slots_,
                (unsigned long long)model_.saturations(), (unsigned long long)both_way_overrides_,
+               (unsigned long long)other_way_overrides_,
                (unsigned long long)flushes_, (unsigned long long)discarded_before_,
                (unsigned long long)uncertain_events_, (unsigned long long)register_reads_);
 
@@ -1069,9 +1078,14 @@ void LoopCheck::report(std::string &text, bool &met) {
       {"allocation_in_flight", allocations_in_flight_}, {"failed_allocation", failed_allocations_},
       {"replaced_record", replaced_records_}, {"restore", restores_}, {"selection_redirect", selection_redirects_},
       {"young_redirect", young_redirects_}, {"both_slots", both_slots_}, {"saturation", model_.saturations()},
-      {"x_in_flight", x_redirects_}, {"tag_fix", both_way_overrides_}, {"both_ways", both_way_overrides_}, {"flush", flushes_}, {"stale_record", records_stale_},
+      {"x_in_flight", x_redirects_}, {"tag_fix", other_way_overrides_}, {"both_ways", both_way_overrides_}, {"flush", flushes_}, {"stale_record", records_stale_},
       {"confident", confident_}, {"disabled_record", records_disabled_}, {"discarded", discarded_before_}};
   for (const std::string &need : bench_.options_.loop_need) {
+    if ((need == "tag_fix" || need == "both_ways") && (!bench_.way_matches_.found() || !bench_.predicted_way_.found())) {
+      fail("event " + need + " needs " + bench_.way_matches_.path() + " and " + bench_.predicted_way_.path() +
+           ", which are missing");
+      continue;
+    }
     auto found = points.find(need);
     if (found == points.end()) fail("unknown event " + need);
     else if (!found->second) fail("event " + need + " never happened");

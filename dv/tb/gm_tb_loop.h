@@ -71,8 +71,9 @@ struct LoopPorts {
   bool fix = false;
   unsigned alloc_idx = 0;
   bool block_valid = false;
-  // both BTB ways matched the block in final selection, so the late way select took the predicted way
-  bool both_ways = false;
+  // BTB ways whose partial tag matched the block in final selection, and the way its predecessor named
+  unsigned way_hits = 0;
+  unsigned predicted_way = 0;
   unsigned cbp_taken = 0;
 };
 
@@ -216,6 +217,7 @@ class LoopCheck {
   uint64_t young_redirects_ = 0;
   uint64_t redirect_ages_[8] = {};
   uint64_t both_way_overrides_ = 0;
+  uint64_t other_way_overrides_ = 0;
   // entries whose count a restore changed, and corrected blocks that hit one of them
   uint64_t restored_changed_ = 0;
   bool x_pending_ = false;

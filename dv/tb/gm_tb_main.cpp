@@ -55,7 +55,8 @@ bool Testbench::probes_ready() {
   block_valid_ = Probe(top + "gm_iag_valid_p0");
   entry_wait_ = Probe(top + "u_iag.gm_iag_wait_q");
   entry_free_ = Probe(top + "u_iag.gm_iag_x_free");
-  way_matches_ = Probe(top + "u_iag.gm_iag_way_match");
+  way_matches_ = Probe(top + "u_iag.gm_iag_way_hit");
+  predicted_way_ = Probe(top + "u_iag.gm_iag_way_q");
   queue_drops_ = Probe(top + "u_ghm.u_trnq.gm_ghm_drops_t");
   queue_head_ = Probe(top + "u_ghm.u_trnq.gm_ghm_head_t_q");
   queue_reads_ = Probe(top + "u_ghm.u_trnq.gm_ghm_read_t_q");
