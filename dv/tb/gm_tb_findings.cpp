@@ -164,8 +164,19 @@ std::string Testbench::finding_report(bool &target_met) {
     need(older_after_misfetch_done_, options_.misfetch_then_older, "older mispredicts after a misfetch");
   }
   if (options_.min_hold_first) {
-    std::snprintf(part, sizeof part, "%s%llu back-end redirects with final selection held in the cycle after",
-                  text.empty() ? "" : "; ", (unsigned long long)hold_first_windows_);
+    unsigned held = 0;
+    unsigned held_warm = 0;
+    unsigned held_misfetch = 0;
+    for (const RestartSample &sample : restarts_) {
+      if (!sample.hold_first || !sample.window.complete()) continue;
+      held++;
+      held_warm += sample.warm;
+      held_misfetch += sample.warm && sample.misfetch;
+    }
+    std::snprintf(part, sizeof part,
+                  "%s%llu back-end redirects with final selection held in the cycle after; of %u such windows "
+                  "completed, %u on warm blocks, %u of them with a misfetch",
+                  text.empty() ? "" : "; ", (unsigned long long)hold_first_windows_, held, held_warm, held_misfetch);
     text += part;
     need(hold_first_windows_, options_.min_hold_first, "redirects with a hold in the cycle after");
   }
