@@ -69,7 +69,7 @@ bool Testbench::probes_ready() {
   cbp_outcomes_ = Probe(top + "u_cbp.u_train.gm_cbp_out_t");
   cbp_directions_ = Probe(top + "u_cbp.u_train.gm_cbp_taken_t");
   iag_advance_ = Probe(top + "gm_iag_adv_p0");
-  iag_no_entry_ = Probe(top + "u_iag.gm_iag_noent_q");
+  iag_no_entry_ = Probe(top + "u_iag.gm_iag_noent");
   iag_dinfo_ = Probe(top + "u_iag.gm_iag_sel_dinfo");
   iag_dinfo_valid_ = Probe(top + "u_iag.gm_iag_dinfo_valid");
   iag_directions_ = Probe(top + "gm_cbp_taken_p0");
