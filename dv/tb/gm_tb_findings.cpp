@@ -74,6 +74,8 @@ void Testbench::finding_drive() {
 
 void Testbench::finding_redirect(const Observation &seen, bool mine) {
   unsigned mask = options_.ftq_entries - 1;
+  // a watch for the corrected block ends with any later redirect
+  x_watch_.armed = false;
   if (!mine) {
     if (seen.kind != kRdrMisfetch) return;
     if (options_.misfetch_then_older && !older_after_misfetch_.armed && !request_.active) {

@@ -554,6 +554,12 @@ void LoopCheck::apply_redirect() {
   }
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
   x_pending_ = !in_selection;
+
+  // the corrected record holds the directions of the repeated selection, so a later redirect of the same
+  // entry (an older slot after a younger one) reaches a slot in the direction this one gave it
+  if (redirect.kind == LoopRedirect::mispredict && !in_selection)
+    for (unsigned s = 0; s < 2; s++)
+      if (fix.reach[s]) stand.direction[s] = fix.taken[s];
   count_checks_pending_ = 2;
   first_difference_.clear();
 
