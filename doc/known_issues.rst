@@ -17,11 +17,11 @@ Failing tests
    * - ``coverage``
      - Lines (99.2 %) and branches (98.1 %) meet the 90 % target, but 94 of the 95 cover points are hit. ``gm_iag_sva.c_lp_fix_moved_reached``, a misfetch repair that finds a looked-up loop branch in the other corrected slot and reaches it, is hit by ``unit-iag`` (5 to 7 times per FTQ size) and by no top-level row. No program makes a misfetch move a loop branch between slots.
    * - ``review08_restart_per_kind``
-     - The restart target is missed (see below), so the measurement fails. The test runs every redirect kind and finds no other fault.
+     - The restart target is missed. 348 of 351 warm redirects meet it (252 of 384 on the RTL before the late way select). X's successor is still selected in r+2, after the tables load the checkpoint row, so a taken redirect spends its one allowed bubble there and any other idle cycle in its five blocks misses the target. The three warm misses are not-taken slot 0 mispredicts. Over all redirects of the row the restart itself leaves 722 idle cycles, and table stalls fall 252 times in the first five cycles after a redirect, where the specification lets training take no prediction cycle (see Missed targets).
    * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
-     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same causes. At 8 entries 223 of 406 warm redirects meet it, at 64 entries 255 of 363.
+     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same cause. At 8 entries 239 of 242 warm redirects meet it (158 of 278 before the late way select), at 64 entries 375 of 379 (255 of 338).
    * - ``restart_kind_serialize``
-     - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m). It is fetched as a block X of its own, predicted from X's own BTB entry, so a commit that restarts at an address where no committed block has started yet is cold and misses the target (20 of 202 cold ones meet it). Warm ones miss it too: 270 of 309 meet it. The first warm miss is a misfetch of X itself, whose start had been committed before, so X's entry was lost between the two restarts. The other warm misses show table stalls (31 idle cycles), BTB misses (35) and tag corrections (16) in their five blocks.
+     - A serializing commit that carries no command and changes no mode restarts at an address inside the committed block B(m), which is fetched as a block X of its own and predicted from X's own BTB entry. 299 of 306 warm commits meet the target (270 of 308 before the late way select) and 63 of 238 cold ones. The first warm miss is a misfetch of the fifth block after a commit, a block whose start had been committed before, so its entry was lost in between. The successor of X comes in r+3 as for a taken mispredict (see ``review_successor_after_redirect``).
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``lp_two_close`` and its FTQ twins
@@ -33,15 +33,15 @@ Failing tests
    * - ``lp_flush_warm``
      - The second loop (0x800000c6) runs 1,500 iterations, past the 10-bit count. The count saturates at 1,023 at each of its 14 exits, which the specification answers by clearing the confidence, so the branch is never overridden and all 14 exits are mispredicted, the same as with LP_EN cleared.
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
-     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 353 warm redirects with a free entry and a ready cache meet it) and cleared (410 of 421). Every loop predictor check of the rows passes.
+     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 351 warm redirects meet it) and cleared (409 of 414). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
-     - The restart kernel makes 466 tag corrections after its first quarter (64 before), although its blocks fit the BTB. 129 of the 530 fall in the five blocks after one of the kernel's own redirects, the others in the steady stream. The bandwidth kernels and ``restart_kinds`` make none. ``gm_btb`` now trains at the commit rate and drops no record, and the corrections remain: the row of a block's entry depends on the path that reached it, so one block has entries in several rows, sometimes in different ways, and the single way bit that the predecessor's entry holds for each exit cannot name both. An indirect jump with several targets has the same limit. A fixed way per address cut the corrections but cost BTB misses, and choosing the replacement way from the predecessor's bit made ``long_history`` 17 % slower, so neither was kept.
+     - No tag correction exists any more, and the row now fails on any idle cycle of the restart itself in the five blocks after the kernel's own redirects past its warm-up. 666 of 743 such windows hold one (731 of 752 before the late way select), nearly all the cycle in r+2 in which X's successor is selected after a taken redirect. The bandwidth kernels and ``restart_kinds`` pass the same check.
    * - ``tag_fixes_after_redirects``, ``tag_fixes_after_redirects_restart``
-     - On ``restart_kinds`` with every redirect kind injected, 5 of 638 five-block windows after a redirect hold a tag correction, after serializing commits, and all 5 miss the restart target. The kernel makes no tag correction without redirects. On the restart kernel with its own mispredicts and refetches, 110 of 1,077 windows hold one, and 52 of the 69 warm windows with one miss the target.
-   * - ``lp_replace_queued``
-     - The row requires the loop-check event ``tag_fix``, a BTB tag correction on a block whose slot takes the loop override. Final selection now picks the BTB way late by the partial tags and makes no tag correction, so the event cannot happen. Every loop predictor check of the row passes. The row's requirement needs replacing.
+     - The rows now fail on any idle cycle of the restart itself in the warm five-block windows after a redirect. On ``restart_kinds`` with every redirect kind injected 281 of 573 warm windows hold one, on the restart kernel with its own mispredicts and refetches 421 of 521 (287 of 548 and 468 of 519 before the late way select), for the cause given under ``review08_restart_per_kind``.
    * - ``review_successor_after_redirect``
-     - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (258 of 521 warm redirects two cycles after, one four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. The late successor spends the one bubble that the target allows, so 11 of those redirects miss the target with one more bubble in their five blocks. The first is a taken slot 0 mispredict presented in cycle 156, with blocks in cycles 157, 159, 160, 164 and 166.
+     - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (250 of 497 warm redirects, 3 of them four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. Selecting X's successor in r+1 is not built. 5 of the late redirects miss the target with one more idle cycle in their five blocks.
+   * - ``finding_return_target_x``
+     - After a not-taken slot 0 mispredict whose block ends in a return, the return target misfetches in 8 of 374 cases with a target committed at least 16 times, the first at 0x800000c6 in cycle 1615 (entry 3, after the mispredict of entry 2 presented in cycle 1607). The restart that keeps the return-decode output in row m is not built, and the RTL before the late way select shows the same 8 cases.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -123,8 +123,8 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles on average; 348 of 353 warm redirects with a free entry and a ready cache meet the target, 514 of 1,077 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 387 of 393 warm, at 64 375 of 379 warm; serializing commits 299 of 307 warm (``restart_kind_serialize``)
-     - Final selection picks the BTB way late by the partial tags, so no tag correction is made. By kind in ``review08_restart_per_kind`` (warm met of warm): not-taken slot 0 148 of 151, taken slot 0 71 of 73, taken indirect jump 72 of 72, indirect jump not taken 13 of 13, indirect call 9 of 9, return 7 of 7, refetch 28 of 28. The row prints idle cycles by cause over all redirects of a kind, not for the five warm misses alone: no tag correction and no BTB miss, table stalls from training (17 idle cycles after not-taken and 22 after taken slot 0 mispredicts), the cache not ready, and the restore cycle described next. X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``). Selecting it in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built.
+     - corrected block after 1.00 cycles on average; 348 of 351 warm redirects meet the target, 514 of 1,077 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 239 of 242 warm, at 64 375 of 379 warm (``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``); serializing commits 299 of 306 warm (``restart_kind_serialize``). Before the late way select the same rows gave 252 of 384, 158 of 278, 255 of 338 and 270 of 308.
+     - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. Final selection now picks the BTB way late by the partial tags and makes no tag correction. By kind in ``review08_restart_per_kind`` (warm met of warm, before the late way select in parentheses): not-taken slot 0 148 of 151 (91 of 153), taken slot 0 71 of 71 (53 of 93), taken indirect jump 72 of 72 (46 of 72), indirect jump not taken 13 of 13 (8 of 10), indirect call 9 of 9 (8 of 9), return 7 of 7 (7 of 7), refetch 28 of 28 (39 of 40). The rows print the idle cycles by cause over all redirects of a kind: after not-taken slot 0 mispredicts 116 of the restart itself, 40 table stalls in the first five cycles, 37 cache stalls and 37 charged to BTB misses; after taken slot 0 mispredicts 180, 64, 108 and 112. X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``), and a table stall in the first five cycles, which the specification does not allow, then misses the target. Selecting X's successor in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - setup slack +14.5 ps and hold slack +57.0 ps at the slow corner, +335.3 ps and +27.1 ps at the fast corner, no router DRC violation, equivalence proved (``make pnr-gm_iag``, commit ``3d0c960``); the run of every unit (``make pnr``) was not repeated
