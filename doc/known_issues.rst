@@ -17,7 +17,7 @@ Failing tests
    * - ``coverage``
      - Lines (99.2 %) and branches (98.1 %) meet the 90 % target, but 94 of the 95 cover points are hit. ``gm_iag_sva.c_lp_fix_moved_reached``, a misfetch repair that finds a looked-up loop branch in the other corrected slot and reaches it, is hit by ``unit-iag`` (5 to 7 times per FTQ size) and by no top-level row. No program makes a misfetch move a loop branch between slots.
    * - ``review08_restart_per_kind``
-     - The restart target is missed. 348 of 351 warm redirects meet it (252 of 384 on the RTL before the late way select). X's successor is still selected in r+2, after the tables load the checkpoint row, so a taken redirect spends its one allowed bubble there and any other idle cycle in its five blocks misses the target. The three warm misses are not-taken slot 0 mispredicts. Over all redirects of the row the restart itself leaves 722 idle cycles, and table stalls fall 252 times in the first five cycles after a redirect, where the specification lets training take no prediction cycle (see Missed targets).
+     - The restart target is missed. 348 of 351 warm redirects meet it (252 of 384 on the RTL before the late way select). X's successor is still selected in r+2, after the tables load the checkpoint row, so a taken redirect spends its one allowed bubble there and any other idle cycle in its five blocks misses the target. The three warm misses are not-taken slot 0 mispredicts. Over all redirects of the row 722 idle cycles are the restart's own and 252 are table stalls in the first five cycles after a redirect, which the specification does not excuse. In a verbose run of the first 12,000 cycles 98 of those stalls fall in r+2, the cycle of the late successor, and 25 in r+3 to r+6 (the first after the indirect-call mispredict presented in cycle 1414), and whether they are training steals was not traced (see Missed targets).
    * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
      - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same cause. At 8 entries 239 of 242 warm redirects meet it (158 of 278 before the late way select), at 64 entries 375 of 379 (255 of 338).
    * - ``restart_kind_serialize``
@@ -124,7 +124,7 @@ Missed targets
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
      - corrected block after 1.00 cycles on average; 348 of 351 warm redirects meet the target, 514 of 1,077 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 239 of 242 warm, at 64 375 of 379 warm (``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``); serializing commits 299 of 306 warm (``restart_kind_serialize``). Before the late way select the same rows gave 252 of 384, 158 of 278, 255 of 338 and 270 of 308.
-     - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. Final selection now picks the BTB way late by the partial tags and makes no tag correction. By kind in ``review08_restart_per_kind`` (warm met of warm, before the late way select in parentheses): not-taken slot 0 148 of 151 (91 of 153), taken slot 0 71 of 71 (53 of 93), taken indirect jump 72 of 72 (46 of 72), indirect jump not taken 13 of 13 (8 of 10), indirect call 9 of 9 (8 of 9), return 7 of 7 (7 of 7), refetch 28 of 28 (39 of 40). The rows print the idle cycles by cause over all redirects of a kind: after not-taken slot 0 mispredicts 116 of the restart itself, 40 table stalls in the first five cycles, 37 cache stalls and 37 charged to BTB misses; after taken slot 0 mispredicts 180, 64, 108 and 112. X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``), and a table stall in the first five cycles, which the specification does not allow, then misses the target. Selecting X's successor in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built.
+     - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. Final selection now picks the BTB way late by the partial tags and makes no tag correction. By kind in ``review08_restart_per_kind`` (warm met of warm, before the late way select in parentheses): not-taken slot 0 148 of 151 (91 of 153), taken slot 0 71 of 71 (53 of 93), taken indirect jump 72 of 72 (46 of 72), indirect jump not taken 13 of 13 (8 of 10), indirect call 9 of 9 (8 of 9), return 7 of 7 (7 of 7), refetch 28 of 28 (39 of 40). The rows print the idle cycles by cause over all redirects of a kind: after not-taken slot 0 mispredicts 116 of the restart itself, 40 table stalls in the first five cycles, 37 cache stalls and 37 charged to BTB misses; after taken slot 0 mispredicts 180, 64, 108 and 112. X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``), and any other idle cycle in the window then misses the target. Most table stalls charged to the first five cycles fall in r+2 as well. Selecting X's successor in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
      - setup slack +14.5 ps and hold slack +57.0 ps at the slow corner, +335.3 ps and +27.1 ps at the fast corner, no router DRC violation, equivalence proved (``make pnr-gm_iag``, commit ``3d0c960``); the run of every unit (``make pnr``) was not repeated
