@@ -381,7 +381,7 @@ After three designs missed the restart target, the plan was changed so that X's 
 selected in r+1 from the checkpoint RAM output, the reads for positions m+2 to m+4 are presented
 in r from addresses kept in B(m)'s record, and the BTB way is selected late by the partial tags,
 with no tag correction. The change was reviewed from the requirements and the plan, and the plan
-was fixed before design. Each row has a directed top-level row that counts its case and fails
+was fixed before design. Each finding has a directed top-level row that counts its case and fails
 when the case is reached fewer times than its minimum.
 
 .. list-table::
