@@ -45,3 +45,5 @@ public_flat_rd -module "gm_iag" -var "gm_iag_idx_q"
 public_flat_rd -module "gm_ifu" -var "gm_icache_tpf_*"
 public_flat_rd -module "gm_ifu" -var "gm_tpf_*"
 public_flat_rd -module "gm_tpf" -var "gm_tpf_*"
+public_flat_rd -module "gm_iag" -var "gm_iag_way_hit"
+public_flat_rd -module "gm_iag" -var "gm_iag_way_q"
