@@ -424,8 +424,8 @@ PART_EN set, the current owner. A branch can have two entries after PART_EN is c
 the slot then hits the lower way. When both slots of a block hit one entry, slot 0 keeps it and
 slot 1 misses. With LP_EN clear nothing hits.
 
-A hit overrides the conditional predictor for its slot when the entry's confidence is 3 and
-its speculative count is below 1,023. The override predicts the exit, the opposite of the
+A hit overrides the conditional predictor for its slot when the entry's confidence is 3, the
+entry is synced and its speculative count is below 1,023. The override predicts the exit, the opposite of the
 continuing direction, when the speculative count plus one equals the trip count, and the
 continuing direction otherwise. The block's exit is then chosen as usual from the overridden
 directions.
@@ -466,7 +466,10 @@ Training
 
 Every committed block trains the loop predictor in commit order, through the training queue,
 with the owner it was predicted under. Training uses the block's decode information as
-corrected by predecode. For each slot s that holds a conditional branch and was resolved:
+corrected by predecode. For each slot s that holds a conditional branch and was resolved, the
+branch's own entry is the lowest way of its set that is valid and has its tag and, with PART_EN
+set, the record's owner. The set is searched as it stands after the training of every older
+record. The slot then takes the first of these cases that applies:
 
 - When slot s hit at lookup, predecode finds the branch of slot s at the offset that the
   lookup used, and the entry still holds the allocation number from the lookup
@@ -479,16 +482,23 @@ corrected by predecode. For each slot s that holds a conditional branch and was 
   direction as its continuing direction, and its trip count, confidence and synced bit are
   cleared. Any other synced entry whose trip count equals n + 1 gains one confidence, up to 3,
   and the rest take n + 1 as their trip count with a confidence of zero. When n is 1,023 the
-  confidence becomes zero and the trip count is kept. Independently, when the override was used and predicted the resolved
-  direction while the block's conditional predictor had predicted the other, the entry's age
-  rises by one, up to 3.
-- When slot s missed and its branch was mispredicted (its resolved direction is not the one
+  confidence becomes zero and the trip count is kept. Independently, when the override was used
+  and predicted the resolved direction while the block's conditional predictor had predicted the
+  other, the entry's age rises by one, up to 3.
+- When the branch has its own entry but the first case does not apply, the branch ran in a
+  block whose lookup did not count it (a block predicted without the branch in its decode
+  information and corrected by a misfetch, or a block that waited in final selection and no
+  longer hit when it advanced). The entry's count is then short of the path, so its synced bit
+  is cleared and nothing else changes. The entry does not override until its next exit syncs
+  it again, and it keeps its trip count and confidence.
+- When the branch has no entry and was mispredicted (its resolved direction is not the one
   predicted for the slot at lookup, after any override), an entry is allocated for it. Only the
   first such slot of a block allocates. The new entry is the first way of the set that is
   invalid, then, with PART_EN set, the first way that belongs to another owner, then the first
-  way of age zero. When no way qualifies, the age of every valid way in the set falls by one
-  and nothing is allocated. A new entry is valid, takes the block's owner and the branch's tag,
-  continues in the direction opposite to the resolved one, and starts with a trip count and
+  way of age zero. When no way qualifies, nothing is allocated and the age of every valid way
+  of the set that is above zero falls by one, except in a confident way (confidence 3 and
+  synced), which keeps its age. A new entry is valid, takes the block's owner and the branch's
+  tag, continues in the direction opposite to the resolved one, and starts with a trip count and
   confidence of zero, age 3, not synced, a speculative count of zero and the next allocation
   number (a counter of allocations, modulo 256).
 

@@ -757,7 +757,7 @@ always known.
      - count + 1 equals the trip count
    * - ``gm_lp_sure_q``
      - 1
-     - confidence 3 and count below 1,023
+     - confidence 3, synced and count below 1,023
    * - ``gm_lp_next_alloc_q``
      - 8, one
      - number of the next allocation
@@ -849,14 +849,47 @@ reached. The turn is tested after the synced bit and before the trip count compa
 update or correction of the entry at the same edge compares with the continuing direction from
 before the turn, because training and the count sources read the same registers.
 
-The first resolved conditional slot that missed and was mispredicted allocates in its set.
-The victim is the first invalid way, then with PART_EN set the first way of another owner,
-then the first way of age zero. The way is chosen from the set as it was before the record.
-When no way qualifies the ages of the set fall by one and nothing is allocated. A new entry
-takes the record's owner, the tag, the direction opposite to the resolved one, age 3 and the
-counter's number, and the counter advances. The counter is not cleared by a flush. With
-LP_EN clear or in a flush cycle the registered record trains nothing. The status outputs count
-every record taken, trained or not.
+The branch's own entry is searched when the record is taken. The set and tag of each slot
+select the four ways of the set and compare their valid bits, tags and, with PART_EN set,
+owners, and the result is registered with the record. The allocation that training makes at
+the same edge is compared in place of the way it replaces, so the next record of the same
+branch sees the new entry. Without that compare every record of a branch that was looked up
+before its entry existed would allocate again, because each of them missed at its lookup.
+
+A resolved conditional slot whose branch has an entry that the slot did not train clears that
+entry's synced bit (``gm_lp_desync_t``). This happens to a branch that ran in a block whose
+lookup did not find it, most often a block that final selection took with the decode
+information of another block of the line and that predecode corrected with a misfetch. The
+repair cannot count such a branch, because the block's record names no entry for it, so the
+count falls one short for every such block. Clearing the synced bit stops the override until
+the next exit, which syncs the entry again without learning and leaves the trip count and
+confidence as they were. A count that is short by the blocks in flight when the record trains
+still reaches a lookup, so an exit within that window can be overridden wrongly.
+
+The first resolved conditional slot that has no entry and was mispredicted allocates in its
+set. The victim is the first invalid way, then with PART_EN set the first way of another
+owner, then the first way of age zero. The way is chosen from the set as it was before the
+record. When no way qualifies nothing is allocated and the ages of the set fall by one, except
+in a way that is confident (confidence 3 and synced), whose age is kept. A new entry takes the
+record's owner, the tag, the direction opposite to the resolved one, age 3 and the counter's
+number, and the counter advances. The counter is not cleared by a flush. With LP_EN clear or
+in a flush cycle the registered record trains nothing. The status outputs count every record
+taken, trained or not.
+
+The age rule keeps an entry that predicts its loop against allocations by branches that are
+no loops. Such branches now allocate once each, but a set that holds four entries still refuses
+the fifth branch at every mispredict, and a rule that aged every way at each refusal emptied a
+confident entry in three refusals. Three rules were run in the accuracy model with the ahead
+lookup (``make accuracy-model`` with ``ACCURACY_MODEL_OPTIONS=--loop-age all``,
+``--loop-age period4`` and the default ``--loop-age unconfident``): every way at each
+refusal, every way at one refusal in four, and only the ways that are not confident. Summed
+over the program set the three give the same MPKI within 0.003, because few sets of these
+programs overflow. In ``lp_replace`` (``ACCURACY_PROGRAMS=lp_replace``), whose five loops share
+one set, aging every way replaced a confident entry whose override had corrected the tagged
+tables and used 9,980 overrides, while the two other rules replaced none and used 11,191.
+Keeping the age of confident ways was chosen because it needs no counter and guarantees the
+property rather than making it likely. A confident entry of a loop that is no longer run keeps
+its way until its confidence is lost or the table is flushed.
 
 A flush clears every valid bit at its edge and leaves the other fields. LP_EN is used as it
 arrives from ``gm_cfg``, without a register of its own.

@@ -48,7 +48,7 @@ LoopLookup LoopModel::lookup(uint64_t pc, bool dinfo_valid, uint64_t dinfo, bool
     slot.allocation = entry.allocation;
     slot.count = entry.count;
     slot.continue_taken = entry.continue_taken;
-    slot.override_used = entry.confidence == kLoopConfidenceMax && entry.count < kLoopCountMax;
+    slot.override_used = entry.confidence == kLoopConfidenceMax && entry.synced && entry.count < kLoopCountMax;
     slot.direction = entry.count + 1 == entry.trip ? !entry.continue_taken : entry.continue_taken;
   }
   return result;
@@ -92,6 +92,9 @@ unsigned LoopModel::correct(const LoopLookup &lookup, const LoopFix &fix, bool p
 LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool partition) {
   LoopTraining result;
   bool tried = false;
+  LoopEntry before[kLoopEntries];
+  bool rise[kLoopEntries] = {};
+  for (unsigned e = 0; e < kLoopEntries; e++) before[e] = entries_[e];
   for (unsigned s = 0; s < 2; s++) {
     if (!record.conditional[s] || !record.resolved[s]) continue;
     bool resolved = record.taken[s];
@@ -101,6 +104,15 @@ LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool parti
     }
     if (!enabled) continue;
 
+    // the branch's own entry as the set held it when training took the record
+    uint64_t own_address = branch_address(record.pc, record.offset[s]);
+    unsigned own_set = set_of(own_address);
+    int own = -1;
+    for (unsigned way = 0; way < kLoopWays && own < 0; way++) {
+      const LoopEntry &entry = before[own_set * kLoopWays + way];
+      if (entry.valid && entry.tag == tag_of(own_address) && (!partition || entry.owner == record.owner)) own = int(way);
+    }
+
     if (record.hit[s]) {
       uint64_t address = branch_address(record.pc, record.lookup_offset[s]);
       LoopEntry &entry = entries_[set_of(address) * kLoopWays + record.way[s]];
@@ -108,50 +120,65 @@ LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool parti
       bool same = entry.valid && entry.allocation == record.allocation[s] &&
                   (!partition || entry.owner == record.owner);
       if (!same) result.stale_entry[s] = true;
-      if (!found || !same) continue;
-      result.trained[s] = true;
-      unsigned seen = record.count[s];
-      if (resolved == entry.continue_taken) {
-        if (entry.synced && seen + 1 >= entry.trip) entry.confidence = 0;
-      } else if (!entry.synced) {
-        entry.synced = true;
-      } else if (seen == 0) {
-        // the other direction twice in a row: the entry turns
-        entry.continue_taken = resolved;
-        entry.trip = 0;
-        entry.confidence = 0;
-        entry.synced = false;
-        result.turned = true;
-      } else if (seen == kLoopCountMax) {
-        entry.confidence = 0;
-      } else if (entry.trip == seen + 1) {
-        entry.confidence = std::min(entry.confidence + 1, kLoopConfidenceMax);
-        if (entry.confidence == kLoopConfidenceMax) result.confident = true;
-      } else {
-        entry.trip = seen + 1;
-        entry.confidence = 0;
+      if (found && same) {
+        result.trained[s] = true;
+        unsigned seen = record.count[s];
+        if (resolved == entry.continue_taken) {
+          if (entry.synced && seen + 1 >= entry.trip) entry.confidence = 0;
+        } else if (!entry.synced) {
+          entry.synced = true;
+        } else if (seen == 0) {
+          // the other direction twice in a row: the entry turns
+          entry.continue_taken = resolved;
+          entry.trip = 0;
+          entry.confidence = 0;
+          entry.synced = false;
+          result.turned = true;
+        } else if (seen == kLoopCountMax) {
+          entry.confidence = 0;
+        } else if (entry.trip == seen + 1) {
+          entry.confidence = std::min(entry.confidence + 1, kLoopConfidenceMax);
+          if (entry.confidence == kLoopConfidenceMax) result.confident = true;
+        } else {
+          entry.trip = seen + 1;
+          entry.confidence = 0;
+        }
+        if (record.override_used[s] && record.predicted[s] == resolved && record.cbp_taken[s] != resolved) {
+          entry.age = std::min(entry.age + 1, kLoopAgeMax);
+          rise[set_of(address) * kLoopWays + record.way[s]] = true;
+        }
+        continue;
       }
-      if (record.override_used[s] && record.predicted[s] == resolved && record.cbp_taken[s] != resolved)
-        entry.age = std::min(entry.age + 1, kLoopAgeMax);
+    }
+
+    // the branch ran in a block whose lookup did not count it, so its entry's count is short
+    if (own >= 0) {
+      LoopEntry &entry = entries_[own_set * kLoopWays + unsigned(own)];
+      result.desynced = result.desynced || entry.synced;
+      entry.synced = false;
       continue;
     }
 
-    // a missed slot that was mispredicted allocates, once per block
+    // a mispredicted branch without an entry allocates, once per block
     if (tried || record.predicted[s] == resolved) continue;
     tried = true;
-    uint64_t address = branch_address(record.pc, record.offset[s]);
-    unsigned set = set_of(address);
+    uint64_t address = own_address;
+    unsigned set = own_set;
     int chosen = -1;
     for (unsigned way = 0; way < kLoopWays && chosen < 0; way++)
-      if (!entries_[set * kLoopWays + way].valid) chosen = int(way);
+      if (!before[set * kLoopWays + way].valid) chosen = int(way);
     for (unsigned way = 0; way < kLoopWays && chosen < 0 && partition; way++)
-      if (entries_[set * kLoopWays + way].owner != record.owner) chosen = int(way);
+      if (before[set * kLoopWays + way].owner != record.owner) chosen = int(way);
     for (unsigned way = 0; way < kLoopWays && chosen < 0; way++)
-      if (entries_[set * kLoopWays + way].age == 0) chosen = int(way);
+      if (before[set * kLoopWays + way].age == 0) chosen = int(way);
     if (chosen < 0) {
+      // confident entries keep their age, so a branch that is no loop never pushes one out;
+      // a rise of the same record cancels the fall
       for (unsigned way = 0; way < kLoopWays; way++) {
-        LoopEntry &entry = entries_[set * kLoopWays + way];
-        if (entry.valid && entry.age) entry.age--;
+        unsigned index = set * kLoopWays + way;
+        const LoopEntry &old = before[index];
+        bool confident = old.confidence == kLoopConfidenceMax && old.synced;
+        if (old.valid && old.age && !confident) entries_[index].age = rise[index] ? old.age : old.age - 1;
       }
       result.aged = true;
       continue;

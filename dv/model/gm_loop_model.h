@@ -80,6 +80,7 @@ struct LoopTraining {
   bool allocated = false;
   bool aged = false;
   bool turned = false;
+  bool desynced = false;
   unsigned entry = 0;
   bool confident = false;
 };

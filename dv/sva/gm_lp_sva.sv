@@ -33,6 +33,8 @@ module gm_lp_sva (
     input logic [31:0] gm_lp_dir_q,
     input logic [319:0] gm_lp_trip_q,
     input logic [63:0] gm_lp_conf_q,
+    input logic [63:0] gm_lp_age_q,
+    input logic [31:0] gm_lp_synced_q,
     input logic [255:0] gm_lp_alloc_q,
     input logic [31:0] gm_lp_exit_q,
     input logic [31:0] gm_lp_sure_q,
@@ -43,7 +45,8 @@ module gm_lp_sva (
     input logic gm_lp_take_t,
     input logic [1:0] gm_lp_trn_we_t,
     input logic [9:0] gm_lp_trn_entry_t,
-    input logic [1:0] gm_lp_trn_turn_t
+    input logic [1:0] gm_lp_trn_turn_t,
+    input logic [1:0] gm_lp_desync_t
 );
 
   `include "gm_defs.vh"
@@ -109,7 +112,7 @@ module gm_lp_sva (
     ));
     a_ovr_rule :
     assert property (gm_lp_hit_p0[s] |-> gm_lp_ovr_p0[s] ==
-                     ((gm_lp_conf_q[look_e[s]*2+:2] == GM_LP_CONF_MAX) &&
+                     ((gm_lp_conf_q[look_e[s]*2+:2] == GM_LP_CONF_MAX) && gm_lp_synced_q[look_e[s]] &&
                       (gm_lp_snap_p0[(look_e[s])*CW+:CW] != GM_LP_CNT_MAX)));
     a_ovr_needs_hit :
     assert property (gm_lp_ovr_p0[s] |-> gm_lp_hit_p0[s]);
@@ -207,7 +210,26 @@ module gm_lp_sva (
     assert property (gm_lp_exit_q[e] == (({1'b0, count} + 1'b1) == {1'b0, trip}));
     a_sure_bit :
     assert property (gm_lp_sure_q[e] ==
-                     ((gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && (count != GM_LP_CNT_MAX)));
+                     ((gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && gm_lp_synced_q[e] &&
+                      (count != GM_LP_CNT_MAX)));
+
+    // a refused allocation never lowers the age of a confident entry
+    logic confident_q;
+    logic [1:0] age_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        confident_q <= 1'b0;
+        age_q <= '0;
+      end else begin
+        confident_q <= gm_lp_valid_q[e] && gm_lp_synced_q[e] &&
+            (gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && !alloc_here;
+        age_q <= gm_lp_age_q[e*2+:2];
+      end
+    end
+
+    a_confident_age_kept :
+    assert property (confident_q |-> gm_lp_age_q[e*2+:2] >= age_q);
 
     // a count moves only by its sources, and a standing selection moves it at most once
     a_slots_one_update :
@@ -344,6 +366,8 @@ module gm_lp_sva (
   cover property (&gm_lp_hit_p0);
   c_turn :
   cover property (|(gm_lp_trn_we_t & gm_lp_trn_turn_t));
+  c_desync :
+  cover property (|gm_lp_desync_t);
 
 endmodule
 
@@ -382,6 +406,8 @@ bind gm_lp gm_lp_sva u_gm_lp_sva (
     .gm_lp_dir_q(gm_lp_dir_q),
     .gm_lp_trip_q(gm_lp_trip_q),
     .gm_lp_conf_q(gm_lp_conf_q),
+    .gm_lp_age_q(gm_lp_age_q),
+    .gm_lp_synced_q(gm_lp_synced_q),
     .gm_lp_alloc_q(gm_lp_alloc_q),
     .gm_lp_exit_q(gm_lp_exit_q),
     .gm_lp_sure_q(gm_lp_sure_q),
@@ -392,5 +418,6 @@ bind gm_lp gm_lp_sva u_gm_lp_sva (
     .gm_lp_take_t(gm_lp_take_t),
     .gm_lp_trn_we_t(gm_lp_trn_we_t),
     .gm_lp_trn_entry_t(gm_lp_trn_entry_t),
-    .gm_lp_trn_turn_t(gm_lp_trn_turn_t)
+    .gm_lp_trn_turn_t(gm_lp_trn_turn_t),
+    .gm_lp_desync_t(gm_lp_desync_t)
 );

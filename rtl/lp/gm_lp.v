@@ -97,7 +97,7 @@ module gm_lp (
   reg [GM_LP_ALLOC_W-1:0] gm_lp_next_alloc_q;
 
   // Both lookup outcomes are kept per entry as flops, so a lookup is a compare and a mux:
-  // exit_q is count + 1 == trip, sure_q is confidence 3 with the count below saturation.
+  // exit_q is count + 1 == trip, sure_q is confidence 3, synced and the count below saturation.
   reg [GM_LP_ENTRIES-1:0] gm_lp_exit_q;
   reg [GM_LP_ENTRIES-1:0] gm_lp_sure_q;
 
@@ -266,6 +266,8 @@ module gm_lp (
   wire [1:0] gm_lp_trn_learn_t;
   wire [1:0] gm_lp_trn_turn_t;
   wire [2*GM_LP_CNT_W-1:0] gm_lp_trn_seen_t;
+  wire [1:0] gm_lp_desync_t;
+  wire [2*ENTRY_W-1:0] gm_lp_desync_entry_t;
   wire gm_lp_new_t;
   wire [ENTRY_W-1:0] gm_lp_new_entry_t;
   wire [GM_OWNER_W-1:0] gm_lp_new_owner_t;
@@ -285,6 +287,7 @@ module gm_lp (
       .gm_ghm_trn_lp_rec(gm_ghm_trn_lp_rec),
       .gm_lp_valid_q(gm_lp_valid_q),
       .gm_lp_owner_q(gm_lp_owner_q),
+      .gm_lp_tag_q(gm_lp_tag_q),
       .gm_lp_dir_q(gm_lp_dir_q),
       .gm_lp_trip_q(gm_lp_trip_q),
       .gm_lp_conf_q(gm_lp_conf_q),
@@ -300,6 +303,8 @@ module gm_lp (
       .gm_lp_trn_learn_t(gm_lp_trn_learn_t),
       .gm_lp_trn_turn_t(gm_lp_trn_turn_t),
       .gm_lp_trn_seen_t(gm_lp_trn_seen_t),
+      .gm_lp_desync_t(gm_lp_desync_t),
+      .gm_lp_desync_entry_t(gm_lp_desync_entry_t),
       .gm_lp_new_t(gm_lp_new_t),
       .gm_lp_new_entry_t(gm_lp_new_entry_t),
       .gm_lp_new_owner_t(gm_lp_new_owner_t),
@@ -414,10 +419,17 @@ module gm_lp (
         end
       end
 
-      // age: a rise and a fall in one record cancel
+      // an entry whose branch ran uncounted waits for its next exit to sync again
+      if ((gm_lp_desync_t[0] && (gm_lp_desync_entry_t[0+:ENTRY_W] == e[ENTRY_W-1:0])) ||
+          (gm_lp_desync_t[1] && (gm_lp_desync_entry_t[ENTRY_W+:ENTRY_W] == e[ENTRY_W-1:0]))) begin
+        gm_lp_synced_d[e] = 1'b0;
+      end
+
+      // age: a rise and a fall in one record cancel, and a confident entry does not fall
       gm_lp_age_e = gm_lp_age_q[e*GM_LP_AGE_W+:GM_LP_AGE_W];
       gm_lp_age_down_e = gm_lp_decay_t && (e[ENTRY_W-1:GM_LP_WAY_W] == gm_lp_decay_set_t) &&
-          gm_lp_valid_q[e] && (gm_lp_age_e != {GM_LP_AGE_W{1'b0}});
+          gm_lp_valid_q[e] && (gm_lp_age_e != {GM_LP_AGE_W{1'b0}}) &&
+          !((gm_lp_conf_q[e*GM_LP_CONF_W+:GM_LP_CONF_W] == GM_LP_CONF_MAX) && gm_lp_synced_q[e]);
       if (gm_lp_age_up_e && !gm_lp_age_down_e && (gm_lp_age_e != GM_LP_AGE_MAX)) begin
         gm_lp_age_e = gm_lp_age_e + 1'b1;
       end else if (gm_lp_age_down_e && !gm_lp_age_up_e) begin
@@ -469,7 +481,7 @@ module gm_lp (
           gm_lp_exit_d[e] = gm_lp_cont_e ? near_exit(gm_lp_inc_e, gm_lp_old_trip_e) :
               near_exit({GM_LP_CNT_W{1'b0}}, gm_lp_old_trip_e);
         end
-        gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) &&
+        gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && gm_lp_synced_d[e] &&
             (!gm_lp_cont_e || (gm_lp_inc_e != GM_LP_CNT_MAX));
       end else begin
         gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_base_e;
@@ -480,7 +492,8 @@ module gm_lp (
         end else begin
           gm_lp_exit_d[e] = near_exit(gm_lp_base_e, gm_lp_old_trip_e);
         end
-        gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && (gm_lp_base_e != GM_LP_CNT_MAX);
+        gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && gm_lp_synced_d[e] &&
+            (gm_lp_base_e != GM_LP_CNT_MAX);
       end
 
       // a turned entry has trip count zero, so it is never at its exit

@@ -8,6 +8,7 @@ module gm_lp_train (
     gm_ghm_trn_lp_rec,
     gm_lp_valid_q,
     gm_lp_owner_q,
+    gm_lp_tag_q,
     gm_lp_dir_q,
     gm_lp_trip_q,
     gm_lp_conf_q,
@@ -23,6 +24,8 @@ module gm_lp_train (
     gm_lp_trn_learn_t,
     gm_lp_trn_turn_t,
     gm_lp_trn_seen_t,
+    gm_lp_desync_t,
+    gm_lp_desync_entry_t,
     gm_lp_new_t,
     gm_lp_new_entry_t,
     gm_lp_new_owner_t,
@@ -48,6 +51,7 @@ module gm_lp_train (
   input [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
   input [GM_LP_ENTRIES-1:0] gm_lp_valid_q;
   input [GM_LP_ENTRIES*GM_OWNER_W-1:0] gm_lp_owner_q;
+  input [GM_LP_ENTRIES*GM_LP_TAG_W-1:0] gm_lp_tag_q;
   input [GM_LP_ENTRIES-1:0] gm_lp_dir_q;
   input [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_trip_q;
   input [GM_LP_ENTRIES*GM_LP_CONF_W-1:0] gm_lp_conf_q;
@@ -63,6 +67,8 @@ module gm_lp_train (
   output reg [1:0] gm_lp_trn_learn_t;
   output reg [1:0] gm_lp_trn_turn_t;
   output reg [2*GM_LP_CNT_W-1:0] gm_lp_trn_seen_t;
+  output [1:0] gm_lp_desync_t;
+  output [2*ENTRY_W-1:0] gm_lp_desync_entry_t;
   output gm_lp_new_t;
   output [ENTRY_W-1:0] gm_lp_new_entry_t;
   output [GM_OWNER_W-1:0] gm_lp_new_owner_t;
@@ -110,11 +116,48 @@ module gm_lp_train (
     end
   endgenerate
 
+  // the branch's own entry, searched when the record is taken
+  // The set is compared as it will stand after this cycle's training, so an allocation made at
+  // this edge is seen by the next record of the same branch.
+  wire [GM_OWNER_W-1:0] gm_lp_in_owner;
+  reg [1:0] gm_lp_in_own;
+  reg [2*GM_LP_WAY_W-1:0] gm_lp_in_own_way;
+  reg [ENTRY_W-1:0] gm_lp_in_e;
+  reg gm_lp_in_new_e;
+  reg gm_lp_in_match;
+
+  assign gm_lp_in_owner = gm_ghm_trn_lp_rec[GM_TR_OWNER_LSB+:GM_OWNER_W];
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_in_own[s] = 1'b0;
+      gm_lp_in_own_way[s*GM_LP_WAY_W+:GM_LP_WAY_W] = {GM_LP_WAY_W{1'b0}};
+      for (w = GM_LP_WAYS - 1; w >= 0; w = w - 1) begin
+        gm_lp_in_e = {gm_lp_in_set[s*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
+        gm_lp_in_new_e = gm_lp_new_t && (gm_lp_new_entry_t == gm_lp_in_e);
+        if (gm_lp_in_new_e) begin
+          gm_lp_in_match = (gm_lp_new_tag_t == gm_lp_in_tag[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
+              (!gm_cfg_part_en || (gm_lp_new_owner_t == gm_lp_in_owner));
+        end else begin
+          gm_lp_in_match = gm_lp_valid_q[gm_lp_in_e] &&
+              (gm_lp_tag_q[gm_lp_in_e*GM_LP_TAG_W+:GM_LP_TAG_W] ==
+               gm_lp_in_tag[s*GM_LP_TAG_W+:GM_LP_TAG_W]) &&
+              (!gm_cfg_part_en ||
+               (gm_lp_owner_q[gm_lp_in_e*GM_OWNER_W+:GM_OWNER_W] == gm_lp_in_owner));
+        end
+        if (gm_lp_in_match) begin
+          gm_lp_in_own[s] = 1'b1;
+          gm_lp_in_own_way[s*GM_LP_WAY_W+:GM_LP_WAY_W] = w[GM_LP_WAY_W-1:0];
+        end
+      end
+    end
+  end
+
   // record register
   // The queue drives the record through its read mux, so the record is registered and trains
   // at the end of the next cycle. A record taken in a flush cycle is dropped here.
   localparam integer KEEP_W = 2 * (GM_LP_SET_W + GM_LP_TAG_W) + GM_DINFO_W + 1 + 4 * 2 + GM_OWNER_W +
-      GM_LP_META_W;
+      GM_LP_META_W + 2 + 2 * GM_LP_WAY_W;
 
   reg gm_lp_rec_valid_q;
   reg [KEEP_W-1:0] gm_lp_rec_q;
@@ -132,6 +175,8 @@ module gm_lp_train (
       gm_lp_rec_q <= {KEEP_W{1'b0}};
     end else if (gm_ghm_trn_lp_valid) begin
       gm_lp_rec_q <= {
+        gm_lp_in_own_way,
+        gm_lp_in_own,
         gm_ghm_trn_lp_rec[GM_TR_LPM_LSB+:GM_LP_META_W],
         gm_ghm_trn_lp_rec[GM_TR_CBPM_LSB+GM_CBP_META_TAKEN_LSB+:2],
         gm_ghm_trn_lp_rec[GM_TR_OWNER_LSB+:GM_OWNER_W],
@@ -157,9 +202,11 @@ module gm_lp_train (
   wire [GM_OWNER_W-1:0] gm_lp_owner_t;
   wire [1:0] gm_lp_cbp_taken_t;
   wire [GM_LP_META_W-1:0] gm_lp_meta_t;
+  wire [1:0] gm_lp_own_t;
+  wire [2*GM_LP_WAY_W-1:0] gm_lp_own_way_t;
   wire gm_lp_take_t;
 
-  assign {gm_lp_meta_t, gm_lp_cbp_taken_t, gm_lp_owner_t, gm_lp_rvalid_t, gm_lp_rtaken_t,
+  assign {gm_lp_own_way_t, gm_lp_own_t, gm_lp_meta_t, gm_lp_cbp_taken_t, gm_lp_owner_t, gm_lp_rvalid_t, gm_lp_rtaken_t,
           gm_lp_ptaken_t, gm_lp_pdiv_t, gm_lp_pdi_t, gm_lp_tag_t, gm_lp_set_t} = gm_lp_rec_q;
   assign gm_lp_take_t = gm_lp_rec_valid_q && gm_lp_en && !gm_lp_flush;
 
@@ -259,13 +306,23 @@ module gm_lp_train (
 
   assign gm_lp_trn_entry_t = {gm_lp_entry_t[1], gm_lp_entry_t[0]};
 
-  // allocation for the first mispredicted slot that missed
+  // A branch that ran without its entry being counted (a block whose lookup did not find it)
+  // leaves the entry's count short, so the entry stops overriding until its next exit.
+  assign gm_lp_desync_t = {2{gm_lp_take_t}} & gm_lp_cond_t & gm_lp_own_t & ~gm_lp_trn_we_t;
+  assign gm_lp_desync_entry_t = {
+    gm_lp_set_t[GM_LP_SET_W+:GM_LP_SET_W],
+    gm_lp_own_way_t[GM_LP_WAY_W+:GM_LP_WAY_W],
+    gm_lp_set_t[0+:GM_LP_SET_W],
+    gm_lp_own_way_t[0+:GM_LP_WAY_W]
+  };
+
+  // allocation for the first mispredicted slot whose branch has no entry
   wire [1:0] gm_lp_want_t;
   wire gm_lp_pick_t;
   wire gm_lp_alloc_req_t;
   wire [GM_LP_SET_W-1:0] gm_lp_new_set_t;
 
-  assign gm_lp_want_t = gm_lp_cond_t & ~gm_lp_hit_t & (gm_lp_rtaken_t ^ gm_lp_ptaken_t);
+  assign gm_lp_want_t = gm_lp_cond_t & ~gm_lp_own_t & (gm_lp_rtaken_t ^ gm_lp_ptaken_t);
   assign gm_lp_pick_t = !gm_lp_want_t[0];
   assign gm_lp_alloc_req_t = gm_lp_take_t && (|gm_lp_want_t);
   assign gm_lp_new_set_t = gm_lp_pick_t ? gm_lp_set_t[GM_LP_SET_W+:GM_LP_SET_W] :

@@ -24,6 +24,8 @@ struct Options {
   bool ahead = false;
   bool loop = true;
   bool loop_turn = true;
+  LpConfig::AgeRule loop_age = LpConfig::age_unconfident;
+  unsigned loop_age_period = 4;
 };
 
 unsigned slot_type(Cti cti) {
@@ -59,6 +61,14 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--delay") options.delay = std::stoul(value);
     else if (key == "--loop") options.loop = std::stoul(value) != 0;
     else if (key == "--loop-turn") options.loop_turn = std::stoul(value) != 0;
+    else if (key == "--loop-age") {
+      if (value == "all") options.loop_age = LpConfig::age_all;
+      else if (value == "unconfident") options.loop_age = LpConfig::age_unconfident;
+      else if (value.rfind("period", 0) == 0 && value.size() > 6) {
+        options.loop_age = LpConfig::age_period_all;
+        options.loop_age_period = std::stoul(value.substr(6));
+      } else return false;
+    }
     else if (key == "--fly-terms") cbp_indexing().fly_terms = std::stoul(value);
     else if (key == "--fly-shift") cbp_indexing().fly_shift = std::stoi(value);
     else if (key == "--path3") cbp_indexing().path3_bits = std::stoul(value);
@@ -132,6 +142,8 @@ int main(int argc, char **argv) {
   LpConfig loop_config;
   loop_config.enable = options.loop;
   loop_config.turn = options.loop_turn;
+  loop_config.age_rule = options.loop_age;
+  loop_config.age_period = options.loop_age_period;
   LpRunner loop(options.ahead, options.delay);
 
   for (const Step &step : steps) instructions += !step.trap;
@@ -198,11 +210,12 @@ int main(int argc, char **argv) {
   double cbp_mpki = instructions ? 1000.0 * double(cbp_mispredicts) / double(instructions) : 0;
   const LpModel::Counts &lp = loop.model().counts();
   std::printf("%s: loop predictor %s, %llu overrides (%llu wrong), %llu entries allocated, %llu allocations refused, "
-              "%llu trainings, %llu on a replaced entry, %llu turned; without it %llu mispredicts, MPKI %.3f without the loop "
+              "%llu trainings, %llu on a replaced entry, %llu turned, %llu desynced, %llu useful entries evicted; without it %llu mispredicts, MPKI %.3f without the loop "
               "predictor\n",
               options.name.c_str(), options.loop ? "enabled" : "disabled", (unsigned long long)lp.overrides,
               (unsigned long long)lp.wrong, (unsigned long long)lp.allocations, (unsigned long long)lp.refused,
               (unsigned long long)lp.trained, (unsigned long long)lp.stale, (unsigned long long)lp.turned,
+              (unsigned long long)lp.desynced, (unsigned long long)lp.evicted_useful,
               (unsigned long long)cbp_mispredicts,
               cbp_mpki);
   std::printf("PASS %s: %llu instructions, %llu blocks, %llu conditional branches, %llu conditional mispredicts, "

@@ -6,6 +6,7 @@ namespace gm {
 
 void LpModel::reset() {
   for (auto& set : sets_) set.fill(LpEntry{});
+  refusals_.fill(0);
   next_alloc_ = 0;
 }
 
@@ -48,7 +49,7 @@ std::array<LpSlotMeta, 2> LpModel::lookup(const std::array<LpSlot, 2>& slot, con
     const LpEntry& e = sets_[set][m.way];
     m.alloc = e.alloc;
     m.count = e.count;
-    m.over = e.conf == kLpConfMax && e.count < kLpCountMax;
+    m.over = e.conf == kLpConfMax && e.synced && e.count < kLpCountMax;
   }
   return meta;
 }
@@ -77,9 +78,9 @@ void LpModel::update(const LpRecord& rec, const LpConfig& cfg) {
   }
 }
 
-// The victim and the ages come from the set as it was before the record, so an age rise of one
-// slot and the fall of a failed allocation of the other cancel, and an allocation replaces an
-// entry that the other slot trained.
+// The victim, the ages and the search for the branch's own entry come from the set as it was
+// before the record, so an age rise of one slot and the fall of a failed allocation of the other
+// cancel, and an allocation replaces an entry that the other slot trained.
 void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
   if (!cfg.enable) return;
   const auto before = sets_;
@@ -96,43 +97,63 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
     unsigned out = slot.taken;
     unsigned predicted = (rec.predicted >> s) & 1;
     unsigned set = set_of(slot.address);
+    unsigned tag = tag_of(slot.address);
+
+    // the branch's own entry, as a lookup would find it
+    int own = -1;
+    for (unsigned w = 0; w < kLpWays && own < 0; ++w) {
+      const LpEntry& e = before[set][w];
+      if (e.valid && e.tag == tag && (!cfg.part_en || e.owner == rec.owner)) own = int(w);
+    }
+
+    if (m.over) {
+      ++counts_.overrides;
+      if (predicted != out) ++counts_.wrong;
+    }
 
     // entry that the lookup hit
     if (m.hit) {
-      if (m.over) {
-        ++counts_.overrides;
-        if (predicted != out) ++counts_.wrong;
-      }
       LpEntry& e = sets_[set][m.way];
-      if (!e.valid || e.alloc != m.alloc || (cfg.part_en && e.owner != rec.owner)) {
-        ++counts_.stale;
+      if (e.valid && e.alloc == m.alloc && (!cfg.part_en || e.owner == rec.owner)) {
+        ++counts_.trained;
+        unsigned runs = m.count + 1;
+        if (out == e.dir) {
+          if (e.synced && runs >= e.trip) e.conf = 0;
+        } else if (!e.synced) {
+          e.synced = true;
+        } else if (cfg.turn && m.count == 0) {
+          ++counts_.turned;
+          e.dir = out;
+          e.synced = false;
+          e.trip = 0;
+          e.conf = 0;
+        } else if (m.count == kLpCountMax) {
+          e.conf = 0;
+        } else if (e.trip == runs) {
+          e.conf = std::min(e.conf + 1, kLpConfMax);
+        } else {
+          e.trip = runs;
+          e.conf = 0;
+        }
+        if (m.over && predicted == out && ((rec.cbp_taken >> s) & 1) != out) {
+          rise[set][m.way] = true;
+          e.useful = true;
+        }
+        if (e.conf != kLpConfMax) e.useful = false;
         continue;
       }
-      ++counts_.trained;
-      unsigned runs = m.count + 1;
-      if (out == e.dir) {
-        if (e.synced && runs >= e.trip) e.conf = 0;
-      } else if (!e.synced) {
-        e.synced = true;
-      } else if (cfg.turn && m.count == 0) {
-        ++counts_.turned;
-        e.dir = out;
-        e.synced = false;
-        e.trip = 0;
-        e.conf = 0;
-      } else if (m.count == kLpCountMax) {
-        e.conf = 0;
-      } else if (e.trip == runs) {
-        e.conf = std::min(e.conf + 1, kLpConfMax);
-      } else {
-        e.trip = runs;
-        e.conf = 0;
-      }
-      if (m.over && predicted == out && ((rec.cbp_taken >> s) & 1) != out) rise[set][m.way] = true;
+      ++counts_.stale;
+    }
+
+    // A branch that has an entry which its lookup did not count leaves the entry's count short
+    // of the path, so the entry waits for the next exit to sync again.
+    if (own >= 0) {
+      if (sets_[set][own].synced) ++counts_.desynced;
+      sets_[set][own].synced = false;
       continue;
     }
 
-    // allocation by the first mispredicted slot that missed
+    // allocation by the first mispredicted slot whose branch has no entry
     if (predicted == out || tried) continue;
     tried = true;
     int way = -1;
@@ -157,8 +178,17 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
 
   // ages
   for (unsigned set = 0; set < kLpSets; ++set) {
+    bool period = true;
+    if (fall[set] && cfg.age_rule == LpConfig::age_period_all) {
+      refusals_[set] = (refusals_[set] + 1) % std::max(cfg.age_period, 1u);
+      period = refusals_[set] == 0;
+    }
     for (unsigned w = 0; w < kLpWays; ++w) {
-      bool down = fall[set] && before[set][w].valid && before[set][w].age != 0;
+      const LpEntry& b = before[set][w];
+      bool aged = cfg.age_rule == LpConfig::age_all ||
+                  (cfg.age_rule == LpConfig::age_unconfident && !(b.conf == kLpConfMax && b.synced)) ||
+                  (cfg.age_rule == LpConfig::age_period_all && period);
+      bool down = fall[set] && b.valid && b.age != 0 && aged;
       LpEntry& e = sets_[set][w];
       if (rise[set][w] && !down) e.age = std::min(e.age + 1, kLpAgeMax);
       if (down && !rise[set][w]) --e.age;
@@ -169,6 +199,7 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
   ++counts_.allocations;
   const LpSlot& slot = rec.slot[alloc_slot];
   LpEntry& e = sets_[alloc_set][alloc_way];
+  if (e.valid && e.useful) ++counts_.evicted_useful;
   e = LpEntry{};
   e.valid = true;
   e.owner = rec.owner;

@@ -27,6 +27,7 @@ struct LpEntry {
   bool synced = false;
   unsigned count = 0;  // speculative count
   unsigned alloc = 0;
+  bool useful = false;  // confident, and its override has corrected the conditional predictor since
 };
 
 struct LpConfig {
@@ -36,6 +37,10 @@ struct LpConfig {
   // a synced entry whose branch leaves twice in a row takes the direction it left in as its
   // continuing one and syncs again; clear only to study the rule without the turn
   bool turn = true;
+  // which ways of the set a refused allocation ages: every valid way, only ways that are not
+  // confident, or every way on one refusal in age_period of the set (a design study)
+  enum AgeRule { age_all, age_unconfident, age_period_all } age_rule = age_unconfident;
+  unsigned age_period = 4;
 };
 
 // lookup of one slot, carried with the block to its training
@@ -92,11 +97,14 @@ class LpModel {
     uint64_t trained = 0;
     uint64_t stale = 0;      // hit slots whose entry was reallocated before training
     uint64_t turned = 0;
+    uint64_t desynced = 0;   // resolved slots whose branch had an entry that their lookup missed
+    uint64_t evicted_useful = 0;  // allocations that replaced a confident entry whose override corrected
   };
   const Counts& counts() const { return counts_; }
 
  private:
   std::array<std::array<LpEntry, kLpWays>, kLpSets> sets_{};
+  std::array<unsigned, kLpSets> refusals_{};
   unsigned next_alloc_ = 0;
   Counts counts_;
 };

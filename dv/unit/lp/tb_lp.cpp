@@ -151,6 +151,8 @@ struct Model {
   // a record trains at the end of the cycle after the one that takes it
   bool pend_valid = false;
   Rec pend;
+  // PART_EN as the record was taken, when its branch's own entry is searched
+  bool pend_part_en = false;
   long corrections = 0;
   long alias_meets = 0;
   long decays = 0;
@@ -158,6 +160,7 @@ struct Model {
   long alloc_meets_count = 0;
   long train_meets_repair = 0;
   long turn_meets_update = 0;
+  long desyncs = 0;
 
   Look lookup(const Inputs& in) const {
     Look lk;
@@ -178,7 +181,7 @@ struct Model {
     for (int s = 0; s < 2; ++s) {
       if (lk.entry[s] < 0) continue;
       const Entry& e = ent[lk.entry[s]];
-      bool ovr = e.conf == kConfMax && e.count < kCountMax;
+      bool ovr = e.conf == kConfMax && e.synced && e.count < kCountMax;
       bool exit = e.count + 1 == e.trip;
       lk.hit |= 1 << s;
       lk.ovr |= (int)ovr << s;
@@ -264,17 +267,29 @@ struct Model {
     int victim_slot = -1;
     int victim_tag = 0;
     const Rec r = pend;
+    const bool r_part_en = pend_part_en;
     pend_valid = in.trn_valid && !flush;
     pend = in.trn;
+    pend_part_en = in.part_en;
     if (take) {
       bool cond[2];
+      bool trained[2] = {false, false};
+      int own[2] = {-1, -1};
       for (int s = 0; s < 2; ++s) {
         cond[s] = r.pdiv && slot_cond(r.pdi, s) && ((r.rvalid >> s) & 1);
+        // the branch's own entry, as it stands after the edge at which the record was taken
+        int set, tag;
+        branch_index(r.pc, slot_off(r.pdi, s), &set, &tag);
+        for (int w = kWays - 1; w >= 0; --w) {
+          const Entry& x = ent[set * kWays + w];
+          if (x.valid && x.tag == tag && (!r_part_en || x.owner == r.owner)) own[s] = set * kWays + w;
+        }
         SlotMeta m = meta_slot(r.meta, s);
         if (!cond[s] || !m.hit || slot_off(r.pdi, s) != m.off) continue;
         int e = m.set * kWays + m.way;
         const Entry& old = ent[e];
         if (!old.valid || old.alloc != m.alloc || (in.part_en && old.owner != r.owner)) continue;
+        trained[s] = true;
         bool out = (r.rtaken >> s) & 1;
         int n = m.count;
         if (out == old.dir) {
@@ -301,8 +316,14 @@ struct Model {
           rise[e] = true;
         }
       }
+      // a branch that ran without its entry counting it takes the entry out of sync
+      for (int s = 0; s < 2; ++s) {
+        if (!cond[s] || trained[s] || own[s] < 0) continue;
+        next[own[s]].synced = false;
+        ++desyncs;
+      }
       for (int s = 0; s < 2 && victim_slot < 0; ++s) {
-        if (cond[s] && !meta_slot(r.meta, s).hit && (((r.rtaken ^ r.ptaken) >> s) & 1)) {
+        if (cond[s] && own[s] < 0 && (((r.rtaken ^ r.ptaken) >> s) & 1)) {
           victim_slot = s;
         }
       }
@@ -319,7 +340,11 @@ struct Model {
           if (ent[set * kWays + w].age == 0) victim = set * kWays + w;
         }
         if (victim < 0) {
-          for (int w = 0; w < kWays; ++w) fall[set * kWays + w] = ent[set * kWays + w].valid;
+          // confident entries keep their age
+          for (int w = 0; w < kWays; ++w) {
+            const Entry& x = ent[set * kWays + w];
+            fall[set * kWays + w] = x.valid && x.age != 0 && !(x.conf == kConfMax && x.synced);
+          }
           ++decays;
         }
       }
@@ -1441,8 +1466,8 @@ bool test_fix_one_set(Bench& b, uint32_t) {
   allocate(pc_x, 1);
   int ex = b.find_entry(pc_x, 0);
   b.check(ex == 1 * kWays, "first branch not in way 0 of set 1");
-  // 255 allocations in set 2, where the two owners take each other's ways
-  for (int i = 1; i < 256; ++i) allocate(pc_fill, 1 + (i & 1));
+  // 255 allocations of different branches in set 2, where the two owners take each other's ways
+  for (int i = 1; i < 256; ++i) allocate(pc_fill + ((uint64_t)i << 16), 1 + (i & 1));
   b.check(b.dut->st_next_alloc == 0, "allocation counter has not wrapped");
   allocate(pc_y, 1);
   int ey = b.find_entry(pc_y, 0);
@@ -1630,7 +1655,7 @@ int main(int argc, char** argv) {
   };
   int passed = 0;
   int failed = 0;
-  long cov[11] = {};
+  long cov[12] = {};
   for (const Case& item : cases) {
     Bench bench;
     bench.test = std::string(item.name);
@@ -1659,16 +1684,22 @@ int main(int argc, char** argv) {
     cov[8] += bench.model.alloc_meets_count;
     cov[9] += bench.model.train_meets_repair;
     cov[10] += bench.model.turn_meets_update;
+    cov[11] += bench.model.desyncs;
   }
   std::printf("lp cover: %ld overrides used, %ld wrong, %ld allocations, %ld repairs, %ld lookups"
               " with both slots hit, %ld entry-cycles at 1023\n",
               cov[0], cov[1], cov[2], cov[3], cov[4], cov[5]);
   std::printf("lp meets: %ld failed allocations that aged a set, %ld allocations over a valid entry,"
               " %ld allocations in a cycle with a load, correction or update, %ld trainings in a"
-              " repair cycle, %ld count updates in the cycle their entry turns\n",
-              cov[6], cov[7], cov[8], cov[9], cov[10]);
+              " repair cycle, %ld count updates in the cycle their entry turns, %ld branches that"
+              " ran uncounted and took their entry out of sync\n",
+              cov[6], cov[7], cov[8], cov[9], cov[10], cov[11]);
   if (cov[10] == 0) {
     std::printf("lp: no count update met a turn of its entry\n");
+    ++failed;
+  }
+  if (cov[11] == 0) {
+    std::printf("lp: no branch took its entry out of sync\n");
     ++failed;
   }
   std::printf("lp: %d passed, %d failed\n", passed, failed);
