@@ -405,8 +405,9 @@ Loop predictor
 The loop predictor learns conditional branches that close a loop with a fixed number of
 iterations and predicts their exit. It has 32 entries in four ways of eight sets. Each entry
 belongs to one conditional branch and holds a valid bit, an owner, a 12-bit tag, the direction
-that continues the loop, a 10-bit trip count, a 2-bit confidence, a 2-bit age, a synced bit, a
-10-bit speculative count and an 8-bit allocation number.
+that continues the loop, a 12-bit trip count, a 2-bit confidence, a 2-bit age, a synced bit, a
+12-bit speculative count and an 8-bit allocation number, so loops of up to 4,095 iterations are
+predicted.
 
 An entry is found by the branch's address A, the address of the branch's last halfword. A
 block that holds the branch in slot s forms A from its start address and the slot's offset,
@@ -425,10 +426,10 @@ the slot then hits the lower way. When both slots of a block hit one entry, slot
 slot 1 misses. With LP_EN clear nothing hits.
 
 A hit overrides the conditional predictor for its slot when the entry's confidence is 3, the
-entry is synced and its speculative count is below 1,023. The override predicts the exit, the opposite of the
-continuing direction, when the speculative count plus one equals the trip count, and the
-continuing direction otherwise. The block's exit is then chosen as usual from the overridden
-directions.
+entry is synced and its speculative count is below 4,095. The override predicts the exit, the
+opposite of the continuing direction, when the speculative count plus one equals the trip count,
+and the continuing direction otherwise. The block's exit is then chosen as usual from the
+overridden directions.
 
 Speculative counts
 ~~~~~~~~~~~~~~~~~~
@@ -438,7 +439,7 @@ predicted and followed by its successor. A selection that is repeated with anoth
 before it stands counts once. For each slot that hit and that the block's predicted exit
 reaches (slot 0 always, slot 1 unless slot 0 is predicted taken), the count of the entry is
 incremented when the slot's predicted direction, after any override, is the continuing
-direction, and set to zero otherwise. The count saturates at 1,023. A block that waits in final
+direction, and set to zero otherwise. The count saturates at 4,095. A block that waits in final
 selection keeps the outcome of its first lookup for its prediction and its record, because it
 can be delivered before it advances. Its update then applies only to an entry that it hit in
 that first lookup and still hits when it advances.
@@ -481,7 +482,7 @@ record. The slot then takes the first of these cases that applies:
   direction was taken from the wrong outcome at allocation: the entry turns, taking the resolved
   direction as its continuing direction, and its trip count, confidence and synced bit are
   cleared. Any other synced entry whose trip count equals n + 1 gains one confidence, up to 3,
-  and the rest take n + 1 as their trip count with a confidence of zero. When n is 1,023 the
+  and the rest take n + 1 as their trip count with a confidence of zero. When n is 4,095 the
   confidence becomes zero and the trip count is kept. Independently, when the override was used
   and predicted the resolved direction while the block's conditional predictor had predicted the
   other, the entry's age rises by one, up to 3.

@@ -738,7 +738,7 @@ always known.
      - 1
      - continuing direction (1 for taken)
    * - ``gm_lp_trip_q``
-     - 10
+     - 12
      - trip count
    * - ``gm_lp_conf_q``, ``gm_lp_age_q``
      - 2, 2
@@ -747,7 +747,7 @@ always known.
      - 1
      - the count has been aligned with a committed exit
    * - ``gm_lp_count_q``
-     - 10
+     - 12
      - speculative count, driven out as ``gm_lp_snap_p0``
    * - ``gm_lp_alloc_q``
      - 8
@@ -757,7 +757,7 @@ always known.
      - count + 1 equals the trip count
    * - ``gm_lp_sure_q``
      - 1
-     - confidence 3, synced and count below 1,023
+     - confidence 3, synced and count below 4,095
    * - ``gm_lp_next_alloc_q``
      - 8, one
      - number of the next allocation
@@ -783,7 +783,7 @@ the clock, puts the hit, override and direction outputs about 700 ps after it (0
 cycle).
 
 Each hit slot drives the metadata below, which goes into the block record and comes back with
-the correction and the training record. Slot 0 takes bits 28:0 and slot 1 bits 57:29. The set
+the correction and the training record. Slot 0 takes bits 30:0 and slot 1 bits 61:31. The set
 and way name the entry that the lookup found, and the correction and the training write that
 entry alone.
 
@@ -802,16 +802,16 @@ entry alone.
      - offset looked up
    * - 15:8
      - allocation number
-   * - 25:16
+   * - 27:16
      - count seen
-   * - 28:26
+   * - 30:28
      - set
 
 Counts
 ~~~~~~
 
 At the end of cycle k each hit slot that ``gm_iag_lp_reach`` marks sets its entry's count to
-the count plus one (held at 1,023) when ``gm_iag_lp_taken`` is the continuing direction, and
+the count plus one (held at 4,095) when ``gm_iag_lp_taken`` is the continuing direction, and
 to zero otherwise, but only with ``gm_iag_lp_adv``. The reach and taken bits come late in the
 cycle, so both outcomes and their compare bits are formed beside the other count sources and
 chosen last. A trip count learned by training in the same cycle is the count seen plus one,
@@ -1129,10 +1129,10 @@ Each table exports its pipeline registers as a snapshot.
      - 40
      - registered two-ahead output with its lookup flag, read index and its valid bit
    * - ``gm_lp``
-     - 320
-     - speculative count of every entry, entry set x 4 + way at bits entry x 10
+     - 384
+     - speculative count of every entry, entry set x 4 + way at bits entry x 12
 
-The row is 2,202 bits and is stored in nine 64x256 macros. In the cycle B(m+1) is in the
+The row is 2,266 bits and is stored in nine 64x256 macros (2,304 bits). In the cycle B(m+1) is in the
 final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
 RAM. The row then holds the stages for positions m+1 to m+4, and none of its terms comes from
 B(m+1), so it serves any successor of B(m). On a redirect of entry m in cycle r, row m is read

@@ -293,7 +293,7 @@ row that names an event with ``--loop-need`` fails when the event never happened
      - a correction applied to a block that hit
      - ``lp_exit_in_flight``
    * - ``gm_ifu_cov.c_lp_saturation``
-     - a speculative count at 1,023
+     - a speculative count at 4,095
      - ``lp_flush_warm`` (its 1,500-iteration loop saturates at each of its 14 exits)
    * - ``gm_ifu_cov.c_lp_both_slots_hit``
      - a standing block with both slots hit

@@ -9,7 +9,7 @@ namespace gm {
 constexpr unsigned kLoopSets = 8;
 constexpr unsigned kLoopWays = 4;
 constexpr unsigned kLoopEntries = kLoopSets * kLoopWays;
-constexpr unsigned kLoopCountMax = 1023;
+constexpr unsigned kLoopCountMax = 4095;
 constexpr unsigned kLoopConfidenceMax = 3;
 constexpr unsigned kLoopAgeMax = 3;
 

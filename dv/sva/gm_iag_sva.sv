@@ -60,8 +60,8 @@ module gm_iag_sva #(
     input logic gm_iag_lp_fix,
     input logic [1:0] gm_iag_lp_fix_reach,
     input logic [1:0] gm_iag_lp_fix_taken,
-    input logic [57:0] gm_lp_meta_p0,
-    input logic [57:0] gm_iag_lp_meta,
+    input logic [61:0] gm_lp_meta_p0,
+    input logic [61:0] gm_iag_lp_meta,
     input logic [1:0] gm_iag_sel_hist_valid,
     input logic [1:0] gm_iag_lp_same,
     input logic [1:0] gm_iag_lp_moved,
@@ -250,8 +250,8 @@ module gm_iag_sva #(
   for (genvar s = 0; s < 2; s++) begin : g_lp_wait
     logic held_hit;
     logic same_way;
-    assign held_hit = gm_iag_lp_meta[s*29];
-    assign same_way = gm_iag_lp_meta[s*29+2+:2] == gm_lp_meta_p0[s*29+2+:2];
+    assign held_hit = gm_iag_lp_meta[s*31];
+    assign same_way = gm_iag_lp_meta[s*31+2+:2] == gm_lp_meta_p0[s*31+2+:2];
     lp_wait_update_same_entry :
     assert property (gm_iag_lp_reach[s] == (gm_iag_sel_hist_valid[s] &&
                                             (gm_iag_lp_fresh_q ||

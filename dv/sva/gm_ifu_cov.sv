@@ -80,7 +80,7 @@ module gm_ifu_cov #(
     input logic gm_lp_fix,
     // wider than the metadata, which is zero-extended into it
     input logic [127:0] gm_lp_fix_meta,
-    input logic [319:0] gm_lp_snap
+    input logic [383:0] gm_lp_snap
 );
 
   `include "gm_defs.vh"

@@ -223,10 +223,11 @@ bool LoopCheck::probes() {
     fail("the include files give no value for" + layout_.missing());
     ok = false;
   }
-  if (layout_("GM_LP_ENTRIES") != kLoopEntries || layout_("GM_LP_CNT_W") != 10) {
+  if (layout_("GM_LP_ENTRIES") != kLoopEntries || layout_("GM_LP_CNT_W") != 12) {
     fail("the loop predictor geometry in gm_lp_defs.vh differs from the specification");
     ok = false;
   }
+  count_width_ = layout_("GM_LP_CNT_W");
   ftq_entries_ = bench_.options_.ftq_entries;
   stands_.assign(ftq_entries_, LoopStand());
   committed_early_.assign(ftq_entries_, false);
@@ -351,7 +352,7 @@ void LoopCheck::compare_lookup(const LoopLookup &lookup) {
       unsigned way = unsigned((field >> layout_("GM_LP_MS_WAY_LSB")) & 3);
       unsigned offset = unsigned((field >> layout_("GM_LP_MS_OFF_LSB")) & 15);
       unsigned allocation = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
-      unsigned count = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
+      unsigned count = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & kLoopCountMax);
       unsigned set = unsigned((field >> layout_("GM_LP_MS_SET_LSB")) & 7);
       bool hit_bit = (field >> layout_("GM_LP_MS_HIT_BIT")) & 1;
       // the count of an entry that is not synced reaches no prediction and is not compared
@@ -598,7 +599,7 @@ void LoopCheck::train() {
     record.way[s] = unsigned((field >> layout_("GM_LP_MS_WAY_LSB")) & 3);
     record.lookup_offset[s] = unsigned((field >> layout_("GM_LP_MS_OFF_LSB")) & 15);
     record.allocation[s] = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
-    record.count[s] = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
+    record.count[s] = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & kLoopCountMax);
   }
 
   // The record's place in the commit order says whether a flush came after it. Records of blocks
@@ -710,7 +711,7 @@ void LoopCheck::apply_training() {
 }
 
 bool LoopCheck::counts_match(std::string &difference) const {
-  unsigned width = 10;
+  unsigned width = count_width_;
   for (unsigned e = 0; e < kLoopEntries; e++) {
     if ((uncertain_ >> e) & 1) continue;
     bool valid = (now_.valid >> e) & 1;
@@ -795,7 +796,7 @@ void LoopCheck::edge() {
                 if (!bench_.options_.verbose) return text;
                 for (unsigned e = 0; e < kLoopEntries; e++)
                   if ((now_.valid >> e) & 1)
-                    text += " " + std::to_string(e) + ":" + std::to_string(field_of(now_.snapshot, e * 10, 10)) + "/" +
+                    text += " " + std::to_string(e) + ":" + std::to_string(field_of(now_.snapshot, e * count_width_, count_width_)) + "/" +
                             std::to_string(model_.entry(e).count);
                 return text;
               }().c_str());

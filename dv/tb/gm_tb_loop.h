@@ -149,6 +149,7 @@ class LoopCheck {
   // read only for the verbose log, never by the model
   Probe fix_reach_, fix_taken_;
   unsigned ftq_entries_ = 32;
+  unsigned count_width_ = 12;
 
   // the first lookup of the block waiting in final selection
   struct Held {

@@ -169,7 +169,7 @@ void stale_training() {
   check(e && !e->synced, "the new entry is left alone");
 }
 
-// a loop longer than the count: the count stops at 1,023, no override, the trip count is kept
+// a loop longer than the count: the count stops at 4,095, no override, the trip count is kept
 void saturation() {
   Single s;
   const uint64_t a = 0x80000520;
@@ -178,13 +178,13 @@ void saturation() {
   }
   const LpEntry* e = s.find(a);
   check(e && e->trip == 300 && e->conf == kLpConfMax, "trip count of 300 learned");
-  for (int i = 0; i < 1100; ++i) s.run(a, 1, 1);
+  for (int i = 0; i < 4200; ++i) s.run(a, 1, 1);
   e = s.find(a);
   check(e && e->count == kLpCountMax && e->conf == 0, "count saturates and the long run clears the confidence");
   bool over = true;
   s.run(a, 0, 1, &over);
   e = s.find(a);
-  check(e && e->trip == 300 && e->conf == 0, "an exit seen at 1,023 keeps the trip count");
+  check(e && e->trip == 300 && e->conf == 0, "an exit seen at 4,095 keeps the trip count");
 }
 
 // a record whose slot 0 raises the age of its entry and whose slot 1 fails to allocate in the

@@ -11,7 +11,7 @@ namespace gm {
 constexpr int kLpWays = 4;
 constexpr int kLpSets = 8;
 constexpr unsigned kLpTagMask = 0xfff;
-constexpr unsigned kLpCountMax = 1023;
+constexpr unsigned kLpCountMax = 4095;
 constexpr unsigned kLpConfMax = 3;
 constexpr unsigned kLpAgeMax = 3;
 constexpr unsigned kLpAllocMask = 0xff;

@@ -18,10 +18,11 @@ namespace {
 constexpr int kEntries = 32;
 constexpr int kWays = 4;
 constexpr int kSets = 8;
-constexpr int kCountMax = 1023;
+constexpr int kCountW = 12;
+constexpr int kCountMax = (1 << kCountW) - 1;
 constexpr int kConfMax = 3;
 constexpr int kAgeMax = 3;
-constexpr int kMetaSlotW = 29;
+constexpr int kMetaSlotW = 19 + kCountW;
 constexpr uint64_t kMetaMask = (1ull << (2 * kMetaSlotW)) - 1;
 constexpr int kFlushLp = 9;
 constexpr int kTypeCond = 0;
@@ -55,7 +56,7 @@ struct SlotMeta {
 uint64_t pack_slot(const SlotMeta& m) {
   return (uint64_t)m.hit | ((uint64_t)m.ovr << 1) | ((uint64_t)(m.way & 3) << 2) |
          ((uint64_t)(m.off & 15) << 4) | ((uint64_t)(m.alloc & 255) << 8) |
-         ((uint64_t)(m.count & 1023) << 16) | ((uint64_t)(m.set & 7) << 26);
+         ((uint64_t)(m.count & kCountMax) << 16) | ((uint64_t)(m.set & 7) << (16 + kCountW));
 }
 SlotMeta unpack_slot(uint64_t v) {
   SlotMeta m;
@@ -64,8 +65,8 @@ SlotMeta unpack_slot(uint64_t v) {
   m.way = (v >> 2) & 3;
   m.off = (v >> 4) & 15;
   m.alloc = (v >> 8) & 255;
-  m.count = (v >> 16) & 1023;
-  m.set = (v >> 26) & 7;
+  m.count = (v >> 16) & kCountMax;
+  m.set = (v >> (16 + kCountW)) & 7;
   return m;
 }
 uint64_t pack_meta(const SlotMeta& m0, const SlotMeta& m1) {
@@ -487,7 +488,7 @@ struct Bench {
     dut->reach = in.reach;
     dut->taken = in.taken;
     dut->load = in.load;
-    for (int e = 0; e < kEntries; ++e) set_bits(dut->counts, e * 10, 10, in.counts[e]);
+    for (int e = 0; e < kEntries; ++e) set_bits(dut->counts, e * kCountW, kCountW, in.counts[e]);
     dut->fix = in.fix;
     dut->fix_meta = in.fix_meta;
     dut->fix_owner = in.fix_owner;
@@ -575,11 +576,11 @@ struct Bench {
     x.owner = get_bits(dut->st_owner, e * 6, 6);
     x.tag = get_bits(dut->st_tag, e * 12, 12);
     x.dir = (dut->st_dir >> e) & 1;
-    x.trip = get_bits(dut->st_trip, e * 10, 10);
+    x.trip = get_bits(dut->st_trip, e * kCountW, kCountW);
     x.conf = get_bits(dut->st_conf, e * 2, 2);
     x.age = get_bits(dut->st_age, e * 2, 2);
     x.synced = (dut->st_synced >> e) & 1;
-    x.count = get_bits(dut->snap, e * 10, 10);
+    x.count = get_bits(dut->snap, e * kCountW, kCountW);
     x.alloc = get_bits(dut->st_alloc, e * 8, 8);
     return x;
   }
@@ -677,7 +678,7 @@ struct Front {
     in.taken = taken;
     b.finish(in);
     int snap[kEntries];
-    for (int e = 0; e < kEntries; ++e) snap[e] = get_bits(b.dut->snap, e * 10, 10);
+    for (int e = 0; e < kEntries; ++e) snap[e] = get_bits(b.dut->snap, e * kCountW, kCountW);
     ++blocks;
 
     int areach = (cond[0] ? 1 : 0) | ((cond[1] && !(cond[0] && (actual & 1))) ? 2 : 0);
@@ -1229,7 +1230,7 @@ bool test_disable(Bench& b, uint32_t) {
   return true;
 }
 
-// counts saturate at 1023, a saturated entry does not override and trains no trip
+// counts saturate at 4095, a saturated entry does not override and trains no trip
 bool test_saturation(Bench& b, uint32_t) {
   Front f(b);
   b.train_delay = 2;
@@ -1239,9 +1240,9 @@ bool test_saturation(Bench& b, uint32_t) {
   int e = b.find_entry(l.block_pc(l.start), l.off_from(l.start));
   b.check(e >= 0 && b.dut_entry(e).conf == kConfMax, "loop not confident");
   if (e < 0) return true;
-  // a long run: the override predicts the exit at 6 and is wrong, the loop goes on past 1023
+  // a long run: the override predicts the exit at 6 and is wrong, the loop goes on past 4095
   Loop longer = l;
-  longer.trip = 1100;
+  longer.trip = 4200;
   LoopRun run = run_loop(f, longer);
   b.drain();
   b.check(run.override_wrong, "override not wrong on the longer run");
@@ -1249,12 +1250,12 @@ bool test_saturation(Bench& b, uint32_t) {
   b.check(x.trip == 6, "trip count changed by a saturated exit");
   b.check(x.conf == 0, "confidence kept after a saturated exit");
   b.check(x.count == 0, "count not cleared by the exit");
-  // a count loaded at 1023 holds there and the entry does not override even when confident
+  // a count loaded at 4095 holds there and the entry does not override even when confident
   for (int r = 0; r < 8; ++r) run_loop(f, l);
   b.drain();
   b.check(b.dut_entry(e).conf == kConfMax, "loop not confident again");
   Inputs in = b.base();
-  for (int i = 0; i < kEntries; ++i) in.counts[i] = get_bits(b.dut->snap, i * 10, 10);
+  for (int i = 0; i < kEntries; ++i) in.counts[i] = get_bits(b.dut->snap, i * kCountW, kCountW);
   in.load = true;
   in.counts[e] = kCountMax;
   b.begin(in);
@@ -1269,7 +1270,7 @@ bool test_saturation(Bench& b, uint32_t) {
   in.reach = 1;
   in.taken = 1;
   b.finish(in);
-  b.check(b.dut_entry(e).count == kCountMax, "count left 1023 on a continue");
+  b.check(b.dut_entry(e).count == kCountMax, "count left 4095 on a continue");
   return true;
 }
 
@@ -1321,7 +1322,7 @@ bool test_meet(Bench& b, uint32_t) {
   b.cycle(t);
   t = b.base();
   t.load = true;
-  for (int i = 0; i < kEntries; ++i) t.counts[i] = (i * 37) & 1023;
+  for (int i = 0; i < kEntries; ++i) t.counts[i] = (i * 37) & kCountMax;
   t.fix = true;
   t.fix_meta = seen.meta;
   t.fix_owner = b.owner;
@@ -1333,7 +1334,7 @@ bool test_meet(Bench& b, uint32_t) {
   int n = meta_slot(seen.meta, 0).count;
   b.check(a1.count == std::min(n + 1, kCountMax), "correction did not set the count");
   b.check(a1.trip == n + 1 && a1.conf == 0, "training of the exit not applied beside the correction");
-  b.check(b.dut_entry(eb).count == ((eb * 37) & 1023), "load did not set another count");
+  b.check(b.dut_entry(eb).count == ((eb * 37) & kCountMax), "load did not set another count");
 
   // fill A's set, age it down, and allocate over a way whose branch is looked up, updated,
   // loaded and corrected in the same cycle
@@ -1567,7 +1568,7 @@ bool test_random(Bench& b, uint32_t seed) {
       if (b.chance(12)) {
         in.load = true;
         for (int e = 0; e < kEntries; ++e) {
-          in.counts[e] = b.chance(8) ? kCountMax : b.rand_int(1024);
+          in.counts[e] = b.chance(8) ? kCountMax : b.rand_int(kCountMax + 1);
         }
       }
       if (b.chance(10)) {
@@ -1581,7 +1582,7 @@ bool test_random(Bench& b, uint32_t seed) {
           m.way = e % kWays;
           m.set = e / kWays;
           m.alloc = b.model.ent[e].alloc;
-          m.count = b.rand_int(1024);
+          m.count = b.rand_int(kCountMax + 1);
           in.fix_meta = pack_meta(m, meta_slot(in.fix_meta, 1));
         }
         in.fix_owner = b.chance(4) ? owners[b.rand_int(3)] : b.owner;
@@ -1687,7 +1688,7 @@ int main(int argc, char** argv) {
     cov[11] += bench.model.desyncs;
   }
   std::printf("lp cover: %ld overrides used, %ld wrong, %ld allocations, %ld repairs, %ld lookups"
-              " with both slots hit, %ld entry-cycles at 1023\n",
+              " with both slots hit, %ld entry-cycles at 4095\n",
               cov[0], cov[1], cov[2], cov[3], cov[4], cov[5]);
   std::printf("lp meets: %ld failed allocations that aged a set, %ld allocations over a valid entry,"
               " %ld allocations in a cycle with a load, correction or update, %ld trainings in a"

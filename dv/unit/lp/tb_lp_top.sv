@@ -12,15 +12,15 @@ module tb_lp_top (
     output logic [  1:0] hit,
     output logic [  1:0] ovr,
     output logic [  1:0] dir,
-    output logic [ 57:0] meta,
+    output logic [ 61:0] meta,
     input  logic         adv,
     input  logic [  1:0] reach,
     input  logic [  1:0] taken,
-    output logic [319:0] snap,
+    output logic [383:0] snap,
     input  logic         load,
-    input  logic [319:0] counts,
+    input  logic [383:0] counts,
     input  logic         fix,
-    input  logic [ 57:0] fix_meta,
+    input  logic [ 61:0] fix_meta,
     input  logic [  5:0] fix_owner,
     input  logic [  1:0] fix_reach,
     input  logic [  1:0] fix_taken,
@@ -33,7 +33,7 @@ module tb_lp_top (
     input  logic [  1:0] trn_rvalid,
     input  logic [  5:0] trn_owner,
     input  logic [  1:0] trn_cbp_taken,
-    input  logic [ 57:0] trn_meta,
+    input  logic [ 61:0] trn_meta,
     input  logic [ 63:0] trn_fill,
     output logic         trn_ready,
     output logic [  1:0] stat_ovr,
@@ -43,7 +43,7 @@ module tb_lp_top (
     output logic [191:0] st_owner,
     output logic [383:0] st_tag,
     output logic [ 31:0] st_dir,
-    output logic [319:0] st_trip,
+    output logic [383:0] st_trip,
     output logic [ 63:0] st_conf,
     output logic [ 63:0] st_age,
     output logic [ 31:0] st_synced,
@@ -54,7 +54,7 @@ module tb_lp_top (
   `include "gm_defs.vh"
 
   initial begin
-    assert (GM_LP_META_W == 58 && GM_LP_SNAP_W == 320 && GM_LP_ENTRIES == 32)
+    assert (GM_LP_META_W == 62 && GM_LP_SNAP_W == 384 && GM_LP_ENTRIES == 32)
     else $fatal(1, "harness widths differ from gm_lp_defs.vh");
   end
 
