@@ -508,7 +508,10 @@ of POLICY invalidate every entry, and training records from blocks committed bef
 serializing commit that applies the flush are discarded for the loop predictor. The
 LOOP_OVERRIDES and LOOP_WRONG registers count, over the committed blocks whose records reach the
 loop predictor, the resolved slots that the override predicted and those of them whose resolved
-direction was the other one.
+direction was the other one. A record is counted in the cycle the loop predictor takes it from
+the training queue, up to two slots a cycle. A read returns the count including the slots taken
+in its own access cycle. A write, whatever its data, sets the count to the slots taken in its own
+access cycle, so a slot is never lost at a clear. Both counts saturate at 0xFFFFFFFF.
 
 AXI4 read master
 ----------------

@@ -381,10 +381,17 @@ module gm_cfg (
   end
 
   // loop predictor counters, up to two slots a cycle
+  // A read returns the count with the slots of its own access cycle, so no slot counted before
+  // the read data is sampled is missing from it. A write clears the count and keeps the slots
+  // of its own cycle.
   wire [ 1:0] gm_cfg_loop_ovr_inc = {1'b0, gm_lp_stat_ovr[0]} + {1'b0, gm_lp_stat_ovr[1]};
   wire [ 1:0] gm_cfg_loop_wrong_inc = {1'b0, gm_lp_stat_wrong[0]} + {1'b0, gm_lp_stat_wrong[1]};
   wire [32:0] gm_cfg_loop_ovr_sum = {1'b0, gm_cfg_loop_ovr_q} + {31'd0, gm_cfg_loop_ovr_inc};
   wire [32:0] gm_cfg_loop_wrong_sum = {1'b0, gm_cfg_loop_wrong_q} + {31'd0, gm_cfg_loop_wrong_inc};
+  wire [31:0] gm_cfg_loop_ovr_now = gm_cfg_loop_ovr_sum[32] ? 32'hFFFF_FFFF :
+      gm_cfg_loop_ovr_sum[31:0];
+  wire [31:0] gm_cfg_loop_wrong_now = gm_cfg_loop_wrong_sum[32] ? 32'hFFFF_FFFF :
+      gm_cfg_loop_wrong_sum[31:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,13 +401,12 @@ module gm_cfg (
       if (gm_cfg_wr_loop_ovr) begin
         gm_cfg_loop_ovr_q <= {30'd0, gm_cfg_loop_ovr_inc};
       end else begin
-        gm_cfg_loop_ovr_q <= gm_cfg_loop_ovr_sum[32] ? 32'hFFFF_FFFF : gm_cfg_loop_ovr_sum[31:0];
+        gm_cfg_loop_ovr_q <= gm_cfg_loop_ovr_now;
       end
       if (gm_cfg_wr_loop_wrong) begin
         gm_cfg_loop_wrong_q <= {30'd0, gm_cfg_loop_wrong_inc};
       end else begin
-        gm_cfg_loop_wrong_q <= gm_cfg_loop_wrong_sum[32] ? 32'hFFFF_FFFF :
-            gm_cfg_loop_wrong_sum[31:0];
+        gm_cfg_loop_wrong_q <= gm_cfg_loop_wrong_now;
       end
     end
   end
@@ -453,8 +459,8 @@ module gm_cfg (
       REG_MISFETCHES: gm_cfg_rdata = gm_cfg_misfetches_q;
       REG_PARAMS: gm_cfg_rdata = PARAMS_VALUE;
       REG_ID: gm_cfg_rdata = ID_VALUE;
-      REG_LOOP_OVERRIDES: gm_cfg_rdata = gm_cfg_loop_ovr_q;
-      REG_LOOP_WRONG: gm_cfg_rdata = gm_cfg_loop_wrong_q;
+      REG_LOOP_OVERRIDES: gm_cfg_rdata = gm_cfg_loop_ovr_now;
+      REG_LOOP_WRONG: gm_cfg_rdata = gm_cfg_loop_wrong_now;
       default: gm_cfg_rdata = 32'd0;
     endcase
   end

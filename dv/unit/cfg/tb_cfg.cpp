@@ -325,6 +325,9 @@ bool Bench::run(int cycles) {
     if (access) {
       bool err;
       uint32_t want = read_model(addr, err);
+      // a loop counter read includes the slots counted in its own access cycle
+      if (addr == 0x030) want = add_sat(want, bits(lp_ovr));
+      if (addr == 0x034) want = add_sat(want, bits(lp_wrong));
       if (d.gm_ifu_pslverr != err) return fail("pslverr", d.gm_ifu_pslverr, err);
       if (!write && d.gm_ifu_prdata != want) return fail("prdata", d.gm_ifu_prdata, want);
     } else if (d.gm_ifu_pslverr) {
