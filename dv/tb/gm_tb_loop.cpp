@@ -912,9 +912,17 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
   if (displacement >= 0) return;
   LoopBranch &branch = branches_[lane.pc];
   bool wrong = predicted_taken != taken;
+  // A block can be delivered while it still waits in final selection, before it stands, and its
+  // entry's stand is then an older block's. Its prediction is that of its first lookup.
+  uint64_t start = (lane.pc + length - 2 - 2 * lane.offset) & ((1ull << 56) - 1);
+  const LoopLookup *looked = nullptr;
+  if (stand.stood && stand.lookup.pc == start)
+    looked = &stand.lookup;
+  else if (held_.valid && held_.idx % ftq_entries_ == lane.ftq_idx % ftq_entries_ && held_.lookup.pc == start)
+    looked = &held_.lookup;
   bool overridden = false;
-  for (unsigned s = 0; s < 2; s++) {
-    const LoopSlot &slot = stand.lookup.slot[s];
+  for (unsigned s = 0; s < 2 && looked; s++) {
+    const LoopSlot &slot = looked->slot[s];
     overridden = overridden || (slot.hit && slot.override_used && slot.offset == lane.offset);
   }
   if (!taken) {
@@ -926,7 +934,11 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
   } else {
     branch.continues_wrong += wrong;
   }
-  if (overridden && wrong) branch.confident_wrong++;
+  if (overridden && wrong) {
+    branch.confident_wrong++;
+    bench_.note("loop: branch %llx of entry %u delivered with direction %d and resolved %d with the override used",
+                (unsigned long long)lane.pc, lane.ftq_idx, predicted_taken, taken);
+  }
 }
 
 // the status registers are read once the training queue has drained
