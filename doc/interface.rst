@@ -483,7 +483,8 @@ record. The slot then takes the first of these cases that applies:
   direction as its continuing direction, and its trip count, confidence and synced bit are
   cleared. Any other synced entry whose trip count equals n + 1 gains one confidence, up to 3,
   and the rest take n + 1 as their trip count with a confidence of zero. When n is 4,095 the
-  confidence becomes zero and the trip count is kept. Independently, when the override was used
+  confidence becomes zero and the trip count is kept. An entry whose confidence was 3 and is
+  lowered by any of these rules takes age zero. Independently, when the override was used
   and predicted the resolved direction while the block's conditional predictor had predicted the
   other, the entry's age rises by one, up to 3.
 - When the branch has its own entry but the first case does not apply, the branch ran in a

@@ -883,13 +883,18 @@ confident entry in three refusals. Three rules were run in the accuracy model wi
 lookup (``make accuracy-model`` with ``ACCURACY_MODEL_OPTIONS=--loop-age all``,
 ``--loop-age period4`` and the default ``--loop-age unconfident``): every way at each
 refusal, every way at one refusal in four, and only the ways that are not confident. Summed
-over the program set the three give the same MPKI within 0.003, because few sets of these
+over the program set the three give the same MPKI within 0.01, because few sets of these
 programs overflow. In ``lp_replace`` (``ACCURACY_PROGRAMS=lp_replace``), whose five loops share
 one set, aging every way replaced a confident entry whose override had corrected the tagged
-tables and used 9,980 overrides, while the two other rules replaced none and used 11,191.
-Keeping the age of confident ways was chosen because it needs no counter and guarantees the
-property rather than making it likely. A confident entry of a loop that is no longer run keeps
-its way until its confidence is lost or the table is flushed.
+tables and used 10,603 overrides, while the two other rules replaced none and used 11,191 and
+12,445. Keeping the age of confident ways was chosen because it needs no counter and guarantees
+the property rather than making it likely. A confident entry of a loop that is no longer run
+keeps its way until its confidence is lost or the table is flushed.
+
+An entry whose confidence falls from 3 takes age zero (``gm_lp_trn_age_zero_t``), so a loop
+that changes its trip count is the first victim in its set. Without it the victim among the
+entries that are not confident was whichever aged first, and in ``lp_replace`` that was a loop
+whose count had fallen out of sync at misfetches, not the loop that had changed.
 
 A flush clears every valid bit at its edge and leaves the other fields. LP_EN is used as it
 arrives from ``gm_cfg``, without a register of its own.

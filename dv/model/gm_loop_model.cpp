@@ -147,6 +147,10 @@ LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool parti
           entry.age = std::min(entry.age + 1, kLoopAgeMax);
           rise[set_of(address) * kLoopWays + record.way[s]] = true;
         }
+        // an entry that stops predicting its loop is the first to go
+        if (before[set_of(address) * kLoopWays + record.way[s]].confidence == kLoopConfidenceMax &&
+            entry.confidence != kLoopConfidenceMax)
+          entry.age = 0;
         continue;
       }
     }

@@ -213,8 +213,13 @@ module gm_lp_sva (
                      ((gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && gm_lp_synced_q[e] &&
                       (count != GM_LP_CNT_MAX)));
 
-    // a refused allocation never lowers the age of a confident entry
+    // a refused allocation never lowers the age of a confident entry, which loses its age only
+    // with its confidence
     logic confident_q;
+    logic trained_here;
+
+    assign trained_here = (gm_lp_trn_we_t[0] && (gm_lp_trn_entry_t[0+:5] == 5'(e))) ||
+        (gm_lp_trn_we_t[1] && (gm_lp_trn_entry_t[5+:5] == 5'(e)));
     logic [1:0] age_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +228,7 @@ module gm_lp_sva (
         age_q <= '0;
       end else begin
         confident_q <= gm_lp_valid_q[e] && gm_lp_synced_q[e] &&
-            (gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && !alloc_here;
+            (gm_lp_conf_q[e*2+:2] == GM_LP_CONF_MAX) && !alloc_here && !trained_here;
         age_q <= gm_lp_age_q[e*2+:2];
       end
     end

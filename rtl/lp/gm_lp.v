@@ -263,6 +263,7 @@ module gm_lp (
   wire [2*GM_LP_CONF_W-1:0] gm_lp_trn_conf_t;
   wire [1:0] gm_lp_trn_synced_t;
   wire [1:0] gm_lp_trn_age_up_t;
+  wire [1:0] gm_lp_trn_age_zero_t;
   wire [1:0] gm_lp_trn_learn_t;
   wire [1:0] gm_lp_trn_turn_t;
   wire [2*GM_LP_CNT_W-1:0] gm_lp_trn_seen_t;
@@ -300,6 +301,7 @@ module gm_lp (
       .gm_lp_trn_conf_t(gm_lp_trn_conf_t),
       .gm_lp_trn_synced_t(gm_lp_trn_synced_t),
       .gm_lp_trn_age_up_t(gm_lp_trn_age_up_t),
+      .gm_lp_trn_age_zero_t(gm_lp_trn_age_zero_t),
       .gm_lp_trn_learn_t(gm_lp_trn_learn_t),
       .gm_lp_trn_turn_t(gm_lp_trn_turn_t),
       .gm_lp_trn_seen_t(gm_lp_trn_seen_t),
@@ -380,6 +382,7 @@ module gm_lp (
 
   reg gm_lp_new_e;
   reg gm_lp_age_up_e;
+  reg gm_lp_age_zero_e;
   reg gm_lp_turn_e;
   reg gm_lp_age_down_e;
   reg [GM_LP_AGE_W-1:0] gm_lp_age_e;
@@ -404,6 +407,7 @@ module gm_lp (
       gm_lp_synced_d[e] = gm_lp_synced_q[e];
       gm_lp_old_trip_e = gm_lp_trip_e;
       gm_lp_age_up_e = 1'b0;
+      gm_lp_age_zero_e = 1'b0;
       gm_lp_turn_e = 1'b0;
       gm_lp_learn_e0 = gm_lp_trn_we_t[0] && gm_lp_trn_learn_t[0] &&
           (gm_lp_trn_entry_t[0+:ENTRY_W] == e[ENTRY_W-1:0]);
@@ -415,6 +419,7 @@ module gm_lp (
           gm_lp_conf_e = gm_lp_trn_conf_t[s*GM_LP_CONF_W+:GM_LP_CONF_W];
           gm_lp_synced_d[e] = gm_lp_trn_synced_t[s];
           gm_lp_age_up_e = gm_lp_trn_age_up_t[s];
+          gm_lp_age_zero_e = gm_lp_trn_age_zero_t[s];
           gm_lp_turn_e = gm_lp_trn_turn_t[s];
         end
       end
@@ -434,6 +439,9 @@ module gm_lp (
         gm_lp_age_e = gm_lp_age_e + 1'b1;
       end else if (gm_lp_age_down_e && !gm_lp_age_up_e) begin
         gm_lp_age_e = gm_lp_age_e - 1'b1;
+      end
+      if (gm_lp_age_zero_e) begin
+        gm_lp_age_e = {GM_LP_AGE_W{1'b0}};
       end
 
       // allocation replaces the whole entry

@@ -21,6 +21,7 @@ module gm_lp_train (
     gm_lp_trn_conf_t,
     gm_lp_trn_synced_t,
     gm_lp_trn_age_up_t,
+    gm_lp_trn_age_zero_t,
     gm_lp_trn_learn_t,
     gm_lp_trn_turn_t,
     gm_lp_trn_seen_t,
@@ -64,6 +65,7 @@ module gm_lp_train (
   output reg [2*GM_LP_CONF_W-1:0] gm_lp_trn_conf_t;
   output reg [1:0] gm_lp_trn_synced_t;
   output reg [1:0] gm_lp_trn_age_up_t;
+  output reg [1:0] gm_lp_trn_age_zero_t;
   output reg [1:0] gm_lp_trn_learn_t;
   output reg [1:0] gm_lp_trn_turn_t;
   output reg [2*GM_LP_CNT_W-1:0] gm_lp_trn_seen_t;
@@ -301,6 +303,10 @@ module gm_lp_train (
       // the override was right where the conditional predictor was not
       gm_lp_trn_age_up_t[s] = gm_lp_ovr_t[s] && (gm_lp_ptaken_t[s] == gm_lp_rtaken_t[s]) &&
           (gm_lp_cbp_taken_t[s] != gm_lp_rtaken_t[s]);
+
+      // an entry that stops predicting its loop is the first to go
+      gm_lp_trn_age_zero_t[s] = (gm_lp_cur_conf_t == GM_LP_CONF_MAX) &&
+          (gm_lp_trn_conf_t[s*GM_LP_CONF_W+:GM_LP_CONF_W] != GM_LP_CONF_MAX);
     end
   end
 

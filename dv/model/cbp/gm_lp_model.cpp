@@ -85,6 +85,7 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
   if (!cfg.enable) return;
   const auto before = sets_;
   bool rise[kLpSets][kLpWays] = {};
+  bool zero[kLpSets][kLpWays] = {};
   bool fall[kLpSets] = {};
   bool tried = false;
   int alloc_set = -1;
@@ -140,6 +141,8 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
           e.useful = true;
         }
         if (e.conf != kLpConfMax) e.useful = false;
+        // an entry that stops predicting its loop is the first to go
+        if (before[set][m.way].conf == kLpConfMax && e.conf != kLpConfMax) zero[set][m.way] = true;
         continue;
       }
       ++counts_.stale;
@@ -192,6 +195,7 @@ void LpModel::train(const LpRecord& rec, const LpConfig& cfg) {
       LpEntry& e = sets_[set][w];
       if (rise[set][w] && !down) e.age = std::min(e.age + 1, kLpAgeMax);
       if (down && !rise[set][w]) --e.age;
+      if (zero[set][w]) e.age = 0;
     }
   }
 

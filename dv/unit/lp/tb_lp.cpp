@@ -263,6 +263,7 @@ struct Model {
     bool flush = (in.flush >> kFlushLp) & 1;
     bool take = pend_valid && in.lp_en && !flush;
     bool rise[kEntries] = {};
+    bool zero[kEntries] = {};
     bool fall[kEntries] = {};
     int victim = -1;
     int victim_slot = -1;
@@ -316,6 +317,8 @@ struct Model {
         if (m.ovr && ((r.ptaken >> s) & 1) == (int)out && ((r.cbp >> s) & 1) != (int)out) {
           rise[e] = true;
         }
+        // an entry that stops predicting its loop is the first to go
+        zero[e] = old.conf == kConfMax && next[e].conf != kConfMax;
       }
       // a branch that ran without its entry counting it takes the entry out of sync
       for (int s = 0; s < 2; ++s) {
@@ -354,6 +357,7 @@ struct Model {
     for (int e = 0; e < kEntries; ++e) {
       if (rise[e] && !fall[e]) next[e].age = std::min(ent[e].age + 1, kAgeMax);
       if (fall[e] && !rise[e]) next[e].age = std::max(ent[e].age - 1, 0);
+      if (zero[e]) next[e].age = 0;
     }
     if (take && (in.load || in.fix)) ++train_meets_repair;
     if (victim >= 0) {
