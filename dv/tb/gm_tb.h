@@ -116,6 +116,8 @@ struct Options {
   bool loop_check = false;
   int loop_exits = -1;
   bool lp_off = false;
+  // CTRL is written with its reset value at the start, so a run lines up with an --lp-off run
+  bool ctrl_rewrite = false;
   bool lp_changes = false;
   bool lp_partition = false;
   bool loop_no_reads = false;

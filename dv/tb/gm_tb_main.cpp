@@ -253,7 +253,7 @@ void Testbench::hard_reset(unsigned cycles) {
   apb_queue_.push_back(active);
 
   // the loop predictor's rows start with LP_EN cleared or PART_EN set
-  if (options_.lp_off || options_.lp_partition || options_.lp_no_bypass) {
+  if (options_.lp_off || options_.lp_partition || options_.lp_no_bypass || options_.ctrl_rewrite) {
     ApbAccess write;
     write.write = true;
     write.address = kRegCtrl;
@@ -849,6 +849,10 @@ bool parse(int argc, char **argv, Options &options) {
     }
     if (key == "--lp-off") {
       options.lp_off = true;
+      continue;
+    }
+    if (key == "--ctrl-rewrite") {
+      options.ctrl_rewrite = true;
       continue;
     }
     if (key == "--lp-changes") {
