@@ -24,14 +24,12 @@ Failing tests
      - After a serializing commit that carries no command and changes no mode, the restart address lies inside the committed block B(m). It is fetched as a block X of its own, predicted from X's own BTB entry, so a commit that restarts at an address where no committed block has started yet is cold and misses the target (20 of 202 cold ones meet it). Warm ones miss it too: 270 of 309 meet it. The first warm miss is a misfetch of X itself, whose start had been committed before, so X's entry was lost between the two restarts. The other warm misses show table stalls (31 idle cycles), BTB misses (35) and tag corrections (16) in their five blocks.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
-   * - ``lp_two_close`` and its FTQ twins
-     - The model agrees with the design in every lookup and count, so the loss follows from the specified predictor. The inner back edge (0x80000048) takes the override at 39 of its 98 exits and 13 of those overrides are wrong, so 16 exits are mispredicted (12 after the warm-up of 8 exits). The outer back edge shares every block with it (29,128 lookups hit both slots). With LP_EN cleared the program mispredicts 20 of 113 exits, with it set 22.
    * - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``
-     - The model agrees with the design in every lookup and count. The loop branch at 0x8000005a shares its set with the program's other conditionals, which allocate on every mispredict: 86 allocations, 61 of them refused and only aging the set, and 19 records of entries replaced while in flight. The entry rarely becomes confident (7 overrides used), so all 12 exits are mispredicted (4 after the warm-up), the same as with LP_EN cleared (13 of 13).
+     - The model agrees with the design in every lookup and count, and the loop branch at 0x8000005a now has one entry (3 allocations in the run). Its blocks at 0x80000040 and 0x80000058 share a line, and final selection often takes one of them with the other's decode information or with none, so predecode corrects it with a misfetch (727 misfetches, the branch ran uncounted in about 300 of its 3,100 iterations). The repair cannot count a branch that the block's lookup did not find, so at the next training of such a block the entry leaves sync and waits for the following exit. The entry is never synced at an exit, no override is used, and all 12 exits are mispredicted by the conditional predictor, as with LP_EN cleared. A repair that also looks up the corrected block's other branches was built and dropped: ``gm_iag`` writes row m again after every restart, with the corrected counts, so a later repair of the same block (a mispredict after the misfetch) counted the branch from the wrong value, and ``unit-iag`` expects that rewrite. It would also need the repair to write the found entry into B(m)'s loop metadata, or training takes the entry out of sync again.
    * - ``lp_partition_owners`` and its FTQ twins
-     - The model agrees with the design in every lookup and count. With PART_EN set every owner needs its own entry for the one loop branch (0x80000086). The run makes 86 allocations, 22 of them refused, and no entry reaches confidence 3. No override is used, and 28 of 29 exits are mispredicted, as in ``lp_shared_owners`` with PART_EN cleared.
-   * - ``lp_flush_warm``
-     - The second loop (0x800000c6) runs 1,500 iterations, past the 10-bit count. The count saturates at 1,023 at each of its 14 exits, which the specification answers by clearing the confidence, so the branch is never overridden and all 14 exits are mispredicted, the same as with LP_EN cleared.
+     - The model agrees with the design in every lookup and count. Each owner now keeps one entry for the loop branch (0x80000086), with 3 allocations in the run instead of 86, and 4,800 overrides are used without a wrong one. The override is used at only 8 of the 28 exits, because the entries are out of sync or below confidence 3 at the others, and 6 exits after the warm-up of 16 are mispredicted by the conditional predictor, which also mispredicts 304 continues of the branch. Why the entries leave sync after the owner switches was not traced.
+   * - ``lp_replace_queued`` and its FTQ twins
+     - These rows passed before this change and fail now, because ``replaced_record`` and ``allocation_in_flight`` no longer happen. Loop e now replaces loop d instead of loop a: loop a loses counts at misfetches in every run of the second phase, so each of its exits finds it out of sync and it keeps the confidence 3 and trip count of 201 from the first phase, which protects its age, while loop d, whose runs also lose counts, never reached confidence 3 and aged out first. Loop d's records are all trained when loop e replaces it, so no record reaches a replaced entry. The rows need the repair to count the misfetched branches, as for ``lp_diff_start``.
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
      - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (252 of 409 warm redirects with a free entry and a ready cache meet it) and cleared (236 of 385). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
@@ -56,11 +54,11 @@ not rows of the test list.
    * - ``make accuracy`` with and without ``ACCURACY_RTL_OPTIONS=--lp-off``
      - The design mispredicts more with the loop predictor than without it, 189.551 against 188.506 MPKI summed over the 17 programs, while both models gain from it (ahead lookup 188.709 against 190.600, reference 174.418 against 177.384). Most of the design's loss is in ``restart`` (23.820 against 22.625), where the ahead model gains 0.335. The accuracy runs do not run the loop check. ``lp_restart_per_kind`` runs the same kernel with it, and its 20,238 lookups and 2,922 count checks after redirects all agree with the testbench's model, so the design follows the specification there and the difference is thought to lie in what the trace models leave out (wrong-path updates and repairs), which was not confirmed. Both runs meet the 1.10 limit (1.087 and 1.081). With the rule before the turn (``--loop-turn 0``) the ahead model rises to 206.905 MPKI and the reference to 192.785.
    * - ``lp_replace_owner_change_no_reads`` on an early integration of the loop predictor
-     - LOOP_OVERRIDES read 0x28ff at the end while the status outputs pulsed 0x2900 times. The row has passed on every later RTL, and the cycle was not isolated, so the cause is not known.
-   * - Loop predictor allocation with records in flight
-     - A branch whose records are all mispredicted before its entry exists allocates once per record, because each record missed at its lookup. The set then holds several entries of one branch, the lower way hits and trains, and the others take ways until they age out. ``lp_diff_start`` shows 86 allocations for a handful of branches. Allocation does not look for an entry of the same branch in the set.
-   * - Loops of more than 1,023 iterations
-     - The speculative count saturates at 1,023 and a saturated entry is never confident, so such a loop is never overridden (``lp_flush_warm``).
+     - LOOP_OVERRIDES read 0x28ff at the end while the status outputs pulsed 0x2900 times. A read returned the count before the slots of its own access cycle, while the testbench compares the final read with its count after that cycle, so a record taken in the read's access cycle showed as a lost count. A read now includes the slots of its own access cycle (``unit-cfg`` checks it at every random read). The event was not reproduced at the top level, and the directed row that times a record into the access cycle is not part of this change.
+   * - Loops of more than 4,095 iterations
+     - The speculative count saturates at 4,095 and a saturated entry is never confident, so such a loop is never overridden.
+   * - Loop branches in blocks that final selection takes without their decode information
+     - A branch that runs in a block whose lookup did not find it (a block taken with no decode information or another block's, and corrected by a misfetch, or a block that waited in final selection and no longer hit when it advanced) is not counted by the repair, so training takes its entry out of sync and the entry overrides again only after the next exit. A loop whose blocks misfetch in most runs is never overridden (``lp_diff_start``), and an exit that follows such a block within the training delay can still be overridden with a short count. An entry that is out of sync at every exit keeps its trip count and confidence, so a loop that changes its trip count while its blocks misfetch keeps a stale confidence 3, which also keeps its age against refused allocations (``lp_replace_queued``).
    * - Loop correction after a serializing commit in the testbench's model
      - The model reaches the branches before the serializing instruction in the not-taken direction, where the specification takes the resolved or else the predicted direction. The two agree on every path that reaches the serializing instruction, but injected serializing commits at random offsets were not run to show it.
    * - ``restart_random`` with the warm-misfetch check (``--no-warm-misfetch``), seed 151
@@ -103,7 +101,7 @@ their 450 runs on commit ``f8ac7b9``, to leave the machine to the CI run.
    * - loop predictor, stopped early
      - 63
      - 62
-     - ``lp_counted_on_large`` with seed 7102: the design agreed with the loop model in 24,747 lookups and 306 count checks, and the row failed its own rule that no loop branch is mispredicted with the override used (one was; 25 of 115 exits were mispredicted, none after the warm-up). The cause was not traced
+     - ``lp_counted_on_large`` with seed 7102: the design agreed with the loop model in 24,747 lookups and 306 count checks, and the row failed its own rule that no loop branch is mispredicted with the override used (one was; 25 of 115 exits were mispredicted, none after the warm-up). The fault was in the loop check: block 0x80000080 was delivered while it still waited in final selection, before it stood, and the check judged its exit, which the conditional predictor had missed, by the override of the last stand of the same FTQ entry (block 0x80000040 at the same offset). The check now takes the waiting block's first lookup, and the run passes
 
 Neither part found a mismatch of the committed stream, a lost or repeated block, a history,
 pointer, stack-top or loop-count mismatch, a hang or an assertion.
