@@ -489,8 +489,8 @@ record. The slot then takes the first of these cases that applies:
   other, the entry's age rises by one, up to 3.
 - When the branch has its own entry but the first case does not apply, the branch ran in a
   block whose lookup did not count it (a block predicted without the branch in its decode
-  information and corrected by a misfetch, or a block that waited in final selection and no
-  longer hit when it advanced). The entry's count is then short of the path, so its synced bit
+  information and corrected by a misfetch, or a block that waited in final selection and whose
+  first lookup, which it keeps, missed the branch). The entry's count is then short of the path, so its synced bit
   is cleared and nothing else changes. The entry does not override until its next exit syncs
   it again, and it keeps its trip count and confidence.
 - When the branch has no entry and was mispredicted (its resolved direction is not the one

@@ -58,7 +58,7 @@ not rows of the test list.
    * - Loops of more than 4,095 iterations
      - The speculative count saturates at 4,095 and a saturated entry is never confident, so such a loop is never overridden.
    * - Loop branches in blocks that final selection takes without their decode information
-     - A branch that runs in a block whose lookup did not find it (a block taken with no decode information or another block's, and corrected by a misfetch, or a block that waited in final selection and no longer hit when it advanced) is not counted by the repair, so training takes its entry out of sync and the entry overrides again only after the next exit. A loop whose blocks misfetch in most runs is never overridden (``lp_diff_start``), and an exit that follows such a block within the training delay can still be overridden with a short count. An entry that is out of sync at every exit keeps its trip count and confidence, so a loop that changes its trip count while its blocks misfetch keeps a stale confidence 3, which also keeps its age against refused allocations (``lp_replace_queued``).
+     - A branch that runs in a block whose lookup did not find it (a block taken with no decode information or another block's, and corrected by a misfetch, or a block that waited in final selection and whose first lookup missed the branch) is not counted by the repair, so training takes its entry out of sync and the entry overrides again only after the next exit. A loop whose blocks misfetch in most runs is never overridden (``lp_diff_start``), and an exit that follows such a block within the training delay can still be overridden with a short count. An entry that is out of sync at every exit keeps its trip count and confidence, so a loop that changes its trip count while its blocks misfetch keeps a stale confidence 3, which also keeps its age against refused allocations (``lp_replace_queued``).
    * - Loop correction after a serializing commit in the testbench's model
      - The model reaches the branches before the serializing instruction in the not-taken direction, where the specification takes the resolved or else the predicted direction. The two agree on every path that reaches the serializing instruction, but injected serializing commits at random offsets were not run to show it.
    * - ``restart_random`` with the warm-misfetch check (``--no-warm-misfetch``), seed 151
