@@ -6,7 +6,9 @@ ACCURACY_DELAY ?= 18
 # options of the model for a design study, for example --path3 0 --path2 0 --offsets 0,0,0,0, --loop 0 or
 # --loop-turn 0 (the rule without the turn)
 ACCURACY_MODEL_OPTIONS ?=
-# options added to the simulator's command line
+# options added to the simulator's command line; the design also runs with LP_EN set and cleared
+# after a restart at the start, for the loop predictor's gain, unless the options clear LP_EN, and
+# ACCURACY_TABLE_ONLY=1 prints the figures of the last run again without running anything
 ACCURACY_RTL_OPTIONS ?=
 export ACCURACY_MODEL_OPTIONS ACCURACY_RTL_OPTIONS
 ACCURACY_SOURCES := $(DV_ROOT)/model/cbp/gm_cbp_accuracy.cpp $(DV_ROOT)/model/cbp/gm_cbp_model.cpp \
