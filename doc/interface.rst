@@ -405,8 +405,9 @@ Loop predictor
 The loop predictor learns conditional branches that close a loop with a fixed number of
 iterations and predicts their exit. It has 32 entries in four ways of eight sets. Each entry
 belongs to one conditional branch and holds a valid bit, an owner, a 12-bit tag, the direction
-that continues the loop, a 10-bit trip count, a 2-bit confidence, a 2-bit age, a synced bit, a
-10-bit speculative count and an 8-bit allocation number.
+that continues the loop, a 12-bit trip count, a 2-bit confidence, a 2-bit age, a synced bit, a
+12-bit speculative count and an 8-bit allocation number, so loops of up to 4,095 iterations are
+predicted.
 
 An entry is found by the branch's address A, the address of the branch's last halfword. A
 block that holds the branch in slot s forms A from its start address and the slot's offset,
@@ -424,11 +425,11 @@ PART_EN set, the current owner. A branch can have two entries after PART_EN is c
 the slot then hits the lower way. When both slots of a block hit one entry, slot 0 keeps it and
 slot 1 misses. With LP_EN clear nothing hits.
 
-A hit overrides the conditional predictor for its slot when the entry's confidence is 3 and
-its speculative count is below 1,023. The override predicts the exit, the opposite of the
-continuing direction, when the speculative count plus one equals the trip count, and the
-continuing direction otherwise. The block's exit is then chosen as usual from the overridden
-directions.
+A hit overrides the conditional predictor for its slot when the entry's confidence is 3, the
+entry is synced and its speculative count is below 4,095. The override predicts the exit, the
+opposite of the continuing direction, when the speculative count plus one equals the trip count,
+and the continuing direction otherwise. The block's exit is then chosen as usual from the
+overridden directions.
 
 Speculative counts
 ^^^^^^^^^^^^^^^^^^
@@ -438,7 +439,7 @@ predicted and followed by its successor. The counts follow the decode informatio
 way that final selection takes for the block. For each slot that hit and that the block's predicted exit
 reaches (slot 0 always, slot 1 unless slot 0 is predicted taken), the count of the entry is
 incremented when the slot's predicted direction, after any override, is the continuing
-direction, and set to zero otherwise. The count saturates at 1,023. A block that waits in final
+direction, and set to zero otherwise. The count saturates at 4,095. A block that waits in final
 selection keeps the outcome of its first lookup for its prediction and its record, because it
 can be delivered before it advances. Its update then applies only to an entry that it hit in
 that first lookup and still hits when it advances.
@@ -466,7 +467,10 @@ Training
 
 Every committed block trains the loop predictor in commit order, through the training queue,
 with the owner it was predicted under. Training uses the block's decode information as
-corrected by predecode. For each slot s that holds a conditional branch and was resolved:
+corrected by predecode. For each slot s that holds a conditional branch and was resolved, the
+branch's own entry is the lowest way of its set that is valid and has its tag and, with PART_EN
+set, the record's owner. The set is searched as it stands after the training of every older
+record. The slot then takes the first of these cases that applies:
 
 - When slot s hit at lookup, predecode finds the branch of slot s at the offset that the
   lookup used, and the entry still holds the allocation number from the lookup
@@ -478,17 +482,25 @@ corrected by predecode. For each slot s that holds a conditional branch and was 
   direction was taken from the wrong outcome at allocation: the entry turns, taking the resolved
   direction as its continuing direction, and its trip count, confidence and synced bit are
   cleared. Any other synced entry whose trip count equals n + 1 gains one confidence, up to 3,
-  and the rest take n + 1 as their trip count with a confidence of zero. When n is 1,023 the
-  confidence becomes zero and the trip count is kept. Independently, when the override was used and predicted the resolved
-  direction while the block's conditional predictor had predicted the other, the entry's age
-  rises by one, up to 3.
-- When slot s missed and its branch was mispredicted (its resolved direction is not the one
+  and the rest take n + 1 as their trip count with a confidence of zero. When n is 4,095 the
+  confidence becomes zero and the trip count is kept. An entry whose confidence was 3 and is
+  lowered by any of these rules takes age zero. Independently, when the override was used
+  and predicted the resolved direction while the block's conditional predictor had predicted the
+  other, the entry's age rises by one, up to 3.
+- When the branch has its own entry but the first case does not apply, the branch ran in a
+  block whose lookup did not count it (a block predicted without the branch in its decode
+  information and corrected by a misfetch, or a block that waited in final selection and whose
+  first lookup, which it keeps, missed the branch). The entry's count is then short of the path, so its synced bit
+  is cleared and nothing else changes. The entry does not override until its next exit syncs
+  it again, and it keeps its trip count and confidence.
+- When the branch has no entry and was mispredicted (its resolved direction is not the one
   predicted for the slot at lookup, after any override), an entry is allocated for it. Only the
   first such slot of a block allocates. The new entry is the first way of the set that is
   invalid, then, with PART_EN set, the first way that belongs to another owner, then the first
-  way of age zero. When no way qualifies, the age of every valid way in the set falls by one
-  and nothing is allocated. A new entry is valid, takes the block's owner and the branch's tag,
-  continues in the direction opposite to the resolved one, and starts with a trip count and
+  way of age zero. When no way qualifies, nothing is allocated and the age of every valid way
+  of the set that is above zero falls by one, except in a confident way (confidence 3 and
+  synced), which keeps its age. A new entry is valid, takes the block's owner and the branch's
+  tag, continues in the direction opposite to the resolved one, and starts with a trip count and
   confidence of zero, age 3, not synced, a speculative count of zero and the next allocation
   number (a counter of allocations, modulo 256).
 
@@ -497,7 +509,10 @@ of POLICY invalidate every entry, and training records from blocks committed bef
 serializing commit that applies the flush are discarded for the loop predictor. The
 LOOP_OVERRIDES and LOOP_WRONG registers count, over the committed blocks whose records reach the
 loop predictor, the resolved slots that the override predicted and those of them whose resolved
-direction was the other one.
+direction was the other one. A record is counted in the cycle the loop predictor takes it from
+the training queue, up to two slots a cycle. A read returns the count including the slots taken
+in its own access cycle. A write, whatever its data, sets the count to the slots taken in its own
+access cycle, so a slot is never lost at a clear. Both counts saturate at 0xFFFFFFFF.
 
 Temporal instruction prefetcher
 -------------------------------

@@ -9,7 +9,7 @@ namespace gm {
 constexpr unsigned kLoopSets = 8;
 constexpr unsigned kLoopWays = 4;
 constexpr unsigned kLoopEntries = kLoopSets * kLoopWays;
-constexpr unsigned kLoopCountMax = 1023;
+constexpr unsigned kLoopCountMax = 4095;
 constexpr unsigned kLoopConfidenceMax = 3;
 constexpr unsigned kLoopAgeMax = 3;
 
@@ -80,6 +80,7 @@ struct LoopTraining {
   bool allocated = false;
   bool aged = false;
   bool turned = false;
+  bool desynced = false;
   unsigned entry = 0;
   bool confident = false;
 };

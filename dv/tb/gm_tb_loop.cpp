@@ -223,10 +223,11 @@ bool LoopCheck::probes() {
     fail("the include files give no value for" + layout_.missing());
     ok = false;
   }
-  if (layout_("GM_LP_ENTRIES") != kLoopEntries || layout_("GM_LP_CNT_W") != 10) {
+  if (layout_("GM_LP_ENTRIES") != kLoopEntries || layout_("GM_LP_CNT_W") != 12) {
     fail("the loop predictor geometry in gm_lp_defs.vh differs from the specification");
     ok = false;
   }
+  count_width_ = layout_("GM_LP_CNT_W");
   ftq_entries_ = bench_.options_.ftq_entries;
   stands_.assign(ftq_entries_, LoopStand());
   committed_early_.assign(ftq_entries_, false);
@@ -352,7 +353,7 @@ void LoopCheck::compare_lookup(const LoopLookup &lookup) {
       unsigned way = unsigned((field >> layout_("GM_LP_MS_WAY_LSB")) & 3);
       unsigned offset = unsigned((field >> layout_("GM_LP_MS_OFF_LSB")) & 15);
       unsigned allocation = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
-      unsigned count = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
+      unsigned count = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & kLoopCountMax);
       unsigned set = unsigned((field >> layout_("GM_LP_MS_SET_LSB")) & 7);
       bool hit_bit = (field >> layout_("GM_LP_MS_HIT_BIT")) & 1;
       // the count of an entry that is not synced reaches no prediction and is not compared
@@ -617,7 +618,7 @@ void LoopCheck::train() {
     record.way[s] = unsigned((field >> layout_("GM_LP_MS_WAY_LSB")) & 3);
     record.lookup_offset[s] = unsigned((field >> layout_("GM_LP_MS_OFF_LSB")) & 15);
     record.allocation[s] = unsigned((field >> layout_("GM_LP_MS_ALLOC_LSB")) & 255);
-    record.count[s] = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & 1023);
+    record.count[s] = unsigned((field >> layout_("GM_LP_MS_CNT_LSB")) & kLoopCountMax);
   }
 
   // The record's place in the commit order says whether a flush came after it. Records of blocks
@@ -729,7 +730,7 @@ void LoopCheck::apply_training() {
 }
 
 bool LoopCheck::counts_match(std::string &difference) const {
-  unsigned width = 10;
+  unsigned width = count_width_;
   for (unsigned e = 0; e < kLoopEntries; e++) {
     if ((uncertain_ >> e) & 1) continue;
     bool valid = (now_.valid >> e) & 1;
@@ -821,7 +822,7 @@ void LoopCheck::edge() {
                 if (!bench_.options_.verbose) return text;
                 for (unsigned e = 0; e < kLoopEntries; e++)
                   if ((now_.valid >> e) & 1)
-                    text += " " + std::to_string(e) + ":" + std::to_string(field_of(now_.snapshot, e * 10, 10)) + "/" +
+                    text += " " + std::to_string(e) + ":" + std::to_string(field_of(now_.snapshot, e * count_width_, count_width_)) + "/" +
                             std::to_string(model_.entry(e).count);
                 return text;
               }().c_str());
@@ -947,9 +948,17 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
   if (displacement >= 0) return;
   LoopBranch &branch = branches_[lane.pc];
   bool wrong = predicted_taken != taken;
+  // A block can be delivered while it still waits in final selection, before it stands, and its
+  // entry's stand is then an older block's. Its prediction is that of its first lookup.
+  uint64_t start = (lane.pc + length - 2 - 2 * lane.offset) & ((1ull << 56) - 1);
+  const LoopLookup *looked = nullptr;
+  if (stand.stood && stand.lookup.pc == start)
+    looked = &stand.lookup;
+  else if (held_.valid && held_.idx % ftq_entries_ == lane.ftq_idx % ftq_entries_ && held_.lookup.pc == start)
+    looked = &held_.lookup;
   bool overridden = false;
-  for (unsigned s = 0; s < 2; s++) {
-    const LoopSlot &slot = stand.lookup.slot[s];
+  for (unsigned s = 0; s < 2 && looked; s++) {
+    const LoopSlot &slot = looked->slot[s];
     overridden = overridden || (slot.hit && slot.override_used && slot.offset == lane.offset);
   }
   if (!taken) {
@@ -961,7 +970,11 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
   } else {
     branch.continues_wrong += wrong;
   }
-  if (overridden && wrong) branch.confident_wrong++;
+  if (overridden && wrong) {
+    branch.confident_wrong++;
+    bench_.note("loop: branch %llx of entry %u delivered with direction %d and resolved %d with the override used",
+                (unsigned long long)lane.pc, lane.ftq_idx, predicted_taken, taken);
+  }
 }
 
 // the status registers are read once the training queue has drained

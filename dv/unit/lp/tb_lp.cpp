@@ -18,10 +18,11 @@ namespace {
 constexpr int kEntries = 32;
 constexpr int kWays = 4;
 constexpr int kSets = 8;
-constexpr int kCountMax = 1023;
+constexpr int kCountW = 12;
+constexpr int kCountMax = (1 << kCountW) - 1;
 constexpr int kConfMax = 3;
 constexpr int kAgeMax = 3;
-constexpr int kMetaSlotW = 29;
+constexpr int kMetaSlotW = 19 + kCountW;
 constexpr uint64_t kMetaMask = (1ull << (2 * kMetaSlotW)) - 1;
 constexpr int kFlushLp = 9;
 constexpr int kTypeCond = 0;
@@ -55,7 +56,7 @@ struct SlotMeta {
 uint64_t pack_slot(const SlotMeta& m) {
   return (uint64_t)m.hit | ((uint64_t)m.ovr << 1) | ((uint64_t)(m.way & 3) << 2) |
          ((uint64_t)(m.off & 15) << 4) | ((uint64_t)(m.alloc & 255) << 8) |
-         ((uint64_t)(m.count & 1023) << 16) | ((uint64_t)(m.set & 7) << 26);
+         ((uint64_t)(m.count & kCountMax) << 16) | ((uint64_t)(m.set & 7) << (16 + kCountW));
 }
 SlotMeta unpack_slot(uint64_t v) {
   SlotMeta m;
@@ -64,8 +65,8 @@ SlotMeta unpack_slot(uint64_t v) {
   m.way = (v >> 2) & 3;
   m.off = (v >> 4) & 15;
   m.alloc = (v >> 8) & 255;
-  m.count = (v >> 16) & 1023;
-  m.set = (v >> 26) & 7;
+  m.count = (v >> 16) & kCountMax;
+  m.set = (v >> (16 + kCountW)) & 7;
   return m;
 }
 uint64_t pack_meta(const SlotMeta& m0, const SlotMeta& m1) {
@@ -151,6 +152,8 @@ struct Model {
   // a record trains at the end of the cycle after the one that takes it
   bool pend_valid = false;
   Rec pend;
+  // PART_EN as the record was taken, when its branch's own entry is searched
+  bool pend_part_en = false;
   long corrections = 0;
   long alias_meets = 0;
   long decays = 0;
@@ -158,6 +161,7 @@ struct Model {
   long alloc_meets_count = 0;
   long train_meets_repair = 0;
   long turn_meets_update = 0;
+  long desyncs = 0;
 
   Look lookup(const Inputs& in) const {
     Look lk;
@@ -178,7 +182,7 @@ struct Model {
     for (int s = 0; s < 2; ++s) {
       if (lk.entry[s] < 0) continue;
       const Entry& e = ent[lk.entry[s]];
-      bool ovr = e.conf == kConfMax && e.count < kCountMax;
+      bool ovr = e.conf == kConfMax && e.synced && e.count < kCountMax;
       bool exit = e.count + 1 == e.trip;
       lk.hit |= 1 << s;
       lk.ovr |= (int)ovr << s;
@@ -259,22 +263,35 @@ struct Model {
     bool flush = (in.flush >> kFlushLp) & 1;
     bool take = pend_valid && in.lp_en && !flush;
     bool rise[kEntries] = {};
+    bool zero[kEntries] = {};
     bool fall[kEntries] = {};
     int victim = -1;
     int victim_slot = -1;
     int victim_tag = 0;
     const Rec r = pend;
+    const bool r_part_en = pend_part_en;
     pend_valid = in.trn_valid && !flush;
     pend = in.trn;
+    pend_part_en = in.part_en;
     if (take) {
       bool cond[2];
+      bool trained[2] = {false, false};
+      int own[2] = {-1, -1};
       for (int s = 0; s < 2; ++s) {
         cond[s] = r.pdiv && slot_cond(r.pdi, s) && ((r.rvalid >> s) & 1);
+        // the branch's own entry, as it stands after the edge at which the record was taken
+        int set, tag;
+        branch_index(r.pc, slot_off(r.pdi, s), &set, &tag);
+        for (int w = kWays - 1; w >= 0; --w) {
+          const Entry& x = ent[set * kWays + w];
+          if (x.valid && x.tag == tag && (!r_part_en || x.owner == r.owner)) own[s] = set * kWays + w;
+        }
         SlotMeta m = meta_slot(r.meta, s);
         if (!cond[s] || !m.hit || slot_off(r.pdi, s) != m.off) continue;
         int e = m.set * kWays + m.way;
         const Entry& old = ent[e];
         if (!old.valid || old.alloc != m.alloc || (in.part_en && old.owner != r.owner)) continue;
+        trained[s] = true;
         bool out = (r.rtaken >> s) & 1;
         int n = m.count;
         if (out == old.dir) {
@@ -300,9 +317,17 @@ struct Model {
         if (m.ovr && ((r.ptaken >> s) & 1) == (int)out && ((r.cbp >> s) & 1) != (int)out) {
           rise[e] = true;
         }
+        // an entry that stops predicting its loop is the first to go
+        zero[e] = old.conf == kConfMax && next[e].conf != kConfMax;
+      }
+      // a branch that ran without its entry counting it takes the entry out of sync
+      for (int s = 0; s < 2; ++s) {
+        if (!cond[s] || trained[s] || own[s] < 0) continue;
+        next[own[s]].synced = false;
+        ++desyncs;
       }
       for (int s = 0; s < 2 && victim_slot < 0; ++s) {
-        if (cond[s] && !meta_slot(r.meta, s).hit && (((r.rtaken ^ r.ptaken) >> s) & 1)) {
+        if (cond[s] && own[s] < 0 && (((r.rtaken ^ r.ptaken) >> s) & 1)) {
           victim_slot = s;
         }
       }
@@ -319,7 +344,11 @@ struct Model {
           if (ent[set * kWays + w].age == 0) victim = set * kWays + w;
         }
         if (victim < 0) {
-          for (int w = 0; w < kWays; ++w) fall[set * kWays + w] = ent[set * kWays + w].valid;
+          // confident entries keep their age
+          for (int w = 0; w < kWays; ++w) {
+            const Entry& x = ent[set * kWays + w];
+            fall[set * kWays + w] = x.valid && x.age != 0 && !(x.conf == kConfMax && x.synced);
+          }
           ++decays;
         }
       }
@@ -328,6 +357,7 @@ struct Model {
     for (int e = 0; e < kEntries; ++e) {
       if (rise[e] && !fall[e]) next[e].age = std::min(ent[e].age + 1, kAgeMax);
       if (fall[e] && !rise[e]) next[e].age = std::max(ent[e].age - 1, 0);
+      if (zero[e]) next[e].age = 0;
     }
     if (take && (in.load || in.fix)) ++train_meets_repair;
     if (victim >= 0) {
@@ -462,7 +492,7 @@ struct Bench {
     dut->reach = in.reach;
     dut->taken = in.taken;
     dut->load = in.load;
-    for (int e = 0; e < kEntries; ++e) set_bits(dut->counts, e * 10, 10, in.counts[e]);
+    for (int e = 0; e < kEntries; ++e) set_bits(dut->counts, e * kCountW, kCountW, in.counts[e]);
     dut->fix = in.fix;
     dut->fix_meta = in.fix_meta;
     dut->fix_owner = in.fix_owner;
@@ -550,11 +580,11 @@ struct Bench {
     x.owner = get_bits(dut->st_owner, e * 6, 6);
     x.tag = get_bits(dut->st_tag, e * 12, 12);
     x.dir = (dut->st_dir >> e) & 1;
-    x.trip = get_bits(dut->st_trip, e * 10, 10);
+    x.trip = get_bits(dut->st_trip, e * kCountW, kCountW);
     x.conf = get_bits(dut->st_conf, e * 2, 2);
     x.age = get_bits(dut->st_age, e * 2, 2);
     x.synced = (dut->st_synced >> e) & 1;
-    x.count = get_bits(dut->snap, e * 10, 10);
+    x.count = get_bits(dut->snap, e * kCountW, kCountW);
     x.alloc = get_bits(dut->st_alloc, e * 8, 8);
     return x;
   }
@@ -652,7 +682,7 @@ struct Front {
     in.taken = taken;
     b.finish(in);
     int snap[kEntries];
-    for (int e = 0; e < kEntries; ++e) snap[e] = get_bits(b.dut->snap, e * 10, 10);
+    for (int e = 0; e < kEntries; ++e) snap[e] = get_bits(b.dut->snap, e * kCountW, kCountW);
     ++blocks;
 
     int areach = (cond[0] ? 1 : 0) | ((cond[1] && !(cond[0] && (actual & 1))) ? 2 : 0);
@@ -1204,7 +1234,7 @@ bool test_disable(Bench& b, uint32_t) {
   return true;
 }
 
-// counts saturate at 1023, a saturated entry does not override and trains no trip
+// counts saturate at 4095, a saturated entry does not override and trains no trip
 bool test_saturation(Bench& b, uint32_t) {
   Front f(b);
   b.train_delay = 2;
@@ -1214,9 +1244,9 @@ bool test_saturation(Bench& b, uint32_t) {
   int e = b.find_entry(l.block_pc(l.start), l.off_from(l.start));
   b.check(e >= 0 && b.dut_entry(e).conf == kConfMax, "loop not confident");
   if (e < 0) return true;
-  // a long run: the override predicts the exit at 6 and is wrong, the loop goes on past 1023
+  // a long run: the override predicts the exit at 6 and is wrong, the loop goes on past 4095
   Loop longer = l;
-  longer.trip = 1100;
+  longer.trip = 4200;
   LoopRun run = run_loop(f, longer);
   b.drain();
   b.check(run.override_wrong, "override not wrong on the longer run");
@@ -1224,12 +1254,12 @@ bool test_saturation(Bench& b, uint32_t) {
   b.check(x.trip == 6, "trip count changed by a saturated exit");
   b.check(x.conf == 0, "confidence kept after a saturated exit");
   b.check(x.count == 0, "count not cleared by the exit");
-  // a count loaded at 1023 holds there and the entry does not override even when confident
+  // a count loaded at 4095 holds there and the entry does not override even when confident
   for (int r = 0; r < 8; ++r) run_loop(f, l);
   b.drain();
   b.check(b.dut_entry(e).conf == kConfMax, "loop not confident again");
   Inputs in = b.base();
-  for (int i = 0; i < kEntries; ++i) in.counts[i] = get_bits(b.dut->snap, i * 10, 10);
+  for (int i = 0; i < kEntries; ++i) in.counts[i] = get_bits(b.dut->snap, i * kCountW, kCountW);
   in.load = true;
   in.counts[e] = kCountMax;
   b.begin(in);
@@ -1244,7 +1274,7 @@ bool test_saturation(Bench& b, uint32_t) {
   in.reach = 1;
   in.taken = 1;
   b.finish(in);
-  b.check(b.dut_entry(e).count == kCountMax, "count left 1023 on a continue");
+  b.check(b.dut_entry(e).count == kCountMax, "count left 4095 on a continue");
   return true;
 }
 
@@ -1296,7 +1326,7 @@ bool test_meet(Bench& b, uint32_t) {
   b.cycle(t);
   t = b.base();
   t.load = true;
-  for (int i = 0; i < kEntries; ++i) t.counts[i] = (i * 37) & 1023;
+  for (int i = 0; i < kEntries; ++i) t.counts[i] = (i * 37) & kCountMax;
   t.fix = true;
   t.fix_meta = seen.meta;
   t.fix_owner = b.owner;
@@ -1308,7 +1338,7 @@ bool test_meet(Bench& b, uint32_t) {
   int n = meta_slot(seen.meta, 0).count;
   b.check(a1.count == std::min(n + 1, kCountMax), "correction did not set the count");
   b.check(a1.trip == n + 1 && a1.conf == 0, "training of the exit not applied beside the correction");
-  b.check(b.dut_entry(eb).count == ((eb * 37) & 1023), "load did not set another count");
+  b.check(b.dut_entry(eb).count == ((eb * 37) & kCountMax), "load did not set another count");
 
   // fill A's set, age it down, and allocate over a way whose branch is looked up, updated,
   // loaded and corrected in the same cycle
@@ -1441,8 +1471,8 @@ bool test_fix_one_set(Bench& b, uint32_t) {
   allocate(pc_x, 1);
   int ex = b.find_entry(pc_x, 0);
   b.check(ex == 1 * kWays, "first branch not in way 0 of set 1");
-  // 255 allocations in set 2, where the two owners take each other's ways
-  for (int i = 1; i < 256; ++i) allocate(pc_fill, 1 + (i & 1));
+  // 255 allocations of different branches in set 2, where the two owners take each other's ways
+  for (int i = 1; i < 256; ++i) allocate(pc_fill + ((uint64_t)i << 16), 1 + (i & 1));
   b.check(b.dut->st_next_alloc == 0, "allocation counter has not wrapped");
   allocate(pc_y, 1);
   int ey = b.find_entry(pc_y, 0);
@@ -1542,7 +1572,7 @@ bool test_random(Bench& b, uint32_t seed) {
       if (b.chance(12)) {
         in.load = true;
         for (int e = 0; e < kEntries; ++e) {
-          in.counts[e] = b.chance(8) ? kCountMax : b.rand_int(1024);
+          in.counts[e] = b.chance(8) ? kCountMax : b.rand_int(kCountMax + 1);
         }
       }
       if (b.chance(10)) {
@@ -1556,7 +1586,7 @@ bool test_random(Bench& b, uint32_t seed) {
           m.way = e % kWays;
           m.set = e / kWays;
           m.alloc = b.model.ent[e].alloc;
-          m.count = b.rand_int(1024);
+          m.count = b.rand_int(kCountMax + 1);
           in.fix_meta = pack_meta(m, meta_slot(in.fix_meta, 1));
         }
         in.fix_owner = b.chance(4) ? owners[b.rand_int(3)] : b.owner;
@@ -1630,7 +1660,7 @@ int main(int argc, char** argv) {
   };
   int passed = 0;
   int failed = 0;
-  long cov[11] = {};
+  long cov[12] = {};
   for (const Case& item : cases) {
     Bench bench;
     bench.test = std::string(item.name);
@@ -1659,16 +1689,22 @@ int main(int argc, char** argv) {
     cov[8] += bench.model.alloc_meets_count;
     cov[9] += bench.model.train_meets_repair;
     cov[10] += bench.model.turn_meets_update;
+    cov[11] += bench.model.desyncs;
   }
   std::printf("lp cover: %ld overrides used, %ld wrong, %ld allocations, %ld repairs, %ld lookups"
-              " with both slots hit, %ld entry-cycles at 1023\n",
+              " with both slots hit, %ld entry-cycles at 4095\n",
               cov[0], cov[1], cov[2], cov[3], cov[4], cov[5]);
   std::printf("lp meets: %ld failed allocations that aged a set, %ld allocations over a valid entry,"
               " %ld allocations in a cycle with a load, correction or update, %ld trainings in a"
-              " repair cycle, %ld count updates in the cycle their entry turns\n",
-              cov[6], cov[7], cov[8], cov[9], cov[10]);
+              " repair cycle, %ld count updates in the cycle their entry turns, %ld branches that"
+              " ran uncounted and took their entry out of sync\n",
+              cov[6], cov[7], cov[8], cov[9], cov[10], cov[11]);
   if (cov[10] == 0) {
     std::printf("lp: no count update met a turn of its entry\n");
+    ++failed;
+  }
+  if (cov[11] == 0) {
+    std::printf("lp: no branch took its entry out of sync\n");
     ++failed;
   }
   std::printf("lp: %d passed, %d failed\n", passed, failed);
