@@ -14,6 +14,7 @@
 #include "gm_refmodel.h"
 #include "gm_rv.h"
 #include "gm_tb_loop.h"
+#include "gm_tb_lp_rows.h"
 #include "gm_tb_memory.h"
 #include "gm_tb_signals.h"
 #include "gm_trace.h"
@@ -127,6 +128,8 @@ struct Options {
   unsigned order_test = 0;
   bool successor_gap = false;
   unsigned held_misfetch = 0;
+  unsigned lp_status = 0;
+  std::vector<std::string> lp_gain;
 };
 
 struct Record {
@@ -343,6 +346,8 @@ struct ApbAccess {
 
 class Testbench {
   friend class LoopCheck;
+  friend class StatusCheck;
+  friend class GainRun;
 
  public:
   explicit Testbench(const Options &options);
@@ -694,6 +699,8 @@ class Testbench {
   bool prefetch_checked_ = false;
 
   std::unique_ptr<LoopCheck> loop_;
+  std::unique_ptr<StatusCheck> status_;
+  std::unique_ptr<GainRun> gain_;
 };
 
 bool parse(int argc, char **argv, Options &options);

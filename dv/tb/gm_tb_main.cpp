@@ -110,6 +110,11 @@ bool Testbench::probes_ready() {
     loop_.reset(new LoopCheck(*this));
     ready = loop_->probes() && ready;
   }
+  if (options_.lp_status) {
+    status_.reset(new StatusCheck(*this));
+    ready = status_->probes() && ready;
+  }
+  if (!options_.lp_gain.empty()) gain_.reset(new GainRun(*this, options_.lp_gain));
   return ready;
 }
 
@@ -348,6 +353,7 @@ void Testbench::sample_and_clock() {
 
   Observation seen = observe();
   if (loop_) loop_->sample();
+  if (status_) status_->sample();
   if (out_of_reset && directed()) track_advance(seen);
   if (out_of_reset && options_.owners && cycle_ > config_changed_ + 4) {
     bool hit = btb_hit_.read();
@@ -547,7 +553,11 @@ int Testbench::run() {
       fail("an assertion failed or the simulation stopped (message above)");
       break;
     }
-    if (trace_done_ && blocks_.empty() && !ser_.active && (!loop_ || loop_->finished())) break;
+    if (trace_done_ && blocks_.empty() && !ser_.active && (!loop_ || loop_->finished()) &&
+        (!status_ || status_->finished())) {
+      if (gain_ && gain_->next()) continue;
+      break;
+    }
     if (cycle_ - last_progress_ > options_.watchdog) {
       fail("watchdog: nothing committed for " + std::to_string(options_.watchdog) + " cycles (" +
            std::to_string(committed_) + " of " + std::to_string(steps_.size()) + " trace steps committed)");
@@ -681,6 +691,13 @@ void Testbench::report() {
   if (loop_) {
     std::string text = figure;
     loop_->report(text, target_met);
+    std::snprintf(figure, sizeof figure, "%s", text.c_str());
+  }
+
+  for (int part = 0; part < 2; part++) {
+    std::string text = figure;
+    if (part == 0 && status_) status_->report(text, target_met);
+    if (part == 1 && gain_) gain_->report(text, target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
 
@@ -932,6 +949,15 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--loop-exits") options.loop_exits = std::stoi(value);
     else if (key == "--loop-need") options.loop_need.push_back(value);
     else if (key == "--loop-train-delay") options.loop_train_delay = std::stoul(value);
+    else if (key == "--lp-status") options.lp_status = std::stoul(value);
+    else if (key == "--lp-gain") {
+      for (size_t start = 0; start <= value.size();) {
+        size_t comma = value.find(',', start);
+        options.lp_gain.push_back(value.substr(start, comma == std::string::npos ? std::string::npos : comma - start));
+        if (comma == std::string::npos) break;
+        start = comma + 1;
+      }
+    }
     else if (key == "--bound") {
       size_t equals = value.find('=');
       if (equals == std::string::npos) return false;

@@ -1,0 +1,324 @@
+#include "gm_tb_lp_rows.h"
+
+#include <cstdio>
+
+#include "gm_tb.h"
+
+namespace gm {
+
+namespace {
+
+constexpr unsigned kMaxDelay = 5;
+// reads and clears that must meet a pulse at the cycle where the delays put their boundary
+constexpr unsigned kMinMeetings = 20;
+const char *const kNames[2] = {"LOOP_OVERRIDES", "LOOP_WRONG"};
+const unsigned kAddresses[2] = {GM_IFU_LOOP_OVERRIDES, GM_IFU_LOOP_WRONG};
+
+unsigned ones(uint64_t value) { return unsigned(__builtin_popcountll(value)); }
+
+}  // namespace
+
+StatusCheck::StatusCheck(Testbench &bench) : bench_(bench) {}
+
+bool StatusCheck::probes() {
+  pulse_[0] = Probe("TOP.gm_ifu.u_lp.gm_lp_stat_ovr");
+  pulse_[1] = Probe("TOP.gm_ifu.u_lp.gm_lp_stat_wrong");
+  ready_ = true;
+  for (const Probe *probe : {&pulse_[0], &pulse_[1], &bench_.training_queue_}) {
+    if (probe->found()) continue;
+    bench_.fail("observation point " + probe->path() + " is missing");
+    ready_ = false;
+  }
+  return ready_;
+}
+
+uint64_t StatusCheck::pulses(unsigned reg, int64_t cycle) const {
+  const std::vector<uint64_t> &totals = totals_[reg];
+  if (cycle < 0 || totals.empty()) return 0;
+  if (uint64_t(cycle) >= totals.size()) return totals.back();
+  return totals[size_t(cycle)];
+}
+
+void StatusCheck::queue(unsigned reg, bool clear) {
+  ApbAccess access;
+  access.address = kAddresses[reg];
+  access.write = clear;
+  access.data = 0;
+  access.what = kNames[reg];
+  access.check = [this, reg, clear](uint32_t value) -> std::string {
+    Access done;
+    done.cycle = bench_.cycle_;
+    done.reg = reg;
+    done.clear = clear;
+    done.value = value;
+    accesses_.push_back(done);
+    return "";
+  };
+  bench_.apb_queue_.push_back(access);
+}
+
+void StatusCheck::sample() {
+  if (!ready_ || bench_.cycle_ < bench_.reset_release_) return;
+  for (unsigned reg = 0; reg < 2; reg++) {
+    std::vector<uint64_t> &totals = totals_[reg];
+    uint64_t last = totals.empty() ? 0 : totals.back();
+    totals.resize(bench_.cycle_ + 1, last);
+    totals[bench_.cycle_] = last + ones(pulse_[reg].read());
+  }
+
+  // accesses with gaps of 0 to N cycles, so that they meet the pulses at every phase
+  if (bench_.trace_done_ || final_state_ || !bench_.apb_queue_.empty() || bench_.apb_busy_ ||
+      bench_.want_synthetic_ser_ || bench_.cycle_ < next_access_)
+    return;
+  unsigned choice = bench_.random_.range(0, 99);
+  unsigned reg = bench_.random_.range(0, 1);
+  if (choice < 45) {
+    queue(reg, false);
+  } else if (choice < 70) {
+    queue(reg, true);
+  } else if (choice < 85) {
+    queue(reg, false);
+    queue(reg, true);
+  } else if (choice < 93) {
+    queue(reg, true);
+    queue(reg, false);
+  } else {
+    // an access to another register between them
+    ApbAccess other;
+    other.address = choice < 97 ? kRegStatus : 0x024;
+    other.write = choice >= 97;
+    other.what = "another register";
+    bench_.apb_queue_.push_back(other);
+    other_accesses_++;
+  }
+  next_access_ = bench_.cycle_ + bench_.random_.range(0, bench_.options_.lp_status);
+}
+
+// the registers are read once more after the training queue has drained and the pulses have stopped
+bool StatusCheck::finished() {
+  if (!ready_) return true;
+  switch (final_state_) {
+    case 0: {
+      int64_t now = int64_t(bench_.cycle_);
+      bool pulsing = pulses(0, now) != pulses(0, now - 32) || pulses(1, now) != pulses(1, now - 32);
+      if (bench_.training_queue_.read() || pulsing) quiet_since_ = bench_.cycle_;
+      if (bench_.cycle_ < quiet_since_ + 16 || !bench_.apb_queue_.empty() || bench_.apb_busy_) return false;
+      queue(0, false);
+      queue(1, false);
+      final_state_ = 1;
+      return false;
+    }
+    case 1:
+      if (!bench_.apb_queue_.empty() || bench_.apb_busy_) return false;
+      final_state_ = 2;
+      return true;
+    default:
+      return true;
+  }
+}
+
+// a pulse seen at gm_lp in cycle t is in a read completed in cycle r when t <= r - read_delay, and is
+// removed by a clear completed in cycle c when t <= c - clear_delay
+uint64_t StatusCheck::expected(const Access &read, uint64_t cleared, unsigned read_delay, unsigned clear_delay) const {
+  uint64_t seen = pulses(read.reg, int64_t(read.cycle) - int64_t(read_delay));
+  uint64_t gone = cleared ? pulses(read.reg, int64_t(cleared) - int64_t(clear_delay)) : 0;
+  return seen > gone ? seen - gone : 0;
+}
+
+unsigned StatusCheck::mismatches(unsigned read_delay, unsigned clear_delay, std::string &first) const {
+  uint64_t cleared[2] = {0, 0};
+  unsigned count = 0;
+  for (const Access &access : accesses_) {
+    if (access.clear) {
+      cleared[access.reg] = access.cycle;
+      continue;
+    }
+    uint64_t want = expected(access, cleared[access.reg], read_delay, clear_delay);
+    if (access.value == want) continue;
+    if (!count) {
+      char text[300];
+      std::snprintf(text, sizeof text,
+                    "%s reads %u in cycle %llu, the pulses at gm_lp since %s give %llu (read delay %u, clear delay %u)",
+                    kNames[access.reg], access.value, (unsigned long long)access.cycle,
+                    cleared[access.reg] ? ("the clear in cycle " + std::to_string(cleared[access.reg])).c_str()
+                                        : "reset",
+                    (unsigned long long)want, read_delay, clear_delay);
+      first = text;
+    }
+    count++;
+  }
+  return count;
+}
+
+void StatusCheck::report(std::string &text, bool &met) {
+  if (!ready_) {
+    met = false;
+    return;
+  }
+  uint64_t reads = 0, clears = 0;
+  for (const Access &access : accesses_) (access.clear ? clears : reads)++;
+  uint64_t total[2] = {pulses(0, int64_t(bench_.cycle_)), pulses(1, int64_t(bench_.cycle_))};
+
+  // every pair of delays that explains every read
+  std::vector<std::pair<unsigned, unsigned>> fits;
+  unsigned best = ~0u;
+  std::string best_text;
+  for (unsigned read_delay = 0; read_delay <= kMaxDelay; read_delay++) {
+    for (unsigned clear_delay = 0; clear_delay <= kMaxDelay; clear_delay++) {
+      std::string first;
+      unsigned wrong = mismatches(read_delay, clear_delay, first);
+      if (!wrong) fits.push_back({read_delay, clear_delay});
+      if (wrong < best) {
+        best = wrong;
+        best_text = first + ", " + std::to_string(wrong) + " of " + std::to_string(reads) + " reads differ";
+      }
+    }
+  }
+  std::string pairs;
+  for (const auto &fit : fits)
+    pairs += (pairs.empty() ? "" : ", ") + std::to_string(fit.first) + "/" + std::to_string(fit.second);
+
+  // reads and clears with a pulse at their own cycle at gm_lp, and at the boundary of the pair found
+  uint64_t reads_same = 0, clears_same = 0, reads_meet = 0, clears_meet = 0;
+  for (const Access &access : accesses_) {
+    int64_t cycle = int64_t(access.cycle);
+    bool same = pulses(access.reg, cycle) != pulses(access.reg, cycle - 1);
+    (access.clear ? clears_same : reads_same) += same;
+    if (fits.size() != 1) continue;
+    int64_t boundary = cycle - int64_t(access.clear ? fits[0].second : fits[0].first);
+    bool meet = pulses(access.reg, boundary + 1) != pulses(access.reg, boundary - 1);
+    (access.clear ? clears_meet : reads_meet) += meet;
+  }
+
+  uint32_t final_value[2] = {0, 0};
+  bool final_seen[2] = {false, false};
+  for (auto access = accesses_.rbegin(); access != accesses_.rend(); ++access) {
+    if (access->clear || final_seen[access->reg]) continue;
+    final_value[access->reg] = access->value;
+    final_seen[access->reg] = true;
+  }
+
+  std::fprintf(stderr,
+               "%s: status registers: %llu override and %llu wrong pulses at gm_lp, %llu reads and %llu clears "
+               "(%llu and %llu with a pulse at gm_lp in their own cycle, %llu and %llu with one at the boundary of the "
+               "delays found), %llu accesses to other registers, final reads %u and %u; read/clear delays that "
+               "explain every read: %s\n",
+               bench_.options_.name.c_str(), (unsigned long long)total[0], (unsigned long long)total[1],
+               (unsigned long long)reads, (unsigned long long)clears, (unsigned long long)reads_same,
+               (unsigned long long)clears_same, (unsigned long long)reads_meet, (unsigned long long)clears_meet,
+               (unsigned long long)other_accesses_, final_value[0], final_value[1], pairs.empty() ? "none" : pairs.c_str());
+
+  if (final_state_ != 2) bench_.fail("LOOP_OVERRIDES and LOOP_WRONG were not read at the end of the run");
+  if (!total[0] || !total[1]) bench_.fail("the loop predictor gave no override or no wrong override");
+  if (fits.empty()) bench_.fail("no one pair of read and clear delays explains every read: " + best_text);
+  else if (fits.size() > 1) bench_.fail("the reads and clears did not meet enough pulses to fix the delays (" + pairs + ")");
+  else if (reads_meet < kMinMeetings || clears_meet < kMinMeetings)
+    bench_.fail("only " + std::to_string(reads_meet) + " reads and " + std::to_string(clears_meet) +
+                " clears met a pulse at their boundary (at least " + std::to_string(kMinMeetings) + " each)");
+
+  char figure[300];
+  std::snprintf(figure, sizeof figure,
+                "%s%llu reads and %llu clears of LOOP_OVERRIDES and LOOP_WRONG against %llu and %llu status pulses, "
+                "read/clear delay %s",
+                text.empty() ? "" : "; ", (unsigned long long)reads, (unsigned long long)clears,
+                (unsigned long long)total[0], (unsigned long long)total[1], pairs.empty() ? "none" : pairs.c_str());
+  text += figure;
+  (void)met;
+}
+
+GainRun::GainRun(Testbench &bench, const std::vector<std::string> &programs) : bench_(bench) {
+  const Options &options = bench.options_;
+  std::string elf_dir = options.elf.substr(0, options.elf.rfind('/') + 1);
+  std::string trace_dir = options.trace.substr(0, options.trace.rfind('/') + 1);
+  std::string own = options.elf.substr(elf_dir.size());
+  if (own.size() > 4 && own.compare(own.size() - 4, 4, ".elf") == 0) own.resize(own.size() - 4);
+  std::vector<std::string> names = {own};
+  names.insert(names.end(), programs.begin(), programs.end());
+  for (const std::string &name : names) {
+    for (int off = 0; off < 2; off++) {
+      Phase phase;
+      phase.program = name;
+      phase.elf = phases_.empty() ? options.elf : elf_dir + name + ".elf";
+      phase.trace = phases_.empty() ? options.trace : trace_dir + name + ".trace";
+      phase.lp_off = off;
+      phases_.push_back(phase);
+    }
+  }
+}
+
+void GainRun::mark() {
+  start_mispredicts_ = bench_.conditional_mispredicts_;
+  start_conditionals_ = bench_.committed_conditionals_;
+  start_instructions_ = bench_.committed_instructions_;
+  start_cycle_ = bench_.cycle_;
+}
+
+// the program just run is measured, and the next one starts from a reset
+bool GainRun::next() {
+  Phase &phase = phases_[current_];
+  phase.mispredicts = bench_.conditional_mispredicts_ - start_mispredicts_;
+  phase.conditionals = bench_.committed_conditionals_ - start_conditionals_;
+  phase.instructions = bench_.committed_instructions_ - start_instructions_;
+  phase.cycles = bench_.cycle_ - start_cycle_;
+  current_++;
+  if (current_ >= phases_.size()) return false;
+
+  const Phase &upcoming = phases_[current_];
+  std::string error;
+  std::vector<Step> steps;
+  if (!read_trace(upcoming.trace, steps, error) || steps.empty()) {
+    bench_.fail("cannot run " + upcoming.program + ": " + (error.empty() ? "empty trace" : error));
+    return false;
+  }
+  bench_.original_ = Image();
+  if (!bench_.original_.load_elf(upcoming.elf, error)) {
+    bench_.fail("cannot run " + upcoming.program + ": " + error);
+    return false;
+  }
+  bench_.options_.elf = upcoming.elf;
+  bench_.options_.trace = upcoming.trace;
+  bench_.options_.lp_off = upcoming.lp_off;
+  bench_.steps_ = steps;
+  bench_.hard_reset(5);
+  mark();
+  return true;
+}
+
+void GainRun::report(std::string &text, bool &met) {
+  uint64_t sum[2] = {0, 0}, conditionals[2] = {0, 0};
+  std::string programs;
+  for (size_t i = 0; i + 1 < phases_.size(); i += 2) {
+    const Phase &on = phases_[i];
+    const Phase &off = phases_[i + 1];
+    bool ran = i + 1 < current_;
+    std::fprintf(stderr,
+                 "%s: %s: %s\n", bench_.options_.name.c_str(), on.program.c_str(),
+                 ran ? ("LP_EN set " + std::to_string(on.mispredicts) + " of " + std::to_string(on.conditionals) +
+                        " conditional branches mispredicted (" + std::to_string(on.instructions) + " instructions, " +
+                        std::to_string(on.cycles) + " cycles), LP_EN cleared " + std::to_string(off.mispredicts) +
+                        " of " + std::to_string(off.conditionals) + " (" + std::to_string(off.cycles) + " cycles)")
+                           .c_str()
+                     : "not run to the end");
+    if (!ran) continue;
+    if (!on.conditionals || on.conditionals != off.conditionals)
+      bench_.fail(on.program + " committed " + std::to_string(on.conditionals) + " conditional branches with LP_EN set and " +
+                  std::to_string(off.conditionals) + " with it cleared");
+    sum[0] += on.mispredicts;
+    sum[1] += off.mispredicts;
+    conditionals[0] += on.conditionals;
+    conditionals[1] += off.conditionals;
+    programs += (programs.empty() ? "" : ", ") + on.program + " " + std::to_string(on.mispredicts) + "/" +
+                std::to_string(off.mispredicts);
+  }
+  if (current_ < phases_.size()) bench_.fail("only " + std::to_string(current_) + " of " +
+                                             std::to_string(phases_.size()) + " program runs ended");
+  char figure[600];
+  std::snprintf(figure, sizeof figure,
+                "%sconditional mispredicts with LP_EN set %llu, cleared %llu, over %llu conditional branches (%s)",
+                text.empty() ? "" : "; ", (unsigned long long)sum[0], (unsigned long long)sum[1],
+                (unsigned long long)conditionals[0], programs.c_str());
+  text += figure;
+  if (sum[0] >= sum[1]) met = false;
+}
+
+}  // namespace gm
