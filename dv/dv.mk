@@ -15,7 +15,7 @@ DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolle
   btb_stride btb_skew switch_cycle switch_aligned restart_kinds restart_misfetch restart_fence restart_random \
   refetch_fault straight vm_itlb_churn ras_fill ras_fill_small ras_fill_large lp_counted lp_counted_multi \
   lp_two_close lp_diff_start lp_replace lp_owners \
-  restart_misfetch_dense order_misfetch rest_misfetch return_chain lp_flush
+  restart_misfetch_dense order_misfetch rest_misfetch return_chain lp_flush lp_status loop_counts
 DV_C_PROGRAMS := calls rvc_dense quicksort hash_table bytecode huffman graph_search tokenizer long_history \
   deep_recursion
 DV_PROGRAMS := $(DV_ASM_PROGRAMS) $(DV_C_PROGRAMS)
