@@ -338,6 +338,48 @@ row that names an event with ``--loop-need`` fails when the event never happened
      - FLUSH.LP written once the loops of ``lp_flush`` are warm (``--lp-flush-phase``)
      - ``lp_flush_warm``, ``lp_flush_warm_off``
 
+Loop predictor status registers and gain
+----------------------------------------
+
+With ``--lp-status N`` the testbench reads and clears LOOP_OVERRIDES and LOOP_WRONG with gaps of 0
+to N cycles between accesses, with reads of STATUS and clears of MISFETCHES among them, and counts
+the pulses on ``gm_lp_stat_ovr`` and ``gm_lp_stat_wrong`` in every cycle. The specification does
+not say in which cycle an increment counts when it meets a read or a clear of its register, so
+the check accepts one fixed pair of delays from a pulse at ``gm_lp`` to the register. A pulse in
+cycle t is in a read completed in cycle r when t is at most r minus the read delay, and a clear
+completed in cycle c removes it when t is at most c minus the clear delay. Both delays may be 0 to
+5 cycles. The row fails unless exactly one pair explains every read of the run, including the
+reads after the training queue has drained, and unless at least 20 reads and 20 clears meet a
+pulse at the boundary that the pair gives them. A single pair for the whole run means that no
+count is lost or counted twice at a read or a clear. The status rows do not run ``--loop-check``,
+whose reads expect the totals since reset.
+
+With ``--lp-gain`` the testbench runs the row's program and then each program named, every one
+from a reset, once with LP_EN set and once with it cleared. It counts the mispredicts of
+conditional branches presented on the resolve port, and the row fails unless their sum is lower
+with LP_EN set. ``lp_gain_loop_programs`` runs ``loops`` and ``loop_counts``, the programs of the
+``make accuracy`` set whose conditional branches close loops of fixed trip counts. The other
+programs of the set run loops whose trip count changes from call to call (``long_history``) or
+loops that exit only a few times (``bw_loop``, ``quicksort``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Row
+     - Case
+   * - ``lp_status_counters``
+     - accesses 0 to 7 cycles apart on ``lp_status``, whose two short loops are overridden at nearly
+       every block and mispredicted by the override once every eighth pass
+   * - ``lp_status_counters_small``
+     - the same at the small build with decode stalls, refetches and gaps of 0 to 3 cycles
+   * - ``lp_status_counters_owner_changes``
+     - the same while serializing commits change the owner and the table enables
+   * - ``lp_status_counters_apb_changes``
+     - the same while LP_EN, POLICY and the flushes, FLUSH.LP among them, change under traffic
+   * - ``lp_gain_loop_programs``
+     - ``loops`` and ``loop_counts`` with LP_EN set and cleared
+
 Partitioning and valid checks
 -----------------------------
 
