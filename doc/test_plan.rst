@@ -374,7 +374,8 @@ loops that exit only a few times (``bw_loop``, ``quicksort``).
    * - ``lp_status_counters_small``
      - the same at the small build with decode stalls, refetches and gaps of 0 to 3 cycles
    * - ``lp_status_counters_owner_changes``
-     - the same while serializing commits change the owner and the table enables
+     - the same with decode stalls while serializing commits change the owner, the table enables and
+       the flushes about every 250 cycles
    * - ``lp_status_counters_apb_changes``
      - the same while LP_EN, POLICY and the flushes, FLUSH.LP among them, change under traffic
    * - ``lp_gain_loop_programs``
