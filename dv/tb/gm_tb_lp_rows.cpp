@@ -63,7 +63,9 @@ void StatusCheck::sample() {
     std::vector<uint64_t> &totals = totals_[reg];
     uint64_t last = totals.empty() ? 0 : totals.back();
     totals.resize(bench_.cycle_ + 1, last);
-    totals[bench_.cycle_] = last + ones(pulse_[reg].read());
+    unsigned count = ones(pulse_[reg].read());
+    totals[bench_.cycle_] = last + count;
+    doubles_[reg] += count == 2;
   }
 
   // accesses with gaps of 0 to N cycles, so that they meet the pulses at every phase
@@ -199,12 +201,13 @@ void StatusCheck::report(std::string &text, bool &met) {
   }
 
   std::fprintf(stderr,
-               "%s: status registers: %llu override and %llu wrong pulses at gm_lp, %llu reads and %llu clears "
+               "%s: status registers: %llu override and %llu wrong pulses at gm_lp (%llu and %llu cycles with two), "
+               "%llu reads and %llu clears "
                "(%llu and %llu with a pulse at gm_lp in their own cycle, %llu and %llu with one at the boundary of the "
                "delays found), %llu accesses to other registers, final reads %u and %u; read/clear delays that "
                "explain every read: %s\n",
                bench_.options_.name.c_str(), (unsigned long long)total[0], (unsigned long long)total[1],
-               (unsigned long long)reads, (unsigned long long)clears, (unsigned long long)reads_same,
+               (unsigned long long)doubles_[0], (unsigned long long)doubles_[1], (unsigned long long)reads, (unsigned long long)clears, (unsigned long long)reads_same,
                (unsigned long long)clears_same, (unsigned long long)reads_meet, (unsigned long long)clears_meet,
                (unsigned long long)other_accesses_, final_value[0], final_value[1], pairs.empty() ? "none" : pairs.c_str());
 

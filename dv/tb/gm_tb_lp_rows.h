@@ -41,6 +41,8 @@ class StatusCheck {
   unsigned final_state_ = 0;
   uint64_t quiet_since_ = 0;
   uint64_t other_accesses_ = 0;
+  // cycles with a pulse for both slots
+  uint64_t doubles_[2] = {0, 0};
 };
 
 // the program set's loop programs run with LP_EN set and cleared, each from a reset, and the
