@@ -343,16 +343,16 @@ Loop predictor status registers and gain
 
 With ``--lp-status N`` the testbench reads and clears LOOP_OVERRIDES and LOOP_WRONG with gaps of 0
 to N cycles between accesses, with reads of STATUS and clears of MISFETCHES among them, and counts
-the pulses on ``gm_lp_stat_ovr`` and ``gm_lp_stat_wrong`` in every cycle. The specification does
-not say in which cycle an increment counts when it meets a read or a clear of its register, so
-the check accepts one fixed pair of delays from a pulse at ``gm_lp`` to the register. A pulse in
-cycle t is in a read completed in cycle r when t is at most r minus the read delay, and a clear
-completed in cycle c removes it when t is at most c minus the clear delay. Both delays may be 0 to
-5 cycles. The row fails unless exactly one pair explains every read of the run, including the
-reads after the training queue has drained, and unless at least 20 reads and 20 clears meet a
-pulse at the boundary that the pair gives them. A single pair for the whole run means that no
-count is lost or counted twice at a read or a clear. The status rows do not run ``--loop-check``,
-whose reads expect the totals since reset.
+the pulses on ``gm_lp_stat_ovr`` and ``gm_lp_stat_wrong`` in every cycle. A pulse must come in a
+cycle in which ``gm_lp`` takes a record from the training queue, because the specification counts a
+record in that cycle. Every read must then equal the pulses since the last clear of its register,
+with the pulses of the read's own access cycle counted and those of a clear's own access cycle kept
+after the clear, so that no count is lost or counted twice at a read or a clear. The final reads
+come after the training queue has drained. The row fails unless at least 20 reads and 20 clears meet
+a pulse in their own access cycle and as many in the cycle before. For a failing run the testbench
+also prints every pair of fixed delays, from a pulse to the read and to the clear, that would explain
+all the reads. The status rows do not run ``--loop-check``, whose reads expect the totals since
+reset. The saturation at 0xFFFFFFFF is not reached by any row.
 
 With ``--lp-gain`` the testbench runs the row's program and then each program named, every one
 from a reset, once with LP_EN set and once with it cleared. It counts the mispredicts of
@@ -373,9 +373,9 @@ loops that exit only a few times (``bw_loop``, ``quicksort``).
        every block and mispredicted by the override once every eighth pass
    * - ``lp_status_counters_small``
      - the same at the small build with decode stalls, refetches and gaps of 0 to 3 cycles
-   * - ``lp_status_counters_owner_changes``
-     - the same with decode stalls while serializing commits change the owner, the table enables and
-       the flushes about every 250 cycles
+   * - ``lp_status_counters_context_changes``
+     - the same with decode stalls and PART_EN set while serializing commits change CTX, the table
+       enables and the flushes about every 250 cycles
    * - ``lp_status_counters_apb_changes``
      - the same while LP_EN, POLICY and the flushes, FLUSH.LP among them, change under traffic
    * - ``lp_gain_loop_programs``

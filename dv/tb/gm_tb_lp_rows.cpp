@@ -9,7 +9,11 @@ namespace gm {
 namespace {
 
 constexpr unsigned kMaxDelay = 5;
-// reads and clears that must meet a pulse at the cycle where the delays put their boundary
+// the specification's rule: a read includes the slots taken in its own access cycle, and a clear
+// leaves the count at them
+constexpr unsigned kReadDelay = 0;
+constexpr unsigned kClearDelay = 1;
+// reads and clears that must meet a pulse in their own cycle and in the cycle before
 constexpr unsigned kMinMeetings = 20;
 const char *const kNames[2] = {"LOOP_OVERRIDES", "LOOP_WRONG"};
 const unsigned kAddresses[2] = {GM_IFU_LOOP_OVERRIDES, GM_IFU_LOOP_WRONG};
@@ -23,8 +27,10 @@ StatusCheck::StatusCheck(Testbench &bench) : bench_(bench) {}
 bool StatusCheck::probes() {
   pulse_[0] = Probe("TOP.gm_ifu.u_lp.gm_lp_stat_ovr");
   pulse_[1] = Probe("TOP.gm_ifu.u_lp.gm_lp_stat_wrong");
+  take_valid_ = Probe("TOP.gm_ifu.u_lp.gm_ghm_trn_lp_valid");
+  take_ready_ = Probe("TOP.gm_ifu.u_lp.gm_lp_trn_ready");
   ready_ = true;
-  for (const Probe *probe : {&pulse_[0], &pulse_[1], &bench_.training_queue_}) {
+  for (const Probe *probe : {&pulse_[0], &pulse_[1], &take_valid_, &take_ready_, &bench_.training_queue_}) {
     if (probe->found()) continue;
     bench_.fail("observation point " + probe->path() + " is missing");
     ready_ = false;
@@ -59,6 +65,9 @@ void StatusCheck::queue(unsigned reg, bool clear) {
 
 void StatusCheck::sample() {
   if (!ready_ || bench_.cycle_ < bench_.reset_release_) return;
+  // a record is counted in the cycle the loop predictor takes it
+  bool taken = take_valid_.read() && take_ready_.read();
+  untaken_ += !taken && (pulse_[0].read() || pulse_[1].read());
   for (unsigned reg = 0; reg < 2; reg++) {
     std::vector<uint64_t> &totals = totals_[reg];
     uint64_t last = totals.empty() ? 0 : totals.back();
@@ -161,35 +170,27 @@ void StatusCheck::report(std::string &text, bool &met) {
   for (const Access &access : accesses_) (access.clear ? clears : reads)++;
   uint64_t total[2] = {pulses(0, int64_t(bench_.cycle_)), pulses(1, int64_t(bench_.cycle_))};
 
-  // every pair of delays that explains every read
+  // the specified rule, and for the log every pair of delays that explains every read
+  std::string specified;
+  unsigned wrong = mismatches(kReadDelay, kClearDelay, specified);
   std::vector<std::pair<unsigned, unsigned>> fits;
-  unsigned best = ~0u;
-  std::string best_text;
   for (unsigned read_delay = 0; read_delay <= kMaxDelay; read_delay++) {
     for (unsigned clear_delay = 0; clear_delay <= kMaxDelay; clear_delay++) {
       std::string first;
-      unsigned wrong = mismatches(read_delay, clear_delay, first);
-      if (!wrong) fits.push_back({read_delay, clear_delay});
-      if (wrong < best) {
-        best = wrong;
-        best_text = first + ", " + std::to_string(wrong) + " of " + std::to_string(reads) + " reads differ";
-      }
+      if (!mismatches(read_delay, clear_delay, first)) fits.push_back({read_delay, clear_delay});
     }
   }
   std::string pairs;
   for (const auto &fit : fits)
     pairs += (pairs.empty() ? "" : ", ") + std::to_string(fit.first) + "/" + std::to_string(fit.second);
 
-  // reads and clears with a pulse at their own cycle at gm_lp, and at the boundary of the pair found
-  uint64_t reads_same = 0, clears_same = 0, reads_meet = 0, clears_meet = 0;
+  // reads and clears with a pulse in their own cycle, the cycle that decides the rule, and with one
+  // in the cycle before, which both must count
+  uint64_t reads_same = 0, clears_same = 0, reads_before = 0, clears_before = 0;
   for (const Access &access : accesses_) {
     int64_t cycle = int64_t(access.cycle);
-    bool same = pulses(access.reg, cycle) != pulses(access.reg, cycle - 1);
-    (access.clear ? clears_same : reads_same) += same;
-    if (fits.size() != 1) continue;
-    int64_t boundary = cycle - int64_t(access.clear ? fits[0].second : fits[0].first);
-    bool meet = pulses(access.reg, boundary + 1) != pulses(access.reg, boundary - 1);
-    (access.clear ? clears_meet : reads_meet) += meet;
+    (access.clear ? clears_same : reads_same) += pulses(access.reg, cycle) != pulses(access.reg, cycle - 1);
+    (access.clear ? clears_before : reads_before) += pulses(access.reg, cycle - 1) != pulses(access.reg, cycle - 2);
   }
 
   uint32_t final_value[2] = {0, 0};
@@ -203,28 +204,33 @@ void StatusCheck::report(std::string &text, bool &met) {
   std::fprintf(stderr,
                "%s: status registers: %llu override and %llu wrong pulses at gm_lp (%llu and %llu cycles with two), "
                "%llu reads and %llu clears "
-               "(%llu and %llu with a pulse at gm_lp in their own cycle, %llu and %llu with one at the boundary of the "
-               "delays found), %llu accesses to other registers, final reads %u and %u; read/clear delays that "
-               "explain every read: %s\n",
+               "(%llu and %llu with a pulse at gm_lp in their own cycle, %llu and %llu with one in the cycle before), "
+               "%llu accesses to other registers, final reads %u and %u, %llu pulses outside a record take; "
+               "read/clear delays that explain every read: %s\n",
                bench_.options_.name.c_str(), (unsigned long long)total[0], (unsigned long long)total[1],
                (unsigned long long)doubles_[0], (unsigned long long)doubles_[1], (unsigned long long)reads, (unsigned long long)clears, (unsigned long long)reads_same,
-               (unsigned long long)clears_same, (unsigned long long)reads_meet, (unsigned long long)clears_meet,
-               (unsigned long long)other_accesses_, final_value[0], final_value[1], pairs.empty() ? "none" : pairs.c_str());
+               (unsigned long long)clears_same, (unsigned long long)reads_before, (unsigned long long)clears_before,
+               (unsigned long long)other_accesses_, final_value[0], final_value[1], (unsigned long long)untaken_,
+               pairs.empty() ? "none" : pairs.c_str());
 
   if (final_state_ != 2) bench_.fail("LOOP_OVERRIDES and LOOP_WRONG were not read at the end of the run");
   if (!total[0] || !total[1]) bench_.fail("the loop predictor gave no override or no wrong override");
-  if (fits.empty()) bench_.fail("no one pair of read and clear delays explains every read: " + best_text);
-  else if (fits.size() > 1) bench_.fail("the reads and clears did not meet enough pulses to fix the delays (" + pairs + ")");
-  else if (reads_meet < kMinMeetings || clears_meet < kMinMeetings)
-    bench_.fail("only " + std::to_string(reads_meet) + " reads and " + std::to_string(clears_meet) +
-                " clears met a pulse at their boundary (at least " + std::to_string(kMinMeetings) + " each)");
+  if (untaken_) bench_.fail(std::to_string(untaken_) + " status pulses in cycles in which gm_lp took no record");
+  if (wrong)
+    bench_.fail(specified + ", " + std::to_string(wrong) + " of " + std::to_string(reads) +
+                " reads differ; delays that explain every read: " + (pairs.empty() ? "none" : pairs));
+  if (reads_same < kMinMeetings || clears_same < kMinMeetings || reads_before < kMinMeetings ||
+      clears_before < kMinMeetings)
+    bench_.fail("too few accesses met a pulse in their own cycle or the cycle before (" + std::to_string(reads_same) +
+                ", " + std::to_string(clears_same) + ", " + std::to_string(reads_before) + ", " +
+                std::to_string(clears_before) + ", at least " + std::to_string(kMinMeetings) + " each)");
 
   char figure[300];
   std::snprintf(figure, sizeof figure,
                 "%s%llu reads and %llu clears of LOOP_OVERRIDES and LOOP_WRONG against %llu and %llu status pulses, "
-                "read/clear delay %s",
+                "%u reads differ from the specified count",
                 text.empty() ? "" : "; ", (unsigned long long)reads, (unsigned long long)clears,
-                (unsigned long long)total[0], (unsigned long long)total[1], pairs.empty() ? "none" : pairs.c_str());
+                (unsigned long long)total[0], (unsigned long long)total[1], wrong);
   text += figure;
   (void)met;
 }

@@ -34,6 +34,7 @@ class StatusCheck {
   Testbench &bench_;
   bool ready_ = false;
   Probe pulse_[2];
+  Probe take_valid_, take_ready_;
   // pulses of each register up to and including a cycle
   std::vector<uint64_t> totals_[2];
   std::vector<Access> accesses_;
@@ -43,6 +44,8 @@ class StatusCheck {
   uint64_t other_accesses_ = 0;
   // cycles with a pulse for both slots
   uint64_t doubles_[2] = {0, 0};
+  // pulses in a cycle in which gm_lp takes no record
+  uint64_t untaken_ = 0;
 };
 
 // the program set's loop programs run with LP_EN set and cleared, each from a reset, and the
