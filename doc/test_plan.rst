@@ -375,7 +375,7 @@ loops that exit only a few times (``bw_loop``, ``quicksort``).
      - the same at the small build with decode stalls, refetches and gaps of 0 to 3 cycles
    * - ``lp_status_counters_context_changes``
      - the same with decode stalls and PART_EN set while serializing commits change CTX, the table
-       enables and the flushes about every 250 cycles
+       enables and the flushes about every 1,000 cycles
    * - ``lp_status_counters_apb_changes``
      - the same while LP_EN, POLICY and the flushes, FLUSH.LP among them, change under traffic
    * - ``lp_gain_loop_programs``

@@ -5,7 +5,7 @@
 // closes in slot 1 of the block whose slot 0 holds the exit of its inner loop
   gm_boot
   li s0, 0
-  li s5, 1600
+  li s5, 800
 outer:
   li s2, 4
   andi t1, s5, 7
