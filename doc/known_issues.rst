@@ -63,6 +63,8 @@ not rows of the test list.
      - The speculative count saturates at 1,023 and a saturated entry is never confident, so such a loop is never overridden (``lp_flush_warm``).
    * - Loop correction after a serializing commit in the testbench's model
      - The model reaches the branches before the serializing instruction in the not-taken direction, where the specification takes the resolved or else the predicted direction. The two agree on every path that reaches the serializing instruction, but injected serializing commits at random offsets were not run to show it.
+   * - ``lp_status`` of 1,600 passes with ``--owners --apb-changes 4 --stall 100 --lp-status 7``, seed 262
+     - The owner check of ``--owners`` failed on the jump of the program's exit loop (0x800000e4), predicted to itself under the owner in effect, which the check counts as a target that owner never trained. The jump is the last step of the trace, whose target the check cannot take from a next step, and is otherwise reached only on wrong paths after the outer loop's back edge is predicted not taken. The status check keeps the run going after the trace to read the registers, so the front end met the jump again. How the entry was written (the commit of the last step or a correction of a wrong-path block) was not traced. The status rows change CTX with PART_EN set in place of ``--owners``.
    * - ``restart_random`` with the warm-misfetch check (``--no-warm-misfetch``), seed 151
      - 36 misfetches on warm code with the BTB training pipeline, 68 on the RTL before it (the 15 given earlier were on an older RTL). Nearly all are BTB misses of blocks reached by a taken branch whose entry had been evicted (97 of 138 misses in rows where the block had been trained). The busiest sets hold three blocks for two entries, because a row depends only on the block three back and older path and a column only on two address bits of the two blocks before it, so every block that can follow the same history shares one pair of entries. More entries per set or the previous block's address in the index would be needed, and reversing the low address bits in way 1's index did not help. No instruction is lost or repeated.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
