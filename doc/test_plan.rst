@@ -360,7 +360,9 @@ conditional branches presented on the resolve port, and the row fails unless the
 with LP_EN set. ``lp_gain_loop_programs`` runs ``loops`` and ``loop_counts``, the programs of the
 ``make accuracy`` set whose conditional branches close loops of fixed trip counts. The other
 programs of the set run loops whose trip count changes from call to call (``long_history``) or
-loops that exit only a few times (``bw_loop``, ``quicksort``).
+loops that exit only a few times (``bw_loop``, ``quicksort``). The row simulates about 172,000
+cycles, the most of any loop row, and took 236 s and 571 s on the shared machine, against the
+600 s limit of a row.
 
 .. list-table::
    :header-rows: 1
