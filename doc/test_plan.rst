@@ -408,6 +408,50 @@ and the loop counts are compared with the models as in every other row.
      - a block that advances from final selection with both BTB ways matching its start
        (``gm_iag_way_hit`` equal to 3)
      - ``finding_both_btb_ways_small``
+Loop predictor status registers and gain
+----------------------------------------
+
+With ``--lp-status N`` the testbench reads and clears LOOP_OVERRIDES and LOOP_WRONG with gaps of 0
+to N cycles between accesses, with reads of STATUS and clears of MISFETCHES among them, and counts
+the pulses on ``gm_lp_stat_ovr`` and ``gm_lp_stat_wrong`` in every cycle. A pulse must come in a
+cycle in which ``gm_lp`` takes a record from the training queue, because the specification counts a
+record in that cycle. Every read must then equal the pulses since the last clear of its register,
+with the pulses of the read's own access cycle counted and those of a clear's own access cycle kept
+after the clear, so that no count is lost or counted twice at a read or a clear. The final reads
+come after the training queue has drained. The row fails unless at least 20 reads and 20 clears meet
+a pulse in their own access cycle and as many in the cycle before. For a failing run the testbench
+also prints every pair of fixed delays, from a pulse to the read and to the clear, that would explain
+all the reads. The status rows do not run ``--loop-check``, whose reads expect the totals since
+reset. The saturation at 0xFFFFFFFF is not reached by any row.
+
+With ``--lp-gain`` the testbench runs the row's program and then each program named, every one
+from a reset, once with LP_EN set and once with it cleared. It counts the mispredicts of
+conditional branches presented on the resolve port, and the row fails unless their sum is lower
+with LP_EN set. ``lp_gain_loop_programs`` runs ``loops`` and ``loop_counts``, the programs of the
+``make accuracy`` set whose conditional branches close loops of fixed trip counts. The other
+programs of the set run loops whose trip count changes from call to call (``long_history``) or
+loops that exit only a few times (``bw_loop``, ``quicksort``). The row simulates about 172,000
+cycles, the most of any loop row, and took 236 s and 571 s on the shared machine, against the
+600 s limit of a row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Row
+     - Case
+   * - ``lp_status_counters``
+     - accesses 0 to 7 cycles apart on ``lp_status``, whose two short loops are overridden at nearly
+       every block and mispredicted by the override once every eighth pass
+   * - ``lp_status_counters_small``
+     - the same at the small build with decode stalls, refetches and gaps of 0 to 3 cycles
+   * - ``lp_status_counters_context_changes``
+     - the same with decode stalls and PART_EN set while serializing commits change CTX, the table
+       enables and the flushes about every 1,000 cycles
+   * - ``lp_status_counters_apb_changes``
+     - the same while LP_EN, POLICY and the flushes, FLUSH.LP among them, change under traffic
+   * - ``lp_gain_loop_programs``
+     - ``loops`` and ``loop_counts`` with LP_EN set and cleared
 
 Partitioning and valid checks
 -----------------------------

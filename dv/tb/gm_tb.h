@@ -15,6 +15,7 @@
 #include "gm_refmodel.h"
 #include "gm_rv.h"
 #include "gm_tb_loop.h"
+#include "gm_tb_lp_rows.h"
 #include "gm_tb_memory.h"
 #include "gm_tb_signals.h"
 #include "gm_tb_tpf.h"
@@ -150,6 +151,8 @@ struct Options {
   unsigned return_x = 0;
   unsigned trap_owner_flush = 0;
   unsigned min_both_ways = 0;
+  unsigned lp_status = 0;
+  std::vector<std::string> lp_gain;
 };
 
 struct Record {
@@ -369,6 +372,8 @@ struct ApbAccess {
 class Testbench {
   friend class LoopCheck;
   friend class TpfCheck;
+  friend class StatusCheck;
+  friend class GainRun;
 
  public:
   explicit Testbench(const Options &options);
@@ -761,6 +766,8 @@ class Testbench {
   std::unique_ptr<LoopCheck> loop_;
   std::unique_ptr<HintPort> hint_port_;
   std::unique_ptr<TpfCheck> tpf_;
+  std::unique_ptr<StatusCheck> status_;
+  std::unique_ptr<GainRun> gain_;
 };
 
 bool parse(int argc, char **argv, Options &options);
