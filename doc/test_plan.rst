@@ -408,6 +408,7 @@ and the loop counts are compared with the models as in every other row.
      - a block that advances from final selection with both BTB ways matching its start
        (``gm_iag_way_hit`` equal to 3)
      - ``finding_both_btb_ways_small``
+
 Loop predictor status registers and gain
 ----------------------------------------
 
