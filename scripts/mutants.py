@@ -22,7 +22,7 @@ OPERATORS = [
 CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|ptr|state|stall|adv|hit|flush|count|full|empty|poison|epoch")
 # the unit testbench that exercises each unit
 TESTS = {"itlb": "unit-icache", "dip": "unit-btb", "ijp": "test-top"}
-UNITS = ["iag", "ftq", "ghm", "ras", "cbp", "btb", "ijp", "dip", "icache", "itlb", "align", "cfg", "lp"]
+UNITS = ["iag", "ftq", "ghm", "ras", "cbp", "btb", "ijp", "dip", "icache", "itlb", "align", "cfg", "lp", "tpf"]
 
 
 def mask_assignment(code):
