@@ -357,11 +357,12 @@ reset. The saturation at 0xFFFFFFFF is not reached by any row.
 With ``--lp-gain`` the testbench runs the row's program and then each program named, every one
 from a reset, once with LP_EN set and once with it cleared. It counts the mispredicts of
 conditional branches presented on the resolve port, and the row fails unless their sum is lower
-with LP_EN set. ``lp_gain_loop_programs`` runs ``loops`` and ``loop_counts``, the programs of the
+with LP_EN set. With ``--ctrl-rewrite`` both runs of a program start with a CTRL write and a
+serializing commit, so that they differ only in LP_EN. ``lp_gain_loop_programs`` runs ``loops`` and ``loop_counts``, the programs of the
 ``make accuracy`` set whose conditional branches close loops of fixed trip counts. The other
 programs of the set run loops whose trip count changes from call to call (``long_history``) or
 loops that exit only a few times (``bw_loop``, ``quicksort``). The row simulates about 172,000
-cycles, the most of any loop row, and took 236 s and 571 s on the shared machine, against the
+cycles, the most of any loop row, and took 236 s to 587 s on the shared machine, against the
 600 s limit of a row.
 
 .. list-table::
