@@ -85,8 +85,14 @@ and 620 runs twice (commits ``7f47ab8`` and ``aa92545``) and found no mismatch o
 stream, lost or repeated block, history, pointer or stack-top mismatch, hang or assertion. On
 the RTL of this landing the rule gives 130 rows. The 85 rows outside the loop predictor's were
 run in full on commit ``25191cd`` (850 runs, 470 at the default build, 290 at the small and 90
-at the large, with the RTL of this landing). The 45 loop predictor rows were stopped after 63 of
-their 450 runs on commit ``f8ac7b9``, to leave the machine to the CI run.
+at the large, with the RTL of this landing). The 45 loop predictor rows (every ``lp_`` row that is
+neither a model row nor a ``--measure`` row, before the status and gain rows) were stopped after 63
+of their 450 runs on commit ``f8ac7b9``, to leave the machine to the CI run. They were run again on
+the loop predictor fixes in seed order, every row at a seed before any row at the next, three runs
+at a time on a machine shared with other work. A run takes about a minute, so the 450 runs need
+about seven and a half hours, and the sweep was stopped when its time ran out. The pass on commit
+``655d021`` was stopped after 39 runs of seed 7101 to move to commit ``038337b``, which holds the
+later fixes, and that pass ran seed 7101 in full and 4 runs of seed 7102 (49 of 450 runs).
 
 .. list-table::
    :header-rows: 1
@@ -104,9 +110,18 @@ their 450 runs on commit ``f8ac7b9``, to leave the machine to the CI run.
      - 63
      - 62
      - ``lp_counted_on_large`` with seed 7102: the design agreed with the loop model in 24,747 lookups and 306 count checks, and the row failed its own rule that no loop branch is mispredicted with the override used (one was; 25 of 115 exits were mispredicted, none after the warm-up). The fault was in the loop check: block 0x80000080 was delivered while it still waited in final selection, before it stood, and the check judged its exit, which the conditional predictor had missed, by the override of the last stand of the same FTQ entry (block 0x80000040 at the same offset). The check now takes the waiting block's first lookup, and the run passes
+   * - loop predictor, commit ``655d021``, seed 7101, stopped
+     - 39
+     - 29
+     - the ten rows of the next line, with the same figures
+   * - loop predictor, commit ``038337b``, seed 7101 and the first 4 rows of seed 7102, stopped
+     - 49
+     - 39
+     - ``lp_diff_start`` and its FTQ twins and ``lp_refetch_mid_loop`` with seed 7101: loop branch 0x8000005a is never overridden at any of its 12 exits and all are mispredicted, 4 after the warm-up of 8, with 3 allocations and no lookup or count difference from the model, so the specified predictor does not learn the loop. ``lp_partition_owners`` and its FTQ twins with seed 7101: 20 of 28 exits of 0x80000086 mispredicted, 6 after the warm-up of 16, 8 overridden and none wrong, 3 allocations. ``lp_replace_queued`` and its FTQ twins with seed 7101: the row's own events never happen (no record of a replaced entry, no allocation with the branch in flight), because an allocation is now made only for a branch without an entry. All ten are rows of the failing list. ``lp_counted_on_large`` passes with seed 7102
 
-Neither part found a mismatch of the committed stream, a lost or repeated block, a history,
-pointer, stack-top or loop-count mismatch, a hang or an assertion.
+No pass found a mismatch of the committed stream, a lost or repeated block, a history,
+pointer, stack-top or loop-count mismatch, a hang or an assertion. Every run of the two loop
+passes agreed with the loop model in every lookup and count check.
 
 Missed targets
 --------------
