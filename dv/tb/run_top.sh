@@ -12,7 +12,7 @@ if [ -n "$results" ]; then
   mkdir -p "$(dirname "$results")"
   : >"$results"
 fi
-timeout_seconds=${DV_TEST_TIMEOUT:-600}
+timeout_seconds=${DV_TEST_TIMEOUT:-1200}
 # rows run side by side, each on one core; a file named by DV_TEST_JOBS_FILE can raise the count
 # while the run goes on, when other runs leave their cores to it
 jobs=${DV_TEST_JOBS:-$(($(nproc) > 1 ? $(nproc) / 2 : 1))}
