@@ -419,8 +419,8 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_lp_fix(gm_iag_lp_fix),
     .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
     .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
-    .gm_lp_meta_p0(({58{gm_iag_lp_sel[0]}} & gm_lp_way_meta_p0[57:0]) |
-                   ({58{gm_iag_lp_sel[1]}} & gm_lp_way_meta_p0[115:58])),
+    .gm_lp_meta_p0(({62{gm_iag_lp_sel[0]}} & gm_lp_way_meta_p0[61:0]) |
+                   ({62{gm_iag_lp_sel[1]}} & gm_lp_way_meta_p0[123:62])),
     .gm_iag_lp_meta(gm_iag_lp_meta),
     .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid),
     .gm_iag_lp_same(u_repair.gm_iag_lp_same),
