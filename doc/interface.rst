@@ -508,8 +508,9 @@ With LP_EN clear the loop predictor is not trained and allocates nothing. FLUSH.
 of POLICY invalidate every entry, and training records from blocks committed before or with the
 serializing commit that applies the flush are discarded for the loop predictor. The
 LOOP_OVERRIDES and LOOP_WRONG registers count, over the committed blocks whose records reach the
-loop predictor, the resolved slots that the override predicted and those of them whose resolved
-direction was the other one. A record is counted in the cycle the loop predictor takes it from
+loop predictor, the resolved slots that the override predicted and that predecode shows to hold a
+conditional branch, and those of them whose resolved direction was the other one. A slot that a
+misfetch correction gave to another kind of instruction is not counted. A record is counted in the cycle the loop predictor takes it from
 the training queue, up to two slots a cycle. A read returns the count including the slots taken
 in its own access cycle. A write, whatever its data, sets the count to the slots taken in its own
 access cycle, so a slot is never lost at a clear. Both counts saturate at 0xFFFFFFFF.
@@ -881,7 +882,7 @@ follow the write with a serializing instruction.
    * - 0x030
      - LOOP_OVERRIDES
      - RO, a write clears
-     - resolved slots of committed blocks that the loop predictor's override predicted (saturating)
+     - resolved conditional slots of committed blocks that the loop predictor's override predicted (saturating)
      - 0
    * - 0x034
      - LOOP_WRONG

@@ -99,7 +99,18 @@ module gm_lp_train (
   assign gm_lp_in_rvalid = gm_ghm_trn_lp_rec[GM_TR_RVALID_LSB+:2];
   assign gm_lp_in_wrong = gm_ghm_trn_lp_rec[GM_TR_RTAKEN_LSB+:2] ^
       gm_ghm_trn_lp_rec[GM_TR_PTAKEN_LSB+:2];
-  assign gm_lp_stat_ovr = {2{gm_ghm_trn_lp_valid}} & gm_lp_in_ovr & gm_lp_in_rvalid;
+  // a misfetch correction can give an overridden slot to another kind of branch, which is not counted
+  reg [1:0] gm_lp_in_cond;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_in_cond[s] = gm_ghm_trn_lp_rec[GM_TR_PDIV_BIT] &&
+          gm_ghm_trn_lp_rec[GM_TR_PDI_LSB+s*GM_SLOT_W+GM_SLOT_VALID_BIT] &&
+          (gm_ghm_trn_lp_rec[GM_TR_PDI_LSB+s*GM_SLOT_W+GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND);
+    end
+  end
+
+  assign gm_lp_stat_ovr = {2{gm_ghm_trn_lp_valid}} & gm_lp_in_ovr & gm_lp_in_rvalid & gm_lp_in_cond;
   assign gm_lp_stat_wrong = gm_lp_stat_ovr & gm_lp_in_wrong;
 
   // branch address of each slot from the predecoded offset, formed before the register

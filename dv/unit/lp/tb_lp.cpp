@@ -206,7 +206,8 @@ struct Model {
     *wrong = 0;
     if (!in.trn_valid) return;
     for (int s = 0; s < 2; ++s) {
-      if (meta_slot(in.trn.meta, s).ovr && ((in.trn.rvalid >> s) & 1)) {
+      if (meta_slot(in.trn.meta, s).ovr && ((in.trn.rvalid >> s) & 1) && in.trn.pdiv &&
+          slot_cond(in.trn.pdi, s)) {
         *ovr |= 1 << s;
         if (((in.trn.rtaken ^ in.trn.ptaken) >> s) & 1) *wrong |= 1 << s;
       }
