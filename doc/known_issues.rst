@@ -38,8 +38,10 @@ Failing tests
      - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (250 of 497 warm redirects, 3 of them four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. Selecting X's successor in r+1 is not built. 5 of the late redirects miss the target with one more idle cycle in their five blocks.
    * - ``finding_return_target_x``
      - After a not-taken slot 0 mispredict whose block ends in a return, the return target misfetches in 8 of 374 cases with a target committed at least 16 times, the first at 0x800000c6 in cycle 1615 (entry 3, after the mispredict of entry 2 presented in cycle 1607). The restart that keeps the return-decode output in row m is not built, and the RTL before the late way select shows the same 8 cases.
-   * - ``lp_smc_moved``
-     - Each round rewrites the conditional ahead of the loop's back edge (0x8050004c) into a nop or back and runs ``fence.i``, so the BTB entry of the loop block is stale, its next fetch misfetches, and the repair finds the looked-up back edge in the other corrected slot (``gm_iag_sva.c_lp_fix_moved_reached``, 8 times before the run stops). The 1,553 lookups and 191 count checks agree with the model, and 3 of the 243 records were not matched to a prediction, but the record of block 0x80500040 committed in cycle 1751 raises ``gm_lp_stat_ovr`` and ``gm_lp_stat_wrong`` for slot 1, which the corrected decode information gives to the return. The model counts an override only for a resolved conditional slot. ``gm_lp`` counts the override bit of each lookup slot against the resolved direction of the same record slot without checking that the slot still holds a conditional branch, so LOOP_OVERRIDES and LOOP_WRONG count a return as a wrong override.
+   * - ``coverage``
+     - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row. The trigger queue has one entry per MSHR, and ``tpf_review_full_trigger_queue`` reaches four fills in consecutive cycles followed by queued triggers without a drop, also with L2 latencies of 1 to 8 cycles. Whether a drop can happen at the top level was not shown either way. The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
+   * - ``tpf_reset_mid_stream``
+     - After the second reset in mid-stream the row reads TPF_HINTED_FILLS as 0 where the reference model counts one hinted fill recorded since that reset (seed 315, cycle 9006). The row passed on the temporal prefetcher's own branch and fails since the merge with the ITLB's registered prefetch answer, which moves the cache's fetch-directed prefetches by one cycle. Every hint and record of the run agrees with the model, and whether the model or the design counts wrongly at the reset was not traced.
 
 Weaknesses found outside the suite
 ----------------------------------
