@@ -13,15 +13,15 @@ namespace {
 enum Rdr { kSerial = 0, kMispred = 1 };
 enum Cmd { kNone = 0, kFencei = 1, kSfence = 2 };
 
-constexpr uint32_t kCtrlReset = 0x4ff;
-constexpr uint32_t kCtrlMask = 0x7ff;
+constexpr uint32_t kCtrlReset = 0xcff;
+constexpr uint32_t kCtrlMask = 0xfff;
 constexpr uint32_t kFlushIc = 1u << 6;
 constexpr uint32_t kFlushRas = 1u << 4;
 constexpr uint32_t kFlushHist = 1u << 8;
 constexpr uint32_t kFlushLp = 1u << 9;
-constexpr uint32_t kFlushMask = 0x3ff;
+constexpr uint32_t kFlushMask = 0x7ff;
 constexpr uint32_t kPolicyFlush = (1u << 0) | (1u << 1) | (1u << 2) | (1u << 5) | kFlushLp;
-constexpr uint32_t kLastReg = 0x034;
+constexpr uint32_t kLastReg = 0x040;
 
 struct Commit {
   int idx, off, priv, satp, cmd, addr_valid, asid_valid;
@@ -34,6 +34,7 @@ struct Model {
   uint32_t act_ctrl = kCtrlReset, act_ctx = 0, act_priv = 3, act_satp = 0, act_asid = 0;
   uint32_t drops = 0, reconfigs = 0, reconf_cycles = 0, misfetches = 0;
   uint32_t loop_ovr = 0, loop_wrong = 0;
+  uint32_t tpf_hints = 0, tpf_hinted = 0, tpf_drops = 0;
 
   uint32_t mode() const { return act_priv == 3 ? 0 : act_satp; }
   uint32_t owner() const { return (act_priv << 4) | act_ctx; }
@@ -110,6 +111,9 @@ uint32_t Bench::read_model(uint32_t addr, bool& err) const {
     case 0x02c: return 0x474d4946u;
     case 0x030: return m_.loop_ovr;
     case 0x034: return m_.loop_wrong;
+    case 0x038: return m_.tpf_hints;
+    case 0x03c: return m_.tpf_hinted;
+    case 0x040: return m_.tpf_drops;
     default: err = true; return 0;
   }
 }
@@ -131,6 +135,9 @@ uint32_t Bench::apb(uint32_t addr, bool write, uint32_t wdata, uint32_t ovr, uin
   d.gm_ifu_pstrb = 0xf;
   d.gm_lp_stat_ovr = ovr;
   d.gm_lp_stat_wrong = wrong;
+  d.gm_tpf_stat_hint = 0;
+  d.gm_tpf_stat_hinted_fill = 0;
+  d.gm_tpf_stat_drop = 0;
   d.gm_ifu_psel = 1;
   d.gm_ifu_penable = 0;
   d.eval();
@@ -155,6 +162,9 @@ bool Bench::saturate() {
   d.gm_iag_ser_accept = 0;
   d.gm_lp_stat_ovr = 0;
   d.gm_lp_stat_wrong = 0;
+  d.gm_tpf_stat_hint = 0;
+  d.gm_tpf_stat_hinted_fill = 0;
+  d.gm_tpf_stat_drop = 0;
   reset();
   d.rootp->gm_cfg__DOT__gm_cfg_loop_ovr_q = 0xfffffffdu;
   d.rootp->gm_cfg__DOT__gm_cfg_loop_wrong_q = 0xfffffffeu;
@@ -206,7 +216,7 @@ bool Bench::run(int cycles) {
     if (phase == 0 && rng_() % 3 == 0) {
       static const uint32_t kAddrs[] = {0x000, 0x004, 0x008, 0x00c, 0x010, 0x014, 0x018,
                                         0x01c, 0x020, 0x024, 0x028, 0x02c, 0x030, 0x034,
-                                        0x038, 0x0fc, 0x002, 0x000, 0x004, 0x008, 0x030,
+                                        0x038, 0x03c, 0x040, 0x044, 0x0fc, 0x002, 0x000, 0x004, 0x008, 0x030,
                                         0x034};
       addr = kAddrs[rng_() % (sizeof kAddrs / sizeof kAddrs[0])];
       write = rng_() % 2;
@@ -273,6 +283,12 @@ bool Bench::run(int cycles) {
     d.gm_ghm_trn_drop = drop;
     d.gm_lp_stat_ovr = lp_ovr;
     d.gm_lp_stat_wrong = lp_wrong;
+    bool tpf_hint = rng_() % 5 == 0;
+    bool tpf_hinted = rng_() % 9 == 0;
+    bool tpf_drop = rng_() % 13 == 0;
+    d.gm_tpf_stat_hint = tpf_hint;
+    d.gm_tpf_stat_hinted_fill = tpf_hinted;
+    d.gm_tpf_stat_drop = tpf_drop;
     d.gm_align_mf_valid = mf;
     d.gm_icache_fetch_fire_f0 = fire;
     d.gm_icache_fetch_pc_f0 = rng_() & ((1ull << 56) - 1);
@@ -316,6 +332,10 @@ bool Bench::run(int cycles) {
     if (d.gm_cfg_policy != ((m_.act_ctrl >> 8) & 1)) return fail("policy", d.gm_cfg_policy, (m_.act_ctrl >> 8) & 1);
     if (d.gm_cfg_part_en != ((m_.act_ctrl >> 9) & 1)) return fail("part_en", d.gm_cfg_part_en, (m_.act_ctrl >> 9) & 1);
     if (d.gm_cfg_lp_en != ((m_.act_ctrl >> 10) & 1)) return fail("lp_en", d.gm_cfg_lp_en, (m_.act_ctrl >> 10) & 1);
+    if (d.gm_cfg_tpf_en != ((m_.act_ctrl >> 11) & 1)) return fail("tpf_en", d.gm_cfg_tpf_en, (m_.act_ctrl >> 11) & 1);
+    bool part_change = ((m_.ctrl ^ m_.act_ctrl) >> 9) & 1;
+    bool tpf_end = serial && (owner_change || part_change);
+    if (d.gm_cfg_tpf_end != tpf_end) return fail("tpf_end", d.gm_cfg_tpf_end, tpf_end);
     if (d.gm_cfg_owner != m_.owner()) return fail("owner", d.gm_cfg_owner, m_.owner());
     if (d.gm_cfg_priv != m_.act_priv) return fail("priv", d.gm_cfg_priv, m_.act_priv);
     if (d.gm_cfg_mode != m_.mode()) return fail("mode", d.gm_cfg_mode, m_.mode());
@@ -372,6 +392,9 @@ bool Bench::run(int cycles) {
     next.loop_ovr = (wr && addr == 0x030) ? bits(lp_ovr) : add_sat(m_.loop_ovr, bits(lp_ovr));
     next.loop_wrong =
         (wr && addr == 0x034) ? bits(lp_wrong) : add_sat(m_.loop_wrong, bits(lp_wrong));
+    next.tpf_hints = (wr && addr == 0x038) ? tpf_hint : add_sat(m_.tpf_hints, tpf_hint);
+    next.tpf_hinted = (wr && addr == 0x03c) ? tpf_hinted : add_sat(m_.tpf_hinted, tpf_hinted);
+    next.tpf_drops = (wr && addr == 0x040) ? tpf_drop : add_sat(m_.tpf_drops, tpf_drop);
 
     // restart time: from arrival on the port to the first fetch from the cycle the commit is applied
     if (ser_valid) {
