@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/ci build/results
-rm -f build/ci/*.status build/ci/times.txt build/ci/coverage.jobs build/ci/mutants-top.log
+rm -f build/ci/*.status build/ci/times.txt build/ci/coverage.jobs build/ci/test-top.jobs build/ci/mutants-top.log
 rm -f build/results/top.txt build/results/formal.txt build/results/mutants_equiv.txt build/results/mutants*.txt
 passed=0
 failed=0
@@ -152,23 +152,32 @@ lane_units() {
 lane_top() {
   start dv-build make -k -j "$(share 3)" DV_JOBS=2 dv-model dv-traces dv-sim
   wait $!
-  start test-top make test-top DV_TEST_JOBS="$(share 2)"
+  echo "$(share 2)" >build/ci/test-top.jobs
+  start test-top env DV_TEST_JOBS_FILE="$PWD/build/ci/test-top.jobs" make test-top DV_TEST_JOBS="$(share 2)"
   start accuracy make accuracy DV_JOBS="$(share 2)"
   await coverage-build
   echo "$(share 3)" >build/ci/coverage.jobs
   start coverage env DV_TEST_JOBS_FILE="$PWD/build/ci/coverage.jobs" make coverage DV_TEST_JOBS="$(share 3)"
-  # the coverage rows take over the cores of the top-level tests and the accuracy set as each
-  # finishes, because the coverage run ends last; the top-level mutants take them back while
-  # they run
-  local shares
-  while [ ! -f build/ci/coverage.status ]; do
-    shares=3
+  # the top-level rows and the coverage rows share the cores that the accuracy set leaves when
+  # it finishes, and whichever of the two ends first hands its cores to the other; the top-level
+  # mutants take the cores of the top-level rows back while they run
+  local free top_done
+  while [ ! -f build/ci/coverage.status ] || [ ! -f build/ci/test-top.status ]; do
+    free=0
+    [ -f build/ci/accuracy.status ] && free=2
+    top_done=no
     if [ -f build/ci/test-top.status ] &&
       { [ ! -f build/ci/mutants-top.log ] || [ -f build/ci/mutants-top.status ]; }; then
-      shares=$((shares + 2))
+      top_done=yes
     fi
-    [ -f build/ci/accuracy.status ] && shares=$((shares + 2))
-    echo "$(share "$shares")" >build/ci/coverage.jobs
+    if [ "$top_done" = yes ]; then
+      echo "$(share $((3 + 2 + free)))" >build/ci/coverage.jobs
+    elif [ -f build/ci/coverage.status ]; then
+      echo "$(share $((2 + 3 + free)))" >build/ci/test-top.jobs
+    else
+      echo "$(share $((3 + free / 2)))" >build/ci/coverage.jobs
+      echo "$(share $((2 + free / 2)))" >build/ci/test-top.jobs
+    fi
     sleep 5
   done
   wait
