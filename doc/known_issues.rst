@@ -146,22 +146,23 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles on average; 348 of 351 warm redirects meet the target, 514 of 1,077 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 239 of 242 warm, at 64 375 of 379 warm (``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``); serializing commits 299 of 306 warm (``restart_kind_serialize``). Before the late way select the same rows gave 252 of 384, 158 of 278, 255 of 338 and 270 of 308.
+     - corrected block after 1.00 cycles on average; 348 of 351 warm redirects meet the target, 514 of 1,077 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 238 of 241 warm, at 64 374 of 378 warm (``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``); serializing commits 299 of 306 warm (``restart_kind_serialize``). Before the late way select the same rows gave 252 of 384, 158 of 278, 255 of 338 and 270 of 308.
      - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. Final selection now picks the BTB way late by the partial tags and makes no tag correction. By kind in ``review08_restart_per_kind`` (warm met of warm, before the late way select in parentheses): not-taken slot 0 148 of 151 (91 of 153), taken slot 0 71 of 71 (53 of 93), taken indirect jump 72 of 72 (46 of 72), indirect jump not taken 13 of 13 (8 of 10), indirect call 9 of 9 (8 of 9), return 7 of 7 (7 of 7), refetch 28 of 28 (39 of 40). The rows print the idle cycles by cause over all redirects of a kind: after not-taken slot 0 mispredicts 116 of the restart itself, 40 table stalls in the first five cycles, 37 cache stalls and 37 charged to BTB misses; after taken slot 0 mispredicts 180, 64, 108 and 112. X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``), and any other idle cycle in the window then misses the target. Most table stalls charged to the first five cycles fall in r+2 as well. Selecting X's successor in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - setup slack +14.5 ps and hold slack +57.0 ps at the slow corner, +335.3 ps and +27.1 ps at the fast corner, no router DRC violation, equivalence proved (``make pnr-gm_iag``, commit ``3d0c960``); the run of every unit (``make pnr``) was not repeated
-     - The unit meets its target alone. The worst path runs from the prepared repair dinfo of the FTQ read (``gm_ftq_rd_fix_dinfo``) to the restart fetch index (``gm_iag_rdr_fetch_idx``). The line stays until a run of every unit confirms the figure.
+     - worst setup slack -9.5 ps at the slow corner, hold +67.9 ps, +308.4 ps and +34.7 ps at the fast corner, 27,332 cells, no router DRC violation, equivalence proved (``make pnr-gm_iag``, commit ``baa9cff``, the RTL of this landing). The best figure was +14.5 ps (``make pnr-gm_iag``, commit ``3d0c960``), before the loop predictor's counts grew to 12 bits
+     - The failing paths run from input ports to output ports, from the prepared decode information of the FTQ read (``gm_ftq_rd_fix_dinfo``) through the repeated selection to the record rewrite (``gm_iag_ftq_rec_p0``). Preparing the repair's decode information and targets per FTQ entry took the earlier miss of 55.7 ps to +14.5 ps. The 12-bit counts widen the loop correction that the repair forms from the record, which cost 24 ps. Two attempts at these paths were made in this landing (the prepared repair inputs and the late way select's own module), so the miss is listed with its best figure.
 
 Surviving mutants
 -----------------
 
 A mutant that survives its test is either killed by a new test or proved equal to the design,
-and only a survivor that is neither is waived. No mutant is waived. Three survivors are proved
-equal to the design from reset on the current RTL by ``make mutants-equiv``, which applies each
-row to a copy of the RTL, so no input sequence tells them apart and no test can kill them.
+and only a survivor that is neither is waived. One mutant is waived, m39, whose reason is given
+in ``dv/mutants_survivors.txt``. Five survivors are proved equal to the design from reset on the
+current RTL by ``make mutants-equiv``, which applies each row to a copy of the RTL, so no input
+sequence tells them apart and no test can kill them.
 ``dv/mutants_survivors.txt`` gives the argument for each, and ``make ci`` counts such a row as
-passed only when its proof passes in the same run. On this branch ``make mutants-equiv`` proved all three in 865 s (m27 113 s, m43 110 s, m26 575 s, on a loaded machine). At most two survivors may be waived, each
+passed only when its proof passes in the same run. In the ``.ci/run`` of this landing ``make mutants-equiv`` proved all five (m27 107 s, m43 51 s, m49 20 s, m50 5 s, m26 255 s). At most two survivors may be waived, each
 with its reason in that file, and ``make ci`` fails with a third.
 
 .. list-table::
@@ -180,6 +181,15 @@ with its reason in that file, and ``make ci`` fails with a third.
    * - m43
      - bound of the next-state loop over the entries of ``gm_lp``
      - equivalence check of ``gm_lp`` from reset
+   * - m49
+     - value of ``gm_tpf_fly_first_q`` written at a clear of the stream
+     - equivalence check of ``gm_tpf_stream`` from reset
+   * - m50
+     - bound of the set-valid update loop of ``gm_tpf_index``
+     - equivalence check of ``gm_tpf_index`` from reset
+   * - m39 (waived)
+     - reset value of ``gm_btb_last_a_t0_q`` in ``gm_btb_train``
+     - none; the equivalence check reports a difference, because ``gm_btb_last_pc_t0_q`` is not reset, and no check sees the skipped update of a way bit that only breaks a tie
 
 Training records dropped on the program set
 -------------------------------------------
@@ -223,18 +233,16 @@ Not built or not run
    * - Item
      - Reason
    * - Layout on the final RTL
-     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run. ``gm_iag_rdrq.v`` changed after it, and ``gm_iag`` was laid out again (commit ``6729978``, ``make pnr-gm_iag``). ``gm_itlb`` keeps its own copy of the mode and registers its prefetch answer, which ``gm_icache`` now takes a cycle later, and ``gm_cfg`` gained the outputs that load the copy, so these three were laid out again, each alone. ``make pnr-gm_itlb`` (commit ``abd41e9``) gave setup +32.5 ps and hold +66.1 ps at the slow corner and +328.6 ps and +36.2 ps at the fast corner, 55,160 cells, where the earlier RTL missed setup by 6.0 ps. ``make pnr-gm_icache`` (commit ``73b4096``) gave +406.3, +53.3, +529.4 and +26.9 ps with 45,033 cells, and ``make pnr-gm_cfg`` (commit ``41dfc9c``) gave +124.0, +91.6, +412.8 and +39.3 ps with 3,517 cells. Each had no router DRC violation or unrouted net and passed the equivalence check. The whole ``make pnr`` was not run again.
+     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run and was not run whole again. On the RTL of this landing ``gm_lp`` (+14.9 ps setup and +72.2 ps hold at the slow corner, +332.0 and +36.0 ps at the fast corner), ``gm_cfg`` (+119.8, +90.4, +396.6, +38.5 ps) and ``gm_icache`` (+137.8, +43.8, +408.2, +30.5 ps) pass, each alone, and ``gm_iag`` misses setup by 9.5 ps (see Missed targets). ``gm_itlb`` passed on commit ``abd41e9`` (+32.5, +66.1, +328.6, +36.2 ps), ``gm_tpf`` on ``0d4b70a`` (+99.7, +80.5, +385.2, +29.2 ps) and ``gm_ftq`` on ``3d0c960`` (+14.7, +48.2, +284.4, +35.5 ps). Since those commits the flush input of ``gm_itlb`` gained a bit that it does not use, and the FTQ record of ``gm_ftq`` grew with the 12-bit loop counts, so these two were not laid out on their final RTL. The other units' RTL is that of ``5dabf80`` apart from include files.
    * - CI time on an idle machine
      - ``.ci/run`` now runs its checks in lanes side by side on one build of each simulator model. Its one run in a fresh clone (commit ``6729978``) took 42 minutes from start to the closing line while the layout of every unit and a seed sweep ran beside it on the same 8 cores, with the coverage lane the longest (2,026 s). It was not timed on an idle machine, so whether it meets the half-hour aim is not known. Two changes shorten the coverage lane and were not timed in a whole run either. The coverage models now compile their hot code at -O1: four rows (``smoke_loops``, ``walker_faults``, ``review08_restart_per_kind``, ``lp_counted_multi_on``) took 22.0 s of processor time against 155.2 s at -O0, with equal coverage files, and the default model took 272 s of processor time to build against 166 s. The coverage run also takes over the cores of ``make test-top`` and ``make accuracy`` as each finishes.
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
-     - ``make gate`` was not run on the integrated RTL. On the RTL of this branch (commit ``efca698``) its observation points cover every net of ``gm_lp`` that the loop check probes, and the row runs with ``--loop-check``. ``smoke_loops`` passed on the 496,843-cell netlist (7,624 cycles, 12,575 instructions committed, 7,048 loop lookups and 568 count checks against the model with none different), and the reset check passed, while the same run without a reset failed it as it must.
+     - ``make gate`` passed on the RTL of this landing (commit ``0585f52``, whose RTL equals the final one): ``smoke_loops`` with ``--loop-check`` on the 515,506-cell netlist (7,823 cycles, 12,576 instructions committed, 7,180 loop lookups and 635 count checks against the model with none different), and the reset check from an unknown state, while the same run without a reset failed it as it must. Its observation points cover every net of ``gm_lp`` that the loop check probes. No probe of ``gm_tpf`` is observed, so the netlist run checks no hint.
    * - Findings of the last design review
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` finds X's successor a cycle late (see Failing tests). ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
    * - Trigger and fill outputs of the cache
      - ``make unit-icache`` passes with these outputs unchecked. They are compared with the bursts and read beats at the ports only in the top-level ``tpf_`` rows, where the checker ``gm_tpf_mshr_sva`` also asserts the hinted and record-enable bits of the MSHRs.
-   * - Layout with the temporal prefetcher
-     - ``make pnr-gm_tpf`` (commit ``0d4b70a``), ``make pnr-gm_icache`` (commit ``46850ae``) and ``make pnr-gm_cfg`` (commit ``dc8682b``), each on its unit's final RTL, pass at both corners with their equivalence checks. The other units, whose RTL did not change, were not laid out again.
    * - Depth of the temporal prefetcher's proof
      - ``tpf.flush_owner`` is a bounded proof at depth 16 at eight records and two index sets, and it covers the prefetcher alone, with the fill reports free. The MSHR record-enable bit that a flush clears is outside it.
