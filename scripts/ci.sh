@@ -134,6 +134,8 @@ lane_units() {
   for target in $units; do
     succeeded "$target" && mutant_tests="$mutant_tests $target"
   done
+  await smoke
+  succeeded smoke && mutant_tests="$mutant_tests smoke"
   start mutants env MUTANT_JOBS="$(share 2)" python3 scripts/mutants.py run \
     --results build/results/mutants_units.txt $mutant_tests
   wait $!
