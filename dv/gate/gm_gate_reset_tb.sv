@@ -58,6 +58,10 @@ module gm_gate_reset_tb;
   reg [GM_AXI_DATA_W-1:0] gm_ifu_r_data;
   reg [1:0] gm_ifu_r_resp;
   reg gm_ifu_r_last;
+  reg [0:0] gm_ifu_r_user;
+  wire gm_ifu_hint_valid;
+  reg gm_ifu_hint_ready;
+  wire [55:0] gm_ifu_hint_addr;
   wire gm_ifu_ptw_req_valid;
   reg gm_ifu_ptw_req_ready;
   wire [GM_VPN_W-1:0] gm_ifu_ptw_req_vpn;
@@ -135,6 +139,10 @@ module gm_gate_reset_tb;
       .gm_ifu_r_data(gm_ifu_r_data),
       .gm_ifu_r_resp(gm_ifu_r_resp),
       .gm_ifu_r_last(gm_ifu_r_last),
+      .gm_ifu_r_user(gm_ifu_r_user),
+      .gm_ifu_hint_valid(gm_ifu_hint_valid),
+      .gm_ifu_hint_ready(gm_ifu_hint_ready),
+      .gm_ifu_hint_addr(gm_ifu_hint_addr),
       .gm_ifu_ptw_req_valid(gm_ifu_ptw_req_valid),
       .gm_ifu_ptw_req_ready(gm_ifu_ptw_req_ready),
       .gm_ifu_ptw_req_vpn(gm_ifu_ptw_req_vpn),
@@ -163,12 +171,13 @@ module gm_gate_reset_tb;
   );
 
   // control outputs, each of which must be 0 or 1 from late in reset on
-  wire [12:0] gm_gate_controls = {
+  wire [13:0] gm_gate_controls = {
     gm_ifu_pready,
     gm_ifu_pslverr,
     gm_ifu_ar_valid,
     gm_ifu_r_ready,
     gm_ifu_ptw_req_valid,
+    gm_ifu_hint_valid,
     gm_ifu_dec_valid
   };
   integer gm_gate_unknown = 0;
@@ -181,9 +190,9 @@ module gm_gate_reset_tb;
     begin
       if ($isunknown(gm_gate_controls)) begin
         gm_gate_unknown = gm_gate_unknown + 1;
-        $error("cycle %0d: unknown control output pready=%b pslverr=%b ar_valid=%b r_ready=%b ptw_req_valid=%b dec_valid=%b",
+        $error("cycle %0d: unknown control output pready=%b pslverr=%b ar_valid=%b r_ready=%b ptw_req_valid=%b hint_valid=%b dec_valid=%b",
                cycle, gm_ifu_pready, gm_ifu_pslverr, gm_ifu_ar_valid, gm_ifu_r_ready,
-               gm_ifu_ptw_req_valid, gm_ifu_dec_valid);
+               gm_ifu_ptw_req_valid, gm_ifu_hint_valid, gm_ifu_dec_valid);
       end
     end
   endtask
@@ -228,6 +237,8 @@ module gm_gate_reset_tb;
     gm_ifu_r_data = 0;
     gm_ifu_r_resp = 0;
     gm_ifu_r_last = 0;
+    gm_ifu_r_user = 0;
+    gm_ifu_hint_ready = 1;
     gm_ifu_ptw_req_ready = 0;
     gm_ifu_ptw_resp_valid = 0;
     gm_ifu_ptw_resp_ppn = 0;
