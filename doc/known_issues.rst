@@ -26,8 +26,8 @@ Failing tests
      - The model agrees with the design in every lookup and count, and the loop branch at 0x8000005a now has one entry (3 allocations in the run). Its blocks at 0x80000040 and 0x80000058 share a line, and final selection often takes one of them with the other's decode information or with none, so predecode corrects it with a misfetch (727 misfetches, the branch ran uncounted in about 300 of its 3,100 iterations). The repair cannot count a branch that the block's lookup did not find, so at the next training of such a block the entry leaves sync and waits for the following exit. The entry is never synced at an exit, no override is used, and all 12 exits are mispredicted by the conditional predictor, as with LP_EN cleared. A repair that also looks up the corrected block's other branches was built and dropped: ``gm_iag`` writes row m again after every restart, with the corrected counts, so a later repair of the same block (a mispredict after the misfetch) counted the branch from the wrong value, and ``unit-iag`` expects that rewrite. It would also need the repair to write the found entry into B(m)'s loop metadata, or training takes the entry out of sync again.
    * - ``lp_partition_owners`` and its FTQ twins
      - The model agrees with the design in every lookup and count. Each owner now keeps one entry for the loop branch (0x80000086), with 3 allocations in the run instead of 86, and 4,800 overrides are used without a wrong one. The override is used at only 8 of the 28 exits, because the entries are out of sync or below confidence 3 at the others, and 6 exits after the warm-up of 16 are mispredicted by the conditional predictor, which also mispredicts 304 continues of the branch. Why the entries leave sync after the owner switches was not traced.
-   * - ``lp_replace_queued`` and its FTQ twins
-     - These rows passed before this change and fail now, because ``replaced_record`` and ``allocation_in_flight`` no longer happen. Loop e now replaces loop d instead of loop a: loop a loses counts at misfetches in every run of the second phase, so each of its exits finds it out of sync and it keeps the confidence 3 and trip count of 201 from the first phase, which protects its age, while loop d, whose runs also lose counts, never reached confidence 3 and aged out first. Loop d's records are all trained when loop e replaces it, so no record reaches a replaced entry. The rows need the repair to count the misfetched branches, as for ``lp_diff_start``.
+   * - ``lp_replace_queued`` and its FTQ twins, ``lp_redirect_young``
+     - These rows passed before this change and fail now, because ``replaced_record`` and ``allocation_in_flight`` no longer happen. Loop e now replaces loop d instead of loop a: loop a loses counts at misfetches in every run of the second phase, so each of its exits finds it out of sync and it keeps the confidence 3 and trip count of 201 from the first phase, which protects its age, while loop d, whose runs also lose counts, never reached confidence 3 and aged out first. Loop d's records are all trained when loop e replaces it, so no record reaches a replaced entry. The rows need the repair to count the misfetched branches, as for ``lp_diff_start``. ``lp_redirect_young`` requires the event ``allocation_in_flight``, a second allocation for a branch whose records were in flight, which the allocation rule of this landing (allocate only for a branch that has no entry in its set) no longer makes; every loop check of the row passes (22,477 lookups and 2,336 count checks against the model). The row passed before this landing.
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
      - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 351 warm redirects meet it) and cleared (409 of 414). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
