@@ -1,6 +1,7 @@
 ${GM_ROOT}/rtl/common/gm_ram_sp.v
 ${GM_ROOT}/rtl/common/gm_ram_sp_flops.v
 ${GM_ROOT}/rtl/common/gm_ram_sp_tiled.v
+${GM_ROOT}/rtl/common/gm_fifo.v
 ${GM_ROOT}/rtl/macros/fakeram7_256x256.v
 ${GM_ROOT}/rtl/macros/fakeram7_64x256.v
 ${GM_ROOT}/rtl/macros/fakeram_256x64.v

@@ -124,7 +124,7 @@ module gm_tpf_fv (
   logic [3:0] slot_exempt_q;
   logic [GM_OWNER_W-1:0] slot_owner_q[4];
   logic [49:0] slot_line_q[4];
-  wire [1:0] head_slot = dut.gm_tpf_hq_rd_q;
+  wire [1:0] head_slot = dut.u_hint_queue.gm_fifo_rd_q;
   wire fire = hint_valid && hint_ready;
   wire cleared = dut.gm_tpf_clear;
 
@@ -140,10 +140,10 @@ module gm_tpf_fv (
       if (flush) slot_fresh_q <= '0;
       if (cleared && hint_valid && !fire) slot_exempt_q[head_slot] <= 1'b1;
       if (dut.gm_tpf_push_valid) begin
-        slot_fresh_q[dut.gm_tpf_hq_wr_q] <= fly_fresh_q && !flush;
-        slot_exempt_q[dut.gm_tpf_hq_wr_q] <= 1'b0;
-        slot_owner_q[dut.gm_tpf_hq_wr_q] <= fly_owner_q;
-        slot_line_q[dut.gm_tpf_hq_wr_q] <= fly_line_q;
+        slot_fresh_q[dut.u_hint_queue.gm_fifo_wr_q] <= fly_fresh_q && !flush;
+        slot_exempt_q[dut.u_hint_queue.gm_fifo_wr_q] <= 1'b0;
+        slot_owner_q[dut.u_hint_queue.gm_fifo_wr_q] <= fly_owner_q;
+        slot_line_q[dut.u_hint_queue.gm_fifo_wr_q] <= fly_line_q;
       end
     end
   end

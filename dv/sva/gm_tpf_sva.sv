@@ -10,12 +10,12 @@ module gm_tpf_sva (
     input logic gm_tpf_trig_hit,
     input logic gm_tpf_rq_push,
     input logic gm_tpf_rq_pop,
-    input logic [2:0] gm_tpf_rq_count_q,
+    input logic [2:0] gm_tpf_rq_count,
     input logic gm_tpf_tq_push,
     input logic gm_tpf_tq_pop,
     input logic gm_tpf_tq_drop,
-    input logic [2:0] gm_tpf_tq_count_q,
-    input logic [2:0] gm_tpf_hq_count_q,
+    input logic [2:0] gm_tpf_tq_count,
+    input logic [2:0] gm_tpf_hq_count,
     input logic [3:0] gm_tpf_ahead_q,
     input logic gm_tpf_push_valid,
     input logic [5:0] gm_tpf_rd_owner,
@@ -33,27 +33,27 @@ module gm_tpf_sva (
 
   // queues
   a_rq_bound :
-  assert property (gm_tpf_rq_count_q <= 3'd4);
+  assert property (gm_tpf_rq_count <= 3'd4);
   a_rq_no_overflow :
-  assert property (gm_tpf_rq_push && (gm_tpf_rq_count_q == 3'd4) |-> gm_tpf_rq_pop);
+  assert property (gm_tpf_rq_push && (gm_tpf_rq_count == 3'd4) |-> gm_tpf_rq_pop);
   a_rq_pop_live :
-  assert property (gm_tpf_rq_pop |-> gm_tpf_rq_count_q != 3'd0);
+  assert property (gm_tpf_rq_pop |-> gm_tpf_rq_count != 3'd0);
   a_tq_bound :
-  assert property (gm_tpf_tq_count_q <= 3'd4);
+  assert property (gm_tpf_tq_count <= 3'd4);
   a_tq_push_room :
-  assert property (gm_tpf_tq_push |-> gm_tpf_tq_count_q != 3'd4);
+  assert property (gm_tpf_tq_push |-> gm_tpf_tq_count != 3'd4);
   a_tq_pop_live :
-  assert property (gm_tpf_tq_pop |-> gm_tpf_tq_count_q != 3'd0);
+  assert property (gm_tpf_tq_pop |-> gm_tpf_tq_count != 3'd0);
   a_tq_drop_full :
-  assert property (gm_tpf_tq_drop |-> gm_tpf_tq_count_q == 3'd4 && !gm_tpf_trig_hit);
+  assert property (gm_tpf_tq_drop |-> gm_tpf_tq_count == 3'd4 && !gm_tpf_trig_hit);
   a_hq_bound :
-  assert property (gm_tpf_hq_count_q <= 3'd4);
+  assert property (gm_tpf_hq_count <= 3'd4);
   a_hq_push_room :
-  assert property (gm_tpf_push_valid |-> gm_tpf_hq_count_q != 3'd4);
+  assert property (gm_tpf_push_valid |-> gm_tpf_hq_count != 3'd4);
   a_clear_keeps_one :
-  assert property (gm_tpf_clear |=> gm_tpf_hq_count_q <= 3'd1);
+  assert property (gm_tpf_clear |=> gm_tpf_hq_count <= 3'd1);
   a_kill_empties_rq :
-  assert property (gm_tpf_kill |=> gm_tpf_rq_count_q == 3'd0);
+  assert property (gm_tpf_kill |=> gm_tpf_rq_count == 3'd0);
 
   // never more than the window ahead of the newest trigger in it
   a_ahead_bound :
@@ -89,7 +89,7 @@ module gm_tpf_sva (
   c_first_record_failed :
   cover property (gm_tpf_check_fail);
   c_hint_queue_full :
-  cover property (gm_tpf_hq_count_q == 3'd4);
+  cover property (gm_tpf_hq_count == 3'd4);
   c_trigger_dropped :
   cover property (gm_tpf_tq_drop);
   c_hinted_fill_recorded :
@@ -109,12 +109,12 @@ bind gm_tpf gm_tpf_sva u_gm_tpf_sva (
     .gm_tpf_trig_hit(gm_tpf_trig_hit),
     .gm_tpf_rq_push(gm_tpf_rq_push),
     .gm_tpf_rq_pop(gm_tpf_rq_pop),
-    .gm_tpf_rq_count_q(gm_tpf_rq_count_q),
+    .gm_tpf_rq_count(gm_tpf_rq_count),
     .gm_tpf_tq_push(gm_tpf_tq_push),
     .gm_tpf_tq_pop(gm_tpf_tq_pop),
     .gm_tpf_tq_drop(gm_tpf_tq_drop),
-    .gm_tpf_tq_count_q(gm_tpf_tq_count_q),
-    .gm_tpf_hq_count_q(gm_tpf_hq_count_q),
+    .gm_tpf_tq_count(gm_tpf_tq_count),
+    .gm_tpf_hq_count(gm_tpf_hq_count),
     .gm_tpf_ahead_q(u_stream.gm_tpf_ahead_q),
     .gm_tpf_push_valid(gm_tpf_push_valid),
     .gm_tpf_rd_owner(gm_tpf_rd_owner),

@@ -66,80 +66,59 @@ module gm_tpf (
   wire gm_tpf_clear = gm_tpf_kill || gm_cfg_tpf_end;
 
   // record queue
-  reg [QUEUE*RQ_W-1:0] gm_tpf_rq_q;
-  reg [1:0] gm_tpf_rq_rd_q;
-  reg [1:0] gm_tpf_rq_wr_q;
-  reg [2:0] gm_tpf_rq_count_q;
   wire gm_tpf_rq_push;
   wire gm_tpf_rq_pop;
-  wire [RQ_W-1:0] gm_tpf_rq_head = gm_tpf_rq_q[gm_tpf_rq_rd_q*RQ_W+:RQ_W];
+  wire [RQ_W-1:0] gm_tpf_rq_head;
+  wire gm_tpf_rq_full;
+  wire gm_tpf_rq_empty;
+  wire [2:0] gm_tpf_rq_count;
 
   assign gm_tpf_rq_push = gm_icache_tpf_fill_valid && gm_icache_tpf_fill_rec_en &&
       (gm_icache_tpf_fill_l2miss || gm_icache_tpf_fill_hinted) && !gm_tpf_kill;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_tpf_rq_rd_q <= 2'd0;
-      gm_tpf_rq_wr_q <= 2'd0;
-      gm_tpf_rq_count_q <= 3'd0;
-    end else if (gm_tpf_kill) begin
-      gm_tpf_rq_rd_q <= 2'd0;
-      gm_tpf_rq_wr_q <= 2'd0;
-      gm_tpf_rq_count_q <= 3'd0;
-    end else begin
-      if (gm_tpf_rq_push) begin
-        gm_tpf_rq_wr_q <= gm_tpf_rq_wr_q + 2'd1;
-      end
-      if (gm_tpf_rq_pop) begin
-        gm_tpf_rq_rd_q <= gm_tpf_rq_rd_q + 2'd1;
-      end
-      gm_tpf_rq_count_q <= gm_tpf_rq_count_q + {2'd0, gm_tpf_rq_push} - {2'd0, gm_tpf_rq_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gm_tpf_rq_push) begin
-      gm_tpf_rq_q[gm_tpf_rq_wr_q*RQ_W+:RQ_W] <= {gm_icache_tpf_fill_owner, gm_icache_tpf_fill_line};
-    end
-  end
+  gm_fifo #(
+      .DEPTH(QUEUE),
+      .WIDTH(RQ_W)
+  ) u_record_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_fifo_clear(gm_tpf_kill),
+      .gm_fifo_push(gm_tpf_rq_push),
+      .gm_fifo_push_data({gm_icache_tpf_fill_owner, gm_icache_tpf_fill_line}),
+      .gm_fifo_pop(gm_tpf_rq_pop),
+      .gm_fifo_head(gm_tpf_rq_head),
+      .gm_fifo_full(gm_tpf_rq_full),
+      .gm_fifo_empty(gm_tpf_rq_empty),
+      .gm_fifo_count(gm_tpf_rq_count)
+  );
 
   // trigger queue
   wire gm_tpf_trig_hit_int;
-  reg [QUEUE*LINE_W-1:0] gm_tpf_tq_q;
-  reg [1:0] gm_tpf_tq_rd_q;
-  reg [1:0] gm_tpf_tq_wr_q;
-  reg [2:0] gm_tpf_tq_count_q;
   wire gm_tpf_tq_pop;
+  wire [LINE_W-1:0] gm_tpf_tq_head;
+  wire gm_tpf_tq_full;
+  wire gm_tpf_tq_empty;
+  wire [2:0] gm_tpf_tq_count;
   wire gm_tpf_tq_want = gm_icache_tpf_trig_valid && gm_cfg_tpf_en && !gm_tpf_trig_hit_int &&
       !gm_tpf_clear;
-  wire gm_tpf_tq_push = gm_tpf_tq_want && (gm_tpf_tq_count_q != QUEUE[2:0]);
-  wire gm_tpf_tq_drop = gm_tpf_tq_want && (gm_tpf_tq_count_q == QUEUE[2:0]);
+  wire gm_tpf_tq_push = gm_tpf_tq_want && !gm_tpf_tq_full;
+  wire gm_tpf_tq_drop = gm_tpf_tq_want && gm_tpf_tq_full;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_tpf_tq_rd_q <= 2'd0;
-      gm_tpf_tq_wr_q <= 2'd0;
-      gm_tpf_tq_count_q <= 3'd0;
-    end else if (gm_tpf_clear) begin
-      gm_tpf_tq_rd_q <= 2'd0;
-      gm_tpf_tq_wr_q <= 2'd0;
-      gm_tpf_tq_count_q <= 3'd0;
-    end else begin
-      if (gm_tpf_tq_push) begin
-        gm_tpf_tq_wr_q <= gm_tpf_tq_wr_q + 2'd1;
-      end
-      if (gm_tpf_tq_pop) begin
-        gm_tpf_tq_rd_q <= gm_tpf_tq_rd_q + 2'd1;
-      end
-      gm_tpf_tq_count_q <= gm_tpf_tq_count_q + {2'd0, gm_tpf_tq_push} - {2'd0, gm_tpf_tq_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gm_tpf_tq_push) begin
-      gm_tpf_tq_q[gm_tpf_tq_wr_q*LINE_W+:LINE_W] <= gm_icache_tpf_trig_line;
-    end
-  end
+  gm_fifo #(
+      .DEPTH(QUEUE),
+      .WIDTH(LINE_W)
+  ) u_trigger_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_fifo_clear(gm_tpf_clear),
+      .gm_fifo_push(gm_tpf_tq_push),
+      .gm_fifo_push_data(gm_icache_tpf_trig_line),
+      .gm_fifo_pop(gm_tpf_tq_pop),
+      .gm_fifo_head(gm_tpf_tq_head),
+      .gm_fifo_full(gm_tpf_tq_full),
+      .gm_fifo_empty(gm_tpf_tq_empty),
+      .gm_fifo_count(gm_tpf_tq_count)
+  );
 
   // history
   wire [POS_W-1:0] gm_tpf_head;
@@ -182,13 +161,13 @@ module gm_tpf (
       .gm_tpf_kill(gm_tpf_kill),
       .gm_tpf_part_en(gm_cfg_part_en),
       .gm_tpf_owner(gm_cfg_owner),
-      .gm_tpf_upd_valid(gm_tpf_rq_count_q != 3'd0),
+      .gm_tpf_upd_valid(!gm_tpf_rq_empty),
       .gm_tpf_upd_line(gm_tpf_rq_head[0+:LINE_W]),
       .gm_tpf_upd_owner(gm_tpf_rq_head[LINE_W+:GM_OWNER_W]),
       .gm_tpf_upd_pos(gm_tpf_head),
       .gm_tpf_upd_take(gm_tpf_rq_pop),
-      .gm_tpf_lk_valid((gm_tpf_tq_count_q != 3'd0) && !gm_tpf_clear),
-      .gm_tpf_lk_line(gm_tpf_tq_q[gm_tpf_tq_rd_q*LINE_W+:LINE_W]),
+      .gm_tpf_lk_valid(!gm_tpf_tq_empty && !gm_tpf_clear),
+      .gm_tpf_lk_line(gm_tpf_tq_head),
       .gm_tpf_lk_take(gm_tpf_tq_pop),
       .gm_tpf_lk_done(gm_tpf_lk_done),
       .gm_tpf_lk_hit(gm_tpf_lk_hit),
@@ -200,7 +179,7 @@ module gm_tpf (
   wire gm_tpf_restart = gm_tpf_lk_hit && !gm_tpf_clear;
 
   // stream
-  reg [2:0] gm_tpf_hq_count_q;
+  wire [2:0] gm_tpf_hq_count;
   wire gm_tpf_push_valid;
   wire [LINE_W-1:0] gm_tpf_push_line;
   wire gm_tpf_check_fail;
@@ -227,55 +206,46 @@ module gm_tpf (
       .gm_tpf_rd_owner(gm_tpf_rd_owner),
       .gm_tpf_push_valid(gm_tpf_push_valid),
       .gm_tpf_push_line(gm_tpf_push_line),
-      .gm_tpf_hq_room(3'd4 - gm_tpf_hq_count_q),
+      .gm_tpf_hq_room(3'd4 - gm_tpf_hq_count),
       .gm_tpf_check_fail(gm_tpf_check_fail)
   );
 
   assign gm_tpf_trig_hit = gm_tpf_trig_hit_int;
 
-  // hint queue; its oldest line is on the port
-  reg [HINTQ*LINE_W-1:0] gm_tpf_hq_q;
-  reg [1:0] gm_tpf_hq_rd_q;
-  reg [1:0] gm_tpf_hq_wr_q;
+  // hint queue; its oldest line is on the port, and a clear keeps it unless it is sent
   wire gm_tpf_hint_fire = gm_ifu_hint_valid && gm_ifu_hint_ready;
+  wire [LINE_W-1:0] gm_tpf_hq_head;
+  wire gm_tpf_hq_full;
+  wire gm_tpf_hq_empty;
 
-  // a clear keeps only the presented hint, and only when it is not sent in that cycle
-  wire [2:0] gm_tpf_hq_kept = ((gm_tpf_hq_count_q != 3'd0) && !gm_tpf_hint_fire) ? 3'd1 : 3'd0;
+  gm_fifo #(
+      .DEPTH(HINTQ),
+      .WIDTH(LINE_W),
+      .CLEAR_KEEPS_HEAD(1)
+  ) u_hint_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_fifo_clear(gm_tpf_clear),
+      .gm_fifo_push(gm_tpf_push_valid),
+      .gm_fifo_push_data(gm_tpf_push_line),
+      .gm_fifo_pop(gm_tpf_hint_fire),
+      .gm_fifo_head(gm_tpf_hq_head),
+      .gm_fifo_full(gm_tpf_hq_full),
+      .gm_fifo_empty(gm_tpf_hq_empty),
+      .gm_fifo_count(gm_tpf_hq_count)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_tpf_hq_rd_q <= 2'd0;
-      gm_tpf_hq_wr_q <= 2'd0;
-      gm_tpf_hq_count_q <= 3'd0;
-    end else if (gm_tpf_clear) begin
-      gm_tpf_hq_rd_q <= gm_tpf_hq_rd_q + {1'b0, gm_tpf_hint_fire};
-      gm_tpf_hq_wr_q <= gm_tpf_hq_rd_q + {1'b0, gm_tpf_hint_fire} + gm_tpf_hq_kept[1:0];
-      gm_tpf_hq_count_q <= gm_tpf_hq_kept;
-    end else begin
-      if (gm_tpf_push_valid) begin
-        gm_tpf_hq_wr_q <= gm_tpf_hq_wr_q + 2'd1;
-      end
-      if (gm_tpf_hint_fire) begin
-        gm_tpf_hq_rd_q <= gm_tpf_hq_rd_q + 2'd1;
-      end
-      gm_tpf_hq_count_q <= gm_tpf_hq_count_q + {2'd0, gm_tpf_push_valid} - {2'd0, gm_tpf_hint_fire};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gm_tpf_push_valid) begin
-      gm_tpf_hq_q[gm_tpf_hq_wr_q*LINE_W+:LINE_W] <= gm_tpf_push_line;
-    end
-  end
-
-  assign gm_ifu_hint_valid = gm_tpf_hq_count_q != 3'd0;
-  assign gm_ifu_hint_addr = {gm_tpf_hq_q[gm_tpf_hq_rd_q*LINE_W+:LINE_W], 6'd0};
+  assign gm_ifu_hint_valid = !gm_tpf_hq_empty;
+  assign gm_ifu_hint_addr = {gm_tpf_hq_head, 6'd0};
 
   // status events
   assign gm_tpf_stat_hint = gm_tpf_hint_fire;
   assign gm_tpf_stat_hinted_fill = gm_tpf_rq_push && gm_icache_tpf_fill_hinted;
   assign gm_tpf_stat_drop = gm_tpf_tq_drop;
 
-  wire gm_tpf_unused = &{1'b0, gm_tpf_lk_done, gm_tpf_check_fail};
+  wire gm_tpf_unused = &{
+    1'b0, gm_tpf_lk_done, gm_tpf_check_fail, gm_tpf_rq_full, gm_tpf_rq_count, gm_tpf_tq_count,
+    gm_tpf_hq_full
+  };
 
 endmodule

@@ -5,8 +5,8 @@ export GM_ROOT
 
 UNIT_TPF_OUT := $(GM_ROOT)/build/unit-tpf
 UNIT_TPF_RTL := $(GM_ROOT)/rtl/common/gm_ram_sp.v $(GM_ROOT)/rtl/common/gm_ram_sp_flops.v \
-  $(GM_ROOT)/rtl/common/gm_ram_sp_tiled.v -f $(GM_ROOT)/rtl/macros.f -f $(GM_ROOT)/rtl/tpf/gm_tpf.f \
-  $(GM_ROOT)/dv/sva/gm_tpf_sva.sv
+  $(GM_ROOT)/rtl/common/gm_ram_sp_tiled.v $(GM_ROOT)/rtl/common/gm_fifo.v -f $(GM_ROOT)/rtl/macros.f \
+  -f $(GM_ROOT)/rtl/tpf/gm_tpf.f $(GM_ROOT)/dv/sva/gm_tpf_sva.sv $(GM_ROOT)/dv/sva/gm_fifo_sva.sv
 
 # directed cases and three random seeds against the bench's own model of the specification; a
 # build that fails or a run that does not reach its summary line counts as a failure
