@@ -7,6 +7,7 @@ ${GM_ROOT}/rtl/common/gm_ram_sp_tiled.v
 ${GM_ROOT}/rtl/common/gm_ram_1r1w.v
 ${GM_ROOT}/rtl/common/gm_wait_timer.v
 ${GM_ROOT}/rtl/common/gm_fifo.v
+${GM_ROOT}/rtl/common/gm_stat_counter.v
 -f ${GM_ROOT}/rtl/cfg/gm_cfg.f
 -f ${GM_ROOT}/rtl/iag/gm_iag.f
 -f ${GM_ROOT}/rtl/ftq/gm_ftq.f
