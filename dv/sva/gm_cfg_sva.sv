@@ -143,6 +143,6 @@ bind gm_cfg gm_cfg_sva u_gm_cfg_sva (
     .gm_lp_stat_wrong(gm_lp_stat_wrong),
     .gm_cfg_wr_loop_ovr(gm_cfg_wr_loop_ovr),
     .gm_cfg_wr_loop_wrong(gm_cfg_wr_loop_wrong),
-    .gm_cfg_loop_ovr_q(gm_cfg_loop_ovr_q),
-    .gm_cfg_loop_wrong_q(gm_cfg_loop_wrong_q)
+    .gm_cfg_loop_ovr_q(u_loop_overrides.gm_stat_count_q),
+    .gm_cfg_loop_wrong_q(u_loop_wrong.gm_stat_count_q)
 );

@@ -185,12 +185,7 @@ module gm_cfg (
   reg [GM_PRIV_W-1:0] gm_cfg_act_priv_q;
   reg [GM_MODE_W-1:0] gm_cfg_act_satp_q;
   reg [GM_ASID_W-1:0] gm_cfg_act_asid_q;
-  reg [31:0] gm_cfg_drops_q;
-  reg [31:0] gm_cfg_reconfigs_q;
   reg [31:0] gm_cfg_reconf_cycles_q;
-  reg [31:0] gm_cfg_misfetches_q;
-  reg [31:0] gm_cfg_loop_ovr_q;
-  reg [31:0] gm_cfg_loop_wrong_q;
   reg [31:0] gm_cfg_run_q;
   reg gm_cfg_run_valid_q;
   reg gm_cfg_run_armed_q;
@@ -383,29 +378,36 @@ module gm_cfg (
   end
 
   // event counters
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_cfg_drops_q <= 32'd0;
-      gm_cfg_reconfigs_q <= 32'd0;
-      gm_cfg_misfetches_q <= 32'd0;
-    end else begin
-      if (gm_cfg_wr_drops) begin
-        gm_cfg_drops_q <= {31'd0, gm_ghm_trn_drop};
-      end else if (gm_ghm_trn_drop && gm_cfg_drops_q != 32'hFFFF_FFFF) begin
-        gm_cfg_drops_q <= gm_cfg_drops_q + 32'd1;
-      end
-      if (gm_cfg_wr_reconfigs) begin
-        gm_cfg_reconfigs_q <= {31'd0, gm_cfg_accepted};
-      end else if (gm_cfg_accepted) begin
-        gm_cfg_reconfigs_q <= gm_cfg_reconfigs_q + 32'd1;
-      end
-      if (gm_cfg_wr_misfetches) begin
-        gm_cfg_misfetches_q <= {31'd0, gm_align_mf_valid};
-      end else if (gm_align_mf_valid && gm_cfg_misfetches_q != 32'hFFFF_FFFF) begin
-        gm_cfg_misfetches_q <= gm_cfg_misfetches_q + 32'd1;
-      end
-    end
-  end
+  wire [31:0] gm_cfg_drops;
+  wire [31:0] gm_cfg_reconfigs;
+  wire [31:0] gm_cfg_misfetches;
+
+  gm_stat_counter u_train_drops (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_stat_inc(gm_ghm_trn_drop),
+      .gm_stat_clear(gm_cfg_wr_drops),
+      .gm_stat_value(gm_cfg_drops)
+  );
+
+  // applied commits, not saturated
+  gm_stat_counter #(
+      .SATURATE(0)
+  ) u_reconfigs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_stat_inc(gm_cfg_accepted),
+      .gm_stat_clear(gm_cfg_wr_reconfigs),
+      .gm_stat_value(gm_cfg_reconfigs)
+  );
+
+  gm_stat_counter u_misfetches (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_stat_inc(gm_align_mf_valid),
+      .gm_stat_clear(gm_cfg_wr_misfetches),
+      .gm_stat_value(gm_cfg_misfetches)
+  );
 
   // loop predictor counters, up to two slots a cycle
   // A read returns the count with the slots of its own access cycle, so no slot counted before
@@ -413,59 +415,59 @@ module gm_cfg (
   // of its own cycle.
   wire [ 1:0] gm_cfg_loop_ovr_inc = {1'b0, gm_lp_stat_ovr[0]} + {1'b0, gm_lp_stat_ovr[1]};
   wire [ 1:0] gm_cfg_loop_wrong_inc = {1'b0, gm_lp_stat_wrong[0]} + {1'b0, gm_lp_stat_wrong[1]};
-  wire [32:0] gm_cfg_loop_ovr_sum = {1'b0, gm_cfg_loop_ovr_q} + {31'd0, gm_cfg_loop_ovr_inc};
-  wire [32:0] gm_cfg_loop_wrong_sum = {1'b0, gm_cfg_loop_wrong_q} + {31'd0, gm_cfg_loop_wrong_inc};
-  wire [31:0] gm_cfg_loop_ovr_now = gm_cfg_loop_ovr_sum[32] ? 32'hFFFF_FFFF :
-      gm_cfg_loop_ovr_sum[31:0];
-  wire [31:0] gm_cfg_loop_wrong_now = gm_cfg_loop_wrong_sum[32] ? 32'hFFFF_FFFF :
-      gm_cfg_loop_wrong_sum[31:0];
+  wire [31:0] gm_cfg_loop_ovr;
+  wire [31:0] gm_cfg_loop_wrong;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_cfg_loop_ovr_q   <= 32'd0;
-      gm_cfg_loop_wrong_q <= 32'd0;
-    end else begin
-      if (gm_cfg_wr_loop_ovr) begin
-        gm_cfg_loop_ovr_q <= {30'd0, gm_cfg_loop_ovr_inc};
-      end else begin
-        gm_cfg_loop_ovr_q <= gm_cfg_loop_ovr_now;
-      end
-      if (gm_cfg_wr_loop_wrong) begin
-        gm_cfg_loop_wrong_q <= {30'd0, gm_cfg_loop_wrong_inc};
-      end else begin
-        gm_cfg_loop_wrong_q <= gm_cfg_loop_wrong_now;
-      end
-    end
-  end
+  gm_stat_counter #(
+      .INC_W(2),
+      .READ_OWN_CYCLE(1)
+  ) u_loop_overrides (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_stat_inc(gm_cfg_loop_ovr_inc),
+      .gm_stat_clear(gm_cfg_wr_loop_ovr),
+      .gm_stat_value(gm_cfg_loop_ovr)
+  );
+
+  gm_stat_counter #(
+      .INC_W(2),
+      .READ_OWN_CYCLE(1)
+  ) u_loop_wrong (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_stat_inc(gm_cfg_loop_wrong_inc),
+      .gm_stat_clear(gm_cfg_wr_loop_wrong),
+      .gm_stat_value(gm_cfg_loop_wrong)
+  );
 
   // temporal prefetcher counters
-  reg [31:0] gm_cfg_tpf_hints_q;
-  reg [31:0] gm_cfg_tpf_hinted_q;
-  reg [31:0] gm_cfg_tpf_drops_q;
+  wire [31:0] gm_cfg_tpf_hints;
+  wire [31:0] gm_cfg_tpf_hinted;
+  wire [31:0] gm_cfg_tpf_drops;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gm_cfg_tpf_hints_q  <= 32'd0;
-      gm_cfg_tpf_hinted_q <= 32'd0;
-      gm_cfg_tpf_drops_q  <= 32'd0;
-    end else begin
-      if (gm_cfg_wr_tpf_hints) begin
-        gm_cfg_tpf_hints_q <= {31'd0, gm_tpf_stat_hint};
-      end else if (gm_tpf_stat_hint && gm_cfg_tpf_hints_q != 32'hFFFF_FFFF) begin
-        gm_cfg_tpf_hints_q <= gm_cfg_tpf_hints_q + 32'd1;
-      end
-      if (gm_cfg_wr_tpf_hinted) begin
-        gm_cfg_tpf_hinted_q <= {31'd0, gm_tpf_stat_hinted_fill};
-      end else if (gm_tpf_stat_hinted_fill && gm_cfg_tpf_hinted_q != 32'hFFFF_FFFF) begin
-        gm_cfg_tpf_hinted_q <= gm_cfg_tpf_hinted_q + 32'd1;
-      end
-      if (gm_cfg_wr_tpf_drops) begin
-        gm_cfg_tpf_drops_q <= {31'd0, gm_tpf_stat_drop};
-      end else if (gm_tpf_stat_drop && gm_cfg_tpf_drops_q != 32'hFFFF_FFFF) begin
-        gm_cfg_tpf_drops_q <= gm_cfg_tpf_drops_q + 32'd1;
-      end
-    end
-  end
+  gm_stat_counter u_tpf_hints (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_stat_inc(gm_tpf_stat_hint),
+      .gm_stat_clear(gm_cfg_wr_tpf_hints),
+      .gm_stat_value(gm_cfg_tpf_hints)
+  );
+
+  gm_stat_counter u_tpf_hinted_fills (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_stat_inc(gm_tpf_stat_hinted_fill),
+      .gm_stat_clear(gm_cfg_wr_tpf_hinted),
+      .gm_stat_value(gm_cfg_tpf_hinted)
+  );
+
+  gm_stat_counter u_tpf_trigger_drops (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gm_stat_inc(gm_tpf_stat_drop),
+      .gm_stat_clear(gm_cfg_wr_tpf_drops),
+      .gm_stat_value(gm_cfg_tpf_drops)
+  );
 
   // reconfiguration time
   // the count starts when the commit arrives on the port and is kept only if the request is
@@ -509,17 +511,17 @@ module gm_cfg (
       REG_ACTIVE_CTRL: gm_cfg_rdata = {{(32 - CTRL_W) {1'b0}}, gm_cfg_act_ctrl_q};
       REG_ACTIVE_MODE: gm_cfg_rdata = {24'd0, gm_cfg_mode, gm_cfg_act_priv_q, gm_cfg_act_ctx_q};
       REG_STATUS: gm_cfg_rdata = {31'd0, gm_cfg_change_pending};
-      REG_TRAIN_DROPS: gm_cfg_rdata = gm_cfg_drops_q;
-      REG_RECONFIGS: gm_cfg_rdata = gm_cfg_reconfigs_q;
+      REG_TRAIN_DROPS: gm_cfg_rdata = gm_cfg_drops;
+      REG_RECONFIGS: gm_cfg_rdata = gm_cfg_reconfigs;
       REG_RECONF_CYCLES: gm_cfg_rdata = gm_cfg_reconf_cycles_q;
-      REG_MISFETCHES: gm_cfg_rdata = gm_cfg_misfetches_q;
+      REG_MISFETCHES: gm_cfg_rdata = gm_cfg_misfetches;
       REG_PARAMS: gm_cfg_rdata = PARAMS_VALUE;
       REG_ID: gm_cfg_rdata = ID_VALUE;
-      REG_LOOP_OVERRIDES: gm_cfg_rdata = gm_cfg_loop_ovr_now;
-      REG_LOOP_WRONG: gm_cfg_rdata = gm_cfg_loop_wrong_now;
-      REG_TPF_HINTS: gm_cfg_rdata = gm_cfg_tpf_hints_q;
-      REG_TPF_HINTED_FILLS: gm_cfg_rdata = gm_cfg_tpf_hinted_q;
-      REG_TPF_TRIGGER_DROPS: gm_cfg_rdata = gm_cfg_tpf_drops_q;
+      REG_LOOP_OVERRIDES: gm_cfg_rdata = gm_cfg_loop_ovr;
+      REG_LOOP_WRONG: gm_cfg_rdata = gm_cfg_loop_wrong;
+      REG_TPF_HINTS: gm_cfg_rdata = gm_cfg_tpf_hints;
+      REG_TPF_HINTED_FILLS: gm_cfg_rdata = gm_cfg_tpf_hinted;
+      REG_TPF_TRIGGER_DROPS: gm_cfg_rdata = gm_cfg_tpf_drops;
       default: gm_cfg_rdata = 32'd0;
     endcase
   end

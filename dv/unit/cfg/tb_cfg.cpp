@@ -166,8 +166,8 @@ bool Bench::saturate() {
   d.gm_tpf_stat_hinted_fill = 0;
   d.gm_tpf_stat_drop = 0;
   reset();
-  d.rootp->gm_cfg__DOT__gm_cfg_loop_ovr_q = 0xfffffffdu;
-  d.rootp->gm_cfg__DOT__gm_cfg_loop_wrong_q = 0xfffffffeu;
+  d.rootp->gm_cfg__DOT__u_loop_overrides__DOT__gm_stat_count_q = 0xfffffffdu;
+  d.rootp->gm_cfg__DOT__u_loop_wrong__DOT__gm_stat_count_q = 0xfffffffeu;
   d.rst_n = 1;
   d.eval();
   // two cycles of an access: overrides take two and two steps, wrong ones one and two
