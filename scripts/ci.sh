@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/ci build/results
-rm -f build/ci/*.status build/ci/times.txt build/ci/coverage.jobs build/ci/test-top.jobs build/ci/mutants-top.log
+rm -f build/ci/*.status build/ci/*.log build/ci/times.txt build/ci/coverage.jobs build/ci/test-top.jobs
 rm -f build/results/top.txt build/results/formal.txt build/results/mutants_equiv.txt build/results/mutants*.txt
 passed=0
 failed=0
@@ -149,36 +149,87 @@ lane_units() {
   fi
 }
 
+# the top-level rows that ran longest in the last full run, longest first; they start first, so
+# that no long row is left running alone at the end
+long_rows="lp_apb_changes_small lp_apb_changes span_sweep lp_replace_owner_change_no_reads
+  lp_replace_owner_change lp_replace_owner_change_small lp_apb_changes_large lp_exit_in_flight_small
+  lp_exit_in_flight_large lp_gain_loop_programs lp_no_bypass_straddle_small lp_counted_multi_on_small
+  finding_both_btb_ways_small lp_counted_multi_on_large lp_exit_in_flight lp_no_bypass_straddle
+  restart_fault1_misfetch_dense_7103 restart_fault1_misfetch_dense finding_misfetch_then_older
+  lp_counted_multi_on"
+
+# the top-level list with those rows first and every other row after them in list order; the
+# list itself is used if the copy does not hold the same number of rows
+order_top_rows() {
+  local list=dv/tests/cases/top_tests.list
+  local ordered=build/ci/top_tests.list
+  echo $long_rows | tr ' ' '\n' | awk 'NR == FNR { rank[$1] = NR; count = NR; next }
+    /^[[:space:]]*(#|$)/ { next }
+    ($1 in rank) && !(rank[$1] in early) { early[rank[$1]] = $0; next }
+    { late[++rest] = $0 }
+    END {
+      for (i = 1; i <= count; i++) if (i in early) print early[i]
+      for (i = 1; i <= rest; i++) print late[i]
+    }' - "$list" >"$ordered"
+  if [ "$(wc -l <"$ordered")" -eq "$(grep -cvE '^[[:space:]]*(#|$)' "$list")" ]; then
+    echo "$ordered"
+  else
+    echo "$list"
+  fi
+}
+
+# cores, in eighths of the machine, that a running job of another lane takes
+declare -A lane_share=([dv-build]=3 [coverage-build]=2 [formal]=2 [mutants-equiv]=2 [mutants]=2
+  [mutants-top]=2 [accuracy]=3 [smoke]=1)
+for target in $units; do
+  lane_share[$target]=1
+done
+for build in $builds; do
+  lane_share[lint-verilator-$build]=1
+  lane_share[lint-slang-$build]=1
+  lane_share[elab-$build]=1
+done
+
+running() {
+  [ -f "build/ci/$1.log" ] && [ ! -f "build/ci/$1.status" ]
+}
+
+# the eighths taken by the running jobs of the other lanes
+busy() {
+  local name used=0
+  for name in "${!lane_share[@]}"; do
+    running "$name" && used=$((used + lane_share[$name]))
+  done
+  echo "$used"
+}
+
 # the simulator models, programs and traces of the top-level tests, built once for every run
-# that uses them; then the top-level tests, their coverage run and the accuracy set side by side
+# that uses them; then the top-level rows (the recipe of make test-top, with the long rows
+# first), their coverage run and the accuracy set side by side
 lane_top() {
   start dv-build make -k -j "$(share 3)" DV_JOBS=2 dv-model dv-traces dv-sim
   wait $!
+  local rows
+  rows=$(order_top_rows)
   echo "$(share 2)" >build/ci/test-top.jobs
-  start test-top env DV_TEST_JOBS_FILE="$PWD/build/ci/test-top.jobs" make test-top DV_TEST_JOBS="$(share 2)"
-  start accuracy make accuracy DV_JOBS="$(share 2)"
-  await coverage-build
+  start test-top env DV_TEST_JOBS_FILE="$PWD/build/ci/test-top.jobs" DV_TEST_JOBS="$(share 2)" \
+    bash dv/tb/run_top.sh build/dv "$rows" build/results/top.txt
+  start accuracy make accuracy DV_JOBS="$(share 3)"
   echo "$(share 3)" >build/ci/coverage.jobs
+  await coverage-build
   start coverage env DV_TEST_JOBS_FILE="$PWD/build/ci/coverage.jobs" make coverage DV_TEST_JOBS="$(share 3)"
-  # the top-level rows and the coverage rows share the cores that the accuracy set leaves when
-  # it finishes, and whichever of the two ends first hands its cores to the other; the top-level
-  # mutants take the cores of the top-level rows back while they run
-  local free top_done
+  # the top-level rows take every core that the other lanes leave, and the coverage rows keep
+  # three eighths; once the top-level rows and their mutants are done, the coverage rows take
+  # what is left
+  local free
   while [ ! -f build/ci/coverage.status ] || [ ! -f build/ci/test-top.status ]; do
-    free=0
-    [ -f build/ci/accuracy.status ] && free=2
-    top_done=no
-    if [ -f build/ci/test-top.status ] &&
-      { [ ! -f build/ci/mutants-top.log ] || [ -f build/ci/mutants-top.status ]; }; then
-      top_done=yes
-    fi
-    if [ "$top_done" = yes ]; then
-      echo "$(share $((3 + 2 + free)))" >build/ci/coverage.jobs
-    elif [ -f build/ci/coverage.status ]; then
-      echo "$(share $((2 + 3 + free)))" >build/ci/test-top.jobs
+    if [ ! -f build/ci/test-top.status ] || running mutants-top; then
+      free=$((8 - $(busy)))
+      running coverage && free=$((free - 3))
+      echo "$(share $((free > 2 ? free : 2)))" >build/ci/test-top.jobs
     else
-      echo "$(share $((3 + free / 2)))" >build/ci/coverage.jobs
-      echo "$(share $((2 + free / 2)))" >build/ci/test-top.jobs
+      free=$((8 - $(busy)))
+      echo "$(share $((free > 3 ? free : 3)))" >build/ci/coverage.jobs
     fi
     sleep 5
   done
