@@ -1678,3 +1678,22 @@ pointer, bit count and path history after its block, in flops, and a repair rebu
 histories from the 1024-bit history buffer in the redirect cycle. The bits older than a
 checkpoint's head are still in the buffer, because at most two bits per FTQ entry have entered
 since. This lets the corrected history be used in the cycle after the redirect.
+
+Queues and status counters
+--------------------------
+
+``gm_fifo`` is the common queue. It holds a power-of-two number of entries in flops, with read
+and write pointers and an entry count that are reset, and entries that are not. It gives the
+head entry, full, empty and the count. A clear empties it, except that with
+``CLEAR_KEEPS_HEAD`` set the head entry stays unless it is popped in the same cycle, so a valid
+that a port presents never drops. The record, trigger and hint queues of ``gm_tpf`` are
+instances of it, and only the hint queue keeps its head at a clear. The bound checker
+``gm_fifo_sva`` checks every instance: the count against the pointers, no push into a full
+queue without a pop, no pop from an empty one, and a head that stays as it is while it waits.
+
+``gm_stat_counter`` holds each event count of ``gm_cfg``. The increment of a cycle is added at
+its edge, and a write of the register sets the count to the increment of the write's own access
+cycle. Every count except RECONFIGS stops at 0xFFFFFFFF. A read returns the register, so it
+does not include the increment of its own access cycle, except for LOOP_OVERRIDES and
+LOOP_WRONG, whose reads include it. The bound checker ``gm_stat_counter_sva`` checks the count
+and the read value of every instance.
