@@ -697,3 +697,9 @@ A row names the events it must reach with ``--tpf-need``, and fails when one was
    * - ``gm_tpf_sva.c_hinted_fill_recorded``
      - a recorded fill whose hinted bit is set
      - ``tpf_review_late_hinted_fill``
+   * - ``gm_fifo_sva.c_full``
+     - a full queue, in any instance of the common FIFO (the hint queue of ``gm_tpf``)
+     - ``tpf_kernel_check``
+   * - ``gm_fifo_sva.c_clear_busy``
+     - a clear of a queue that holds entries (the hint queue kept at a flush)
+     - ``tpf_hint_port_held``

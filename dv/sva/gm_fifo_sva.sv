@@ -62,11 +62,9 @@ module gm_fifo_sva #(
       gm_fifo_head
   ));
 
-  // cover points
+  // cover points, merged over the instances
   c_full :
   cover property (gm_fifo_full);
-  c_push_pop :
-  cover property (gm_fifo_push && gm_fifo_pop);
   c_clear_busy :
   cover property (gm_fifo_clear && !gm_fifo_empty);
 

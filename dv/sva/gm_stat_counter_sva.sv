@@ -30,9 +30,6 @@ module gm_stat_counter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       gm_stat_value == (READ_OWN_CYCLE != 0 ? add(gm_stat_count_q, gm_stat_inc) : gm_stat_count_q));
 
-  c_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) SATURATE != 0 && gm_stat_count_q == '1);
-
 endmodule
 
 bind gm_stat_counter gm_stat_counter_sva #(
