@@ -235,7 +235,7 @@ Not built or not run
    * - Layout on the final RTL
      - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run and was not run whole again. On the RTL of this landing ``gm_lp`` (+14.9 ps setup and +72.2 ps hold at the slow corner, +332.0 and +36.0 ps at the fast corner), ``gm_cfg`` (+119.8, +90.4, +396.6, +38.5 ps) and ``gm_icache`` (+137.8, +43.8, +408.2, +30.5 ps) pass, each alone, and ``gm_iag`` misses setup by 9.5 ps (see Missed targets). ``gm_itlb`` passed on commit ``abd41e9`` (+32.5, +66.1, +328.6, +36.2 ps), ``gm_tpf`` on ``0d4b70a`` (+99.7, +80.5, +385.2, +29.2 ps) and ``gm_ftq`` on ``3d0c960`` (+14.7, +48.2, +284.4, +35.5 ps). Since those commits the flush input of ``gm_itlb`` gained a bit that it does not use, and the FTQ record of ``gm_ftq`` grew with the 12-bit loop counts, so these two were not laid out on their final RTL. The other units' RTL is that of ``5dabf80`` apart from include files.
    * - CI time
-     - The ``.ci/run`` of this landing (fresh clone of commit ``0585f52``, started 09:07) ran its lint, elaboration, unit, proof, mutant, coverage (657 s) and accuracy lanes within about 35 minutes, but its top-level lane ran its 258 rows two at a time to the end and was still running after 50 minutes, with the layout of three units and the gate-level run beside it on the same 8 cores. The coverage lane, which ended last before, now ends first, because its models compile hot code at -O1, and it took over the cores of the other lanes while the top-level lane kept its two. ``scripts/ci.sh`` now lets the top-level rows take over the cores of the coverage rows when those end first. That change was not timed in a whole run, so whether ``.ci/run`` meets the half-hour aim is not known.
+     - The ``.ci/run`` of this landing (fresh clone of commit ``0585f52``, started 09:07) ran its lint, elaboration, unit, proof, mutant, coverage (657 s) and accuracy lanes within about 35 minutes, but its top-level lane ran its 258 rows two at a time to the end and was still running after 50 minutes, with the layout of three units and the gate-level run beside it on the same 8 cores. The coverage lane, which ended last before, now ends first, because its models compile hot code at -O1, and it took over the cores of the other lanes while the top-level lane kept its two. In that run the top-level rows took 6,960 s of simulator time in all (a row that had not run is counted at its coverage run's time times 3.8, the ratio of the two simulators on the rows that ran in both), the accuracy set 4,085 s, the coverage rows 1,884 s and the proofs 1,875 s. One CI run is therefore about 18,000 core-seconds of work with the builds and mutants, which takes at least 38 minutes on 8 cores whatever the schedule, so the half-hour aim is not met by scheduling alone. ``scripts/ci.sh`` now starts the twenty longest top-level rows first, gives the top-level rows every core that the other lanes leave while the coverage rows keep three, and runs the accuracy set three at a time. A model of the lanes with the times of that run puts the end at about 39 minutes with this schedule, 42 minutes with the one before it and 67 minutes with two top-level rows at a time. The schedule was not timed in a whole run.
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
