@@ -61,6 +61,7 @@ bool TpfCheck::probes() {
 void TpfCheck::reset() {
   model_.reset();
   model_.configure(true, false, bench_.owner());
+  counts_at_reset_ = model_.counts();
   for (Burst &burst : bursts_) burst = Burst();
   triggers_.clear();
   fills_.clear();
@@ -423,21 +424,22 @@ void TpfCheck::edge() {
       register_drops_ = value;
       if (value && bench_.options_.tpf_no_drops)
         return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + ", and a queue of one entry per MSHR drops nothing here";
-      if (value <= model_.counts().drops_possible) return "";
-      return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + " where at most " +
-             std::to_string(model_.counts().drops_possible) + " triggers found the queue possibly full";
+      uint64_t possible = model_.counts().drops_possible - counts_at_reset_.drops_possible;
+      if (value <= possible) return "";
+      return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + " where at most " + std::to_string(possible) +
+             " triggers since reset found the queue possibly full";
     };
     bench_.apb_queue_.push_back(drops);
     ApbAccess hinted;
     hinted.address = GM_IFU_TPF_HINTED_FILLS;
     hinted.what = "TPF_HINTED_FILLS";
-    uint64_t hinted_low = model_.counts().hinted_records;
+    uint64_t hinted_low = model_.counts().hinted_records - counts_at_reset_.hinted_records;
     hinted.check = [this, hinted_low](uint32_t value) -> std::string {
-      uint64_t high = model_.counts().hinted_records;
-      uint64_t optional = model_.counts().optional_records;
+      uint64_t high = model_.counts().hinted_records - counts_at_reset_.hinted_records;
+      uint64_t optional = model_.counts().optional_records - counts_at_reset_.optional_records;
       if (value + optional >= hinted_low && value <= high) return "";
       return "TPF_HINTED_FILLS reads " + std::to_string(value) + " where the model recorded " +
-             std::to_string(hinted_low) + " to " + std::to_string(high) + " hinted fills";
+             std::to_string(hinted_low) + " to " + std::to_string(high) + " hinted fills since reset";
     };
     bench_.apb_queue_.push_back(hinted);
   }

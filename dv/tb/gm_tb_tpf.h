@@ -98,6 +98,8 @@ class TpfCheck {
   Testbench &bench_;
   bool checking_ = false;
   TpfModel model_;
+  // the status registers count from the last reset, the model's counts from the start of the run
+  TpfModel::Counts counts_at_reset_;
   Sampled now_;
   bool sampled_ = false;
 
