@@ -40,6 +40,7 @@ Failing tests
      - After a not-taken slot 0 mispredict whose block ends in a return, the return target misfetches in 8 of 374 cases with a target committed at least 16 times, the first at 0x800000c6 in cycle 1615 (entry 3, after the mispredict of entry 2 presented in cycle 1607). The restart that keeps the return-decode output in row m is not built, and the RTL before the late way select shows the same 8 cases.
    * - ``coverage``
      - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row. The trigger queue has one entry per MSHR, and ``tpf_review_full_trigger_queue`` reaches four fills in consecutive cycles followed by queued triggers without a drop, also with L2 latencies of 1 to 8 cycles. Whether a drop can happen at the top level was not shown either way. The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
+
 Weaknesses found outside the suite
 ----------------------------------
 
