@@ -548,6 +548,10 @@ it saw before RUSER existed and only its first access to each line is marked.
      - off
      - beats wait until four bursts are open and due or the oldest has waited 32 cycles, and first
        beats go before second beats, so that four bursts end in consecutive cycles
+   * - ``--l2-first-beats``
+     - off
+     - first beats go before second beats without waiting, so that bursts that are due together end
+       in consecutive cycles
    * - ``--hint-ready P``
      - 900
      - chance in 1,000 that ``gm_ifu_hint_ready`` is high in a cycle
@@ -583,9 +587,15 @@ Each lookup that hits (``u_tpf.gm_tpf_restart``) restarts the model's stream, an
 (``u_tpf.gm_tpf_push_valid``) must be the line that the model's stream reads next, with the ahead
 count below 8 and room in the hint queue. The presented hint must be the oldest line of the
 model's hint queue, it must stay until it is sent, and the sent hint leaves the queue.
-``TPF_HINTS``, ``TPF_HINTED_FILLS`` and ``TPF_TRIGGER_DROPS`` are read about every thousand cycles.
-Hints must equal the hints sent, hinted fills must lie within the model's count, and drops may not
-exceed the triggers that could have found the queue full.
+``TPF_HINTS``, ``TPF_HINTED_FILLS`` and ``TPF_TRIGGER_DROPS`` are read about every thousand cycles
+and once more after the trace, when no trigger has come for 64 cycles or 2,000 cycles have passed.
+Each read is compared with the counts since the last reset. Hints must equal the hints sent, hinted
+fills must lie within the model's count, and drops may exceed neither the triggers that could have
+found the queue full nor the queued triggers less the restarts, because every restart takes one
+queued trigger. With ``--tpf-drop-count`` the read after the trace must also reach the queued
+triggers whose line was in the index as it stood at the trigger, less the restarts and four for
+every change that cleared the queue, and the row fails when a trigger came within 64 cycles of
+that read.
 
 Where the specification leaves the order or the cycle free, the model keeps every outcome it
 allows. A lookup may see the records of fills reported after its trigger, so it is evaluated
@@ -693,7 +703,7 @@ A row names the events it must reach with ``--tpf-need``, and fails when one was
      - ``tpf_kernel_check``, ``tpf_hint_port_held``
    * - ``gm_tpf_sva.c_trigger_dropped``
      - a trigger dropped by a full trigger queue
-     - ``unit-tpf`` only (no top-level row drops a trigger)
+     - ``unit-tpf`` only (no top-level row drops a trigger, see Known issues)
    * - ``gm_tpf_sva.c_hinted_fill_recorded``
      - a recorded fill whose hinted bit is set
      - ``tpf_review_late_hinted_fill``

@@ -125,6 +125,7 @@ bool TpfModel::trigger(uint64_t cycle, uint64_t line, unsigned owner, bool in_ch
   entry.droppable = pending_.size() >= kQueue;
   lookup_both(line, entry.hits, entry.misses);
   counts_.queued++;
+  if (!entry.hits.empty() && !entry.misses) counts_.must_hit++;
   if (entry.droppable) counts_.drops_possible++;
   pending_.push_back(entry);
   return false;

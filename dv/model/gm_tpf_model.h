@@ -45,6 +45,8 @@ class TpfModel {
     uint64_t triggers = 0;
     uint64_t window_hits = 0;
     uint64_t queued = 0;
+    // queued triggers that find their line in the index as it stands at the trigger
+    uint64_t must_hit = 0;
     uint64_t drops_possible = 0;
     uint64_t lookups_hit = 0;
     uint64_t restarts = 0;

@@ -136,6 +136,7 @@ struct Options {
   int l2_miss_min = -1;
   int l2_miss_max = -1;
   bool l2_interleave = false;
+  bool l2_first_beats = false;
   unsigned beat_rate = 800;
   unsigned hint_ready = 900;
   std::vector<std::pair<uint64_t, uint64_t>> hint_holds;
@@ -143,6 +144,7 @@ struct Options {
   bool tpf_compare = false;
   bool tpf_check = false;
   bool tpf_no_drops = false;
+  bool tpf_drop_count = false;
   std::string tpf_case;
   std::vector<std::string> tpf_need;
   unsigned misfetch_then_older = 0;

@@ -520,6 +520,7 @@ int Testbench::run() {
   l2_->miss_max = options_.l2_miss_max >= 0 ? unsigned(options_.l2_miss_max) : options_.l2_max;
   l2_->lines.capacity = options_.l2_lines;
   l2_->interleave = options_.l2_interleave;
+  l2_->first_beats = options_.l2_first_beats;
   l2_->beat_per_mille = options_.beat_rate;
   hint_port_.reset(new HintPort(options_.seed));
   hint_port_->ready_per_mille = options_.hint_ready;
@@ -590,7 +591,7 @@ int Testbench::run() {
       break;
     }
     if (trace_done_ && blocks_.empty() && !ser_.active && (!loop_ || loop_->finished()) &&
-        (!status_ || status_->finished())) {
+        (!status_ || status_->finished()) && tpf_->finished()) {
       // the compared kernel runs again from reset with the prefetcher on
       if (tpf_->another_phase()) {
         hard_reset(5);
@@ -943,6 +944,10 @@ bool parse(int argc, char **argv, Options &options) {
       options.l2_interleave = true;
       continue;
     }
+    if (key == "--l2-first-beats") {
+      options.l2_first_beats = true;
+      continue;
+    }
     if (key == "--tpf-off") {
       options.tpf_off = true;
       continue;
@@ -957,6 +962,10 @@ bool parse(int argc, char **argv, Options &options) {
     }
     if (key == "--tpf-no-drops") {
       options.tpf_no_drops = true;
+      continue;
+    }
+    if (key == "--tpf-drop-count") {
+      options.tpf_drop_count = true;
       continue;
     }
     if (i + 1 >= argc) return false;

@@ -91,6 +91,7 @@ class L2Model {
   unsigned miss_min = 4;
   unsigned miss_max = 30;
   bool interleave = false;
+  bool first_beats = false;
   std::map<uint64_t, unsigned> error_lines;
   std::vector<std::string> errors;
   uint64_t requests = 0;
@@ -157,14 +158,15 @@ class L2Model {
     std::vector<size_t> ready;
     for (size_t i = 0; i < bursts_.size(); i++)
       if (bursts_[i].due <= cycle) ready.push_back(i);
-    // first beats go ahead of second ones, and beats wait until four bursts are open and due (up to 32
-    // cycles), so that bursts end in consecutive cycles
-    if (interleave && !ready.empty()) {
+    // first beats go ahead of second ones, and with interleave beats wait until four bursts are open and
+    // due (up to 32 cycles), so that bursts end in consecutive cycles
+    if ((interleave || first_beats) && !ready.empty()) {
       uint64_t oldest = cycle;
       for (size_t i : ready) oldest = std::min(oldest, bursts_[i].due);
       bool started = false;
       for (const Burst &open : bursts_) started = started || open.beats != 0;
-      if (!started && (ready.size() < 4 || ready.size() < bursts_.size()) && cycle < oldest + 32) return held_;
+      if (interleave && !started && (ready.size() < 4 || ready.size() < bursts_.size()) && cycle < oldest + 32)
+        return held_;
       std::vector<size_t> first;
       for (size_t i : ready)
         if (bursts_[i].beats == 0) first.push_back(i);

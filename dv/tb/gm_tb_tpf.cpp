@@ -18,6 +18,7 @@ std::string hex(uint64_t value) {
 constexpr uint32_t kTpfEnable = GM_IFU_CTRL_TPF_EN_MASK;
 constexpr uint32_t kFlushTpf = GM_IFU_FLUSH_TPF_MASK;
 constexpr unsigned kHoldCycles = 300;
+constexpr unsigned kFinalWait = 2000;
 enum ChangeKind { kKeptFlush, kKeptDisable, kKeptOwner };
 
 }  // namespace
@@ -62,6 +63,8 @@ void TpfCheck::reset() {
   model_.reset();
   model_.configure(true, false, bench_.owner());
   counts_at_reset_ = model_.counts();
+  final_state_ = 0;
+  last_trigger_ = bench_.cycle_;
   for (Burst &burst : bursts_) burst = Burst();
   triggers_.clear();
   fills_.clear();
@@ -247,6 +250,7 @@ void TpfCheck::edge() {
 
   // triggers, answered from the window as it stood before any change of this cycle
   if (now.trigger) {
+    last_trigger_ = cycle;
     bool hinted = model_.trigger(cycle, now.trigger_line, owner_now, change_pending_);
     if (hinted != now.trigger_hit)
       fail("trigger of line " + hex(now.trigger_line) + " answered " + (now.trigger_hit ? "hinted" : "not hinted") +
@@ -405,43 +409,95 @@ void TpfCheck::edge() {
   for (const std::string &text : model_.take_problems()) fail(text);
 
   // status counters, read about every thousand cycles
-  if (cycle % 1000 == 0 && bench_.apb_queue_.empty()) {
-    register_reads_++;
-    ApbAccess hints;
-    hints.address = GM_IFU_TPF_HINTS;
-    hints.what = "TPF_HINTS";
-    uint64_t low = hints_sent_;
-    hints.check = [this, low](uint32_t value) -> std::string {
-      if (value >= low && value <= hints_sent_) return "";
-      return "TPF_HINTS reads " + std::to_string(value) + " where " + std::to_string(low) + " to " +
-             std::to_string(hints_sent_) + " hints were sent";
-    };
-    bench_.apb_queue_.push_back(hints);
-    ApbAccess drops;
-    drops.address = GM_IFU_TPF_TRIGGER_DROPS;
-    drops.what = "TPF_TRIGGER_DROPS";
-    drops.check = [this](uint32_t value) -> std::string {
-      register_drops_ = value;
-      if (value && bench_.options_.tpf_no_drops)
-        return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + ", and a queue of one entry per MSHR drops nothing here";
-      uint64_t possible = model_.counts().drops_possible - counts_at_reset_.drops_possible;
-      if (value <= possible) return "";
-      return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + " where at most " + std::to_string(possible) +
-             " triggers since reset found the queue possibly full";
-    };
-    bench_.apb_queue_.push_back(drops);
-    ApbAccess hinted;
-    hinted.address = GM_IFU_TPF_HINTED_FILLS;
-    hinted.what = "TPF_HINTED_FILLS";
-    uint64_t hinted_low = model_.counts().hinted_records - counts_at_reset_.hinted_records;
-    hinted.check = [this, hinted_low](uint32_t value) -> std::string {
-      uint64_t high = model_.counts().hinted_records - counts_at_reset_.hinted_records;
-      uint64_t optional = model_.counts().optional_records - counts_at_reset_.optional_records;
-      if (value + optional >= hinted_low && value <= high) return "";
-      return "TPF_HINTED_FILLS reads " + std::to_string(value) + " where the model recorded " +
-             std::to_string(hinted_low) + " to " + std::to_string(high) + " hinted fills since reset";
-    };
-    bench_.apb_queue_.push_back(hinted);
+  if (cycle % 1000 == 0 && bench_.apb_queue_.empty()) queue_reads(false);
+}
+
+// the drop count at the end is bounded from below only when every trigger of the last lookup bound
+// has been looked up, and every queued trigger that had to hit restarted the stream or was dropped
+void TpfCheck::queue_reads(bool final) {
+  register_reads_++;
+  bool settled = bench_.cycle_ > last_trigger_ + model_.lookup_bound;
+  ApbAccess hints;
+  hints.address = GM_IFU_TPF_HINTS;
+  hints.what = "TPF_HINTS";
+  uint64_t low = hints_sent_;
+  hints.check = [this, low](uint32_t value) -> std::string {
+    if (value >= low && value <= hints_sent_) return "";
+    return "TPF_HINTS reads " + std::to_string(value) + " where " + std::to_string(low) + " to " +
+           std::to_string(hints_sent_) + " hints were sent";
+  };
+  bench_.apb_queue_.push_back(hints);
+
+  ApbAccess drops;
+  drops.address = GM_IFU_TPF_TRIGGER_DROPS;
+  drops.what = "TPF_TRIGGER_DROPS";
+  uint64_t must_hit = model_.counts().must_hit - counts_at_reset_.must_hit;
+  uint64_t changes = model_.counts().changes - counts_at_reset_.changes;
+  drops.check = [this, final, settled, must_hit, changes](uint32_t value) -> std::string {
+    register_drops_ = value;
+    if (value && bench_.options_.tpf_no_drops)
+      return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + ", and a queue of one entry per MSHR drops nothing here";
+    const TpfModel::Counts &counts = model_.counts();
+    uint64_t possible = counts.drops_possible - counts_at_reset_.drops_possible;
+    uint64_t queued = counts.queued - counts_at_reset_.queued;
+    uint64_t restarts = counts.lookups_hit - counts_at_reset_.lookups_hit;
+    // a restart takes one queued trigger, so the rest bound the drops
+    uint64_t high = std::min(possible, queued > restarts ? queued - restarts : 0);
+    if (value > high)
+      return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + " where at most " + std::to_string(high) +
+             " triggers since reset could have been dropped (" + std::to_string(possible) +
+             " found the queue possibly full, " + std::to_string(queued) + " queued or dropped, " +
+             std::to_string(restarts) + " restarts)";
+    if (!final || !bench_.options_.tpf_drop_count) return "";
+    drops_read_at_end_ = true;
+    if (!settled) return "TPF_TRIGGER_DROPS was read at the end while triggers were still being looked up";
+    // a change clears at most four queued triggers
+    uint64_t unserved = restarts + 4 * changes;
+    uint64_t low = must_hit > unserved ? must_hit - unserved : 0;
+    if (value >= low) return "";
+    return "TPF_TRIGGER_DROPS reads " + std::to_string(value) + " where " + std::to_string(must_hit) +
+           " queued triggers found their line in the index and " + std::to_string(restarts) + " restarts and " +
+           std::to_string(changes) + " changes leave at least " + std::to_string(low) + " dropped";
+  };
+  bench_.apb_queue_.push_back(drops);
+
+  ApbAccess hinted;
+  hinted.address = GM_IFU_TPF_HINTED_FILLS;
+  hinted.what = "TPF_HINTED_FILLS";
+  uint64_t hinted_low = model_.counts().hinted_records - counts_at_reset_.hinted_records;
+  hinted.check = [this, hinted_low](uint32_t value) -> std::string {
+    uint64_t high = model_.counts().hinted_records - counts_at_reset_.hinted_records;
+    uint64_t optional = model_.counts().optional_records - counts_at_reset_.optional_records;
+    if (value + optional >= hinted_low && value <= high) return "";
+    return "TPF_HINTED_FILLS reads " + std::to_string(value) + " where the model recorded " +
+           std::to_string(hinted_low) + " to " + std::to_string(high) + " hinted fills since reset";
+  };
+  bench_.apb_queue_.push_back(hinted);
+}
+
+// the counters are read once more after the trace, once triggers have stopped for the lookup bound or
+// after a limit when the front end keeps missing
+bool TpfCheck::finished() {
+  if (!checking_) return true;
+  uint64_t cycle = bench_.cycle_;
+  bool idle = bench_.apb_queue_.empty() && !bench_.apb_busy_;
+  switch (final_state_) {
+    case 0:
+      final_since_ = cycle;
+      final_state_ = 1;
+      return false;
+    case 1:
+      if (cycle <= last_trigger_ + model_.lookup_bound && cycle < final_since_ + kFinalWait) return false;
+      if (!idle) return false;
+      queue_reads(true);
+      final_state_ = 2;
+      return false;
+    case 2:
+      if (!idle) return false;
+      final_state_ = 3;
+      return true;
+    default:
+      return true;
   }
 }
 
@@ -579,8 +635,9 @@ void TpfCheck::report(std::string &text, bool &met) {
   }
   if (checking_) {
     std::snprintf(line, sizeof line,
-                  "; model: %llu triggers (%llu in the window), %llu lookups queued (%llu possibly dropped, %llu read "
-                  "in TPF_TRIGGER_DROPS), %llu restarts (%llu stopped at the first record, %llu of them stale), %llu "
+                  "; model: %llu triggers (%llu in the window), %llu lookups queued (%llu that had to hit, %llu possibly dropped, "
+                  "%llu read in TPF_TRIGGER_DROPS), %llu restarts "
+                  "(%llu stopped at the first record, %llu of them stale), %llu "
                   "pushes (longest stream %llu), %llu sends, %llu fills (longest run of consecutive cycles %llu), %llu records (%llu hinted, "
                   "%llu hinted after leaving the window, %llu optional), %llu changes (%llu kept hints, %llu hints "
                   "cleared), hint queue full %llu times, %llu streams from the shared line, %llu pushes checked "
@@ -589,7 +646,8 @@ void TpfCheck::report(std::string &text, bool &met) {
                   "%llu, owner change %llu, %llu resets in mid-stream, %llu register reads, %llu times three queued "
                   "triggers after four consecutive fills",
                   (unsigned long long)counts.triggers, (unsigned long long)counts.window_hits,
-                  (unsigned long long)counts.queued, (unsigned long long)counts.drops_possible,
+                  (unsigned long long)counts.queued, (unsigned long long)counts.must_hit,
+                  (unsigned long long)counts.drops_possible,
                   (unsigned long long)register_drops_, (unsigned long long)counts.restarts,
                   (unsigned long long)counts.first_record_failed, (unsigned long long)counts.stale_first_record,
                   (unsigned long long)counts.pushes, (unsigned long long)counts.longest_stream,
@@ -631,6 +689,10 @@ void TpfCheck::report(std::string &text, bool &met) {
   need("owner_checked", owner_checked_, own, met);
   need("drops", register_drops_, own, met);
   need("trigger_burst", trigger_bursts_, own, met);
+  if (options.tpf_drop_count && !drops_read_at_end_) {
+    met = false;
+    own += "; TPF_TRIGGER_DROPS was not read after the trace";
+  }
   own += models;
   bool wanted = options.tpf_check || options.tpf_compare || !options.tpf_case.empty() || !options.tpf_need.empty();
   if (wanted)

@@ -24,6 +24,7 @@ class TpfCheck {
   void serialized(uint32_t ctrl_before, uint32_t flushes, uint32_t owner_before, unsigned command);
   bool want_reset();
   bool another_phase();
+  bool finished();
   void report(std::string &text, bool &met);
 
  private:
@@ -92,6 +93,7 @@ class TpfCheck {
   void apply_change(uint64_t cycle);
   void directed();
   void queue_write(unsigned address, uint32_t data);
+  void queue_reads(bool final);
   bool presented_now() const { return now_.hint_valid && !now_.hint_ready; }
   void need(const std::string &event, uint64_t count, std::string &text, bool &met);
 
@@ -118,6 +120,10 @@ class TpfCheck {
   bool hint_ready_ = false;
   bool l2_user_ = false;
   uint64_t register_drops_ = 0;
+  bool drops_read_at_end_ = false;
+  unsigned final_state_ = 0;
+  uint64_t last_trigger_ = 0;
+  uint64_t final_since_ = 0;
   uint64_t last_change_ = 0;
 
   // hint port
