@@ -39,7 +39,7 @@ Failing tests
    * - ``finding_return_target_x``
      - After a not-taken slot 0 mispredict whose block ends in a return, the return target misfetches in 8 of 374 cases with a target committed at least 16 times, the first at 0x800000c6 in cycle 1615 (entry 3, after the mispredict of entry 2 presented in cycle 1607). The restart that keeps the return-decode output in row m is not built, and the RTL before the late way select shows the same 8 cases.
    * - ``coverage``
-     - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row. The trigger queue has one entry per MSHR, and ``tpf_review_full_trigger_queue`` reaches four fills in consecutive cycles followed by queued triggers without a drop, also with L2 latencies of 1 to 8 cycles. Whether a drop can happen at the top level was not shown either way. The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
+     - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row, including ``tpf_trigger_queue_count`` and its small twin, which run the densest triggers and recorded fills found (see ``gm_tpf_sva.c_trigger_dropped`` at the top level). The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -78,11 +78,11 @@ not rows of the test list.
    * - Predictions for two successors of one block
      - ``gm_cbp`` picks one of four candidates with two address bits of the block itself. Two successors that agree on both bits still share counters, although their entries no longer hit for each other when they were reached by different B(k-3) or B(k-2). ``make accuracy-model ACCURACY_MODEL_OPTIONS=--cur-whole`` adds a hash of the whole start address of B(k) to the tag of the model's lookup, which keeps every pair apart. The ahead lookup then falls from 189.5 to 187.2 MPKI summed over the sixteen programs (1.2 %), most of it in ``hash_table`` (1.0), ``quicksort`` (0.9) and ``tokenizer`` (0.5), and ``loops`` rises by 0.3. The stages cannot add that hash in cycle k, and a third bit of B(k) would double the candidates that cycle k-1 hands to the provider choice, so the sharing is kept.
    * - ``gm_tpf_sva.c_trigger_dropped`` at the top level
-     - No top-level row drops a trigger. With four MSHRs a fifth trigger needs a fill to end before its own trigger's lookup, and four fills in consecutive cycles followed by new triggers (``tpf_review_full_trigger_queue``) did not starve the lookups, also with L2 latencies of 1 to 8 cycles. ``unit-tpf`` drops triggers behind six misses, and the top-level coverage run will report the point as missed.
+     - No top-level row drops a trigger, and whether a drop can happen there was not shown either way. A fifth trigger must come while four queued triggers wait for the index port, which an update holds for two cycles and a lookup takes only when no record waits. The four MSHRs allow at most four triggers before one MSHR is freed, and a trigger came at the earliest 7 cycles after the previous trigger on the same MSHR (L2 latency of one cycle), so the first queued trigger must wait about 7 cycles behind three or more records. The densest stimulus found is that of ``tpf_trigger_queue_count``: every fill misses in an L2 of 16 lines and is recorded, the L2 answers in one cycle with first beats ahead of second ones, and hint ready is held low. There the cache kept at most three bursts open (MSHR 3 took 2 of 1,306 bursts, 1 of 2,338 at the small range end), at most four triggers and four fills fell in any 8 cycles and five triggers in any 10 (four at the small range end), and each of the 1,098 queued triggers whose line was in the index restarted the stream (2,127 at the small range end), so none of them was dropped. Fixed L2 latencies of 1 to 14 cycles, the read data held back until four bursts are due, decode stalls of 100 to 600 in 1,000 cycles and the programs ``tpf_kernel_long``, ``tpf_sequences``, ``tpf_shared``, ``tpf_long`` and ``straight`` gave the same result (runs outside the list). ``unit-tpf`` drops triggers when six come in consecutive cycles behind four records.
    * - Bounds of the temporal prefetcher's model
      - Where the specification gives no cycle, the model assumes that a lookup is made within 64 cycles of its trigger, that a stream owing a push makes it within 64 cycles, that a trigger issues its burst within 400 cycles and that a fill is reported within 64 cycles of its last beat. A design slower than these would fail rows without breaking the specification. A trigger in the cycle that applies an owner change is given the owner from before the change.
    * - Checks of the temporal prefetcher that are weaker than the specification
-     - The trigger queue's level is not visible at the ports, so TPF_TRIGGER_DROPS is only checked against the number of triggers that could have found it full, and a lookup that had to hit but may have been dropped is not reported. A record that a flush or disable may have dropped is kept by the model with both outcomes allowed, and a record that is overwritten while a stream is still to read it is read as the model holds it.
+     - The trigger queue's level and the lookups that miss are not visible at the boundary. TPF_TRIGGER_DROPS is checked against the triggers that could have found the queue full and the queued triggers less the restarts, which in ``tpf_trigger_queue_count`` still allows 208 drops. A lower bound (the queued triggers whose line was in the index, less the restarts) is checked only by the two ``--tpf-drop-count`` rows, at the read after the trace. Elsewhere a lookup that had to hit and restarted nothing is reported only for a trigger that the model did not count as possibly dropped, and a restart is taken for any queued trigger that can hit until the first push settles which, so with hint ready held low it is never settled. Each burst is matched to the oldest trigger of its line, so neither its ID nor the allocation order of bursts is checked. A record that a flush or disable may have dropped is kept by the model with both outcomes allowed, and TPF_HINTED_FILLS may fall short by every such record since the reset. A burst that had ended but whose fill was not yet reported when FLUSH.TPF was applied takes the record-enable bit that the design reports, and one that had ended unreported at a ``fence.i``, or whose trigger came in the cycle of the ``fence.i``, may be poisoned or not. The hint port may present nothing for up to two cycles while the model's hint queue holds lines. The limit of 4 cycles for an appended record to reach the index is not checked on its own, and a late update shows only as a lookup that misses or restarts at another position. A record that is overwritten while a stream is still to read it is read as the model holds it. The counters are read about every thousand cycles and after the trace, and their clear by a write and their saturation are checked only by ``unit-cfg``.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows, the rows with ``--measure``,
