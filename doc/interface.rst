@@ -459,6 +459,23 @@ otherwise, and no branch after it. A correction is made only while the entry sti
 allocation number that B's lookup saw and, with PART_EN set, the owner under which B was
 predicted. A refetch changes no count.
 
+A misfetch also counts the branches that B's lookup did not find. Each slot of B's corrected
+decode information that holds a conditional branch at an offset that no hit slot of B used is
+looked up as a lookup of a block would look it up, from B's start address and the corrected
+offset, with the owner under which B was predicted and the entries as they stand after the set
+back. An entry found in this way is corrected as a hit slot is, from the count that the set back
+gave it: plus one (saturating) if the corrected path reaches the slot in the continuing
+direction, zero if it reaches it in the other direction, and unchanged if it does not reach it.
+
+The misfetch then rewrites the loop metadata of B's record slot by slot, and later corrections
+and the training of B use it as they would use a lookup's. A slot of the corrected decode
+information that holds a conditional branch takes the metadata of the hit slot of B whose
+offset it holds, with the override bit cleared if that was the other slot. Failing that it takes
+the entry found for it, with the count that the set back gave that entry as the count seen and
+the override bit clear. A hit slot of B whose branch neither corrected slot holds keeps its
+metadata in its own slot if that slot got none from the two rules before, and is dropped
+otherwise. Every other slot of the metadata has no hit.
+
 A count set back in this way may belong to an entry that was allocated after B was predicted.
 Such an entry is not yet synced, so the count does not reach a prediction.
 
@@ -488,11 +505,11 @@ record. The slot then takes the first of these cases that applies:
   and predicted the resolved direction while the block's conditional predictor had predicted the
   other, the entry's age rises by one, up to 3.
 - When the branch has its own entry but the first case does not apply, the branch ran in a
-  block whose lookup did not count it (a block predicted without the branch in its decode
-  information and corrected by a misfetch, or a block that waited in final selection and whose
-  first lookup, which it keeps, missed the branch). The entry's count is then short of the path, so its synced bit
-  is cleared and nothing else changes. The entry does not override until its next exit syncs
-  it again, and it keeps its trip count and confidence.
+  block whose lookup did not count it (a block that waited in final selection and whose first
+  lookup, which it keeps, missed the branch, or a misfetched block whose branch got its entry
+  only after the misfetch or lost its metadata to another branch). The entry's count is then
+  short of the path, so its synced bit is cleared and nothing else changes. The entry does not
+  override until its next exit syncs it again, and it keeps its trip count and confidence.
 - When the branch has no entry and was mispredicted (its resolved direction is not the one
   predicted for the slot at lookup, after any override), an entry is allocated for it. Only the
   first such slot of a block allocates. The new entry is the first way of the set that is
@@ -949,7 +966,7 @@ Requests that meet
    * - Two misses to one line
      - A line never has two MSHRs. While IC_EN is set and the first miss fills the cache, the second joins it and is served from its fill buffer, so one burst is issued. Otherwise (IC_EN clear, or the first miss is an uncached read) the second waits until the first retires and then issues its own read.
    * - Loop predictor training and a count update or correction on one entry in one cycle
-     - Both apply. An allocation replaces the entry and its count is zero, whatever the update or correction would have written. Other training changes the trip count, confidence, age, synced bit and, when the entry turns, the continuing direction, and the count is the one the update or correction writes. A count update or correction compares with the continuing direction that the entry holds in its cycle, and a turn in the same cycle takes effect after it.
+     - Both apply. The lookup of a misfetch correction sees the entries as they stand before the training of its cycle. An allocation replaces the entry and its count is zero, whatever the update or correction would have written. Other training changes the trip count, confidence, age, synced bit and, when the entry turns, the continuing direction, and the count is the one the update or correction writes. A count update or correction compares with the continuing direction that the entry holds in its cycle, and a turn in the same cycle takes effect after it.
    * - Trigger in the cycle a change of the temporal prefetcher is applied
      - It is answered from the window as it stood before the change, and it is neither queued nor counted as dropped.
    * - Fill reported in the cycle FLUSH.TPF or the clearing of TPF_EN is applied

@@ -858,6 +858,28 @@ way of its metadata, while that entry is valid and holds the recorded allocation
 with PART_EN set, the record's owner. An entry of another set that holds the same way and
 number keeps its count.
 
+A misfetch also looks up the corrected slots whose branch B(m)'s lookup did not find.
+``gm_iag_repair`` raises ``gm_iag_lp_fix_look`` for each slot of the corrected dinfo that holds a
+conditional at an offset that no hit slot of the record used, and drives the offsets
+(``gm_iag_lp_fix_look_off``), B(m)'s start (``gm_iag_lp_fix_pc``) and the corrected slots' reach
+and direction (``gm_iag_lp_fix_look_reach``, ``gm_iag_lp_fix_look_taken``). ``gm_lp_fix`` forms
+set and tag as the lookup does, compares the four ways with the record's owner, and returns
+the metadata of the entry found (``gm_lp_fix_found_meta``, override bit clear). Its count seen
+is the entry's count from the loaded row, or the live count when nothing is loaded. The found
+entries are written at the same edge as the other corrections, the count seen plus one, zero
+or unchanged by the slot's reach and direction. They are entries other than those of the
+record's hit slots, because their offsets differ.
+
+``gm_iag_repair`` writes the loop metadata of the corrected block into entry m's record. Each
+corrected slot that holds a conditional takes the record's hit slot with its offset (the
+override bit cleared if it moves to the other slot), else the found metadata. A hit slot whose
+branch neither corrected slot holds stays in its own slot if that slot is still empty, and is
+dropped otherwise. Training compares the metadata of slot s with the predecoded slot s, so a
+branch that the misfetch moved to the other slot is trained instead of being taken out of sync.
+A dropped slot is rare (both slots hit, one branch disappears and a new one appears). A later
+redirect of entry m then loads from row m a count that includes B(m)'s original update of that
+entry and does not correct it.
+
 Training
 ~~~~~~~~
 
@@ -888,13 +910,15 @@ before its entry existed would allocate again, because each of them missed at it
 
 A resolved conditional slot whose branch has an entry that the slot did not train clears that
 entry's synced bit (``gm_lp_desync_t``). This happens to a branch that ran in a block whose
-lookup did not find it, most often a block that final selection took with the decode
-information of another block of the line and that predecode corrected with a misfetch. The
-repair cannot count such a branch, because the block's record names no entry for it, so the
-count falls one short for every such block. Clearing the synced bit stops the override until
-the next exit, which syncs the entry again without learning and leaves the trip count and
-confidence as they were. A count that is short by the blocks in flight when the record trains
-still reaches a lookup, so an exit within that window can be overridden wrongly.
+lookup did not find it and whose count no correction made up for, a block that waited in final
+selection with a first lookup that missed the branch, or a misfetched block whose branch got its
+entry after the misfetch. The count is then one short. Clearing the synced bit stops the
+override until the next exit, which syncs the entry again without learning and leaves the trip
+count and confidence as they were. A count that is short by the blocks in flight when the
+record trains still reaches a lookup, so an exit within that window can be overridden wrongly.
+Before the misfetch correction counted the branches that the lookup had missed, this rule took
+the loop branch of ``lp_diff_start`` out of sync at every run, because final selection often
+takes its block with the dinfo of the other block of its line.
 
 The first resolved conditional slot that has no entry and was mispredicted allocates in its
 set. The victim is the first invalid way, then with PART_EN set the first way of another
@@ -1206,8 +1230,11 @@ in r+1 when ``gm_iag_restore_p0`` and ``gm_iag_valid_p0`` are high and ``gm_iag_
 equals ``gm_iag_rdr_ftq_idx``, the condition that ``gm_ghm`` and ``gm_ras`` use for their live
 state. If a training steal took a prediction read in r, the rows for B(m+3) are lost, and that
 block leaves the step with an invalid lookup stage, so it gets no prediction from ``gm_cbp``
-and trains nothing. In every case row m is written again in r+2 from the state the tables then
-hold.
+and trains nothing. Row m is written in r+2 from the state the tables then hold only in the last
+case, where no row existed. Otherwise row m is not written again after the restart, so it keeps
+the counts of B(m)'s original update and serves a later redirect of entry m (slot 0 resolving
+after slot 1, or a mispredict after a misfetch), whose correction starts again from B(m)'s
+record and the metadata that a misfetch wrote into it.
 
 Every stage of every table carries its own valid bit in the snapshot, and a restore loads these
 bits with the stages. A row written in the first four blocks after a reset or a cold restart
