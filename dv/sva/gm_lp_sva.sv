@@ -23,6 +23,12 @@ module gm_lp_sva (
     input logic [5:0] gm_iag_lp_fix_owner,
     input logic [1:0] gm_iag_lp_fix_reach,
     input logic [1:0] gm_iag_lp_fix_taken,
+    input logic [55:0] gm_iag_lp_fix_pc,
+    input logic [1:0] gm_iag_lp_fix_look,
+    input logic [7:0] gm_iag_lp_fix_look_off,
+    input logic [1:0] gm_iag_lp_fix_look_reach,
+    input logic [1:0] gm_iag_lp_fix_look_taken,
+    input logic [61:0] gm_lp_fix_found_meta,
     input logic gm_ghm_trn_lp_valid,
     input logic gm_lp_trn_ready,
     input logic [1:0] gm_lp_stat_ovr,
@@ -140,6 +146,51 @@ module gm_lp_sva (
     end
   end
 
+  // entries found by a misfetch lookup, corrected below the hit slots and above the load
+  logic [1:0][31:0] found;
+  logic [4:0] found_e[2];
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      found_e[s] = {
+        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:3],
+        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:2]
+      };
+      for (int e = 0; e < 32; e++) begin
+        found[s][e] = gm_iag_lp_fix && gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] &&
+            (5'(e) == found_e[s]);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_found
+    logic hit;
+    logic [3:0] off;
+    assign hit = gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT];
+    assign off = gm_iag_lp_fix_look_off[s*4+:4];
+    a_found_asked :
+    assert property (hit |-> gm_iag_lp_fix_look[s] && gm_cfg_lp_en);
+    a_found_entry :
+    assert property (hit |-> gm_lp_valid_q[found_e[s]] &&
+                     (found_e[s][4:2] == set_of(gm_iag_lp_fix_pc, off)) &&
+                     (gm_lp_tag_q[found_e[s]*12+:12] == tag_of(gm_iag_lp_fix_pc, off)) &&
+                     (!gm_cfg_part_en || (gm_lp_owner_q[found_e[s]*6+:6] == gm_iag_lp_fix_owner)));
+    a_found_number :
+    assert property (hit |-> gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:8] ==
+                     gm_lp_alloc_q[found_e[s]*8+:8]);
+    a_found_no_override :
+    assert property (!gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT]);
+    c_found :
+    cover property (gm_iag_lp_fix && hit);
+  end
+
+  function automatic logic [CW-1:0] found_value(input int s, input logic dir);
+    logic [CW-1:0] seen;
+    seen = gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:CW];
+    if (!gm_iag_lp_fix_look_reach[s]) return seen;
+    if (gm_iag_lp_fix_look_taken[s] == dir) return sat_inc(seen);
+    return '0;
+  endfunction
+
   function automatic logic [CW-1:0] fix_value(input int s, input logic dir);
     logic [CW-1:0] seen;
     seen = gm_iag_lp_fix_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:CW];
@@ -183,6 +234,9 @@ module gm_lp_sva (
       end else if (fixed_here) begin
         source = SRC_FIX;
         want   = fixed[0][e] ? fix_value(0, gm_lp_dir_q[e]) : fix_value(1, gm_lp_dir_q[e]);
+      end else if (found[0][e] || found[1][e]) begin
+        source = SRC_FIX;
+        want   = found[0][e] ? found_value(0, gm_lp_dir_q[e]) : found_value(1, gm_lp_dir_q[e]);
       end else if (gm_iag_lp_load) begin
         source = SRC_LOAD;
         want   = gm_iag_lp_counts[e*CW+:CW];
@@ -401,6 +455,12 @@ bind gm_lp gm_lp_sva u_gm_lp_sva (
     .gm_iag_lp_fix_owner(gm_iag_lp_fix_owner),
     .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
     .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
+    .gm_iag_lp_fix_pc(gm_iag_lp_fix_pc),
+    .gm_iag_lp_fix_look(gm_iag_lp_fix_look),
+    .gm_iag_lp_fix_look_off(gm_iag_lp_fix_look_off),
+    .gm_iag_lp_fix_look_reach(gm_iag_lp_fix_look_reach),
+    .gm_iag_lp_fix_look_taken(gm_iag_lp_fix_look_taken),
+    .gm_lp_fix_found_meta(gm_lp_fix_found_meta),
     .gm_ghm_trn_lp_valid(gm_ghm_trn_lp_valid),
     .gm_lp_trn_ready(gm_lp_trn_ready),
     .gm_lp_stat_ovr(gm_lp_stat_ovr),

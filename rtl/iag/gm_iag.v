@@ -125,7 +125,13 @@ module gm_iag (
     gm_iag_lp_fix_meta,
     gm_iag_lp_fix_owner,
     gm_iag_lp_fix_reach,
-    gm_iag_lp_fix_taken
+    gm_iag_lp_fix_taken,
+    gm_iag_lp_fix_pc,
+    gm_iag_lp_fix_look,
+    gm_iag_lp_fix_look_off,
+    gm_iag_lp_fix_look_reach,
+    gm_iag_lp_fix_look_taken,
+    gm_lp_fix_found_meta
 );
 
   `include "gm_defs.vh"
@@ -260,6 +266,12 @@ module gm_iag (
   output [GM_OWNER_W-1:0] gm_iag_lp_fix_owner;
   output [1:0] gm_iag_lp_fix_reach;
   output [1:0] gm_iag_lp_fix_taken;
+  output [GM_VA_W-1:0] gm_iag_lp_fix_pc;
+  output [1:0] gm_iag_lp_fix_look;
+  output [2*GM_HW_OFF_W-1:0] gm_iag_lp_fix_look_off;
+  output [1:0] gm_iag_lp_fix_look_reach;
+  output [1:0] gm_iag_lp_fix_look_taken;
+  input [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
 
   localparam integer TBL_SNAP_W = GM_CBP_SNAP_W + GM_BTB_SNAP_W + GM_IJP_SNAP_W + GM_DIP_SNAP_W;
   localparam integer SNAP_W = TBL_SNAP_W + GM_LP_SNAP_W;
@@ -686,7 +698,12 @@ module gm_iag (
       .gm_iag_x_ftdi_valid(gm_iag_x_ftdi_valid),
       .gm_iag_x_ftdi(gm_iag_x_ftdi),
       .gm_iag_fix_lp_reach(gm_iag_fix_lp_reach),
-      .gm_iag_fix_lp_taken(gm_iag_fix_lp_taken)
+      .gm_iag_fix_lp_taken(gm_iag_fix_lp_taken),
+      .gm_iag_fix_lp_look(gm_iag_lp_fix_look),
+      .gm_iag_fix_lp_look_off(gm_iag_lp_fix_look_off),
+      .gm_iag_fix_lp_look_reach(gm_iag_lp_fix_look_reach),
+      .gm_iag_fix_lp_look_taken(gm_iag_lp_fix_look_taken),
+      .gm_lp_fix_found_meta(gm_lp_fix_found_meta)
   );
 
   wire gm_iag_cold;
@@ -868,6 +885,7 @@ module gm_iag (
   assign gm_iag_lp_fix_owner = gm_ftq_rd_rec[GM_FR_OWNER_LSB+:GM_OWNER_W];
   assign gm_iag_lp_fix_reach = gm_iag_fix_lp_reach;
   assign gm_iag_lp_fix_taken = gm_iag_fix_lp_taken;
+  assign gm_iag_lp_fix_pc = gm_ftq_rd_rec[GM_FR_PC_LSB+:GM_VA_W];
 
   // the return table is read only for an X reached by a return
   assign gm_iag_restart_pc = gm_iag_x_ret_pc;
@@ -932,7 +950,8 @@ module gm_iag (
         gm_iag_fault_q <= 1'b0;
         gm_iag_stop_q <= 1'b0;
         gm_iag_check_q <= gm_iag_x_check && !gm_iag_fast_q;
-        gm_iag_row_pend_q <= 1'b1;
+        // row m is written after the restart only when B(m) never advanced and has no row
+        gm_iag_row_pend_q <= gm_iag_live_sel;
         gm_iag_way_q <= gm_iag_x_way;
         gm_iag_ftdi_valid_q <= gm_iag_x_ftdi_valid;
         gm_iag_pc_q <= gm_iag_x_pc;

@@ -46,7 +46,12 @@ module gm_iag_repair (
     gm_iag_x_ftdi_valid,
     gm_iag_x_ftdi,
     gm_iag_fix_lp_reach,
-    gm_iag_fix_lp_taken
+    gm_iag_fix_lp_taken,
+    gm_iag_fix_lp_look,
+    gm_iag_fix_lp_look_off,
+    gm_iag_fix_lp_look_reach,
+    gm_iag_fix_lp_look_taken,
+    gm_lp_fix_found_meta
 );
 
   `include "gm_defs.vh"
@@ -102,6 +107,11 @@ module gm_iag_repair (
   output [GM_DINFO_W-1:0] gm_iag_x_ftdi;
   output [1:0] gm_iag_fix_lp_reach;
   output [1:0] gm_iag_fix_lp_taken;
+  output [1:0] gm_iag_fix_lp_look;
+  output [2*GM_HW_OFF_W-1:0] gm_iag_fix_lp_look_off;
+  output [1:0] gm_iag_fix_lp_look_reach;
+  output [1:0] gm_iag_fix_lp_look_taken;
+  input [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
 
   localparam [FTQ_IDX_W-1:0] IDX_LAST = FTQ_ENTRIES[FTQ_IDX_W-1:0] - 1'b1;
   localparam integer LINE_W = GM_VA_W - 6;
@@ -360,6 +370,47 @@ module gm_iag_repair (
     end
   endgenerate
 
+  // A misfetch looks up each corrected conditional slot that no hit slot followed, and the
+  // record then takes the loop metadata of the corrected block, slot by slot.
+  reg [GM_LP_META_W-1:0] gm_iag_lp_new_meta;
+  reg [  GM_LP_MS_W-1:0] gm_iag_lp_ms;
+
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_lp_look
+      wire [GM_SLOT_W-1:0] gm_iag_lp_slot;
+
+      assign gm_iag_lp_slot = gm_iag_rep_dinfo_eff[s*GM_SLOT_W+:GM_SLOT_W];
+      assign gm_iag_fix_lp_look[s] = gm_iag_is_misfetch && gm_iag_lp_slot[GM_SLOT_VALID_BIT] &&
+          (gm_iag_lp_slot[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
+          !gm_iag_lp_same[s] && !gm_iag_lp_moved[1-s];
+      assign gm_iag_fix_lp_look_off[s*GM_HW_OFF_W+:GM_HW_OFF_W] =
+          gm_iag_lp_slot[GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
+    end
+  endgenerate
+
+  assign gm_iag_fix_lp_look_reach = gm_iag_rep_hist_valid;
+  assign gm_iag_fix_lp_look_taken = gm_iag_rep_hist_taken;
+
+  integer t;
+  always @(*) begin
+    gm_iag_lp_new_meta = {GM_LP_META_W{1'b0}};
+    for (t = 0; t < 2; t = t + 1) begin
+      gm_iag_lp_ms = {GM_LP_MS_W{1'b0}};
+      if (gm_iag_lp_same[t]) begin
+        gm_iag_lp_ms = gm_iag_mrec[GM_FR_LPM_LSB+t*GM_LP_MS_W+:GM_LP_MS_W];
+      end else if (gm_iag_lp_moved[1-t]) begin
+        gm_iag_lp_ms = gm_iag_mrec[GM_FR_LPM_LSB+(1-t)*GM_LP_MS_W+:GM_LP_MS_W];
+        gm_iag_lp_ms[GM_LP_MS_OVR_BIT] = 1'b0;
+      end else if (gm_lp_fix_found_meta[t*GM_LP_MS_W+GM_LP_MS_HIT_BIT]) begin
+        gm_iag_lp_ms = gm_lp_fix_found_meta[t*GM_LP_MS_W+:GM_LP_MS_W];
+      end else if (!gm_iag_lp_moved[t]) begin
+        // a hit whose branch the misfetch removed keeps its slot, so a later repair restores it
+        gm_iag_lp_ms = gm_iag_mrec[GM_FR_LPM_LSB+t*GM_LP_MS_W+:GM_LP_MS_W];
+      end
+      gm_iag_lp_new_meta[t*GM_LP_MS_W+:GM_LP_MS_W] = gm_iag_lp_ms;
+    end
+  end
+
   // corrected record of entry m
   always @(*) begin
     gm_iag_fix_rec = gm_iag_mrec;
@@ -369,6 +420,7 @@ module gm_iag_repair (
       gm_iag_fix_rec[GM_FR_TGT0_LSB+:GM_VA_W] = gm_iag_req_target0_q;
       gm_iag_fix_rec[GM_FR_TGT1_LSB+:GM_VA_W] = gm_iag_req_target1_q;
       gm_iag_fix_rec[GM_FR_TGTV_LSB+:2] = 2'b11;
+      gm_iag_fix_rec[GM_FR_LPM_LSB+:GM_LP_META_W] = gm_iag_lp_new_meta;
     end
     gm_iag_fix_rec[GM_FR_EXIT_LSB+:GM_EXIT_W] = gm_iag_fix_exit;
     gm_iag_fix_rec[GM_FR_NEXT_LSB+:GM_VA_W]   = gm_iag_fix_next;

@@ -24,6 +24,12 @@ module gm_lp (
     gm_iag_lp_fix_owner,
     gm_iag_lp_fix_reach,
     gm_iag_lp_fix_taken,
+    gm_iag_lp_fix_pc,
+    gm_iag_lp_fix_look,
+    gm_iag_lp_fix_look_off,
+    gm_iag_lp_fix_look_reach,
+    gm_iag_lp_fix_look_taken,
+    gm_lp_fix_found_meta,
     gm_ghm_trn_lp_valid,
     gm_ghm_trn_lp_rec,
     gm_lp_trn_ready,
@@ -60,6 +66,12 @@ module gm_lp (
   input [GM_OWNER_W-1:0] gm_iag_lp_fix_owner;
   input [1:0] gm_iag_lp_fix_reach;
   input [1:0] gm_iag_lp_fix_taken;
+  input [GM_VA_W-1:0] gm_iag_lp_fix_pc;
+  input [1:0] gm_iag_lp_fix_look;
+  input [2*GM_HW_OFF_W-1:0] gm_iag_lp_fix_look_off;
+  input [1:0] gm_iag_lp_fix_look_reach;
+  input [1:0] gm_iag_lp_fix_look_taken;
+  output [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
   input gm_ghm_trn_lp_valid;
   input [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
   output gm_lp_trn_ready;
@@ -284,6 +296,49 @@ module gm_lp (
     end
   end
 
+  // misfetch lookup of the corrected slots that the block's lookup did not find
+  gm_lp_fix u_fix (
+      .gm_lp_en(gm_lp_en),
+      .gm_cfg_part_en(gm_cfg_part_en),
+      .gm_iag_lp_fix_pc(gm_iag_lp_fix_pc),
+      .gm_iag_lp_fix_owner(gm_iag_lp_fix_owner),
+      .gm_iag_lp_fix_look(gm_iag_lp_fix_look),
+      .gm_iag_lp_fix_look_off(gm_iag_lp_fix_look_off),
+      .gm_iag_lp_load(gm_iag_lp_load),
+      .gm_iag_lp_counts(gm_iag_lp_counts),
+      .gm_lp_valid_q(gm_lp_valid_q),
+      .gm_lp_owner_q(gm_lp_owner_q),
+      .gm_lp_tag_q(gm_lp_tag_q),
+      .gm_lp_alloc_q(gm_lp_alloc_q),
+      .gm_lp_count_q(gm_lp_count_q),
+      .gm_lp_fix_found_meta(gm_lp_fix_found_meta)
+  );
+
+  // the found entries are counted as hit slots are, from the count they were set back to
+  reg [2*GM_LP_ENTRIES-1:0] gm_lp_found_we;
+  reg [2*GM_LP_CNT_W-1:0] gm_lp_found_val;
+  reg [GM_LP_MS_W-1:0] gm_lp_found_ms;
+  reg [GM_LP_CNT_W-1:0] gm_lp_found_seen;
+  reg [ENTRY_W-1:0] gm_lp_found_e;
+  reg gm_lp_found_cont;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_found_ms = gm_lp_fix_found_meta[s*GM_LP_MS_W+:GM_LP_MS_W];
+      gm_lp_found_seen = gm_lp_found_ms[GM_LP_MS_CNT_LSB+:GM_LP_CNT_W];
+      gm_lp_found_e = {
+        gm_lp_found_ms[GM_LP_MS_SET_LSB+:GM_LP_SET_W], gm_lp_found_ms[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]
+      };
+      gm_lp_found_cont = gm_iag_lp_fix_look_taken[s] == gm_lp_dir_q[gm_lp_found_e];
+      gm_lp_found_val[s*GM_LP_CNT_W+:GM_LP_CNT_W] = !gm_iag_lp_fix_look_reach[s] ? gm_lp_found_seen :
+          gm_lp_found_cont ? count_inc(gm_lp_found_seen) : {GM_LP_CNT_W{1'b0}};
+      for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
+        gm_lp_found_we[s*GM_LP_ENTRIES+e] = gm_iag_lp_fix && gm_lp_found_ms[GM_LP_MS_HIT_BIT] &&
+            (e[ENTRY_W-1:0] == gm_lp_found_e);
+      end
+    end
+  end
+
   // training
   wire [1:0] gm_lp_trn_we_t;
   wire [2*ENTRY_W-1:0] gm_lp_trn_entry_t;
@@ -368,6 +423,12 @@ module gm_lp (
         gm_lp_keep[e] = 1'b0;
       end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
         gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end else if (gm_lp_found_we[e]) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_found_val[0+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end else if (gm_lp_found_we[GM_LP_ENTRIES+e]) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_found_val[GM_LP_CNT_W+:GM_LP_CNT_W];
         gm_lp_keep[e] = 1'b0;
       end else if (gm_iag_lp_load) begin
         gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];

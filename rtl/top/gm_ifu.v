@@ -371,6 +371,12 @@ module gm_ifu (
   wire [GM_OWNER_W-1:0] gm_iag_lp_fix_owner;
   wire [1:0] gm_iag_lp_fix_reach;
   wire [1:0] gm_iag_lp_fix_taken;
+  wire [GM_VA_W-1:0] gm_iag_lp_fix_pc;
+  wire [1:0] gm_iag_lp_fix_look;
+  wire [2*GM_HW_OFF_W-1:0] gm_iag_lp_fix_look_off;
+  wire [1:0] gm_iag_lp_fix_look_reach;
+  wire [1:0] gm_iag_lp_fix_look_taken;
+  wire [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
   wire gm_ghm_trn_lp_valid;
   wire [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
   wire gm_lp_trn_ready;
@@ -588,7 +594,13 @@ module gm_ifu (
       .gm_iag_lp_fix_meta(gm_iag_lp_fix_meta),
       .gm_iag_lp_fix_owner(gm_iag_lp_fix_owner),
       .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
-      .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken)
+      .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
+      .gm_iag_lp_fix_pc(gm_iag_lp_fix_pc),
+      .gm_iag_lp_fix_look(gm_iag_lp_fix_look),
+      .gm_iag_lp_fix_look_off(gm_iag_lp_fix_look_off),
+      .gm_iag_lp_fix_look_reach(gm_iag_lp_fix_look_reach),
+      .gm_iag_lp_fix_look_taken(gm_iag_lp_fix_look_taken),
+      .gm_lp_fix_found_meta(gm_lp_fix_found_meta)
   );
 
   // fetch target queue
@@ -902,6 +914,12 @@ module gm_ifu (
       .gm_iag_lp_fix_owner(gm_iag_lp_fix_owner),
       .gm_iag_lp_fix_reach(gm_iag_lp_fix_reach),
       .gm_iag_lp_fix_taken(gm_iag_lp_fix_taken),
+      .gm_iag_lp_fix_pc(gm_iag_lp_fix_pc),
+      .gm_iag_lp_fix_look(gm_iag_lp_fix_look),
+      .gm_iag_lp_fix_look_off(gm_iag_lp_fix_look_off),
+      .gm_iag_lp_fix_look_reach(gm_iag_lp_fix_look_reach),
+      .gm_iag_lp_fix_look_taken(gm_iag_lp_fix_look_taken),
+      .gm_lp_fix_found_meta(gm_lp_fix_found_meta),
       .gm_ghm_trn_lp_valid(gm_ghm_trn_lp_valid),
       .gm_ghm_trn_lp_rec(gm_ghm_trn_lp_rec),
       .gm_lp_trn_ready(gm_lp_trn_ready),

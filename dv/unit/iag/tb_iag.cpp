@@ -227,6 +227,7 @@ struct Tables {
   // loop predictor lookups of way 0's and way 1's decode information
   int lp_hit[2], lp_ovr[2], lp_dir[2];
   u64 lp_meta[2];
+  u64 lp_found;
 };
 
 struct Req {
@@ -250,7 +251,7 @@ struct Stats {
   long adv = 0, ties = 0, noent = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long past_drop = 0, stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
-  long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_moved_reach = 0, lp_ser_fix = 0;
+  long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_moved_reach = 0, lp_look = 0, lp_ser_fix = 0;
   long mf_inner = 0, mf_own_lane[2] = {0, 0};
   long lp_wait_kept = 0, lp_wait_masked = 0;
 };
@@ -307,6 +308,8 @@ struct Expect {
   int lp_dv, lp_sel;
   u32 lp_dinfo[2];
   u64 lp_counts, lp_fix_meta;
+  int lp_look, lp_look_off, lp_look_reach, lp_look_taken;
+  u64 lp_lpm, lp_fix_pc;
 };
 
 static bool older(int ai, int ao, int bi, int bo, int head) {
@@ -484,6 +487,7 @@ class Bench {
     top->lp_meta0 = t.lp_meta[0];
     top->lp_meta1 = t.lp_meta[1];
     top->lp_seed = seed[4];
+    top->lp_found_meta = t.lp_found;
   }
 
   // loop predictor stand-in: hits only on conditional slots of the decode information each
@@ -519,6 +523,13 @@ class Bench {
         }
         t.lp_meta[l] |= field << (s * ms_w);
       }
+    }
+    // misfetch lookup stand-in: any metadata, hit or not
+    t.lp_found = 0;
+    for (int s = 0; s < 2; s++) {
+      u64 field = rng.next() & ((1ULL << ms_w) - 1);
+      if (rng.chance(1, 2)) field &= ~1ULL;
+      t.lp_found |= field << (s * ms_w);
     }
   }
 
@@ -840,6 +851,7 @@ class Bench {
             slot_taken[c] = so.ht[c];
           }
         }
+        int held_at[2] = {-1, -1};
         for (int sl = 0; sl < 2; sl++) {
           int held = -1;
           bool hit = (r.lpm >> (sl * (int)top->lp_ms_w)) & 1;
@@ -857,6 +869,41 @@ class Bench {
           }
           e.lp_fix_reach |= reach << sl;
           e.lp_fix_taken |= (reach && taken) << sl;
+          held_at[sl] = held;
+        }
+        // a misfetch looks up the corrected conditional slots that no hit slot followed, and
+        // the record takes the corrected block's loop metadata
+        int ms_w = top->lp_ms_w;
+        u64 slot_mask = (1ULL << ms_w) - 1;
+        e.lp_look = 0;
+        e.lp_look_off = 0;
+        e.lp_look_reach = slot_reach[0] | (slot_reach[1] << 1);
+        e.lp_look_taken = (slot_reach[0] && slot_taken[0]) | ((slot_reach[1] && slot_taken[1]) << 1);
+        e.lp_fix_pc = r.pc & VA_MASK;
+        e.lp_lpm = r.lpm;
+        if (is_mf) {
+          u64 lpm = 0;
+          for (int c = 0; c < 2; c++) {
+            int from = held_at[c] == c ? c : held_at[1 - c] == c ? 1 - c : -1;
+            bool cond = slot_valid(so.deff, c) && slot_type(so.deff, c) == T_COND;
+            if (cond && from < 0) e.lp_look |= 1 << c;
+            e.lp_look_off |= slot_off(so.deff, c) << (4 * c);
+            u64 field;
+            u64 found = (tab.lp_found >> (c * ms_w)) & slot_mask;
+            if (from >= 0) {
+              field = (r.lpm >> (from * ms_w)) & slot_mask;
+              if (from != c) field &= ~2ULL;
+            } else if (found & 1) {
+              field = found;
+            } else if (held_at[c] < 0) {
+              field = (r.lpm >> (c * ms_w)) & slot_mask;
+            } else {
+              field = 0;
+            }
+            lpm |= field << (c * ms_w);
+          }
+          e.lp_lpm = lpm;
+          if (e.lp_look) st.lp_look++;
         }
         if (live_sel) st.lp_live_fix++;
         if (kind == K_SERIAL && e.lp_fix_reach) st.lp_ser_fix++;
@@ -928,6 +975,7 @@ class Bench {
         fix_rec.tgt[0] = m.req.t0;
         fix_rec.tgt[1] = m.req.t1;
         fix_rec.tgtv = 3;
+        fix_rec.lpm = e.lp_lpm;
       }
       fix_rec.exit = exit;
       fix_rec.next = next;
@@ -1060,7 +1108,8 @@ class Bench {
     }
     if (ckpt_read) m.restore_live = !m.row_written[port_win.idx];
     if (rdr_restart) {
-      m.row_pend = true;
+      // row m is written again only when B(m) never left final selection and has no row
+      m.row_pend = live_sel;
       m.row_prev = m_idx;
       m.row_written[idx_inc(m_idx)] = false;
     } else if (adv) {
@@ -1226,6 +1275,15 @@ class Bench {
       check("lp_fix_owner", top->lp_fix_owner, owner);
       check("lp_fix_reach", top->lp_fix_reach, e.lp_fix_reach);
       check("lp_fix_taken", top->lp_fix_taken & top->lp_fix_reach, e.lp_fix_taken);
+      check("lp_fix_look", top->lp_fix_look, e.lp_look);
+      for (int c = 0; c < 2; c++) {
+        if (!((e.lp_look >> c) & 1)) continue;
+        check("lp_fix_look_off", (top->lp_fix_look_off >> (4 * c)) & 15, (e.lp_look_off >> (4 * c)) & 15);
+        check("lp_fix_pc", top->lp_fix_pc, e.lp_fix_pc);
+        check("lp_fix_look_reach", (top->lp_fix_look_reach >> c) & 1, (e.lp_look_reach >> c) & 1);
+        if ((e.lp_look_reach >> c) & 1)
+          check("lp_fix_look_taken", (top->lp_fix_look_taken >> c) & 1, (e.lp_look_taken >> c) & 1);
+      }
     }
     check("restore", top->restore, e.restore);
     if (e.restore && top->restore) {
@@ -1675,6 +1733,7 @@ int main(int argc, char **argv) {
     total.lp_rest_slot1 += b.st.lp_rest_slot1;
     total.lp_moved += b.st.lp_moved;
     total.lp_moved_reach += b.st.lp_moved_reach;
+    total.lp_look += b.st.lp_look;
     total.lp_ser_fix += b.st.lp_ser_fix;
     total.mf_inner += b.st.mf_inner;
     for (int k = 0; k < 2; k++) total.mf_own_lane[k] += b.st.mf_own_lane[k];
@@ -1726,6 +1785,7 @@ int main(int argc, char **argv) {
                {"loop correction of slot 1 through the rest of the block", total.lp_rest_slot1},
                {"loop branch moved to the other slot", total.lp_moved},
                {"loop branch moved and reached", total.lp_moved_reach},
+               {"misfetch lookup of a corrected slot", total.lp_look},
                {"loop correction of a serializing commit", total.lp_ser_fix},
                {"misfetch inside its entry", total.mf_inner},
                {"lane of the misfetch's entry ahead of its block wins", total.mf_own_lane[0]},

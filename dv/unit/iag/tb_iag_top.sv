@@ -107,6 +107,7 @@ module tb_iag_top (
     input  logic [63:0] lp_meta0,
     input  logic [63:0] lp_meta1,
     input  logic [63:0] lp_seed,
+    input  logic [63:0] lp_found_meta,
     input  logic [63:0] rd_lpm,
     // outputs
     output logic        adv,
@@ -192,6 +193,11 @@ module tb_iag_top (
     output logic [ 5:0] lp_fix_owner,
     output logic [ 1:0] lp_fix_reach,
     output logic [ 1:0] lp_fix_taken,
+    output logic [55:0] lp_fix_pc,
+    output logic [ 1:0] lp_fix_look,
+    output logic [ 7:0] lp_fix_look_off,
+    output logic [ 1:0] lp_fix_look_reach,
+    output logic [ 1:0] lp_fix_look_taken,
     output logic [15:0] lp_ms_w,
     output logic [15:0] lp_ms_off_lsb,
     output logic [15:0] lp_ms_way_lsb
@@ -398,7 +404,13 @@ module tb_iag_top (
       .gm_iag_lp_fix_meta(lp_fix_meta_w),
       .gm_iag_lp_fix_owner(lp_fix_owner),
       .gm_iag_lp_fix_reach(lp_fix_reach),
-      .gm_iag_lp_fix_taken(lp_fix_taken)
+      .gm_iag_lp_fix_taken(lp_fix_taken),
+      .gm_iag_lp_fix_pc(lp_fix_pc),
+      .gm_iag_lp_fix_look(lp_fix_look),
+      .gm_iag_lp_fix_look_off(lp_fix_look_off),
+      .gm_iag_lp_fix_look_reach(lp_fix_look_reach),
+      .gm_iag_lp_fix_look_taken(lp_fix_look_taken),
+      .gm_lp_fix_found_meta(GM_LP_META_W'(lp_found_meta))
   );
 
   assign w_lpm = 64'(wr_rec[GM_FR_LPM_LSB+:GM_LP_META_W]);

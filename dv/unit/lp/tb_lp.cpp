@@ -132,6 +132,12 @@ struct Inputs {
   int fix_owner = 0;
   int fix_reach = 0;
   int fix_taken = 0;
+  // misfetch lookup of corrected slots
+  uint64_t fix_pc = 0;
+  int fix_look = 0;
+  int fix_look_off[2] = {0, 0};
+  int fix_look_reach = 0;
+  int fix_look_taken = 0;
   bool trn_valid = false;
   Rec trn;
   uint64_t fill = 0;
@@ -162,6 +168,30 @@ struct Model {
   long train_meets_repair = 0;
   long turn_meets_update = 0;
   long desyncs = 0;
+  long found_fixes = 0;
+
+  // the misfetch lookup: lowest way with the tag and, with PART_EN set, the record's owner, and the
+  // count that the load gives the entry as the count seen
+  uint64_t found(const Inputs& in) const {
+    SlotMeta m[2];
+    for (int s = 0; s < 2; ++s) {
+      if (!in.lp_en || !((in.fix_look >> s) & 1)) continue;
+      int set, tag;
+      branch_index(in.fix_pc, in.fix_look_off[s], &set, &tag);
+      for (int w = 0; w < kWays; ++w) {
+        const Entry& e = ent[set * kWays + w];
+        if (!e.valid || e.tag != tag || (in.part_en && e.owner != in.fix_owner)) continue;
+        m[s].hit = true;
+        m[s].way = w;
+        m[s].off = in.fix_look_off[s];
+        m[s].alloc = e.alloc;
+        m[s].count = in.load ? in.counts[set * kWays + w] : e.count;
+        m[s].set = set;
+        break;
+      }
+    }
+    return pack_meta(m[0], m[1]);
+  }
 
   Look lookup(const Inputs& in) const {
     Look lk;
@@ -234,6 +264,23 @@ struct Model {
     // repair: the load sets every count back, then the correction of the hit slots
     if (in.load) {
       for (int e = 0; e < kEntries; ++e) next[e].count = in.counts[e];
+    }
+    // entries found by the misfetch lookup, below the hit slots' corrections
+    if (in.fix) {
+      uint64_t fm = found(in);
+      for (int s = 1; s >= 0; --s) {
+        SlotMeta m = meta_slot(fm, s);
+        if (!m.hit) continue;
+        int e = m.set * kWays + m.way;
+        ++found_fixes;
+        if (!((in.fix_look_reach >> s) & 1)) {
+          next[e].count = m.count;
+        } else if (((in.fix_look_taken >> s) & 1) == (int)ent[e].dir) {
+          next[e].count = sat_inc(m.count);
+        } else {
+          next[e].count = 0;
+        }
+      }
     }
     // only the entry that the lookup named, by set and way, and only while it holds the number
     if (in.fix) {
@@ -499,6 +546,11 @@ struct Bench {
     dut->fix_owner = in.fix_owner;
     dut->fix_reach = in.fix_reach;
     dut->fix_taken = in.fix_taken;
+    dut->fix_pc = in.fix_pc & kVaMask;
+    dut->fix_look = in.fix_look;
+    dut->fix_look_off = (in.fix_look_off[0] & 15) | ((in.fix_look_off[1] & 15) << 4);
+    dut->fix_look_reach = in.fix_look_reach;
+    dut->fix_look_taken = in.fix_look_taken;
     dut->trn_valid = in.trn_valid;
     dut->trn_pc = in.trn.pc & kVaMask;
     dut->trn_pdi = in.trn.pdi;
@@ -546,6 +598,7 @@ struct Bench {
     check(dut->stat_ovr == want_ovr, "override status differs from the model");
     check(dut->stat_wrong == want_wrong, "wrong-override status differs from the model");
     check(dut->trn_ready == 1, "training not ready");
+    check(dut->found_meta == model.found(in), "misfetch lookup differs from the model");
     cover_ovr += __builtin_popcount(want_ovr);
     cover_wrong += __builtin_popcount(want_wrong);
     int before = model.next_alloc;
@@ -1593,6 +1646,17 @@ bool test_random(Bench& b, uint32_t seed) {
         in.fix_owner = b.chance(4) ? owners[b.rand_int(3)] : b.owner;
         in.fix_reach = b.rand_int(4);
         in.fix_taken = b.rand_int(4);
+        if (b.chance(2)) {
+          // a misfetch that looks up corrected slots, often a loop branch
+          Loop& o = loops[b.rand_int((int)loops.size())];
+          bool loop_pc = b.chance(2);
+          in.fix_pc = loop_pc ? o.block_pc(o.start) : in.pc;
+          in.fix_look = 1 + b.rand_int(3);
+          for (int s = 0; s < 2; ++s) in.fix_look_off[s] = b.rand_int(16);
+          if (loop_pc) in.fix_look_off[b.rand_int(2)] = o.off_from(o.start);
+          in.fix_look_reach = b.rand_int(4);
+          in.fix_look_taken = b.rand_int(4);
+        }
       }
       if (b.queue.empty() && b.chance(2)) {
         // a garbage or stale record
@@ -1662,6 +1726,7 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   long cov[12] = {};
+  long cov_found = 0;
   for (const Case& item : cases) {
     Bench bench;
     bench.test = std::string(item.name);
@@ -1691,6 +1756,7 @@ int main(int argc, char** argv) {
     cov[9] += bench.model.train_meets_repair;
     cov[10] += bench.model.turn_meets_update;
     cov[11] += bench.model.desyncs;
+    cov_found += bench.model.found_fixes;
   }
   std::printf("lp cover: %ld overrides used, %ld wrong, %ld allocations, %ld repairs, %ld lookups"
               " with both slots hit, %ld entry-cycles at 4095\n",
@@ -1702,6 +1768,11 @@ int main(int argc, char** argv) {
               cov[6], cov[7], cov[8], cov[9], cov[10], cov[11]);
   if (cov[10] == 0) {
     std::printf("lp: no count update met a turn of its entry\n");
+    ++failed;
+  }
+  std::printf("lp: %ld entries corrected by a misfetch lookup\n", cov_found);
+  if (cov_found == 0) {
+    std::printf("lp: no misfetch lookup corrected an entry\n");
     ++failed;
   }
   if (cov[11] == 0) {
