@@ -463,18 +463,25 @@ A misfetch also counts the branches that B's lookup did not find. Each slot of B
 decode information that holds a conditional branch at an offset that no hit slot of B used is
 looked up as a lookup of a block would look it up, from B's start address and the corrected
 offset, with the owner under which B was predicted and the entries as they stand after the set
-back. An entry found in this way is corrected as a hit slot is, from the count that the set back
-gave it: plus one (saturating) if the corrected path reaches the slot in the continuing
-direction, zero if it reaches it in the other direction, and unchanged if it does not reach it.
+back. An entry found in this way overrides the slot for the corrected block as a lookup would,
+from the count that the set back gave it: when the entry's confidence is 3, it is synced and that
+count is below 4,095, the slot takes the opposite of the continuing direction if the count plus
+one equals the trip count and the continuing direction otherwise. The corrected exit of B
+follows these directions and the recorded ones of B's other slots, and a slot that the back end
+has already resolved keeps its resolved direction. The entry is then
+corrected as a hit slot is, from the same count: plus one (saturating) if the corrected path
+reaches the slot in the continuing direction, zero if it reaches it in the other direction, and
+unchanged if it does not reach it.
 
 The misfetch then rewrites the loop metadata of B's record slot by slot, and later corrections
 and the training of B use it as they would use a lookup's. A slot of the corrected decode
 information that holds a conditional branch takes the metadata of the hit slot of B whose
 offset it holds, with the override bit cleared if that was the other slot. Failing that it takes
 the entry found for it, with the count that the set back gave that entry as the count seen and
-the override bit clear. A hit slot of B whose branch neither corrected slot holds keeps its
-metadata in its own slot if that slot got none from the two rules before, and is dropped
-otherwise. Every other slot of the metadata has no hit.
+the override bit set if the entry overrode the slot. A hit slot of B whose branch neither
+corrected slot holds keeps its metadata in its own slot if that slot got none from the two
+rules before, and is dropped otherwise. Every other slot of the metadata has no hit. The
+recorded direction of a slot that a found entry overrode becomes the override's direction.
 
 A count set back in this way may belong to an entry that was allocated after B was predicted.
 Such an entry is not yet synced, so the count does not reach a prediction.

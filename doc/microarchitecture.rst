@@ -864,13 +864,18 @@ conditional at an offset that no hit slot of the record used, and drives the off
 (``gm_iag_lp_fix_look_off``), B(m)'s start (``gm_iag_lp_fix_pc``) and the corrected slots' reach
 and direction (``gm_iag_lp_fix_look_reach``, ``gm_iag_lp_fix_look_taken``). ``gm_lp_fix`` forms
 set and tag as the lookup does, compares the four ways with the record's owner, and returns
-the metadata of the entry found (``gm_lp_fix_found_meta``, override bit clear). Its count seen
-is the entry's count from the loaded row, or the live count when nothing is loaded. The found
+the metadata of the entry found (``gm_lp_fix_found_meta``). Its count seen is the entry's count
+from the loaded row, or the live count when nothing is loaded. From that count, the entry's
+confidence, synced bit and trip count ``gm_lp_fix`` also forms the override and its direction
+(``gm_lp_fix_found_ovr``, ``gm_lp_fix_found_dir``), and ``gm_iag_repair`` takes them in place of
+the recorded direction of the slot before it repeats the selection. Without them a block that
+misfetches in the exit iteration of a confident loop continues and is mispredicted. The found
 entries are written at the same edge as the other corrections, the count seen plus one, zero
 or unchanged by the slot's reach and direction. They are entries other than those of the
 record's hit slots, because their offsets differ.
 
-``gm_iag_repair`` writes the loop metadata of the corrected block into entry m's record. Each
+``gm_iag_repair`` writes the loop metadata of the corrected block into entry m's record, and the
+slot directions that the repeated selection used into its TAKEN field. Each
 corrected slot that holds a conditional takes the record's hit slot with its offset (the
 override bit cleared if it moves to the other slot), else the found metadata. A hit slot whose
 branch neither corrected slot holds stays in its own slot if that slot is still empty, and is
