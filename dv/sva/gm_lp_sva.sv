@@ -177,8 +177,9 @@ module gm_lp_sva (
     a_found_number :
     assert property (hit |-> gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:8] ==
                      gm_lp_alloc_q[found_e[s]*8+:8]);
-    a_found_no_override :
-    assert property (!gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT]);
+    a_found_override :
+    assert property (gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT] |-> hit &&
+                     (gm_lp_conf_q[found_e[s]*2+:2] == GM_LP_CONF_MAX) && gm_lp_synced_q[found_e[s]]);
     c_found :
     cover property (gm_iag_lp_fix && hit);
   end

@@ -131,7 +131,9 @@ module gm_iag (
     gm_iag_lp_fix_look_off,
     gm_iag_lp_fix_look_reach,
     gm_iag_lp_fix_look_taken,
-    gm_lp_fix_found_meta
+    gm_lp_fix_found_meta,
+    gm_lp_fix_found_ovr,
+    gm_lp_fix_found_dir
 );
 
   `include "gm_defs.vh"
@@ -272,6 +274,8 @@ module gm_iag (
   output [1:0] gm_iag_lp_fix_look_reach;
   output [1:0] gm_iag_lp_fix_look_taken;
   input [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
+  input [1:0] gm_lp_fix_found_ovr;
+  input [1:0] gm_lp_fix_found_dir;
 
   localparam integer TBL_SNAP_W = GM_CBP_SNAP_W + GM_BTB_SNAP_W + GM_IJP_SNAP_W + GM_DIP_SNAP_W;
   localparam integer SNAP_W = TBL_SNAP_W + GM_LP_SNAP_W;
@@ -703,7 +707,9 @@ module gm_iag (
       .gm_iag_fix_lp_look_off(gm_iag_lp_fix_look_off),
       .gm_iag_fix_lp_look_reach(gm_iag_lp_fix_look_reach),
       .gm_iag_fix_lp_look_taken(gm_iag_lp_fix_look_taken),
-      .gm_lp_fix_found_meta(gm_lp_fix_found_meta)
+      .gm_lp_fix_found_meta(gm_lp_fix_found_meta),
+      .gm_lp_fix_found_ovr(gm_lp_fix_found_ovr),
+      .gm_lp_fix_found_dir(gm_lp_fix_found_dir)
   );
 
   wire gm_iag_cold;

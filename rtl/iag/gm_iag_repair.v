@@ -51,7 +51,9 @@ module gm_iag_repair (
     gm_iag_fix_lp_look_off,
     gm_iag_fix_lp_look_reach,
     gm_iag_fix_lp_look_taken,
-    gm_lp_fix_found_meta
+    gm_lp_fix_found_meta,
+    gm_lp_fix_found_ovr,
+    gm_lp_fix_found_dir
 );
 
   `include "gm_defs.vh"
@@ -112,6 +114,8 @@ module gm_iag_repair (
   output [1:0] gm_iag_fix_lp_look_reach;
   output [1:0] gm_iag_fix_lp_look_taken;
   input [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
+  input [1:0] gm_lp_fix_found_ovr;
+  input [1:0] gm_lp_fix_found_dir;
 
   localparam [FTQ_IDX_W-1:0] IDX_LAST = FTQ_ENTRIES[FTQ_IDX_W-1:0] - 1'b1;
   localparam integer LINE_W = GM_VA_W - 6;
@@ -165,8 +169,15 @@ module gm_iag_repair (
   assign gm_iag_rep_dir_valid = gm_iag_is_misfetch ? 2'b11 : gm_ftq_rd_fix_dir_valid;
   // a resolved slot keeps its outcome in every repair, because the record's direction is still
   // the prediction after a mispredict repair
-  assign gm_iag_rep_cond[0] = gm_ftq_rd_res_valid[0] ? gm_ftq_rd_res_taken[0] : gm_iag_m_taken[0];
-  assign gm_iag_rep_cond[1] = gm_ftq_rd_res_valid[1] ? gm_ftq_rd_res_taken[1] : gm_iag_m_taken[1];
+  // A misfetch takes the override of a loop entry that its own lookup finds for a corrected slot.
+  wire [1:0] gm_iag_m_dir;
+
+  wire [1:0] gm_iag_lp_ovr;
+
+  assign gm_iag_lp_ovr = {2{gm_iag_is_misfetch}} & gm_lp_fix_found_ovr;
+  assign gm_iag_m_dir = (gm_iag_lp_ovr & gm_lp_fix_found_dir) | (~gm_iag_lp_ovr & gm_iag_m_taken);
+  assign gm_iag_rep_cond[0] = gm_ftq_rd_res_valid[0] ? gm_ftq_rd_res_taken[0] : gm_iag_m_dir[0];
+  assign gm_iag_rep_cond[1] = gm_ftq_rd_res_valid[1] ? gm_ftq_rd_res_taken[1] : gm_iag_m_dir[1];
 
   // the resolved slot is forced, and slot 1 resolving means slot 0 fell through
   assign gm_iag_ovr_valid = !gm_iag_is_mispred ? 2'b00 : gm_iag_req_slot_q ? 2'b11 : 2'b01;
@@ -421,6 +432,7 @@ module gm_iag_repair (
       gm_iag_fix_rec[GM_FR_TGT1_LSB+:GM_VA_W] = gm_iag_req_target1_q;
       gm_iag_fix_rec[GM_FR_TGTV_LSB+:2] = 2'b11;
       gm_iag_fix_rec[GM_FR_LPM_LSB+:GM_LP_META_W] = gm_iag_lp_new_meta;
+      gm_iag_fix_rec[GM_FR_TAKEN_LSB+:2] = gm_iag_m_dir;
     end
     gm_iag_fix_rec[GM_FR_EXIT_LSB+:GM_EXIT_W] = gm_iag_fix_exit;
     gm_iag_fix_rec[GM_FR_NEXT_LSB+:GM_VA_W]   = gm_iag_fix_next;

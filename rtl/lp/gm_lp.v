@@ -30,6 +30,8 @@ module gm_lp (
     gm_iag_lp_fix_look_reach,
     gm_iag_lp_fix_look_taken,
     gm_lp_fix_found_meta,
+    gm_lp_fix_found_ovr,
+    gm_lp_fix_found_dir,
     gm_ghm_trn_lp_valid,
     gm_ghm_trn_lp_rec,
     gm_lp_trn_ready,
@@ -72,6 +74,8 @@ module gm_lp (
   input [1:0] gm_iag_lp_fix_look_reach;
   input [1:0] gm_iag_lp_fix_look_taken;
   output [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
+  output [1:0] gm_lp_fix_found_ovr;
+  output [1:0] gm_lp_fix_found_dir;
   input gm_ghm_trn_lp_valid;
   input [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
   output gm_lp_trn_ready;
@@ -311,7 +315,13 @@ module gm_lp (
       .gm_lp_tag_q(gm_lp_tag_q),
       .gm_lp_alloc_q(gm_lp_alloc_q),
       .gm_lp_count_q(gm_lp_count_q),
-      .gm_lp_fix_found_meta(gm_lp_fix_found_meta)
+      .gm_lp_dir_q(gm_lp_dir_q),
+      .gm_lp_trip_q(gm_lp_trip_q),
+      .gm_lp_conf_q(gm_lp_conf_q),
+      .gm_lp_synced_q(gm_lp_synced_q),
+      .gm_lp_fix_found_meta(gm_lp_fix_found_meta),
+      .gm_lp_fix_found_ovr(gm_lp_fix_found_ovr),
+      .gm_lp_fix_found_dir(gm_lp_fix_found_dir)
   );
 
   // the found entries are counted as hit slots are, from the count they were set back to

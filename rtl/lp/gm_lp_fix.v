@@ -12,7 +12,13 @@ module gm_lp_fix (
     gm_lp_tag_q,
     gm_lp_alloc_q,
     gm_lp_count_q,
-    gm_lp_fix_found_meta
+    gm_lp_dir_q,
+    gm_lp_trip_q,
+    gm_lp_conf_q,
+    gm_lp_synced_q,
+    gm_lp_fix_found_meta,
+    gm_lp_fix_found_ovr,
+    gm_lp_fix_found_dir
 );
 
   `include "gm_defs.vh"
@@ -32,7 +38,13 @@ module gm_lp_fix (
   input [GM_LP_ENTRIES*GM_LP_TAG_W-1:0] gm_lp_tag_q;
   input [GM_LP_ENTRIES*GM_LP_ALLOC_W-1:0] gm_lp_alloc_q;
   input [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_count_q;
+  input [GM_LP_ENTRIES-1:0] gm_lp_dir_q;
+  input [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_trip_q;
+  input [GM_LP_ENTRIES*GM_LP_CONF_W-1:0] gm_lp_conf_q;
+  input [GM_LP_ENTRIES-1:0] gm_lp_synced_q;
   output reg [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
+  output reg [1:0] gm_lp_fix_found_ovr;
+  output reg [1:0] gm_lp_fix_found_dir;
 
   integer s;
   integer w;
@@ -62,9 +74,12 @@ module gm_lp_fix (
   reg [ENTRY_W-1:0] gm_lp_fix_e;
   reg [ENTRY_W-1:0] gm_lp_fix_hit_e;
   reg gm_lp_fix_hit;
+  reg [GM_LP_CNT_W-1:0] gm_lp_fix_seen;
 
   always @(*) begin
     gm_lp_fix_found_meta = {GM_LP_META_W{1'b0}};
+    gm_lp_fix_found_ovr  = 2'b00;
+    gm_lp_fix_found_dir  = 2'b00;
     for (s = 0; s < 2; s = s + 1) begin
       gm_lp_fix_hit   = 1'b0;
       gm_lp_fix_hit_e = {ENTRY_W{1'b0}};
@@ -79,16 +94,24 @@ module gm_lp_fix (
           gm_lp_fix_hit_e = gm_lp_fix_e;
         end
       end
+      // the override as a lookup would give it at the count the entry is set back to
+      gm_lp_fix_seen = gm_lp_fix_base[gm_lp_fix_hit_e*GM_LP_CNT_W+:GM_LP_CNT_W];
       if (gm_lp_en && gm_iag_lp_fix_look[s] && gm_lp_fix_hit) begin
+        gm_lp_fix_found_ovr[s] =
+            (gm_lp_conf_q[gm_lp_fix_hit_e*GM_LP_CONF_W+:GM_LP_CONF_W] == GM_LP_CONF_MAX) &&
+            gm_lp_synced_q[gm_lp_fix_hit_e] && (gm_lp_fix_seen != GM_LP_CNT_MAX);
+        gm_lp_fix_found_dir[s] = gm_lp_dir_q[gm_lp_fix_hit_e] ^
+            (({1'b0, gm_lp_fix_seen} + 1'b1) ==
+             {1'b0, gm_lp_trip_q[gm_lp_fix_hit_e*GM_LP_CNT_W+:GM_LP_CNT_W]});
         gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_HIT_BIT] = 1'b1;
+        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_OVR_BIT] = gm_lp_fix_found_ovr[s];
         gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] =
             gm_lp_fix_hit_e[GM_LP_WAY_W-1:0];
         gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W] =
             gm_iag_lp_fix_look_off[s*GM_HW_OFF_W+:GM_HW_OFF_W];
         gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] =
             gm_lp_alloc_q[gm_lp_fix_hit_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
-        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
-            gm_lp_fix_base[gm_lp_fix_hit_e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] = gm_lp_fix_seen;
         gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] =
             gm_lp_fix_hit_e[ENTRY_W-1:GM_LP_WAY_W];
       end

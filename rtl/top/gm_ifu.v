@@ -377,6 +377,8 @@ module gm_ifu (
   wire [1:0] gm_iag_lp_fix_look_reach;
   wire [1:0] gm_iag_lp_fix_look_taken;
   wire [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
+  wire [1:0] gm_lp_fix_found_ovr;
+  wire [1:0] gm_lp_fix_found_dir;
   wire gm_ghm_trn_lp_valid;
   wire [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
   wire gm_lp_trn_ready;
@@ -600,7 +602,9 @@ module gm_ifu (
       .gm_iag_lp_fix_look_off(gm_iag_lp_fix_look_off),
       .gm_iag_lp_fix_look_reach(gm_iag_lp_fix_look_reach),
       .gm_iag_lp_fix_look_taken(gm_iag_lp_fix_look_taken),
-      .gm_lp_fix_found_meta(gm_lp_fix_found_meta)
+      .gm_lp_fix_found_meta(gm_lp_fix_found_meta),
+      .gm_lp_fix_found_ovr(gm_lp_fix_found_ovr),
+      .gm_lp_fix_found_dir(gm_lp_fix_found_dir)
   );
 
   // fetch target queue
@@ -920,6 +924,8 @@ module gm_ifu (
       .gm_iag_lp_fix_look_reach(gm_iag_lp_fix_look_reach),
       .gm_iag_lp_fix_look_taken(gm_iag_lp_fix_look_taken),
       .gm_lp_fix_found_meta(gm_lp_fix_found_meta),
+      .gm_lp_fix_found_ovr(gm_lp_fix_found_ovr),
+      .gm_lp_fix_found_dir(gm_lp_fix_found_dir),
       .gm_ghm_trn_lp_valid(gm_ghm_trn_lp_valid),
       .gm_ghm_trn_lp_rec(gm_ghm_trn_lp_rec),
       .gm_lp_trn_ready(gm_lp_trn_ready),

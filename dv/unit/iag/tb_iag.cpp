@@ -228,6 +228,7 @@ struct Tables {
   int lp_hit[2], lp_ovr[2], lp_dir[2];
   u64 lp_meta[2];
   u64 lp_found;
+  int lp_found_ovr, lp_found_dir;
 };
 
 struct Req {
@@ -310,6 +311,7 @@ struct Expect {
   u64 lp_counts, lp_fix_meta;
   int lp_look, lp_look_off, lp_look_reach, lp_look_taken;
   u64 lp_lpm, lp_fix_pc;
+  int lp_m_dir;
 };
 
 static bool older(int ai, int ao, int bi, int bo, int head) {
@@ -488,6 +490,8 @@ class Bench {
     top->lp_meta1 = t.lp_meta[1];
     top->lp_seed = seed[4];
     top->lp_found_meta = t.lp_found;
+    top->lp_found_ovr = t.lp_found_ovr;
+    top->lp_found_dir = t.lp_found_dir;
   }
 
   // loop predictor stand-in: hits only on conditional slots of the decode information each
@@ -531,6 +535,8 @@ class Bench {
       if (rng.chance(1, 2)) field &= ~1ULL;
       t.lp_found |= field << (s * ms_w);
     }
+    t.lp_found_ovr = (int)rng.below(4);
+    t.lp_found_dir = (int)rng.below(4);
   }
 
   int lp_meta_off(u64 meta, int s) {
@@ -812,10 +818,14 @@ class Bench {
       in.tgt[1] = is_mf ? m.req.t1 : use_pdi ? pd_t[mi][1] : r.tgt[1];
       in.dirv[0] = (is_mf || use_pdi) ? 1 : (r.tgtv & 1);
       in.dirv[1] = (is_mf || use_pdi) ? 1 : ((r.tgtv >> 1) & 1);
+      // a misfetch takes the override of an entry that its loop lookup found
+      int m_dir = r.taken;
+      if (is_mf) m_dir = (tab.lp_found_ovr & tab.lp_found_dir) | (~tab.lp_found_ovr & r.taken & 3);
       for (int s = 0; s < 2; s++) {
-        in.cond[s] = (r.taken >> s) & 1;
+        in.cond[s] = (m_dir >> s) & 1;
         if ((res_valid[mi] >> s) & 1) in.cond[s] = (res_taken[mi] >> s) & 1;
       }
+      if (is_mf) e.lp_m_dir = m_dir;
       // the stack reports whether its state before B(m) holds a target, and RAS_EN clear
       // leaves a return without one
       in.rasv = ((enable_late >> EN_RAS) & 1) && tab.rdr_rasv;
@@ -976,6 +986,7 @@ class Bench {
         fix_rec.tgt[1] = m.req.t1;
         fix_rec.tgtv = 3;
         fix_rec.lpm = e.lp_lpm;
+        fix_rec.taken = e.lp_m_dir;
       }
       fix_rec.exit = exit;
       fix_rec.next = next;

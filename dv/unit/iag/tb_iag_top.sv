@@ -108,6 +108,8 @@ module tb_iag_top (
     input  logic [63:0] lp_meta1,
     input  logic [63:0] lp_seed,
     input  logic [63:0] lp_found_meta,
+    input  logic [ 1:0] lp_found_ovr,
+    input  logic [ 1:0] lp_found_dir,
     input  logic [63:0] rd_lpm,
     // outputs
     output logic        adv,
@@ -410,7 +412,9 @@ module tb_iag_top (
       .gm_iag_lp_fix_look_off(lp_fix_look_off),
       .gm_iag_lp_fix_look_reach(lp_fix_look_reach),
       .gm_iag_lp_fix_look_taken(lp_fix_look_taken),
-      .gm_lp_fix_found_meta(GM_LP_META_W'(lp_found_meta))
+      .gm_lp_fix_found_meta(GM_LP_META_W'(lp_found_meta)),
+      .gm_lp_fix_found_ovr(lp_found_ovr),
+      .gm_lp_fix_found_dir(lp_found_dir)
   );
 
   assign w_lpm = 64'(wr_rec[GM_FR_LPM_LSB+:GM_LP_META_W]);

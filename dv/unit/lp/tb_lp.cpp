@@ -172,8 +172,10 @@ struct Model {
 
   // the misfetch lookup: lowest way with the tag and, with PART_EN set, the record's owner, and the
   // count that the load gives the entry as the count seen
-  uint64_t found(const Inputs& in) const {
+  uint64_t found(const Inputs& in, int* ovr = nullptr, int* dir = nullptr) const {
     SlotMeta m[2];
+    if (ovr) *ovr = 0;
+    if (dir) *dir = 0;
     for (int s = 0; s < 2; ++s) {
       if (!in.lp_en || !((in.fix_look >> s) & 1)) continue;
       int set, tag;
@@ -187,6 +189,11 @@ struct Model {
         m[s].alloc = e.alloc;
         m[s].count = in.load ? in.counts[set * kWays + w] : e.count;
         m[s].set = set;
+        // the override as a lookup gives it at the count the entry is set back to
+        m[s].ovr = e.conf == kConfMax && e.synced && m[s].count < kCountMax;
+        bool exit = m[s].count + 1 == e.trip;
+        if (ovr) *ovr |= (int)m[s].ovr << s;
+        if (dir && m[s].ovr) *dir |= (int)(exit ? !e.dir : e.dir) << s;
         break;
       }
     }
@@ -480,6 +487,7 @@ struct Bench {
   long cover_wrong = 0;
   long cover_alloc = 0;
   long cover_restore = 0;
+  long cover_found_ovr = 0;
   long cover_both = 0;
   long cover_sat = 0;
 
@@ -598,7 +606,12 @@ struct Bench {
     check(dut->stat_ovr == want_ovr, "override status differs from the model");
     check(dut->stat_wrong == want_wrong, "wrong-override status differs from the model");
     check(dut->trn_ready == 1, "training not ready");
-    check(dut->found_meta == model.found(in), "misfetch lookup differs from the model");
+    int want_found_ovr, want_found_dir;
+    uint64_t want_found = model.found(in, &want_found_ovr, &want_found_dir);
+    check(dut->found_meta == want_found, "misfetch lookup differs from the model");
+    check(dut->found_ovr == want_found_ovr, "misfetch override differs from the model");
+    check((dut->found_dir & want_found_ovr) == want_found_dir, "misfetch override direction differs from the model");
+    cover_found_ovr += __builtin_popcount(want_found_ovr);
     cover_ovr += __builtin_popcount(want_ovr);
     cover_wrong += __builtin_popcount(want_wrong);
     int before = model.next_alloc;
@@ -898,6 +911,24 @@ bool loop_case(Bench& b, int trip, int delay, bool with_if) {
     b.check(x.conf == kConfMax, "loop not confident");
     b.check(x.synced, "entry not synced");
     b.check(x.dir, "continuing direction is not taken");
+
+    // a misfetch that finds the branch in the exit iteration and in the first one
+    for (int k = 0; k < 2; ++k) {
+      Inputs in = b.base();
+      in.fix = true;
+      in.fix_owner = b.owner;
+      in.load = true;
+      for (int i = 0; i < kEntries; ++i) in.counts[i] = b.model.ent[i].count;
+      in.counts[e] = k == 0 ? trip - 1 : 0;
+      in.fix_pc = l.block_pc(l.start);
+      in.fix_look = 1;
+      in.fix_look_off[0] = l.off_from(l.start);
+      in.fix_look_reach = 1;
+      in.fix_look_taken = k == 0 ? 0 : 1;
+      long before = b.cover_found_ovr;
+      b.cycle(in);
+      b.check(b.cover_found_ovr == before + 1, "misfetch lookup does not override a confident loop");
+    }
   }
   b.check(late_misp == 0, "confident loop still mispredicted");
   b.check(late_exit_ovr == runs - 8, "exit not predicted by the override");
@@ -1648,7 +1679,17 @@ bool test_random(Bench& b, uint32_t seed) {
         in.fix_taken = b.rand_int(4);
         if (b.chance(2)) {
           // a misfetch that looks up corrected slots, often a loop branch
-          Loop& o = loops[b.rand_int((int)loops.size())];
+          // mostly a loop whose entry is confident, so the override of the lookup is exercised
+          const Loop* pick_loop = &loops[b.rand_int((int)loops.size())];
+          for (int tries = 0; tries < 8; ++tries) {
+            const Loop& c = loops[b.rand_int((int)loops.size())];
+            int ce = b.find_entry(c.block_pc(c.start), c.off_from(c.start));
+            if (ce >= 0 && b.model.ent[ce].conf == kConfMax && b.model.ent[ce].synced) {
+              pick_loop = &c;
+              break;
+            }
+          }
+          const Loop& o = *pick_loop;
           bool loop_pc = b.chance(2);
           in.fix_pc = loop_pc ? o.block_pc(o.start) : in.pc;
           in.fix_look = 1 + b.rand_int(3);
@@ -1727,6 +1768,7 @@ int main(int argc, char** argv) {
   int failed = 0;
   long cov[12] = {};
   long cov_found = 0;
+  long cov_found_ovr = 0;
   for (const Case& item : cases) {
     Bench bench;
     bench.test = std::string(item.name);
@@ -1757,6 +1799,7 @@ int main(int argc, char** argv) {
     cov[10] += bench.model.turn_meets_update;
     cov[11] += bench.model.desyncs;
     cov_found += bench.model.found_fixes;
+    cov_found_ovr += bench.cover_found_ovr;
   }
   std::printf("lp cover: %ld overrides used, %ld wrong, %ld allocations, %ld repairs, %ld lookups"
               " with both slots hit, %ld entry-cycles at 4095\n",
@@ -1770,9 +1813,10 @@ int main(int argc, char** argv) {
     std::printf("lp: no count update met a turn of its entry\n");
     ++failed;
   }
-  std::printf("lp: %ld entries corrected by a misfetch lookup\n", cov_found);
-  if (cov_found == 0) {
-    std::printf("lp: no misfetch lookup corrected an entry\n");
+  std::printf("lp: %ld entries corrected by a misfetch lookup, %ld misfetch lookups with the override\n",
+              cov_found, cov_found_ovr);
+  if (cov_found == 0 || cov_found_ovr == 0) {
+    std::printf("lp: no misfetch lookup corrected an entry or overrode a slot\n");
     ++failed;
   }
   if (cov[11] == 0) {
