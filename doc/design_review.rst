@@ -373,6 +373,14 @@ specification in ``doc/interface.rst`` was changed for each.
      - minor
      - The choice is qualified by slot 0's update.
      - ``apb_mode_changes``, ``owner_isolation`` (the checker of ``gm_lp`` fired), ``unit-lp``
+   * - A loop branch that ran in a misfetched block whose lookup had not found it (a block taken with the decode information of another block of its line, or with none) was not counted by the repair, and training then took its entry out of sync. ``lp_diff_start`` misfetched in about a tenth of its iterations and its entry was never synced at an exit, and ``lp_partition_owners`` overrode 8 of 28 exits. Rewriting row m with the corrected counts after a restart made a later repair of the same block count the branch twice.
+     - serious
+     - A misfetch looks up the corrected slots whose branch no hit slot names, corrects each entry found as a hit slot is corrected, and writes the corrected block's loop metadata into the record. Row m is not written again after a restart, and a later repair starts from the record.
+     - ``lp_diff_start``, ``lp_refetch_mid_loop``, ``lp_partition_owners`` and their FTQ twins, ``unit-lp``, ``unit-iag``
+   * - A block that misfetched in the exit iteration of a confident loop followed the conditional predictor and continued, so the exit was mispredicted after warm-up (``lp_refetch_mid_loop``, the ninth exit).
+     - minor
+     - An entry found by the misfetch lookup overrides its slot in the corrected block, from the count the restart gives it.
+     - ``lp_refetch_mid_loop``, ``unit-lp`` (``loop_trip3``, ``loop_trip17``, ``loop_trip100``)
 
 Temporal prefetcher
 -------------------

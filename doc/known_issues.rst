@@ -23,11 +23,11 @@ Failing tests
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``
-     - The model agrees with the design in every lookup and count, and the loop branch at 0x8000005a now has one entry (3 allocations in the run). Its blocks at 0x80000040 and 0x80000058 share a line, and final selection often takes one of them with the other's decode information or with none, so predecode corrects it with a misfetch (727 misfetches, the branch ran uncounted in about 300 of its 3,100 iterations). The repair cannot count a branch that the block's lookup did not find, so at the next training of such a block the entry leaves sync and waits for the following exit. The entry is never synced at an exit, no override is used, and all 12 exits are mispredicted by the conditional predictor, as with LP_EN cleared. A repair that also looks up the corrected block's other branches was built and dropped: ``gm_iag`` writes row m again after every restart, with the corrected counts, so a later repair of the same block (a mispredict after the misfetch) counted the branch from the wrong value, and ``unit-iag`` expects that rewrite. It would also need the repair to write the found entry into B(m)'s loop metadata, or training takes the entry out of sync again.
+     - The loop branch at 0x8000005a ran uncounted in blocks that final selection took with the decode information of the other block of its line or with none, which predecode corrected with a misfetch, and training then took its entry out of sync at every run. A misfetch now looks up the branches of the corrected block that its lookup missed, counts them and takes their override (``doc/interface.rst``, Speculative counts). The loop check of the testbench still corrects only the entries that the block's lookup found, so it reports a count difference at the first misfetch that finds an entry (cycle 102 of ``lp_diff_start``: entry 4 has a count of 1, the model 0), and the rows stay failing until the check follows the specification. Against a loop check that follows it, ``lp_diff_start`` and ``lp_refetch_mid_loop`` pass at the default build (12 exits of 0x8000005a, none mispredicted after the warm-up, 7 overridden, 2,371 count checks without a difference).
    * - ``lp_partition_owners`` and its FTQ twins
-     - The model agrees with the design in every lookup and count. Each owner now keeps one entry for the loop branch (0x80000086), with 3 allocations in the run instead of 86, and 4,800 overrides are used without a wrong one. The override is used at only 8 of the 28 exits, because the entries are out of sync or below confidence 3 at the others, and 6 exits after the warm-up of 16 are mispredicted by the conditional predictor, which also mispredicts 304 continues of the branch. Why the entries leave sync after the owner switches was not traced.
+     - The first block of each run of the loop, 0x80000080 reached by the call, often misfetched after the owner switch (final selection took it with the decode information of another block, such as 0x1d8823, which holds no conditional). The branch at 0x80000086 then ran uncounted in the run's first iteration, training took the entry out of sync for the rest of the run, and the exit only synced it again, so the override was used at 8 of 28 exits. The misfetch lookup now counts that iteration. The loop check reports a count difference at the first misfetch that finds an entry (cycle 120), as for ``lp_diff_start``. A loop check that follows the specification and treats a misfetched block as unsure when its first halfword can be the second half of a 32-bit instruction (block 0x80000060 after the call at 0x8000005e) passes the default row: 29 loop exits, none mispredicted after the warm-up of 16.
    * - ``lp_replace_queued`` and its FTQ twins, ``lp_redirect_young``
-     - These rows passed before this change and fail now, because ``replaced_record`` and ``allocation_in_flight`` no longer happen. Loop e now replaces loop d instead of loop a: loop a loses counts at misfetches in every run of the second phase, so each of its exits finds it out of sync and it keeps the confidence 3 and trip count of 201 from the first phase, which protects its age, while loop d, whose runs also lose counts, never reached confidence 3 and aged out first. Loop d's records are all trained when loop e replaces it, so no record reaches a replaced entry. The rows need the repair to count the misfetched branches, as for ``lp_diff_start``. ``lp_redirect_young`` requires the event ``allocation_in_flight``, a second allocation for a branch whose records were in flight, which the allocation rule of this landing (allocate only for a branch that has no entry in its set) no longer makes; every loop check of the row passes (22,477 lookups and 2,336 count checks against the model). The row passed before this landing.
+     - These rows passed before allocation was limited to branches without an entry. With the misfetch lookup, loop a loses its confidence at its first exit of the second phase (trip 150 against 201, cycle 9177 of ``lp_replace_queued``), which sets its age to zero, and loop e replaces it at e's next mispredict. That mispredict was e's first iteration of the next round (cycle 10138, after block 0x80000a02 missed in the BTB and misfetched), 209 iterations before loop a runs, so no record of loop a is in flight when its entry is replaced and ``replaced_record`` does not happen (8 allocations, 5 failed, 0 records of replaced entries). The event needs e's allocating mispredict to be its exit, which the rule allows but this run's timing does not give. ``allocation_in_flight`` happens (5 allocations with the branch in flight) when the loop check counts blocks that a misfetch corrected. ``lp_redirect_young`` allocates only for its three branches' first mispredicts (cycles 406, 407 and 3,490), and its two first allocations have the branch in flight in blocks that misfetched while the BTB was still cold, so the event is reachable. The check of the rewritten metadata in the training record then stops the row at cycle 737: the record of block 0x80000040 holds the metadata that the model wrote at the misfetch of entry 27, and the check compares it with that of the misfetch of entry 26, a block at the same address.
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
      - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 351 warm redirects meet it) and cleared (409 of 414). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
@@ -62,7 +62,7 @@ not rows of the test list.
    * - Loops of more than 4,095 iterations
      - The speculative count saturates at 4,095 and a saturated entry is never confident, so such a loop is never overridden.
    * - Loop branches in blocks that final selection takes without their decode information
-     - A branch that runs in a block whose lookup did not find it (a block taken with no decode information or another block's, and corrected by a misfetch, or a block that waited in final selection and whose first lookup missed the branch) is not counted by the repair, so training takes its entry out of sync and the entry overrides again only after the next exit. A loop whose blocks misfetch in most runs is never overridden (``lp_diff_start``), and an exit that follows such a block within the training delay can still be overridden with a short count. An entry that is out of sync at every exit keeps its trip count and confidence, so a loop that changes its trip count while its blocks misfetch keeps a stale confidence 3, which also keeps its age against refused allocations (``lp_replace_queued``).
+     - A misfetch counts the branches of the corrected block that the block's lookup missed, but a branch is still not counted when it runs in a block that waited in final selection and whose first lookup missed it, or when its entry is allocated after its block misfetched. Training takes such an entry out of sync until its next exit, and an exit that follows such a block within the training delay can still be overridden with a short count. When one misfetch both removes a looked-up branch and finds a new one in the same slot, the record keeps only the new one, so a later repair of the block loads the removed branch's count from row m with the block's original update and does not correct it.
    * - Loop correction after a serializing commit in the testbench's model
      - The model reaches the branches before the serializing instruction in the not-taken direction, where the specification takes the resolved or else the predicted direction. The two agree on every path that reaches the serializing instruction, but injected serializing commits at random offsets were not run to show it.
    * - ``lp_status`` of 1,600 passes with ``--owners --apb-changes 4 --stall 100 --lp-status 7``, seed 262
