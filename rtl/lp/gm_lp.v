@@ -319,6 +319,8 @@ module gm_lp (
       .gm_lp_trip_q(gm_lp_trip_q),
       .gm_lp_conf_q(gm_lp_conf_q),
       .gm_lp_synced_q(gm_lp_synced_q),
+      .gm_lp_exit_q(gm_lp_exit_q),
+      .gm_lp_sure_q(gm_lp_sure_q),
       .gm_lp_fix_found_meta(gm_lp_fix_found_meta),
       .gm_lp_fix_found_ovr(gm_lp_fix_found_ovr),
       .gm_lp_fix_found_dir(gm_lp_fix_found_dir)
