@@ -865,10 +865,13 @@ conditional at an offset that no hit slot of the record used, and drives the off
 and direction (``gm_iag_lp_fix_look_reach``, ``gm_iag_lp_fix_look_taken``). ``gm_lp_fix`` forms
 set and tag as the lookup does, compares the four ways with the record's owner, and returns
 the metadata of the entry found (``gm_lp_fix_found_meta``). Its count seen is the entry's count
-from the loaded row, or the live count when nothing is loaded. From that count, the entry's
-confidence, synced bit and trip count ``gm_lp_fix`` also forms the override and its direction
-(``gm_lp_fix_found_ovr``, ``gm_lp_fix_found_dir``), and ``gm_iag_repair`` takes them in place of
-the recorded direction of the slot before it repeats the selection. Without them a block that
+from the loaded row, or the live count when nothing is loaded. ``gm_lp_fix`` also gives the
+override and its direction at that count (``gm_lp_fix_found_ovr``, ``gm_lp_fix_found_dir``), and
+``gm_iag_repair`` takes them in place of the recorded direction of the slot before it repeats the
+selection. The override and exit bits are formed for every entry beside the tag compare, from
+``gm_lp_sure_q`` and ``gm_lp_exit_q`` when nothing is loaded and otherwise from a compare of the
+loaded count with the trip count minus one, so no count mux or adder lies between the lookup and
+the outputs. Without them a block that
 misfetches in the exit iteration of a confident loop continues and is mispredicted. The found
 entries are written at the same edge as the other corrections, the count seen plus one, zero
 or unchanged by the slot's reach and direction. They are entries other than those of the
