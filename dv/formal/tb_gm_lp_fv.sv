@@ -4,7 +4,9 @@ module tb_gm_lp_fv;
   `include "gm_defs.vh"
 
   logic lp_en, part_en, dinfo_valid, adv, load, fix, trn_valid;
-  logic [1:0] reach, taken, fix_reach, fix_taken;
+  logic [1:0] reach, taken, fix_reach, fix_taken, fix_look, fix_look_reach, fix_look_taken;
+  logic [7:0] fix_look_off;
+  logic [55:0] fix_pc;
   logic [5:0] owner, fix_owner;
   logic [10:0] flush;
   logic [20:0] dinfo;
@@ -33,6 +35,8 @@ module tb_gm_lp_fv;
     fix_meta = {$urandom, $urandom};
     fix_owner = 6'($urandom % 2);
     {fix_reach, fix_taken} = 4'($urandom);
+    fix_pc = {47'h40_0000_0000 + 47'($urandom % 2), 9'($urandom)};
+    {fix_look, fix_look_off, fix_look_reach, fix_look_taken} = 14'($urandom);
     trn_valid = ($urandom % 2) == 0;
     for (int i = 0; i < 32; i++) trn_rec[i*32+:32] = $urandom;
     trn_rec[GM_TR_PC_LSB+:GM_VA_W] = {47'h40_0000_0000 + 47'($urandom % 2), 9'($urandom)};
