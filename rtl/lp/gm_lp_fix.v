@@ -120,6 +120,8 @@ module gm_lp_fix (
   reg [GM_LP_ENTRIES-1:0] gm_lp_fix_slot_hit;
   reg gm_lp_fix_ovr;
   reg gm_lp_fix_dir;
+  reg [GM_LP_ALLOC_W-1:0] gm_lp_fix_alloc;
+  reg [GM_LP_CNT_W-1:0] gm_lp_fix_seen;
 
   always @(*) begin
     gm_lp_fix_found_meta = {GM_LP_META_W{1'b0}};
@@ -140,14 +142,22 @@ module gm_lp_fix (
         end
       end
 
-      // override and direction as an and-or of the first matching way
-      gm_lp_fix_ovr = 1'b0;
-      gm_lp_fix_dir = 1'b0;
+      // Override, direction, number and count are an and-or of the first matching way over
+      // fields that the set selects early, so the way compare comes last.
+      gm_lp_fix_ovr   = 1'b0;
+      gm_lp_fix_dir   = 1'b0;
+      gm_lp_fix_alloc = {GM_LP_ALLOC_W{1'b0}};
+      gm_lp_fix_seen  = {GM_LP_CNT_W{1'b0}};
       for (w = 0; w < GM_LP_WAYS; w = w + 1) begin
         gm_lp_fix_e = {gm_lp_fix_set[s*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
         gm_lp_fix_ovr = gm_lp_fix_ovr || (gm_lp_fix_first[w] && gm_lp_fix_sure_e[gm_lp_fix_e]);
         gm_lp_fix_dir = gm_lp_fix_dir ||
             (gm_lp_fix_first[w] && (gm_lp_dir_q[gm_lp_fix_e] ^ gm_lp_fix_exit_e[gm_lp_fix_e]));
+        gm_lp_fix_alloc = gm_lp_fix_alloc |
+            ({GM_LP_ALLOC_W{gm_lp_fix_first[w]}} &
+             gm_lp_alloc_q[gm_lp_fix_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W]);
+        gm_lp_fix_seen = gm_lp_fix_seen |
+            ({GM_LP_CNT_W{gm_lp_fix_first[w]}} & gm_lp_fix_base[gm_lp_fix_e*GM_LP_CNT_W+:GM_LP_CNT_W]);
       end
 
       if (gm_lp_en && gm_iag_lp_fix_look[s] && gm_lp_fix_hit) begin
@@ -159,10 +169,8 @@ module gm_lp_fix (
             gm_lp_fix_hit_e[GM_LP_WAY_W-1:0];
         gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W] =
             gm_iag_lp_fix_look_off[s*GM_HW_OFF_W+:GM_HW_OFF_W];
-        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] =
-            gm_lp_alloc_q[gm_lp_fix_hit_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
-        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
-            gm_lp_fix_base[gm_lp_fix_hit_e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] = gm_lp_fix_alloc;
+        gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] = gm_lp_fix_seen;
         gm_lp_fix_found_meta[s*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] =
             gm_lp_fix_hit_e[ENTRY_W-1:GM_LP_WAY_W];
       end
