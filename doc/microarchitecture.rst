@@ -871,7 +871,10 @@ override and its direction at that count (``gm_lp_fix_found_ovr``, ``gm_lp_fix_f
 selection. The override and exit bits are formed for every entry beside the tag compare, from
 ``gm_lp_sure_q`` and ``gm_lp_exit_q`` when nothing is loaded and otherwise from a compare of the
 loaded count with the trip count minus one, so no count mux or adder lies between the lookup and
-the outputs. Without them a block that
+the outputs. The allocation number and count seen of the metadata are an and-or of the first
+matching way over fields that the set selects early. In a layout of ``gm_lp`` alone (``make
+pnr-gm_lp``) an indexed select of these fields missed setup by 86 ps on the path from
+``gm_iag_lp_fix_pc`` to ``gm_lp_fix_found_meta``. Without them a block that
 misfetches in the exit iteration of a confident loop continues and is mispredicted. The found
 entries are written at the same edge as the other corrections, the count seen plus one, zero
 or unchanged by the slot's reach and direction. They are entries other than those of the
