@@ -24,10 +24,10 @@ Failing tests
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``
      - The loop branch at 0x8000005a ran uncounted in blocks that final selection took with the decode information of the other block of its line or with none, which predecode corrected with a misfetch, and training then took its entry out of sync at every run. A misfetch now looks up the branches of the corrected block that its lookup missed, counts them and takes their override (``doc/interface.rst``, Speculative counts). The loop check of the testbench still corrects only the entries that the block's lookup found, so it reports a count difference at the first misfetch that finds an entry (cycle 102 of ``lp_diff_start``: entry 4 has a count of 1, the model 0), and the rows stay failing until the check follows the specification. Against a loop check that follows it, ``lp_diff_start`` and ``lp_refetch_mid_loop`` pass at the default build (12 exits of 0x8000005a, none mispredicted after the warm-up, 7 overridden, 2,371 count checks without a difference).
-   * - ``lp_partition_owners`` and its FTQ twins
-     - The first block of each run of the loop, 0x80000080 reached by the call, often misfetched after the owner switch (final selection took it with the decode information of another block, such as 0x1d8823, which holds no conditional). The branch at 0x80000086 then ran uncounted in the run's first iteration, training took the entry out of sync for the rest of the run, and the exit only synced it again, so the override was used at 8 of 28 exits. The misfetch lookup now counts that iteration. The loop check reports a count difference at the first misfetch that finds an entry (cycle 120), as for ``lp_diff_start``. A loop check that follows the specification and treats a misfetched block as unsure when its first halfword can be the second half of a 32-bit instruction (block 0x80000060 after the call at 0x8000005e) passes the default row: 29 loop exits, none mispredicted after the warm-up of 16.
-   * - ``lp_replace_queued`` and its FTQ twins, ``lp_redirect_young``
-     - These rows passed before allocation was limited to branches without an entry. With the misfetch lookup, loop a loses its confidence at its first exit of the second phase (trip 150 against 201, cycle 9177 of ``lp_replace_queued``), which sets its age to zero, and loop e replaces it at e's next mispredict. That mispredict was e's first iteration of the next round (cycle 10138, after block 0x80000a02 missed in the BTB and misfetched), 209 iterations before loop a runs, so no record of loop a is in flight when its entry is replaced and ``replaced_record`` does not happen (8 allocations, 5 failed, 0 records of replaced entries). The event needs e's allocating mispredict to be its exit, which the rule allows but this run's timing does not give. ``allocation_in_flight`` happens (5 allocations with the branch in flight) when the loop check counts blocks that a misfetch corrected. ``lp_redirect_young`` allocates only for its three branches' first mispredicts (cycles 406, 407 and 3,490), and its two first allocations have the branch in flight in blocks that misfetched while the BTB was still cold, so the event is reachable. The check of the rewritten metadata in the training record then stops the row at cycle 737: the record of block 0x80000040 holds the metadata that the model wrote at the misfetch of entry 27, and the check compares it with that of the misfetch of entry 26, a block at the same address.
+   * - ``lp_partition_owners`` and its FTQ twins, ``lp_shared_owners``
+     - The first block of each run of the loop, 0x80000080 reached by the call, often misfetched after the owner switch (final selection took it with the decode information of another block, such as 0x1d8823, which holds no conditional). The branch at 0x80000086 then ran uncounted in the run's first iteration, training took the entry out of sync for the rest of the run, and the exit only synced it again, so the override was used at 8 of 28 exits. The misfetch lookup now counts that iteration. The loop check reports a count difference at the first misfetch that finds an entry (cycle 120), as for ``lp_diff_start``. A loop check that follows the specification and treats a misfetched block as unsure when its first halfword can be the second half of a 32-bit instruction (block 0x80000060 after the call at 0x8000005e) passes the three rows (29 loop exits, none mispredicted after the warm-up of 16) and ``lp_shared_owners``. Without that, the check decodes block 0x80000060 from its start, finds the branch at 0x80000068 and fails all four rows at a count difference (cycle 4351 of ``lp_partition_owners``: entry 16 has a count of 0, the model 1). ``lp_shared_owners`` passed before the misfetch lookup.
+   * - ``lp_replace_queued`` and its FTQ twins, ``lp_redirect_young`` and its FTQ twins
+     - These rows passed before allocation was limited to branches without an entry. With the misfetch lookup, loop a loses its confidence at its first exit of the second phase (trip 150 against 201, cycle 9177 of ``lp_replace_queued``), which sets its age to zero, and loop e replaces it at e's next mispredict. That mispredict was e's first iteration of the next round (cycle 10138, after block 0x80000a02 missed in the BTB and misfetched), 209 iterations before loop a runs, so no record of loop a is in flight when its entry is replaced and ``replaced_record`` does not happen (8 allocations, 5 failed, 0 records of replaced entries). The event needs e's allocating mispredict to be its exit, which the rule allows but this run's timing does not give. ``allocation_in_flight`` happens (5 allocations with the branch in flight) when the loop check counts blocks that a misfetch corrected. ``lp_redirect_young`` allocates only for its three branches' first mispredicts (cycles 406, 407 and 3,490), and its two first allocations have the branch in flight in blocks that misfetched while the BTB was still cold, so the event is reachable. The check of the rewritten metadata in the training record then stops the row at cycle 737: the record of block 0x80000040 holds the metadata that the model wrote at the misfetch of entry 27, and the check compares it with that of the misfetch of entry 26, a block at the same address. ``lp_redirect_young_small`` and ``lp_redirect_young_large``, which passed before, stop at the same check (cycles 928 and 430).
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
      - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 351 warm redirects meet it) and cleared (409 of 414). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
