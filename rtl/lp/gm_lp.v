@@ -195,6 +195,9 @@ module gm_lp (
   reg [3:0] gm_lp_look_dir;
   reg [2*GM_LP_META_W-1:0] gm_lp_look_meta;
   reg [ENTRY_W-1:0] gm_lp_out_e;
+  reg [ENTRY_W-1:0] gm_lp_look_way_e;
+  reg [GM_LP_ALLOC_W-1:0] gm_lp_look_alloc;
+  reg [GM_LP_CNT_W-1:0] gm_lp_look_count;
 
   always @(*) begin
     gm_lp_look_meta = {(2 * GM_LP_META_W) {1'b0}};
@@ -210,6 +213,16 @@ module gm_lp (
             (gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] ==
              gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W]));
       end
+      // number and count as an and-or of the first matching way over the set's fields
+      gm_lp_look_alloc = {GM_LP_ALLOC_W{1'b0}};
+      gm_lp_look_count = {GM_LP_CNT_W{1'b0}};
+      for (w = 0; w < GM_LP_WAYS; w = w + 1) begin
+        gm_lp_look_way_e = {gm_lp_set_p0[q*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
+        gm_lp_look_alloc = gm_lp_look_alloc | ({GM_LP_ALLOC_W{gm_lp_first_p0[q*GM_LP_WAYS+w]}} &
+            gm_lp_alloc_q[gm_lp_look_way_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W]);
+        gm_lp_look_count = gm_lp_look_count | ({GM_LP_CNT_W{gm_lp_first_p0[q*GM_LP_WAYS+w]}} &
+            gm_lp_count_q[gm_lp_look_way_e*GM_LP_CNT_W+:GM_LP_CNT_W]);
+      end
       gm_lp_look_ovr[q] = gm_lp_look_hit[q] &&
           (|(gm_lp_first_p0[q*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_sure_bit_p0[q*GM_LP_WAYS+:GM_LP_WAYS]));
       gm_lp_look_dir[q] = gm_lp_look_hit[q] &&
@@ -220,10 +233,8 @@ module gm_lp (
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] = gm_lp_out_e[GM_LP_WAY_W-1:0];
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W] =
             gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+(q%2)*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
-        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] =
-            gm_lp_alloc_q[gm_lp_out_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
-        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
-            gm_lp_count_q[gm_lp_out_e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] = gm_lp_look_alloc;
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] = gm_lp_look_count;
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] =
             gm_lp_out_e[ENTRY_W-1:GM_LP_WAY_W];
       end
