@@ -801,7 +801,8 @@ PART_EN set, owner are compared with both slots' tags while the add runs, and th
 picks the four compare bits of its ways. A slot whose branch has two entries takes the lowest
 way. Hit, override and direction are an and-or of the first matching way with the set's
 ``gm_lp_sure_q``, ``gm_lp_dir_q`` and ``gm_lp_exit_q`` bits, so no adder or count compare lies
-on the path into the final selection of ``gm_iag``. The two compare bits are formed from the
+on the path into the final selection of ``gm_iag``. The allocation number and count of the
+metadata are an and-or of the first matching way too, over the set's fields. The two compare bits are formed from the
 next-state count and trip count and registered with them. A missed slot drives all-zero
 metadata and direction.
 
