@@ -56,7 +56,7 @@ not rows of the test list.
    * - Run
      - Finding
    * - ``make accuracy``, gain of the loop predictor in the design
-     - The earlier figures (189.551 MPKI with the loop predictor against 188.506 without) compared runs that differ by more than LP_EN: a run with ``--lp-off`` writes CTRL at the start and restarts through a serializing commit, which moves every later prediction by a few cycles. In ``restart`` the design gives 23.820 MPKI without that restart and 22.577 with it (``--ctrl-rewrite``), against 22.625 with LP_EN cleared, so the loss of 1.2 MPKI there came from the restart. ``make accuracy`` now runs the design three times per program and takes the gain from the two runs that both restart. On the RTL of this change only 11 programs finished within the 600 s limit per run on the loaded machine (``loops``, ``calls``, ``rvc_dense``, ``straddle``, ``restart``, ``callret``, the three bandwidth kernels, ``hash_table``, ``bytecode``; shown with ``ACCURACY_TABLE_ONLY=1``). Over them the design gives 68.222 MPKI with LP_EN set and 67.461 with it cleared (a loss of 0.761), while the ahead model gains 1.440 (68.840 against 70.280) and the reference 2.398 (66.183 against 68.581). The design's plain run gives 68.607 against the reference's 66.183 (ratio 1.037). The loss is in the conditional predictor's own directions, not in the overrides: with the loop check, ``loops`` uses 2,559 overrides and ``rvc_dense`` 1,113, none wrong, while the trained slots that the conditional predictor itself got wrong rise from 225 to 237 and from 29 to 33. Where the design's conditional predictor loses when loop exits stop redirecting was not found. The other 6 programs and the runs with ``ACCURACY_RTL_OPTIONS=--lp-off`` were not measured on this change, so the accuracy target was not checked over the program set.
+     - With the misfetch lookup the design gains from the loop predictor. ``make accuracy`` gives the design 116.515 MPKI with LP_EN set against 120.155 with it cleared, a gain of 3.640, summed over 15 of the 17 programs; over the same 15 the ahead model gains 2.234 (119.958 against 122.192) and the reference 3.063 (115.791 against 118.854). ``loops`` alone goes from 19.801 to 16.938 and ``loop_counts`` from 1.007 to 0.435. The design's plain run gives 117.436 against the reference's 115.791 (ratio 1.014, limit 1.10). ``quicksort`` and ``hash_table`` gave no figure, because every run of the design on them reached the 600 s limit per run on the loaded machine, so the accuracy target was not checked over the whole program set and ``make accuracy`` fails. The runs with and without LP_EN both write CTRL and restart at the start (``--ctrl-rewrite``), as before.
    * - ``lp_replace_owner_change_no_reads`` on an early integration of the loop predictor
      - LOOP_OVERRIDES read 0x28ff at the end while the status outputs pulsed 0x2900 times. A read returned the count before the slots of its own access cycle, while the testbench compares the final read with its count after that cycle, so a record taken in the read's access cycle showed as a lost count. A read now includes the slots of its own access cycle (``unit-cfg`` checks it at every random read). The event was not reproduced at the top level, and the directed row that times a record into the access cycle is not part of this change.
    * - Loops of more than 4,095 iterations
