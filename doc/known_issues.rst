@@ -233,7 +233,7 @@ Not built or not run
    * - Item
      - Reason
    * - Layout on the final RTL
-     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run and was not run whole again. On the RTL of this landing ``gm_lp`` (+4.1 ps setup and +80.8 ps hold at the slow corner, +319.4 and +38.5 ps at the fast corner, 30,050 cells, commit ``a00c1ff`` with the misfetch lookup), ``gm_cfg`` (+119.8, +90.4, +396.6, +38.5 ps) and ``gm_icache`` (+137.8, +43.8, +408.2, +30.5 ps) pass, each alone, and ``gm_iag`` misses setup by 9.5 ps (see Missed targets). ``gm_itlb`` passed on commit ``abd41e9`` (+32.5, +66.1, +328.6, +36.2 ps), ``gm_tpf`` on ``0d4b70a`` (+99.7, +80.5, +385.2, +29.2 ps) and ``gm_ftq`` on ``3d0c960`` (+14.7, +48.2, +284.4, +35.5 ps). Since those commits the flush input of ``gm_itlb`` gained a bit that it does not use, and the FTQ record of ``gm_ftq`` grew with the 12-bit loop counts, so these two were not laid out on their final RTL. The other units' RTL is that of ``5dabf80`` apart from include files.
+     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run and was not run whole again. On the RTL of this landing ``gm_lp`` (+4.1 ps setup and +80.8 ps hold at the slow corner, +319.4 and +38.5 ps at the fast corner, 30,050 cells, commit ``a00c1ff`` with the misfetch lookup), ``gm_cfg`` (+119.8, +90.4, +396.6, +38.5 ps) and ``gm_icache`` (+137.8, +43.8, +408.2, +30.5 ps) pass, each alone, and ``gm_iag`` missed setup by 9.5 ps before the misfetch lookup (see Missed targets). ``gm_iag`` was not laid out again with the misfetch lookup, which adds to its repair cycle the loop metadata and the override of the entries that ``gm_lp`` finds, on a path through ``gm_lp`` that the per-unit port delays do not cover. ``gm_itlb`` passed on commit ``abd41e9`` (+32.5, +66.1, +328.6, +36.2 ps), ``gm_tpf`` on ``0d4b70a`` (+99.7, +80.5, +385.2, +29.2 ps) and ``gm_ftq`` on ``3d0c960`` (+14.7, +48.2, +284.4, +35.5 ps). Since those commits the flush input of ``gm_itlb`` gained a bit that it does not use, and the FTQ record of ``gm_ftq`` grew with the 12-bit loop counts, so these two were not laid out on their final RTL. The other units' RTL is that of ``5dabf80`` apart from include files.
    * - CI time
      - The ``.ci/run`` of this landing (fresh clone of commit ``0585f52``, started 09:07) ran its lint, elaboration, unit, proof, mutant, coverage (657 s) and accuracy lanes within about 35 minutes, but its top-level lane ran its 258 rows two at a time to the end and was still running after 50 minutes, with the layout of three units and the gate-level run beside it on the same 8 cores. The coverage lane, which ended last before, now ends first, because its models compile hot code at -O1, and it took over the cores of the other lanes while the top-level lane kept its two. ``scripts/ci.sh`` now lets the top-level rows take over the cores of the coverage rows when those end first. That change was not timed in a whole run, so whether ``.ci/run`` meets the half-hour aim is not known.
    * - Layout of the whole block
