@@ -23,11 +23,11 @@ Failing tests
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``
-     - The model agrees with the design in every lookup and count, and the loop branch at 0x8000005a now has one entry (3 allocations in the run). Its blocks at 0x80000040 and 0x80000058 share a line, and final selection often takes one of them with the other's decode information or with none, so predecode corrects it with a misfetch (727 misfetches, the branch ran uncounted in about 300 of its 3,100 iterations). The repair cannot count a branch that the block's lookup did not find, so at the next training of such a block the entry leaves sync and waits for the following exit. The entry is never synced at an exit, no override is used, and all 12 exits are mispredicted by the conditional predictor, as with LP_EN cleared. A repair that also looks up the corrected block's other branches was built and dropped: ``gm_iag`` writes row m again after every restart, with the corrected counts, so a later repair of the same block (a mispredict after the misfetch) counted the branch from the wrong value, and ``unit-iag`` expects that rewrite. It would also need the repair to write the found entry into B(m)'s loop metadata, or training takes the entry out of sync again.
-   * - ``lp_partition_owners`` and its FTQ twins
-     - The model agrees with the design in every lookup and count. Each owner now keeps one entry for the loop branch (0x80000086), with 3 allocations in the run instead of 86, and 4,800 overrides are used without a wrong one. The override is used at only 8 of the 28 exits, because the entries are out of sync or below confidence 3 at the others, and 6 exits after the warm-up of 16 are mispredicted by the conditional predictor, which also mispredicts 304 continues of the branch. Why the entries leave sync after the owner switches was not traced.
-   * - ``lp_replace_queued`` and its FTQ twins, ``lp_redirect_young``
-     - These rows passed before this change and fail now, because ``replaced_record`` and ``allocation_in_flight`` no longer happen. Loop e now replaces loop d instead of loop a: loop a loses counts at misfetches in every run of the second phase, so each of its exits finds it out of sync and it keeps the confidence 3 and trip count of 201 from the first phase, which protects its age, while loop d, whose runs also lose counts, never reached confidence 3 and aged out first. Loop d's records are all trained when loop e replaces it, so no record reaches a replaced entry. The rows need the repair to count the misfetched branches, as for ``lp_diff_start``. ``lp_redirect_young`` requires the event ``allocation_in_flight``, a second allocation for a branch whose records were in flight, which the allocation rule of this landing (allocate only for a branch that has no entry in its set) no longer makes; every loop check of the row passes (22,477 lookups and 2,336 count checks against the model). The row passed before this landing.
+     - The loop branch at 0x8000005a ran uncounted in blocks that final selection took with the decode information of the other block of its line or with none, which predecode corrected with a misfetch, and training then took its entry out of sync at every run. A misfetch now looks up the branches of the corrected block that its lookup missed, counts them and takes their override (``doc/interface.rst``, Speculative counts). The loop check of the testbench still corrects only the entries that the block's lookup found, so it reports a count difference at the first misfetch that finds an entry (cycle 102 of ``lp_diff_start``: entry 4 has a count of 1, the model 0), and the rows stay failing until the check follows the specification. Against a loop check that follows it, ``lp_diff_start`` and ``lp_refetch_mid_loop`` pass at the default build (12 exits of 0x8000005a, none mispredicted after the warm-up, 7 overridden, 2,371 count checks without a difference).
+   * - ``lp_partition_owners`` and its FTQ twins, ``lp_shared_owners``
+     - The first block of each run of the loop, 0x80000080 reached by the call, often misfetched after the owner switch (final selection took it with the decode information of another block, such as 0x1d8823, which holds no conditional). The branch at 0x80000086 then ran uncounted in the run's first iteration, training took the entry out of sync for the rest of the run, and the exit only synced it again, so the override was used at 8 of 28 exits. The misfetch lookup now counts that iteration. The loop check reports a count difference at the first misfetch that finds an entry (cycle 120), as for ``lp_diff_start``. A loop check that follows the specification and treats a misfetched block as unsure when its first halfword can be the second half of a 32-bit instruction (block 0x80000060 after the call at 0x8000005e) passes the three rows (29 loop exits, none mispredicted after the warm-up of 16) and ``lp_shared_owners``. Without that, the check decodes block 0x80000060 from its start, finds the branch at 0x80000068 and fails all four rows at a count difference (cycle 4351 of ``lp_partition_owners``: entry 16 has a count of 0, the model 1). ``lp_shared_owners`` passed before the misfetch lookup.
+   * - ``lp_replace_queued`` and its FTQ twins, ``lp_redirect_young`` and its FTQ twins
+     - These rows passed before allocation was limited to branches without an entry. With the misfetch lookup, loop a loses its confidence at its first exit of the second phase (trip 150 against 201, cycle 9177 of ``lp_replace_queued``), which sets its age to zero, and loop e replaces it at e's next mispredict. That mispredict was e's first iteration of the next round (cycle 10138, after block 0x80000a02 missed in the BTB and misfetched), 209 iterations before loop a runs, so no record of loop a is in flight when its entry is replaced and ``replaced_record`` does not happen (8 allocations, 5 failed, 0 records of replaced entries). The event needs e's allocating mispredict to be its exit, which the rule allows but this run's timing does not give. ``allocation_in_flight`` happens (5 allocations with the branch in flight) when the loop check counts blocks that a misfetch corrected. ``lp_redirect_young`` allocates only for its three branches' first mispredicts (cycles 406, 407 and 3,490), and its two first allocations have the branch in flight in blocks that misfetched while the BTB was still cold, so the event is reachable. The check of the rewritten metadata in the training record then stops the row at cycle 737: the record of block 0x80000040 holds the metadata that the model wrote at the misfetch of entry 27, and the check compares it with that of the misfetch of entry 26, a block at the same address. ``lp_redirect_young_small`` and ``lp_redirect_young_large``, which passed before, stop at the same check (cycles 928 and 430).
    * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
      - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 351 warm redirects meet it) and cleared (409 of 414). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
@@ -54,13 +54,13 @@ not rows of the test list.
    * - Run
      - Finding
    * - ``make accuracy``, gain of the loop predictor in the design
-     - The earlier figures (189.551 MPKI with the loop predictor against 188.506 without) compared runs that differ by more than LP_EN: a run with ``--lp-off`` writes CTRL at the start and restarts through a serializing commit, which moves every later prediction by a few cycles. In ``restart`` the design gives 23.820 MPKI without that restart and 22.577 with it (``--ctrl-rewrite``), against 22.625 with LP_EN cleared, so the loss of 1.2 MPKI there came from the restart. ``make accuracy`` now runs the design three times per program and takes the gain from the two runs that both restart. On the RTL of this change only 11 programs finished within the 600 s limit per run on the loaded machine (``loops``, ``calls``, ``rvc_dense``, ``straddle``, ``restart``, ``callret``, the three bandwidth kernels, ``hash_table``, ``bytecode``; shown with ``ACCURACY_TABLE_ONLY=1``). Over them the design gives 68.222 MPKI with LP_EN set and 67.461 with it cleared (a loss of 0.761), while the ahead model gains 1.440 (68.840 against 70.280) and the reference 2.398 (66.183 against 68.581). The design's plain run gives 68.607 against the reference's 66.183 (ratio 1.037). The loss is in the conditional predictor's own directions, not in the overrides: with the loop check, ``loops`` uses 2,559 overrides and ``rvc_dense`` 1,113, none wrong, while the trained slots that the conditional predictor itself got wrong rise from 225 to 237 and from 29 to 33. Where the design's conditional predictor loses when loop exits stop redirecting was not found. The other 6 programs and the runs with ``ACCURACY_RTL_OPTIONS=--lp-off`` were not measured on this change, so the accuracy target was not checked over the program set.
+     - With the misfetch lookup the design gains from the loop predictor. ``make accuracy`` gives the design 116.515 MPKI with LP_EN set against 120.155 with it cleared, a gain of 3.640, summed over 15 of the 17 programs; over the same 15 the ahead model gains 2.234 (119.958 against 122.192) and the reference 3.063 (115.791 against 118.854). ``loops`` alone goes from 19.801 to 16.938 and ``loop_counts`` from 1.007 to 0.435. The design's plain run gives 117.436 against the reference's 115.791 (ratio 1.014, limit 1.10). ``quicksort`` and ``hash_table`` gave no figure, because every run of the design on them reached the 600 s limit per run on the loaded machine, so the accuracy target was not checked over the whole program set and ``make accuracy`` fails. The runs with and without LP_EN both write CTRL and restart at the start (``--ctrl-rewrite``), as before.
    * - ``lp_replace_owner_change_no_reads`` on an early integration of the loop predictor
      - LOOP_OVERRIDES read 0x28ff at the end while the status outputs pulsed 0x2900 times. A read returned the count before the slots of its own access cycle, while the testbench compares the final read with its count after that cycle, so a record taken in the read's access cycle showed as a lost count. A read now includes the slots of its own access cycle (``unit-cfg`` checks it at every random read). The event was not reproduced at the top level, and the directed row that times a record into the access cycle is not part of this change.
    * - Loops of more than 4,095 iterations
      - The speculative count saturates at 4,095 and a saturated entry is never confident, so such a loop is never overridden.
    * - Loop branches in blocks that final selection takes without their decode information
-     - A branch that runs in a block whose lookup did not find it (a block taken with no decode information or another block's, and corrected by a misfetch, or a block that waited in final selection and whose first lookup missed the branch) is not counted by the repair, so training takes its entry out of sync and the entry overrides again only after the next exit. A loop whose blocks misfetch in most runs is never overridden (``lp_diff_start``), and an exit that follows such a block within the training delay can still be overridden with a short count. An entry that is out of sync at every exit keeps its trip count and confidence, so a loop that changes its trip count while its blocks misfetch keeps a stale confidence 3, which also keeps its age against refused allocations (``lp_replace_queued``).
+     - A misfetch counts the branches of the corrected block that the block's lookup missed, but a branch is still not counted when it runs in a block that waited in final selection and whose first lookup missed it, or when its entry is allocated after its block misfetched. Training takes such an entry out of sync until its next exit, and an exit that follows such a block within the training delay can still be overridden with a short count. When one misfetch both removes a looked-up branch and finds a new one in the same slot, the record keeps only the new one, so a later repair of the block loads the removed branch's count from row m with the block's original update and does not correct it.
    * - Loop correction after a serializing commit in the testbench's model
      - The model reaches the branches before the serializing instruction in the not-taken direction, where the specification takes the resolved or else the predicted direction. The two agree on every path that reaches the serializing instruction, but injected serializing commits at random offsets were not run to show it.
    * - ``lp_status`` of 1,600 passes with ``--owners --apb-changes 4 --stall 100 --lp-status 7``, seed 262
@@ -231,7 +231,7 @@ Not built or not run
    * - Item
      - Reason
    * - Layout on the final RTL
-     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run and was not run whole again. On the RTL of this landing ``gm_lp`` (+14.9 ps setup and +72.2 ps hold at the slow corner, +332.0 and +36.0 ps at the fast corner), ``gm_cfg`` (+119.8, +90.4, +396.6, +38.5 ps) and ``gm_icache`` (+137.8, +43.8, +408.2, +30.5 ps) pass, each alone, and ``gm_iag`` misses setup by 9.5 ps (see Missed targets). ``gm_itlb`` passed on commit ``abd41e9`` (+32.5, +66.1, +328.6, +36.2 ps), ``gm_tpf`` on ``0d4b70a`` (+99.7, +80.5, +385.2, +29.2 ps) and ``gm_ftq`` on ``3d0c960`` (+14.7, +48.2, +284.4, +35.5 ps). Since those commits the flush input of ``gm_itlb`` gained a bit that it does not use, and the FTQ record of ``gm_ftq`` grew with the 12-bit loop counts, so these two were not laid out on their final RTL. The other units' RTL is that of ``5dabf80`` apart from include files.
+     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run and was not run whole again. On the RTL of this landing ``gm_lp`` (+4.1 ps setup and +80.8 ps hold at the slow corner, +319.4 and +38.5 ps at the fast corner, 30,050 cells, commit ``a00c1ff`` with the misfetch lookup), ``gm_cfg`` (+119.8, +90.4, +396.6, +38.5 ps) and ``gm_icache`` (+137.8, +43.8, +408.2, +30.5 ps) pass, each alone, and ``gm_iag`` missed setup by 9.5 ps before the misfetch lookup (see Missed targets). ``gm_iag`` was not laid out again with the misfetch lookup, which adds to its repair cycle the loop metadata and the override of the entries that ``gm_lp`` finds, on a path through ``gm_lp`` that the per-unit port delays do not cover. ``gm_itlb`` passed on commit ``abd41e9`` (+32.5, +66.1, +328.6, +36.2 ps), ``gm_tpf`` on ``0d4b70a`` (+99.7, +80.5, +385.2, +29.2 ps) and ``gm_ftq`` on ``3d0c960`` (+14.7, +48.2, +284.4, +35.5 ps). Since those commits the flush input of ``gm_itlb`` gained a bit that it does not use, and the FTQ record of ``gm_ftq`` grew with the 12-bit loop counts, so these two were not laid out on their final RTL. The other units' RTL is that of ``5dabf80`` apart from include files.
    * - CI time
      - The ``.ci/run`` of this landing (fresh clone of commit ``0585f52``, started 09:07) ran its lint, elaboration, unit, proof, mutant, coverage (657 s) and accuracy lanes within about 35 minutes, but its top-level lane ran its 258 rows two at a time to the end and was still running after 50 minutes, with the layout of three units and the gate-level run beside it on the same 8 cores. The coverage lane, which ended last before, now ends first, because its models compile hot code at -O1, and it took over the cores of the other lanes while the top-level lane kept its two. In that run the top-level rows took 6,960 s of simulator time in all (a row that had not run is counted at its coverage run's time times 3.8, the ratio of the two simulators on the rows that ran in both), the accuracy set 4,085 s, the coverage rows 1,884 s and the proofs 1,875 s. One CI run is therefore about 18,000 core-seconds of work with the builds and mutants, which takes at least 38 minutes on 8 cores whatever the schedule, so the half-hour aim is not met by scheduling alone. ``scripts/ci.sh`` now starts the twenty longest top-level rows first, gives the top-level rows every core that the other lanes leave while the coverage rows keep three, and runs the accuracy set three at a time. A model of the lanes with the times of that run puts the end at about 39 minutes with this schedule, 42 minutes with the one before it and 67 minutes with two top-level rows at a time. The schedule was not timed in a whole run.
    * - Layout of the whole block

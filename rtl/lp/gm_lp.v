@@ -24,6 +24,14 @@ module gm_lp (
     gm_iag_lp_fix_owner,
     gm_iag_lp_fix_reach,
     gm_iag_lp_fix_taken,
+    gm_iag_lp_fix_pc,
+    gm_iag_lp_fix_look,
+    gm_iag_lp_fix_look_off,
+    gm_iag_lp_fix_look_reach,
+    gm_iag_lp_fix_look_taken,
+    gm_lp_fix_found_meta,
+    gm_lp_fix_found_ovr,
+    gm_lp_fix_found_dir,
     gm_ghm_trn_lp_valid,
     gm_ghm_trn_lp_rec,
     gm_lp_trn_ready,
@@ -60,6 +68,14 @@ module gm_lp (
   input [GM_OWNER_W-1:0] gm_iag_lp_fix_owner;
   input [1:0] gm_iag_lp_fix_reach;
   input [1:0] gm_iag_lp_fix_taken;
+  input [GM_VA_W-1:0] gm_iag_lp_fix_pc;
+  input [1:0] gm_iag_lp_fix_look;
+  input [2*GM_HW_OFF_W-1:0] gm_iag_lp_fix_look_off;
+  input [1:0] gm_iag_lp_fix_look_reach;
+  input [1:0] gm_iag_lp_fix_look_taken;
+  output [GM_LP_META_W-1:0] gm_lp_fix_found_meta;
+  output [1:0] gm_lp_fix_found_ovr;
+  output [1:0] gm_lp_fix_found_dir;
   input gm_ghm_trn_lp_valid;
   input [GM_TR_W-1:0] gm_ghm_trn_lp_rec;
   output gm_lp_trn_ready;
@@ -179,6 +195,9 @@ module gm_lp (
   reg [3:0] gm_lp_look_dir;
   reg [2*GM_LP_META_W-1:0] gm_lp_look_meta;
   reg [ENTRY_W-1:0] gm_lp_out_e;
+  reg [ENTRY_W-1:0] gm_lp_look_way_e;
+  reg [GM_LP_ALLOC_W-1:0] gm_lp_look_alloc;
+  reg [GM_LP_CNT_W-1:0] gm_lp_look_count;
 
   always @(*) begin
     gm_lp_look_meta = {(2 * GM_LP_META_W) {1'b0}};
@@ -194,6 +213,16 @@ module gm_lp (
             (gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W] ==
              gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W]));
       end
+      // number and count as an and-or of the first matching way over the set's fields
+      gm_lp_look_alloc = {GM_LP_ALLOC_W{1'b0}};
+      gm_lp_look_count = {GM_LP_CNT_W{1'b0}};
+      for (w = 0; w < GM_LP_WAYS; w = w + 1) begin
+        gm_lp_look_way_e = {gm_lp_set_p0[q*GM_LP_SET_W+:GM_LP_SET_W], w[GM_LP_WAY_W-1:0]};
+        gm_lp_look_alloc = gm_lp_look_alloc | ({GM_LP_ALLOC_W{gm_lp_first_p0[q*GM_LP_WAYS+w]}} &
+            gm_lp_alloc_q[gm_lp_look_way_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W]);
+        gm_lp_look_count = gm_lp_look_count | ({GM_LP_CNT_W{gm_lp_first_p0[q*GM_LP_WAYS+w]}} &
+            gm_lp_count_q[gm_lp_look_way_e*GM_LP_CNT_W+:GM_LP_CNT_W]);
+      end
       gm_lp_look_ovr[q] = gm_lp_look_hit[q] &&
           (|(gm_lp_first_p0[q*GM_LP_WAYS+:GM_LP_WAYS] & gm_lp_sure_bit_p0[q*GM_LP_WAYS+:GM_LP_WAYS]));
       gm_lp_look_dir[q] = gm_lp_look_hit[q] &&
@@ -204,10 +233,8 @@ module gm_lp (
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_WAY_LSB+:GM_LP_WAY_W] = gm_lp_out_e[GM_LP_WAY_W-1:0];
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_OFF_LSB+:GM_HW_OFF_W] =
             gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+(q%2)*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
-        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] =
-            gm_lp_alloc_q[gm_lp_out_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
-        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
-            gm_lp_count_q[gm_lp_out_e*GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] = gm_lp_look_alloc;
+        gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] = gm_lp_look_count;
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] =
             gm_lp_out_e[ENTRY_W-1:GM_LP_WAY_W];
       end
@@ -280,6 +307,57 @@ module gm_lp (
              gm_lp_fix_ms[GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W]) &&
             (!gm_cfg_part_en ||
              (gm_lp_owner_q[e*GM_OWNER_W+:GM_OWNER_W] == gm_iag_lp_fix_owner));
+      end
+    end
+  end
+
+  // misfetch lookup of the corrected slots that the block's lookup did not find
+  gm_lp_fix u_fix (
+      .gm_lp_en(gm_lp_en),
+      .gm_cfg_part_en(gm_cfg_part_en),
+      .gm_iag_lp_fix_pc(gm_iag_lp_fix_pc),
+      .gm_iag_lp_fix_owner(gm_iag_lp_fix_owner),
+      .gm_iag_lp_fix_look(gm_iag_lp_fix_look),
+      .gm_iag_lp_fix_look_off(gm_iag_lp_fix_look_off),
+      .gm_iag_lp_load(gm_iag_lp_load),
+      .gm_iag_lp_counts(gm_iag_lp_counts),
+      .gm_lp_valid_q(gm_lp_valid_q),
+      .gm_lp_owner_q(gm_lp_owner_q),
+      .gm_lp_tag_q(gm_lp_tag_q),
+      .gm_lp_alloc_q(gm_lp_alloc_q),
+      .gm_lp_count_q(gm_lp_count_q),
+      .gm_lp_dir_q(gm_lp_dir_q),
+      .gm_lp_trip_q(gm_lp_trip_q),
+      .gm_lp_conf_q(gm_lp_conf_q),
+      .gm_lp_synced_q(gm_lp_synced_q),
+      .gm_lp_exit_q(gm_lp_exit_q),
+      .gm_lp_sure_q(gm_lp_sure_q),
+      .gm_lp_fix_found_meta(gm_lp_fix_found_meta),
+      .gm_lp_fix_found_ovr(gm_lp_fix_found_ovr),
+      .gm_lp_fix_found_dir(gm_lp_fix_found_dir)
+  );
+
+  // the found entries are counted as hit slots are, from the count they were set back to
+  reg [2*GM_LP_ENTRIES-1:0] gm_lp_found_we;
+  reg [2*GM_LP_CNT_W-1:0] gm_lp_found_val;
+  reg [GM_LP_MS_W-1:0] gm_lp_found_ms;
+  reg [GM_LP_CNT_W-1:0] gm_lp_found_seen;
+  reg [ENTRY_W-1:0] gm_lp_found_e;
+  reg gm_lp_found_cont;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      gm_lp_found_ms = gm_lp_fix_found_meta[s*GM_LP_MS_W+:GM_LP_MS_W];
+      gm_lp_found_seen = gm_lp_found_ms[GM_LP_MS_CNT_LSB+:GM_LP_CNT_W];
+      gm_lp_found_e = {
+        gm_lp_found_ms[GM_LP_MS_SET_LSB+:GM_LP_SET_W], gm_lp_found_ms[GM_LP_MS_WAY_LSB+:GM_LP_WAY_W]
+      };
+      gm_lp_found_cont = gm_iag_lp_fix_look_taken[s] == gm_lp_dir_q[gm_lp_found_e];
+      gm_lp_found_val[s*GM_LP_CNT_W+:GM_LP_CNT_W] = !gm_iag_lp_fix_look_reach[s] ? gm_lp_found_seen :
+          gm_lp_found_cont ? count_inc(gm_lp_found_seen) : {GM_LP_CNT_W{1'b0}};
+      for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
+        gm_lp_found_we[s*GM_LP_ENTRIES+e] = gm_iag_lp_fix && gm_lp_found_ms[GM_LP_MS_HIT_BIT] &&
+            (e[ENTRY_W-1:0] == gm_lp_found_e);
       end
     end
   end
@@ -368,6 +446,12 @@ module gm_lp (
         gm_lp_keep[e] = 1'b0;
       end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
         gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[GM_LP_CNT_W+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end else if (gm_lp_found_we[e]) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_found_val[0+:GM_LP_CNT_W];
+        gm_lp_keep[e] = 1'b0;
+      end else if (gm_lp_found_we[GM_LP_ENTRIES+e]) begin
+        gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_found_val[GM_LP_CNT_W+:GM_LP_CNT_W];
         gm_lp_keep[e] = 1'b0;
       end else if (gm_iag_lp_load) begin
         gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];

@@ -132,6 +132,12 @@ struct Inputs {
   int fix_owner = 0;
   int fix_reach = 0;
   int fix_taken = 0;
+  // misfetch lookup of corrected slots
+  uint64_t fix_pc = 0;
+  int fix_look = 0;
+  int fix_look_off[2] = {0, 0};
+  int fix_look_reach = 0;
+  int fix_look_taken = 0;
   bool trn_valid = false;
   Rec trn;
   uint64_t fill = 0;
@@ -162,6 +168,37 @@ struct Model {
   long train_meets_repair = 0;
   long turn_meets_update = 0;
   long desyncs = 0;
+  long found_fixes = 0;
+
+  // the misfetch lookup: lowest way with the tag and, with PART_EN set, the record's owner, and the
+  // count that the load gives the entry as the count seen
+  uint64_t found(const Inputs& in, int* ovr = nullptr, int* dir = nullptr) const {
+    SlotMeta m[2];
+    if (ovr) *ovr = 0;
+    if (dir) *dir = 0;
+    for (int s = 0; s < 2; ++s) {
+      if (!in.lp_en || !((in.fix_look >> s) & 1)) continue;
+      int set, tag;
+      branch_index(in.fix_pc, in.fix_look_off[s], &set, &tag);
+      for (int w = 0; w < kWays; ++w) {
+        const Entry& e = ent[set * kWays + w];
+        if (!e.valid || e.tag != tag || (in.part_en && e.owner != in.fix_owner)) continue;
+        m[s].hit = true;
+        m[s].way = w;
+        m[s].off = in.fix_look_off[s];
+        m[s].alloc = e.alloc;
+        m[s].count = in.load ? in.counts[set * kWays + w] : e.count;
+        m[s].set = set;
+        // the override as a lookup gives it at the count the entry is set back to
+        m[s].ovr = e.conf == kConfMax && e.synced && m[s].count < kCountMax;
+        bool exit = m[s].count + 1 == e.trip;
+        if (ovr) *ovr |= (int)m[s].ovr << s;
+        if (dir && m[s].ovr) *dir |= (int)(exit ? !e.dir : e.dir) << s;
+        break;
+      }
+    }
+    return pack_meta(m[0], m[1]);
+  }
 
   Look lookup(const Inputs& in) const {
     Look lk;
@@ -234,6 +271,23 @@ struct Model {
     // repair: the load sets every count back, then the correction of the hit slots
     if (in.load) {
       for (int e = 0; e < kEntries; ++e) next[e].count = in.counts[e];
+    }
+    // entries found by the misfetch lookup, below the hit slots' corrections
+    if (in.fix) {
+      uint64_t fm = found(in);
+      for (int s = 1; s >= 0; --s) {
+        SlotMeta m = meta_slot(fm, s);
+        if (!m.hit) continue;
+        int e = m.set * kWays + m.way;
+        ++found_fixes;
+        if (!((in.fix_look_reach >> s) & 1)) {
+          next[e].count = m.count;
+        } else if (((in.fix_look_taken >> s) & 1) == (int)ent[e].dir) {
+          next[e].count = sat_inc(m.count);
+        } else {
+          next[e].count = 0;
+        }
+      }
     }
     // only the entry that the lookup named, by set and way, and only while it holds the number
     if (in.fix) {
@@ -433,6 +487,7 @@ struct Bench {
   long cover_wrong = 0;
   long cover_alloc = 0;
   long cover_restore = 0;
+  long cover_found_ovr = 0;
   long cover_both = 0;
   long cover_sat = 0;
 
@@ -499,6 +554,11 @@ struct Bench {
     dut->fix_owner = in.fix_owner;
     dut->fix_reach = in.fix_reach;
     dut->fix_taken = in.fix_taken;
+    dut->fix_pc = in.fix_pc & kVaMask;
+    dut->fix_look = in.fix_look;
+    dut->fix_look_off = (in.fix_look_off[0] & 15) | ((in.fix_look_off[1] & 15) << 4);
+    dut->fix_look_reach = in.fix_look_reach;
+    dut->fix_look_taken = in.fix_look_taken;
     dut->trn_valid = in.trn_valid;
     dut->trn_pc = in.trn.pc & kVaMask;
     dut->trn_pdi = in.trn.pdi;
@@ -546,6 +606,12 @@ struct Bench {
     check(dut->stat_ovr == want_ovr, "override status differs from the model");
     check(dut->stat_wrong == want_wrong, "wrong-override status differs from the model");
     check(dut->trn_ready == 1, "training not ready");
+    int want_found_ovr, want_found_dir;
+    uint64_t want_found = model.found(in, &want_found_ovr, &want_found_dir);
+    check(dut->found_meta == want_found, "misfetch lookup differs from the model");
+    check(dut->found_ovr == want_found_ovr, "misfetch override differs from the model");
+    check((dut->found_dir & want_found_ovr) == want_found_dir, "misfetch override direction differs from the model");
+    cover_found_ovr += __builtin_popcount(want_found_ovr);
     cover_ovr += __builtin_popcount(want_ovr);
     cover_wrong += __builtin_popcount(want_wrong);
     int before = model.next_alloc;
@@ -845,6 +911,24 @@ bool loop_case(Bench& b, int trip, int delay, bool with_if) {
     b.check(x.conf == kConfMax, "loop not confident");
     b.check(x.synced, "entry not synced");
     b.check(x.dir, "continuing direction is not taken");
+
+    // a misfetch that finds the branch in the exit iteration and in the first one
+    for (int k = 0; k < 2; ++k) {
+      Inputs in = b.base();
+      in.fix = true;
+      in.fix_owner = b.owner;
+      in.load = true;
+      for (int i = 0; i < kEntries; ++i) in.counts[i] = b.model.ent[i].count;
+      in.counts[e] = k == 0 ? trip - 1 : 0;
+      in.fix_pc = l.block_pc(l.start);
+      in.fix_look = 1;
+      in.fix_look_off[0] = l.off_from(l.start);
+      in.fix_look_reach = 1;
+      in.fix_look_taken = k == 0 ? 0 : 1;
+      long before = b.cover_found_ovr;
+      b.cycle(in);
+      b.check(b.cover_found_ovr == before + 1, "misfetch lookup does not override a confident loop");
+    }
   }
   b.check(late_misp == 0, "confident loop still mispredicted");
   b.check(late_exit_ovr == runs - 8, "exit not predicted by the override");
@@ -1593,6 +1677,27 @@ bool test_random(Bench& b, uint32_t seed) {
         in.fix_owner = b.chance(4) ? owners[b.rand_int(3)] : b.owner;
         in.fix_reach = b.rand_int(4);
         in.fix_taken = b.rand_int(4);
+        if (b.chance(2)) {
+          // a misfetch that looks up corrected slots, often a loop branch
+          // mostly a loop whose entry is confident, so the override of the lookup is exercised
+          const Loop* pick_loop = &loops[b.rand_int((int)loops.size())];
+          for (int tries = 0; tries < 8; ++tries) {
+            const Loop& c = loops[b.rand_int((int)loops.size())];
+            int ce = b.find_entry(c.block_pc(c.start), c.off_from(c.start));
+            if (ce >= 0 && b.model.ent[ce].conf == kConfMax && b.model.ent[ce].synced) {
+              pick_loop = &c;
+              break;
+            }
+          }
+          const Loop& o = *pick_loop;
+          bool loop_pc = b.chance(2);
+          in.fix_pc = loop_pc ? o.block_pc(o.start) : in.pc;
+          in.fix_look = 1 + b.rand_int(3);
+          for (int s = 0; s < 2; ++s) in.fix_look_off[s] = b.rand_int(16);
+          if (loop_pc) in.fix_look_off[b.rand_int(2)] = o.off_from(o.start);
+          in.fix_look_reach = b.rand_int(4);
+          in.fix_look_taken = b.rand_int(4);
+        }
       }
       if (b.queue.empty() && b.chance(2)) {
         // a garbage or stale record
@@ -1662,6 +1767,8 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   long cov[12] = {};
+  long cov_found = 0;
+  long cov_found_ovr = 0;
   for (const Case& item : cases) {
     Bench bench;
     bench.test = std::string(item.name);
@@ -1691,6 +1798,8 @@ int main(int argc, char** argv) {
     cov[9] += bench.model.train_meets_repair;
     cov[10] += bench.model.turn_meets_update;
     cov[11] += bench.model.desyncs;
+    cov_found += bench.model.found_fixes;
+    cov_found_ovr += bench.cover_found_ovr;
   }
   std::printf("lp cover: %ld overrides used, %ld wrong, %ld allocations, %ld repairs, %ld lookups"
               " with both slots hit, %ld entry-cycles at 4095\n",
@@ -1702,6 +1811,12 @@ int main(int argc, char** argv) {
               cov[6], cov[7], cov[8], cov[9], cov[10], cov[11]);
   if (cov[10] == 0) {
     std::printf("lp: no count update met a turn of its entry\n");
+    ++failed;
+  }
+  std::printf("lp: %ld entries corrected by a misfetch lookup, %ld misfetch lookups with the override\n",
+              cov_found, cov_found_ovr);
+  if (cov_found == 0 || cov_found_ovr == 0) {
+    std::printf("lp: no misfetch lookup corrected an entry or overrode a slot\n");
     ++failed;
   }
   if (cov[11] == 0) {
