@@ -111,6 +111,9 @@ class RestartWindow {
   // the tables missed
   bool excused() const { return cache_wait_ || hold_ || btb_miss_; }
   bool target_met() const;
+  // the restart's own timing: X in r+1 and each later block in the cycle after the one before, every idle cycle
+  // charged to a stall, a BTB miss or a hold
+  bool timing_met() const { return complete() && restart_bubbles() == 0; }
   uint64_t delay() const { return fires_.empty() ? 0 : fires_[0] - presented_; }
   uint64_t bubbles() const { return complete() ? fires_[kBlocks - 1] - fires_[0] - (kBlocks - 1) : 0; }
 
