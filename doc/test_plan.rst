@@ -55,9 +55,15 @@ that is seen. The timing model is ``RestartWindow`` in ``dv/model/gm_refmodel.cp
 The restart rows count a redirect as warm when its corrected block and the four blocks after it
 start at addresses where committed blocks have started and its window holds no hold, cache stall
 or BTB miss. Such a redirect must meet the target. The corrected block of a not-taken mispredict
-is counted at the start of its own block, because its rest is predicted from that block. The rows
-with ``--tag-fixes`` fail on any bubble of the restart itself in their windows: ``warm`` takes
-every window opened after the warm-up step, ``redirect`` every warm window.
+is counted at the start of its own block, because its rest is predicted from that block. Every
+window whose five blocks start where committed blocks started must also keep the restart timing,
+with no cycle charged to the restart itself or to a table stall in the first five cycles, whatever
+else its window holds. The rows print per redirect kind both counts, the bubbles of the restart
+itself and the idle cycles by cause, and the table stalls of cycles r+1 to r+5 by table and by the
+training work seen with them (``gm_ghm_used_t`` above 8, ``gm_cbp_rec_valid_q``,
+``gm_btb_rec_vld_t_q``). The rows with ``--tag-fixes`` fail on any bubble of the restart itself in
+their windows: ``warm`` takes every window opened after the warm-up step, ``redirect`` every warm
+window.
 
 A serializing commit's reconfiguration ends when its restart block is presented at F0, the first
 cycle in which ``gm_ftq_fetch_valid_f0`` is high with ``gm_icache_fetch_pc_f0`` at the restart
@@ -406,8 +412,28 @@ and the loop counts are compared with the models as in every other row.
      - ``finding_trap_owner_flush``
    * - ``--min-both-ways N``
      - a block that advances from final selection with both BTB ways matching its start
-       (``gm_iag_way_hit`` equal to 3)
+       (``gm_iag_way_hit`` equal to 3); the row fails when such a block (its entry taken from
+       ``gm_iag_idx_q``) misfetches after the first quarter of the run
      - ``finding_both_btb_ways_small``
+   * - ``--misfetch-moved N``
+     - of the cases of ``--misfetch-then-older``, those whose misfetch restore changed the count of
+       a synced loop entry, so that a row m written from the wrong path would load a count that the
+       count check sees
+     - ``finding_misfetch_then_older_loop``
+   * - ``--held-loop-hits N``
+     - of the cases of ``--min-hold-first``, the corrected blocks that hit a loop entry when they
+       advance, so that a count applied twice shows in the counts or the lookups; every row of
+       the option also fails on a misfetch in a warm window opened with such a hold
+     - ``finding_hold_first_loop_ftq8``
+   * - ``--return-mispredict-x N``
+     - a mispredict of a return whose resolved target has been committed at least 16 times as a
+       block start; the row fails on a misfetch of the corrected block's entry
+     - ``finding_return_mispredict_x``
+   * - ``--trap-owner-disable N``
+     - as ``--trap-owner-flush``, but the traps alternately clear and set BTB_EN instead of
+       flushing; while BTB_EN is clear no direct transfer may be predicted taken, with no
+       settling cycles
+     - ``finding_trap_owner_disable``
 
 Loop predictor status registers and gain
 ----------------------------------------

@@ -150,6 +150,10 @@ struct Options {
   unsigned x_redirect = 0;
   unsigned return_x = 0;
   unsigned trap_owner_flush = 0;
+  unsigned trap_owner_disable = 0;
+  unsigned misfetch_moved = 0;
+  unsigned held_loop_hits = 0;
+  unsigned return_mispredict_x = 0;
   unsigned min_both_ways = 0;
   unsigned lp_status = 0;
   std::vector<std::string> lp_gain;
@@ -254,6 +258,11 @@ struct RestartKind {
   unsigned met = 0;
   unsigned warm = 0;
   unsigned warm_met = 0;
+  // windows whose five blocks start where committed blocks started, and those of them that kept the restart's own
+  // timing, with the bubbles charged to the restart in them
+  unsigned timed = 0;
+  unsigned timed_met = 0;
+  uint64_t restart_bubbles = 0;
   uint64_t delay = 0;
   uint64_t worst_delay = 0;
   uint64_t bubbles = 0;
@@ -297,6 +306,25 @@ struct Observation {
   bool block_valid = false;
   bool entry_wait = false;
   bool entry_free = false;
+  // which tables stall final selection (conditional predictor, BTB, indirect predictor, decode tables) and the
+  // training work in flight
+  unsigned stall_tables = 0;
+  unsigned training_used = 0;
+  bool cbp_training = false;
+  bool btb_training = false;
+};
+
+// table stalls in the five cycles after a back-end redirect, by table and by the training work seen with them
+struct EarlyStalls {
+  static constexpr unsigned kTables = 4;
+  uint64_t cycles = 0;
+  uint64_t by_table[kTables] = {};
+  uint64_t by_offset[6] = {};
+  uint64_t queue_half = 0;
+  uint64_t cbp_record = 0;
+  uint64_t btb_record = 0;
+  uint64_t no_training = 0;
+  std::string first;
 };
 
 struct Fire {
@@ -467,11 +495,14 @@ class Testbench {
   // directed cases of the restart without a structural bubble
   bool finding_rows() const {
     return options_.misfetch_then_older || options_.min_hold_first || options_.x_redirect || options_.return_x ||
-           options_.trap_owner_flush || options_.min_both_ways;
+           options_.trap_owner_flush || options_.min_both_ways || options_.return_mispredict_x ||
+           options_.trap_owner_disable;
   }
+  // program traps that change the owner under partitioning, with a BTB flush or a BTB disable at each
+  bool trap_owner_rows() const { return options_.trap_owner_flush || options_.trap_owner_disable; }
   void finding_drive();
   void finding_redirect(const Observation &seen, bool mine);
-  void finding_serialize(uint32_t owner_before, uint32_t owner_after, uint32_t flushes);
+  void finding_serialize(uint32_t owner_before, uint32_t owner_after, uint32_t flushes, uint32_t ctrl_before);
   std::string finding_report(bool &target_met);
   std::map<std::string, RestartKind> restart_kinds(bool injected) const;
   void print_restart_kinds(bool injected);
@@ -501,6 +532,7 @@ class Testbench {
   Probe fetch_valid_, fetch_ready_, cbp_stall_, btb_stall_, ijp_stall_, dip_stall_, room_;
   Probe block_valid_, entry_wait_, entry_free_, way_matches_, predicted_way_;
   Observation previous_;
+  EarlyStalls early_stalls_;
   Probe queue_drops_, queue_head_, queue_reads_;
   Probe cbp_record_valid_, cbp_need_, cbp_ready_, cbp_bim_need_, cbp_bim_ready_;
   Probe cbp_trained_slots_, cbp_outcomes_, cbp_directions_;
@@ -737,6 +769,8 @@ class Testbench {
   } older_after_misfetch_;
   uint64_t older_after_misfetch_done_ = 0;
   uint64_t older_after_misfetch_seen_ = 0;
+  // of those, misfetches whose wrong path had moved a synced loop count that row m must not take
+  uint64_t older_after_misfetch_moved_ = 0;
   uint64_t hold_first_windows_ = 0;
   struct XWatch {
     bool armed = false;
@@ -751,7 +785,14 @@ class Testbench {
     uint64_t since = 0;
     uint64_t target = 0;
     bool warm = false;
+    // X is the resolved target of a mispredicted return
+    bool mispredicted = false;
   } return_x_;
+  uint64_t return_mispredict_cases_ = 0;
+  uint64_t return_mispredict_warm_ = 0;
+  uint64_t return_mispredict_misfetches_ = 0;
+  std::string first_return_mispredict_misfetch_;
+  uint64_t trap_owner_disables_ = 0;
   uint64_t return_x_cases_ = 0;
   uint64_t return_x_warm_ = 0;
   uint64_t return_x_misfetches_ = 0;
@@ -762,6 +803,11 @@ class Testbench {
   bool strict_owner_check_ = false;
   uint64_t strict_owner_lanes_ = 0;
   uint64_t both_way_blocks_ = 0;
+  // FTQ entries last selected with both BTB ways matching, by cycle, and their misfetches after the warm-up
+  std::map<unsigned, uint64_t> both_way_selected_;
+  Probe selection_entry_;
+  uint64_t both_way_misfetches_ = 0;
+  std::string first_both_way_misfetch_;
 
   std::unique_ptr<LoopCheck> loop_;
   std::unique_ptr<HintPort> hint_port_;

@@ -184,7 +184,7 @@ void Testbench::drive_commit() {
     remember_block_start(block.id);
     for (const Record &record : records_) {
       if (record.block != block.id) continue;
-      if (options_.owners || options_.trap_owner_flush) train_owner(record);
+      if (options_.owners || trap_owner_rows()) train_owner(record);
       if (!steps_[record.step].trap) {
         committed_instructions_++;
         if (decode(steps_[record.step].bits).cti == Cti::cond) committed_conditionals_++;
@@ -594,7 +594,7 @@ void Testbench::accept_lane(const Lane &lane) {
   std::string error = model_->deliver(lane);
   if (!error.empty()) fail("reference model: " + error);
   check_memory(lane);
-  if ((options_.owners || options_.trap_owner_flush) && !in_reset_) check_owner_prediction(lane);
+  if ((options_.owners || trap_owner_rows()) && !in_reset_) check_owner_prediction(lane);
 
   if (discarding_ || trace_done_) {
     wrong_path_++;

@@ -477,6 +477,8 @@ void LoopCheck::apply_redirect() {
   LoopLookup lookup;
   bool taken[2] = {false, false};
   if (in_selection) {
+    restore_moved_.resize(ftq_entries_, false);
+    restore_moved_[m] = false;
     selection_redirects_++;
     bench_.note("loop: redirect of entry %u in final selection, its last stand %s at cycle %llu of block %llx", m,
                 stand.stood ? "standing" : "released", (unsigned long long)stand.cycle,
@@ -504,6 +506,8 @@ void LoopCheck::apply_redirect() {
       if (model_.entry(e).valid && model_.entry(e).synced && live[e] != model_.entry(e).count)
         restored_changed_ |= 1ull << e;
     restores_++;
+    restore_moved_.resize(ftq_entries_, false);
+    restore_moved_[m] = restored_changed_ != 0;
     if (bench_.cycle_ <= stand.cycle + 2) young_redirects_++;
     redirect_ages_[std::min<uint64_t>(bench_.cycle_ - stand.cycle, 7)]++;
     lookup = stand.lookup;
@@ -555,6 +559,7 @@ void LoopCheck::apply_redirect() {
   }
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
   x_pending_ = !in_selection;
+  held_x_pending_ = true;
 
   // the corrected record holds the directions of the repeated selection, so a later redirect of the same
   // entry (an older slot after a younger one) reaches a slot in the direction this one gave it
@@ -837,6 +842,13 @@ void LoopCheck::edge() {
                     model_.entry(e).count);
     for (unsigned s = 0; s < 2; s++) overrides_used_ += lookup.slot[s].hit && lookup.slot[s].override_used && reach[s];
     both_slots_ += lookup.slot[0].hit && lookup.slot[1].hit;
+    // the corrected block, once it advances after a hold in the cycle after its redirect
+    if (held_x_pending_) {
+      held_x_pending_ = false;
+      bool held = false;
+      for (const RestartSample &sample : bench_.restarts_) held = held || (sample.hold_first && !sample.window.complete());
+      if (held && (lookup.slot[0].hit || lookup.slot[1].hit)) held_x_hits_++;
+    }
     // the first block to stand after a restore is the corrected block
     if (x_pending_) {
       bool changed = false;
@@ -846,6 +858,7 @@ void LoopCheck::edge() {
       x_changed_.resize(ftq_entries_, false);
       x_changed_[now_.alloc_idx % ftq_entries_] = changed;
       x_pending_ = false;
+      // a corrected block that hit an entry after final selection was held in the cycle after its redirect
     }
     LoopStand &stand = stands_[now_.alloc_idx % ftq_entries_];
     stand = LoopStand();

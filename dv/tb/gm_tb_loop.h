@@ -120,6 +120,11 @@ class LoopCheck {
   void branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken);
   bool finished();
   void report(std::string &text, bool &met);
+  // the last restore at the entry loaded a count of a synced entry other than the live one
+  uint64_t held_x_hits() const { return held_x_hits_; }
+  bool restore_moved(unsigned ftq_idx) const {
+    return ftq_idx < restore_moved_.size() && restore_moved_[ftq_idx];
+  }
 
  private:
   void fail(const std::string &reason);
@@ -223,6 +228,9 @@ class LoopCheck {
   uint64_t restored_changed_ = 0;
   bool x_pending_ = false;
   std::vector<bool> x_changed_;
+  std::vector<bool> restore_moved_;
+  uint64_t held_x_hits_ = 0;
+  bool held_x_pending_ = false;
   uint64_t x_redirects_ = 0;
   uint64_t flushes_ = 0;
   uint64_t loads_seen_ = 0;

@@ -56,6 +56,7 @@ bool Testbench::probes_ready() {
   entry_wait_ = Probe(top + "u_iag.gm_iag_wait_q");
   entry_free_ = Probe(top + "u_iag.gm_iag_x_free");
   way_matches_ = Probe(top + "u_iag.gm_iag_way_hit");
+  selection_entry_ = Probe(top + "u_iag.gm_iag_idx_q");
   predicted_way_ = Probe(top + "u_iag.gm_iag_way_q");
   queue_drops_ = Probe(top + "u_ghm.u_trnq.gm_ghm_drops_t");
   queue_head_ = Probe(top + "u_ghm.u_trnq.gm_ghm_head_t_q");
@@ -279,7 +280,7 @@ void Testbench::hard_reset(unsigned cycles) {
 
   tpf_->after_reset();
   // partitioning is on from the first serializing commit for the traps that change the owner
-  if (options_.trap_owner_flush) {
+  if (trap_owner_rows()) {
     ApbAccess write;
     write.write = true;
     write.address = kRegCtrl;
@@ -407,7 +408,12 @@ void Testbench::sample_and_clock() {
     btb_busy_cycles_ += btb_busy_.read();
     if (iag_advance_.read()) {
       iag_blocks_++;
-      if (way_matches_.found() && way_matches_.read() == 3) both_way_blocks_++;
+      if (way_matches_.found() && way_matches_.read() == 3) {
+        both_way_blocks_++;
+        both_way_selected_[unsigned(selection_entry_.read())] = cycle_;
+      } else {
+        both_way_selected_.erase(unsigned(selection_entry_.read()));
+      }
       iag_no_entry_blocks_ += iag_no_entry_.read();
       iag_no_dinfo_blocks_ += !iag_dinfo_valid_.read();
       uint64_t dinfo = iag_dinfo_.read();
@@ -1032,6 +1038,10 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--x-redirect") options.x_redirect = std::stoul(value);
     else if (key == "--return-x") options.return_x = std::stoul(value);
     else if (key == "--trap-owner-flush") options.trap_owner_flush = std::stoul(value);
+    else if (key == "--trap-owner-disable") options.trap_owner_disable = std::stoul(value);
+    else if (key == "--misfetch-moved") options.misfetch_moved = std::stoul(value);
+    else if (key == "--held-loop-hits") options.held_loop_hits = std::stoul(value);
+    else if (key == "--return-mispredict-x") options.return_mispredict_x = std::stoul(value);
     else if (key == "--min-both-ways") options.min_both_ways = std::stoul(value);
     else if (key == "--min-injections") options.min_injections = std::stoul(value);
     else if (key == "--min-filled-returns") options.min_filled_returns = std::stoul(value);

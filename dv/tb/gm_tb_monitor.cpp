@@ -32,6 +32,11 @@ Observation Testbench::observe() {
   seen.block_valid = block_valid_.read();
   seen.entry_wait = entry_wait_.read();
   seen.entry_free = entry_free_.read();
+  seen.stall_tables = unsigned(cbp_stall_.read() != 0) | unsigned(btb_stall_.read() != 0) << 1 |
+                      unsigned(ijp_stall_.read() != 0) << 2 | unsigned(dip_stall_.read() != 0) << 3;
+  seen.training_used = unsigned(training_queue_.read());
+  seen.cbp_training = cbp_record_valid_.read() != 0;
+  seen.btb_training = btb_busy_.read() != 0;
   return seen;
 }
 
@@ -150,11 +155,11 @@ void Testbench::observe_redirect(const Observation &seen) {
     mode_ = ser.mode;
     reconfigs_++;
     tpf_->serialized(ctrl_before, flushes, owner_before, ser.command);
-    if (options_.owners || options_.trap_owner_flush) {
+    if (options_.owners || trap_owner_rows()) {
       if (owner_before != owner_after) owner_switches_++;
       apply_owner_config(ctrl_before, flushes);
     }
-    finding_serialize(owner_before, owner_after, flushes);
+    finding_serialize(owner_before, owner_after, flushes, ctrl_before);
     misfetched_.clear();
     if (options_.measure == "prefetch") {
       first_fire_cycle_ = 0;
@@ -397,6 +402,39 @@ void Testbench::observe_restart(const Observation &seen) {
   cycle.hold = (restart_kind && !seen.entry_free) || seen.entry_wait || (previous_.block_valid && !previous_.room) ||
                previous_.entry_wait;
   uint64_t pc = seen.fire_pc & ((1ull << 56) - 1);
+
+  // a table stall of the cycle before, within the five cycles after the newest back-end redirect
+  if (previous_.table_stall && !restarts_.empty()) {
+    const RestartSample &newest = restarts_.back();
+    uint64_t offset = cycle_ - 1 - newest.window.presented();
+    if (cycle_ - 1 > newest.window.presented() && offset <= RestartWindow::kQuietCycles) {
+      static const char *const kTableNames[EarlyStalls::kTables] = {"conditional predictor", "BTB",
+                                                                    "indirect predictor", "decode tables"};
+      EarlyStalls &stalls = early_stalls_;
+      stalls.cycles++;
+      stalls.by_offset[offset]++;
+      for (unsigned table = 0; table < EarlyStalls::kTables; table++)
+        stalls.by_table[table] += (previous_.stall_tables >> table) & 1;
+      bool half = previous_.training_used > 8;
+      stalls.queue_half += half;
+      stalls.cbp_record += previous_.cbp_training;
+      stalls.btb_record += previous_.btb_training;
+      stalls.no_training += !half && !previous_.cbp_training && !previous_.btb_training && !previous_.training_used;
+      std::string tables;
+      for (unsigned table = 0; table < EarlyStalls::kTables; table++)
+        if ((previous_.stall_tables >> table) & 1) tables += std::string(tables.empty() ? "" : " and ") + kTableNames[table];
+      char text[300];
+      std::snprintf(text, sizeof text,
+                    "%s stall in cycle %llu, r+%llu after the %s redirect of cycle %llu, training queue %u, "
+                    "conditional predictor record %d, BTB record %d",
+                    tables.c_str(), (unsigned long long)(cycle_ - 1), (unsigned long long)offset, newest.label.c_str(),
+                    (unsigned long long)newest.window.presented(), previous_.training_used, previous_.cbp_training,
+                    previous_.btb_training);
+      note("%s", text);
+      if (stalls.first.empty()) stalls.first = text;
+    }
+  }
+
   for (RestartSample &sample : restarts_) {
     if (sample.window.complete() || cycle_ <= sample.window.presented()) continue;
     RestartCycle own = cycle;
@@ -425,6 +463,9 @@ std::string Testbench::restart_report(bool &target_met) {
     all.met += kind.met;
     all.warm += kind.warm;
     all.warm_met += kind.warm_met;
+    all.timed += kind.timed;
+    all.timed_met += kind.timed_met;
+    all.restart_bubbles += kind.restart_bubbles;
     all.delay += kind.delay;
     all.worst_delay = std::max(all.worst_delay, kind.worst_delay);
     all.bubbles += kind.bubbles;
@@ -432,16 +473,31 @@ std::string Testbench::restart_report(bool &target_met) {
     for (unsigned cause = 0; cause < kCauses; cause++) all.causes[cause] += kind.causes[cause];
   }
   print_restart_kinds(false);
-  target_met = all.warm > 0 && all.warm_met == all.warm;
+  const EarlyStalls &stalls = early_stalls_;
+  std::printf("table stalls in the five cycles after a back-end redirect: %llu cycles; conditional predictor %llu, "
+              "BTB %llu, indirect predictor %llu, decode tables %llu; at r+1..r+5 %llu %llu %llu %llu %llu; with "
+              "the training queue more than half full %llu, with a conditional predictor training record %llu, with "
+              "a BTB training record %llu, with no training work %llu%s%s\n",
+              (unsigned long long)stalls.cycles, (unsigned long long)stalls.by_table[0],
+              (unsigned long long)stalls.by_table[1], (unsigned long long)stalls.by_table[2],
+              (unsigned long long)stalls.by_table[3], (unsigned long long)stalls.by_offset[1],
+              (unsigned long long)stalls.by_offset[2], (unsigned long long)stalls.by_offset[3],
+              (unsigned long long)stalls.by_offset[4], (unsigned long long)stalls.by_offset[5],
+              (unsigned long long)stalls.queue_half, (unsigned long long)stalls.cbp_record,
+              (unsigned long long)stalls.btb_record, (unsigned long long)stalls.no_training,
+              stalls.first.empty() ? "" : "; first: ", stalls.first.c_str());
+  target_met = all.warm > 0 && all.warm_met == all.warm && all.timed_met == all.timed;
   std::string causes;
   for (unsigned cause = 0; cause < kCauses; cause++)
     causes += std::string(cause ? ", " : "") + kRestartCauseNames[cause] + " " + std::to_string(all.causes[cause]);
-  char text[700];
+  char text[900];
   std::snprintf(text, sizeof text,
                 "%u of %u warm redirects with a free entry and a ready cache met the restart target, "
-                "%u of %u over all (corrected block after %.2f cycles, worst %llu; %.2f bubbles in five blocks, "
+                "%u of %u over all, %u of %u on warm blocks kept the restart timing (%llu bubbles of the restart "
+                "itself) (corrected block after %.2f cycles, worst %llu; %.2f bubbles in five blocks, "
                 "worst %llu; idle cycles by cause: %s)",
-                all.warm_met, all.warm, all.met, all.count, all.count ? double(all.delay) / all.count : 0.0,
+                all.warm_met, all.warm, all.met, all.count, all.timed_met, all.timed,
+                (unsigned long long)all.restart_bubbles, all.count ? double(all.delay) / all.count : 0.0,
                 (unsigned long long)all.worst_delay, all.count ? double(all.bubbles) / all.count : 0.0,
                 (unsigned long long)all.worst_bubbles, causes.c_str());
   return text;

@@ -576,6 +576,8 @@ void Testbench::directed_report(std::string &text, bool &target_met) {
     unsigned met = 0;
     unsigned warm_total = 0;
     unsigned warm_met = 0;
+    unsigned timed = 0;
+    unsigned timed_met = 0;
     std::string kinds;
     for (const auto &entry : restart_kinds(true)) {
       const RestartKind &kind = entry.second;
@@ -583,15 +585,20 @@ void Testbench::directed_report(std::string &text, bool &target_met) {
       met += kind.met;
       warm_total += kind.warm;
       warm_met += kind.warm_met;
+      timed += kind.timed;
+      timed_met += kind.timed_met;
       kinds += ", " + entry.first + " warm " + std::to_string(kind.warm_met) + "/" + std::to_string(kind.warm) +
-               " cold " + std::to_string(kind.met - kind.warm_met) + "/" + std::to_string(kind.count - kind.warm);
+               " cold " + std::to_string(kind.met - kind.warm_met) + "/" + std::to_string(kind.count - kind.warm) +
+               " timing " + std::to_string(kind.timed_met) + "/" + std::to_string(kind.timed);
     }
     std::snprintf(part, sizeof part,
-                  "%u of %u warm and %u of %u cold injected redirects met the restart target%s; ", warm_met,
-                  warm_total, met - warm_met, total - warm_total, kinds.c_str());
+                  "%u of %u warm and %u of %u cold injected redirects met the restart target, %u of %u on warm "
+                  "blocks kept the restart timing%s; ",
+                  warm_met, warm_total, met - warm_met, total - warm_total, timed_met, timed, kinds.c_str());
     text = part + text;
     if (!first_warm_miss_.empty()) text += "; first miss on the architectural path: " + first_warm_miss_;
-    target_met = total >= std::max(1u, options_.min_injections) && warm_total > 0 && warm_met == warm_total;
+    target_met = total >= std::max(1u, options_.min_injections) && warm_total > 0 && warm_met == warm_total &&
+                 timed_met == timed;
     print_restart_kinds(true);
   }
 }
@@ -765,6 +772,11 @@ std::map<std::string, RestartKind> Testbench::restart_kinds(bool injected) const
     kind.met += met;
     kind.warm += warm;
     kind.warm_met += warm && met;
+    if (sample.warm) {
+      kind.timed++;
+      kind.timed_met += sample.window.timing_met();
+      kind.restart_bubbles += sample.window.restart_bubbles();
+    }
     kind.delay += sample.window.delay();
     kind.worst_delay = std::max(kind.worst_delay, sample.window.delay());
     kind.bubbles += sample.window.bubbles();
@@ -775,13 +787,15 @@ std::map<std::string, RestartKind> Testbench::restart_kinds(bool injected) const
 }
 
 void Testbench::print_restart_kinds(bool injected) {
-  std::printf("restart per kind at FTQ %u: warm met/warm, cold met/cold, cycles to the corrected block (mean, worst), "
-              "bubbles in five blocks (mean, worst), idle cycles by cause\n",
+  std::printf("restart per kind at FTQ %u: warm met/warm, cold met/cold, restart timing kept/windows on warm blocks "
+              "with the bubbles of the restart itself, cycles to the corrected block (mean, worst), bubbles in five "
+              "blocks (mean, worst), idle cycles by cause\n",
               options_.ftq_entries);
   for (const auto &entry : restart_kinds(injected)) {
     const RestartKind &kind = entry.second;
-    std::printf("  %-36s warm %u/%u cold %u/%u  %.2f %llu  %.2f %llu ", entry.first.c_str(), kind.warm_met, kind.warm,
-                kind.met - kind.warm_met, kind.count - kind.warm, double(kind.delay) / kind.count,
+    std::printf("  %-36s warm %u/%u cold %u/%u timing %u/%u restart bubbles %llu  %.2f %llu  %.2f %llu ",
+                entry.first.c_str(), kind.warm_met, kind.warm, kind.met - kind.warm_met, kind.count - kind.warm,
+                kind.timed_met, kind.timed, (unsigned long long)kind.restart_bubbles, double(kind.delay) / kind.count,
                 (unsigned long long)kind.worst_delay, double(kind.bubbles) / kind.count,
                 (unsigned long long)kind.worst_bubbles);
     for (unsigned cause = 0; cause < kCauses; cause++)
