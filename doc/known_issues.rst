@@ -15,7 +15,7 @@ Failing tests
    * - Test
      - Reason
    * - ``review08_restart_per_kind``
-     - The restart target is missed. 348 of 351 warm redirects meet it (252 of 384 on the RTL before the late way select). X's successor is still selected in r+2, after the tables load the checkpoint row, so a taken redirect spends its one allowed bubble there and any other idle cycle in its five blocks misses the target. The three warm misses are not-taken slot 0 mispredicts. Over all redirects of the row 722 idle cycles are the restart's own and 252 are table stalls in the first five cycles after a redirect, which the specification does not excuse. In a verbose run of the first 12,000 cycles 98 of those stalls fall in r+2, the cycle of the late successor, and 25 in r+3 to r+6 (the first after the indirect-call mispredict presented in cycle 1414), and whether they are training steals was not traced (see Missed targets).
+     - The restart target is missed. 348 of 351 warm redirects meet it (252 of 384 on the RTL before the late way select). X's successor is still selected in r+2, after the tables load the checkpoint row, so a taken redirect spends its one allowed bubble there and any other idle cycle in its five blocks misses the target. The three warm misses are not-taken slot 0 mispredicts. Over all redirects of the row 722 idle cycles are the restart's own and 252 are table stalls in the first five cycles after a redirect, which the specification does not excuse. The row prints the stalls of cycles r+1 to r+5 by table. Of 326 such cycles 250 fall in r+1, nearly all ``gm_cbp_stall_p0`` with a conditional predictor training record present and the training queue more than half full in three of four, and most of the rest are ``gm_ijp_stall_p0`` alone with the queue at or below half, so both are training steals that the window after a redirect does not hold off. Every warm-block window must also keep the restart timing of ``doc/test_plan.rst`` (no idle cycle of the restart itself), which 90 of 446 do (371 bubbles of the restart itself, see Missed targets).
    * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
      - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same cause. At 8 entries 239 of 242 warm redirects meet it (158 of 278 before the late way select), at 64 entries 375 of 379 (255 of 338).
    * - ``restart_kind_serialize``
@@ -38,6 +38,10 @@ Failing tests
      - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (250 of 497 warm redirects, 3 of them four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. Selecting X's successor in r+1 is not built. 5 of the late redirects miss the target with one more idle cycle in their five blocks.
    * - ``finding_return_target_x``
      - After a not-taken slot 0 mispredict whose block ends in a return, the return target misfetches in 8 of 374 cases with a target committed at least 16 times, the first at 0x800000c6 in cycle 1615 (entry 3, after the mispredict of entry 2 presented in cycle 1607). The restart that keeps the return-decode output in row m is not built, and the RTL before the late way select shows the same 8 cases.
+   * - ``restart_kind_mispredict_taken``
+     - The row now also checks the restart timing on every warm-block window, and no injected taken mispredict keeps it (0 of 596, while all 596 meet the target). X's successor is selected in r+2, so every window holds one idle cycle of the restart itself. The not-taken and refetch rows keep the timing in every window (578 of 578 and 404 of 404). The row passed before the timing check.
+   * - ``finding_return_mispredict_x``
+     - After a mispredict of a return whose resolved target has been committed at least 16 times as a block start, the target misfetches in 2 of 305 cases, the first at 0x800000c6 (entry 28) in cycle 4466 (seed 307). The return-decode table is not read with the resolved target in the redirect cycle, so the corrected block can be predicted without its jump.
    * - ``coverage``
      - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row. The trigger queue has one entry per MSHR, and ``tpf_review_full_trigger_queue`` reaches four fills in consecutive cycles followed by queued triggers without a drop, also with L2 latencies of 1 to 8 cycles. Whether a drop can happen at the top level was not shown either way. The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
    * - ``tpf_reset_mid_stream``
