@@ -262,7 +262,11 @@ testbench (``dv/tb/gm_tb_loop.cpp`` with ``dv/model/gm_loop_model.cpp``), enable
 ``--loop-check``. The model keeps its own 32 entries. Every cycle with a block in final selection
 it looks the block up from ``gm_iag_lp_pc`` and ``gm_iag_lp_dinfo`` and compares its hits,
 overrides, override directions and slot metadata with ``gm_lp_hit_p0``, ``gm_lp_ovr_p0``,
-``gm_lp_dir_p0`` and ``gm_lp_meta_p0``. A block that waits in final selection keeps the model's
+``gm_lp_dir_p0`` and ``gm_lp_meta_p0``. A block predicted in the cycle that sets the counts back
+(``gm_iag_lp_load`` high) takes no override, and its lookup records the set-back and corrected counts, so
+the model clears its overrides there. Because ``gm_lp_ovr_p0`` still shows the override of the live counts
+in that cycle and final selection masks it, only the hits and the metadata are compared for such a block.
+A block that waits in final selection keeps the model's
 lookup from its first cycle there for its update, stand and corrections, while the ports are compared
 with every cycle's lookup, because the first outcome is held in final selection. A block that stands (``gm_iag_lp_adv``) updates the
 model's counts from ``gm_iag_lp_reach`` and ``gm_iag_lp_taken``, and the model keeps its own count

@@ -340,7 +340,12 @@ void LoopCheck::compare_lookup(const LoopLookup &lookup) {
   lookups_compared_++;
   std::string difference;
   char text[200];
-  if (hit != now_.hit || override_bits != now_.override_bits || ((direction ^ now_.direction) & override_bits)) {
+  // In the cycle that sets the counts back the loop predictor's port still shows the override of the live counts,
+  // which final selection masks, and no probe shows the masked one, so only the hits and the recorded counts are
+  // compared there.
+  bool load_cycle = now_.load;
+  if (hit != now_.hit ||
+      (!load_cycle && (override_bits != now_.override_bits || ((direction ^ now_.direction) & override_bits)))) {
     std::snprintf(text, sizeof text, "hit %u override %u direction %u, model hit %u override %u direction %u", now_.hit,
                   now_.override_bits, now_.direction & now_.override_bits, hit, override_bits, direction);
     difference = text;
@@ -782,6 +787,12 @@ void LoopCheck::edge() {
 
   // the ports show every cycle's lookup, and a block waiting in final selection keeps its first one
   LoopLookup live = lookup_now();
+  // a block predicted in the cycle that sets the counts back takes no override, and its lookup keeps the hits and
+  // the set-back counts
+  if (now_.load) {
+    for (unsigned s = 0; s < 2; s++) live.slot[s].override_used = false;
+    if (now_.advance || now_.block_valid) load_cycle_lookups_++;
+  }
   LoopLookup lookup = live;
   bool present = now_.block_valid || now_.advance;
   if (redirected) held_.valid = false;
@@ -1076,6 +1087,8 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)flushes_, (unsigned long long)discarded_before_,
                (unsigned long long)uncertain_events_, (unsigned long long)register_reads_);
 
+  std::fprintf(stderr, "%s: %llu blocks predicted in the cycle that sets the counts back, their override not compared\n",
+               bench_.options_.name.c_str(), (unsigned long long)load_cycle_lookups_);
   std::fprintf(stderr, "%s: redirects by cycles since their block stood: 0 %llu, 1 %llu, 2 %llu, 3 %llu, 4 %llu, 5 %llu, "
                "6 %llu, 7 or more %llu\n", bench_.options_.name.c_str(), (unsigned long long)redirect_ages_[0],
                (unsigned long long)redirect_ages_[1], (unsigned long long)redirect_ages_[2],

@@ -231,6 +231,7 @@ class LoopCheck {
   std::vector<bool> restore_moved_;
   uint64_t held_x_hits_ = 0;
   bool held_x_pending_ = false;
+  uint64_t load_cycle_lookups_ = 0;
   uint64_t x_redirects_ = 0;
   uint64_t flushes_ = 0;
   uint64_t loads_seen_ = 0;
