@@ -75,6 +75,8 @@ not rows of the test list.
      - 36 misfetches on warm code with the BTB training pipeline, 68 on the RTL before it (the 15 given earlier were on an older RTL). Nearly all are BTB misses of blocks reached by a taken branch whose entry had been evicted (97 of 138 misses in rows where the block had been trained). The busiest sets hold three blocks for two entries, because a row depends only on the block three back and older path and a column only on two address bits of the two blocks before it, so every block that can follow the same history shares one pair of entries. More entries per set or the previous block's address in the index would be needed, and reversing the low address bits in way 1's index did not help. No instruction is lost or repeated.
    * - ``restart_fence`` with ``--measure reconfig``, L2 latency 2 to 30 and walk latency 1 to 20, seeds 111 and 112
      - The longest reconfiguration was 25 and 26 cycles, counted to the fetch of the restart block. The measurement now counts to the cycle in which the restart block is presented at F0 and prints the acceptance by the cache and the first instruction at decode apart. ``reconfig_fence_slow_memory`` (L2 latency 30, walk latency 20) presents every restart block within 2 cycles. The cache accepts it within 26 cycles after ``sfence.vma`` or a mode change, because the lookup waits at F0 for its walk, and within 2 after ``fence.i``, whose fill follows acceptance, so its first instruction reaches decode after up to 78 cycles.
+   * - Loop check of a block predicted in the cycle that sets the counts back, on a restart that selects the corrected block in that cycle
+     - Such a block takes no override. ``gm_lp_ovr_p0`` still shows the override of the live counts there and final selection masks it, and no probe shows the masked override, so the check compares only the hits and the recorded counts of that block. ``gm_cbp_taken_p0`` is not the block's own prediction in that cycle (``lp_restart_per_kind``, cycle 3664, on a restart of that kind), so the directions cannot stand in for the override.
    * - ``calls`` at ``-O2``
      - The compiler turns ``depth`` into a loop, so ``deep_recursion_small_stack`` and ``model_calls`` recurse at most 12 levels (``fib``), four past the 8 entries of the small build and never past the default 32. ``deep_recursion`` recurses 300 to 305 levels.
    * - Stack top after a redirect
