@@ -55,9 +55,15 @@ that is seen. The timing model is ``RestartWindow`` in ``dv/model/gm_refmodel.cp
 The restart rows count a redirect as warm when its corrected block and the four blocks after it
 start at addresses where committed blocks have started and its window holds no hold, cache stall
 or BTB miss. Such a redirect must meet the target. The corrected block of a not-taken mispredict
-is counted at the start of its own block, because its rest is predicted from that block. The rows
-with ``--tag-fixes`` fail on any bubble of the restart itself in their windows: ``warm`` takes
-every window opened after the warm-up step, ``redirect`` every warm window.
+is counted at the start of its own block, because its rest is predicted from that block. Every
+window whose five blocks start where committed blocks started must also keep the restart timing,
+with no cycle charged to the restart itself or to a table stall in the first five cycles, whatever
+else its window holds. The rows print per redirect kind both counts, the bubbles of the restart
+itself and the idle cycles by cause, and the table stalls of cycles r+1 to r+5 by table and by the
+training work seen with them (``gm_ghm_used_t`` above 8, ``gm_cbp_rec_valid_q``,
+``gm_btb_rec_vld_t_q``). The rows with ``--tag-fixes`` fail on any bubble of the restart itself in
+their windows: ``warm`` takes every window opened after the warm-up step, ``redirect`` every warm
+window.
 
 A serializing commit's reconfiguration ends when its restart block is presented at F0, the first
 cycle in which ``gm_ftq_fetch_valid_f0`` is high with ``gm_icache_fetch_pc_f0`` at the restart
@@ -256,7 +262,11 @@ testbench (``dv/tb/gm_tb_loop.cpp`` with ``dv/model/gm_loop_model.cpp``), enable
 ``--loop-check``. The model keeps its own 32 entries. Every cycle with a block in final selection
 it looks the block up from ``gm_iag_lp_pc`` and ``gm_iag_lp_dinfo`` and compares its hits,
 overrides, override directions and slot metadata with ``gm_lp_hit_p0``, ``gm_lp_ovr_p0``,
-``gm_lp_dir_p0`` and ``gm_lp_meta_p0``. A block that waits in final selection keeps the model's
+``gm_lp_dir_p0`` and ``gm_lp_meta_p0``. A block predicted in the cycle that sets the counts back
+(``gm_iag_lp_load`` high) takes no override, and its lookup records the set-back and corrected counts, so
+the model clears its overrides there. Because ``gm_lp_ovr_p0`` still shows the override of the live counts
+in that cycle and final selection masks it, only the hits and the metadata are compared for such a block.
+A block that waits in final selection keeps the model's
 lookup from its first cycle there for its update, stand and corrections, while the ports are compared
 with every cycle's lookup, because the first outcome is held in final selection. A block that stands (``gm_iag_lp_adv``) updates the
 model's counts from ``gm_iag_lp_reach`` and ``gm_iag_lp_taken``, and the model keeps its own count
@@ -406,8 +416,28 @@ and the loop counts are compared with the models as in every other row.
      - ``finding_trap_owner_flush``
    * - ``--min-both-ways N``
      - a block that advances from final selection with both BTB ways matching its start
-       (``gm_iag_way_hit`` equal to 3)
+       (``gm_iag_way_hit`` equal to 3); the row fails when such a block (its entry taken from
+       ``gm_iag_idx_q``) misfetches after the first quarter of the run
      - ``finding_both_btb_ways_small``
+   * - ``--misfetch-moved N``
+     - of the cases of ``--misfetch-then-older``, those whose misfetch restore changed the count of
+       a synced loop entry, so that a row m written from the wrong path would load a count that the
+       count check sees
+     - ``finding_misfetch_then_older_loop``
+   * - ``--held-loop-hits N``
+     - of the cases of ``--min-hold-first``, the corrected blocks that hit a loop entry when they
+       advance, so that a count applied twice shows in the counts or the lookups; every row of
+       the option also fails on a misfetch in a warm window opened with such a hold
+     - ``finding_hold_first_loop_ftq8``
+   * - ``--return-mispredict-x N``
+     - a mispredict of a return whose resolved target has been committed at least 16 times as a
+       block start; the row fails on a misfetch of the corrected block's entry
+     - ``finding_return_mispredict_x``
+   * - ``--trap-owner-disable N``
+     - as ``--trap-owner-flush``, but the traps alternately clear and set BTB_EN instead of
+       flushing; while BTB_EN is clear no direct transfer may be predicted taken, with no
+       settling cycles
+     - ``finding_trap_owner_disable``
 
 Loop predictor status registers and gain
 ----------------------------------------

@@ -340,7 +340,12 @@ void LoopCheck::compare_lookup(const LoopLookup &lookup) {
   lookups_compared_++;
   std::string difference;
   char text[200];
-  if (hit != now_.hit || override_bits != now_.override_bits || ((direction ^ now_.direction) & override_bits)) {
+  // In the cycle that sets the counts back the loop predictor's port still shows the override of the live counts,
+  // which final selection masks, and no probe shows the masked one, so only the hits and the recorded counts are
+  // compared there.
+  bool load_cycle = now_.load;
+  if (hit != now_.hit ||
+      (!load_cycle && (override_bits != now_.override_bits || ((direction ^ now_.direction) & override_bits)))) {
     std::snprintf(text, sizeof text, "hit %u override %u direction %u, model hit %u override %u direction %u", now_.hit,
                   now_.override_bits, now_.direction & now_.override_bits, hit, override_bits, direction);
     difference = text;
@@ -477,6 +482,8 @@ void LoopCheck::apply_redirect() {
   LoopLookup lookup;
   bool taken[2] = {false, false};
   if (in_selection) {
+    restore_moved_.resize(ftq_entries_, false);
+    restore_moved_[m] = false;
     selection_redirects_++;
     bench_.note("loop: redirect of entry %u in final selection, its last stand %s at cycle %llu of block %llx", m,
                 stand.stood ? "standing" : "released", (unsigned long long)stand.cycle,
@@ -504,6 +511,8 @@ void LoopCheck::apply_redirect() {
       if (model_.entry(e).valid && model_.entry(e).synced && live[e] != model_.entry(e).count)
         restored_changed_ |= 1ull << e;
     restores_++;
+    restore_moved_.resize(ftq_entries_, false);
+    restore_moved_[m] = restored_changed_ != 0;
     if (bench_.cycle_ <= stand.cycle + 2) young_redirects_++;
     redirect_ages_[std::min<uint64_t>(bench_.cycle_ - stand.cycle, 7)]++;
     lookup = stand.lookup;
@@ -555,6 +564,7 @@ void LoopCheck::apply_redirect() {
   }
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
   x_pending_ = !in_selection;
+  held_x_pending_ = true;
 
   // the corrected record holds the directions of the repeated selection, so a later redirect of the same
   // entry (an older slot after a younger one) reaches a slot in the direction this one gave it
@@ -777,6 +787,12 @@ void LoopCheck::edge() {
 
   // the ports show every cycle's lookup, and a block waiting in final selection keeps its first one
   LoopLookup live = lookup_now();
+  // a block predicted in the cycle that sets the counts back takes no override, and its lookup keeps the hits and
+  // the set-back counts
+  if (now_.load) {
+    for (unsigned s = 0; s < 2; s++) live.slot[s].override_used = false;
+    if (now_.advance || now_.block_valid) load_cycle_lookups_++;
+  }
   LoopLookup lookup = live;
   bool present = now_.block_valid || now_.advance;
   if (redirected) held_.valid = false;
@@ -837,6 +853,13 @@ void LoopCheck::edge() {
                     model_.entry(e).count);
     for (unsigned s = 0; s < 2; s++) overrides_used_ += lookup.slot[s].hit && lookup.slot[s].override_used && reach[s];
     both_slots_ += lookup.slot[0].hit && lookup.slot[1].hit;
+    // the corrected block, once it advances after a hold in the cycle after its redirect
+    if (held_x_pending_) {
+      held_x_pending_ = false;
+      bool held = false;
+      for (const RestartSample &sample : bench_.restarts_) held = held || (sample.hold_first && !sample.window.complete());
+      if (held && (lookup.slot[0].hit || lookup.slot[1].hit)) held_x_hits_++;
+    }
     // the first block to stand after a restore is the corrected block
     if (x_pending_) {
       bool changed = false;
@@ -846,6 +869,7 @@ void LoopCheck::edge() {
       x_changed_.resize(ftq_entries_, false);
       x_changed_[now_.alloc_idx % ftq_entries_] = changed;
       x_pending_ = false;
+      // a corrected block that hit an entry after final selection was held in the cycle after its redirect
     }
     LoopStand &stand = stands_[now_.alloc_idx % ftq_entries_];
     stand = LoopStand();
@@ -1063,6 +1087,8 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)flushes_, (unsigned long long)discarded_before_,
                (unsigned long long)uncertain_events_, (unsigned long long)register_reads_);
 
+  std::fprintf(stderr, "%s: %llu blocks predicted in the cycle that sets the counts back, their override not compared\n",
+               bench_.options_.name.c_str(), (unsigned long long)load_cycle_lookups_);
   std::fprintf(stderr, "%s: redirects by cycles since their block stood: 0 %llu, 1 %llu, 2 %llu, 3 %llu, 4 %llu, 5 %llu, "
                "6 %llu, 7 or more %llu\n", bench_.options_.name.c_str(), (unsigned long long)redirect_ages_[0],
                (unsigned long long)redirect_ages_[1], (unsigned long long)redirect_ages_[2],
