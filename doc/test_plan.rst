@@ -425,6 +425,19 @@ also prints every pair of fixed delays, from a pulse to the read and to the clea
 all the reads. The status rows do not run ``--loop-check``, whose reads expect the totals since
 reset. The saturation at 0xFFFFFFFF is not reached by any row.
 
+With ``--lp-status-timed N`` the accesses are placed on the cycle of an increment instead. The
+testbench holds the commit port until ``gm_lp`` has taken every record and the bus is idle, then
+commits the oldest block alone, and queues the access so that its access cycle is the cycle in which
+``gm_lp`` takes that block's record. The delay from the commit to the take is learned from the
+first such commit and again from any commit whose record is taken at another cycle. A block is
+chosen by what its stand showed at ``gm_lp``: an override that its exit reaches for accesses to
+LOOP_OVERRIDES, and such a slot that the back end then resolved as a mispredict for LOOP_WRONG. The
+four kinds (read and clear of each register) take turns, and every clear is followed by a read.
+Every read is compared exactly with the rule above. The row fails unless N accesses of each kind
+met an increment of their register in their access cycle. It also counts the reads that a counter
+would get wrong if it lost the increment of a read's own cycle or of a clear's own cycle, and fails
+if either count is zero.
+
 With ``--lp-gain`` the testbench runs the row's program and then each program named, every one
 from a reset, once with LP_EN set and once with it cleared. It counts the mispredicts of
 conditional branches presented on the resolve port, and the row fails unless their sum is lower

@@ -152,6 +152,7 @@ struct Options {
   unsigned trap_owner_flush = 0;
   unsigned min_both_ways = 0;
   unsigned lp_status = 0;
+  unsigned lp_status_timed = 0;
   std::vector<std::string> lp_gain;
 };
 
@@ -622,6 +623,8 @@ class Testbench {
   uint64_t last_lane_cycle_ = 0;
   Lane last_lane_;
   bool hold_commits_ = false;
+  // blocks that may still commit, or no limit when negative
+  int commit_limit_ = -1;
   bool hold_resolves_ = false;
   Request queued_;
   std::vector<ArchBlock> arch_blocks_;

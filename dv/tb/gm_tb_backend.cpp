@@ -170,6 +170,8 @@ void Testbench::drive_commit() {
     if (options_.commit_hold && cycle_ % 1500 < options_.commit_hold) break;
     if (hold_commits_) break;
     if (hold_block_ && block.id == hold_block_) break;
+    if (commit_limit_ == 0) break;
+    if (commit_limit_ > 0) commit_limit_--;
     set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
     set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.count);
     dut_->gm_ifu_cmt_valid |= 1u << lane;

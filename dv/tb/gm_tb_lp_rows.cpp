@@ -1,5 +1,6 @@
 #include "gm_tb_lp_rows.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "gm_tb.h"
@@ -29,8 +30,15 @@ bool StatusCheck::probes() {
   pulse_[1] = Probe("TOP.gm_ifu.u_lp.gm_lp_stat_wrong");
   take_valid_ = Probe("TOP.gm_ifu.u_lp.gm_ghm_trn_lp_valid");
   take_ready_ = Probe("TOP.gm_ifu.u_lp.gm_lp_trn_ready");
+  advance_ = Probe("TOP.gm_ifu.u_lp.gm_iag_lp_adv");
+  override_ = Probe("TOP.gm_ifu.u_lp.gm_lp_ovr_p0");
+  reach_ = Probe("TOP.gm_ifu.u_lp.gm_iag_lp_reach");
+  index_ = Probe("TOP.gm_ifu.u_iag.gm_iag_idx_q");
+  stand_override_.assign(bench_.options_.ftq_entries, 0);
+  stand_wrong_.assign(bench_.options_.ftq_entries, 0);
   ready_ = true;
-  for (const Probe *probe : {&pulse_[0], &pulse_[1], &take_valid_, &take_ready_, &bench_.training_queue_}) {
+  for (const Probe *probe : {&pulse_[0], &pulse_[1], &take_valid_, &take_ready_, &bench_.training_queue_, &advance_,
+                             &override_, &reach_, &index_}) {
     if (probe->found()) continue;
     bench_.fail("observation point " + probe->path() + " is missing");
     ready_ = false;
@@ -76,6 +84,11 @@ void StatusCheck::sample() {
     totals[bench_.cycle_] = last + count;
     doubles_[reg] += count == 2;
   }
+  if (taken) last_take_ = bench_.cycle_;
+  if (bench_.options_.lp_status_timed) {
+    timed();
+    return;
+  }
 
   // accesses with gaps of 0 to N cycles, so that they meet the pulses at every phase
   if (bench_.trace_done_ || final_state_ || !bench_.apb_queue_.empty() || bench_.apb_busy_ ||
@@ -103,6 +116,126 @@ void StatusCheck::sample() {
     other_accesses_++;
   }
   next_access_ = bench_.cycle_ + bench_.random_.range(0, bench_.options_.lp_status);
+}
+
+// One block is committed alone once gm_lp has taken every record, and the access is placed so that its
+// access cycle is the cycle in which gm_lp takes that block's record. The first trial learns the delay
+// from the commit to the take, and a trial whose take comes at another cycle learns it again.
+void StatusCheck::timed() {
+  Testbench &bench = bench_;
+  unsigned entries = bench.options_.ftq_entries;
+  if (advance_.read()) {
+    unsigned index = unsigned(index_.read()) % entries;
+    stand_override_[index] = unsigned(override_.read() & reach_.read()) & 3;
+    stand_wrong_[index] = 0;
+  }
+  for (unsigned lane = 0; lane < 2; lane++) {
+    if (!((bench.dut_->gm_ifu_res_valid >> lane) & 1)) continue;
+    if (get_bits(bench.dut_->gm_ifu_res_kind, lane * 2, 2) != kMispredict) continue;
+    unsigned index = unsigned(get_bits(bench.dut_->gm_ifu_res_ftq_idx, lane * bench.idx_width_, bench.idx_width_)) % entries;
+    unsigned slot = unsigned(get_bits(bench.dut_->gm_ifu_res_slot, lane, 1));
+    stand_wrong_[index] |= stand_override_[index] & (1u << slot);
+  }
+
+  bool wrong_kind = kind_ == read_wrong || kind_ == clear_wrong;
+  unsigned reg = wrong_kind ? 1 : 0;
+  bool clear = kind_ == clear_overrides || kind_ == clear_wrong;
+  switch (phase_) {
+    case free: {
+      bench.commit_limit_ = -1;
+      if (bench.trace_done_ || final_state_ || bench.cycle_ < next_trial_ || bench.blocks_.empty()) return;
+      bool all_met = true;
+      for (unsigned k = 0; k < kinds; k++) all_met = all_met && met_[k] >= bench.options_.lp_status_timed;
+      if (all_met) return;
+      while (met_[kind_] >= bench.options_.lp_status_timed) kind_ = (kind_ + 1) % kinds;
+      const BackBlock &front = bench.blocks_.front();
+      unsigned index = front.ftq_idx % entries;
+      bool wanted = (kind_ == read_wrong || kind_ == clear_wrong) ? stand_wrong_[index] : stand_override_[index];
+      // the first trial only learns the delay, with any block
+      if (!wanted && latency_ >= 0) return;
+      bench.commit_limit_ = 0;
+      block_ = front.id;
+      hold_since_ = bench.cycle_;
+      phase_ = hold;
+      return;
+    }
+    case hold: {
+      if (bench.blocks_.empty() || bench.blocks_.front().id != block_) {
+        phase_ = free;
+        return;
+      }
+      const BackBlock &front = bench.blocks_.front();
+      bool ready = front.complete && !front.released && !front.unresolved && front.due <= bench.cycle_ + 1;
+      bool idle = bench.cycle_ >= last_take_ + 3 && !take_valid_.read() && bench.apb_queue_.empty() && !bench.apb_busy_ &&
+                  !bench.ser_.active && !bench.request_.active;
+      if (bench.cycle_ > hold_since_ + 200) {
+        abandoned_++;
+        phase_ = free;
+        next_trial_ = bench.cycle_ + 8;
+        return;
+      }
+      if (!ready || !idle) return;
+      bench.commit_limit_ = 1;
+      commit_cycle_ = bench.cycle_ + 1;
+      take_cycle_ = 0;
+      access_planned_ = latency_ >= 1;
+      access_queued_ = false;
+      access_done_ = false;
+      // an access queued now is set up in the next cycle and has its access cycle in the one after
+      access_sample_ = commit_cycle_ + uint64_t(std::max(latency_, 1)) - 2;
+      phase_ = take;
+      break;
+    }
+    case take:
+      break;
+  }
+
+  if (access_planned_ && !access_queued_ && bench.cycle_ >= access_sample_) {
+    ApbAccess access;
+    access.address = kAddresses[reg];
+    access.write = clear;
+    access.what = kNames[reg];
+    access.check = [this, reg, clear](uint32_t value) -> std::string {
+      Access done;
+      done.cycle = bench_.cycle_;
+      done.reg = reg;
+      done.clear = clear;
+      done.value = value;
+      accesses_.push_back(done);
+      access_done_ = true;
+      access_cycle_ = bench_.cycle_;
+      return "";
+    };
+    bench.apb_queue_.push_back(access);
+    access_queued_ = true;
+  }
+  bool taken = take_valid_.read() && take_ready_.read();
+  if (taken && !take_cycle_ && bench.cycle_ >= commit_cycle_) take_cycle_ = bench.cycle_;
+  if (!take_cycle_ || (access_planned_ && !access_done_)) {
+    if (bench.cycle_ > commit_cycle_ + 100) {
+      abandoned_++;
+      phase_ = free;
+      bench.commit_limit_ = -1;
+    }
+    return;
+  }
+
+  int seen = int(take_cycle_ - commit_cycle_);
+  if (access_planned_) {
+    trials_[kind_]++;
+    latency_misses_ += seen != latency_;
+    int64_t at = int64_t(access_cycle_);
+    if (access_cycle_ == take_cycle_ && pulses(reg, at) != pulses(reg, at - 1)) met_[kind_]++;
+    bench.note("status trial %u: commit in cycle %llu, record taken in %llu, access in %llu", kind_,
+               (unsigned long long)commit_cycle_, (unsigned long long)take_cycle_, (unsigned long long)access_cycle_);
+    // the count that a clear leaves is read back
+    if (clear) queue(reg, false);
+    kind_ = (kind_ + 1) % kinds;
+  }
+  latency_ = seen;
+  phase_ = free;
+  bench.commit_limit_ = -1;
+  next_trial_ = bench.cycle_ + 4;
 }
 
 // the registers are read once more after the training queue has drained and the pulses have stopped
@@ -164,6 +297,10 @@ unsigned StatusCheck::mismatches(unsigned read_delay, unsigned clear_delay, std:
 void StatusCheck::report(std::string &text, bool &met) {
   if (!ready_) {
     met = false;
+    return;
+  }
+  if (bench_.options_.lp_status_timed) {
+    timed_report(text);
     return;
   }
   uint64_t reads = 0, clears = 0;
@@ -233,6 +370,49 @@ void StatusCheck::report(std::string &text, bool &met) {
                 (unsigned long long)total[0], (unsigned long long)total[1], wrong);
   text += figure;
   (void)met;
+}
+
+void StatusCheck::timed_report(std::string &text) {
+  static const char *const kinds_named[kinds] = {"reads of LOOP_OVERRIDES", "clears of LOOP_OVERRIDES",
+                                                 "reads of LOOP_WRONG", "clears of LOOP_WRONG"};
+  uint64_t reads = 0, clears = 0;
+  for (const Access &access : accesses_) (access.clear ? clears : reads)++;
+  std::string specified, lost_read, lost_clear;
+  unsigned wrong = mismatches(kReadDelay, kClearDelay, specified);
+  // a counter that drops the increment of a read's or a clear's own access cycle reads differently here
+  unsigned read_power = mismatches(kReadDelay + 1, kClearDelay, lost_read);
+  unsigned clear_power = mismatches(kReadDelay, kClearDelay - 1, lost_clear);
+  std::string trials;
+  for (unsigned k = 0; k < kinds; k++)
+    trials += std::string(k ? ", " : "") + kinds_named[k] + " " + std::to_string(met_[k]) + " of " +
+              std::to_string(trials_[k]);
+  std::fprintf(stderr,
+               "%s: timed status accesses that met an increment of their register in their access cycle: %s; "
+               "commit to take delay %d cycles (%llu trials off it), %llu trials abandoned; %llu reads and %llu "
+               "clears, %llu and %llu status pulses; a counter that lost the read's own increment would differ in "
+               "%u reads, one that lost the clear's own increment in %u\n",
+               bench_.options_.name.c_str(), trials.c_str(), latency_, (unsigned long long)latency_misses_,
+               (unsigned long long)abandoned_, (unsigned long long)reads, (unsigned long long)clears,
+               (unsigned long long)pulses(0, int64_t(bench_.cycle_)), (unsigned long long)pulses(1, int64_t(bench_.cycle_)),
+               read_power, clear_power);
+  if (final_state_ != 2) bench_.fail("LOOP_OVERRIDES and LOOP_WRONG were not read at the end of the run");
+  if (untaken_) bench_.fail(std::to_string(untaken_) + " status pulses in cycles in which gm_lp took no record");
+  if (wrong) bench_.fail(specified + ", " + std::to_string(wrong) + " of " + std::to_string(reads) + " reads differ");
+  for (unsigned k = 0; k < kinds; k++)
+    if (met_[k] < bench_.options_.lp_status_timed)
+      bench_.fail(std::string("only ") + std::to_string(met_[k]) + " " + kinds_named[k] +
+                  " met an increment in their access cycle, at least " +
+                  std::to_string(bench_.options_.lp_status_timed) + " are needed");
+  if (!read_power || !clear_power)
+    bench_.fail("the accesses cannot tell a counter that loses the increment of a read's or a clear's own cycle");
+  char figure[300];
+  std::snprintf(figure, sizeof figure,
+                "%s%llu reads and %llu clears of LOOP_OVERRIDES and LOOP_WRONG, %llu/%llu/%llu/%llu timed to an "
+                "increment, %u reads differ from the specified count",
+                text.empty() ? "" : "; ", (unsigned long long)reads,
+                (unsigned long long)clears, (unsigned long long)met_[0], (unsigned long long)met_[1],
+                (unsigned long long)met_[2], (unsigned long long)met_[3], wrong);
+  text += figure;
 }
 
 GainRun::GainRun(Testbench &bench, const std::vector<std::string> &programs) : bench_(bench) {

@@ -30,6 +30,8 @@ class StatusCheck {
   uint64_t expected(const Access &read, uint64_t cleared, unsigned read_delay, unsigned clear_delay) const;
   unsigned mismatches(unsigned read_delay, unsigned clear_delay, std::string &first) const;
   void queue(unsigned reg, bool clear);
+  void timed();
+  void timed_report(std::string &text);
 
   Testbench &bench_;
   bool ready_ = false;
@@ -46,6 +48,31 @@ class StatusCheck {
   uint64_t doubles_[2] = {0, 0};
   // pulses in a cycle in which gm_lp takes no record
   uint64_t untaken_ = 0;
+
+  // timed accesses: one block is committed alone and the access is placed on the cycle its record is taken
+  enum Kind { read_overrides, clear_overrides, read_wrong, clear_wrong, kinds };
+  enum Phase { free, hold, take };
+  Probe advance_, override_, reach_, index_;
+  // per FTQ entry, slots whose override the exit reaches, and of those the slots resolved as mispredicts
+  std::vector<unsigned> stand_override_, stand_wrong_;
+  Phase phase_ = free;
+  unsigned kind_ = read_overrides;
+  uint64_t block_ = 0;
+  uint64_t hold_since_ = 0;
+  uint64_t commit_cycle_ = 0;
+  uint64_t access_sample_ = 0;
+  bool access_planned_ = false;
+  bool access_queued_ = false;
+  bool access_done_ = false;
+  uint64_t access_cycle_ = 0;
+  uint64_t take_cycle_ = 0;
+  uint64_t last_take_ = 0;
+  uint64_t next_trial_ = 0;
+  int latency_ = -1;
+  uint64_t latency_misses_ = 0;
+  uint64_t trials_[kinds] = {};
+  uint64_t met_[kinds] = {};
+  uint64_t abandoned_ = 0;
 };
 
 // the program set's loop programs run with LP_EN set and cleared, each from a reset, and the

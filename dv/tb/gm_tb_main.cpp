@@ -111,7 +111,7 @@ bool Testbench::probes_ready() {
     ready = loop_->probes() && ready;
   }
   ready = tpf_->probes() && ready;
-  if (options_.lp_status) {
+  if (options_.lp_status || options_.lp_status_timed) {
     status_.reset(new StatusCheck(*this));
     ready = status_->probes() && ready;
   }
@@ -1042,6 +1042,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--loop-need") options.loop_need.push_back(value);
     else if (key == "--loop-train-delay") options.loop_train_delay = std::stoul(value);
     else if (key == "--lp-status") options.lp_status = std::stoul(value);
+    else if (key == "--lp-status-timed") options.lp_status_timed = std::stoul(value);
     else if (key == "--lp-gain") {
       for (size_t start = 0; start <= value.size();) {
         size_t comma = value.find(',', start);
