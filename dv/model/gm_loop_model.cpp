@@ -48,6 +48,9 @@ LoopLookup LoopModel::lookup(uint64_t pc, bool dinfo_valid, uint64_t dinfo, bool
     slot.allocation = entry.allocation;
     slot.count = entry.count;
     slot.continue_taken = entry.continue_taken;
+    slot.synced = entry.synced;
+    slot.confidence = entry.confidence;
+    slot.trip = entry.trip;
     slot.override_used = entry.confidence == kLoopConfidenceMax && entry.synced && entry.count < kLoopCountMax;
     slot.direction = entry.count + 1 == entry.trip ? !entry.continue_taken : entry.continue_taken;
   }
@@ -87,6 +90,78 @@ unsigned LoopModel::correct(const LoopLookup &lookup, const LoopFix &fix, bool p
     written |= 1u << index;
   }
   return written;
+}
+
+LoopLookup LoopModel::misfetch(const LoopLookup &lookup, const LoopCorrected &corrected, const bool known[2],
+                               bool enabled, bool partition, uint64_t &unsure) {
+  LoopLookup result = lookup;
+  bool filled[2] = {false, false};
+  for (unsigned t = 0; t < 2; t++) {
+    LoopSlot &slot = result.slot[t];
+    if (!corrected.conditional[t]) continue;
+
+    // the hit slot whose branch the corrected slot holds keeps its metadata, its override only in its own slot
+    int used = -1;
+    for (unsigned s = 0; s < 2 && used < 0; s++)
+      if (lookup.slot[s].hit && lookup.slot[s].offset == corrected.offset[t]) used = int(s);
+    if (used >= 0) {
+      slot = lookup.slot[used];
+      if (unsigned(used) != t) slot.override_used = false;
+      filled[t] = true;
+      continue;
+    }
+
+    // otherwise the branch is looked up as a block lookup would, from the block's start and owner
+    uint64_t address = branch_address(lookup.pc, corrected.offset[t]);
+    LoopSlot found;
+    found.conditional = true;
+    found.offset = corrected.offset[t];
+    found.set = set_of(address);
+    found.tag = tag_of(address);
+    for (unsigned way = 0; way < kLoopWays && enabled && !found.hit; way++) {
+      const LoopEntry &entry = entries_[found.set * kLoopWays + way];
+      if (!entry.valid || entry.tag != found.tag || (partition && entry.owner != lookup.owner)) continue;
+      found.hit = true;
+      found.way = way;
+    }
+    if (!found.hit) continue;
+    LoopEntry &entry = entries_[found.set * kLoopWays + found.way];
+    found.allocation = entry.allocation;
+    found.count = entry.count;
+    found.continue_taken = entry.continue_taken;
+    found.synced = entry.synced;
+    found.confidence = entry.confidence;
+    found.trip = entry.trip;
+    if (!known[t]) {
+      unsure |= 1ull << (found.set * kLoopWays + found.way);
+    } else if (corrected.reach[t]) {
+      entry.count = corrected.taken[t] == entry.continue_taken ? std::min(entry.count + 1, kLoopCountMax) : 0;
+    }
+    slot = found;
+    filled[t] = true;
+  }
+
+  // a hit slot whose branch is gone stays in its own slot if nothing took that slot, and is dropped otherwise
+  for (unsigned s = 0; s < 2; s++) {
+    if (filled[s]) continue;
+    const LoopSlot &old = lookup.slot[s];
+    bool held = false;
+    for (unsigned t = 0; t < 2; t++) held = held || (corrected.conditional[t] && corrected.offset[t] == old.offset);
+    if (old.hit && !held) {
+      result.slot[s] = old;
+      continue;
+    }
+    LoopSlot empty;
+    empty.conditional = corrected.conditional[s];
+    empty.offset = corrected.offset[s];
+    if (empty.conditional) {
+      uint64_t address = branch_address(lookup.pc, empty.offset);
+      empty.set = set_of(address);
+      empty.tag = tag_of(address);
+    }
+    result.slot[s] = empty;
+  }
+  return result;
 }
 
 LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool partition) {

@@ -39,6 +39,10 @@ struct LoopSlot {
   bool override_used = false;
   bool direction = false;
   bool continue_taken = false;
+  // entry state behind the override decision
+  bool synced = false;
+  unsigned confidence = 0;
+  unsigned trip = 0;
 };
 
 struct LoopLookup {
@@ -50,6 +54,14 @@ struct LoopLookup {
 
 // the corrected path of a redirected block, per slot
 struct LoopFix {
+  bool reach[2] = {false, false};
+  bool taken[2] = {false, false};
+};
+
+// the slots of a misfetched block's corrected decode information, with the corrected path through them
+struct LoopCorrected {
+  bool conditional[2] = {false, false};
+  unsigned offset[2] = {0, 0};
   bool reach[2] = {false, false};
   bool taken[2] = {false, false};
 };
@@ -112,6 +124,11 @@ class LoopModel {
   void advance(const LoopLookup &lookup, const bool reach[2], const bool taken[2], bool partition = false);
   // returns the entries whose count the correction wrote
   unsigned correct(const LoopLookup &lookup, const LoopFix &fix, bool partition);
+  // A misfetch looks up each corrected conditional slot whose offset no hit slot used, corrects the
+  // entries found from their present counts, and gives the block's rewritten metadata. Found entries
+  // whose slot direction is not known are returned in unsure and left as they are.
+  LoopLookup misfetch(const LoopLookup &lookup, const LoopCorrected &corrected, const bool known[2], bool enabled,
+                      bool partition, uint64_t &unsure);
   LoopTraining train(const LoopRecord &record, bool enabled, bool partition);
 
   // the corrected path of a block through a mispredicted instruction at the offset, or up to a
