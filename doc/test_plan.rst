@@ -270,7 +270,18 @@ update in the cycle of a turn uses the old direction. A slot's corrected directi
 that final selection lacked. A block that is redirected while it is still in final selection
 (``gm_iag_idx_q`` names it) is corrected without a restore. The counts and valid bits
 (``gm_lp_snap_p0``, ``gm_lp_valid_q``) are compared in the two cycles after every redirect,
-refetches included. The count of an entry that is not yet synced is not compared, in these checks
+refetches included.
+
+At a misfetch the model also looks up each slot of the predecoded block that holds a conditional
+branch at an offset that no hit slot used, with the block's owner and the entries as they stand
+before that cycle's training, and corrects an entry found from its restored count. It then
+rewrites the block's metadata as the specification does (a hit slot follows its branch to the
+other slot with its override cleared, a found entry takes an empty slot, and a hit slot whose
+branch is gone keeps its own slot only when nothing took it), and later corrections of the block
+use the rewritten metadata. The training record of every misfetched block must carry that
+metadata: hit, way, offset, allocation number and override, and the count seen of a synced entry.
+A found entry whose slot direction came from an override of another branch is left unchecked, as
+the corrected hit slots are. The count of an entry that is not yet synced is not compared, in these checks
 and in the lookup metadata, because it reaches no prediction and is zeroed at the branch's next
 exit before the entry can sync.
 
@@ -289,6 +300,10 @@ A row that runs with ``--loop-exits N`` fails on a loop exit mispredicted after 
 its branch and on any loop branch mispredicted while the model used the override. Each row prints
 the mispredicts per loop exit, with LP_EN set and, in the ``_off`` twin, with LP_EN cleared. A
 row that names an event with ``--loop-need`` fails when the event never happened.
+``--loop-dump FILE`` writes one line for every conditional branch delivered on the committed path:
+its trace step, the conditional predictor's direction at the lookup, the delivered and the
+resolved direction, and the lookup behind the prediction (slot found, hit, override, synced,
+confidence, count and trip), for the gain study of ``make lp-gain-shares``.
 
 .. list-table::
    :header-rows: 1

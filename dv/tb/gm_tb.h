@@ -153,6 +153,8 @@ struct Options {
   unsigned min_both_ways = 0;
   unsigned lp_status = 0;
   unsigned lp_status_timed = 0;
+  // every committed-path conditional branch with its loop lookup, one line each
+  std::string loop_dump;
   std::vector<std::string> lp_gain;
 };
 

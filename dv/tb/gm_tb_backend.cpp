@@ -757,7 +757,7 @@ void Testbench::on_path(const Lane &lane) {
   uint64_t predicted = lane.pred_taken ? lane.pred_target : fallthrough;
   uint64_t actual = next.pc;
   if (loop_ && insn.cti == Cti::cond)
-    loop_->branch(lane, insn.length, insn.offset, lane.pred_taken, actual != fallthrough);
+    loop_->branch(lane, insn.length, insn.offset, lane.pred_taken, actual != fallthrough, arch_);
   if (predicted != actual) {
     if (!is_cti(insn.cti)) {
       std::snprintf(text, sizeof text, "path leaves the trace at non-control instruction %llx (next %llx, predicted %llx)",

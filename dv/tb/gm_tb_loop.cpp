@@ -238,6 +238,13 @@ bool LoopCheck::probes() {
       ok = false;
     }
   }
+  if (!bench_.options_.loop_dump.empty()) {
+    dump_ = std::fopen(bench_.options_.loop_dump.c_str(), "w");
+    if (!dump_) {
+      fail("cannot write " + bench_.options_.loop_dump);
+      ok = false;
+    }
+  }
   ready_ = ok;
   return ok;
 }
@@ -396,7 +403,8 @@ void LoopCheck::redirect(const LoopRedirect &redirect) {
 }
 
 // the slots of the block as predecode finds them in memory
-bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2]) {
+bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2], LoopCorrected &corrected,
+                             bool known_slot[2]) {
   struct Found {
     bool valid = false;
     bool conditional = false;
@@ -437,6 +445,13 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2])
     known[k] = same || !(slot.hit && slot.override_used);
   }
   bool first_taken = found[0].conditional && stand.direction[0];
+  for (unsigned k = 0; k < 2; k++) {
+    corrected.conditional[k] = found[k].conditional;
+    corrected.offset[k] = found[k].offset;
+    corrected.reach[k] = k == 0 || !first_taken;
+    corrected.taken[k] = stand.direction[k];
+    known_slot[k] = known[k] && (k == 0 || !found[0].conditional || known[0]);
+  }
   for (unsigned s = 0; s < 2; s++) {
     const LoopSlot &slot = stand.lookup.slot[s];
     int at = -1;
@@ -525,19 +540,30 @@ void LoopCheck::apply_redirect() {
 
   LoopFix fix;
   bool moved_gone[2] = {false, false};
+  LoopCorrected corrected;
+  bool known[2] = {true, true};
   if (redirect.kind == LoopRedirect::misfetch) {
     LoopStand probe = stand;
     probe.lookup = lookup;
     probe.direction[0] = taken[0];
     probe.direction[1] = taken[1];
-    if (!misfetch_fix(probe, fix, moved_gone)) {
+    bool sure = misfetch_fix(probe, fix, moved_gone, corrected, known);
+    if (!sure) {
       for (unsigned s = 0; s < 2; s++)
         if (lookup.slot[s].hit) uncertain_ |= 1ull << (lookup.slot[s].set * kLoopWays + lookup.slot[s].way);
       uncertain_events_++;
+      // the branches the lookup missed are still looked up, and the metadata rewritten
+      bool none[2] = {false, false};
+      uint64_t unsure = 0;
+      LoopLookup rewritten = model_.misfetch(lookup, corrected, none, now_.enabled, now_.partition, unsure);
+      uncertain_ |= unsure;
+      if (!in_selection) {
+        stand.lookup = rewritten;
+        stand.rewritten = true;
+        for (unsigned s = 0; s < 2; s++) stand.gone[s] = rewritten.slot[s].hit && moved_gone[s];
+      }
       return;
     }
-    for (unsigned s = 0; s < 2; s++)
-      if (moved_gone[s]) stand.gone[s] = true;
   } else {
     bool none[2] = {false, false};
     fix = LoopModel::redirect_fix(lookup, taken, in_selection ? none : stand.gone,
@@ -554,6 +580,37 @@ void LoopCheck::apply_redirect() {
                 counts.c_str());
   }
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
+
+  // a misfetch also counts the branches its block's lookup missed, and rewrites the block's metadata
+  bool rewrote = false;
+  bool rewritten_gone[2] = {false, false};
+  if (redirect.kind == LoopRedirect::misfetch) {
+    uint64_t unsure = 0;
+    LoopLookup rewritten = model_.misfetch(lookup, corrected, known, now_.enabled, now_.partition, unsure);
+    uncertain_ |= unsure;
+    if (unsure) uncertain_events_++;
+    for (unsigned t = 0; t < 2; t++) {
+      const LoopSlot &slot = rewritten.slot[t];
+      bool held = false;
+      for (unsigned k = 0; k < 2; k++) held = held || (corrected.conditional[k] && corrected.offset[k] == slot.offset);
+      rewritten_gone[t] = slot.hit && !held;
+      bool was_hit = false;
+      for (unsigned s = 0; s < 2; s++) was_hit = was_hit || (lookup.slot[s].hit && lookup.slot[s].offset == slot.offset);
+      if (slot.hit && held && !was_hit) misfetch_found_++;
+      if (slot.hit && held && was_hit && !(lookup.slot[t].hit && lookup.slot[t].offset == slot.offset)) misfetch_moved_++;
+    }
+    if (bench_.options_.verbose)
+      bench_.note("loop: misfetch of entry %u rewrites metadata hit %d%d offset %u/%u way %u/%u count %u/%u", m,
+                  rewritten.slot[0].hit, rewritten.slot[1].hit, rewritten.slot[0].offset, rewritten.slot[1].offset,
+                  rewritten.slot[0].way, rewritten.slot[1].way, rewritten.slot[0].count, rewritten.slot[1].count);
+    lookup = rewritten;
+    rewrote = true;
+    if (!in_selection) {
+      stand.lookup = rewritten;
+      stand.rewritten = true;
+      for (unsigned s = 0; s < 2; s++) stand.gone[s] = rewritten_gone[s];
+    }
+  }
   x_pending_ = !in_selection;
 
   // the corrected record holds the directions of the repeated selection, so a later redirect of the same
@@ -568,14 +625,17 @@ void LoopCheck::apply_redirect() {
   if (in_selection) {
     bool gone[2] = {stand.stood && stand.gone[0], stand.stood && stand.gone[1]};
     if (redirect.kind == LoopRedirect::misfetch)
-      for (unsigned s = 0; s < 2; s++) gone[s] = moved_gone[s];
+      for (unsigned s = 0; s < 2; s++) gone[s] = rewritten_gone[s];
     stand = LoopStand();
     stand.stood = true;
     stand.sequence = ++sequence_;
     stand.cycle = bench_.cycle_;
     stand.lookup = lookup;
+    stand.rewritten = rewrote;
     for (unsigned s = 0; s < 2; s++) {
-      stand.taken[s] = stand.direction[s] = fix.reach[s] ? fix.taken[s] : taken[s];
+      // a misfetch leaves each slot position's direction, whichever branch the position now holds
+      bool moved = redirect.kind == LoopRedirect::misfetch;
+      stand.taken[s] = stand.direction[s] = !moved && fix.reach[s] ? fix.taken[s] : taken[s];
       stand.gone[s] = gone[s];
     }
     stand.counts = model_.counts();
@@ -633,6 +693,7 @@ void LoopCheck::train() {
   for (size_t i = 0; i < limit && found == limit; i++)
     if (committed_[i].pc == record.pc) found = i;
   if (found < limit) {
+    if (committed_[found].rewritten) check_metadata(record, committed_[found].lookup);
     for (size_t i = 0; i < found; i++) discarded_before_ += committed_[i].generation < generation_;
     generation = committed_[found].generation;
     committed_.erase(committed_.begin(), committed_.begin() + long(found) + 1);
@@ -668,6 +729,37 @@ void LoopCheck::train() {
                   (unsigned long long)record.pc, stale ? " (from before a flush)" : "", now_.stat_override,
                   now_.stat_wrong, expect_override, expect_wrong);
     fail(text);
+  }
+}
+
+// the record of a misfetched block carries the metadata that the misfetch wrote
+void LoopCheck::check_metadata(const LoopRecord &record, const LoopLookup &expected) {
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = expected.slot[s];
+    if ((uncertain_ >> (slot.set * kLoopWays + slot.way)) & 1) return;
+  }
+  metadata_checks_++;
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = expected.slot[s];
+    bool same = record.hit[s] == slot.hit;
+    if (same && slot.hit) {
+      unsigned index = slot.set * kLoopWays + slot.way;
+      bool synced = model_.entry(index).synced && model_.entry(index).allocation == slot.allocation;
+      same = record.way[s] == slot.way && record.lookup_offset[s] == slot.offset &&
+             record.allocation[s] == slot.allocation && record.override_used[s] == slot.override_used &&
+             (!synced || record.count[s] == slot.count);
+    }
+    if (same) continue;
+    metadata_mismatches_++;
+    char text[300];
+    std::snprintf(text, sizeof text,
+                  "record of misfetched block %llx, slot %u: hit %d way %u offset %u allocation %u override %d count "
+                  "%u, the misfetch's metadata hit %d way %u offset %u allocation %u override %d count %u",
+                  (unsigned long long)record.pc, s, record.hit[s], record.way[s], record.lookup_offset[s],
+                  record.allocation[s], record.override_used[s], record.count[s], slot.hit, slot.way, slot.offset,
+                  slot.allocation, slot.override_used, slot.count);
+    fail(text);
+    return;
   }
 }
 
@@ -780,8 +872,10 @@ void LoopCheck::edge() {
   LoopLookup lookup = live;
   bool present = now_.block_valid || now_.advance;
   if (redirected) held_.valid = false;
+  unsigned held_cbp = now_.cbp_taken;
   if (present && held_.same(now_)) {
     lookup = held_.lookup;
+    held_cbp = held_.cbp;
     held_lookups_++;
   } else if (present) {
     held_ = Held();
@@ -794,6 +888,7 @@ void LoopCheck::edge() {
     held_.enabled = now_.enabled;
     held_.partition = now_.partition;
     held_.lookup = lookup;
+    held_.cbp = now_.cbp_taken;
   }
   if (now_.advance || !now_.block_valid) held_.valid = false;
 
@@ -855,6 +950,7 @@ void LoopCheck::edge() {
     stand.lookup = lookup;
     stand.taken[0] = taken[0];
     stand.taken[1] = taken[1];
+    stand.cbp = held_cbp;
     for (unsigned s = 0; s < 2; s++) {
       const LoopSlot &slot = lookup.slot[s];
       stand.direction[s] = slot.hit && slot.override_used ? slot.direction : bool((now_.cbp_taken >> s) & 1);
@@ -924,7 +1020,12 @@ void LoopCheck::edge() {
 void LoopCheck::committed(unsigned ftq_idx) {
   if (!ready_) return;
   LoopStand &stand = stands_[ftq_idx % ftq_entries_];
-  committed_.push_back(Committed{stand.stood ? stand.lookup.pc : 0, generation_});
+  Committed block;
+  block.pc = stand.stood ? stand.lookup.pc : 0;
+  block.generation = generation_;
+  block.rewritten = stand.stood && stand.rewritten;
+  block.lookup = stand.lookup;
+  committed_.push_back(block);
   bench_.note("loop: committed entry %u of block %llx", ftq_idx, (unsigned long long)(stand.stood ? stand.lookup.pc : 0));
   // a redirect of the entry applied in the commit's cycle still needs its stand
   released_.push_back(ftq_idx % ftq_entries_);
@@ -937,7 +1038,8 @@ void LoopCheck::committed(unsigned ftq_idx) {
   while (committed_.size() > 4096) committed_.pop_front();
 }
 
-void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken) {
+void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken,
+                       size_t step) {
   if (!ready_) return;
   // the stand recorded under the lane's entry must be its block, which shows that gm_iag_alloc_idx names it
   const LoopStand &stand = stands_[lane.ftq_idx % ftq_entries_];
@@ -945,17 +1047,35 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
     stand_checks_++;
     stand_mismatches_ += stand.lookup.pc != ((lane.pc + length - 2 - 2 * lane.offset) & ((1ull << 56) - 1));
   }
-  if (displacement >= 0) return;
-  LoopBranch &branch = branches_[lane.pc];
-  bool wrong = predicted_taken != taken;
   // A block can be delivered while it still waits in final selection, before it stands, and its
   // entry's stand is then an older block's. Its prediction is that of its first lookup.
   uint64_t start = (lane.pc + length - 2 - 2 * lane.offset) & ((1ull << 56) - 1);
   const LoopLookup *looked = nullptr;
-  if (stand.stood && stand.lookup.pc == start)
+  unsigned cbp = 0;
+  if (stand.stood && stand.lookup.pc == start) {
     looked = &stand.lookup;
-  else if (held_.valid && held_.idx % ftq_entries_ == lane.ftq_idx % ftq_entries_ && held_.lookup.pc == start)
+    cbp = stand.cbp;
+  } else if (held_.valid && held_.idx % ftq_entries_ == lane.ftq_idx % ftq_entries_ && held_.lookup.pc == start) {
     looked = &held_.lookup;
+    cbp = held_.cbp;
+  }
+
+  // every branch on the committed path with the lookup behind its prediction, for the gain study
+  if (dump_) {
+    int at = -1;
+    for (unsigned s = 0; s < 2 && looked && at < 0; s++)
+      if (looked->slot[s].conditional && looked->slot[s].offset == lane.offset) at = int(s);
+    const LoopSlot *slot = at >= 0 ? &looked->slot[at] : nullptr;
+    std::fprintf(dump_, "%zu %d %d %d %d %d %d %d %u %u %u\n", step, slot ? int((cbp >> at) & 1) : -1,
+                 int(predicted_taken), int(taken), looked ? (slot ? 1 : 0) : -1, slot && slot->hit,
+                 slot && slot->hit && slot->override_used, slot && slot->hit && slot->synced,
+                 slot && slot->hit ? slot->confidence : 0u, slot && slot->hit ? slot->count : 0u,
+                 slot && slot->hit ? slot->trip : 0u);
+  }
+
+  if (displacement >= 0) return;
+  LoopBranch &branch = branches_[lane.pc];
+  bool wrong = predicted_taken != taken;
   bool overridden = false;
   for (unsigned s = 0; s < 2 && looked; s++) {
     const LoopSlot &slot = looked->slot[s];
@@ -1011,6 +1131,10 @@ bool LoopCheck::finished() {
 }
 
 void LoopCheck::report(std::string &text, bool &met) {
+  if (dump_) {
+    std::fclose(dump_);
+    dump_ = nullptr;
+  }
   if (!ready_) {
     met = false;
     text += "; loop predictor not observed";
@@ -1071,6 +1195,10 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)redirect_ages_[7]);
   std::fprintf(stderr, "%s: %llu redirects at a corrected block whose lookup hit a count that its restore changed\n",
                bench_.options_.name.c_str(), (unsigned long long)x_redirects_);
+  std::fprintf(stderr, "%s: misfetch corrections: %llu entries found for branches the lookup missed, %llu hit slots "
+               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ)\n",
+               bench_.options_.name.c_str(), (unsigned long long)misfetch_found_, (unsigned long long)misfetch_moved_,
+               (unsigned long long)metadata_checks_, (unsigned long long)metadata_mismatches_);
   std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
                bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",
@@ -1098,7 +1226,8 @@ void LoopCheck::report(std::string &text, bool &met) {
       {"replaced_record", replaced_records_}, {"restore", restores_}, {"selection_redirect", selection_redirects_},
       {"young_redirect", young_redirects_}, {"both_slots", both_slots_}, {"saturation", model_.saturations()},
       {"x_in_flight", x_redirects_}, {"tag_fix", other_way_overrides_}, {"both_ways", both_way_overrides_}, {"flush", flushes_}, {"stale_record", records_stale_},
-      {"confident", confident_}, {"disabled_record", records_disabled_}, {"discarded", discarded_before_}};
+      {"confident", confident_}, {"disabled_record", records_disabled_}, {"discarded", discarded_before_},
+      {"misfetch_found", misfetch_found_}, {"misfetch_moved", misfetch_moved_}};
   for (const std::string &need : bench_.options_.loop_need) {
     if ((need == "tag_fix" || need == "both_ways") && (!bench_.way_matches_.found() || !bench_.predicted_way_.found())) {
       fail("event " + need + " needs " + bench_.way_matches_.path() + " and " + bench_.predicted_way_.path() +

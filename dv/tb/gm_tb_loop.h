@@ -89,6 +89,10 @@ struct LoopStand {
   bool direction[2] = {false, false};
   bool gone[2] = {false, false};
   std::vector<unsigned> counts;
+  // the conditional predictor's directions at the lookup
+  unsigned cbp = 0;
+  // a misfetch rewrote the metadata, which the record must then carry
+  bool rewritten = false;
 };
 
 struct LoopRedirect {
@@ -117,7 +121,7 @@ class LoopCheck {
   void redirect(const LoopRedirect &redirect);
   void edge();
   void committed(unsigned ftq_idx);
-  void branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken);
+  void branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken, size_t step);
   bool finished();
   void report(std::string &text, bool &met);
 
@@ -126,7 +130,8 @@ class LoopCheck {
   LoopLookup lookup_now() const;
   void compare_lookup(const LoopLookup &lookup);
   void apply_redirect();
-  bool misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2]);
+  bool misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2], LoopCorrected &corrected, bool known[2]);
+  void check_metadata(const LoopRecord &record, const LoopLookup &expected);
   void train();
   void apply_training();
   bool counts_match(std::string &difference) const;
@@ -164,6 +169,7 @@ class LoopCheck {
     bool enabled = false;
     bool partition = false;
     LoopLookup lookup;
+    unsigned cbp = 0;
     bool same(const LoopPorts &p) const {
       return valid && idx == p.alloc_idx && pc == p.pc && dinfo_valid == p.dinfo_valid && dinfo == p.dinfo &&
              owner == p.owner && enabled == p.enabled && partition == p.partition;
@@ -187,6 +193,8 @@ class LoopCheck {
   struct Committed {
     uint64_t pc = 0;
     uint64_t generation = 0;
+    bool rewritten = false;
+    LoopLookup lookup;
   };
   std::deque<Committed> committed_;
   uint64_t generation_ = 0;
@@ -236,7 +244,12 @@ class LoopCheck {
   uint64_t register_reads_ = 0;
   uint64_t discarded_before_ = 0;
   uint64_t stand_mismatches_ = 0;
+  uint64_t misfetch_found_ = 0;
+  uint64_t misfetch_moved_ = 0;
+  uint64_t metadata_checks_ = 0;
+  uint64_t metadata_mismatches_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
+  FILE *dump_ = nullptr;
 
   // end of run register reads
   unsigned final_state_ = 0;
