@@ -281,7 +281,8 @@ branch is gone keeps its own slot only when nothing took it), and later correcti
 use the rewritten metadata. The training record of every misfetched block must carry that
 metadata: hit, way, offset, allocation number and override, and the count seen of a synced entry.
 A found entry whose slot direction came from an override of another branch is left unchecked, as
-the corrected hit slots are. The count of an entry that is not yet synced is not compared, in these checks
+the corrected hit slots are. With ``--loop-misfetch-lookup 0`` the model corrects only the hit
+slots at a misfetch, which is the rule of the RTL before misfetch lookups were specified. The count of an entry that is not yet synced is not compared, in these checks
 and in the lookup metadata, because it reaches no prediction and is zeroed at the branch's next
 exit before the entry can sync.
 
@@ -303,7 +304,10 @@ row that names an event with ``--loop-need`` fails when the event never happened
 ``--loop-dump FILE`` writes one line for every conditional branch delivered on the committed path:
 its trace step, the conditional predictor's direction at the lookup, the delivered and the
 resolved direction, and the lookup behind the prediction (slot found, hit, override, synced,
-confidence, count and trip), for the gain study of ``make lp-gain-shares``.
+confidence, count and trip, and whether the entry last left sync at a misfetched block), for the
+gain study of ``make lp-gain-shares``. That target runs the ahead model with the same dump
+(``--step-dump``) and charges every branch whose gain from the loop predictor differs between the
+model and the design to the cause that the design's lookup shows.
 
 .. list-table::
    :header-rows: 1

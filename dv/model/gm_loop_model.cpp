@@ -51,6 +51,7 @@ LoopLookup LoopModel::lookup(uint64_t pc, bool dinfo_valid, uint64_t dinfo, bool
     slot.synced = entry.synced;
     slot.confidence = entry.confidence;
     slot.trip = entry.trip;
+    slot.desync_cause = entry.desync_cause;
     slot.override_used = entry.confidence == kLoopConfidenceMax && entry.synced && entry.count < kLoopCountMax;
     slot.direction = entry.count + 1 == entry.trip ? !entry.continue_taken : entry.continue_taken;
   }
@@ -234,6 +235,7 @@ LoopTraining LoopModel::train(const LoopRecord &record, bool enabled, bool parti
     if (own >= 0) {
       LoopEntry &entry = entries_[own_set * kLoopWays + unsigned(own)];
       result.desynced = result.desynced || entry.synced;
+      if (entry.synced) entry.desync_cause = record.misfetched ? 1 : 2;
       entry.synced = false;
       continue;
     }

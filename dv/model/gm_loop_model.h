@@ -24,6 +24,8 @@ struct LoopEntry {
   bool synced = false;
   unsigned count = 0;
   unsigned allocation = 0;
+  // why the entry last left sync, for the gain study: 0 never synced, 1 a misfetched block, 2 any other block
+  unsigned desync_cause = 0;
 };
 
 // one slot of a lookup, as the model saw it
@@ -43,6 +45,7 @@ struct LoopSlot {
   bool synced = false;
   unsigned confidence = 0;
   unsigned trip = 0;
+  unsigned desync_cause = 0;
 };
 
 struct LoopLookup {
@@ -70,6 +73,7 @@ struct LoopCorrected {
 struct LoopRecord {
   uint64_t pc = 0;
   unsigned owner = 0;
+  bool misfetched = false;
   bool conditional[2] = {false, false};
   unsigned offset[2] = {0, 0};
   bool resolved[2] = {false, false};

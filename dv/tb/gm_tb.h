@@ -155,6 +155,8 @@ struct Options {
   unsigned lp_status_timed = 0;
   // every committed-path conditional branch with its loop lookup, one line each
   std::string loop_dump;
+  // cleared, a misfetch corrects only the block's hit slots, as before misfetch lookups were specified
+  bool loop_misfetch_lookup = true;
   std::vector<std::string> lp_gain;
 };
 

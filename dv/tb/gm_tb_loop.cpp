@@ -538,6 +538,7 @@ void LoopCheck::apply_redirect() {
                 (unsigned long long)stand.sequence, (unsigned long long)stand.cycle, squashed.c_str());
   }
 
+  if (redirect.kind == LoopRedirect::misfetch) stand.misfetched = true;
   LoopFix fix;
   bool moved_gone[2] = {false, false};
   LoopCorrected corrected;
@@ -548,7 +549,16 @@ void LoopCheck::apply_redirect() {
     probe.direction[0] = taken[0];
     probe.direction[1] = taken[1];
     bool sure = misfetch_fix(probe, fix, moved_gone, corrected, known);
-    if (!sure) {
+    if (!bench_.options_.loop_misfetch_lookup) {
+      if (!sure) {
+        for (unsigned s = 0; s < 2; s++)
+          if (lookup.slot[s].hit) uncertain_ |= 1ull << (lookup.slot[s].set * kLoopWays + lookup.slot[s].way);
+        uncertain_events_++;
+        return;
+      }
+      for (unsigned s = 0; s < 2; s++)
+        if (moved_gone[s]) stand.gone[s] = true;
+    } else if (!sure) {
       for (unsigned s = 0; s < 2; s++)
         if (lookup.slot[s].hit) uncertain_ |= 1ull << (lookup.slot[s].set * kLoopWays + lookup.slot[s].way);
       uncertain_events_++;
@@ -584,7 +594,7 @@ void LoopCheck::apply_redirect() {
   // a misfetch also counts the branches its block's lookup missed, and rewrites the block's metadata
   bool rewrote = false;
   bool rewritten_gone[2] = {false, false};
-  if (redirect.kind == LoopRedirect::misfetch) {
+  if (redirect.kind == LoopRedirect::misfetch && bench_.options_.loop_misfetch_lookup) {
     uint64_t unsure = 0;
     LoopLookup rewritten = model_.misfetch(lookup, corrected, known, now_.enabled, now_.partition, unsure);
     uncertain_ |= unsure;
@@ -625,16 +635,17 @@ void LoopCheck::apply_redirect() {
   if (in_selection) {
     bool gone[2] = {stand.stood && stand.gone[0], stand.stood && stand.gone[1]};
     if (redirect.kind == LoopRedirect::misfetch)
-      for (unsigned s = 0; s < 2; s++) gone[s] = rewritten_gone[s];
+      for (unsigned s = 0; s < 2; s++) gone[s] = rewrote ? rewritten_gone[s] : moved_gone[s];
     stand = LoopStand();
     stand.stood = true;
     stand.sequence = ++sequence_;
     stand.cycle = bench_.cycle_;
     stand.lookup = lookup;
     stand.rewritten = rewrote;
+    stand.misfetched = redirect.kind == LoopRedirect::misfetch;
     for (unsigned s = 0; s < 2; s++) {
       // a misfetch leaves each slot position's direction, whichever branch the position now holds
-      bool moved = redirect.kind == LoopRedirect::misfetch;
+      bool moved = rewrote;
       stand.taken[s] = stand.direction[s] = !moved && fix.reach[s] ? fix.taken[s] : taken[s];
       stand.gone[s] = gone[s];
     }
@@ -694,6 +705,7 @@ void LoopCheck::train() {
     if (committed_[i].pc == record.pc) found = i;
   if (found < limit) {
     if (committed_[found].rewritten) check_metadata(record, committed_[found].lookup);
+    record.misfetched = committed_[found].misfetched;
     for (size_t i = 0; i < found; i++) discarded_before_ += committed_[i].generation < generation_;
     generation = committed_[found].generation;
     committed_.erase(committed_.begin(), committed_.begin() + long(found) + 1);
@@ -1024,6 +1036,7 @@ void LoopCheck::committed(unsigned ftq_idx) {
   block.pc = stand.stood ? stand.lookup.pc : 0;
   block.generation = generation_;
   block.rewritten = stand.stood && stand.rewritten;
+  block.misfetched = stand.stood && stand.misfetched;
   block.lookup = stand.lookup;
   committed_.push_back(block);
   bench_.note("loop: committed entry %u of block %llx", ftq_idx, (unsigned long long)(stand.stood ? stand.lookup.pc : 0));
@@ -1066,11 +1079,11 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
     for (unsigned s = 0; s < 2 && looked && at < 0; s++)
       if (looked->slot[s].conditional && looked->slot[s].offset == lane.offset) at = int(s);
     const LoopSlot *slot = at >= 0 ? &looked->slot[at] : nullptr;
-    std::fprintf(dump_, "%zu %d %d %d %d %d %d %d %u %u %u\n", step, slot ? int((cbp >> at) & 1) : -1,
+    std::fprintf(dump_, "%zu %d %d %d %d %d %d %d %u %u %u %u\n", step, slot ? int((cbp >> at) & 1) : -1,
                  int(predicted_taken), int(taken), looked ? (slot ? 1 : 0) : -1, slot && slot->hit,
                  slot && slot->hit && slot->override_used, slot && slot->hit && slot->synced,
                  slot && slot->hit ? slot->confidence : 0u, slot && slot->hit ? slot->count : 0u,
-                 slot && slot->hit ? slot->trip : 0u);
+                 slot && slot->hit ? slot->trip : 0u, slot && slot->hit ? slot->desync_cause : 0u);
   }
 
   if (displacement >= 0) return;

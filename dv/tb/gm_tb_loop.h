@@ -93,6 +93,7 @@ struct LoopStand {
   unsigned cbp = 0;
   // a misfetch rewrote the metadata, which the record must then carry
   bool rewritten = false;
+  bool misfetched = false;
 };
 
 struct LoopRedirect {
@@ -194,6 +195,7 @@ class LoopCheck {
     uint64_t pc = 0;
     uint64_t generation = 0;
     bool rewritten = false;
+    bool misfetched = false;
     LoopLookup lookup;
   };
   std::deque<Committed> committed_;

@@ -1044,6 +1044,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--lp-status") options.lp_status = std::stoul(value);
     else if (key == "--lp-status-timed") options.lp_status_timed = std::stoul(value);
     else if (key == "--loop-dump") options.loop_dump = value;
+    else if (key == "--loop-misfetch-lookup") options.loop_misfetch_lookup = std::stoul(value) != 0;
     else if (key == "--lp-gain") {
       for (size_t start = 0; start <= value.size();) {
         size_t comma = value.find(',', start);

@@ -42,3 +42,26 @@ accuracy-model: lp-model-check
 	  $(DV_BUILD)/bin/gm_cbp_accuracy
 	ACCURACY_MODEL_ONLY=1 DV_JOBS=$(DV_JOBS) bash $(DV_ROOT)/model/cbp/gm_cbp_accuracy.sh $(DV_BUILD) \
 	  $(ACCURACY_DELAY) $(ACCURACY_PROGRAMS)
+
+# the loop predictor's gain in the design against the ahead model, branch by branch, split by the cause
+# that the design's lookup shows; the design runs with the loop check, whose options go in LP_SHARE_OPTIONS
+# (--loop-misfetch-lookup 0 for an RTL without the misfetch lookup)
+LP_SHARE_PROGRAMS ?= loops restart tokenizer loop_counts
+LP_SHARE_OPTIONS ?=
+LP_SHARE_DIR := $(DV_BUILD)/lp_shares
+
+.PHONY: lp-gain-shares
+lp-gain-shares:
+	$(MAKE) $(LP_SHARE_PROGRAMS:%=$(DV_BUILD)/prog/%.elf) $(LP_SHARE_PROGRAMS:%=$(DV_BUILD)/trace/%.trace) \
+	  $(DV_BUILD)/sim_default/Vgm_ifu $(DV_BUILD)/bin/gm_cbp_accuracy
+	@mkdir -p $(LP_SHARE_DIR)
+	for program in $(LP_SHARE_PROGRAMS); do \
+	  $(DV_BUILD)/bin/gm_cbp_accuracy --name model_$$program --elf $(DV_BUILD)/prog/$$program.elf \
+	    --trace $(DV_BUILD)/trace/$$program.trace --delay $(ACCURACY_DELAY) --ahead \
+	    --step-dump $(LP_SHARE_DIR)/$$program.model.txt > $(LP_SHARE_DIR)/$$program.ahead.out || exit 1; \
+	done
+	printf '%s\n' $(LP_SHARE_PROGRAMS) | xargs -P $(DV_JOBS) -I{} sh -c 'timeout 2400 $(DV_BUILD)/sim_default/Vgm_ifu \
+	  --name share_{} --elf $(DV_BUILD)/prog/{}.elf --trace $(DV_BUILD)/trace/{}.trace --btb 4096 --ftq 32 --ras 32 \
+	  --ways 4 --seed 1 --loop-check --loop-dump $(LP_SHARE_DIR)/{}.design.txt $(LP_SHARE_OPTIONS) \
+	  > $(LP_SHARE_DIR)/{}.design.out 2> $(LP_SHARE_DIR)/{}.design.log; grep -E "^(PASS|FAIL) " $(LP_SHARE_DIR)/{}.design.out'
+	python3 scripts/lp_gain_shares.py $(LP_SHARE_DIR) $(LP_SHARE_PROGRAMS)

@@ -26,6 +26,7 @@ struct Options {
   bool loop_turn = true;
   LpConfig::AgeRule loop_age = LpConfig::age_unconfident;
   unsigned loop_age_period = 4;
+  std::string step_dump;
 };
 
 unsigned slot_type(Cti cti) {
@@ -59,6 +60,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--trace") options.trace = value;
     else if (key == "--elf") options.elf = value;
     else if (key == "--delay") options.delay = std::stoul(value);
+    else if (key == "--step-dump") options.step_dump = value;
     else if (key == "--loop") options.loop = std::stoul(value) != 0;
     else if (key == "--loop-turn") options.loop_turn = std::stoul(value) != 0;
     else if (key == "--loop-age") {
@@ -145,6 +147,7 @@ int main(int argc, char **argv) {
   loop_config.age_rule = options.loop_age;
   loop_config.age_period = options.loop_age_period;
   LpRunner loop(options.ahead, options.delay);
+  FILE *dump = options.step_dump.empty() ? nullptr : std::fopen(options.step_dump.c_str(), "w");
 
   for (const Step &step : steps) instructions += !step.trap;
 
@@ -169,6 +172,7 @@ int main(int argc, char **argv) {
     record.meta = meta;
     unsigned ctis = 0;
     std::array<LpSlot, 2> loop_slot{};
+    std::array<size_t, 2> slot_step{};
     std::vector<uint8_t> outcomes;
     for (size_t i = block.first_step; i < block.first_step + block.instructions; i++) {
       Insn insn = decode(steps[i].bits);
@@ -182,6 +186,7 @@ int main(int argc, char **argv) {
       record.rvalid |= 1u << slot;
       record.rtaken |= unsigned(taken) << slot;
       loop_slot[slot] = LpSlot{insn.cti == Cti::cond, next - 2, offset, unsigned(taken)};
+      slot_step[slot] = i;
       if (insn.cti != Cti::cond) continue;
       conditionals++;
       outcomes.push_back(taken);
@@ -193,6 +198,14 @@ int main(int argc, char **argv) {
       if (!loop_slot[slot].cond) continue;
       cbp_mispredicts += ((meta.taken >> slot) & 1) != loop_slot[slot].taken;
       mispredicts += ((predicted >> slot) & 1) != loop_slot[slot].taken;
+      // per conditional step: conditional predictor, final direction, outcome, and the loop lookup
+      if (dump) {
+        const LpSlotMeta &seen = loop.last().meta[slot];
+        const LpEntry &entry = loop.model().entry(LpModel::set_of(loop_slot[slot].address), seen.way);
+        std::fprintf(dump, "%zu %u %u %u %d %d %d %u %u %u\n", slot_step[slot], (meta.taken >> slot) & 1,
+                     (predicted >> slot) & 1, loop_slot[slot].taken, seen.hit, seen.over, seen.hit && entry.synced,
+                     seen.hit ? entry.conf : 0, seen.count, seen.hit ? entry.trip : 0);
+      }
     }
 
     for (uint8_t outcome : outcomes) history.push_front(outcome);
@@ -206,6 +219,7 @@ int main(int argc, char **argv) {
     }
   }
 
+  if (dump) std::fclose(dump);
   double mpki = instructions ? 1000.0 * double(mispredicts) / double(instructions) : 0;
   double cbp_mpki = instructions ? 1000.0 * double(cbp_mispredicts) / double(instructions) : 0;
   const LpModel::Counts &lp = loop.model().counts();

@@ -222,6 +222,7 @@ unsigned LpRunner::block(const std::array<LpSlot, 2>& slot, unsigned cbp_taken, 
   rec.cbp_taken = cbp_taken;
   rec.predicted = model_.predict(slot, rec.meta, cbp_taken);
   model_.update(rec, cfg);
+  last_ = rec;
 
   // training in commit order, a fixed number of blocks later in the ahead mode
   if (!delayed_) {

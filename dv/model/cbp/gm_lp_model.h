@@ -119,8 +119,10 @@ class LpRunner {
   unsigned block(const std::array<LpSlot, 2>& slot, unsigned cbp_taken, const LpConfig& cfg);
 
   const LpModel& model() const { return model_; }
+  const LpRecord& last() const { return last_; }
 
  private:
+  LpRecord last_;
   bool delayed_;
   unsigned delay_;
   LpModel model_;
