@@ -93,6 +93,33 @@ unsigned LoopModel::correct(const LoopLookup &lookup, const LoopFix &fix, bool p
   return written;
 }
 
+LoopSlot LoopModel::find(const LoopLookup &lookup, unsigned offset, bool enabled, bool partition) const {
+  uint64_t address = branch_address(lookup.pc, offset);
+  LoopSlot found;
+  found.conditional = true;
+  found.offset = offset;
+  found.set = set_of(address);
+  found.tag = tag_of(address);
+  for (unsigned way = 0; way < kLoopWays && enabled && !found.hit; way++) {
+    const LoopEntry &entry = entries_[found.set * kLoopWays + way];
+    if (!entry.valid || entry.tag != found.tag || (partition && entry.owner != lookup.owner)) continue;
+    found.hit = true;
+    found.way = way;
+  }
+  if (!found.hit) return found;
+  const LoopEntry &entry = entries_[found.set * kLoopWays + found.way];
+  found.allocation = entry.allocation;
+  found.count = entry.count;
+  found.continue_taken = entry.continue_taken;
+  found.synced = entry.synced;
+  found.confidence = entry.confidence;
+  found.trip = entry.trip;
+  found.desync_cause = entry.desync_cause;
+  found.override_used = entry.confidence == kLoopConfidenceMax && entry.synced && entry.count < kLoopCountMax;
+  found.direction = entry.count + 1 == entry.trip ? !entry.continue_taken : entry.continue_taken;
+  return found;
+}
+
 LoopLookup LoopModel::misfetch(const LoopLookup &lookup, const LoopCorrected &corrected, const bool known[2],
                                bool enabled, bool partition, uint64_t &unsure) {
   LoopLookup result = lookup;
@@ -113,26 +140,9 @@ LoopLookup LoopModel::misfetch(const LoopLookup &lookup, const LoopCorrected &co
     }
 
     // otherwise the branch is looked up as a block lookup would, from the block's start and owner
-    uint64_t address = branch_address(lookup.pc, corrected.offset[t]);
-    LoopSlot found;
-    found.conditional = true;
-    found.offset = corrected.offset[t];
-    found.set = set_of(address);
-    found.tag = tag_of(address);
-    for (unsigned way = 0; way < kLoopWays && enabled && !found.hit; way++) {
-      const LoopEntry &entry = entries_[found.set * kLoopWays + way];
-      if (!entry.valid || entry.tag != found.tag || (partition && entry.owner != lookup.owner)) continue;
-      found.hit = true;
-      found.way = way;
-    }
+    LoopSlot found = find(lookup, corrected.offset[t], enabled, partition);
     if (!found.hit) continue;
     LoopEntry &entry = entries_[found.set * kLoopWays + found.way];
-    found.allocation = entry.allocation;
-    found.count = entry.count;
-    found.continue_taken = entry.continue_taken;
-    found.synced = entry.synced;
-    found.confidence = entry.confidence;
-    found.trip = entry.trip;
     if (!known[t]) {
       unsure |= 1ull << (found.set * kLoopWays + found.way);
     } else if (corrected.reach[t]) {

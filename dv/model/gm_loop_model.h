@@ -133,6 +133,8 @@ class LoopModel {
   // whose slot direction is not known are returned in unsure and left as they are.
   LoopLookup misfetch(const LoopLookup &lookup, const LoopCorrected &corrected, const bool known[2], bool enabled,
                       bool partition, uint64_t &unsure);
+  // the misfetch lookup of one corrected slot, with the override it gives the corrected block
+  LoopSlot find(const LoopLookup &lookup, unsigned offset, bool enabled, bool partition) const;
   LoopTraining train(const LoopRecord &record, bool enabled, bool partition);
 
   // the corrected path of a block through a mispredicted instruction at the offset, or up to a

@@ -298,6 +298,10 @@ void LoopCheck::sample() {
   p.predicted_way = unsigned(bench_.predicted_way_.read() & 1);
   p.cbp_taken = unsigned(bench_.iag_directions_.read());
   sampled_ = true;
+  if (bench_.training_drop_.found() && bench_.training_drop_.read()) {
+    metadata_unsure_ = true;
+    metadata_unsure_pc_ = 0;
+  }
 
   // a configuration change may reach the lookup a cycle later than the port shows it
   if (have_before_ && (p.enabled != before_.enabled || p.partition != before_.partition || p.owner != before_.owner))
@@ -444,12 +448,25 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2],
     bool same = slot.conditional && found[k].conditional && found[k].offset == slot.offset;
     known[k] = same || !(slot.hit && slot.override_used);
   }
-  bool first_taken = found[0].conditional && stand.direction[0];
+  // an entry found for a branch that the lookup missed overrides its corrected slot as a lookup would
+  bool direction[2] = {stand.direction[0], stand.direction[1]};
+  for (unsigned k = 0; k < 2 && bench_.options_.loop_misfetch_lookup; k++) {
+    if (!found[k].conditional) continue;
+    bool used = false;
+    for (unsigned s = 0; s < 2; s++)
+      used = used || (stand.lookup.slot[s].hit && stand.lookup.slot[s].offset == found[k].offset);
+    if (used) continue;
+    LoopSlot entry = model_.find(stand.lookup, found[k].offset, now_.enabled, now_.partition);
+    if (!entry.hit || !entry.override_used) continue;
+    direction[k] = entry.direction;
+    known[k] = true;
+  }
+  bool first_taken = found[0].conditional && direction[0];
   for (unsigned k = 0; k < 2; k++) {
     corrected.conditional[k] = found[k].conditional;
     corrected.offset[k] = found[k].offset;
     corrected.reach[k] = k == 0 || !first_taken;
-    corrected.taken[k] = stand.direction[k];
+    corrected.taken[k] = direction[k];
     known_slot[k] = known[k] && (k == 0 || !found[0].conditional || known[0]);
   }
   for (unsigned s = 0; s < 2; s++) {
@@ -462,7 +479,7 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2],
     if (at < 0) continue;
     if (slot.hit && (!known[at] || (at == 1 && !known[0]))) return false;
     fix.reach[s] = at == 0 || !first_taken;
-    fix.taken[s] = stand.direction[at];
+    fix.taken[s] = direction[at];
   }
   return true;
 }
@@ -618,7 +635,10 @@ void LoopCheck::apply_redirect() {
     if (!in_selection) {
       stand.lookup = rewritten;
       stand.rewritten = true;
-      for (unsigned s = 0; s < 2; s++) stand.gone[s] = rewritten_gone[s];
+      for (unsigned s = 0; s < 2; s++) {
+        stand.gone[s] = rewritten_gone[s];
+        if (corrected.conditional[s]) stand.direction[s] = corrected.taken[s];
+      }
     }
   }
   x_pending_ = !in_selection;
@@ -646,7 +666,8 @@ void LoopCheck::apply_redirect() {
     for (unsigned s = 0; s < 2; s++) {
       // a misfetch leaves each slot position's direction, whichever branch the position now holds
       bool moved = rewrote;
-      stand.taken[s] = stand.direction[s] = !moved && fix.reach[s] ? fix.taken[s] : taken[s];
+      stand.taken[s] = stand.direction[s] =
+          moved ? (corrected.conditional[s] ? corrected.taken[s] : taken[s]) : fix.reach[s] ? fix.taken[s] : taken[s];
       stand.gone[s] = gone[s];
     }
     stand.counts = model_.counts();
@@ -704,7 +725,13 @@ void LoopCheck::train() {
   for (size_t i = 0; i < limit && found == limit; i++)
     if (committed_[i].pc == record.pc) found = i;
   if (found < limit) {
-    if (committed_[found].rewritten) check_metadata(record, committed_[found].lookup);
+    if (metadata_unsure_ && metadata_unsure_pc_ && record.pc != metadata_unsure_pc_) metadata_unsure_ = false;
+    if (metadata_unsure_) {
+      metadata_unsure_pc_ = record.pc;
+      metadata_skipped_ += committed_[found].rewritten;
+    } else if (committed_[found].rewritten) {
+      check_metadata(record, committed_[found].lookup);
+    }
     record.misfetched = committed_[found].misfetched;
     for (size_t i = 0; i < found; i++) discarded_before_ += committed_[i].generation < generation_;
     generation = committed_[found].generation;
@@ -1209,9 +1236,10 @@ void LoopCheck::report(std::string &text, bool &met) {
   std::fprintf(stderr, "%s: %llu redirects at a corrected block whose lookup hit a count that its restore changed\n",
                bench_.options_.name.c_str(), (unsigned long long)x_redirects_);
   std::fprintf(stderr, "%s: misfetch corrections: %llu entries found for branches the lookup missed, %llu hit slots "
-               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ)\n",
+               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops)\n",
                bench_.options_.name.c_str(), (unsigned long long)misfetch_found_, (unsigned long long)misfetch_moved_,
-               (unsigned long long)metadata_checks_, (unsigned long long)metadata_mismatches_);
+               (unsigned long long)metadata_checks_, (unsigned long long)metadata_mismatches_,
+               (unsigned long long)metadata_skipped_);
   std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
                bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",
