@@ -272,6 +272,9 @@ that final selection lacked. A block that is redirected while it is still in fin
 (``gm_lp_snap_p0``, ``gm_lp_valid_q``) are compared in the two cycles after every redirect,
 refetches included.
 
+The predecoded block starts at the halfword before its start when the program's own path has a
+32-bit instruction there, and at its start when the path has an instruction at the start. Only a
+block that the path never reaches takes the straddle bit of the predicted decode information.
 At a misfetch the model also looks up each slot of the predecoded block that holds a conditional
 branch at an offset that no hit slot used, with the block's owner and the entries as they stand
 before that cycle's training, and corrects an entry found from its restored count. It then

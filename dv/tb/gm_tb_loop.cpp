@@ -418,7 +418,20 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2],
   uint64_t limit = block_limit(start);
   bool no_bypass = bench_.ctrl_active_ & kCtrlPolicy;
   unsigned ctis = 0;
-  uint64_t pc = stand.lookup.straddle ? start - 2 : start;
+
+  // predecode carries the straddle from the block before, which the program's own path shows better than
+  // the predicted decode information
+  if (lengths_.empty())
+    for (const Step &step : bench_.steps_)
+      if (!step.trap) lengths_[step.pc] = insn_length(uint32_t(step.bits & 0xffff));
+  bool straddle = stand.lookup.straddle;
+  auto before = lengths_.find(start - 2);
+  if (before != lengths_.end() && before->second == 4)
+    straddle = true;
+  else if (lengths_.count(start))
+    straddle = false;
+  if (straddle != stand.lookup.straddle) straddle_fixes_++;
+  uint64_t pc = straddle ? start - 2 : start;
   while (pc + 2 <= limit) {
     Translation low = translate(bench_.image_, bench_.mode_, pc);
     if (!low.ok) return false;
@@ -1236,10 +1249,11 @@ void LoopCheck::report(std::string &text, bool &met) {
   std::fprintf(stderr, "%s: %llu redirects at a corrected block whose lookup hit a count that its restore changed\n",
                bench_.options_.name.c_str(), (unsigned long long)x_redirects_);
   std::fprintf(stderr, "%s: misfetch corrections: %llu entries found for branches the lookup missed, %llu hit slots "
-               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops)\n",
+               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops), %llu with the straddle "
+               "taken from the program's path\n",
                bench_.options_.name.c_str(), (unsigned long long)misfetch_found_, (unsigned long long)misfetch_moved_,
                (unsigned long long)metadata_checks_, (unsigned long long)metadata_mismatches_,
-               (unsigned long long)metadata_skipped_);
+               (unsigned long long)metadata_skipped_, (unsigned long long)straddle_fixes_);
   std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
                bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",

@@ -3,6 +3,7 @@
 #include <deque>
 #include <map>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "gm_loop_model.h"
@@ -255,6 +256,9 @@ class LoopCheck {
   bool metadata_unsure_ = false;
   uint64_t metadata_unsure_pc_ = 0;
   uint64_t metadata_skipped_ = 0;
+  // instruction lengths on the program's path, and misfetched blocks whose straddle they decided
+  std::unordered_map<uint64_t, unsigned> lengths_;
+  uint64_t straddle_fixes_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
   FILE *dump_ = nullptr;
 
