@@ -298,9 +298,21 @@ void LoopCheck::sample() {
   p.predicted_way = unsigned(bench_.predicted_way_.read() & 1);
   p.cbp_taken = unsigned(bench_.iag_directions_.read());
   sampled_ = true;
+  // gm_lp takes a record in the cycle it reaches an empty queue, so a drop names the blocks committed the
+  // shortest commit-to-take delay before it
   if (bench_.training_drop_.found() && bench_.training_drop_.read()) {
-    metadata_unsure_ = true;
-    metadata_unsure_pc_ = 0;
+    unsigned drops = unsigned(bench_.training_drop_.read());
+    for (size_t i = committed_.size(); i > 0 && drops; i--) {
+      if (committed_[i - 1].cycle + record_delay_ != bench_.cycle_) continue;
+      bench_.note("loop: training drop of the record of block %llx", (unsigned long long)committed_[i - 1].pc);
+      committed_.erase(committed_.begin() + long(i - 1));
+      drops_placed_++;
+      drops--;
+    }
+    if (drops) {
+      metadata_unsure_ = true;
+      metadata_unsure_pc_ = 0;
+    }
   }
 
   // a configuration change may reach the lookup a cycle later than the port shows it
@@ -738,6 +750,7 @@ void LoopCheck::train() {
   for (size_t i = 0; i < limit && found == limit; i++)
     if (committed_[i].pc == record.pc) found = i;
   if (found < limit) {
+    record_delay_ = std::min<uint64_t>(record_delay_, bench_.cycle_ - committed_[found].cycle);
     if (metadata_unsure_ && metadata_unsure_pc_ && record.pc != metadata_unsure_pc_) metadata_unsure_ = false;
     if (metadata_unsure_) {
       metadata_unsure_pc_ = record.pc;
@@ -1077,6 +1090,7 @@ void LoopCheck::committed(unsigned ftq_idx) {
   block.generation = generation_;
   block.rewritten = stand.stood && stand.rewritten;
   block.misfetched = stand.stood && stand.misfetched;
+  block.cycle = bench_.cycle_;
   block.lookup = stand.lookup;
   committed_.push_back(block);
   bench_.note("loop: committed entry %u of block %llx", ftq_idx, (unsigned long long)(stand.stood ? stand.lookup.pc : 0));
@@ -1249,11 +1263,12 @@ void LoopCheck::report(std::string &text, bool &met) {
   std::fprintf(stderr, "%s: %llu redirects at a corrected block whose lookup hit a count that its restore changed\n",
                bench_.options_.name.c_str(), (unsigned long long)x_redirects_);
   std::fprintf(stderr, "%s: misfetch corrections: %llu entries found for branches the lookup missed, %llu hit slots "
-               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops), %llu with the straddle "
-               "taken from the program's path\n",
+               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops, %llu drops placed "
+               "at their block), %llu with the straddle taken from the program's path\n",
                bench_.options_.name.c_str(), (unsigned long long)misfetch_found_, (unsigned long long)misfetch_moved_,
                (unsigned long long)metadata_checks_, (unsigned long long)metadata_mismatches_,
-               (unsigned long long)metadata_skipped_, (unsigned long long)straddle_fixes_);
+               (unsigned long long)metadata_skipped_, (unsigned long long)drops_placed_,
+               (unsigned long long)straddle_fixes_);
   std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
                bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",

@@ -197,6 +197,7 @@ class LoopCheck {
     uint64_t generation = 0;
     bool rewritten = false;
     bool misfetched = false;
+    uint64_t cycle = 0;
     LoopLookup lookup;
   };
   std::deque<Committed> committed_;
@@ -256,6 +257,9 @@ class LoopCheck {
   bool metadata_unsure_ = false;
   uint64_t metadata_unsure_pc_ = 0;
   uint64_t metadata_skipped_ = 0;
+  uint64_t drops_placed_ = 0;
+  // the shortest delay from a commit to the take of its record, which is the delay to the queue
+  uint64_t record_delay_ = ~0ull;
   // instruction lengths on the program's path, and misfetched blocks whose straddle they decided
   std::unordered_map<uint64_t, unsigned> lengths_;
   uint64_t straddle_fixes_ = 0;
