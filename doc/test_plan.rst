@@ -285,7 +285,8 @@ use the rewritten metadata. The training record of every misfetched block must c
 metadata: hit, way, offset, allocation number and override, and the count seen of a synced entry. A
 record dropped by a full training queue (``gm_ghm_trn_drop``) is charged to the block committed the
 shortest commit-to-take delay before the drop, which is then taken out of the commit order. Should
-no such block be found, the check waits for a record of another block start.
+no such block be found, the metadata check waits until every block committed so far has had its
+record.
 A found entry whose slot direction came from an override of another branch is left unchecked, as
 the corrected hit slots are. With ``--loop-misfetch-lookup 0`` the model corrects only the hit
 slots at a misfetch, which is the rule of the RTL before misfetch lookups were specified. The count of an entry that is not yet synced is not compared, in these checks

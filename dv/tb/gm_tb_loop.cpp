@@ -309,10 +309,7 @@ void LoopCheck::sample() {
       drops_placed_++;
       drops--;
     }
-    if (drops) {
-      metadata_unsure_ = true;
-      metadata_unsure_pc_ = 0;
-    }
+    if (drops) metadata_unsure_ = true;
   }
 
   // a configuration change may reach the lookup a cycle later than the port shows it
@@ -751,13 +748,12 @@ void LoopCheck::train() {
     if (committed_[i].pc == record.pc) found = i;
   if (found < limit) {
     record_delay_ = std::min<uint64_t>(record_delay_, bench_.cycle_ - committed_[found].cycle);
-    if (metadata_unsure_ && metadata_unsure_pc_ && record.pc != metadata_unsure_pc_) metadata_unsure_ = false;
-    if (metadata_unsure_) {
-      metadata_unsure_pc_ = record.pc;
+    if (metadata_unsure_)
       metadata_skipped_ += committed_[found].rewritten;
-    } else if (committed_[found].rewritten) {
+    else if (committed_[found].rewritten)
       check_metadata(record, committed_[found].lookup);
-    }
+    // every block committed before the drop has had its record once nothing is pending
+    if (metadata_unsure_ && found + 1 == committed_.size()) metadata_unsure_ = false;
     record.misfetched = committed_[found].misfetched;
     for (size_t i = 0; i < found; i++) discarded_before_ += committed_[i].generation < generation_;
     generation = committed_[found].generation;

@@ -252,10 +252,9 @@ class LoopCheck {
   uint64_t misfetch_moved_ = 0;
   uint64_t metadata_checks_ = 0;
   uint64_t metadata_mismatches_ = 0;
-  // a training drop leaves a committed block without a record, so a later record of the same start may be
-  // matched to it; the metadata check waits for a record of another start, which realigns the order
+  // a training drop that names no block leaves a committed block without a record, so a later record of the
+  // same start may be matched to it; the metadata check then waits until no committed block is pending
   bool metadata_unsure_ = false;
-  uint64_t metadata_unsure_pc_ = 0;
   uint64_t metadata_skipped_ = 0;
   uint64_t drops_placed_ = 0;
   // the shortest delay from a commit to the take of its record, which is the delay to the queue
