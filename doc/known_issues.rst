@@ -58,7 +58,7 @@ not rows of the test list.
    * - ``make accuracy``, gain of the loop predictor in the design
      - The earlier figures (189.551 MPKI with the loop predictor against 188.506 without) compared runs that differ by more than LP_EN: a run with ``--lp-off`` writes CTRL at the start and restarts through a serializing commit, which moves every later prediction by a few cycles. In ``restart`` the design gives 23.820 MPKI without that restart and 22.577 with it (``--ctrl-rewrite``), against 22.625 with LP_EN cleared, so the loss of 1.2 MPKI there came from the restart. ``make accuracy`` now runs the design three times per program and takes the gain from the two runs that both restart. On the RTL of this change only 11 programs finished within the 600 s limit per run on the loaded machine (``loops``, ``calls``, ``rvc_dense``, ``straddle``, ``restart``, ``callret``, the three bandwidth kernels, ``hash_table``, ``bytecode``; shown with ``ACCURACY_TABLE_ONLY=1``). Over them the design gives 68.222 MPKI with LP_EN set and 67.461 with it cleared (a loss of 0.761), while the ahead model gains 1.440 (68.840 against 70.280) and the reference 2.398 (66.183 against 68.581). The design's plain run gives 68.607 against the reference's 66.183 (ratio 1.037). The loss is in the conditional predictor's own directions, not in the overrides: with the loop check, ``loops`` uses 2,559 overrides and ``rvc_dense`` 1,113, none wrong, while the trained slots that the conditional predictor itself got wrong rise from 225 to 237 and from 29 to 33. Where the design's conditional predictor loses when loop exits stop redirecting was not found. The other 6 programs and the runs with ``ACCURACY_RTL_OPTIONS=--lp-off`` were not measured on this change, so the accuracy target was not checked over the program set.
    * - ``make lp-gain-shares`` with ``LP_SHARE_OPTIONS=--loop-misfetch-lookup 0`` on the RTL of commit ``aef8647``
-     - ``make accuracy`` gives the design a gain of 1.275 MPKI from the loop predictor (187.434 with LP_EN set against 188.709 cleared), while the ahead model gains 2.147 and the reference 2.966. The ahead model's gain comes from four programs (``loops`` 1.113, ``loop_counts`` 0.577, ``restart`` 0.335, ``tokenizer`` 0.219, each within its own run), and the others sum to -0.095. Over these four the design's run with the loop check, compared branch by branch with the ahead model on the same trace, gains 1.146 MPKI where the model gains 2.244. Of the difference of 1.097 MPKI, 1.158 come from branches whose entry was out of sync because a misfetched block of the same branch had trained it (0.875 in ``loops``, 0.239 in ``restart``), 0.252 from branches that their block's lookup did not see (a block predicted with another block's decode information or none, which predecode then corrected), 0.106 from entries not yet confident, and 0.019 from overrides in the other direction, which is the share of wrong-path updates and repairs. Against these the design gains 0.318 more where both override, because its conditional predictor is wrong more often there, and 0.109 from overrides that the model does not make. Every run agreed with the loop model in every lookup and count, so the loss follows from the rule that a branch run in a misfetched block takes its entry out of sync, not from a fault of the design against the specification. The runs of ``make accuracy`` with LP_EN set and cleared, repeated for these four programs, gain 0.318 (``loops``), 0.048 (``restart``), 0.531 (``loop_counts``) and 0.917 (``tokenizer``), 1.814 in all, so the other thirteen programs lose 0.539 between the two runs where the ahead model loses 0.095. The two runs differ in more than the overrides, because the conditional predictor trains and allocates along a different path in each (``tokenizer`` gains 0.917 between them and 0.179 within the run with LP_EN set), so the branch by branch comparison within one run is the measure of the loop predictor itself.
+     - ``make accuracy`` gives the design a gain of 1.275 MPKI from the loop predictor (187.434 with LP_EN set against 188.709 cleared), while the ahead model gains 2.147 and the reference 2.966. The ahead model's gain comes from four programs (``loops`` 1.113, ``loop_counts`` 0.577, ``restart`` 0.335, ``tokenizer`` 0.219, each within its own run), and the others sum to -0.095. Over these four the design's run with the loop check, compared branch by branch with the ahead model on the same trace, gains 1.146 MPKI where the model gains 2.244. Of the difference of 1.097 MPKI, 1.158 come from branches whose entry was out of sync because a misfetched block of the same branch had trained it (0.875 in ``loops``, 0.239 in ``restart``), 0.252 from branches that their block's lookup did not see (a block predicted with another block's decode information or none, which predecode then corrected), 0.106 from entries not yet confident, and 0.019 from overrides in the other direction, which is the share of wrong-path updates and repairs. Against these the design gains 0.318 more where both override, because its conditional predictor is wrong more often there, and 0.109 from overrides that the model does not make. Every run agreed with the loop model in every lookup and count, so the loss follows from the rule that a branch run in a misfetched block takes its entry out of sync, not from a fault of the design against the specification. The runs of ``make accuracy`` with LP_EN set and cleared, repeated for these four programs, gain 0.318 (``loops``), 0.048 (``restart``), 0.531 (``loop_counts``) and 0.917 (``tokenizer``), 1.814 in all, so the other thirteen programs lose 0.539 between the two runs where the ahead model loses 0.095. The two runs differ in more than the overrides, because the conditional predictor trains and allocates along a different path in each (``tokenizer`` gains 0.917 between them and 0.179 within the run with LP_EN set), so the branch by branch comparison within one run is the measure of the loop predictor itself. With the misfetch lookups of commit ``873a034`` (a misfetch counts, and overrides, the branches that its block's lookup missed) no branch of the four programs is lost to an entry out of sync or to a missed lookup any more, and the design's run gains 3.458 MPKI within itself against the ahead model's 2.244 (``loops`` 2.226 against 1.113). The runs with LP_EN set and cleared gain 2.863 (``loops``), 0.287 (``restart``), 0.572 (``loop_counts``) and 0.243 (``tokenizer``), 3.965 in all, against 1.814 before. Most of the design's lead over the ahead model is on branches where the model makes no override or where the design's conditional predictor is wrong and the model's is right (0.626 and 0.477 MPKI, nearly all in ``loops``), and its source was not split further. ``make accuracy`` was not run over the whole program set on that RTL.
    * - ``lp_replace_owner_change_no_reads`` on an early integration of the loop predictor
      - LOOP_OVERRIDES read 0x28ff at the end while the status outputs pulsed 0x2900 times. A read returned the count before the slots of its own access cycle, while the testbench compares the final read with its count after that cycle, so a record taken in the read's access cycle showed as a lost count. A read now includes the slots of its own access cycle (``unit-cfg`` checks it at every random read). The event was not reproduced at the top level. ``lp_status_timed`` commits single blocks so that records are taken in the access cycle of reads and clears of both registers (20 of each kind) and passes on the RTL of commit ``aef8647``.
    * - Loops of more than 4,095 iterations
