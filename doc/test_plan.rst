@@ -270,28 +270,30 @@ update in the cycle of a turn uses the old direction. A slot's corrected directi
 that final selection lacked. A block that is redirected while it is still in final selection
 (``gm_iag_idx_q`` names it) is corrected without a restore. The counts and valid bits
 (``gm_lp_snap_p0``, ``gm_lp_valid_q``) are compared in the two cycles after every redirect,
-refetches included.
-
-The predecoded block starts at the halfword before its start when the program's own path has a
-32-bit instruction there, and at its start when the path has an instruction at the start. Only a
-block that the path never reaches takes the straddle bit of the predicted decode information.
-At a misfetch the model also looks up each slot of the predecoded block that holds a conditional
-branch at an offset that no hit slot used, with the block's owner and the entries as they stand
-before that cycle's training, and corrects an entry found from its restored count. It then
-rewrites the block's metadata as the specification does (a hit slot follows its branch to the
-other slot with its override cleared, a found entry takes an empty slot, and a hit slot whose
-branch is gone keeps its own slot only when nothing took it), and later corrections of the block
-use the rewritten metadata. The training record of every misfetched block must carry that
-metadata: hit, way, offset, allocation number and override, and the count seen of a synced entry. A
-record dropped by a full training queue (``gm_ghm_trn_drop``) is charged to the block committed the
-shortest commit-to-take delay before the drop, which is then taken out of the commit order. Should
-no such block be found, the metadata check waits until every block committed so far has had its
-record.
-A found entry whose slot direction came from an override of another branch is left unchecked, as
-the corrected hit slots are. With ``--loop-misfetch-lookup 0`` the model corrects only the hit
-slots at a misfetch, which is the rule of the RTL before misfetch lookups were specified. The count of an entry that is not yet synced is not compared, in these checks
+refetches included. The count of an entry that is not yet synced is not compared, in these checks
 and in the lookup metadata, because it reaches no prediction and is zeroed at the branch's next
 exit before the entry can sync.
+
+At a misfetch the model also looks up each slot of the predecoded block that holds a conditional
+branch at an offset that no hit slot used, with the block's owner and the entries as they stand
+before that cycle's training. An entry found that is confident, synced and below 4,095 overrides
+the slot for the corrected block, and the corrected path follows it. The entry found is then
+corrected from its restored count. The model rewrites the block's metadata as the specification
+does (a hit slot follows its branch to the other slot with its override cleared, a found entry
+takes an empty slot with its override, and a hit slot whose branch is gone keeps its own slot only
+when nothing took it), and later corrections of the block use the rewritten metadata. A found
+entry whose slot direction came from an override of another branch is left unchecked, as the
+corrected hit slots are. The predecoded block starts at the halfword before its start when the
+program's own path has a 32-bit instruction there, and at its start when the path has an
+instruction at the start. Only a block that the path never reaches takes the straddle bit of the
+predicted decode information. With ``--loop-misfetch-lookup 0`` the model corrects only the hit
+slots at a misfetch, which is the rule of the RTL before misfetch lookups were specified.
+
+The training record of every misfetched block must carry the rewritten metadata: hit, way, offset,
+allocation number and override, and the count seen of a synced entry. A record dropped by a full
+training queue (``gm_ghm_trn_drop``) is charged to the block committed the shortest
+commit-to-take delay before the drop, which is then taken out of the commit order. Should no such
+block be found, the metadata check waits until every block committed so far has had its record.
 
 Training records are applied by the model's own rules, one cycle after ``gm_lp`` takes them
 (``--loop-train-delay``), which is the design's latency and is not fixed by the specification.
