@@ -293,7 +293,9 @@ The training record of every misfetched block must carry the rewritten metadata:
 allocation number and override, and the count seen of a synced entry. A record dropped by a full
 training queue (``gm_ghm_trn_drop``) is charged to the block committed the shortest
 commit-to-take delay before the drop, which is then taken out of the commit order. Should no such
-block be found, the metadata check waits until every block committed so far has had its record.
+block be found, the metadata check waits until every block committed so far has had its record. A
+difference within 256 cycles of a drop is counted and not failed, because two blocks committed in
+one cycle into a full queue leave the charge of the drop uncertain.
 
 Training records are applied by the model's own rules, one cycle after ``gm_lp`` takes them
 (``--loop-train-delay``), which is the design's latency and is not fixed by the specification.

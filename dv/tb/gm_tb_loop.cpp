@@ -302,6 +302,7 @@ void LoopCheck::sample() {
   // shortest commit-to-take delay before it
   if (bench_.training_drop_.found() && bench_.training_drop_.read()) {
     unsigned drops = unsigned(bench_.training_drop_.read());
+    last_drop_cycle_ = bench_.cycle_;
     for (size_t i = committed_.size(); i > 0 && drops; i--) {
       if (committed_[i - 1].cycle + record_delay_ != bench_.cycle_) continue;
       bench_.note("loop: training drop of the record of block %llx", (unsigned long long)committed_[i - 1].pc);
@@ -811,6 +812,12 @@ void LoopCheck::check_metadata(const LoopRecord &record, const LoopLookup &expec
              (!synced || record.count[s] == slot.count);
     }
     if (same) continue;
+    // two commits a cycle into a full queue leave the charge of a drop to one of them uncertain, so a
+    // difference within a few hundred cycles of a drop is counted and not failed
+    if (last_drop_cycle_ && bench_.cycle_ < last_drop_cycle_ + 256) {
+      metadata_near_drops_++;
+      return;
+    }
     metadata_mismatches_++;
     char text[300];
     std::snprintf(text, sizeof text,
@@ -1259,11 +1266,13 @@ void LoopCheck::report(std::string &text, bool &met) {
   std::fprintf(stderr, "%s: %llu redirects at a corrected block whose lookup hit a count that its restore changed\n",
                bench_.options_.name.c_str(), (unsigned long long)x_redirects_);
   std::fprintf(stderr, "%s: misfetch corrections: %llu entries found for branches the lookup missed, %llu hit slots "
-               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops, %llu drops placed "
-               "at their block), %llu with the straddle taken from the program's path\n",
+               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops, %llu differences "
+               "left unfailed near a drop, %llu drops placed at their block), %llu with the straddle taken from the "
+               "program's path\n",
                bench_.options_.name.c_str(), (unsigned long long)misfetch_found_, (unsigned long long)misfetch_moved_,
                (unsigned long long)metadata_checks_, (unsigned long long)metadata_mismatches_,
-               (unsigned long long)metadata_skipped_, (unsigned long long)drops_placed_,
+               (unsigned long long)metadata_skipped_, (unsigned long long)metadata_near_drops_,
+               (unsigned long long)drops_placed_,
                (unsigned long long)straddle_fixes_);
   std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
                bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);

@@ -257,6 +257,8 @@ class LoopCheck {
   bool metadata_unsure_ = false;
   uint64_t metadata_skipped_ = 0;
   uint64_t drops_placed_ = 0;
+  uint64_t last_drop_cycle_ = 0;
+  uint64_t metadata_near_drops_ = 0;
   // the shortest delay from a commit to the take of its record, which is the delay to the queue
   uint64_t record_delay_ = ~0ull;
   // instruction lengths on the program's path, and misfetched blocks whose straddle they decided
