@@ -130,6 +130,14 @@ later fixes, and that pass ran seed 7101 in full and 4 runs of seed 7102 (49 of 
      - 49
      - 39
      - ``lp_diff_start`` and its FTQ twins and ``lp_refetch_mid_loop`` with seed 7101: loop branch 0x8000005a is never overridden at any of its 12 exits and all are mispredicted, 4 after the warm-up of 8, with 3 allocations and no lookup or count difference from the model, so the specified predictor does not learn the loop. ``lp_partition_owners`` and its FTQ twins with seed 7101: 20 of 28 exits of 0x80000086 mispredicted, 6 after the warm-up of 16, 8 overridden and none wrong, 3 allocations. ``lp_replace_queued`` and its FTQ twins with seed 7101: the row's own events never happen (no record of a replaced entry, no allocation with the branch in flight), because an allocation is now made only for a branch without an entry. All ten are rows of the failing list. ``lp_counted_on_large`` passes with seed 7102
+   * - loop predictor, commit ``aef8647``, seeds 7101 to 7103 and 40 runs of seed 7104, stopped
+     - 178
+     - 133
+     - The rule now gives 46 rows, because ``lp_smc_moved`` was added after the count of 45. The ten rows of the failing list above and ``lp_redirect_young`` fail at every seed with their known causes and no lookup or count difference from the loop model, except ``lp_redirect_young`` with seed 7104, which passes. ``lp_replace_owner_change_no_reads`` with seed 7101: the owner check of ``--owners`` failed in cycle 120291 on the program's final jump at 0x800000a6, predicted to itself for priv 0 and CTX 5 on a squashed path that a return mispredicted to 0x80000092 led to. The jump is the last step of the trace and was not yet committed, and how the entry of block 0x80000092 got that target for this owner was not traced. ``lp_apb_changes`` with seed 7102 reached the limit of 1,200 s on the loaded machine and passes in 486 s when run again alone
+   * - the failing loop rows on the RTL with misfetch lookups (commit ``040010d``), seeds 7101 to 7103 and the listed seeds
+     - 52
+     - 39
+     - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``, ``lp_partition_owners`` and its FTQ twins, ``lp_redirect_young`` and its FTQ twins, ``lp_shared_owners`` and ``lp_apb_changes`` (seed 7102) pass, with every lookup and count check equal to the loop model. ``lp_replace_queued`` and its FTQ twins fail at every seed because no record reaches an entry replaced while the record's block was in flight (``replaced_record``), with 8 allocations, 5 of them with the branch in flight, and ``lp_replace_owner_change_no_reads`` with seed 7101 fails the owner check as on commit ``aef8647``
 
 No pass found a mismatch of the committed stream, a lost or repeated block, a history,
 pointer, stack-top or loop-count mismatch, a hang or an assertion. Every run of the two loop
