@@ -60,7 +60,7 @@ not rows of the test list.
    * - ``make lp-gain-shares`` with ``LP_SHARE_OPTIONS=--loop-misfetch-lookup 0`` on the RTL of commit ``aef8647``
      - ``make accuracy`` gives the design a gain of 1.275 MPKI from the loop predictor (187.434 with LP_EN set against 188.709 cleared), while the ahead model gains 2.147 and the reference 2.966. The ahead model's gain comes from four programs (``loops`` 1.113, ``loop_counts`` 0.577, ``restart`` 0.335, ``tokenizer`` 0.219, each within its own run), and the others sum to -0.095. Over these four the design's run with the loop check, compared branch by branch with the ahead model on the same trace, gains 1.146 MPKI where the model gains 2.244. Of the difference of 1.097 MPKI, 1.158 come from branches whose entry was out of sync because a misfetched block of the same branch had trained it (0.875 in ``loops``, 0.239 in ``restart``), 0.252 from branches that their block's lookup did not see (a block predicted with another block's decode information or none, which predecode then corrected), 0.106 from entries not yet confident, and 0.019 from overrides in the other direction, which is the share of wrong-path updates and repairs. Against these the design gains 0.318 more where both override, because its conditional predictor is wrong more often there, and 0.109 from overrides that the model does not make. Every run agreed with the loop model in every lookup and count, so the loss follows from the rule that a branch run in a misfetched block takes its entry out of sync, not from a fault of the design against the specification. The runs of ``make accuracy`` with LP_EN set and cleared, repeated for these four programs, gain 0.318 (``loops``), 0.048 (``restart``), 0.531 (``loop_counts``) and 0.917 (``tokenizer``), 1.814 in all, so the other thirteen programs lose 0.539 between the two runs where the ahead model loses 0.095. The two runs differ in more than the overrides, because the conditional predictor trains and allocates along a different path in each (``tokenizer`` gains 0.917 between them and 0.179 within the run with LP_EN set), so the branch by branch comparison within one run is the measure of the loop predictor itself. With the misfetch lookups of commit ``873a034`` (a misfetch counts, and overrides, the branches that its block's lookup missed) no branch of the four programs is lost to an entry out of sync or to a missed lookup any more, and the design's run gains 3.458 MPKI within itself against the ahead model's 2.244 (``loops`` 2.226 against 1.113). The runs with LP_EN set and cleared gain 2.863 (``loops``), 0.287 (``restart``), 0.572 (``loop_counts``) and 0.243 (``tokenizer``), 3.965 in all, against 1.814 before. Most of the design's lead over the ahead model is on branches where the model makes no override or where the design's conditional predictor is wrong and the model's is right (0.626 and 0.477 MPKI, nearly all in ``loops``), and its source was not split further. ``make accuracy`` was not run over the whole program set on that RTL.
    * - ``lp_replace_owner_change_no_reads`` on an early integration of the loop predictor
-     - LOOP_OVERRIDES read 0x28ff at the end while the status outputs pulsed 0x2900 times. A read returned the count before the slots of its own access cycle, while the testbench compares the final read with its count after that cycle, so a record taken in the read's access cycle showed as a lost count. A read now includes the slots of its own access cycle (``unit-cfg`` checks it at every random read). The event was not reproduced at the top level. ``lp_status_timed`` commits single blocks so that records are taken in the access cycle of reads and clears of both registers (20 of each kind) and passes on the RTL of commit ``aef8647``.
+     - LOOP_OVERRIDES read 0x28ff at the end while the status outputs pulsed 0x2900 times. A read returned the count before the slots of its own access cycle, while the testbench compares the final read with its count after that cycle, so a record taken in the read's access cycle showed as a lost count. A read now includes the slots of its own access cycle (``unit-cfg`` checks it at every random read). The event was not reproduced at the top level. ``lp_status_timed`` and ``lp_status_timed_small`` commit single blocks so that records are taken in the access cycle of reads and clears of both registers (20 of each kind) and pass on the RTL of commit ``aef8647``.
    * - Loops of more than 4,095 iterations
      - The speculative count saturates at 4,095 and a saturated entry is never confident, so such a loop is never overridden.
    * - Loop branches in blocks that final selection takes without their decode information
@@ -130,9 +130,9 @@ later fixes, and that pass ran seed 7101 in full and 4 runs of seed 7102 (49 of 
      - 49
      - 39
      - ``lp_diff_start`` and its FTQ twins and ``lp_refetch_mid_loop`` with seed 7101: loop branch 0x8000005a is never overridden at any of its 12 exits and all are mispredicted, 4 after the warm-up of 8, with 3 allocations and no lookup or count difference from the model, so the specified predictor does not learn the loop. ``lp_partition_owners`` and its FTQ twins with seed 7101: 20 of 28 exits of 0x80000086 mispredicted, 6 after the warm-up of 16, 8 overridden and none wrong, 3 allocations. ``lp_replace_queued`` and its FTQ twins with seed 7101: the row's own events never happen (no record of a replaced entry, no allocation with the branch in flight), because an allocation is now made only for a branch without an entry. All ten are rows of the failing list. ``lp_counted_on_large`` passes with seed 7102
-   * - loop predictor, commit ``aef8647``, seeds 7101 to 7103 and 40 runs of seed 7104, stopped
-     - 178
-     - 133
+   * - loop predictor, commit ``aef8647``, seeds 7101 to 7105 and 6 runs of seed 7106, stopped
+     - 236
+     - 180
      - The rule now gives 46 rows, because ``lp_smc_moved`` was added after the count of 45. The ten rows of the failing list above and ``lp_redirect_young`` fail at every seed with their known causes and no lookup or count difference from the loop model, except ``lp_redirect_young`` with seed 7104, which passes. ``lp_replace_owner_change_no_reads`` with seed 7101: the owner check of ``--owners`` failed in cycle 120291 on the program's final jump at 0x800000a6, predicted to itself for priv 0 and CTX 5 on a squashed path that a return mispredicted to 0x80000092 led to. The jump is the last step of the trace and was not yet committed, and how the entry of block 0x80000092 got that target for this owner was not traced. ``lp_apb_changes`` with seed 7102 reached the limit of 1,200 s on the loaded machine and passes in 486 s when run again alone
    * - the failing loop rows on the RTL with misfetch lookups (commit ``040010d``), seeds 7101 to 7103 and the listed seeds
      - 52
