@@ -284,6 +284,29 @@ refetches included. The count of an entry that is not yet synced is not compared
 and in the lookup metadata, because it reaches no prediction and is zeroed at the branch's next
 exit before the entry can sync.
 
+At a misfetch the model also looks up each slot of the predecoded block that holds a conditional
+branch at an offset that no hit slot used, with the block's owner and the entries as they stand
+before that cycle's training. An entry found that is confident, synced and below 4,095 overrides
+the slot for the corrected block, and the corrected path follows it. The entry found is then
+corrected from its restored count. The model rewrites the block's metadata as the specification
+does (a hit slot follows its branch to the other slot with its override cleared, a found entry
+takes an empty slot with its override, and a hit slot whose branch is gone keeps its own slot only
+when nothing took it), and later corrections of the block use the rewritten metadata. A found
+entry whose slot direction came from an override of another branch is left unchecked, as the
+corrected hit slots are. The predecoded block starts at the halfword before its start when the
+program's own path has a 32-bit instruction there, and at its start when the path has an
+instruction at the start. Only a block that the path never reaches takes the straddle bit of the
+predicted decode information. With ``--loop-misfetch-lookup 0`` the model corrects only the hit
+slots at a misfetch, which is the rule of the RTL before misfetch lookups were specified.
+
+The training record of every misfetched block must carry the rewritten metadata: hit, way, offset,
+allocation number and override, and the count seen of a synced entry. A record dropped by a full
+training queue (``gm_ghm_trn_drop``) is charged to the block committed the shortest
+commit-to-take delay before the drop, which is then taken out of the commit order. Should no such
+block be found, the metadata check waits until every block committed so far has had its record. A
+difference within 256 cycles of a drop is counted and not failed, because two blocks committed in
+one cycle into a full queue leave the charge of the drop uncertain.
+
 Training records are applied by the model's own rules, one cycle after ``gm_lp`` takes them
 (``--loop-train-delay``), which is the design's latency and is not fixed by the specification.
 Records committed before a flush are told apart by their place in the commit order, records still
@@ -299,6 +322,13 @@ A row that runs with ``--loop-exits N`` fails on a loop exit mispredicted after 
 its branch and on any loop branch mispredicted while the model used the override. Each row prints
 the mispredicts per loop exit, with LP_EN set and, in the ``_off`` twin, with LP_EN cleared. A
 row that names an event with ``--loop-need`` fails when the event never happened.
+``--loop-dump FILE`` writes one line for every conditional branch delivered on the committed path:
+its trace step, the conditional predictor's direction at the lookup, the delivered and the
+resolved direction, and the lookup behind the prediction (slot found, hit, override, synced,
+confidence, count and trip, and whether the entry last left sync at a misfetched block), for the
+gain study of ``make lp-gain-shares``. That target runs the ahead model with the same dump
+(``--step-dump``) and charges every branch whose gain from the loop predictor differs between the
+model and the design to the cause that the design's lookup shows.
 
 .. list-table::
    :header-rows: 1
@@ -454,6 +484,19 @@ a pulse in their own access cycle and as many in the cycle before. For a failing
 also prints every pair of fixed delays, from a pulse to the read and to the clear, that would explain
 all the reads. The status rows do not run ``--loop-check``, whose reads expect the totals since
 reset. The saturation at 0xFFFFFFFF is not reached by any row.
+
+With ``--lp-status-timed N`` the accesses are placed on the cycle of an increment instead. The
+testbench holds the commit port until ``gm_lp`` has taken every record and the bus is idle, then
+commits the oldest block alone, and queues the access so that its access cycle is the cycle in which
+``gm_lp`` takes that block's record. The delay from the commit to the take is learned from the
+first such commit and again from any commit whose record is taken at another cycle. A block is
+chosen by what its stand showed at ``gm_lp``: an override that its exit reaches for accesses to
+LOOP_OVERRIDES, and such a slot that the back end then resolved as a mispredict for LOOP_WRONG. The
+four kinds (read and clear of each register) take turns, and every clear is followed by a read.
+Every read is compared exactly with the rule above. The row fails unless N accesses of each kind
+met an increment of their register in their access cycle. It also counts the reads that a counter
+would get wrong if it lost the increment of a read's own cycle or of a clear's own cycle, and fails
+if either count is zero.
 
 With ``--lp-gain`` the testbench runs the row's program and then each program named, every one
 from a reset, once with LP_EN set and once with it cleared. It counts the mispredicts of

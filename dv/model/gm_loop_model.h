@@ -24,6 +24,8 @@ struct LoopEntry {
   bool synced = false;
   unsigned count = 0;
   unsigned allocation = 0;
+  // why the entry last left sync, for the gain study: 0 never synced, 1 a misfetched block, 2 any other block
+  unsigned desync_cause = 0;
 };
 
 // one slot of a lookup, as the model saw it
@@ -39,6 +41,11 @@ struct LoopSlot {
   bool override_used = false;
   bool direction = false;
   bool continue_taken = false;
+  // entry state behind the override decision
+  bool synced = false;
+  unsigned confidence = 0;
+  unsigned trip = 0;
+  unsigned desync_cause = 0;
 };
 
 struct LoopLookup {
@@ -54,10 +61,19 @@ struct LoopFix {
   bool taken[2] = {false, false};
 };
 
+// the slots of a misfetched block's corrected decode information, with the corrected path through them
+struct LoopCorrected {
+  bool conditional[2] = {false, false};
+  unsigned offset[2] = {0, 0};
+  bool reach[2] = {false, false};
+  bool taken[2] = {false, false};
+};
+
 // what training needs from one record
 struct LoopRecord {
   uint64_t pc = 0;
   unsigned owner = 0;
+  bool misfetched = false;
   bool conditional[2] = {false, false};
   unsigned offset[2] = {0, 0};
   bool resolved[2] = {false, false};
@@ -112,6 +128,13 @@ class LoopModel {
   void advance(const LoopLookup &lookup, const bool reach[2], const bool taken[2], bool partition = false);
   // returns the entries whose count the correction wrote
   unsigned correct(const LoopLookup &lookup, const LoopFix &fix, bool partition);
+  // A misfetch looks up each corrected conditional slot whose offset no hit slot used, corrects the
+  // entries found from their present counts, and gives the block's rewritten metadata. Found entries
+  // whose slot direction is not known are returned in unsure and left as they are.
+  LoopLookup misfetch(const LoopLookup &lookup, const LoopCorrected &corrected, const bool known[2], bool enabled,
+                      bool partition, uint64_t &unsure);
+  // the misfetch lookup of one corrected slot, with the override it gives the corrected block
+  LoopSlot find(const LoopLookup &lookup, unsigned offset, bool enabled, bool partition) const;
   LoopTraining train(const LoopRecord &record, bool enabled, bool partition);
 
   // the corrected path of a block through a mispredicted instruction at the offset, or up to a

@@ -158,6 +158,11 @@ struct Options {
   unsigned return_mispredict_x = 0;
   unsigned min_both_ways = 0;
   unsigned lp_status = 0;
+  unsigned lp_status_timed = 0;
+  // every committed-path conditional branch with its loop lookup, one line each
+  std::string loop_dump;
+  // cleared, a misfetch corrects only the block's hit slots, as before misfetch lookups were specified
+  bool loop_misfetch_lookup = true;
   std::vector<std::string> lp_gain;
 };
 
@@ -656,6 +661,8 @@ class Testbench {
   uint64_t last_lane_cycle_ = 0;
   Lane last_lane_;
   bool hold_commits_ = false;
+  // blocks that may still commit, or no limit when negative
+  int commit_limit_ = -1;
   bool hold_resolves_ = false;
   Request queued_;
   std::vector<ArchBlock> arch_blocks_;

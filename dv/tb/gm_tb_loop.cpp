@@ -238,6 +238,13 @@ bool LoopCheck::probes() {
       ok = false;
     }
   }
+  if (!bench_.options_.loop_dump.empty()) {
+    dump_ = std::fopen(bench_.options_.loop_dump.c_str(), "w");
+    if (!dump_) {
+      fail("cannot write " + bench_.options_.loop_dump);
+      ok = false;
+    }
+  }
   ready_ = ok;
   return ok;
 }
@@ -291,6 +298,20 @@ void LoopCheck::sample() {
   p.predicted_way = unsigned(bench_.predicted_way_.read() & 1);
   p.cbp_taken = unsigned(bench_.iag_directions_.read());
   sampled_ = true;
+  // gm_lp takes a record in the cycle it reaches an empty queue, so a drop names the blocks committed the
+  // shortest commit-to-take delay before it
+  if (bench_.training_drop_.found() && bench_.training_drop_.read()) {
+    unsigned drops = unsigned(bench_.training_drop_.read());
+    last_drop_cycle_ = bench_.cycle_;
+    for (size_t i = committed_.size(); i > 0 && drops; i--) {
+      if (committed_[i - 1].cycle + record_delay_ != bench_.cycle_) continue;
+      bench_.note("loop: training drop of the record of block %llx", (unsigned long long)committed_[i - 1].pc);
+      committed_.erase(committed_.begin() + long(i - 1));
+      drops_placed_++;
+      drops--;
+    }
+    if (drops) metadata_unsure_ = true;
+  }
 
   // a configuration change may reach the lookup a cycle later than the port shows it
   if (have_before_ && (p.enabled != before_.enabled || p.partition != before_.partition || p.owner != before_.owner))
@@ -401,7 +422,8 @@ void LoopCheck::redirect(const LoopRedirect &redirect) {
 }
 
 // the slots of the block as predecode finds them in memory
-bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2]) {
+bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2], LoopCorrected &corrected,
+                             bool known_slot[2]) {
   struct Found {
     bool valid = false;
     bool conditional = false;
@@ -411,7 +433,20 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2])
   uint64_t limit = block_limit(start);
   bool no_bypass = bench_.ctrl_active_ & kCtrlPolicy;
   unsigned ctis = 0;
-  uint64_t pc = stand.lookup.straddle ? start - 2 : start;
+
+  // predecode carries the straddle from the block before, which the program's own path shows better than
+  // the predicted decode information
+  if (lengths_.empty())
+    for (const Step &step : bench_.steps_)
+      if (!step.trap) lengths_[step.pc] = insn_length(uint32_t(step.bits & 0xffff));
+  bool straddle = stand.lookup.straddle;
+  auto before = lengths_.find(start - 2);
+  if (before != lengths_.end() && before->second == 4)
+    straddle = true;
+  else if (lengths_.count(start))
+    straddle = false;
+  if (straddle != stand.lookup.straddle) straddle_fixes_++;
+  uint64_t pc = straddle ? start - 2 : start;
   while (pc + 2 <= limit) {
     Translation low = translate(bench_.image_, bench_.mode_, pc);
     if (!low.ok) return false;
@@ -441,7 +476,27 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2])
     bool same = slot.conditional && found[k].conditional && found[k].offset == slot.offset;
     known[k] = same || !(slot.hit && slot.override_used);
   }
-  bool first_taken = found[0].conditional && stand.direction[0];
+  // an entry found for a branch that the lookup missed overrides its corrected slot as a lookup would
+  bool direction[2] = {stand.direction[0], stand.direction[1]};
+  for (unsigned k = 0; k < 2 && bench_.options_.loop_misfetch_lookup; k++) {
+    if (!found[k].conditional) continue;
+    bool used = false;
+    for (unsigned s = 0; s < 2; s++)
+      used = used || (stand.lookup.slot[s].hit && stand.lookup.slot[s].offset == found[k].offset);
+    if (used) continue;
+    LoopSlot entry = model_.find(stand.lookup, found[k].offset, now_.enabled, now_.partition);
+    if (!entry.hit || !entry.override_used) continue;
+    direction[k] = entry.direction;
+    known[k] = true;
+  }
+  bool first_taken = found[0].conditional && direction[0];
+  for (unsigned k = 0; k < 2; k++) {
+    corrected.conditional[k] = found[k].conditional;
+    corrected.offset[k] = found[k].offset;
+    corrected.reach[k] = k == 0 || !first_taken;
+    corrected.taken[k] = direction[k];
+    known_slot[k] = known[k] && (k == 0 || !found[0].conditional || known[0]);
+  }
   for (unsigned s = 0; s < 2; s++) {
     const LoopSlot &slot = stand.lookup.slot[s];
     int at = -1;
@@ -452,7 +507,7 @@ bool LoopCheck::misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2])
     if (at < 0) continue;
     if (slot.hit && (!known[at] || (at == 1 && !known[0]))) return false;
     fix.reach[s] = at == 0 || !first_taken;
-    fix.taken[s] = stand.direction[at];
+    fix.taken[s] = direction[at];
   }
   return true;
 }
@@ -532,21 +587,42 @@ void LoopCheck::apply_redirect() {
                 (unsigned long long)stand.sequence, (unsigned long long)stand.cycle, squashed.c_str());
   }
 
+  if (redirect.kind == LoopRedirect::misfetch) stand.misfetched = true;
   LoopFix fix;
   bool moved_gone[2] = {false, false};
+  LoopCorrected corrected;
+  bool known[2] = {true, true};
   if (redirect.kind == LoopRedirect::misfetch) {
     LoopStand probe = stand;
     probe.lookup = lookup;
     probe.direction[0] = taken[0];
     probe.direction[1] = taken[1];
-    if (!misfetch_fix(probe, fix, moved_gone)) {
+    bool sure = misfetch_fix(probe, fix, moved_gone, corrected, known);
+    if (!bench_.options_.loop_misfetch_lookup) {
+      if (!sure) {
+        for (unsigned s = 0; s < 2; s++)
+          if (lookup.slot[s].hit) uncertain_ |= 1ull << (lookup.slot[s].set * kLoopWays + lookup.slot[s].way);
+        uncertain_events_++;
+        return;
+      }
+      for (unsigned s = 0; s < 2; s++)
+        if (moved_gone[s]) stand.gone[s] = true;
+    } else if (!sure) {
       for (unsigned s = 0; s < 2; s++)
         if (lookup.slot[s].hit) uncertain_ |= 1ull << (lookup.slot[s].set * kLoopWays + lookup.slot[s].way);
       uncertain_events_++;
+      // the branches the lookup missed are still looked up, and the metadata rewritten
+      bool none[2] = {false, false};
+      uint64_t unsure = 0;
+      LoopLookup rewritten = model_.misfetch(lookup, corrected, none, now_.enabled, now_.partition, unsure);
+      uncertain_ |= unsure;
+      if (!in_selection) {
+        stand.lookup = rewritten;
+        stand.rewritten = true;
+        for (unsigned s = 0; s < 2; s++) stand.gone[s] = rewritten.slot[s].hit && moved_gone[s];
+      }
       return;
     }
-    for (unsigned s = 0; s < 2; s++)
-      if (moved_gone[s]) stand.gone[s] = true;
   } else {
     bool none[2] = {false, false};
     fix = LoopModel::redirect_fix(lookup, taken, in_selection ? none : stand.gone,
@@ -563,6 +639,40 @@ void LoopCheck::apply_redirect() {
                 counts.c_str());
   }
   if (model_.correct(lookup, fix, now_.partition)) corrections_++;
+
+  // a misfetch also counts the branches its block's lookup missed, and rewrites the block's metadata
+  bool rewrote = false;
+  bool rewritten_gone[2] = {false, false};
+  if (redirect.kind == LoopRedirect::misfetch && bench_.options_.loop_misfetch_lookup) {
+    uint64_t unsure = 0;
+    LoopLookup rewritten = model_.misfetch(lookup, corrected, known, now_.enabled, now_.partition, unsure);
+    uncertain_ |= unsure;
+    if (unsure) uncertain_events_++;
+    for (unsigned t = 0; t < 2; t++) {
+      const LoopSlot &slot = rewritten.slot[t];
+      bool held = false;
+      for (unsigned k = 0; k < 2; k++) held = held || (corrected.conditional[k] && corrected.offset[k] == slot.offset);
+      rewritten_gone[t] = slot.hit && !held;
+      bool was_hit = false;
+      for (unsigned s = 0; s < 2; s++) was_hit = was_hit || (lookup.slot[s].hit && lookup.slot[s].offset == slot.offset);
+      if (slot.hit && held && !was_hit) misfetch_found_++;
+      if (slot.hit && held && was_hit && !(lookup.slot[t].hit && lookup.slot[t].offset == slot.offset)) misfetch_moved_++;
+    }
+    if (bench_.options_.verbose)
+      bench_.note("loop: misfetch of entry %u rewrites metadata hit %d%d offset %u/%u way %u/%u count %u/%u", m,
+                  rewritten.slot[0].hit, rewritten.slot[1].hit, rewritten.slot[0].offset, rewritten.slot[1].offset,
+                  rewritten.slot[0].way, rewritten.slot[1].way, rewritten.slot[0].count, rewritten.slot[1].count);
+    lookup = rewritten;
+    rewrote = true;
+    if (!in_selection) {
+      stand.lookup = rewritten;
+      stand.rewritten = true;
+      for (unsigned s = 0; s < 2; s++) {
+        stand.gone[s] = rewritten_gone[s];
+        if (corrected.conditional[s]) stand.direction[s] = corrected.taken[s];
+      }
+    }
+  }
   x_pending_ = !in_selection;
   held_x_pending_ = true;
 
@@ -578,14 +688,19 @@ void LoopCheck::apply_redirect() {
   if (in_selection) {
     bool gone[2] = {stand.stood && stand.gone[0], stand.stood && stand.gone[1]};
     if (redirect.kind == LoopRedirect::misfetch)
-      for (unsigned s = 0; s < 2; s++) gone[s] = moved_gone[s];
+      for (unsigned s = 0; s < 2; s++) gone[s] = rewrote ? rewritten_gone[s] : moved_gone[s];
     stand = LoopStand();
     stand.stood = true;
     stand.sequence = ++sequence_;
     stand.cycle = bench_.cycle_;
     stand.lookup = lookup;
+    stand.rewritten = rewrote;
+    stand.misfetched = redirect.kind == LoopRedirect::misfetch;
     for (unsigned s = 0; s < 2; s++) {
-      stand.taken[s] = stand.direction[s] = fix.reach[s] ? fix.taken[s] : taken[s];
+      // a misfetch leaves each slot position's direction, whichever branch the position now holds
+      bool moved = rewrote;
+      stand.taken[s] = stand.direction[s] =
+          moved ? (corrected.conditional[s] ? corrected.taken[s] : taken[s]) : fix.reach[s] ? fix.taken[s] : taken[s];
       stand.gone[s] = gone[s];
     }
     stand.counts = model_.counts();
@@ -643,6 +758,14 @@ void LoopCheck::train() {
   for (size_t i = 0; i < limit && found == limit; i++)
     if (committed_[i].pc == record.pc) found = i;
   if (found < limit) {
+    record_delay_ = std::min<uint64_t>(record_delay_, bench_.cycle_ - committed_[found].cycle);
+    if (metadata_unsure_)
+      metadata_skipped_ += committed_[found].rewritten;
+    else if (committed_[found].rewritten)
+      check_metadata(record, committed_[found].lookup);
+    // every block committed before the drop has had its record once nothing is pending
+    if (metadata_unsure_ && found + 1 == committed_.size()) metadata_unsure_ = false;
+    record.misfetched = committed_[found].misfetched;
     for (size_t i = 0; i < found; i++) discarded_before_ += committed_[i].generation < generation_;
     generation = committed_[found].generation;
     committed_.erase(committed_.begin(), committed_.begin() + long(found) + 1);
@@ -678,6 +801,43 @@ void LoopCheck::train() {
                   (unsigned long long)record.pc, stale ? " (from before a flush)" : "", now_.stat_override,
                   now_.stat_wrong, expect_override, expect_wrong);
     fail(text);
+  }
+}
+
+// the record of a misfetched block carries the metadata that the misfetch wrote
+void LoopCheck::check_metadata(const LoopRecord &record, const LoopLookup &expected) {
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = expected.slot[s];
+    if ((uncertain_ >> (slot.set * kLoopWays + slot.way)) & 1) return;
+  }
+  metadata_checks_++;
+  for (unsigned s = 0; s < 2; s++) {
+    const LoopSlot &slot = expected.slot[s];
+    bool same = record.hit[s] == slot.hit;
+    if (same && slot.hit) {
+      unsigned index = slot.set * kLoopWays + slot.way;
+      bool synced = model_.entry(index).synced && model_.entry(index).allocation == slot.allocation;
+      same = record.way[s] == slot.way && record.lookup_offset[s] == slot.offset &&
+             record.allocation[s] == slot.allocation && record.override_used[s] == slot.override_used &&
+             (!synced || record.count[s] == slot.count);
+    }
+    if (same) continue;
+    // two commits a cycle into a full queue leave the charge of a drop to one of them uncertain, so a
+    // difference within a few hundred cycles of a drop is counted and not failed
+    if (last_drop_cycle_ && bench_.cycle_ < last_drop_cycle_ + 256) {
+      metadata_near_drops_++;
+      return;
+    }
+    metadata_mismatches_++;
+    char text[300];
+    std::snprintf(text, sizeof text,
+                  "record of misfetched block %llx, slot %u: hit %d way %u offset %u allocation %u override %d count "
+                  "%u, the misfetch's metadata hit %d way %u offset %u allocation %u override %d count %u",
+                  (unsigned long long)record.pc, s, record.hit[s], record.way[s], record.lookup_offset[s],
+                  record.allocation[s], record.override_used[s], record.count[s], slot.hit, slot.way, slot.offset,
+                  slot.allocation, slot.override_used, slot.count);
+    fail(text);
+    return;
   }
 }
 
@@ -796,8 +956,10 @@ void LoopCheck::edge() {
   LoopLookup lookup = live;
   bool present = now_.block_valid || now_.advance;
   if (redirected) held_.valid = false;
+  unsigned held_cbp = now_.cbp_taken;
   if (present && held_.same(now_)) {
     lookup = held_.lookup;
+    held_cbp = held_.cbp;
     held_lookups_++;
   } else if (present) {
     held_ = Held();
@@ -810,6 +972,7 @@ void LoopCheck::edge() {
     held_.enabled = now_.enabled;
     held_.partition = now_.partition;
     held_.lookup = lookup;
+    held_.cbp = now_.cbp_taken;
   }
   if (now_.advance || !now_.block_valid) held_.valid = false;
 
@@ -879,6 +1042,7 @@ void LoopCheck::edge() {
     stand.lookup = lookup;
     stand.taken[0] = taken[0];
     stand.taken[1] = taken[1];
+    stand.cbp = held_cbp;
     for (unsigned s = 0; s < 2; s++) {
       const LoopSlot &slot = lookup.slot[s];
       stand.direction[s] = slot.hit && slot.override_used ? slot.direction : bool((now_.cbp_taken >> s) & 1);
@@ -948,7 +1112,14 @@ void LoopCheck::edge() {
 void LoopCheck::committed(unsigned ftq_idx) {
   if (!ready_) return;
   LoopStand &stand = stands_[ftq_idx % ftq_entries_];
-  committed_.push_back(Committed{stand.stood ? stand.lookup.pc : 0, generation_});
+  Committed block;
+  block.pc = stand.stood ? stand.lookup.pc : 0;
+  block.generation = generation_;
+  block.rewritten = stand.stood && stand.rewritten;
+  block.misfetched = stand.stood && stand.misfetched;
+  block.cycle = bench_.cycle_;
+  block.lookup = stand.lookup;
+  committed_.push_back(block);
   bench_.note("loop: committed entry %u of block %llx", ftq_idx, (unsigned long long)(stand.stood ? stand.lookup.pc : 0));
   // a redirect of the entry applied in the commit's cycle still needs its stand
   released_.push_back(ftq_idx % ftq_entries_);
@@ -961,7 +1132,8 @@ void LoopCheck::committed(unsigned ftq_idx) {
   while (committed_.size() > 4096) committed_.pop_front();
 }
 
-void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken) {
+void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken,
+                       size_t step) {
   if (!ready_) return;
   // the stand recorded under the lane's entry must be its block, which shows that gm_iag_alloc_idx names it
   const LoopStand &stand = stands_[lane.ftq_idx % ftq_entries_];
@@ -969,17 +1141,35 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
     stand_checks_++;
     stand_mismatches_ += stand.lookup.pc != ((lane.pc + length - 2 - 2 * lane.offset) & ((1ull << 56) - 1));
   }
-  if (displacement >= 0) return;
-  LoopBranch &branch = branches_[lane.pc];
-  bool wrong = predicted_taken != taken;
   // A block can be delivered while it still waits in final selection, before it stands, and its
   // entry's stand is then an older block's. Its prediction is that of its first lookup.
   uint64_t start = (lane.pc + length - 2 - 2 * lane.offset) & ((1ull << 56) - 1);
   const LoopLookup *looked = nullptr;
-  if (stand.stood && stand.lookup.pc == start)
+  unsigned cbp = 0;
+  if (stand.stood && stand.lookup.pc == start) {
     looked = &stand.lookup;
-  else if (held_.valid && held_.idx % ftq_entries_ == lane.ftq_idx % ftq_entries_ && held_.lookup.pc == start)
+    cbp = stand.cbp;
+  } else if (held_.valid && held_.idx % ftq_entries_ == lane.ftq_idx % ftq_entries_ && held_.lookup.pc == start) {
     looked = &held_.lookup;
+    cbp = held_.cbp;
+  }
+
+  // every branch on the committed path with the lookup behind its prediction, for the gain study
+  if (dump_) {
+    int at = -1;
+    for (unsigned s = 0; s < 2 && looked && at < 0; s++)
+      if (looked->slot[s].conditional && looked->slot[s].offset == lane.offset) at = int(s);
+    const LoopSlot *slot = at >= 0 ? &looked->slot[at] : nullptr;
+    std::fprintf(dump_, "%zu %d %d %d %d %d %d %d %u %u %u %u\n", step, slot ? int((cbp >> at) & 1) : -1,
+                 int(predicted_taken), int(taken), looked ? (slot ? 1 : 0) : -1, slot && slot->hit,
+                 slot && slot->hit && slot->override_used, slot && slot->hit && slot->synced,
+                 slot && slot->hit ? slot->confidence : 0u, slot && slot->hit ? slot->count : 0u,
+                 slot && slot->hit ? slot->trip : 0u, slot && slot->hit ? slot->desync_cause : 0u);
+  }
+
+  if (displacement >= 0) return;
+  LoopBranch &branch = branches_[lane.pc];
+  bool wrong = predicted_taken != taken;
   bool overridden = false;
   for (unsigned s = 0; s < 2 && looked; s++) {
     const LoopSlot &slot = looked->slot[s];
@@ -1035,6 +1225,10 @@ bool LoopCheck::finished() {
 }
 
 void LoopCheck::report(std::string &text, bool &met) {
+  if (dump_) {
+    std::fclose(dump_);
+    dump_ = nullptr;
+  }
   if (!ready_) {
     met = false;
     text += "; loop predictor not observed";
@@ -1097,6 +1291,15 @@ void LoopCheck::report(std::string &text, bool &met) {
                (unsigned long long)redirect_ages_[7]);
   std::fprintf(stderr, "%s: %llu redirects at a corrected block whose lookup hit a count that its restore changed\n",
                bench_.options_.name.c_str(), (unsigned long long)x_redirects_);
+  std::fprintf(stderr, "%s: misfetch corrections: %llu entries found for branches the lookup missed, %llu hit slots "
+               "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops, %llu differences "
+               "left unfailed near a drop, %llu drops placed at their block), %llu with the straddle taken from the "
+               "program's path\n",
+               bench_.options_.name.c_str(), (unsigned long long)misfetch_found_, (unsigned long long)misfetch_moved_,
+               (unsigned long long)metadata_checks_, (unsigned long long)metadata_mismatches_,
+               (unsigned long long)metadata_skipped_, (unsigned long long)metadata_near_drops_,
+               (unsigned long long)drops_placed_,
+               (unsigned long long)straddle_fixes_);
   std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
                bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",
@@ -1124,7 +1327,8 @@ void LoopCheck::report(std::string &text, bool &met) {
       {"replaced_record", replaced_records_}, {"restore", restores_}, {"selection_redirect", selection_redirects_},
       {"young_redirect", young_redirects_}, {"both_slots", both_slots_}, {"saturation", model_.saturations()},
       {"x_in_flight", x_redirects_}, {"tag_fix", other_way_overrides_}, {"both_ways", both_way_overrides_}, {"flush", flushes_}, {"stale_record", records_stale_},
-      {"confident", confident_}, {"disabled_record", records_disabled_}, {"discarded", discarded_before_}};
+      {"confident", confident_}, {"disabled_record", records_disabled_}, {"discarded", discarded_before_},
+      {"misfetch_found", misfetch_found_}, {"misfetch_moved", misfetch_moved_}};
   for (const std::string &need : bench_.options_.loop_need) {
     if ((need == "tag_fix" || need == "both_ways") && (!bench_.way_matches_.found() || !bench_.predicted_way_.found())) {
       fail("event " + need + " needs " + bench_.way_matches_.path() + " and " + bench_.predicted_way_.path() +

@@ -3,6 +3,7 @@
 #include <deque>
 #include <map>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "gm_loop_model.h"
@@ -89,6 +90,11 @@ struct LoopStand {
   bool direction[2] = {false, false};
   bool gone[2] = {false, false};
   std::vector<unsigned> counts;
+  // the conditional predictor's directions at the lookup
+  unsigned cbp = 0;
+  // a misfetch rewrote the metadata, which the record must then carry
+  bool rewritten = false;
+  bool misfetched = false;
 };
 
 struct LoopRedirect {
@@ -117,7 +123,7 @@ class LoopCheck {
   void redirect(const LoopRedirect &redirect);
   void edge();
   void committed(unsigned ftq_idx);
-  void branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken);
+  void branch(const Lane &lane, unsigned length, int64_t displacement, bool predicted_taken, bool taken, size_t step);
   bool finished();
   void report(std::string &text, bool &met);
   // the last restore at the entry loaded a count of a synced entry other than the live one
@@ -131,7 +137,8 @@ class LoopCheck {
   LoopLookup lookup_now() const;
   void compare_lookup(const LoopLookup &lookup);
   void apply_redirect();
-  bool misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2]);
+  bool misfetch_fix(const LoopStand &stand, LoopFix &fix, bool gone[2], LoopCorrected &corrected, bool known[2]);
+  void check_metadata(const LoopRecord &record, const LoopLookup &expected);
   void train();
   void apply_training();
   bool counts_match(std::string &difference) const;
@@ -169,6 +176,7 @@ class LoopCheck {
     bool enabled = false;
     bool partition = false;
     LoopLookup lookup;
+    unsigned cbp = 0;
     bool same(const LoopPorts &p) const {
       return valid && idx == p.alloc_idx && pc == p.pc && dinfo_valid == p.dinfo_valid && dinfo == p.dinfo &&
              owner == p.owner && enabled == p.enabled && partition == p.partition;
@@ -192,6 +200,10 @@ class LoopCheck {
   struct Committed {
     uint64_t pc = 0;
     uint64_t generation = 0;
+    bool rewritten = false;
+    bool misfetched = false;
+    uint64_t cycle = 0;
+    LoopLookup lookup;
   };
   std::deque<Committed> committed_;
   uint64_t generation_ = 0;
@@ -245,7 +257,24 @@ class LoopCheck {
   uint64_t register_reads_ = 0;
   uint64_t discarded_before_ = 0;
   uint64_t stand_mismatches_ = 0;
+  uint64_t misfetch_found_ = 0;
+  uint64_t misfetch_moved_ = 0;
+  uint64_t metadata_checks_ = 0;
+  uint64_t metadata_mismatches_ = 0;
+  // a training drop that names no block leaves a committed block without a record, so a later record of the
+  // same start may be matched to it; the metadata check then waits until no committed block is pending
+  bool metadata_unsure_ = false;
+  uint64_t metadata_skipped_ = 0;
+  uint64_t drops_placed_ = 0;
+  uint64_t last_drop_cycle_ = 0;
+  uint64_t metadata_near_drops_ = 0;
+  // the shortest delay from a commit to the take of its record, which is the delay to the queue
+  uint64_t record_delay_ = ~0ull;
+  // instruction lengths on the program's path, and misfetched blocks whose straddle they decided
+  std::unordered_map<uint64_t, unsigned> lengths_;
+  uint64_t straddle_fixes_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
+  FILE *dump_ = nullptr;
 
   // end of run register reads
   unsigned final_state_ = 0;
