@@ -92,7 +92,7 @@ module gm_btb_sva (
 
   // entries passing the row and owner check into the middle stage
   // the rows on the port were read in the cycle before, so that cycle's owner is the one to match
-  wire gm_btb_take_p2 = gm_btb_adv && !gm_btb_cold && !gm_btb_restore && gm_btb_rd_vld_p2_q;
+  wire gm_btb_take_p2 = gm_btb_adv && !gm_btb_cold && gm_btb_rd_vld_p2_q;
 
   for (genvar half = 0; half < 2; half++) begin : g_part
     wire [GM_BTB_E_W-1:0] entry0 = gm_btb_flight0 ? gm_btb_row0_p2[(2+half)*GM_BTB_E_W+:GM_BTB_E_W] :

@@ -6,6 +6,7 @@ module gm_cbp_sva (
     input logic gm_cbp_cold,
     input logic gm_cbp_stall_p0,
     input logic [3:0] gm_cbp_valid_q,
+    input logic [3:0] gm_cbp_valid_e,
     input logic [1:0] gm_cbp_taken_p0,
     input logic gm_cbp_steal_q,
     input logic gm_ghm_trn_urgent,
@@ -28,14 +29,14 @@ module gm_cbp_sva (
   // environment
   a_no_adv_on_stall :
   assert property (gm_cbp_stall_p0 |-> !gm_iag_adv_p0);
-  a_no_adv_on_restore :
-  assert property (gm_iag_restore_p0 |-> !gm_iag_adv_p0);
+  c_adv_on_restore :
+  cover property (gm_iag_restore_p0 && gm_iag_adv_p0);
 
   // outputs
   a_taken_needs_valid :
-  assert property (!gm_cbp_valid_q[3] |-> gm_cbp_taken_p0 == 2'b00);
+  assert property (!gm_cbp_valid_e[3] |-> gm_cbp_taken_p0 == 2'b00);
   a_meta_valid :
-  assert property (gm_cbp_meta_p0[0] == gm_cbp_valid_q[3]);
+  assert property (gm_cbp_meta_p0[0] == gm_cbp_valid_e[3]);
   a_cold_clears :
   assert property (gm_cbp_cold |=> gm_cbp_valid_q == 4'b0000);
   a_stall_source :

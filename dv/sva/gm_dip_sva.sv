@@ -4,6 +4,7 @@ module gm_dip_sva (
     input logic gm_dip_en,
     input logic gm_dip_cold,
     input logic gm_iag_restore_p0,
+    input logic gm_iag_ahead_p0,
     input logic gm_ghm_trn_urgent,
     input logic gm_dip_restore,
     input logic gm_ghm_trn_dip_valid,
@@ -12,6 +13,7 @@ module gm_dip_sva (
     input logic gm_dip_two_valid_p0,
     input logic gm_dip_ret_valid_p0,
     input logic gm_dip_out_look_p0_q,
+    input logic gm_dip_out_look_e,
     input logic gm_dip_pred_read,
     input logic gm_dip_rd_go,
     input logic gm_dip_wr_go,
@@ -48,7 +50,7 @@ module gm_dip_sva (
   // lookups
   a_two_needs_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gm_dip_two_valid_p0 |-> (gm_dip_en && gm_dip_out_look_p0_q));
+      gm_dip_two_valid_p0 |-> (gm_dip_en && gm_dip_out_look_e));
 
   a_cold_clears :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -73,7 +75,8 @@ module gm_dip_sva (
 
   a_urgent_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gm_dip_pend_t_q == PEND_READ && gm_ghm_trn_urgent && !gm_dip_restore) |-> gm_dip_rd_go);
+      (gm_dip_pend_t_q == PEND_READ && gm_ghm_trn_urgent && !gm_dip_restore && !gm_iag_ahead_p0)
+      |-> gm_dip_rd_go);
 
   a_ready_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,6 +148,7 @@ bind gm_dip gm_dip_sva u_gm_dip_sva (
     .gm_dip_en(gm_dip_en),
     .gm_dip_cold(gm_dip_cold),
     .gm_iag_restore_p0(gm_iag_restore_p0),
+    .gm_iag_ahead_p0(gm_iag_ahead_p0),
     .gm_ghm_trn_urgent(gm_ghm_trn_urgent),
     .gm_dip_restore(gm_dip_restore),
     .gm_ghm_trn_dip_valid(gm_ghm_trn_dip_valid),
@@ -153,6 +157,7 @@ bind gm_dip gm_dip_sva u_gm_dip_sva (
     .gm_dip_two_valid_p0(gm_dip_two_valid_p0),
     .gm_dip_ret_valid_p0(gm_dip_ret_valid_p0),
     .gm_dip_out_look_p0_q(gm_dip_out_look_p0_q),
+    .gm_dip_out_look_e(gm_dip_out_look_e),
     .gm_dip_pred_read(gm_dip_pred_read),
     .gm_dip_rd_go(gm_dip_rd_go),
     .gm_dip_wr_go(gm_dip_wr_go),
@@ -170,7 +175,7 @@ bind gm_dip_ret gm_dip_ret_sva u_gm_dip_ret_sva (
     .clk(clk),
     .rst_n(rst_n),
     .gm_dip_ret_valid_p0(gm_dip_ret_valid_p0),
-    .gm_dip_ret_load(gm_dip_restore || gm_dip_adv),
+    .gm_dip_ret_load(gm_dip_ret_take),
     .gm_dip_ret_rd_vld(gm_dip_ret_vld_q[gm_dip_ret_rd_idx]),
     .gm_dip_ret_rd_e(gm_dip_ret_rd_e),
     .gm_cfg_part_en(gm_cfg_part_en),

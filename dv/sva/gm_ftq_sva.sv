@@ -31,6 +31,7 @@ module gm_ftq_sva #(
     input logic [FTQ_IDX_W-1:0] gm_cfg_ser_ftq_idx,
     input logic [FTQ_IDX_W-1:0] gm_ftq_head_q,
     input logic [FTQ_ENTRIES-1:0] gm_ftq_ent_valid,
+    input logic [FTQ_ENTRIES-1:0] gm_ftq_ent_renew,
     input logic [FTQ_DIST_W-1:0] gm_ftq_fdist_q,
     input logic [FTQ_DIST_W-1:0] gm_ftq_pdist_q,
     input logic [FTQ_DIST_W-1:0] gm_ftq_used,
@@ -128,7 +129,9 @@ module gm_ftq_sva #(
       held_q <= 1'b0;
       held_idx_q <= '0;
     end else begin
-      held_q <= gm_iag_valid_p0 && !gm_iag_adv_p0 && !rdr_free;
+      // the corrected block of an early restart writes its own entry in the repair cycle
+      held_q <= gm_iag_valid_p0 && !gm_iag_adv_p0 && (!rdr_free ||
+          (gm_iag_ftq_wr_p0 && (gm_iag_ftq_wr_idx_p0 == gm_iag_ftq_idx_p0)));
       held_idx_q <= gm_iag_ftq_idx_p0;
     end
   end
@@ -138,7 +141,8 @@ module gm_ftq_sva #(
 
   a_fresh_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gm_iag_ftq_wr_p0 && gm_ftq_wr_fresh && !rewrite_held |-> !gm_ftq_ent_valid[gm_iag_ftq_wr_idx_p0]);
+      gm_iag_ftq_wr_p0 && gm_ftq_wr_fresh && !rewrite_held |-> !gm_ftq_ent_valid[gm_iag_ftq_wr_idx_p0] ||
+      gm_ftq_ent_renew[gm_iag_ftq_wr_idx_p0]);
 
   a_used_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(gm_ftq_used) <= FTQ_ENTRIES);
@@ -265,6 +269,7 @@ bind gm_ftq gm_ftq_sva #(
     .gm_cfg_ser_ftq_idx(gm_cfg_ser_ftq_idx),
     .gm_ftq_head_q(gm_ftq_head_q),
     .gm_ftq_ent_valid(gm_ftq_ent_valid),
+    .gm_ftq_ent_renew(gm_ftq_ent_renew),
     .gm_ftq_fdist_q(gm_ftq_fdist_q),
     .gm_ftq_pdist_q(gm_ftq_pdist_q),
     .gm_ftq_used(gm_ftq_used),

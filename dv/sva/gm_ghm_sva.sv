@@ -32,9 +32,10 @@ module gm_ghm_sva (
   a_adv_valid :
   assert property (@(posedge clk) disable iff (!rst_n) gm_iag_adv_p0 |-> gm_iag_valid_p0);
 
-  // the block selected in a redirect cycle is replaced, so it never advances
-  a_no_adv_in_repair :
-  assert property (@(posedge clk) disable iff (!rst_n) repair_in |-> !gm_iag_adv_p0);
+  // a corrected block that entered final selection at the arbitration edge advances in the
+  // repair cycle, and its bits go in on top of the repaired history
+  c_adv_in_repair :
+  cover property (@(posedge clk) disable iff (!rst_n) repair_in && gm_iag_adv_p0);
 
   a_no_adv_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_clear |-> !gm_iag_adv_p0);
@@ -127,9 +128,9 @@ module gm_ghm_hist_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !gm_ghm_count_q[31] |-> gm_ghm_head_q == gm_ghm_count_q[9:0]);
 
-  // a repair and an advance never share the insertion path
-  a_one_update :
-  assert property (@(posedge clk) disable iff (!rst_n) !(gm_ghm_repair && gm_ghm_adv));
+  // a repair and an advance in one cycle insert in two steps
+  c_repair_and_advance :
+  cover property (@(posedge clk) disable iff (!rst_n) gm_ghm_repair && gm_ghm_adv);
 
   a_advance_two_bits :
   assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_adv |-> gm_ghm_ins_cnt <= 2'd2);
@@ -304,7 +305,7 @@ bind gm_ghm_hist gm_ghm_hist_sva u_gm_ghm_hist_sva (
     .gm_ghm_count_q(gm_ghm_count_q),
     .gm_ghm_repair(gm_ghm_repair),
     .gm_ghm_adv(gm_ghm_adv),
-    .gm_ghm_ins_cnt(gm_ghm_ins_cnt)
+    .gm_ghm_ins_cnt(gm_ghm_adv ? gm_iag_hist_cnt_p0 : 2'd0)
 );
 
 bind gm_ghm_trnq gm_ghm_trnq_sva u_gm_ghm_trnq_sva (

@@ -25,6 +25,10 @@ module gm_iag_sva #(
     input logic gm_ijp_stall_p0,
     input logic gm_dip_stall_p0,
     input logic gm_iag_rdr_restart,
+    input logic gm_iag_early_q,
+    input logic gm_iag_x_early,
+    input logic gm_iag_ahead_p0,
+    input logic gm_iag_ftq_fix_wr,
     input logic gm_iag_live_sel,
     input logic gm_iag_catch_up,
     input logic gm_iag_tbl_adv_p0,
@@ -72,6 +76,7 @@ module gm_iag_sva #(
 );
 
   localparam logic [1:0] KIND_SERIAL = 2'd0;
+  localparam logic [1:0] KIND_MISPRED = 2'd1;
   localparam logic [1:0] KIND_REFETCH = 2'd2;
   localparam logic [1:0] KIND_MISFETCH = 2'd3;
 
@@ -102,17 +107,19 @@ module gm_iag_sva #(
 
   always_comb begin
     used_d = in_use;
-    // a waiting block rewrites its own record every cycle and is in use once it advances, but a
-    // redirect rewrite of that same block makes its record final
-    if (gm_iag_ftq_wr_p0 && (gm_iag_rdr_restart || !(gm_iag_valid_p0 && !gm_iag_adv_p0 &&
-                              gm_iag_ftq_wr_idx_p0 == gm_iag_ftq_idx_p0)))
-      used_d[gm_iag_ftq_wr_idx_p0] = 1'b1;
     if (gm_iag_rdr_restart) begin
       for (int i = 0; i < FTQ_ENTRIES; i++) begin
         if (age(i[FTQ_IDX_W-1:0], gm_ftq_head_idx) > age(gm_iag_rdr_ftq_idx, gm_ftq_head_idx))
           used_d[i] = 1'b0;
       end
     end
+    // a waiting block rewrites its own record every cycle and is in use once it advances, but a
+    // redirect rewrite of that same block makes its record final, and the corrected block that
+    // entered the register at the arbitration edge writes its own record in the repair cycle
+    if (gm_iag_ftq_wr_p0 && ((gm_iag_rdr_restart && !gm_iag_early_q) ||
+                             !(gm_iag_valid_p0 && !gm_iag_adv_p0 &&
+                               gm_iag_ftq_wr_idx_p0 == gm_iag_ftq_idx_p0)))
+      used_d[gm_iag_ftq_wr_idx_p0] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -135,16 +142,36 @@ module gm_iag_sva #(
   adv_needs_no_stall :
   assert property (gm_iag_adv_p0 |-> !(gm_cbp_stall_p0 || gm_btb_stall_p0 ||
                                                            gm_ijp_stall_p0 || gm_dip_stall_p0));
+  // only a corrected block that entered the register at the arbitration edge advances in the
+  // repair cycle
   adv_not_in_restore :
-  assert property (gm_iag_restore_p0 |-> !gm_iag_adv_p0);
+  assert property (gm_iag_restore_p0 && !gm_iag_early_q |-> !gm_iag_adv_p0);
   adv_not_with_request :
   assert property (gm_iag_win_valid |-> !gm_iag_adv_p0);
   adv_not_in_redirect :
-  assert property (gm_iag_rdr_restart |-> !gm_iag_adv_p0);
+  assert property (gm_iag_rdr_restart && !gm_iag_early_q |-> !gm_iag_adv_p0);
+  early_is_mispredict :
+  assert property (gm_iag_x_early |-> gm_iag_win_valid &&
+                   (gm_iag_win_kind == KIND_MISPRED || gm_iag_win_kind == KIND_SERIAL));
+  early_has_row :
+  assert property (gm_iag_x_early |-> gm_iag_ckpt_rd);
+  early_fix_port :
+  assert property (gm_iag_ftq_fix_wr == (gm_iag_rdr_restart && gm_iag_early_q));
+  early_fix_port_alone :
+  assert property (gm_iag_ftq_fix_wr && gm_iag_ftq_wr_p0 |-> gm_iag_ftq_wr_idx_p0 != gm_iag_rdr_ftq_idx);
+  ahead_only_restart :
+  assert property (gm_iag_ahead_p0 |-> gm_iag_win_valid && gm_iag_win_kind != KIND_REFETCH);
+  c_early_advances :
+  cover property (gm_iag_rdr_restart && gm_iag_early_q && gm_iag_adv_p0);
+  c_early_holds :
+  cover property (gm_iag_rdr_restart && gm_iag_early_q && gm_iag_valid_p0 && !gm_iag_adv_p0);
 
   // allocation never takes an entry that still holds an uncommitted record
+  // the corrected block's successor may take an entry that its own redirect frees in this cycle
   alloc_free_entry :
-  assert property (gm_iag_adv_p0 |-> !in_use[gm_iag_ftq_idx_p0]);
+  assert property (gm_iag_adv_p0 |-> !in_use[gm_iag_ftq_idx_p0] ||
+                   (gm_iag_rdr_restart && gm_iag_early_q &&
+                    age(gm_iag_ftq_idx_p0, gm_ftq_head_idx) > age(gm_iag_rdr_ftq_idx, gm_ftq_head_idx)));
   rewrite_in_use :
   assert property (gm_iag_rdr_restart |-> in_use[gm_iag_rdr_ftq_idx] || gm_iag_live_sel);
   wait_for_entry :
@@ -194,8 +221,12 @@ module gm_iag_sva #(
 
   // a row write displaced by the read stays pending
   displaced_write_retried :
-  assert property (gm_iag_row_pend_q && gm_iag_ckpt_rd && !gm_iag_rdr_restart && !gm_iag_adv_p0
-                   |=> gm_iag_row_pend_q);
+  assert property (gm_iag_row_pend_q && gm_iag_ckpt_rd && !gm_iag_rdr_restart && !gm_iag_adv_p0 &&
+                   !gm_iag_x_early |=> gm_iag_row_pend_q);
+  // row m is not written again after a restart that found it written
+  no_row_rewrite :
+  assert property (gm_iag_rdr_restart && !gm_iag_catch_up && !gm_iag_row_pend_q |=> !gm_iag_row_pend_q ||
+                   $past(gm_iag_adv_p0));
 
   // with X's entry free, the corrected block is offered to F0 in the repair cycle
   fast_when_free :
@@ -379,6 +410,10 @@ bind gm_iag gm_iag_sva #(
     .gm_ijp_stall_p0(gm_ijp_stall_p0),
     .gm_dip_stall_p0(gm_dip_stall_p0),
     .gm_iag_rdr_restart(gm_iag_rdr_restart),
+    .gm_iag_early_q(gm_iag_early_q),
+    .gm_iag_x_early(gm_iag_x_early),
+    .gm_iag_ahead_p0(gm_iag_ahead_p0),
+    .gm_iag_ftq_fix_wr(gm_iag_ftq_fix_wr),
     .gm_iag_live_sel(gm_iag_live_sel),
     .gm_iag_catch_up(gm_iag_catch_up),
     .gm_iag_tbl_adv_p0(gm_iag_tbl_adv_p0),
@@ -405,8 +440,8 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_lp_dinfo(gm_iag_sel_dinfo),
     .gm_lp_hit_p0(({2{gm_iag_lp_sel[0]}} & gm_lp_way_hit_p0[1:0]) |
                   ({2{gm_iag_lp_sel[1]}} & gm_lp_way_hit_p0[3:2])),
-    .gm_lp_ovr_p0(({2{gm_iag_lp_sel[0]}} & gm_lp_way_ovr_p0[1:0]) |
-                  ({2{gm_iag_lp_sel[1]}} & gm_lp_way_ovr_p0[3:2])),
+    .gm_lp_ovr_p0(({2{gm_iag_lp_sel[0]}} & gm_iag_lp_way_ovr[1:0]) |
+                  ({2{gm_iag_lp_sel[1]}} & gm_iag_lp_way_ovr[3:2])),
     .gm_lp_dir_p0(({2{gm_iag_lp_sel[0]}} & gm_lp_way_dir_p0[1:0]) |
                   ({2{gm_iag_lp_sel[1]}} & gm_lp_way_dir_p0[3:2])),
     .gm_iag_lp_fresh_q(gm_iag_lp_fresh_q),

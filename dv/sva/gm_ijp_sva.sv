@@ -3,11 +3,13 @@ module gm_ijp_sva (
     input logic rst_n,
     input logic gm_iag_adv_p0,
     input logic gm_iag_restore_p0,
+    input logic gm_iag_ahead_p0,
     input logic gm_ijp_cold,
     input logic gm_ijp_en,
     input logic gm_ijp_stall_p0,
     input logic gm_ijp_valid_p0,
     input logic [2:0] gm_ijp_valid_q,
+    input logic [2:0] gm_ijp_valid_e,
     input logic gm_ijp_steal_q,
     input logic gm_ijp_miss_q,
     input logic gm_ijp_wait_expired,
@@ -31,14 +33,14 @@ module gm_ijp_sva (
   // environment
   a_no_adv_on_stall :
   assert property (gm_ijp_stall_p0 |-> !gm_iag_adv_p0);
-  a_no_adv_on_restore :
-  assert property (gm_iag_restore_p0 |-> !gm_iag_adv_p0);
+  c_adv_on_restore :
+  cover property (gm_iag_restore_p0 && gm_iag_adv_p0);
 
   // outputs
   a_valid_needs_stage :
-  assert property (gm_ijp_valid_p0 |-> gm_ijp_valid_q[2]);
+  assert property (gm_ijp_valid_p0 |-> gm_ijp_valid_e[2]);
   a_meta_valid :
-  assert property (gm_ijp_meta_p0[0] == gm_ijp_valid_q[2]);
+  assert property (gm_ijp_meta_p0[0] == gm_ijp_valid_e[2]);
   a_cold_clears :
   assert property (gm_ijp_cold |=> gm_ijp_valid_q == 3'b000);
   a_stall_source :
@@ -50,13 +52,14 @@ module gm_ijp_sva (
   logic [5:0] wait_run;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wait_run <= '0;
-    else if (!gm_ijp_wait || gm_iag_restore_p0) wait_run <= '0;
+    else if (!gm_ijp_wait || gm_iag_restore_p0 || gm_iag_ahead_p0) wait_run <= '0;
     else wait_run <= wait_run + 6'd1;
   end
   a_wait_bound :
   assert property (wait_run <= 6'd32);
   a_steal_granted :
-  assert property (gm_ijp_steal_q && !gm_iag_restore_p0 && !gm_ijp_flush |-> gm_ijp_trn_go);
+  assert property (gm_ijp_steal_q && !gm_iag_restore_p0 && !gm_iag_ahead_p0 && !gm_ijp_flush
+                   |-> gm_ijp_trn_go);
 
   // lookups hit only valid rows of the current owner
   a_hit_row :
@@ -66,7 +69,8 @@ module gm_ijp_sva (
 
   // port and training engine
   a_port_shared_only_on_steal :
-  assert property (gm_ijp_trn_go && gm_ijp_pred_read |-> gm_ijp_steal_q && !gm_iag_restore_p0);
+  assert property (gm_ijp_trn_go && gm_ijp_pred_read |-> gm_ijp_steal_q && !gm_iag_restore_p0 &&
+                   !gm_iag_ahead_p0);
   a_no_go_on_flush :
   assert property (gm_ijp_trn_go |-> !gm_ijp_flush && gm_ijp_state_q != 2'd0);
   a_dispatch_idle :

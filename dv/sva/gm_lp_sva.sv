@@ -176,22 +176,30 @@ module gm_lp_sva (
     assign count = gm_lp_snap_p0[e*CW+:CW];
     assign trip = gm_lp_trip_q[e*CW+:CW];
 
+    // a standing selection updates on top of a load or a correction of the same edge
+    logic [CW-1:0] base;
+    logic [2:0] base_source;
+
     always_comb begin
+      if (fixed_here) begin
+        base_source = SRC_FIX;
+        base = fixed[0][e] ? fix_value(0, gm_lp_dir_q[e]) : fix_value(1, gm_lp_dir_q[e]);
+      end else if (gm_iag_lp_load) begin
+        base_source = SRC_LOAD;
+        base = gm_iag_lp_counts[e*CW+:CW];
+      end else begin
+        base_source = SRC_HOLD;
+        base = count;
+      end
       if (alloc_here) begin
         source = SRC_ALLOC;
         want   = '0;
-      end else if (fixed_here) begin
-        source = SRC_FIX;
-        want   = fixed[0][e] ? fix_value(0, gm_lp_dir_q[e]) : fix_value(1, gm_lp_dir_q[e]);
-      end else if (gm_iag_lp_load) begin
-        source = SRC_LOAD;
-        want   = gm_iag_lp_counts[e*CW+:CW];
       end else if (|upd_here) begin
         source = SRC_UPDATE;
-        want   = (gm_iag_lp_taken[upd_here[0]?0 : 1] == gm_lp_dir_q[e]) ? sat_inc(count) : '0;
+        want   = (gm_iag_lp_taken[upd_here[0]?0 : 1] == gm_lp_dir_q[e]) ? sat_inc(base) : '0;
       end else begin
-        source = SRC_HOLD;
-        want   = count;
+        source = base_source;
+        want   = base;
       end
     end
 
@@ -293,7 +301,7 @@ module gm_lp_sva (
     assign turn_upd = turn_here && (source == SRC_UPDATE);
     assign turn_upd_slot = !upd_here[0];
     assign looked_dir = gm_lp_dir_p0[turn_upd_slot] ^ gm_lp_exit_q[e];
-    assign turn_want = (gm_iag_lp_taken[turn_upd_slot] == looked_dir) ? sat_inc(count) : '0;
+    assign turn_want = (gm_iag_lp_taken[turn_upd_slot] == looked_dir) ? sat_inc(base) : '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

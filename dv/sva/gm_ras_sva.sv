@@ -9,6 +9,8 @@ module gm_ras_sva #(
     input logic rst_n,
     input logic gm_iag_adv_p0,
     input logic gm_iag_rdr_valid,
+    input logic gm_iag_ras_early,
+    input logic gm_ras_early_q,
     input logic [1:0] gm_iag_rdr_kind,
     input logic [1:0] gm_iag_ras_op_p0,
     input logic [55:0] gm_iag_ras_push_pc_p0,
@@ -36,7 +38,9 @@ module gm_ras_sva #(
   logic restore;
   logic plain;
 
-  assign restore = gm_iag_rdr_valid && (gm_iag_rdr_kind != RDR_REFETCH);
+  // a restart restores the stack in its arbitration cycle or in its repair cycle, never both
+  assign restore = (gm_iag_rdr_valid && (gm_iag_rdr_kind != RDR_REFETCH) && !gm_ras_early_q) ||
+      gm_iag_ras_early;
   assign plain   = !restore && !gm_cfg_flush[FL_RAS];
 
   // sizes
@@ -196,6 +200,8 @@ bind gm_ras gm_ras_sva #(
     .rst_n(rst_n),
     .gm_iag_adv_p0(gm_iag_adv_p0),
     .gm_iag_rdr_valid(gm_iag_rdr_valid),
+    .gm_iag_ras_early(gm_iag_ras_early),
+    .gm_ras_early_q(gm_ras_early_q),
     .gm_iag_rdr_kind(gm_iag_rdr_kind),
     .gm_iag_ras_op_p0(gm_iag_ras_op_p0),
     .gm_iag_ras_push_pc_p0(gm_iag_ras_push_pc_p0),

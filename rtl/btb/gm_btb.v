@@ -18,6 +18,8 @@ module gm_btb (
     gm_btb_stall_p0,
     gm_btb_meta_p0,
     gm_btb_snap_p0,
+    gm_iag_ahead_p0,
+    gm_iag_ahead_btb,
     gm_iag_restore_p0,
     gm_iag_restore_btb,
     gm_ghm_trn_btb_valid,
@@ -51,6 +53,8 @@ module gm_btb (
   output gm_btb_stall_p0;
   output [GM_BTB_META_W-1:0] gm_btb_meta_p0;
   output [GM_BTB_SNAP_W-1:0] gm_btb_snap_p0;
+  input gm_iag_ahead_p0;
+  input [GM_BTB_AHEAD_W-1:0] gm_iag_ahead_btb;
   input gm_iag_restore_p0;
   input [GM_BTB_SNAP_W-1:0] gm_iag_restore_btb;
   input gm_ghm_trn_btb_valid;
@@ -141,14 +145,55 @@ module gm_btb (
   reg [3:0] gm_btb_out_col_p0_q;
   reg gm_btb_out_vld_p0_q;
 
-  // checkpoint fields
-  wire [ROW_W-1:0] gm_btb_snap_rd_row0;
-  wire [ROW_W-1:0] gm_btb_snap_rd_row1;
-  wire gm_btb_snap_rd_vld;
+  // read stage kept for entry m, loaded in the arbitration cycle
+  wire gm_btb_ahead;
+  wire [ROW_W-1:0] gm_btb_ahead_row0;
+  wire [ROW_W-1:0] gm_btb_ahead_row1;
+  wire gm_btb_ahead_vld;
 
-  assign gm_btb_snap_rd_row0 = gm_iag_restore_btb[GM_BTB_S_RD_ROW_LSB+:ROW_W];
-  assign gm_btb_snap_rd_row1 = gm_iag_restore_btb[GM_BTB_S_RD_ROW_LSB+GM_BTB_ROW_MAX_W+:ROW_W];
-  assign gm_btb_snap_rd_vld  = gm_iag_restore_btb[GM_BTB_S_RD_VLD_BIT];
+  assign gm_btb_ahead = gm_iag_ahead_p0;
+  assign gm_btb_ahead_row0 = gm_iag_ahead_btb[0+:ROW_W];
+  assign gm_btb_ahead_row1 = gm_iag_ahead_btb[GM_BTB_ROW_MAX_W+:ROW_W];
+  assign gm_btb_ahead_vld = gm_iag_ahead_btb[2*GM_BTB_ROW_MAX_W];
+
+  // later stages of row m, used straight from the checkpoint output in the restart cycle
+  wire [2*P_W-1:0] gm_btb_mid0_e;
+  wire [2*P_W-1:0] gm_btb_mid1_e;
+  wire [ROW_W-1:0] gm_btb_mid_row0_e;
+  wire [ROW_W-1:0] gm_btb_mid_row1_e;
+  wire [1:0] gm_btb_mid_col_e;
+  wire gm_btb_mid_vld_e;
+  wire [P_W-1:0] gm_btb_out0_e;
+  wire [P_W-1:0] gm_btb_out1_e;
+  wire [ROW_W-1:0] gm_btb_out_row0_e;
+  wire [ROW_W-1:0] gm_btb_out_row1_e;
+  wire [3:0] gm_btb_out_col_e;
+  wire gm_btb_out_vld_e;
+
+  assign gm_btb_mid0_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_MID_E_LSB+:2*P_W] :
+      gm_btb_mid0_p1_q;
+  assign gm_btb_mid1_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_MID_E_LSB+2*P_W+:2*P_W] :
+      gm_btb_mid1_p1_q;
+  assign gm_btb_mid_row0_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_MID_ROW_LSB+:ROW_W] :
+      gm_btb_mid_row0_p1_q;
+  assign gm_btb_mid_row1_e = gm_btb_restore ?
+      gm_iag_restore_btb[GM_BTB_S_MID_ROW_LSB+GM_BTB_ROW_MAX_W+:ROW_W] : gm_btb_mid_row1_p1_q;
+  assign gm_btb_mid_col_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_MID_COL_LSB+:2] :
+      gm_btb_mid_col_p1_q;
+  assign gm_btb_mid_vld_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_MID_VLD_BIT] :
+      gm_btb_mid_vld_p1_q;
+  assign gm_btb_out0_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_OUT_E_LSB+:P_W] :
+      gm_btb_out0_p0_q;
+  assign gm_btb_out1_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_OUT_E_LSB+P_W+:P_W] :
+      gm_btb_out1_p0_q;
+  assign gm_btb_out_row0_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_OUT_ROW_LSB+:ROW_W] :
+      gm_btb_out_row0_p0_q;
+  assign gm_btb_out_row1_e = gm_btb_restore ?
+      gm_iag_restore_btb[GM_BTB_S_OUT_ROW_LSB+GM_BTB_ROW_MAX_W+:ROW_W] : gm_btb_out_row1_p0_q;
+  assign gm_btb_out_col_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_OUT_COL_LSB+:4] :
+      gm_btb_out_col_p0_q;
+  assign gm_btb_out_vld_e = gm_btb_restore ? gm_iag_restore_btb[GM_BTB_S_OUT_VLD_BIT] :
+      gm_btb_out_vld_p0_q;
 
   // read address for the next edge
   wire [ROW_W-1:0] gm_btb_next_row0;
@@ -160,12 +205,12 @@ module gm_btb (
   wire [1:0] gm_btb_stole;
 
   assign gm_btb_adv = gm_iag_adv_p0 && gm_iag_valid_p0;
-  assign gm_btb_next_row0 = gm_btb_restore ? gm_btb_snap_rd_row0 :
+  assign gm_btb_next_row0 = gm_btb_ahead ? gm_btb_ahead_row0 :
       gm_btb_adv ? gm_btb_hash0_p3 : gm_btb_rd_row0_p2_q;
-  assign gm_btb_next_row1 = gm_btb_restore ? gm_btb_snap_rd_row1 :
+  assign gm_btb_next_row1 = gm_btb_ahead ? gm_btb_ahead_row1 :
       gm_btb_adv ? gm_btb_hash1_p3 : gm_btb_rd_row1_p2_q;
   assign gm_btb_next_vld = gm_btb_en && !gm_btb_cold &&
-      (gm_btb_restore ? gm_btb_snap_rd_vld : (gm_btb_adv || gm_btb_rd_vld_p2_q));
+      (gm_btb_ahead ? gm_btb_ahead_vld : (gm_btb_adv || gm_btb_rd_vld_p2_q));
   assign gm_btb_pred_read = {2{gm_btb_next_vld}};
   assign gm_btb_pred_bank = {gm_btb_next_row1[0], gm_btb_next_row0[0]};
 
@@ -284,8 +329,8 @@ module gm_btb (
   wire [P_W-1:0] gm_btb_sel0_p1;
   wire [P_W-1:0] gm_btb_sel1_p1;
 
-  assign gm_btb_sel0_p1 = gm_btb_flight0 ? gm_btb_mid0_p1_q[P_W+:P_W] : gm_btb_mid0_p1_q[0+:P_W];
-  assign gm_btb_sel1_p1 = gm_btb_flight1 ? gm_btb_mid1_p1_q[P_W+:P_W] : gm_btb_mid1_p1_q[0+:P_W];
+  assign gm_btb_sel0_p1 = gm_btb_flight0 ? gm_btb_mid0_e[P_W+:P_W] : gm_btb_mid0_e[0+:P_W];
+  assign gm_btb_sel1_p1 = gm_btb_flight1 ? gm_btb_mid1_e[P_W+:P_W] : gm_btb_mid1_e[0+:P_W];
 
   // stage registers
   always @(posedge clk or negedge rst_n) begin
@@ -304,30 +349,21 @@ module gm_btb (
       if (gm_btb_cold) begin
         gm_btb_mid_vld_p1_q <= 1'b0;
         gm_btb_out_vld_p0_q <= 1'b0;
-      end else if (gm_btb_restore) begin
-        gm_btb_mid_vld_p1_q <= gm_iag_restore_btb[GM_BTB_S_MID_VLD_BIT];
-        gm_btb_out_vld_p0_q <= gm_iag_restore_btb[GM_BTB_S_OUT_VLD_BIT];
       end else if (gm_btb_adv) begin
         gm_btb_mid_vld_p1_q <= gm_btb_rd_vld_p2_q && gm_btb_en;
-        gm_btb_out_vld_p0_q <= gm_btb_mid_vld_p1_q && gm_btb_en;
+        gm_btb_out_vld_p0_q <= gm_btb_mid_vld_e && gm_btb_en;
+      end else if (gm_btb_restore) begin
+        gm_btb_mid_vld_p1_q <= gm_btb_mid_vld_e;
+        gm_btb_out_vld_p0_q <= gm_btb_out_vld_e;
       end
     end
   end
 
   // stage data, qualified by the valid flops above
+  // The restart cycle registers row m's stages whether or not the block advances, because the
+  // checkpoint output is gone in the next cycle.
   always @(posedge clk) begin
-    if (gm_btb_restore) begin
-      gm_btb_mid0_p1_q <= gm_iag_restore_btb[GM_BTB_S_MID_E_LSB+:2*P_W];
-      gm_btb_mid1_p1_q <= gm_iag_restore_btb[GM_BTB_S_MID_E_LSB+2*P_W+:2*P_W];
-      gm_btb_mid_row0_p1_q <= gm_iag_restore_btb[GM_BTB_S_MID_ROW_LSB+:ROW_W];
-      gm_btb_mid_row1_p1_q <= gm_iag_restore_btb[GM_BTB_S_MID_ROW_LSB+GM_BTB_ROW_MAX_W+:ROW_W];
-      gm_btb_mid_col_p1_q <= gm_iag_restore_btb[GM_BTB_S_MID_COL_LSB+:2];
-      gm_btb_out0_p0_q <= gm_iag_restore_btb[GM_BTB_S_OUT_E_LSB+:P_W];
-      gm_btb_out1_p0_q <= gm_iag_restore_btb[GM_BTB_S_OUT_E_LSB+P_W+:P_W];
-      gm_btb_out_row0_p0_q <= gm_iag_restore_btb[GM_BTB_S_OUT_ROW_LSB+:ROW_W];
-      gm_btb_out_row1_p0_q <= gm_iag_restore_btb[GM_BTB_S_OUT_ROW_LSB+GM_BTB_ROW_MAX_W+:ROW_W];
-      gm_btb_out_col_p0_q <= gm_iag_restore_btb[GM_BTB_S_OUT_COL_LSB+:4];
-    end else if (gm_btb_adv) begin
+    if (gm_btb_adv) begin
       gm_btb_mid0_p1_q <= gm_btb_half0_p2;
       gm_btb_mid1_p1_q <= gm_btb_half1_p2;
       gm_btb_mid_row0_p1_q <= gm_btb_rd_row0_p2_q;
@@ -335,11 +371,22 @@ module gm_btb (
       gm_btb_mid_col_p1_q <= {gm_btb_flight1, gm_btb_flight0};
       gm_btb_out0_p0_q <= gm_btb_sel0_p1;
       gm_btb_out1_p0_q <= gm_btb_sel1_p1;
-      gm_btb_out_row0_p0_q <= gm_btb_mid_row0_p1_q;
-      gm_btb_out_row1_p0_q <= gm_btb_mid_row1_p1_q;
+      gm_btb_out_row0_p0_q <= gm_btb_mid_row0_e;
+      gm_btb_out_row1_p0_q <= gm_btb_mid_row1_e;
       gm_btb_out_col_p0_q <= {
-        gm_btb_mid_col_p1_q[1], gm_btb_flight1, gm_btb_mid_col_p1_q[0], gm_btb_flight0
+        gm_btb_mid_col_e[1], gm_btb_flight1, gm_btb_mid_col_e[0], gm_btb_flight0
       };
+    end else if (gm_btb_restore) begin
+      gm_btb_mid0_p1_q <= gm_btb_mid0_e;
+      gm_btb_mid1_p1_q <= gm_btb_mid1_e;
+      gm_btb_mid_row0_p1_q <= gm_btb_mid_row0_e;
+      gm_btb_mid_row1_p1_q <= gm_btb_mid_row1_e;
+      gm_btb_mid_col_p1_q <= gm_btb_mid_col_e;
+      gm_btb_out0_p0_q <= gm_btb_out0_e;
+      gm_btb_out1_p0_q <= gm_btb_out1_e;
+      gm_btb_out_row0_p0_q <= gm_btb_out_row0_e;
+      gm_btb_out_row1_p0_q <= gm_btb_out_row1_e;
+      gm_btb_out_col_p0_q <= gm_btb_out_col_e;
     end
   end
 
@@ -349,13 +396,13 @@ module gm_btb (
 
   assign gm_btb_tag_p0 = gm_iag_pc_p0[GM_BTB_TAG_LO_LSB+:GM_BTB_TAG_W] ^
       gm_iag_pc_p0[GM_BTB_TAG_HI_LSB+:GM_BTB_TAG_W];
-  assign gm_btb_look_p0 = gm_btb_out_vld_p0_q && gm_btb_en;
-  assign gm_btb_hit_p0[0] = gm_btb_look_p0 && gm_btb_out0_p0_q[GM_BTB_P_OK_BIT] &&
-      (gm_btb_out0_p0_q[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_tag_p0);
-  assign gm_btb_hit_p0[1] = gm_btb_look_p0 && gm_btb_out1_p0_q[GM_BTB_P_OK_BIT] &&
-      (gm_btb_out1_p0_q[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_tag_p0);
-  assign gm_btb_way0_p0 = gm_btb_out0_p0_q[GM_BTBE_W-1:0];
-  assign gm_btb_way1_p0 = gm_btb_out1_p0_q[GM_BTBE_W-1:0];
+  assign gm_btb_look_p0 = gm_btb_out_vld_e && gm_btb_en;
+  assign gm_btb_hit_p0[0] = gm_btb_look_p0 && gm_btb_out0_e[GM_BTB_P_OK_BIT] &&
+      (gm_btb_out0_e[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_tag_p0);
+  assign gm_btb_hit_p0[1] = gm_btb_look_p0 && gm_btb_out1_e[GM_BTB_P_OK_BIT] &&
+      (gm_btb_out1_e[GM_BTB_E_TAG_LSB+:GM_BTB_TAG_W] == gm_btb_tag_p0);
+  assign gm_btb_way0_p0 = gm_btb_out0_e[GM_BTBE_W-1:0];
+  assign gm_btb_way1_p0 = gm_btb_out1_e[GM_BTBE_W-1:0];
   assign gm_btb_stall_p0 = gm_btb_rd_vld_p2_q && (gm_btb_rd_ok_p2_q != 2'b11);
 
   // row fields widened to the checkpoint layout
@@ -365,35 +412,40 @@ module gm_btb (
   wire [GM_BTB_ROW_MAX_W-1:0] gm_btb_mid_row1_x;
   wire [GM_BTB_ROW_MAX_W-1:0] gm_btb_out_row0_x;
   wire [GM_BTB_ROW_MAX_W-1:0] gm_btb_out_row1_x;
+  wire [GM_BTB_ROW_MAX_W-1:0] gm_btb_meta_row0_x;
+  wire [GM_BTB_ROW_MAX_W-1:0] gm_btb_meta_row1_x;
 
-  assign gm_btb_rd_row0_x[ROW_W-1:0]  = gm_btb_rd_row0_p2_q;
-  assign gm_btb_rd_row1_x[ROW_W-1:0]  = gm_btb_rd_row1_p2_q;
-  assign gm_btb_mid_row0_x[ROW_W-1:0] = gm_btb_mid_row0_p1_q;
-  assign gm_btb_mid_row1_x[ROW_W-1:0] = gm_btb_mid_row1_p1_q;
-  assign gm_btb_out_row0_x[ROW_W-1:0] = gm_btb_out_row0_p0_q;
-  assign gm_btb_out_row1_x[ROW_W-1:0] = gm_btb_out_row1_p0_q;
+  assign gm_btb_rd_row0_x[ROW_W-1:0]   = gm_btb_rd_row0_p2_q;
+  assign gm_btb_rd_row1_x[ROW_W-1:0]   = gm_btb_rd_row1_p2_q;
+  assign gm_btb_mid_row0_x[ROW_W-1:0]  = gm_btb_mid_row0_p1_q;
+  assign gm_btb_mid_row1_x[ROW_W-1:0]  = gm_btb_mid_row1_p1_q;
+  assign gm_btb_out_row0_x[ROW_W-1:0]  = gm_btb_out_row0_p0_q;
+  assign gm_btb_out_row1_x[ROW_W-1:0]  = gm_btb_out_row1_p0_q;
+  assign gm_btb_meta_row0_x[ROW_W-1:0] = gm_btb_out_row0_e;
+  assign gm_btb_meta_row1_x[ROW_W-1:0] = gm_btb_out_row1_e;
 
   generate
     if (PAD_W > 0) begin : g_pad
-      assign gm_btb_rd_row0_x[GM_BTB_ROW_MAX_W-1:ROW_W]  = {PAD_W{1'b0}};
-      assign gm_btb_rd_row1_x[GM_BTB_ROW_MAX_W-1:ROW_W]  = {PAD_W{1'b0}};
-      assign gm_btb_mid_row0_x[GM_BTB_ROW_MAX_W-1:ROW_W] = {PAD_W{1'b0}};
-      assign gm_btb_mid_row1_x[GM_BTB_ROW_MAX_W-1:ROW_W] = {PAD_W{1'b0}};
-      assign gm_btb_out_row0_x[GM_BTB_ROW_MAX_W-1:ROW_W] = {PAD_W{1'b0}};
-      assign gm_btb_out_row1_x[GM_BTB_ROW_MAX_W-1:ROW_W] = {PAD_W{1'b0}};
+      assign gm_btb_rd_row0_x[GM_BTB_ROW_MAX_W-1:ROW_W]   = {PAD_W{1'b0}};
+      assign gm_btb_rd_row1_x[GM_BTB_ROW_MAX_W-1:ROW_W]   = {PAD_W{1'b0}};
+      assign gm_btb_mid_row0_x[GM_BTB_ROW_MAX_W-1:ROW_W]  = {PAD_W{1'b0}};
+      assign gm_btb_mid_row1_x[GM_BTB_ROW_MAX_W-1:ROW_W]  = {PAD_W{1'b0}};
+      assign gm_btb_out_row0_x[GM_BTB_ROW_MAX_W-1:ROW_W]  = {PAD_W{1'b0}};
+      assign gm_btb_out_row1_x[GM_BTB_ROW_MAX_W-1:ROW_W]  = {PAD_W{1'b0}};
+      assign gm_btb_meta_row0_x[GM_BTB_ROW_MAX_W-1:ROW_W] = {PAD_W{1'b0}};
+      assign gm_btb_meta_row1_x[GM_BTB_ROW_MAX_W-1:ROW_W] = {PAD_W{1'b0}};
     end
   endgenerate
 
   // metadata
-  assign gm_btb_meta_p0[GM_BTB_M_ROW0_LSB+:GM_BTB_ROW_MAX_W] = gm_btb_out_row0_x;
-  assign gm_btb_meta_p0[GM_BTB_M_ROW1_LSB+:GM_BTB_ROW_MAX_W] = gm_btb_out_row1_x;
-  assign gm_btb_meta_p0[GM_BTB_M_COL0_LSB+:2] = gm_btb_out_col_p0_q[1:0];
-  assign gm_btb_meta_p0[GM_BTB_M_COL1_LSB+:2] = gm_btb_out_col_p0_q[3:2];
+  assign gm_btb_meta_p0[GM_BTB_M_ROW0_LSB+:GM_BTB_ROW_MAX_W] = gm_btb_meta_row0_x;
+  assign gm_btb_meta_p0[GM_BTB_M_ROW1_LSB+:GM_BTB_ROW_MAX_W] = gm_btb_meta_row1_x;
+  assign gm_btb_meta_p0[GM_BTB_M_COL0_LSB+:2] = gm_btb_out_col_e[1:0];
+  assign gm_btb_meta_p0[GM_BTB_M_COL1_LSB+:2] = gm_btb_out_col_e[3:2];
   assign gm_btb_meta_p0[GM_BTB_M_LOOK_BIT] = gm_btb_look_p0;
   assign gm_btb_meta_p0[GM_BTB_M_HIT_LSB+:2] = gm_btb_hit_p0;
   assign gm_btb_meta_p0[GM_BTB_M_DINFO_LSB+:GM_DINFO_W] = gm_btb_hit_p0[0] ?
-      gm_btb_out0_p0_q[GM_BTBE_DINFO_LSB+:GM_DINFO_W] :
-      gm_btb_out1_p0_q[GM_BTBE_DINFO_LSB+:GM_DINFO_W];
+      gm_btb_out0_e[GM_BTBE_DINFO_LSB+:GM_DINFO_W] : gm_btb_out1_e[GM_BTBE_DINFO_LSB+:GM_DINFO_W];
 
   // checkpoint
   assign gm_btb_snap_p0 = {
@@ -424,7 +476,7 @@ module gm_btb (
       .gm_btb_flush        (gm_btb_flush),
       .gm_cfg_part_en      (gm_cfg_part_en),
       .gm_ghm_trn_urgent   (gm_ghm_trn_urgent),
-      .gm_btb_restore      (gm_btb_restore),
+      .gm_btb_restore      (gm_btb_restore || gm_btb_ahead),
       .gm_iag_rdr_valid    (gm_iag_rdr_valid),
       .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
       .gm_ghm_trn_btb_rec  (gm_ghm_trn_btb_rec),

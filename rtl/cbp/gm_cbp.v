@@ -16,6 +16,8 @@ module gm_cbp (
     gm_cbp_stall_p0,
     gm_cbp_meta_p0,
     gm_cbp_snap_p0,
+    gm_iag_ahead_p0,
+    gm_iag_ahead_cbp,
     gm_iag_restore_p0,
     gm_iag_restore_cbp,
     gm_iag_ftq_idx_p0,
@@ -48,6 +50,8 @@ module gm_cbp (
   output gm_cbp_stall_p0;
   output [GM_CBP_META_W-1:0] gm_cbp_meta_p0;
   output [GM_CBP_SNAP_W-1:0] gm_cbp_snap_p0;
+  input gm_iag_ahead_p0;
+  input [GM_CBP_AHEAD_W-1:0] gm_iag_ahead_cbp;
   input gm_iag_restore_p0;
   input [GM_CBP_SNAP_W-1:0] gm_iag_restore_cbp;
   input [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
@@ -89,12 +93,24 @@ module gm_cbp (
   assign gm_cbp_lost = |gm_cbp_miss_q;
 
   // stage valids {s0, s1, s2, s3}
+  // The read stage of entry m is loaded in the arbitration cycle, and the later stages of row m
+  // are used straight from the checkpoint output in the restart cycle.
   reg [3:0] gm_cbp_valid_q;
   reg gm_cbp_cold_q;
   wire [3:0] gm_cbp_restore_valid;
+  wire [3:0] gm_cbp_valid_e;
+  wire gm_cbp_ahead_valid;
 
   // ignore a restore right after a cold restart, because it would bring back the old mode's data
   assign gm_cbp_restore_valid = gm_cbp_cold_q ? 4'b0000 : gm_iag_restore_cbp[GM_CBP_SNAP_V_LSB+:4];
+  assign gm_cbp_valid_e = gm_cbp_load ? {gm_cbp_restore_valid[3:1], gm_cbp_valid_q[0]} :
+      gm_cbp_valid_q;
+  assign gm_cbp_ahead_valid = gm_iag_ahead_cbp[GM_CBP_AHEAD_V_BIT];
+
+  // the read stage of the snapshot comes back through the per-entry copy instead
+  wire gm_cbp_unused;
+
+  assign gm_cbp_unused = gm_cbp_restore_valid[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,11 +120,13 @@ module gm_cbp (
       gm_cbp_cold_q <= gm_cbp_cold;
       if (gm_cbp_cold) begin
         gm_cbp_valid_q <= 4'b0000;
-      end else if (gm_cbp_load) begin
-        gm_cbp_valid_q <= gm_cbp_restore_valid;
       end else if (gm_cbp_adv) begin
         // a step right after a read lost to training has no rows for that block
-        gm_cbp_valid_q <= {gm_cbp_valid_q[2:1], gm_cbp_valid_q[0] && !gm_cbp_lost, gm_iag_valid_p0};
+        gm_cbp_valid_q <= {gm_cbp_valid_e[2:1], gm_cbp_valid_e[0] && !gm_cbp_lost, gm_iag_valid_p0};
+      end else begin
+        gm_cbp_valid_q <= {
+          gm_cbp_valid_e[3:1], gm_iag_ahead_p0 ? gm_cbp_ahead_valid : gm_cbp_valid_e[0]
+        };
       end
     end
   end
@@ -173,8 +191,10 @@ module gm_cbp (
           .gm_cfg_part_en(gm_cfg_part_en),
           .gm_cfg_owner(gm_cfg_owner),
           .gm_cbp_s3_valid(gm_cbp_valid_q[0]),
+          .gm_iag_ahead_p0(gm_iag_ahead_p0),
+          .gm_cbp_ahead_s3_valid(gm_cbp_ahead_valid),
+          .gm_cbp_ahead_s3(gm_iag_ahead_cbp[table_i*GM_CBP_TS3_W+:GM_CBP_TS3_W]),
           .gm_iag_restore_p0(gm_cbp_load),
-          .gm_cbp_restore_s3_valid(gm_cbp_restore_valid[0]),
           .gm_cbp_restore_snap    (gm_iag_restore_cbp[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
           .gm_cbp_snap(gm_cbp_snap_p0[GM_CBP_SNAP_T_LSB+table_i*GM_CBP_TSNAP_W+:GM_CBP_TSNAP_W]),
           .gm_cbp_cands_p1(gm_cbp_tcands_p1[table_i*GM_CBP_CANDS*GM_CBP_TC_W+:GM_CBP_CANDS*GM_CBP_TC_W]),
@@ -197,28 +217,30 @@ module gm_cbp (
   wire [GM_CBP_BC_W-1:0] gm_cbp_bcommon_p1;
 
   gm_cbp_bim u_bim (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .gm_iag_adv_p0          (gm_cbp_adv),
-      .gm_iag_pc_p0           (gm_iag_pc_p0),
-      .gm_cbp_en              (gm_cbp_bim_en),
-      .gm_cfg_part_en         (gm_cfg_part_en),
-      .gm_cfg_owner           (gm_cfg_owner),
-      .gm_cbp_s3_valid        (gm_cbp_valid_q[0]),
-      .gm_iag_restore_p0      (gm_cbp_load),
-      .gm_cbp_restore_s3_valid(gm_cbp_restore_valid[0]),
-      .gm_cbp_restore_snap    (gm_iag_restore_cbp[GM_CBP_SNAP_B_LSB+:GM_CBP_BSNAP_W]),
-      .gm_cbp_snap            (gm_cbp_snap_p0[GM_CBP_SNAP_B_LSB+:GM_CBP_BSNAP_W]),
-      .gm_cbp_cand0_p1        (gm_cbp_bc0_p1),
-      .gm_cbp_cand1_p1        (gm_cbp_bc1_p1),
-      .gm_cbp_common_p1       (gm_cbp_bcommon_p1),
-      .gm_cbp_op_valid_t      (gm_cbp_bop_valid_t),
-      .gm_cbp_op_t            (gm_cbp_bop_t),
-      .gm_cbp_op_ready_t      (gm_cbp_bop_ready_t),
-      .gm_cbp_flush_t         (gm_cbp_flush_bim),
-      .gm_cbp_steal_q         (gm_cbp_steal_q),
-      .gm_cbp_wait_t          (gm_cbp_wait_t[GM_CBP_TABLES]),
-      .gm_cbp_miss_q          (gm_cbp_miss_q[GM_CBP_TABLES])
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .gm_iag_adv_p0        (gm_cbp_adv),
+      .gm_iag_pc_p0         (gm_iag_pc_p0),
+      .gm_cbp_en            (gm_cbp_bim_en),
+      .gm_cfg_part_en       (gm_cfg_part_en),
+      .gm_cfg_owner         (gm_cfg_owner),
+      .gm_cbp_s3_valid      (gm_cbp_valid_q[0]),
+      .gm_iag_ahead_p0      (gm_iag_ahead_p0),
+      .gm_cbp_ahead_s3_valid(gm_cbp_ahead_valid),
+      .gm_cbp_ahead_s3      (gm_iag_ahead_cbp[GM_CBP_AHEAD_B_LSB+:GM_CBP_BS3_W]),
+      .gm_iag_restore_p0    (gm_cbp_load),
+      .gm_cbp_restore_snap  (gm_iag_restore_cbp[GM_CBP_SNAP_B_LSB+:GM_CBP_BSNAP_W]),
+      .gm_cbp_snap          (gm_cbp_snap_p0[GM_CBP_SNAP_B_LSB+:GM_CBP_BSNAP_W]),
+      .gm_cbp_cand0_p1      (gm_cbp_bc0_p1),
+      .gm_cbp_cand1_p1      (gm_cbp_bc1_p1),
+      .gm_cbp_common_p1     (gm_cbp_bcommon_p1),
+      .gm_cbp_op_valid_t    (gm_cbp_bop_valid_t),
+      .gm_cbp_op_t          (gm_cbp_bop_t),
+      .gm_cbp_op_ready_t    (gm_cbp_bop_ready_t),
+      .gm_cbp_flush_t       (gm_cbp_flush_bim),
+      .gm_cbp_steal_q       (gm_cbp_steal_q),
+      .gm_cbp_wait_t        (gm_cbp_wait_t[GM_CBP_TABLES]),
+      .gm_cbp_miss_q        (gm_cbp_miss_q[GM_CBP_TABLES])
   );
 
   // k-1: provider and alternate for the four candidates
@@ -243,17 +265,21 @@ module gm_cbp (
   endgenerate
 
   // last stage register
-  reg [GM_CBP_S0_W-1:0] gm_cbp_s0_q;
+  reg  [GM_CBP_S0_W-1:0] gm_cbp_s0_q;
+  wire [GM_CBP_S0_W-1:0] gm_cbp_s0_e;
+
+  assign gm_cbp_s0_e = gm_cbp_load ? gm_iag_restore_cbp[GM_CBP_SNAP_S0_LSB+:GM_CBP_S0_W] :
+      gm_cbp_s0_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_cbp_s0_q <= {GM_CBP_S0_W{1'b0}};
-    end else if (gm_cbp_load) begin
-      gm_cbp_s0_q <= gm_iag_restore_cbp[GM_CBP_SNAP_S0_LSB+:GM_CBP_S0_W];
     end else if (gm_cbp_adv) begin
       gm_cbp_s0_q[GM_CBP_S0_T_LSB+:GM_CBP_TABLES*GM_CBP_PT_W] <= gm_cbp_tcommon_p1;
       gm_cbp_s0_q[GM_CBP_S0_B_LSB+:GM_CBP_BC_W] <= gm_cbp_bcommon_p1;
       gm_cbp_s0_q[GM_CBP_S0_C_LSB+:GM_CBP_CANDS*GM_CBP_PC_W] <= gm_cbp_picks_p1;
+    end else if (gm_cbp_load) begin
+      gm_cbp_s0_q <= gm_cbp_s0_e;
     end
   end
 
@@ -271,16 +297,16 @@ module gm_cbp (
   assign gm_cbp_cur0_p0 = gm_iag_pc_p0[GM_CBP_CUR0_BIT_A] ^ gm_iag_pc_p0[GM_CBP_CUR0_BIT_B];
   assign gm_cbp_cur1_p0 = gm_iag_pc_p0[GM_CBP_CUR1_BIT_A] ^ gm_iag_pc_p0[GM_CBP_CUR1_BIT_B];
   assign gm_cbp_pick_p0 =
-      gm_cbp_s0_q[GM_CBP_S0_C_LSB+{gm_cbp_cur1_p0, gm_cbp_cur0_p0}*GM_CBP_PC_W+:GM_CBP_PC_W];
-  assign gm_cbp_bcommon_p0 = gm_cbp_s0_q[GM_CBP_S0_B_LSB+:GM_CBP_BC_W];
-  assign gm_cbp_taken_p0 = gm_cbp_valid_q[3] ? gm_cbp_pick_p0[GM_CBP_PC_TAKEN_LSB+:2] : 2'b00;
+      gm_cbp_s0_e[GM_CBP_S0_C_LSB+{gm_cbp_cur1_p0, gm_cbp_cur0_p0}*GM_CBP_PC_W+:GM_CBP_PC_W];
+  assign gm_cbp_bcommon_p0 = gm_cbp_s0_e[GM_CBP_S0_B_LSB+:GM_CBP_BC_W];
+  assign gm_cbp_taken_p0 = gm_cbp_valid_e[3] ? gm_cbp_pick_p0[GM_CBP_PC_TAKEN_LSB+:2] : 2'b00;
 
   // metadata
   always @(*) begin
     gm_cbp_meta = {GM_CBP_META_W{1'b0}};
     gm_cbp_meta[GM_CBP_META_VALID_BIT] = 1'b1;
     for (t = 0; t < GM_CBP_TABLES; t = t + 1) begin
-      gm_cbp_pt = gm_cbp_s0_q[GM_CBP_S0_T_LSB+t*GM_CBP_PT_W+:GM_CBP_PT_W];
+      gm_cbp_pt = gm_cbp_s0_e[GM_CBP_S0_T_LSB+t*GM_CBP_PT_W+:GM_CBP_PT_W];
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_ROW_LSB+:GM_CBP_ROW_W] =
           gm_cbp_pt[GM_CBP_PT_ROW_LSB+:GM_CBP_ROW_W];
       gm_cbp_meta[GM_CBP_META_T_LSB+t*GM_CBP_MT_W+GM_CBP_MT_COL_LSB+:3] = {
@@ -312,6 +338,6 @@ module gm_cbp (
     gm_cbp_meta[GM_CBP_META_TAKEN_LSB+:2] = gm_cbp_pick_p0[GM_CBP_PC_TAKEN_LSB+:2];
   end
 
-  assign gm_cbp_meta_p0 = gm_cbp_valid_q[3] ? gm_cbp_meta : {GM_CBP_META_W{1'b0}};
+  assign gm_cbp_meta_p0 = gm_cbp_valid_e[3] ? gm_cbp_meta : {GM_CBP_META_W{1'b0}};
 
 endmodule

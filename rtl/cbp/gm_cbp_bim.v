@@ -7,8 +7,10 @@ module gm_cbp_bim (
     gm_cfg_part_en,
     gm_cfg_owner,
     gm_cbp_s3_valid,
+    gm_iag_ahead_p0,
+    gm_cbp_ahead_s3_valid,
+    gm_cbp_ahead_s3,
     gm_iag_restore_p0,
-    gm_cbp_restore_s3_valid,
     gm_cbp_restore_snap,
     gm_cbp_snap,
     gm_cbp_cand0_p1,
@@ -46,8 +48,10 @@ module gm_cbp_bim (
   input gm_cfg_part_en;
   input [GM_OWNER_W-1:0] gm_cfg_owner;
   input gm_cbp_s3_valid;
+  input gm_iag_ahead_p0;
+  input gm_cbp_ahead_s3_valid;
+  input [GM_CBP_BS3_W-1:0] gm_cbp_ahead_s3;
   input gm_iag_restore_p0;
-  input gm_cbp_restore_s3_valid;
   input [GM_CBP_BSNAP_W-1:0] gm_cbp_restore_snap;
   output [GM_CBP_BSNAP_W-1:0] gm_cbp_snap;
   output [ENT_W-1:0] gm_cbp_cand0_p1;
@@ -73,15 +77,15 @@ module gm_cbp_bim (
 
   // stage registers
   wire [GM_CBP_BS3_W-1:0] gm_cbp_s3_q;
-  wire [GM_CBP_BS2_W-1:0] gm_cbp_s2_q;
-  wire [GM_CBP_BS1_W-1:0] gm_cbp_s1_q;
+  wire [GM_CBP_BS2_W-1:0] gm_cbp_s2_e;
+  wire [GM_CBP_BS1_W-1:0] gm_cbp_s1_e;
   wire [GM_CBP_BS2_W-1:0] gm_cbp_s2_next;
   wire [GM_CBP_BS1_W-1:0] gm_cbp_s1_next;
-  wire [ROW_W-1:0] gm_cbp_restore_row;
-  wire gm_cbp_restore_bank;
+  wire [ROW_W-1:0] gm_cbp_ahead_row;
+  wire gm_cbp_ahead_bank;
 
-  assign gm_cbp_restore_row  = gm_cbp_restore_snap[GM_CBP_BS3_ROW_LSB+:ROW_W];
-  assign gm_cbp_restore_bank = gm_cbp_restore_snap[GM_CBP_BS3_COLP_LSB+1];
+  assign gm_cbp_ahead_row  = gm_cbp_ahead_s3[GM_CBP_BS3_ROW_LSB+:ROW_W];
+  assign gm_cbp_ahead_bank = gm_cbp_ahead_s3[GM_CBP_BS3_COLP_LSB+1];
 
   gm_cbp_stages #(
       .S3_W(GM_CBP_BS3_W),
@@ -91,14 +95,16 @@ module gm_cbp_bim (
       .clk                (clk),
       .rst_n              (rst_n),
       .gm_iag_adv_p0      (gm_iag_adv_p0),
+      .gm_iag_ahead_p0    (gm_iag_ahead_p0),
+      .gm_cbp_ahead_s3    (gm_cbp_ahead_s3),
       .gm_iag_restore_p0  (gm_iag_restore_p0),
       .gm_cbp_restore_snap(gm_cbp_restore_snap),
       .gm_cbp_s3_next     (gm_cbp_s3_next),
       .gm_cbp_s2_next     (gm_cbp_s2_next),
       .gm_cbp_s1_next     (gm_cbp_s1_next),
       .gm_cbp_s3_q        (gm_cbp_s3_q),
-      .gm_cbp_s2_q        (gm_cbp_s2_q),
-      .gm_cbp_s1_q        (gm_cbp_s1_q),
+      .gm_cbp_s2_e        (gm_cbp_s2_e),
+      .gm_cbp_s1_e        (gm_cbp_s1_e),
       .gm_cbp_snap        (gm_cbp_snap)
   );
 
@@ -114,11 +120,11 @@ module gm_cbp_bim (
   wire [ROW_W-1:0] gm_cbp_pred_row;
   wire gm_cbp_pred_bank;
 
-  assign gm_cbp_pred_read = gm_cbp_en && (gm_iag_restore_p0 ? gm_cbp_restore_s3_valid :
+  assign gm_cbp_pred_read = gm_cbp_en && (gm_iag_ahead_p0 ? gm_cbp_ahead_s3_valid :
                                           (gm_iag_adv_p0 || gm_cbp_s3_valid));
-  assign gm_cbp_pred_row = gm_iag_restore_p0 ? gm_cbp_restore_row :
+  assign gm_cbp_pred_row = gm_iag_ahead_p0 ? gm_cbp_ahead_row :
       gm_iag_adv_p0 ? gm_cbp_s3_next[GM_CBP_BS3_ROW_LSB+:ROW_W] : gm_cbp_s3_q[GM_CBP_BS3_ROW_LSB+:ROW_W];
-  assign gm_cbp_pred_bank = gm_iag_restore_p0 ? gm_cbp_restore_bank :
+  assign gm_cbp_pred_bank = gm_iag_ahead_p0 ? gm_cbp_ahead_bank :
       gm_iag_adv_p0 ? gm_cbp_s3_next[GM_CBP_BS3_COLP_LSB+1] : gm_cbp_s3_q[GM_CBP_BS3_COLP_LSB+1];
 
   // training engine: one operation in read or write, one waiting behind it
@@ -163,7 +169,7 @@ module gm_cbp_bim (
   assign gm_cbp_same = gm_cbp_writing && (gm_cbp_merged == gm_cbp_base);
   assign gm_cbp_port_need = (gm_cbp_state_q == ST_READ) || (gm_cbp_writing && !gm_cbp_same);
   assign gm_cbp_conflict = gm_cbp_pred_read && (gm_cbp_pred_bank == gm_cbp_op_bank);
-  assign gm_cbp_grant = !gm_cbp_conflict || (gm_cbp_steal_q && !gm_iag_restore_p0);
+  assign gm_cbp_grant = !gm_cbp_conflict || (gm_cbp_steal_q && !gm_iag_restore_p0 && !gm_iag_ahead_p0);
   assign gm_cbp_trn_go = gm_cbp_port_need && gm_cbp_grant && !gm_cbp_flush_t;
   assign gm_cbp_write = gm_cbp_trn_go && gm_cbp_writing;
   assign gm_cbp_done = gm_cbp_writing && (gm_cbp_same || gm_cbp_grant) && !gm_cbp_flush_t;
@@ -350,20 +356,20 @@ module gm_cbp_bim (
   wire gm_cbp_b2_p2;
 
   assign gm_cbp_b2_p2 = gm_iag_pc_p0[FLY2];
-  assign gm_cbp_s1_next[0+:GM_CBP_BS2_B3_BIT+1] = gm_cbp_s2_q[0+:GM_CBP_BS2_B3_BIT+1];
+  assign gm_cbp_s1_next[0+:GM_CBP_BS2_B3_BIT+1] = gm_cbp_s2_e[0+:GM_CBP_BS2_B3_BIT+1];
   assign gm_cbp_s1_next[GM_CBP_BS1_B2_BIT] = gm_cbp_b2_p2;
-  assign gm_cbp_s1_next[GM_CBP_BS1_OK_BIT] = gm_cbp_s2_q[GM_CBP_BS2_OK_BIT];
+  assign gm_cbp_s1_next[GM_CBP_BS1_OK_BIT] = gm_cbp_s2_e[GM_CBP_BS2_OK_BIT];
   assign gm_cbp_s1_next[GM_CBP_BS1_ENT_LSB+:4*ENT_W] =
-      gm_cbp_s2_q[GM_CBP_BS2_ENT_LSB+gm_cbp_b2_p2*4*ENT_W+:4*ENT_W];
+      gm_cbp_s2_e[GM_CBP_BS2_ENT_LSB+gm_cbp_b2_p2*4*ENT_W+:4*ENT_W];
 
   // k-1: column by B(k-1), both candidates for B(k)
   wire gm_cbp_b1_p1;
 
   assign gm_cbp_b1_p1 = gm_iag_pc_p0[FLY1];
-  assign gm_cbp_cand0_p1 = gm_cbp_s1_q[GM_CBP_BS1_ENT_LSB+gm_cbp_b1_p1*2*ENT_W+:ENT_W];
-  assign gm_cbp_cand1_p1 = gm_cbp_s1_q[GM_CBP_BS1_ENT_LSB+(gm_cbp_b1_p1*2+1)*ENT_W+:ENT_W];
-  assign gm_cbp_common_p1[0+:GM_CBP_BC_B2_BIT+1] = gm_cbp_s1_q[0+:GM_CBP_BS1_B2_BIT+1];
+  assign gm_cbp_cand0_p1 = gm_cbp_s1_e[GM_CBP_BS1_ENT_LSB+gm_cbp_b1_p1*2*ENT_W+:ENT_W];
+  assign gm_cbp_cand1_p1 = gm_cbp_s1_e[GM_CBP_BS1_ENT_LSB+(gm_cbp_b1_p1*2+1)*ENT_W+:ENT_W];
+  assign gm_cbp_common_p1[0+:GM_CBP_BC_B2_BIT+1] = gm_cbp_s1_e[0+:GM_CBP_BS1_B2_BIT+1];
   assign gm_cbp_common_p1[GM_CBP_BC_B1_BIT] = gm_cbp_b1_p1;
-  assign gm_cbp_common_p1[GM_CBP_BC_OK_BIT] = gm_cbp_s1_q[GM_CBP_BS1_OK_BIT];
+  assign gm_cbp_common_p1[GM_CBP_BC_OK_BIT] = gm_cbp_s1_e[GM_CBP_BS1_OK_BIT];
 
 endmodule

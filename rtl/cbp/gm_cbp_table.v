@@ -8,8 +8,10 @@ module gm_cbp_table (
     gm_cfg_part_en,
     gm_cfg_owner,
     gm_cbp_s3_valid,
+    gm_iag_ahead_p0,
+    gm_cbp_ahead_s3_valid,
+    gm_cbp_ahead_s3,
     gm_iag_restore_p0,
-    gm_cbp_restore_s3_valid,
     gm_cbp_restore_snap,
     gm_cbp_snap,
     gm_cbp_cands_p1,
@@ -61,8 +63,10 @@ module gm_cbp_table (
   input gm_cfg_part_en;
   input [GM_OWNER_W-1:0] gm_cfg_owner;
   input gm_cbp_s3_valid;
+  input gm_iag_ahead_p0;
+  input gm_cbp_ahead_s3_valid;
+  input [GM_CBP_TS3_W-1:0] gm_cbp_ahead_s3;
   input gm_iag_restore_p0;
-  input gm_cbp_restore_s3_valid;
   input [GM_CBP_TSNAP_W-1:0] gm_cbp_restore_snap;
   output [GM_CBP_TSNAP_W-1:0] gm_cbp_snap;
   output reg [GM_CBP_CANDS*GM_CBP_TC_W-1:0] gm_cbp_cands_p1;
@@ -118,13 +122,13 @@ module gm_cbp_table (
 
   // stage registers
   wire [GM_CBP_TS3_W-1:0] gm_cbp_s3_q;
-  wire [GM_CBP_TS2_W-1:0] gm_cbp_s2_q;
-  wire [GM_CBP_TS1_W-1:0] gm_cbp_s1_q;
+  wire [GM_CBP_TS2_W-1:0] gm_cbp_s2_e;
+  wire [GM_CBP_TS1_W-1:0] gm_cbp_s1_e;
   wire [GM_CBP_TS2_W-1:0] gm_cbp_s2_next;
   wire [GM_CBP_TS1_W-1:0] gm_cbp_s1_next;
-  wire [ROW_W-1:0] gm_cbp_restore_row;
+  wire [ROW_W-1:0] gm_cbp_ahead_row;
 
-  assign gm_cbp_restore_row = gm_cbp_restore_snap[GM_CBP_TS3_ROW_LSB+:ROW_W];
+  assign gm_cbp_ahead_row = gm_cbp_ahead_s3[GM_CBP_TS3_ROW_LSB+:ROW_W];
 
   gm_cbp_stages #(
       .S3_W(GM_CBP_TS3_W),
@@ -134,14 +138,16 @@ module gm_cbp_table (
       .clk                (clk),
       .rst_n              (rst_n),
       .gm_iag_adv_p0      (gm_iag_adv_p0),
+      .gm_iag_ahead_p0    (gm_iag_ahead_p0),
+      .gm_cbp_ahead_s3    (gm_cbp_ahead_s3),
       .gm_iag_restore_p0  (gm_iag_restore_p0),
       .gm_cbp_restore_snap(gm_cbp_restore_snap),
       .gm_cbp_s3_next     (gm_cbp_s3_next),
       .gm_cbp_s2_next     (gm_cbp_s2_next),
       .gm_cbp_s1_next     (gm_cbp_s1_next),
       .gm_cbp_s3_q        (gm_cbp_s3_q),
-      .gm_cbp_s2_q        (gm_cbp_s2_q),
-      .gm_cbp_s1_q        (gm_cbp_s1_q),
+      .gm_cbp_s2_e        (gm_cbp_s2_e),
+      .gm_cbp_s1_e        (gm_cbp_s1_e),
       .gm_cbp_snap        (gm_cbp_snap)
   );
 
@@ -153,9 +159,9 @@ module gm_cbp_table (
   wire gm_cbp_pred_read;
   wire [ROW_W-1:0] gm_cbp_pred_row;
 
-  assign gm_cbp_pred_read = gm_cbp_en && (gm_iag_restore_p0 ? gm_cbp_restore_s3_valid :
+  assign gm_cbp_pred_read = gm_cbp_en && (gm_iag_ahead_p0 ? gm_cbp_ahead_s3_valid :
                                           (gm_iag_adv_p0 || gm_cbp_s3_valid));
-  assign gm_cbp_pred_row = gm_iag_restore_p0 ? gm_cbp_restore_row :
+  assign gm_cbp_pred_row = gm_iag_ahead_p0 ? gm_cbp_ahead_row :
       gm_iag_adv_p0 ? gm_cbp_s3_next[GM_CBP_TS3_ROW_LSB+:ROW_W] : gm_cbp_s3_q[GM_CBP_TS3_ROW_LSB+:ROW_W];
 
   // training engine: one operation in read or write, one waiting behind it
@@ -216,7 +222,7 @@ module gm_cbp_table (
       (gm_cbp_merged_open == gm_cbp_base));
   assign gm_cbp_port_need = (gm_cbp_state_q == ST_READ) || (gm_cbp_writing && !gm_cbp_same);
   assign gm_cbp_conflict = gm_cbp_pred_read && (gm_cbp_pred_row[ROW_W-1] == gm_cbp_op_row[ROW_W-1]);
-  assign gm_cbp_grant = !gm_cbp_conflict || (gm_cbp_steal_q && !gm_iag_restore_p0);
+  assign gm_cbp_grant = !gm_cbp_conflict || (gm_cbp_steal_q && !gm_iag_restore_p0 && !gm_iag_ahead_p0);
   assign gm_cbp_trn_go = gm_cbp_port_need && gm_cbp_grant && !gm_cbp_flush_t;
   assign gm_cbp_write = gm_cbp_trn_go && gm_cbp_writing;
   assign gm_cbp_done = gm_cbp_writing && (gm_cbp_same || gm_cbp_grant) && !gm_cbp_flush_t;
@@ -434,23 +440,23 @@ module gm_cbp_table (
   };
   assign gm_cbp_late_p2 = {gm_cbp_rot_p2[TAGP1], gm_cbp_rot_p2[TAGP0]};
   assign gm_cbp_lmask_p2 = gm_cbp_rot_p2 & TAG_LATE;
-  assign gm_cbp_c2_p2 = gm_iag_pc_p0[FLY2] ^ gm_cbp_s2_q[GM_CBP_TS2_COLX_LSB+1];
+  assign gm_cbp_c2_p2 = gm_iag_pc_p0[FLY2] ^ gm_cbp_s2_e[GM_CBP_TS2_COLX_LSB+1];
 
   always @(*) begin
     for (j = 0; j < 2; j = j + 1) begin
-      gm_cbp_cand_p2 = gm_cbp_s2_q[GM_CBP_TS2_CAND_LSB+({gm_cbp_c2_p2, j[0]})*CAND_W+:CAND_W];
-      if (gm_cbp_s2_q[GM_CBP_TS2_LATE_LSB+({gm_cbp_c2_p2, j[0]})*LATE_W+:LATE_W] != gm_cbp_late_p2) begin
+      gm_cbp_cand_p2 = gm_cbp_s2_e[GM_CBP_TS2_CAND_LSB+({gm_cbp_c2_p2, j[0]})*CAND_W+:CAND_W];
+      if (gm_cbp_s2_e[GM_CBP_TS2_LATE_LSB+({gm_cbp_c2_p2, j[0]})*LATE_W+:LATE_W] != gm_cbp_late_p2) begin
         gm_cbp_cand_p2[GM_CBP_CAND_HIT_LSB+:4] = 4'b0000;
       end
       gm_cbp_cands_p2[j*CAND_W+:CAND_W] = gm_cbp_cand_p2;
     end
   end
 
-  assign gm_cbp_s1_next[GM_CBP_TS1_ROW_LSB+:ROW_W] = gm_cbp_s2_q[GM_CBP_TS2_ROW_LSB+:ROW_W];
+  assign gm_cbp_s1_next[GM_CBP_TS1_ROW_LSB+:ROW_W] = gm_cbp_s2_e[GM_CBP_TS2_ROW_LSB+:ROW_W];
   assign gm_cbp_s1_next[GM_CBP_TS1_TAG_LSB+:TAG_W] =
-      gm_cbp_s2_q[GM_CBP_TS2_TAG_LSB+:TAG_W] ^ gm_cbp_lmask_p2;
-  assign gm_cbp_s1_next[GM_CBP_TS1_COLX0_BIT] = gm_cbp_s2_q[GM_CBP_TS2_COLX_LSB];
-  assign gm_cbp_s1_next[GM_CBP_TS1_C3_BIT] = gm_cbp_s2_q[GM_CBP_TS2_HALF_BIT];
+      gm_cbp_s2_e[GM_CBP_TS2_TAG_LSB+:TAG_W] ^ gm_cbp_lmask_p2;
+  assign gm_cbp_s1_next[GM_CBP_TS1_COLX0_BIT] = gm_cbp_s2_e[GM_CBP_TS2_COLX_LSB];
+  assign gm_cbp_s1_next[GM_CBP_TS1_C3_BIT] = gm_cbp_s2_e[GM_CBP_TS2_HALF_BIT];
   assign gm_cbp_s1_next[GM_CBP_TS1_C2_BIT] = gm_cbp_c2_p2;
   assign gm_cbp_s1_next[GM_CBP_TS1_CAND_LSB+:2*CAND_W] = gm_cbp_cands_p2;
 
@@ -461,12 +467,12 @@ module gm_cbp_table (
   integer c;
 
   assign gm_cbp_b1_p1 = gm_iag_pc_p0[FLY1];
-  assign gm_cbp_colx0_p1 = gm_cbp_s1_q[GM_CBP_TS1_COLX0_BIT];
+  assign gm_cbp_colx0_p1 = gm_cbp_s1_e[GM_CBP_TS1_COLX0_BIT];
 
   always @(*) begin
     for (c = 0; c < GM_CBP_CANDS; c = c + 1) begin
-      gm_cbp_cand_p1 = (c[0] ^ gm_cbp_colx0_p1) ? gm_cbp_s1_q[GM_CBP_TS1_CAND_LSB+CAND_W+:CAND_W] :
-          gm_cbp_s1_q[GM_CBP_TS1_CAND_LSB+:CAND_W];
+      gm_cbp_cand_p1 = (c[0] ^ gm_cbp_colx0_p1) ? gm_cbp_s1_e[GM_CBP_TS1_CAND_LSB+CAND_W+:CAND_W] :
+          gm_cbp_s1_e[GM_CBP_TS1_CAND_LSB+:CAND_W];
       gm_cbp_cands_p1[c*GM_CBP_TC_W+GM_CBP_TC_HIT_BIT] =
           gm_cbp_cand_p1[GM_CBP_CAND_HIT_LSB+{30'd0, c[1], gm_cbp_b1_p1}];
       gm_cbp_cands_p1[c*GM_CBP_TC_W+GM_CBP_TC_CTR_LSB+:6] = gm_cbp_cand_p1[GM_CBP_CAND_CTR_LSB+:6];
@@ -474,11 +480,11 @@ module gm_cbp_table (
     end
   end
 
-  assign gm_cbp_common_p1[GM_CBP_PT_ROW_LSB+:ROW_W] = gm_cbp_s1_q[GM_CBP_TS1_ROW_LSB+:ROW_W];
+  assign gm_cbp_common_p1[GM_CBP_PT_ROW_LSB+:ROW_W] = gm_cbp_s1_e[GM_CBP_TS1_ROW_LSB+:ROW_W];
   assign gm_cbp_common_p1[GM_CBP_PT_COLX0_BIT] = gm_cbp_colx0_p1;
-  assign gm_cbp_common_p1[GM_CBP_PT_C3_BIT] = gm_cbp_s1_q[GM_CBP_TS1_C3_BIT];
-  assign gm_cbp_common_p1[GM_CBP_PT_C2_BIT] = gm_cbp_s1_q[GM_CBP_TS1_C2_BIT];
+  assign gm_cbp_common_p1[GM_CBP_PT_C3_BIT] = gm_cbp_s1_e[GM_CBP_TS1_C3_BIT];
+  assign gm_cbp_common_p1[GM_CBP_PT_C2_BIT] = gm_cbp_s1_e[GM_CBP_TS1_C2_BIT];
   assign gm_cbp_common_p1[GM_CBP_PT_TAG_LSB+:TAG_W] =
-      gm_cbp_s1_q[GM_CBP_TS1_TAG_LSB+:TAG_W] ^ ({{(TAG_W - 1) {1'b0}}, gm_cbp_b1_p1} << TAGX);
+      gm_cbp_s1_e[GM_CBP_TS1_TAG_LSB+:TAG_W] ^ ({{(TAG_W - 1) {1'b0}}, gm_cbp_b1_p1} << TAGX);
 
 endmodule

@@ -19,9 +19,14 @@ module gm_dip (
     gm_dip_stall_p0,
     gm_dip_meta_p0,
     gm_dip_snap_p0,
+    gm_iag_ahead_p0,
+    gm_iag_ahead_dip,
     gm_iag_restore_p0,
     gm_iag_restore_dip,
     gm_iag_restart_pc,
+    gm_iag_ret_early,
+    gm_iag_ret_early_pc,
+    gm_iag_rdr_early,
     gm_ghm_trn_dip_valid,
     gm_ghm_trn_dip_rec,
     gm_ghm_trn_urgent,
@@ -53,9 +58,14 @@ module gm_dip (
   output gm_dip_stall_p0;
   output [GM_DIP_META_W-1:0] gm_dip_meta_p0;
   output [GM_DIP_SNAP_W-1:0] gm_dip_snap_p0;
+  input gm_iag_ahead_p0;
+  input [GM_DIP_AHEAD_W-1:0] gm_iag_ahead_dip;
   input gm_iag_restore_p0;
   input [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
   input [GM_VA_W-1:0] gm_iag_restart_pc;
+  input gm_iag_ret_early;
+  input [GM_VA_W-1:0] gm_iag_ret_early_pc;
+  input gm_iag_rdr_early;
   input gm_ghm_trn_dip_valid;
   input [GM_TR_W-1:0] gm_ghm_trn_dip_rec;
   input gm_ghm_trn_urgent;
@@ -122,12 +132,24 @@ module gm_dip (
   reg [GM_DINFO_W-1:0] gm_dip_out_dinfo_p0_q;
   reg [ROWS-1:0] gm_dip_rowv_q;
 
-  // checkpoint fields
-  wire [IW-1:0] gm_dip_snap_rd_idx;
-  wire gm_dip_snap_rd_vld;
+  // read stage kept for entry m, and the output stage of row m in the restart cycle
+  wire [IW-1:0] gm_dip_ahead_idx;
+  wire gm_dip_ahead_vld;
+  wire gm_dip_out_hit_e;
+  wire gm_dip_out_look_e;
+  wire [IW-1:0] gm_dip_out_idx_e;
+  wire [GM_DINFO_W-1:0] gm_dip_out_dinfo_e;
 
-  assign gm_dip_snap_rd_idx = gm_iag_restore_dip[GM_DIP_S_RD_IDX_LSB+:IW];
-  assign gm_dip_snap_rd_vld = gm_iag_restore_dip[GM_DIP_S_RD_VLD_BIT];
+  assign gm_dip_ahead_idx = gm_iag_ahead_dip[0+:IW];
+  assign gm_dip_ahead_vld = gm_iag_ahead_dip[IW];
+  assign gm_dip_out_hit_e = gm_dip_restore ? gm_iag_restore_dip[GM_DIP_S_OUT_HIT_BIT] :
+      gm_dip_out_hit_p0_q;
+  assign gm_dip_out_look_e = gm_dip_restore ? gm_iag_restore_dip[GM_DIP_S_OUT_LOOK_BIT] :
+      gm_dip_out_look_p0_q;
+  assign gm_dip_out_idx_e = gm_dip_restore ? gm_iag_restore_dip[GM_DIP_S_OUT_IDX_LSB+:IW] :
+      gm_dip_out_idx_p0_q;
+  assign gm_dip_out_dinfo_e = gm_dip_restore ?
+      gm_iag_restore_dip[GM_DIP_S_OUT_DINFO_LSB+:GM_DINFO_W] : gm_dip_out_dinfo_p0_q;
 
   // row out and tag compare with the block one ahead
   wire [GM_DIP_TWO_BITS-1:0] gm_dip_rdata;
@@ -158,14 +180,14 @@ module gm_dip (
   reg [GM_DIP_TWO_BITS-1:0] gm_dip_pend_row_t_q;
 
   assign gm_dip_next_vld = gm_dip_en && !gm_dip_cold &&
-      (gm_dip_restore ? gm_dip_snap_rd_vld : (gm_dip_adv || gm_dip_rd_vld_p1_q));
-  assign gm_dip_pred_idx = gm_dip_restore ? gm_dip_snap_rd_idx :
+      (gm_iag_ahead_p0 ? gm_dip_ahead_vld : (gm_dip_adv || gm_dip_rd_vld_p1_q));
+  assign gm_dip_pred_idx = gm_iag_ahead_p0 ? gm_dip_ahead_idx :
       gm_dip_adv ? gm_dip_idx_p2 : gm_dip_rd_idx_p1_q;
 
   // a held stage keeps its result, so the read is made again only when it was lost
-  assign gm_dip_pred_read = gm_dip_next_vld && (gm_dip_restore || gm_dip_adv ||
+  assign gm_dip_pred_read = gm_dip_next_vld && (gm_iag_ahead_p0 || gm_dip_adv ||
       (!gm_dip_rd_ok_p1_q && !gm_dip_cap_vld_p1_q));
-  assign gm_dip_steal = gm_ghm_trn_urgent && !gm_dip_restore;
+  assign gm_dip_steal = gm_ghm_trn_urgent && !gm_dip_restore && !gm_iag_ahead_p0;
   assign gm_dip_rd_go = (gm_dip_pend_t_q == PEND_READ) && (!gm_dip_pred_read || gm_dip_steal);
   assign gm_dip_wr_go = (gm_dip_pend_t_q == PEND_WRITE) && (!gm_dip_pred_read || gm_dip_steal);
 
@@ -198,16 +220,18 @@ module gm_dip (
         gm_dip_cap_vld_p1_q  <= 1'b0;
         gm_dip_out_hit_p0_q  <= 1'b0;
         gm_dip_out_look_p0_q <= 1'b0;
-      end else if (gm_dip_restore) begin
-        gm_dip_cap_vld_p1_q  <= 1'b0;
-        gm_dip_out_hit_p0_q  <= gm_iag_restore_dip[GM_DIP_S_OUT_HIT_BIT];
-        gm_dip_out_look_p0_q <= gm_iag_restore_dip[GM_DIP_S_OUT_LOOK_BIT];
       end else if (gm_dip_adv) begin
         gm_dip_cap_vld_p1_q  <= 1'b0;
         gm_dip_out_hit_p0_q  <= gm_dip_rd_vld_p1_q && gm_dip_en && gm_dip_hit_p1;
         gm_dip_out_look_p0_q <= gm_dip_rd_vld_p1_q && gm_dip_en;
-      end else if (gm_dip_rd_ok_p1_q && gm_dip_rd_vld_p1_q) begin
-        gm_dip_cap_vld_p1_q <= 1'b1;
+      end else begin
+        gm_dip_out_hit_p0_q  <= gm_dip_out_hit_e;
+        gm_dip_out_look_p0_q <= gm_dip_out_look_e;
+        if (gm_iag_ahead_p0) begin
+          gm_dip_cap_vld_p1_q <= 1'b0;
+        end else if (gm_dip_rd_ok_p1_q && gm_dip_rd_vld_p1_q) begin
+          gm_dip_cap_vld_p1_q <= 1'b1;
+        end
       end
     end
   end
@@ -218,24 +242,24 @@ module gm_dip (
       gm_dip_cap_hit_p1_q   <= gm_dip_e_hit_p1;
       gm_dip_cap_dinfo_p1_q <= gm_dip_e_p1[GM_DIP_T_DINFO_LSB+:GM_DINFO_W];
     end
-    if (gm_dip_restore) begin
-      gm_dip_out_idx_p0_q   <= gm_iag_restore_dip[GM_DIP_S_OUT_IDX_LSB+:IW];
-      gm_dip_out_dinfo_p0_q <= gm_iag_restore_dip[GM_DIP_S_OUT_DINFO_LSB+:GM_DINFO_W];
-    end else if (gm_dip_adv) begin
+    if (gm_dip_adv) begin
       gm_dip_out_idx_p0_q   <= gm_dip_rd_idx_p1_q;
       gm_dip_out_dinfo_p0_q <= gm_dip_dinfo_p1;
+    end else if (gm_dip_restore) begin
+      gm_dip_out_idx_p0_q   <= gm_dip_out_idx_e;
+      gm_dip_out_dinfo_p0_q <= gm_dip_out_dinfo_e;
     end
   end
 
   // outputs
-  assign gm_dip_two_valid_p0 = gm_dip_out_hit_p0_q && gm_dip_en;
-  assign gm_dip_two_dinfo_p0 = gm_dip_out_dinfo_p0_q;
+  assign gm_dip_two_valid_p0 = gm_dip_out_hit_e && gm_dip_en;
+  assign gm_dip_two_dinfo_p0 = gm_dip_out_dinfo_e;
   assign gm_dip_stall_p0 = gm_dip_rd_vld_p1_q && !gm_dip_rd_ok_p1_q && !gm_dip_cap_vld_p1_q;
   assign gm_dip_meta_p0 = {
     {(GM_DIP_META_W - GM_DIP_M_HIT_BIT - 1) {1'b0}},
     gm_dip_two_valid_p0,
-    gm_dip_out_look_p0_q && gm_dip_en,
-    gm_dip_out_idx_p0_q
+    gm_dip_out_look_e && gm_dip_en,
+    gm_dip_out_idx_e
   };
   assign gm_dip_snap_p0 = {
     gm_dip_rd_vld_p1_q,
@@ -370,6 +394,9 @@ module gm_dip (
       .gm_cfg_part_en       (gm_cfg_part_en),
       .gm_cfg_owner         (gm_cfg_owner),
       .gm_iag_restart_pc    (gm_iag_restart_pc),
+      .gm_iag_ret_early     (gm_iag_ret_early),
+      .gm_iag_ret_early_pc  (gm_iag_ret_early_pc),
+      .gm_iag_rdr_early     (gm_iag_rdr_early),
       .gm_ras_top_p0        (gm_ras_top_p0),
       .gm_dip_ret_valid_p0  (gm_dip_ret_valid_p0),
       .gm_dip_ret_dinfo_p0  (gm_dip_ret_dinfo_p0),

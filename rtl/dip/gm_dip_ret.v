@@ -9,6 +9,9 @@ module gm_dip_ret (
     gm_cfg_part_en,
     gm_cfg_owner,
     gm_iag_restart_pc,
+    gm_iag_ret_early,
+    gm_iag_ret_early_pc,
+    gm_iag_rdr_early,
     gm_ras_top_p0,
     gm_dip_ret_valid_p0,
     gm_dip_ret_dinfo_p0,
@@ -35,6 +38,9 @@ module gm_dip_ret (
   input gm_cfg_part_en;
   input [GM_OWNER_W-1:0] gm_cfg_owner;
   input [GM_VA_W-1:0] gm_iag_restart_pc;
+  input gm_iag_ret_early;
+  input [GM_VA_W-1:0] gm_iag_ret_early_pc;
+  input gm_iag_rdr_early;
   input [GM_VA_W-1:0] gm_ras_top_p0;
   output gm_dip_ret_valid_p0;
   output [GM_DINFO_W-1:0] gm_dip_ret_dinfo_p0;
@@ -57,7 +63,14 @@ module gm_dip_ret (
   wire [D_W-1:0] gm_dip_ret_rd_e;
   wire gm_dip_ret_rd_hit;
 
-  assign gm_dip_ret_rd_pc = gm_dip_restore ? gm_iag_restart_pc : gm_ras_top_p0;
+  // A mispredicted return reads the table in its arbitration cycle with the resolved target,
+  // because its corrected block is selected in the repair cycle. A corrected block that entered
+  // final selection at that edge keeps the result until it advances.
+  wire gm_dip_ret_take;
+
+  assign gm_dip_ret_rd_pc = gm_iag_ret_early ? gm_iag_ret_early_pc :
+      gm_dip_restore ? gm_iag_restart_pc : gm_ras_top_p0;
+  assign gm_dip_ret_take = gm_iag_ret_early || gm_dip_adv || (gm_dip_restore && !gm_iag_rdr_early);
   assign gm_dip_ret_rd_idx = gm_dip_ret_rd_pc[0+:IW] ^ gm_dip_ret_rd_pc[GM_DIP_RET_IDX_HI_LSB+:IW];
   assign gm_dip_ret_rd_tag = gm_dip_ret_rd_pc[GM_DIP_RET_TAG_LSB+:TW] ^
       {{(TW - GM_VA_W + GM_DIP_RET_TAG_HI_LSB) {1'b0}},
@@ -72,13 +85,13 @@ module gm_dip_ret (
       gm_dip_ret_out_vld_q <= 1'b0;
     end else if (gm_dip_cold || !gm_dip_en) begin
       gm_dip_ret_out_vld_q <= 1'b0;
-    end else if (gm_dip_restore || gm_dip_adv) begin
+    end else if (gm_dip_ret_take) begin
       gm_dip_ret_out_vld_q <= gm_dip_ret_rd_hit;
     end
   end
 
   always @(posedge clk) begin
-    if (gm_dip_restore || gm_dip_adv) begin
+    if (gm_dip_ret_take) begin
       gm_dip_ret_out_dinfo_q <= gm_dip_ret_rd_e[GM_DINFO_W-1:0];
     end
   end

@@ -25,6 +25,16 @@ module gm_ftq (
     gm_iag_sq_ftq_idx,
     gm_ftq_room_p0,
     gm_ftq_head_idx,
+    gm_iag_ftq_fix_wr,
+    gm_iag_ftq_fix_idx,
+    gm_iag_ftq_fix_exit,
+    gm_iag_ftq_fix_next,
+    gm_iag_ftq_pre_idx,
+    gm_ftq_pre_slot0,
+    gm_ftq_pre_slot1,
+    gm_ftq_pre_ways,
+    gm_ftq_pre_ftdi_valid,
+    gm_ftq_pre_ftdi,
     gm_iag_ftq_rd_idx,
     gm_ftq_rd_rec,
     gm_ftq_rd_fix_dinfo,
@@ -104,6 +114,16 @@ module gm_ftq (
   input [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
   output gm_ftq_room_p0;
   output [FTQ_IDX_W-1:0] gm_ftq_head_idx;
+  input gm_iag_ftq_fix_wr;
+  input [FTQ_IDX_W-1:0] gm_iag_ftq_fix_idx;
+  input [GM_EXIT_W-1:0] gm_iag_ftq_fix_exit;
+  input [GM_VA_W-1:0] gm_iag_ftq_fix_next;
+  input [FTQ_IDX_W-1:0] gm_iag_ftq_pre_idx;
+  output [GM_SLOT_W-1:0] gm_ftq_pre_slot0;
+  output [GM_SLOT_W-1:0] gm_ftq_pre_slot1;
+  output [2:0] gm_ftq_pre_ways;
+  output gm_ftq_pre_ftdi_valid;
+  output [GM_DINFO_W-1:0] gm_ftq_pre_ftdi;
   input [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
   output [GM_FR_W-1:0] gm_ftq_rd_rec;
   output [GM_DINFO_W-1:0] gm_ftq_rd_fix_dinfo;
@@ -162,6 +182,7 @@ module gm_ftq (
   wire [FTQ_ENTRIES-1:0] gm_ftq_ent_fetched;
   wire [FTQ_ENTRIES-1:0] gm_ftq_ent_pf;
   wire [FTQ_ENTRIES-1:0] gm_ftq_ent_free;
+  wire [FTQ_ENTRIES-1:0] gm_ftq_ent_renew;
   wire [FTQ_ENTRIES*GM_FR_W-1:0] gm_ftq_ent_rec;
   wire [FTQ_ENTRIES*2-1:0] gm_ftq_ent_pred_taken;
   wire [FTQ_ENTRIES*GM_EXIT_W-1:0] gm_ftq_ent_pred_exit;
@@ -414,6 +435,10 @@ module gm_ftq (
 
       wire wr;
       wire free;
+      wire free_squash;
+      wire free_commit;
+      wire renew;
+      wire fix_wr;
       wire fetch_set;
       wire pf_set;
       wire pd_wr;
@@ -421,10 +446,13 @@ module gm_ftq (
       wire [1:0] res_wr;
 
       assign wr = gm_iag_ftq_wr_p0 && (gm_iag_ftq_wr_idx_p0 == ENTRY);
-      assign free = (gm_ftq_cmt_valid_q[0] && (gm_ftq_cmt_idx_q[0+:FTQ_IDX_W] == ENTRY))
+      assign free_commit = (gm_ftq_cmt_valid_q[0] && (gm_ftq_cmt_idx_q[0+:FTQ_IDX_W] == ENTRY))
           || (gm_ftq_cmt_valid_q[1] && (gm_ftq_cmt_idx_q[FTQ_IDX_W+:FTQ_IDX_W] == ENTRY))
-          || (gm_ftq_ser_commit && (gm_cfg_ser_ftq_idx == ENTRY))
-          || (gm_ftq_rdr_free && (ENTRY - gm_ftq_head_q > gm_ftq_rdr_age));
+          || (gm_ftq_ser_commit && (gm_cfg_ser_ftq_idx == ENTRY));
+      assign free_squash = gm_ftq_rdr_free && (ENTRY - gm_ftq_head_q > gm_ftq_rdr_age);
+      assign free = free_commit || free_squash;
+      assign renew = wr && free_squash && !free_commit;
+      assign fix_wr = gm_iag_ftq_fix_wr && (gm_iag_ftq_fix_idx == ENTRY);
       assign fetch_set = gm_ftq_fire_f0 && (gm_ftq_fptr_q == ENTRY);
       assign pf_set = gm_ftq_pf_fire && (gm_ftq_pptr_q == ENTRY);
       assign pd_wr = gm_align_pd_valid && (gm_align_pd_idx == ENTRY);
@@ -435,6 +463,7 @@ module gm_ftq (
           && (gm_ftq_res_idx_q[FTQ_IDX_W+:FTQ_IDX_W] == ENTRY);
 
       assign gm_ftq_ent_free[gi] = free;
+      assign gm_ftq_ent_renew[gi] = renew;
 
       gm_ftq_entry u_entry (
           .clk(clk),
@@ -443,6 +472,10 @@ module gm_ftq (
           .gm_ftq_wr_fresh(gm_ftq_wr_fresh),
           .gm_ftq_wr_rec(gm_iag_ftq_rec_p0),
           .gm_ftq_free(free),
+          .gm_ftq_renew(renew),
+          .gm_ftq_fix_wr(fix_wr),
+          .gm_ftq_fix_exit(gm_iag_ftq_fix_exit),
+          .gm_ftq_fix_next(gm_iag_ftq_fix_next),
           .gm_ftq_fetch_set(fetch_set),
           .gm_ftq_fetch_clear(gm_iag_rdr_valid),
           .gm_ftq_pf_set(pf_set),
@@ -489,10 +522,11 @@ module gm_ftq (
       gm_ftq_settled_q <= {FTQ_ENTRIES{1'b0}};
     end else begin
       for (si = 0; si < FTQ_ENTRIES; si = si + 1) begin
-        if (gm_ftq_ent_free[si] || (gm_iag_sq_valid && (gm_iag_sq_kind == GM_RDR_MISFETCH) &&
+        if ((gm_ftq_ent_free[si] && !gm_ftq_ent_renew[si]) || (gm_iag_sq_valid && (gm_iag_sq_kind == GM_RDR_MISFETCH) &&
             (gm_iag_sq_ftq_idx == si[FTQ_IDX_W-1:0]))) begin
           gm_ftq_settled_q[si] <= 1'b0;
-        end else if (gm_iag_ftq_wr_p0 && (gm_iag_ftq_wr_idx_p0 == si[FTQ_IDX_W-1:0])) begin
+        end else if ((gm_iag_ftq_wr_p0 && (gm_iag_ftq_wr_idx_p0 == si[FTQ_IDX_W-1:0])) ||
+                     (gm_iag_ftq_fix_wr && (gm_iag_ftq_fix_idx == si[FTQ_IDX_W-1:0]))) begin
           gm_ftq_settled_q[si] <= 1'b1;
         end
       end
@@ -526,6 +560,18 @@ module gm_ftq (
   endgenerate
 
   // read ports
+  // The arbitration cycle reads what the corrected block's own state needs, at the port's index.
+  wire [GM_FR_W-1:0] gm_ftq_pre_rec;
+
+  assign gm_ftq_pre_rec = gm_ftq_ent_rec[gm_iag_ftq_pre_idx*GM_FR_W+:GM_FR_W];
+  assign gm_ftq_pre_slot0 =
+      gm_ftq_ent_fix_dinfo[gm_iag_ftq_pre_idx*GM_DINFO_W+GM_DI_SLOT0_LSB+:GM_SLOT_W];
+  assign gm_ftq_pre_slot1 =
+      gm_ftq_ent_fix_dinfo[gm_iag_ftq_pre_idx*GM_DINFO_W+GM_DI_SLOT1_LSB+:GM_SLOT_W];
+  assign gm_ftq_pre_ways = gm_ftq_pre_rec[GM_FR_WAYS_LSB+:3];
+  assign gm_ftq_pre_ftdi_valid = gm_ftq_pre_rec[GM_FR_FTDIV_BIT];
+  assign gm_ftq_pre_ftdi = gm_ftq_pre_rec[GM_FR_FTDI_LSB+:GM_DINFO_W];
+
   assign gm_ftq_rd_rec = gm_ftq_ent_rec[gm_iag_ftq_rd_idx*GM_FR_W+:GM_FR_W];
   assign gm_ftq_rd_fix_dinfo = gm_ftq_ent_fix_dinfo[gm_iag_ftq_rd_idx*GM_DINFO_W+:GM_DINFO_W];
   assign gm_ftq_rd_fix_target0 = gm_ftq_ent_fix_tgt0[gm_iag_ftq_rd_idx*GM_VA_W+:GM_VA_W];

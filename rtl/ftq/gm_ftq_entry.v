@@ -5,6 +5,10 @@ module gm_ftq_entry (
     gm_ftq_wr_fresh,
     gm_ftq_wr_rec,
     gm_ftq_free,
+    gm_ftq_renew,
+    gm_ftq_fix_wr,
+    gm_ftq_fix_exit,
+    gm_ftq_fix_next,
     gm_ftq_fetch_set,
     gm_ftq_fetch_clear,
     gm_ftq_pf_set,
@@ -46,6 +50,10 @@ module gm_ftq_entry (
   input gm_ftq_wr_fresh;
   input [GM_FR_W-1:0] gm_ftq_wr_rec;
   input gm_ftq_free;
+  input gm_ftq_renew;
+  input gm_ftq_fix_wr;
+  input [GM_EXIT_W-1:0] gm_ftq_fix_exit;
+  input [GM_VA_W-1:0] gm_ftq_fix_next;
   input gm_ftq_fetch_set;
   input gm_ftq_fetch_clear;
   input gm_ftq_pf_set;
@@ -102,6 +110,8 @@ module gm_ftq_entry (
 
   // status flags
   // A free in the same cycle beats every set, because the block that set it was squashed or retired.
+  // The exception is the corrected block's successor, which is written in the cycle the redirect
+  // frees the entries behind the corrected block.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_ftq_valid_q <= 1'b0;
@@ -112,7 +122,7 @@ module gm_ftq_entry (
       gm_ftq_res_valid_q <= 2'b00;
       gm_ftq_res_tk_q <= 2'b00;
     end else if (gm_ftq_free) begin
-      gm_ftq_valid_q <= 1'b0;
+      gm_ftq_valid_q <= gm_ftq_renew;
       gm_ftq_fetched_q <= 1'b0;
       gm_ftq_pf_q <= 1'b0;
       gm_ftq_pdi_valid_q <= 1'b0;
@@ -159,8 +169,11 @@ module gm_ftq_entry (
   always @(posedge clk) begin
     if (gm_ftq_wr) begin
       gm_ftq_rec_q <= gm_ftq_wr_rec;
+    end else if (gm_ftq_fix_wr) begin
+      gm_ftq_rec_q[GM_FR_EXIT_LSB+:GM_EXIT_W] <= gm_ftq_fix_exit;
+      gm_ftq_rec_q[GM_FR_NEXT_LSB+:GM_VA_W]   <= gm_ftq_fix_next;
     end
-    if (gm_ftq_wr && (gm_ftq_wr_fresh || !gm_ftq_valid_q)) begin
+    if (gm_ftq_wr && (gm_ftq_wr_fresh || !gm_ftq_valid_q || gm_ftq_renew)) begin
       gm_ftq_pred_taken_q <= gm_ftq_wr_rec[GM_FR_TAKEN_LSB+:2];
       gm_ftq_pred_exit_q  <= gm_ftq_wr_rec[GM_FR_EXIT_LSB+:GM_EXIT_W];
       gm_ftq_pred_next_q  <= gm_ftq_wr_rec[GM_FR_NEXT_LSB+:GM_VA_W];

@@ -89,6 +89,8 @@ module gm_ghm (
   wire [ 1:0] gm_ghm_path_bits_p0;
   wire [63:0] gm_ghm_obs_hist;
   wire [31:0] gm_ghm_obs_count;
+  wire [63:0] gm_ghm_obs_fix_hist;
+  wire [31:0] gm_ghm_obs_fix_count;
 
   assign gm_ghm_path_bits_p0 = gm_iag_pc_p0[2:1] ^ gm_iag_pc_p0[4:3] ^ gm_iag_pc_p0[6:5] ^
       gm_iag_pc_p0[8:7] ^ gm_iag_pc_p0[10:9];
@@ -115,7 +117,9 @@ module gm_ghm (
       .gm_ghm_fold(gm_ghm_fold),
       .gm_ghm_path(gm_ghm_path),
       .gm_ghm_obs_hist(gm_ghm_obs_hist),
-      .gm_ghm_obs_count(gm_ghm_obs_count)
+      .gm_ghm_obs_count(gm_ghm_obs_count),
+      .gm_ghm_obs_fix_hist(gm_ghm_obs_fix_hist),
+      .gm_ghm_obs_fix_count(gm_ghm_obs_fix_count)
   );
 
   // training queue
@@ -163,7 +167,9 @@ module gm_ghm (
     gm_iag_rdr_offset,
     gm_iag_rdr_cold,
     gm_ghm_obs_hist,
-    gm_ghm_obs_count
+    gm_ghm_obs_count,
+    gm_ghm_obs_fix_hist,
+    gm_ghm_obs_fix_count
   };
 
 endmodule

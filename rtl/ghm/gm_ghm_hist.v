@@ -17,7 +17,9 @@ module gm_ghm_hist (
     gm_ghm_fold,
     gm_ghm_path,
     gm_ghm_obs_hist,
-    gm_ghm_obs_count
+    gm_ghm_obs_count,
+    gm_ghm_obs_fix_hist,
+    gm_ghm_obs_fix_count
 );
 
   `include "gm_defs.vh"
@@ -47,6 +49,8 @@ module gm_ghm_hist (
   output [GM_PATH_W-1:0] gm_ghm_path;
   output [OBS_W-1:0] gm_ghm_obs_hist;
   output [COUNT_W-1:0] gm_ghm_obs_count;
+  output [OBS_W-1:0] gm_ghm_obs_fix_hist;
+  output [COUNT_W-1:0] gm_ghm_obs_fix_count;
 
   localparam integer HEAD_W = $clog2(GM_GHIST_W);
   localparam integer WORD_W = 4;
@@ -77,7 +81,7 @@ module gm_ghm_hist (
 
   // redirect decode
   assign gm_ghm_repair = gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH) && !gm_ghm_clear;
-  assign gm_ghm_adv = gm_iag_adv_p0 && gm_iag_valid_p0 && !gm_ghm_repair && !gm_ghm_clear;
+  assign gm_ghm_adv = gm_iag_adv_p0 && gm_iag_valid_p0 && !gm_ghm_clear;
   assign gm_ghm_rdr_slot1 = gm_iag_rdr_slot && (gm_iag_rdr_kind != GM_RDR_SERIAL);
 
   // A block still in the final-selection register has no checkpoint yet. The live state is the
@@ -98,7 +102,15 @@ module gm_ghm_hist (
   assign gm_ghm_new_cnt = (gm_ghm_fix_cnt == 2'd3) ? 2'd2 : gm_ghm_fix_cnt;
 
   // path history
-  assign gm_ghm_path_next = {gm_ghm_path_q[GM_PATH_W-3:0], gm_ghm_path_bits_p0};
+  // A repair and the advance of the corrected block's successor can meet in one cycle, so the
+  // path and the saved checkpoint build on the repaired state.
+  wire [GM_PATH_W-1:0] gm_ghm_path_one;
+  wire [HEAD_W-1:0] gm_ghm_head_one;
+  wire [COUNT_W-1:0] gm_ghm_count_one;
+  wire [HEAD_W-1:0] gm_ghm_save_head;
+  wire [COUNT_W-1:0] gm_ghm_save_count;
+
+  assign gm_ghm_path_next = {gm_ghm_path_one[GM_PATH_W-3:0], gm_ghm_path_bits_p0};
 
   // Checkpoints hold only head, count and path, in flops. The folds and newest bits of a
   // checkpoint are rebuilt from the buffer, whose bits before the checkpoint head are still
@@ -119,8 +131,8 @@ module gm_ghm_hist (
 
       always @(posedge clk) begin
         if ((gm_ghm_adv || (gm_ghm_repair && gm_ghm_live)) && (gm_iag_ftq_idx_p0 == entry)) begin
-          gm_ghm_ck_head_q  <= gm_ghm_head_q;
-          gm_ghm_ck_count_q <= gm_ghm_count_q;
+          gm_ghm_ck_head_q  <= gm_ghm_save_head;
+          gm_ghm_ck_count_q <= gm_ghm_save_count;
           gm_ghm_ck_path_q  <= gm_ghm_path_next;
         end
       end
@@ -147,37 +159,59 @@ module gm_ghm_hist (
       .gm_ghm_out_bits(gm_ghm_ck_out_bits)
   );
 
-  // insertion base: live state, or the rebuilt checkpoint on a repair
-  wire [HEAD_W-1:0] gm_ghm_base_head;
-  wire [GM_FOLDS_W-1:0] gm_ghm_base_fold;
-  wire [OBS_W-1:0] gm_ghm_base_obs;
-  wire [COUNT_W-1:0] gm_ghm_base_count;
-  wire [1:0] gm_ghm_ins_cnt;
-  wire [2:0] gm_ghm_ins_bits;
+  // first insertion: the repaired block's corrected bits on its rebuilt checkpoint
+  wire [GM_FOLDS_W-1:0] gm_ghm_fold_one;
+  wire [OBS_W-1:0] gm_ghm_obs_one;
+  wire [GM_GHIST_W-1:0] gm_ghm_buf_one;
+  wire [HEAD_W-1:0] gm_ghm_head_one_fix;
+  wire [GM_FOLDS_W-1:0] gm_ghm_fold_one_fix;
+  wire [OBS_W-1:0] gm_ghm_obs_one_fix;
+  wire [COUNT_W-1:0] gm_ghm_count_one_fix;
+  wire [GM_GHIST_W-1:0] gm_ghm_buf_base;
 
-  assign gm_ghm_base_head = gm_ghm_repair ? gm_ghm_ck_head : gm_ghm_head_q;
-  assign gm_ghm_base_fold = gm_ghm_repair ? gm_ghm_ck_fold : gm_ghm_fold_q;
-  assign gm_ghm_base_obs = gm_ghm_repair ? gm_ghm_ck_obs : gm_ghm_obs_q;
-  assign gm_ghm_base_count = gm_ghm_repair ? gm_ghm_ck_count : gm_ghm_count_q;
-  assign gm_ghm_ins_cnt = gm_ghm_repair ? gm_ghm_fix_cnt : gm_iag_hist_cnt_p0;
-  assign gm_ghm_ins_bits = gm_ghm_repair ? gm_ghm_fix_bits : {1'b0, gm_iag_hist_bits_p0};
+  gm_ghm_insert #(
+      .HEAD_W (HEAD_W),
+      .OBS_W  (OBS_W),
+      .COUNT_W(COUNT_W)
+  ) u_ins_fix (
+      .gm_ghm_buf       (gm_ghm_buf_q),
+      .gm_ghm_head      (gm_ghm_ck_head),
+      .gm_ghm_fold      (gm_ghm_ck_fold),
+      .gm_ghm_obs       (gm_ghm_ck_obs),
+      .gm_ghm_count     (gm_ghm_ck_count),
+      .gm_ghm_out_bits  (gm_ghm_ck_out_bits),
+      .gm_ghm_ins_cnt   (gm_ghm_fix_cnt),
+      .gm_ghm_ins_bits  (gm_ghm_fix_bits),
+      .gm_ghm_buf_next  (gm_ghm_buf_one),
+      .gm_ghm_head_next (gm_ghm_head_one_fix),
+      .gm_ghm_fold_next (gm_ghm_fold_one_fix),
+      .gm_ghm_obs_next  (gm_ghm_obs_one_fix),
+      .gm_ghm_count_next(gm_ghm_count_one_fix)
+  );
 
-  // folded histories
-  wire [GM_FOLDS_W-1:0] gm_ghm_fold_next;
+  assign gm_ghm_head_one = gm_ghm_repair ? gm_ghm_head_one_fix : gm_ghm_head_q;
+  assign gm_ghm_fold_one = gm_ghm_repair ? gm_ghm_fold_one_fix : gm_ghm_fold_q;
+  assign gm_ghm_obs_one = gm_ghm_repair ? gm_ghm_obs_one_fix : gm_ghm_obs_q;
+  assign gm_ghm_count_one = gm_ghm_repair ? gm_ghm_count_one_fix : gm_ghm_count_q;
+  assign gm_ghm_path_one = gm_ghm_repair ? gm_ghm_ck_path : gm_ghm_path_q;
+  assign gm_ghm_buf_base = gm_ghm_repair ? gm_ghm_buf_one : gm_ghm_buf_q;
+
+  // a block still in the register saves the state before its own repair
+  assign gm_ghm_save_head = (gm_ghm_repair && gm_ghm_live) ? gm_ghm_head_q : gm_ghm_head_one;
+  assign gm_ghm_save_count = (gm_ghm_repair && gm_ghm_live) ? gm_ghm_count_q : gm_ghm_count_one;
+
+  // bits leaving each window at the second insertion
+  wire [3*GM_TAGE_TABLES-1:0] gm_ghm_one_out_bits;
 
   genvar table_id;
   generate
     for (table_id = 0; table_id < GM_TAGE_TABLES; table_id = table_id + 1) begin : g_table
       localparam integer LENGTH = {22'd0, GM_HIST_LENGTHS[table_id*GM_HIST_LEN_W+:GM_HIST_LEN_W]};
-      localparam integer FOLD_LSB = table_id * GM_FOLD_W;
-      wire [2:0] gm_ghm_out_bits;
 
-      wire [2:0] gm_ghm_live_out;
-
-      // bits leaving the window, oldest first
+      // oldest first
       if (LENGTH <= OBS_W) begin : g_out_obs
-        assign gm_ghm_live_out = {
-          gm_ghm_obs_q[LENGTH-3], gm_ghm_obs_q[LENGTH-2], gm_ghm_obs_q[LENGTH-1]
+        assign gm_ghm_one_out_bits[3*table_id+:3] = {
+          gm_ghm_obs_one[LENGTH-3], gm_ghm_obs_one[LENGTH-2], gm_ghm_obs_one[LENGTH-1]
         };
       end else begin : g_out_buf
         localparam [WORD_IDX_W-1:0] WORD_BACK = LENGTH[WORD_IDX_W+1:2];
@@ -185,92 +219,44 @@ module gm_ghm_hist (
         wire [WORD_IDX_W-1:0] gm_ghm_word_next;
         wire [  2*WORD_W-1:0] gm_ghm_window;
 
-        assign gm_ghm_word = gm_ghm_head_q[HEAD_W-1:2] - WORD_BACK;
+        // the bits this far back lie before every checkpoint head, so the buffer still holds them
+        assign gm_ghm_word = gm_ghm_head_one[HEAD_W-1:2] - WORD_BACK;
         assign gm_ghm_word_next = gm_ghm_word + 1'b1;
         assign gm_ghm_window = {
           gm_ghm_buf_q[{gm_ghm_word_next, 2'b00}+:WORD_W],
           gm_ghm_buf_q[{gm_ghm_word, 2'b00}+:WORD_W]
         };
-        assign gm_ghm_live_out = gm_ghm_window[{1'b0, gm_ghm_head_q[1:0]}+:3];
+        assign gm_ghm_one_out_bits[3*table_id+:3] = gm_ghm_window[{1'b0, gm_ghm_head_one[1:0]}+:3];
       end
-
-      assign gm_ghm_out_bits = gm_ghm_repair ? gm_ghm_ck_out_bits[3*table_id+:3] : gm_ghm_live_out;
-
-      gm_ghm_fold #(
-          .LENGTH(LENGTH),
-          .WIDTH (GM_FOLD_IDX_W)
-      ) u_fold_idx (
-          .gm_ghm_fold_base(gm_ghm_base_fold[FOLD_LSB+:GM_FOLD_IDX_W]),
-          .gm_ghm_ins_cnt  (gm_ghm_ins_cnt),
-          .gm_ghm_ins_bits (gm_ghm_ins_bits),
-          .gm_ghm_out_bits (gm_ghm_out_bits),
-          .gm_ghm_fold_next(gm_ghm_fold_next[FOLD_LSB+:GM_FOLD_IDX_W])
-      );
-
-      gm_ghm_fold #(
-          .LENGTH(LENGTH),
-          .WIDTH (GM_FOLD_TAG1_W)
-      ) u_fold_tag1 (
-          .gm_ghm_fold_base(gm_ghm_base_fold[FOLD_LSB+GM_FOLD_IDX_W+:GM_FOLD_TAG1_W]),
-          .gm_ghm_ins_cnt  (gm_ghm_ins_cnt),
-          .gm_ghm_ins_bits (gm_ghm_ins_bits),
-          .gm_ghm_out_bits (gm_ghm_out_bits),
-          .gm_ghm_fold_next(gm_ghm_fold_next[FOLD_LSB+GM_FOLD_IDX_W+:GM_FOLD_TAG1_W])
-      );
-
-      gm_ghm_fold #(
-          .LENGTH(LENGTH),
-          .WIDTH (GM_FOLD_TAG2_W)
-      ) u_fold_tag2 (
-          .gm_ghm_fold_base(gm_ghm_base_fold[FOLD_LSB+GM_FOLD_IDX_W+GM_FOLD_TAG1_W+:GM_FOLD_TAG2_W]),
-          .gm_ghm_ins_cnt(gm_ghm_ins_cnt),
-          .gm_ghm_ins_bits(gm_ghm_ins_bits),
-          .gm_ghm_out_bits(gm_ghm_out_bits),
-          .gm_ghm_fold_next(gm_ghm_fold_next[FOLD_LSB+GM_FOLD_IDX_W+GM_FOLD_TAG1_W+:GM_FOLD_TAG2_W])
-      );
     end
   endgenerate
 
-  // buffer writes at head, head+1, head+2
-  wire [GM_GHIST_W-1:0] gm_ghm_at_head;
-  wire [GM_GHIST_W-1:0] gm_ghm_wr0;
-  wire [GM_GHIST_W-1:0] gm_ghm_wr1;
-  wire [GM_GHIST_W-1:0] gm_ghm_wr2;
+  // second insertion: the bits of the block that advances
   wire [GM_GHIST_W-1:0] gm_ghm_buf_next;
-
-  assign gm_ghm_at_head = {{(GM_GHIST_W - 1) {1'b0}}, 1'b1} << gm_ghm_base_head;
-  assign gm_ghm_wr0 = gm_ghm_at_head & {GM_GHIST_W{gm_ghm_ins_cnt != 2'd0}};
-  assign gm_ghm_wr1 = {gm_ghm_at_head[GM_GHIST_W-2:0], gm_ghm_at_head[GM_GHIST_W-1]} &
-      {GM_GHIST_W{gm_ghm_ins_cnt[1]}};
-  assign gm_ghm_wr2 = {gm_ghm_at_head[GM_GHIST_W-3:0], gm_ghm_at_head[GM_GHIST_W-1:GM_GHIST_W-2]} &
-      {GM_GHIST_W{gm_ghm_ins_cnt == 2'd3}};
-  assign gm_ghm_buf_next = (gm_ghm_buf_q & ~(gm_ghm_wr0 | gm_ghm_wr1 | gm_ghm_wr2)) |
-      (gm_ghm_wr0 & {GM_GHIST_W{gm_ghm_ins_bits[0]}}) |
-      (gm_ghm_wr1 & {GM_GHIST_W{gm_ghm_ins_bits[1]}}) |
-      (gm_ghm_wr2 & {GM_GHIST_W{gm_ghm_ins_bits[2]}});
-
-  // head, newest bits and count
-  reg  [  OBS_W-1:0] gm_ghm_obs_next;
-  wire [ HEAD_W-1:0] gm_ghm_head_next;
-  wire [  COUNT_W:0] gm_ghm_count_sum;
+  wire [HEAD_W-1:0] gm_ghm_head_next;
+  wire [GM_FOLDS_W-1:0] gm_ghm_fold_next;
+  wire [OBS_W-1:0] gm_ghm_obs_next;
   wire [COUNT_W-1:0] gm_ghm_count_next;
 
-  always @(*) begin
-    case (gm_ghm_ins_cnt)
-      2'd0: gm_ghm_obs_next = gm_ghm_base_obs;
-      2'd1: gm_ghm_obs_next = {gm_ghm_base_obs[OBS_W-2:0], gm_ghm_ins_bits[0]};
-      2'd2: gm_ghm_obs_next = {gm_ghm_base_obs[OBS_W-3:0], gm_ghm_ins_bits[0], gm_ghm_ins_bits[1]};
-      default:
-      gm_ghm_obs_next = {
-        gm_ghm_base_obs[OBS_W-4:0], gm_ghm_ins_bits[0], gm_ghm_ins_bits[1], gm_ghm_ins_bits[2]
-      };
-    endcase
-  end
-
-  assign gm_ghm_head_next = gm_ghm_base_head + {{(HEAD_W - 2) {1'b0}}, gm_ghm_ins_cnt};
-  assign gm_ghm_count_sum = {1'b0, gm_ghm_base_count} + {{(COUNT_W - 1) {1'b0}}, gm_ghm_ins_cnt};
-  assign gm_ghm_count_next = gm_ghm_count_sum[COUNT_W] ? {COUNT_W{1'b1}} :
-      gm_ghm_count_sum[COUNT_W-1:0];
+  gm_ghm_insert #(
+      .HEAD_W (HEAD_W),
+      .OBS_W  (OBS_W),
+      .COUNT_W(COUNT_W)
+  ) u_ins_adv (
+      .gm_ghm_buf       (gm_ghm_buf_base),
+      .gm_ghm_head      (gm_ghm_head_one),
+      .gm_ghm_fold      (gm_ghm_fold_one),
+      .gm_ghm_obs       (gm_ghm_obs_one),
+      .gm_ghm_count     (gm_ghm_count_one),
+      .gm_ghm_out_bits  (gm_ghm_one_out_bits),
+      .gm_ghm_ins_cnt   (gm_ghm_adv ? gm_iag_hist_cnt_p0 : 2'd0),
+      .gm_ghm_ins_bits  ({1'b0, gm_iag_hist_bits_p0}),
+      .gm_ghm_buf_next  (gm_ghm_buf_next),
+      .gm_ghm_head_next (gm_ghm_head_next),
+      .gm_ghm_fold_next (gm_ghm_fold_next),
+      .gm_ghm_obs_next  (gm_ghm_obs_next),
+      .gm_ghm_count_next(gm_ghm_count_next)
+  );
 
   // state update
   always @(posedge clk or negedge rst_n) begin
@@ -292,28 +278,54 @@ module gm_ghm_hist (
       gm_ghm_buf_q   <= gm_ghm_buf_next;
       gm_ghm_head_q  <= gm_ghm_head_next;
       gm_ghm_fold_q  <= gm_ghm_fold_next;
-      gm_ghm_path_q  <= gm_ghm_repair ? gm_ghm_ck_path : gm_ghm_path_next;
+      gm_ghm_path_q  <= gm_ghm_adv ? gm_ghm_path_next : gm_ghm_path_one;
       gm_ghm_obs_q   <= gm_ghm_obs_next;
       gm_ghm_count_q <= gm_ghm_count_next;
     end
   end
+
+  // history as the last repair left it, before the bits of the block that advanced with it
+  // The corrected block's successor may advance at the repair edge, so the live history is no
+  // longer the repaired one in the cycles after it. Testbenches read this copy.
+  reg [  OBS_W-1:0] gm_ghm_fix_obs_q;
+  reg [COUNT_W-1:0] gm_ghm_fix_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ghm_fix_obs_q   <= {OBS_W{1'b0}};
+      gm_ghm_fix_count_q <= {COUNT_W{1'b0}};
+    end else if (gm_ghm_clear) begin
+      gm_ghm_fix_obs_q   <= {OBS_W{1'b0}};
+      gm_ghm_fix_count_q <= {COUNT_W{1'b0}};
+    end else if (gm_ghm_repair) begin
+      gm_ghm_fix_obs_q   <= gm_ghm_obs_one;
+      gm_ghm_fix_count_q <= gm_ghm_count_one;
+    end
+  end
+
+  assign gm_ghm_obs_fix_hist  = gm_ghm_fix_obs_q;
+  assign gm_ghm_obs_fix_count = gm_ghm_fix_count_q;
 
   // per-entry recorded bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_ghm_rec_cnt_q  <= {(2 * FTQ_ENTRIES) {1'b0}};
       gm_ghm_rec_bits_q <= {(2 * FTQ_ENTRIES) {1'b0}};
-    end else if (gm_ghm_repair) begin
-      gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2]  <= gm_ghm_new_cnt;
-      gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx+:2] <= gm_ghm_fix_bits[1:0];
-    end else if (gm_ghm_adv) begin
-      gm_ghm_rec_cnt_q[2*gm_iag_ftq_idx_p0+:2]  <= gm_iag_hist_cnt_p0;
-      gm_ghm_rec_bits_q[2*gm_iag_ftq_idx_p0+:2] <= gm_iag_hist_bits_p0;
+    end else begin
+      if (gm_ghm_adv) begin
+        gm_ghm_rec_cnt_q[2*gm_iag_ftq_idx_p0+:2]  <= gm_iag_hist_cnt_p0;
+        gm_ghm_rec_bits_q[2*gm_iag_ftq_idx_p0+:2] <= gm_iag_hist_bits_p0;
+      end
+      if (gm_ghm_repair) begin
+        gm_ghm_rec_cnt_q[2*gm_iag_rdr_ftq_idx+:2]  <= gm_ghm_new_cnt;
+        gm_ghm_rec_bits_q[2*gm_iag_rdr_ftq_idx+:2] <= gm_ghm_fix_bits[1:0];
+      end
     end
   end
 
-  assign gm_ghm_fold = gm_ghm_fold_q;
-  assign gm_ghm_path = gm_ghm_path_q;
+  // the tables index the corrected block's successor from the repaired state
+  assign gm_ghm_fold = gm_ghm_fold_one;
+  assign gm_ghm_path = gm_ghm_path_one;
   assign gm_ghm_obs_hist = gm_ghm_obs_q;
   assign gm_ghm_obs_count = gm_ghm_count_q;
 

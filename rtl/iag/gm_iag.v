@@ -31,12 +31,20 @@ module gm_iag (
     gm_iag_alloc_idx,
     gm_iag_bad_pc,
     gm_iag_ser_accept,
+    gm_iag_ahead_p0,
+    gm_iag_ahead_cbp,
+    gm_iag_ahead_btb,
+    gm_iag_ahead_ijp,
+    gm_iag_ahead_dip,
     gm_iag_restore_p0,
     gm_iag_restore_cbp,
     gm_iag_restore_btb,
     gm_iag_restore_ijp,
     gm_iag_restore_dip,
     gm_iag_restart_pc,
+    gm_iag_ret_early,
+    gm_iag_ret_early_pc,
+    gm_iag_rdr_early,
     gm_iag_sq_valid,
     gm_iag_sq_kind,
     gm_iag_sq_ftq_idx,
@@ -74,6 +82,16 @@ module gm_iag (
     gm_cfg_mode,
     gm_ftq_room_p0,
     gm_ftq_head_idx,
+    gm_iag_ftq_fix_wr,
+    gm_iag_ftq_fix_idx,
+    gm_iag_ftq_fix_exit,
+    gm_iag_ftq_fix_next,
+    gm_iag_ftq_pre_idx,
+    gm_ftq_pre_slot0,
+    gm_ftq_pre_slot1,
+    gm_ftq_pre_ways,
+    gm_ftq_pre_ftdi_valid,
+    gm_ftq_pre_ftdi,
     gm_iag_ftq_rd_idx,
     gm_ftq_rd_rec,
     gm_ftq_rd_fix_dinfo,
@@ -107,6 +125,10 @@ module gm_iag (
     gm_ras_valid_p0,
     gm_ras_top_p0,
     gm_ras_rdr_valid,
+    gm_iag_ras_early,
+    gm_iag_ras_early_idx,
+    gm_iag_ras_early_op,
+    gm_iag_ras_early_push_pc,
     gm_iag_lp_pc,
     gm_iag_lp_way_dinfo_valid,
     gm_iag_lp_way_dinfo,
@@ -165,12 +187,20 @@ module gm_iag (
   output [FTQ_IDX_W-1:0] gm_iag_alloc_idx;
   output [GM_XLEN-1:0] gm_iag_bad_pc;
   output gm_iag_ser_accept;
+  output gm_iag_ahead_p0;
+  output [GM_CBP_AHEAD_W-1:0] gm_iag_ahead_cbp;
+  output [GM_BTB_AHEAD_W-1:0] gm_iag_ahead_btb;
+  output [GM_IJP_AHEAD_W-1:0] gm_iag_ahead_ijp;
+  output [GM_DIP_AHEAD_W-1:0] gm_iag_ahead_dip;
   output gm_iag_restore_p0;
   output [GM_CBP_SNAP_W-1:0] gm_iag_restore_cbp;
   output [GM_BTB_SNAP_W-1:0] gm_iag_restore_btb;
   output [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   output [GM_DIP_SNAP_W-1:0] gm_iag_restore_dip;
   output [GM_VA_W-1:0] gm_iag_restart_pc;
+  output gm_iag_ret_early;
+  output [GM_VA_W-1:0] gm_iag_ret_early_pc;
+  output gm_iag_rdr_early;
   output gm_iag_sq_valid;
   output [GM_RDR_W-1:0] gm_iag_sq_kind;
   output [FTQ_IDX_W-1:0] gm_iag_sq_ftq_idx;
@@ -208,6 +238,16 @@ module gm_iag (
   input [GM_MODE_W-1:0] gm_cfg_mode;
   input gm_ftq_room_p0;
   input [FTQ_IDX_W-1:0] gm_ftq_head_idx;
+  output gm_iag_ftq_fix_wr;
+  output [FTQ_IDX_W-1:0] gm_iag_ftq_fix_idx;
+  output [GM_EXIT_W-1:0] gm_iag_ftq_fix_exit;
+  output [GM_VA_W-1:0] gm_iag_ftq_fix_next;
+  output [FTQ_IDX_W-1:0] gm_iag_ftq_pre_idx;
+  input [GM_SLOT_W-1:0] gm_ftq_pre_slot0;
+  input [GM_SLOT_W-1:0] gm_ftq_pre_slot1;
+  input [2:0] gm_ftq_pre_ways;
+  input gm_ftq_pre_ftdi_valid;
+  input [GM_DINFO_W-1:0] gm_ftq_pre_ftdi;
   output [FTQ_IDX_W-1:0] gm_iag_ftq_rd_idx;
   input [GM_FR_W-1:0] gm_ftq_rd_rec;
   input [GM_DINFO_W-1:0] gm_ftq_rd_fix_dinfo;
@@ -241,6 +281,10 @@ module gm_iag (
   input gm_ras_valid_p0;
   input [GM_VA_W-1:0] gm_ras_top_p0;
   input gm_ras_rdr_valid;
+  output gm_iag_ras_early;
+  output [FTQ_IDX_W-1:0] gm_iag_ras_early_idx;
+  output [GM_RAS_OP_W-1:0] gm_iag_ras_early_op;
+  output [GM_VA_W-1:0] gm_iag_ras_early_push_pc;
   output [GM_VA_W-1:0] gm_iag_lp_pc;
   output [1:0] gm_iag_lp_way_dinfo_valid;
   output [2*GM_DINFO_W-1:0] gm_iag_lp_way_dinfo;
@@ -265,6 +309,7 @@ module gm_iag (
   localparam integer SNAP_W = TBL_SNAP_W + GM_LP_SNAP_W;
   localparam [FTQ_IDX_W-1:0] IDX_LAST = FTQ_ENTRIES[FTQ_IDX_W-1:0] - 1'b1;
   localparam [2:0] RESTART_QUIET = 3'd5;
+  localparam [3:0] RESTART_HELD = 4'd8;
 
   function [FTQ_IDX_W-1:0] idx_inc;
     input [FTQ_IDX_W-1:0] idx;
@@ -404,6 +449,24 @@ module gm_iag (
 
   assign gm_iag_lp_pc = gm_iag_pc_q;
 
+  // A corrected block selected in the repair cycle sees counts still on their way from row m, so
+  // it is selected without a loop override.
+  wire gm_iag_lp_hold;
+  wire [3:0] gm_iag_lp_way_ovr;
+  reg [2*GM_LP_META_W-1:0] gm_iag_lp_way_meta;
+  integer lq;
+
+  assign gm_iag_lp_way_ovr = gm_lp_way_ovr_p0 & {4{!gm_iag_lp_hold}};
+
+  always @(*) begin
+    gm_iag_lp_way_meta = gm_lp_way_meta_p0;
+    for (lq = 0; lq < 4; lq = lq + 1) begin
+      if (gm_iag_lp_hold) begin
+        gm_iag_lp_way_meta[lq*GM_LP_MS_W+GM_LP_MS_OVR_BIT] = 1'b0;
+      end
+    end
+  end
+
   gm_iag_sel u_way (
       .gm_iag_pc_q(gm_iag_pc_q[GM_VA_W-1:1]),
       .gm_iag_own(gm_iag_own),
@@ -422,9 +485,9 @@ module gm_iag (
       .gm_ras_top_p0(gm_ras_top_p0),
       .gm_ijp_valid_p0(gm_ijp_valid_p0),
       .gm_ijp_target_p0(gm_ijp_target_p0),
-      .gm_lp_way_ovr_p0(gm_lp_way_ovr_p0),
+      .gm_lp_way_ovr_p0(gm_iag_lp_way_ovr),
       .gm_lp_way_dir_p0(gm_lp_way_dir_p0),
-      .gm_lp_way_meta_p0(gm_lp_way_meta_p0),
+      .gm_lp_way_meta_p0(gm_iag_lp_way_meta),
       .gm_iag_lp_fresh_q(gm_iag_lp_fresh_q),
       .gm_iag_lp_ovr_q(gm_iag_lp_ovr_q),
       .gm_iag_lp_dir_q(gm_iag_lp_dir_q),
@@ -474,6 +537,13 @@ module gm_iag (
   wire [GM_RDR_W-1:0] gm_iag_win_kind;
   wire [FTQ_IDX_W-1:0] gm_iag_win_idx;
   wire gm_iag_port_req;
+  wire gm_iag_win_slot;
+  wire gm_iag_win_taken;
+  wire gm_iag_win_quick;
+  wire gm_iag_win_serial;
+  wire [GM_HW_OFF_W-1:0] gm_iag_win_offset;
+  wire [GM_VA_W-1:0] gm_iag_win_pc;
+  wire [GM_VA_W-1:0] gm_iag_win_after;
   wire gm_iag_req_valid_q;
   wire [GM_RDR_W-1:0] gm_iag_req_kind_q;
   wire [FTQ_IDX_W-1:0] gm_iag_req_idx_q;
@@ -523,6 +593,13 @@ module gm_iag (
       .gm_iag_win_kind(gm_iag_win_kind),
       .gm_iag_win_idx(gm_iag_win_idx),
       .gm_iag_port_req(gm_iag_port_req),
+      .gm_iag_win_slot(gm_iag_win_slot),
+      .gm_iag_win_taken(gm_iag_win_taken),
+      .gm_iag_win_quick(gm_iag_win_quick),
+      .gm_iag_win_serial(gm_iag_win_serial),
+      .gm_iag_win_offset(gm_iag_win_offset),
+      .gm_iag_win_pc(gm_iag_win_pc),
+      .gm_iag_win_after(gm_iag_win_after),
       .gm_iag_req_valid_q(gm_iag_req_valid_q),
       .gm_iag_req_kind_q(gm_iag_req_kind_q),
       .gm_iag_req_idx_q(gm_iag_req_idx_q),
@@ -558,6 +635,138 @@ module gm_iag (
   assign gm_iag_m = gm_iag_req_idx_q;
   assign gm_iag_ftq_rd_idx = gm_iag_req_idx_q;
   assign gm_iag_ser_accept = gm_iag_ser_wins;
+
+  // corrected block at the arbitration edge
+  // A mispredict that leaves no rest of its block has the corrected block's address in the
+  // arbitration cycle, and the rest of that block's state comes from values kept per FTQ entry at
+  // the port's index. The block then enters final selection at the next edge and is selected in
+  // the repair cycle from the checkpoint output. A redirect of the block still in the register,
+  // and a return's new target, keep the repair-cycle load.
+  wire gm_iag_win_held;
+  wire gm_iag_win_restart;
+  wire [FTQ_IDX_W-1:0] gm_iag_win_next;
+  wire [GM_TYPE_W-1:0] gm_iag_win_type1;
+  wire gm_iag_win_ret;
+  wire gm_iag_win_call;
+  wire gm_iag_win_cond1;
+  wire gm_iag_x_early;
+  wire [GM_EXIT_W-1:0] gm_iag_early_exit;
+  wire [GM_DSRC_W-1:0] gm_iag_early_dsrc;
+  reg gm_iag_early_q;
+  reg [1:0] gm_iag_early_cnt_q;
+  reg [1:0] gm_iag_early_bits_q;
+  wire gm_iag_rdr_late;
+  wire gm_iag_win_ret_taken;
+
+  assign gm_iag_ftq_pre_idx = gm_iag_win_idx;
+  assign gm_iag_win_held = gm_iag_valid_q && !gm_iag_wait_q && !gm_iag_stop_q &&
+      (gm_iag_win_idx == gm_iag_idx_q);
+  assign gm_iag_win_restart = gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH);
+  assign gm_iag_win_next = idx_inc(gm_iag_win_idx);
+  assign gm_iag_win_type1 = gm_ftq_pre_slot1[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+  assign gm_iag_win_ret = gm_ftq_pre_slot1[GM_SLOT_VALID_BIT] && (gm_iag_win_type1 == GM_TYPE_RET);
+  assign gm_iag_win_call = gm_ftq_pre_slot1[GM_SLOT_VALID_BIT] &&
+      ((gm_iag_win_type1 == GM_TYPE_CALL) || (gm_iag_win_type1 == GM_TYPE_ICALL));
+  assign gm_iag_win_cond1 = gm_ftq_pre_slot1[GM_SLOT_VALID_BIT] &&
+      (gm_iag_win_type1 == GM_TYPE_COND);
+  assign gm_iag_x_early = gm_iag_win_quick && !gm_iag_win_held && !gm_iag_boot_q;
+  assign gm_iag_win_ret_taken = !gm_iag_win_serial && gm_iag_win_taken && gm_iag_win_slot &&
+      gm_iag_win_ret;
+
+  // a mispredicted return reads the return-decode table now with its resolved target
+  assign gm_iag_ret_early = gm_iag_x_early && gm_iag_win_ret_taken;
+  assign gm_iag_ret_early_pc = gm_iag_win_pc;
+  assign gm_iag_early_exit = (gm_iag_win_serial || !gm_iag_win_taken) ? GM_EXIT_FALL :
+      gm_iag_win_slot ? GM_EXIT_SLOT1 : GM_EXIT_SLOT0;
+  assign gm_iag_early_dsrc = gm_iag_win_ret_taken ? GM_DSRC_RET :
+      (gm_iag_win_serial || gm_iag_win_taken) ? GM_DSRC_OWN :
+      gm_ftq_pre_ftdi_valid ? GM_DSRC_FTSUCC : GM_DSRC_TWO;
+
+  // conditional slots ahead of a serializing instruction fell through
+  wire [1:0] gm_iag_ser_conds;
+
+  assign gm_iag_ser_conds[0] = gm_ftq_pre_slot0[GM_SLOT_VALID_BIT] &&
+      (gm_ftq_pre_slot0[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
+      (gm_ftq_pre_slot0[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_iag_win_offset);
+  assign gm_iag_ser_conds[1] = gm_iag_win_cond1 &&
+      (gm_ftq_pre_slot1[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] < gm_iag_win_offset);
+
+  // stack: restored at the arbitration edge, with the push of a call that now is taken
+  assign gm_iag_ras_early = gm_iag_x_early;
+  assign gm_iag_ras_early_idx = gm_iag_win_idx;
+  assign gm_iag_ras_early_op = gm_iag_win_ret_taken ? GM_RAS_POP :
+      (!gm_iag_win_serial && gm_iag_win_taken && gm_iag_win_slot && gm_iag_win_call) ?
+      GM_RAS_PUSH : GM_RAS_NONE;
+  assign gm_iag_ras_early_push_pc = gm_iag_win_after;
+
+  // history bits of the corrected block, for the repair cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_early_q <= 1'b0;
+      gm_iag_early_cnt_q <= 2'd0;
+      gm_iag_early_bits_q <= 2'd0;
+    end else begin
+      gm_iag_early_q <= gm_iag_x_early;
+      if (gm_iag_x_early && gm_iag_win_serial) begin
+        gm_iag_early_cnt_q  <= {1'b0, gm_iag_ser_conds[0]} + {1'b0, gm_iag_ser_conds[1]};
+        gm_iag_early_bits_q <= 2'b00;
+      end else if (gm_iag_x_early) begin
+        gm_iag_early_cnt_q  <= (!gm_iag_win_slot || gm_iag_win_cond1) ? 2'd1 : 2'd0;
+        gm_iag_early_bits_q <= {1'b0, gm_iag_win_taken && (!gm_iag_win_slot || gm_iag_win_cond1)};
+      end
+    end
+  end
+
+  assign gm_iag_rdr_early = gm_iag_rdr_any && gm_iag_early_q;
+  assign gm_iag_lp_hold   = gm_iag_rdr_early;
+  assign gm_iag_rdr_late  = gm_iag_rdr_restart && !gm_iag_early_q;
+
+  // read stages kept per FTQ entry
+  // The reads for the positions behind the corrected block are indexed from B(m) and older state,
+  // so they are presented again in the arbitration cycle from the read stages that stood when
+  // row m was taken. A row not written yet is still in the live stages, which then simply hold.
+  localparam integer AHEAD_W = GM_CBP_AHEAD_W + GM_BTB_AHEAD_W + GM_IJP_AHEAD_W + GM_DIP_AHEAD_W;
+
+  reg [AHEAD_W-1:0] gm_iag_ahead_q[0:FTQ_ENTRIES-1];
+  wire [AHEAD_W-1:0] gm_iag_ahead_live;
+  wire [AHEAD_W-1:0] gm_iag_ahead_rd;
+  wire [GM_CBP_AHEAD_W-1:0] gm_iag_ahead_cbp_live;
+
+  genvar at;
+  generate
+    for (at = 0; at < GM_CBP_TABLES; at = at + 1) begin : g_ahead_cbp
+      assign gm_iag_ahead_cbp_live[at*GM_CBP_TS3_W+:GM_CBP_TS3_W] =
+          gm_cbp_snap_p0[GM_CBP_SNAP_T_LSB+at*GM_CBP_TSNAP_W+:GM_CBP_TS3_W];
+    end
+  endgenerate
+
+  assign gm_iag_ahead_cbp_live[GM_CBP_AHEAD_B_LSB+:GM_CBP_BS3_W] =
+      gm_cbp_snap_p0[GM_CBP_SNAP_B_LSB+:GM_CBP_BS3_W];
+  assign gm_iag_ahead_cbp_live[GM_CBP_AHEAD_V_BIT] = gm_cbp_snap_p0[GM_CBP_SNAP_V_LSB];
+  assign gm_iag_ahead_live = {
+    gm_dip_snap_p0[GM_DIP_S_RD_IDX_LSB+:GM_DIP_AHEAD_W],
+    gm_ijp_snap_p0[GM_IJP_SNAP_V_LSB],
+    gm_ijp_snap_p0[GM_IJP_SNAP_S2_LSB+:GM_IJP_S2_W],
+    gm_btb_snap_p0[GM_BTB_S_RD_ROW_LSB+:GM_BTB_AHEAD_W],
+    gm_iag_ahead_cbp_live
+  };
+
+  integer ae;
+  always @(posedge clk) begin
+    for (ae = 0; ae < FTQ_ENTRIES; ae = ae + 1) begin
+      if (gm_iag_row_pend_q && (gm_iag_prev_idx_q == ae[FTQ_IDX_W-1:0])) begin
+        gm_iag_ahead_q[ae] <= gm_iag_ahead_live;
+      end
+    end
+  end
+
+  assign gm_iag_ahead_rd = gm_iag_ahead_q[gm_iag_win_idx];
+  assign gm_iag_ahead_p0 = gm_iag_win_restart && !gm_iag_win_held &&
+      !(gm_iag_row_pend_q && (gm_iag_prev_idx_q == gm_iag_win_idx));
+  assign gm_iag_ahead_cbp = gm_iag_ahead_rd[0+:GM_CBP_AHEAD_W];
+  assign gm_iag_ahead_btb = gm_iag_ahead_rd[GM_CBP_AHEAD_W+:GM_BTB_AHEAD_W];
+  assign gm_iag_ahead_ijp = gm_iag_ahead_rd[GM_CBP_AHEAD_W+GM_BTB_AHEAD_W+:GM_IJP_AHEAD_W];
+  assign gm_iag_ahead_dip = gm_iag_ahead_rd[AHEAD_W-GM_DIP_AHEAD_W+:GM_DIP_AHEAD_W];
 
   // fetch-side squash
   // The fetch side is squashed in the arbitration cycle, so the corrected block can be fetched
@@ -631,6 +840,8 @@ module gm_iag (
   wire [GM_DINFO_W-1:0] gm_iag_x_ftdi;
   wire [1:0] gm_iag_fix_lp_reach;
   wire [1:0] gm_iag_fix_lp_taken;
+  wire [1:0] gm_iag_fix_hist_cnt;
+  wire [1:0] gm_iag_fix_hist_bits;
 
   assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_valid_q && !gm_iag_wait_q &&
       !gm_iag_stop_q;
@@ -670,8 +881,8 @@ module gm_iag (
       .gm_iag_fix_rec(gm_iag_fix_rec),
       .gm_iag_rdr_slot(gm_iag_rdr_slot),
       .gm_iag_rdr_offset(gm_iag_rdr_offset),
-      .gm_iag_rdr_hist_cnt(gm_iag_rdr_hist_cnt),
-      .gm_iag_rdr_hist_bits(gm_iag_rdr_hist_bits),
+      .gm_iag_rdr_hist_cnt(gm_iag_fix_hist_cnt),
+      .gm_iag_rdr_hist_bits(gm_iag_fix_hist_bits),
       .gm_iag_rdr_ras_op(gm_iag_rdr_ras_op),
       .gm_iag_rdr_ras_push_pc(gm_iag_rdr_ras_push_pc),
       .gm_iag_rdr_fetch_idx(gm_iag_rdr_fetch_idx),
@@ -697,6 +908,8 @@ module gm_iag (
   assign gm_iag_rdr_ftq_idx = gm_iag_m;
   assign gm_iag_rdr_cold = gm_iag_cold;
   assign gm_iag_rdr_check = gm_iag_x_check;
+  assign gm_iag_rdr_hist_cnt = gm_iag_early_q ? gm_iag_early_cnt_q : gm_iag_fix_hist_cnt;
+  assign gm_iag_rdr_hist_bits = gm_iag_early_q ? gm_iag_early_bits_q : gm_iag_fix_hist_bits;
 
   // training steals wait out the restart
   // A table that takes the prediction's port stalls final selection, so an urgent training
@@ -715,7 +928,26 @@ module gm_iag (
     end
   end
 
-  assign gm_iag_trn_urgent = gm_ghm_trn_urgent && (gm_iag_quiet_q == 3'd0);
+  // Redirects that follow each other within the window would hold an urgent queue back for good,
+  // and a queue that never drains keeps the tables cold. An urgent queue held back for
+  // RESTART_HELD cycles in a row therefore steals even inside the window.
+  reg [3:0] gm_iag_held_q;
+  wire gm_iag_trn_masked;
+
+  assign gm_iag_trn_masked = (gm_iag_quiet_q != 3'd0) || gm_iag_port_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_held_q <= 4'd0;
+    end else if (!gm_ghm_trn_urgent || !gm_iag_trn_masked || (gm_iag_held_q == RESTART_HELD)) begin
+      gm_iag_held_q <= 4'd0;
+    end else begin
+      gm_iag_held_q <= gm_iag_held_q + 1'b1;
+    end
+  end
+
+  assign gm_iag_trn_urgent = gm_ghm_trn_urgent &&
+      (!gm_iag_trn_masked || (gm_iag_held_q == RESTART_HELD));
 
   // restart fetch in the repair cycle
   // The block after a restart is fetched from the registered request while X is selected. X's
@@ -728,8 +960,8 @@ module gm_iag (
   // advance
   wire gm_iag_fault_write;
 
-  assign gm_iag_adv_p0 = gm_iag_ready && gm_ftq_room_p0 && !gm_iag_stall && !gm_iag_req_valid_q &&
-      !gm_iag_port_req;
+  assign gm_iag_adv_p0 = gm_iag_ready && gm_ftq_room_p0 && !gm_iag_stall &&
+      !(gm_iag_req_valid_q && !gm_iag_early_q) && !gm_iag_port_req;
   assign gm_iag_fault_write = gm_iag_has_entry && gm_iag_fault_q && !gm_iag_stop_q &&
       !gm_iag_rdr_restart;
 
@@ -777,17 +1009,24 @@ module gm_iag (
   wire gm_iag_released;
 
   assign gm_iag_released = (gm_ftq_head_idx == idx_inc(gm_iag_idx_q)) && gm_ftq_room_p0;
-  assign gm_iag_ftq_wr_p0 = gm_iag_rdr_restart || gm_iag_fault_write ||
+  assign gm_iag_ftq_wr_p0 = gm_iag_rdr_late || gm_iag_fault_write ||
       (gm_iag_valid_p0 && !gm_iag_released);
-  assign gm_iag_ftq_wr_idx_p0 = gm_iag_rdr_restart ? gm_iag_m : gm_iag_idx_q;
+  assign gm_iag_ftq_wr_idx_p0 = gm_iag_rdr_late ? gm_iag_m : gm_iag_idx_q;
+
+  // The corrected block's successor writes its own record in the repair cycle, so entry m's
+  // new exit and next address take a narrow port of their own.
+  assign gm_iag_ftq_fix_wr = gm_iag_rdr_restart && gm_iag_early_q;
+  assign gm_iag_ftq_fix_idx = gm_iag_m;
+  assign gm_iag_ftq_fix_exit = gm_iag_fix_rec[GM_FR_EXIT_LSB+:GM_EXIT_W];
+  assign gm_iag_ftq_fix_next = gm_iag_fix_rec[GM_FR_NEXT_LSB+:GM_VA_W];
   // record write selects
   wire gm_iag_wr_fix;
   wire gm_iag_wr_fault;
   wire gm_iag_wr_live;
 
-  assign gm_iag_wr_fix   = gm_iag_rdr_restart;
-  assign gm_iag_wr_fault = !gm_iag_rdr_restart && gm_iag_fault_q;
-  assign gm_iag_wr_live  = !gm_iag_rdr_restart && !gm_iag_fault_q;
+  assign gm_iag_wr_fix   = gm_iag_rdr_late;
+  assign gm_iag_wr_fault = !gm_iag_rdr_late && gm_iag_fault_q;
+  assign gm_iag_wr_live  = !gm_iag_rdr_late && !gm_iag_fault_q;
 
   // The next address of the live record is merged here and chosen by the exit bits in the same
   // level. The record itself leaves that field clear.
@@ -834,8 +1073,10 @@ module gm_iag (
       .gm_iag_ckpt_wr(gm_iag_ckpt_wr),
       .gm_iag_ckpt_wr_idx(gm_iag_prev_idx_q),
       .gm_iag_ckpt_wdata(gm_iag_snap),
-      .gm_iag_ckpt_clr(gm_iag_rdr_restart || gm_iag_adv_p0),
-      .gm_iag_ckpt_clr_idx(gm_iag_rdr_restart ? gm_iag_m_next : gm_iag_next_idx),
+      .gm_iag_ckpt_clr(gm_iag_rdr_restart),
+      .gm_iag_ckpt_clr_idx(gm_iag_m_next),
+      .gm_iag_ckpt_clr2(gm_iag_adv_p0),
+      .gm_iag_ckpt_clr2_idx(gm_iag_next_idx),
       .gm_iag_ckpt_written(gm_iag_ckpt_written),
       .gm_iag_ckpt_done(gm_iag_ckpt_done),
       .gm_iag_ckpt_rdata(gm_iag_ckpt_rdata)
@@ -870,7 +1111,7 @@ module gm_iag (
   assign gm_iag_lp_fix_taken = gm_iag_fix_lp_taken;
 
   // the return table is read only for an X reached by a return
-  assign gm_iag_restart_pc = gm_iag_x_ret_pc;
+  assign gm_iag_restart_pc = gm_iag_early_q ? gm_ras_top_p0 : gm_iag_x_ret_pc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -879,7 +1120,7 @@ module gm_iag (
       gm_iag_lp_dir_q   <= 2'b00;
       gm_iag_lp_meta_q  <= {GM_LP_META_W{1'b0}};
     end else begin
-      gm_iag_lp_fresh_q <= gm_iag_boot_q || gm_iag_rdr_restart || gm_iag_adv_p0;
+      gm_iag_lp_fresh_q <= gm_iag_boot_q || gm_iag_rdr_late || gm_iag_adv_p0 || gm_iag_x_early;
       if (gm_iag_lp_fresh_q) begin
         gm_iag_lp_ovr_q  <= gm_iag_lp_ovr;
         gm_iag_lp_dir_q  <= gm_iag_lp_dir;
@@ -925,14 +1166,33 @@ module gm_iag (
         gm_iag_boot_q <= 1'b0;
         gm_iag_valid_q <= 1'b1;
         gm_iag_pc_q <= gm_ifu_reset_pc;
-      end else if (gm_iag_rdr_restart) begin
+      end else if (gm_iag_x_early) begin
+        // only a write of row m that is still pending survives, because row m is not written
+        // again after the restart
+        gm_iag_valid_q <= 1'b1;
+        gm_iag_wait_q <= gm_iag_win_next == gm_ftq_head_idx;
+        gm_iag_fault_q <= 1'b0;
+        gm_iag_stop_q <= 1'b0;
+        gm_iag_check_q <= 1'b0;
+        gm_iag_row_pend_q <= gm_iag_row_pend_q && (gm_iag_prev_idx_q == gm_iag_win_idx);
+        gm_iag_way_q <= way_bit(gm_ftq_pre_ways, gm_iag_early_exit);
+        gm_iag_ftdi_valid_q <= gm_ftq_pre_ftdi_valid;
+        gm_iag_pc_q <= gm_iag_win_pc;
+        gm_iag_idx_q <= gm_iag_win_next;
+        gm_iag_prev_idx_q <= gm_iag_win_idx;
+        gm_iag_reach_q <= gm_iag_win_serial ? GM_REACH_RESTART :
+            gm_iag_win_ret_taken ? GM_REACH_RET : gm_iag_win_taken ? GM_REACH_TAKEN : GM_REACH_FALL;
+        gm_iag_dsrc_q <= gm_iag_early_dsrc;
+        gm_iag_ftdi_q <= gm_ftq_pre_ftdi;
+      end else if (gm_iag_rdr_late) begin
         // a target checked in the arbitration cycle needs no check cycle of its own
         gm_iag_valid_q <= 1'b1;
         gm_iag_wait_q <= !gm_iag_x_free;
         gm_iag_fault_q <= 1'b0;
         gm_iag_stop_q <= 1'b0;
         gm_iag_check_q <= gm_iag_x_check && !gm_iag_fast_q;
-        gm_iag_row_pend_q <= 1'b1;
+        gm_iag_row_pend_q <= gm_iag_catch_up ||
+            (gm_iag_row_pend_q && !gm_iag_ckpt_done && (gm_iag_prev_idx_q == gm_iag_m));
         gm_iag_way_q <= gm_iag_x_way;
         gm_iag_ftdi_valid_q <= gm_iag_x_ftdi_valid;
         gm_iag_pc_q <= gm_iag_x_pc;

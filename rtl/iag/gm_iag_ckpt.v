@@ -8,6 +8,8 @@ module gm_iag_ckpt (
     gm_iag_ckpt_wdata,
     gm_iag_ckpt_clr,
     gm_iag_ckpt_clr_idx,
+    gm_iag_ckpt_clr2,
+    gm_iag_ckpt_clr2_idx,
     gm_iag_ckpt_written,
     gm_iag_ckpt_done,
     gm_iag_ckpt_rdata
@@ -26,6 +28,8 @@ module gm_iag_ckpt (
   input [SNAP_W-1:0] gm_iag_ckpt_wdata;
   input gm_iag_ckpt_clr;
   input [FTQ_IDX_W-1:0] gm_iag_ckpt_clr_idx;
+  input gm_iag_ckpt_clr2;
+  input [FTQ_IDX_W-1:0] gm_iag_ckpt_clr2_idx;
   output gm_iag_ckpt_written;
   output gm_iag_ckpt_done;
   output [SNAP_W-1:0] gm_iag_ckpt_rdata;
@@ -65,7 +69,8 @@ module gm_iag_ckpt (
       gm_iag_ckpt_written_q <= {FTQ_ENTRIES{1'b0}};
     end else begin
       for (i = 0; i < FTQ_ENTRIES; i = i + 1) begin
-        if (gm_iag_ckpt_clr && (gm_iag_ckpt_clr_idx == i[FTQ_IDX_W-1:0])) begin
+        if ((gm_iag_ckpt_clr && (gm_iag_ckpt_clr_idx == i[FTQ_IDX_W-1:0])) ||
+            (gm_iag_ckpt_clr2 && (gm_iag_ckpt_clr2_idx == i[FTQ_IDX_W-1:0]))) begin
           gm_iag_ckpt_written_q[i] <= 1'b0;
         end else if (gm_iag_ckpt_we && (gm_iag_ckpt_wr_idx == i[FTQ_IDX_W-1:0])) begin
           gm_iag_ckpt_written_q[i] <= 1'b1;

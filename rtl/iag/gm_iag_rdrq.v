@@ -29,6 +29,13 @@ module gm_iag_rdrq (
     gm_iag_win_kind,
     gm_iag_win_idx,
     gm_iag_port_req,
+    gm_iag_win_slot,
+    gm_iag_win_taken,
+    gm_iag_win_quick,
+    gm_iag_win_serial,
+    gm_iag_win_offset,
+    gm_iag_win_pc,
+    gm_iag_win_after,
     gm_iag_req_valid_q,
     gm_iag_req_kind_q,
     gm_iag_req_idx_q,
@@ -80,6 +87,13 @@ module gm_iag_rdrq (
   output [GM_RDR_W-1:0] gm_iag_win_kind;
   output [FTQ_IDX_W-1:0] gm_iag_win_idx;
   output gm_iag_port_req;
+  output gm_iag_win_slot;
+  output gm_iag_win_taken;
+  output gm_iag_win_quick;
+  output gm_iag_win_serial;
+  output [GM_HW_OFF_W-1:0] gm_iag_win_offset;
+  output [GM_VA_W-1:0] gm_iag_win_pc;
+  output [GM_VA_W-1:0] gm_iag_win_after;
   output reg gm_iag_req_valid_q;
   output reg [GM_RDR_W-1:0] gm_iag_req_kind_q;
   output reg [FTQ_IDX_W-1:0] gm_iag_req_idx_q;
@@ -393,6 +407,18 @@ module gm_iag_rdrq (
   assign gm_iag_fast_pc = ({GM_VA_W{gm_iag_ser_wins}} & gm_ifu_ser_pc[GM_VA_W-1:0]) |
       ({GM_VA_W{!gm_iag_ser_wins && gm_iag_lane1_wins}} & gm_iag_lane_fast_pc[1]) |
       ({GM_VA_W{!gm_iag_ser_wins && !gm_iag_lane1_wins}} & gm_iag_lane_fast_pc[0]);
+
+  // A mispredict that leaves no rest of its block, or a serializing commit that changes nothing,
+  // has its corrected block's address in this cycle, so that block can enter final selection at
+  // the next edge.
+  assign gm_iag_win_slot = gm_ifu_res_slot[gm_iag_lane];
+  assign gm_iag_win_taken = gm_iag_lane_taken;
+  assign gm_iag_win_serial = gm_iag_ser_wins;
+  assign gm_iag_win_offset = gm_iag_any_off;
+  assign gm_iag_win_quick = gm_iag_any && !gm_iag_fast_entry && gm_iag_fast &&
+      ((gm_iag_any_kind == GM_RDR_MISPRED) || (gm_iag_any_kind == GM_RDR_SERIAL));
+  assign gm_iag_win_pc = gm_iag_fast_pc;
+  assign gm_iag_win_after = gm_iag_lane_after[gm_iag_lane];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

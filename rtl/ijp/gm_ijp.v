@@ -17,6 +17,8 @@ module gm_ijp (
     gm_ijp_stall_p0,
     gm_ijp_meta_p0,
     gm_ijp_snap_p0,
+    gm_iag_ahead_p0,
+    gm_iag_ahead_ijp,
     gm_iag_restore_p0,
     gm_iag_restore_ijp,
     gm_ghm_trn_ijp_valid,
@@ -48,6 +50,8 @@ module gm_ijp (
   output gm_ijp_stall_p0;
   output [GM_IJP_META_W-1:0] gm_ijp_meta_p0;
   output [GM_IJP_SNAP_W-1:0] gm_ijp_snap_p0;
+  input gm_iag_ahead_p0;
+  input [GM_IJP_AHEAD_W-1:0] gm_iag_ahead_ijp;
   input gm_iag_restore_p0;
   input [GM_IJP_SNAP_W-1:0] gm_iag_restore_ijp;
   input gm_ghm_trn_ijp_valid;
@@ -95,12 +99,31 @@ module gm_ijp (
   wire [GM_IJP_S1_W-1:0] gm_ijp_s1_next;
   wire [GM_IJP_S0_W-1:0] gm_ijp_s0_next;
   wire [2:0] gm_ijp_restore_valid;
-  wire [GM_IJP_S2_W-1:0] gm_ijp_restore_s2;
+  wire gm_ijp_ahead_valid;
+  wire [GM_IJP_S2_W-1:0] gm_ijp_ahead_s2;
+  wire [2:0] gm_ijp_valid_e;
+  wire [GM_IJP_S1_W-1:0] gm_ijp_s1_e;
+  wire [GM_IJP_S0_W-1:0] gm_ijp_s0_e;
 
   // ignore a restore right after a cold restart, because it would bring back the old mode's targets
   assign gm_ijp_restore_valid = gm_ijp_cold_q ? 3'b000 : gm_iag_restore_ijp[GM_IJP_SNAP_V_LSB+:3];
-  assign gm_ijp_restore_s2 = gm_iag_restore_ijp[GM_IJP_SNAP_S2_LSB+:GM_IJP_S2_W];
+  assign gm_ijp_ahead_valid = !gm_ijp_cold_q && gm_iag_ahead_ijp[GM_IJP_S2_W];
+  assign gm_ijp_ahead_s2 = gm_iag_ahead_ijp[0+:GM_IJP_S2_W];
+
+  // the read stage of the snapshot comes back through the per-entry copy instead
+  wire gm_ijp_unused;
+
+  assign gm_ijp_unused = ^{gm_ijp_restore_valid[0], gm_iag_restore_ijp[GM_IJP_SNAP_S2_LSB+:GM_IJP_S2_W]};
   assign gm_ijp_snap_p0 = {gm_ijp_valid_q, gm_ijp_s0_q, gm_ijp_s1_q, gm_ijp_s2_q};
+
+  // the read stage of entry m is loaded in the arbitration cycle, and the later stages of row m
+  // are used straight from the checkpoint output in the restart cycle
+  assign gm_ijp_valid_e = gm_iag_restore_p0 ? {gm_ijp_restore_valid[2:1], gm_ijp_valid_q[0]} :
+      gm_ijp_valid_q;
+  assign gm_ijp_s1_e = gm_iag_restore_p0 ? gm_iag_restore_ijp[GM_IJP_SNAP_S1_LSB+:GM_IJP_S1_W] :
+      gm_ijp_s1_q;
+  assign gm_ijp_s0_e = gm_iag_restore_p0 ? gm_iag_restore_ijp[GM_IJP_SNAP_S0_LSB+:GM_IJP_S0_W] :
+      gm_ijp_s0_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,19 +136,25 @@ module gm_ijp (
       gm_ijp_cold_q <= gm_ijp_cold;
       if (gm_ijp_cold) begin
         gm_ijp_valid_q <= 3'b000;
-      end else if (gm_iag_restore_p0) begin
-        gm_ijp_valid_q <= gm_ijp_restore_valid;
       end else if (gm_iag_adv_p0) begin
-        gm_ijp_valid_q <= {gm_ijp_valid_q[1:0], gm_iag_valid_p0};
+        gm_ijp_valid_q <= {gm_ijp_valid_e[1:0], gm_iag_valid_p0};
+      end else begin
+        gm_ijp_valid_q <= {
+          gm_ijp_valid_e[2:1], gm_iag_ahead_p0 ? gm_ijp_ahead_valid : gm_ijp_valid_e[0]
+        };
       end
-      if (gm_iag_restore_p0) begin
-        gm_ijp_s2_q <= gm_ijp_restore_s2;
-        gm_ijp_s1_q <= gm_iag_restore_ijp[GM_IJP_SNAP_S1_LSB+:GM_IJP_S1_W];
-        gm_ijp_s0_q <= gm_iag_restore_ijp[GM_IJP_SNAP_S0_LSB+:GM_IJP_S0_W];
-      end else if (gm_iag_adv_p0) begin
+      if (gm_iag_adv_p0) begin
         gm_ijp_s2_q <= gm_ijp_s2_next;
         gm_ijp_s1_q <= gm_ijp_s1_next;
         gm_ijp_s0_q <= gm_ijp_s0_next;
+      end else begin
+        if (gm_iag_ahead_p0) begin
+          gm_ijp_s2_q <= gm_ijp_ahead_s2;
+        end
+        if (gm_iag_restore_p0) begin
+          gm_ijp_s1_q <= gm_ijp_s1_e;
+          gm_ijp_s0_q <= gm_ijp_s0_e;
+        end
       end
     end
   end
@@ -134,9 +163,9 @@ module gm_ijp (
   wire gm_ijp_pred_read;
   wire [ROW_W-1:0] gm_ijp_pred_row;
 
-  assign gm_ijp_pred_read = gm_ijp_en && (gm_iag_restore_p0 ? gm_ijp_restore_valid[0] :
+  assign gm_ijp_pred_read = gm_ijp_en && (gm_iag_ahead_p0 ? gm_ijp_ahead_valid :
                                           (gm_iag_adv_p0 || gm_ijp_valid_q[0]));
-  assign gm_ijp_pred_row = gm_iag_restore_p0 ? gm_ijp_restore_s2[ROW_W-1:0] :
+  assign gm_ijp_pred_row = gm_iag_ahead_p0 ? gm_ijp_ahead_s2[ROW_W-1:0] :
                            gm_iag_adv_p0 ? gm_ijp_s2_next[ROW_W-1:0] : gm_ijp_s2_q[ROW_W-1:0];
 
   // training record
@@ -239,7 +268,8 @@ module gm_ijp (
   assign gm_ijp_op_valid = gm_ijp_dispatch && gm_ijp_need_t;
   assign gm_ijp_writing = (gm_ijp_state_q == ST_CAPTURE) || (gm_ijp_state_q == ST_WRITE);
   assign gm_ijp_trn_port = (gm_ijp_state_q == ST_READ) || gm_ijp_writing;
-  assign gm_ijp_grant = !gm_ijp_pred_read || (gm_ijp_steal_q && !gm_iag_restore_p0);
+  assign gm_ijp_grant = !gm_ijp_pred_read ||
+      (gm_ijp_steal_q && !gm_iag_restore_p0 && !gm_iag_ahead_p0);
   assign gm_ijp_trn_go = gm_ijp_trn_port && gm_ijp_grant && !gm_ijp_flush;
 
   always @(*) begin
@@ -414,25 +444,25 @@ module gm_ijp (
   wire [WAY_W-1:0] gm_ijp_way_p1;
 
   assign gm_ijp_b1_p1 = gm_iag_pc_p0[GM_IJP_FLY1];
-  assign gm_ijp_way_p1 = gm_ijp_b1_p1 ? gm_ijp_s1_q[GM_IJP_S2_W+1+WAY_W+:WAY_W] :
-                         gm_ijp_s1_q[GM_IJP_S2_W+1+:WAY_W];
+  assign gm_ijp_way_p1 = gm_ijp_b1_p1 ? gm_ijp_s1_e[GM_IJP_S2_W+1+WAY_W+:WAY_W] :
+                         gm_ijp_s1_e[GM_IJP_S2_W+1+:WAY_W];
   assign gm_ijp_s0_next = {
-    gm_ijp_way_p1, gm_ijp_s1_q[GM_IJP_S2_W], gm_ijp_b1_p1, gm_ijp_s1_q[0+:GM_IJP_S2_W]
+    gm_ijp_way_p1, gm_ijp_s1_e[GM_IJP_S2_W], gm_ijp_b1_p1, gm_ijp_s1_e[0+:GM_IJP_S2_W]
   };
 
   // cycle k
   wire gm_ijp_hit_p0;
   wire [1:0] gm_ijp_conf_p0;
 
-  assign gm_ijp_hit_p0 = gm_ijp_valid_q[2] && gm_ijp_s0_q[GM_IJP_S2_W+2];
-  assign gm_ijp_conf_p0 = gm_ijp_s0_q[GM_IJP_S2_W+3+:2];
+  assign gm_ijp_hit_p0 = gm_ijp_valid_e[2] && gm_ijp_s0_e[GM_IJP_S2_W+2];
+  assign gm_ijp_conf_p0 = gm_ijp_s0_e[GM_IJP_S2_W+3+:2];
   assign gm_ijp_valid_p0 = gm_ijp_hit_p0;
-  assign gm_ijp_target_p0 = {gm_ijp_s0_q[GM_IJP_S2_W+5+:TGT_W], 1'b0};
-  assign gm_ijp_meta_p0 = gm_ijp_valid_q[2] ? {
-    gm_ijp_s0_q[ROW_W+:TAG_W],
-    gm_ijp_s0_q[GM_IJP_S2_W+1],
-    gm_ijp_s0_q[GM_IJP_S2_W],
-    gm_ijp_s0_q[0+:ROW_W],
+  assign gm_ijp_target_p0 = {gm_ijp_s0_e[GM_IJP_S2_W+5+:TGT_W], 1'b0};
+  assign gm_ijp_meta_p0 = gm_ijp_valid_e[2] ? {
+    gm_ijp_s0_e[ROW_W+:TAG_W],
+    gm_ijp_s0_e[GM_IJP_S2_W+1],
+    gm_ijp_s0_e[GM_IJP_S2_W],
+    gm_ijp_s0_e[0+:ROW_W],
     gm_ijp_conf_p0,
     gm_ijp_hit_p0,
     1'b1

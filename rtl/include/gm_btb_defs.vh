@@ -43,6 +43,9 @@ localparam integer GM_BTB_S_MID_VLD_BIT = GM_BTB_S_MID_COL_LSB + 2;
 localparam integer GM_BTB_S_RD_ROW_LSB = GM_BTB_S_MID_VLD_BIT + 1;
 localparam integer GM_BTB_S_RD_VLD_BIT = GM_BTB_S_RD_ROW_LSB + 2 * GM_BTB_ROW_MAX_W;
 
+// read stage kept per FTQ entry, the top of the checkpoint {valid, row of way 1, row of way 0}
+localparam integer GM_BTB_AHEAD_W = 2 * GM_BTB_ROW_MAX_W + 1;
+
 // partial tag: two folded halves of start address bits 24:1
 localparam integer GM_BTB_TAG_LO_LSB = 1;
 localparam integer GM_BTB_TAG_HI_LSB = 13;

@@ -167,6 +167,11 @@ localparam integer GM_CBP_SNAP_S0_LSB = GM_CBP_SNAP_B_LSB + GM_CBP_BSNAP_W;
 localparam integer GM_CBP_SNAP_V_LSB = GM_CBP_SNAP_S0_LSB + GM_CBP_S0_W;
 localparam integer GM_CBP_SNAP_W = GM_CBP_SNAP_V_LSB + 4;
 
+// read stages kept per FTQ entry {s3 valid, bimodal s3, tagged s3 per table}
+localparam integer GM_CBP_AHEAD_B_LSB = GM_CBP_TABLES * GM_CBP_TS3_W;
+localparam integer GM_CBP_AHEAD_V_BIT = GM_CBP_AHEAD_B_LSB + GM_CBP_BS3_W;
+localparam integer GM_CBP_AHEAD_W = GM_CBP_AHEAD_V_BIT + 1;
+
 // tagged training operation {u op, ctr dir, ctr enable, owner, tag, kind, col, row}
 localparam integer GM_CBP_OP_ROW_LSB = 0;
 localparam integer GM_CBP_OP_COL_LSB = 9;

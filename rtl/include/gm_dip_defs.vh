@@ -32,6 +32,9 @@ localparam integer GM_DIP_S_OUT_IDX_LSB = GM_DIP_S_OUT_LOOK_BIT + 1;
 localparam integer GM_DIP_S_RD_IDX_LSB = GM_DIP_S_OUT_IDX_LSB + GM_DIP_TWO_IDX_W;
 localparam integer GM_DIP_S_RD_VLD_BIT = GM_DIP_S_RD_IDX_LSB + GM_DIP_TWO_IDX_W;
 
+// read stage kept per FTQ entry, the top of the checkpoint {valid, index}
+localparam integer GM_DIP_AHEAD_W = GM_DIP_TWO_IDX_W + 1;
+
 // hash bit positions
 localparam integer GM_DIP_RET_IDX_HI_LSB = 6;
 localparam integer GM_DIP_RET_TAG_LSB = 6;

@@ -40,3 +40,6 @@ localparam integer GM_IJP_SNAP_S1_LSB = GM_IJP_S2_W;
 localparam integer GM_IJP_SNAP_S0_LSB = GM_IJP_SNAP_S1_LSB + GM_IJP_S1_W;
 localparam integer GM_IJP_SNAP_V_LSB = GM_IJP_SNAP_S0_LSB + GM_IJP_S0_W;
 localparam integer GM_IJP_SNAP_W = GM_IJP_SNAP_V_LSB + 3;
+
+// read stage kept per FTQ entry {s2 valid, s2}
+localparam integer GM_IJP_AHEAD_W = GM_IJP_S2_W + 1;

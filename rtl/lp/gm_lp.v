@@ -96,6 +96,7 @@ module gm_lp (
   reg [GM_LP_ENTRIES*GM_LP_AGE_W-1:0] gm_lp_age_q;
   reg [GM_LP_ENTRIES-1:0] gm_lp_synced_q;
   reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_count_q;
+  reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_base;
   reg [GM_LP_ENTRIES*GM_LP_ALLOC_W-1:0] gm_lp_alloc_q;
   reg [GM_LP_ALLOC_W-1:0] gm_lp_next_alloc_q;
 
@@ -206,8 +207,9 @@ module gm_lp (
             gm_iag_lp_way_dinfo[(q/2)*GM_DINFO_W+(q%2)*GM_SLOT_W+GM_SLOT_OFF_LSB+:GM_HW_OFF_W];
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_ALLOC_LSB+:GM_LP_ALLOC_W] =
             gm_lp_alloc_q[gm_lp_out_e*GM_LP_ALLOC_W+:GM_LP_ALLOC_W];
+        // a block selected in the restart cycle records the counts of row m, corrected
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_CNT_LSB+:GM_LP_CNT_W] =
-            gm_lp_count_q[gm_lp_out_e*GM_LP_CNT_W+:GM_LP_CNT_W];
+            gm_lp_base[gm_lp_out_e*GM_LP_CNT_W+:GM_LP_CNT_W];
         gm_lp_look_meta[q*GM_LP_MS_W+GM_LP_MS_SET_LSB+:GM_LP_SET_W] =
             gm_lp_out_e[ENTRY_W-1:GM_LP_WAY_W];
       end
@@ -356,22 +358,16 @@ module gm_lp (
   };
 
   // count sources other than the update: correction, then load
-  reg [GM_LP_ENTRIES*GM_LP_CNT_W-1:0] gm_lp_base;
-  reg [GM_LP_ENTRIES-1:0] gm_lp_keep;
 
   always @(*) begin
     for (e = 0; e < GM_LP_ENTRIES; e = e + 1) begin
       gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
-      gm_lp_keep[e] = 1'b1;
       if (gm_lp_fix_we[e]) begin
         gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[0+:GM_LP_CNT_W];
-        gm_lp_keep[e] = 1'b0;
       end else if (gm_lp_fix_we[GM_LP_ENTRIES+e]) begin
         gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_fix_val[GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_keep[e] = 1'b0;
       end else if (gm_iag_lp_load) begin
         gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_iag_lp_counts[e*GM_LP_CNT_W+:GM_LP_CNT_W];
-        gm_lp_keep[e] = 1'b0;
       end
     end
   end
@@ -418,7 +414,6 @@ module gm_lp (
   reg [GM_LP_AGE_W-1:0] gm_lp_age_e;
   reg [GM_LP_CNT_W-1:0] gm_lp_trip_e;
   reg [GM_LP_CONF_W-1:0] gm_lp_conf_e;
-  reg [GM_LP_CNT_W-1:0] gm_lp_count_e;
   reg [GM_LP_CNT_W-1:0] gm_lp_base_e;
   reg [GM_LP_CNT_W-1:0] gm_lp_inc_e;
   reg gm_lp_upd_e;
@@ -498,14 +493,14 @@ module gm_lp (
       gm_lp_age_d[e*GM_LP_AGE_W+:GM_LP_AGE_W] = gm_lp_age_e;
 
       // count: correction or load, then the speculative update, and allocation over all
-      gm_lp_count_e = gm_lp_count_q[e*GM_LP_CNT_W+:GM_LP_CNT_W];
       gm_lp_base_e = gm_lp_base[e*GM_LP_CNT_W+:GM_LP_CNT_W];
 
       // The update comes late in the cycle, so its two outcomes and their compare bits are
       // formed beside the other sources and chosen last.
-      gm_lp_inc_e = count_inc(gm_lp_count_e);
-      gm_lp_upd_e = gm_lp_keep[e] && ((gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ||
-                                      (gm_lp_upd[1] && (gm_lp_entry1_p0 == e[ENTRY_W-1:0])));
+      // the update of the corrected block's successor lands on the loaded and corrected count
+      gm_lp_inc_e = count_inc(gm_lp_base_e);
+      gm_lp_upd_e = (gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ||
+          (gm_lp_upd[1] && (gm_lp_entry1_p0 == e[ENTRY_W-1:0]));
       gm_lp_cont_e = (gm_lp_upd[0] && (gm_lp_entry0_p0 == e[ENTRY_W-1:0])) ? gm_lp_upd_cont[0] :
           gm_lp_upd_cont[1];
       if (gm_lp_upd_e) begin

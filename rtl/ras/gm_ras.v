@@ -15,6 +15,10 @@ module gm_ras (
     gm_iag_ras_push_pc_p0,
     gm_iag_rdr_ras_op,
     gm_iag_rdr_ras_push_pc,
+    gm_iag_ras_early,
+    gm_iag_ras_early_idx,
+    gm_iag_ras_early_op,
+    gm_iag_ras_early_push_pc,
     gm_cfg_enable,
     gm_cfg_flush,
     gm_ras_valid_p0,
@@ -49,6 +53,10 @@ module gm_ras (
   input [GM_VA_W-1:0] gm_iag_ras_push_pc_p0;
   input [GM_RAS_OP_W-1:0] gm_iag_rdr_ras_op;
   input [GM_VA_W-1:0] gm_iag_rdr_ras_push_pc;
+  input gm_iag_ras_early;
+  input [FTQ_IDX_W-1:0] gm_iag_ras_early_idx;
+  input [GM_RAS_OP_W-1:0] gm_iag_ras_early_op;
+  input [GM_VA_W-1:0] gm_iag_ras_early_push_pc;
   input [GM_EN_W-1:0] gm_cfg_enable;
   input [GM_FL_W-1:0] gm_cfg_flush;
   output gm_ras_valid_p0;
@@ -90,18 +98,45 @@ module gm_ras (
 
   wire [RAS_OBS_W-1:0] gm_ras_obs_ptr;
   wire [GM_VA_W-1:0] gm_ras_obs_top;
+  reg [RAS_OBS_W-1:0] gm_ras_obs_fix_ptr;
+  reg [GM_VA_W-1:0] gm_ras_obs_fix_top;
   wire gm_ras_unused;
 
   assign gm_ras_enable = gm_cfg_enable[GM_EN_RAS];
-  assign gm_ras_flush = gm_cfg_flush[GM_FL_RAS];
-  assign gm_ras_restore = gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH);
+  assign gm_ras_flush  = gm_cfg_flush[GM_FL_RAS];
+  // A restart whose corrected block enters final selection in the arbitration cycle restores the
+  // stack in that cycle, so the block's successor sees the corrected top. The repair cycle then
+  // leaves the stack alone.
+  reg gm_ras_early_q;
+  wire gm_ras_late;
+  wire [FTQ_IDX_W-1:0] gm_ras_rd_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ras_early_q <= 1'b0;
+    end else begin
+      gm_ras_early_q <= gm_iag_ras_early;
+    end
+  end
+
+  assign gm_ras_late = gm_iag_rdr_valid && (gm_iag_rdr_kind != GM_RDR_REFETCH) && !gm_ras_early_q;
+  assign gm_ras_restore = gm_ras_late || gm_iag_ras_early;
+  assign gm_ras_rd_idx = gm_iag_ras_early ? gm_iag_ras_early_idx : gm_iag_rdr_ftq_idx;
 
   // restore source
   // A block still in the final-selection register has saved no checkpoint yet, and the live state is
   // exactly its state before its own operation. That state is saved as its checkpoint in the same
   // cycle, because a later redirect may name the block again.
-  assign gm_ras_live = gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
-  assign gm_ras_ckpt_rd = gm_ras_ckpt[gm_iag_rdr_ftq_idx*RAS_CKPT_W+:RAS_CKPT_W];
+  assign gm_ras_live = !gm_iag_ras_early && gm_iag_valid_p0 &&
+      (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
+  assign gm_ras_ckpt_rd = gm_ras_ckpt[gm_ras_rd_idx*RAS_CKPT_W+:RAS_CKPT_W];
+
+  // the repeated selection of the repair cycle reads entry m's count on a port of its own, which
+  // keeps the arbitration cycle's index off the repair path
+  wire [RAS_CNT_W-1:0] gm_ras_m_count;
+
+  assign gm_ras_m_count = (gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx)) ?
+      gm_ras_count_q : gm_ras_ckpt[gm_iag_rdr_ftq_idx*RAS_CKPT_W+RAS_IDX_W+:RAS_CNT_W];
   assign gm_ras_rdr_count = gm_ras_live ? gm_ras_count_q : gm_ras_ckpt_rd[RAS_IDX_W+:RAS_CNT_W];
 
   assign gm_ras_base_ptr = (gm_ras_restore && !gm_ras_live) ?
@@ -123,9 +158,10 @@ module gm_ras (
 
   // operation of this edge
   assign gm_ras_op = !gm_ras_enable ? GM_RAS_NONE :
-      gm_ras_restore ? gm_iag_rdr_ras_op :
+      gm_iag_ras_early ? gm_iag_ras_early_op : gm_ras_restore ? gm_iag_rdr_ras_op :
       gm_iag_adv_p0 ? gm_iag_ras_op_p0 : GM_RAS_NONE;
-  assign gm_ras_push_pc = gm_ras_restore ? gm_iag_rdr_ras_push_pc : gm_iag_ras_push_pc_p0;
+  assign gm_ras_push_pc = gm_iag_ras_early ? gm_iag_ras_early_push_pc :
+      gm_ras_restore ? gm_iag_rdr_ras_push_pc : gm_iag_ras_push_pc_p0;
 
   always @(*) begin
     gm_ras_ptr_d   = gm_ras_base_ptr;
@@ -229,11 +265,26 @@ module gm_ras (
   // The repeated selection of a redirect predicts a return from the state before B(m), so it
   // takes the validity of the restored count here rather than that of the live top.
   assign gm_ras_rdr_valid = gm_ras_enable &&
-      (gm_ras_filled_q || (gm_ras_rdr_count != {RAS_CNT_W{1'b0}}));
+      (gm_ras_filled_q || (gm_ras_m_count != {RAS_CNT_W{1'b0}}));
 
   // debug observation
   assign gm_ras_obs_ptr = {{(RAS_OBS_W - RAS_IDX_W) {1'b0}}, gm_ras_ptr_q};
   assign gm_ras_obs_top = gm_ras_top_p0;
+
+  // stack as the last restore left it, for testbenches, because the corrected block's successor
+  // can move the live stack in the cycle after an arbitration-cycle restore
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ras_obs_fix_ptr <= {RAS_OBS_W{1'b0}};
+      gm_ras_obs_fix_top <= {GM_VA_W{1'b0}};
+    end else if (gm_ras_flush) begin
+      gm_ras_obs_fix_ptr <= {RAS_OBS_W{1'b0}};
+      gm_ras_obs_fix_top <= {GM_VA_W{1'b0}};
+    end else if (gm_ras_restore) begin
+      gm_ras_obs_fix_ptr <= {{(RAS_OBS_W - RAS_IDX_W) {1'b0}}, gm_ras_ptr_d};
+      gm_ras_obs_fix_top <= gm_ras_top_d;
+    end
+  end
 
   assign gm_ras_unused = ^{
     gm_iag_pc_p0,
@@ -243,7 +294,9 @@ module gm_ras (
     gm_cfg_enable,
     gm_cfg_flush,
     gm_ras_obs_ptr,
-    gm_ras_obs_top
+    gm_ras_obs_top,
+    gm_ras_obs_fix_ptr,
+    gm_ras_obs_fix_top
   };
 
 endmodule

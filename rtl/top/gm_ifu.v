@@ -236,6 +236,28 @@ module gm_ifu (
   wire [FTQ_IDX_W-1:0] gm_iag_alloc_idx;
   wire [GM_XLEN-1:0] gm_iag_bad_pc;
   wire gm_iag_ser_accept;
+  wire gm_iag_ahead_p0;
+  wire gm_iag_ret_early;
+  wire [GM_VA_W-1:0] gm_iag_ret_early_pc;
+  wire gm_iag_rdr_early;
+  wire [GM_CBP_AHEAD_W-1:0] gm_iag_ahead_cbp;
+  wire [GM_BTB_AHEAD_W-1:0] gm_iag_ahead_btb;
+  wire [GM_IJP_AHEAD_W-1:0] gm_iag_ahead_ijp;
+  wire [GM_DIP_AHEAD_W-1:0] gm_iag_ahead_dip;
+  wire gm_iag_ras_early;
+  wire [FTQ_IDX_W-1:0] gm_iag_ras_early_idx;
+  wire [GM_RAS_OP_W-1:0] gm_iag_ras_early_op;
+  wire [GM_VA_W-1:0] gm_iag_ras_early_push_pc;
+  wire gm_iag_ftq_fix_wr;
+  wire [FTQ_IDX_W-1:0] gm_iag_ftq_fix_idx;
+  wire [GM_EXIT_W-1:0] gm_iag_ftq_fix_exit;
+  wire [GM_VA_W-1:0] gm_iag_ftq_fix_next;
+  wire [FTQ_IDX_W-1:0] gm_iag_ftq_pre_idx;
+  wire [GM_SLOT_W-1:0] gm_ftq_pre_slot0;
+  wire [GM_SLOT_W-1:0] gm_ftq_pre_slot1;
+  wire [2:0] gm_ftq_pre_ways;
+  wire gm_ftq_pre_ftdi_valid;
+  wire [GM_DINFO_W-1:0] gm_ftq_pre_ftdi;
   wire gm_iag_restore_p0;
   wire [GM_CBP_SNAP_W-1:0] gm_iag_restore_cbp;
   wire [GM_BTB_SNAP_W-1:0] gm_iag_restore_btb;
@@ -494,12 +516,20 @@ module gm_ifu (
       .gm_iag_alloc_idx(gm_iag_alloc_idx),
       .gm_iag_bad_pc(gm_iag_bad_pc),
       .gm_iag_ser_accept(gm_iag_ser_accept),
+      .gm_iag_ahead_p0(gm_iag_ahead_p0),
+      .gm_iag_ahead_cbp(gm_iag_ahead_cbp),
+      .gm_iag_ahead_btb(gm_iag_ahead_btb),
+      .gm_iag_ahead_ijp(gm_iag_ahead_ijp),
+      .gm_iag_ahead_dip(gm_iag_ahead_dip),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_cbp(gm_iag_restore_cbp),
       .gm_iag_restore_btb(gm_iag_restore_btb),
       .gm_iag_restore_ijp(gm_iag_restore_ijp),
       .gm_iag_restore_dip(gm_iag_restore_dip),
       .gm_iag_restart_pc(gm_iag_restart_pc),
+      .gm_iag_ret_early(gm_iag_ret_early),
+      .gm_iag_ret_early_pc(gm_iag_ret_early_pc),
+      .gm_iag_rdr_early(gm_iag_rdr_early),
       .gm_iag_sq_valid(gm_iag_sq_valid),
       .gm_iag_sq_kind(gm_iag_sq_kind),
       .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
@@ -537,6 +567,16 @@ module gm_ifu (
       .gm_cfg_mode(gm_cfg_mode),
       .gm_ftq_room_p0(gm_ftq_room_p0),
       .gm_ftq_head_idx(gm_ftq_head_idx),
+      .gm_iag_ftq_fix_wr(gm_iag_ftq_fix_wr),
+      .gm_iag_ftq_fix_idx(gm_iag_ftq_fix_idx),
+      .gm_iag_ftq_fix_exit(gm_iag_ftq_fix_exit),
+      .gm_iag_ftq_fix_next(gm_iag_ftq_fix_next),
+      .gm_iag_ftq_pre_idx(gm_iag_ftq_pre_idx),
+      .gm_ftq_pre_slot0(gm_ftq_pre_slot0),
+      .gm_ftq_pre_slot1(gm_ftq_pre_slot1),
+      .gm_ftq_pre_ways(gm_ftq_pre_ways),
+      .gm_ftq_pre_ftdi_valid(gm_ftq_pre_ftdi_valid),
+      .gm_ftq_pre_ftdi(gm_ftq_pre_ftdi),
       .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
       .gm_ftq_rd_rec(gm_ftq_rd_rec),
       .gm_ftq_rd_fix_dinfo(gm_ftq_rd_fix_dinfo),
@@ -570,6 +610,10 @@ module gm_ifu (
       .gm_ras_valid_p0(gm_ras_valid_p0),
       .gm_ras_top_p0(gm_ras_top_p0),
       .gm_ras_rdr_valid(gm_ras_rdr_valid),
+      .gm_iag_ras_early(gm_iag_ras_early),
+      .gm_iag_ras_early_idx(gm_iag_ras_early_idx),
+      .gm_iag_ras_early_op(gm_iag_ras_early_op),
+      .gm_iag_ras_early_push_pc(gm_iag_ras_early_push_pc),
       .gm_iag_lp_pc(gm_iag_lp_pc),
       .gm_iag_lp_way_dinfo_valid(gm_iag_lp_way_dinfo_valid),
       .gm_iag_lp_way_dinfo(gm_iag_lp_way_dinfo),
@@ -622,6 +666,16 @@ module gm_ifu (
       .gm_iag_sq_ftq_idx(gm_iag_sq_ftq_idx),
       .gm_ftq_room_p0(gm_ftq_room_p0),
       .gm_ftq_head_idx(gm_ftq_head_idx),
+      .gm_iag_ftq_fix_wr(gm_iag_ftq_fix_wr),
+      .gm_iag_ftq_fix_idx(gm_iag_ftq_fix_idx),
+      .gm_iag_ftq_fix_exit(gm_iag_ftq_fix_exit),
+      .gm_iag_ftq_fix_next(gm_iag_ftq_fix_next),
+      .gm_iag_ftq_pre_idx(gm_iag_ftq_pre_idx),
+      .gm_ftq_pre_slot0(gm_ftq_pre_slot0),
+      .gm_ftq_pre_slot1(gm_ftq_pre_slot1),
+      .gm_ftq_pre_ways(gm_ftq_pre_ways),
+      .gm_ftq_pre_ftdi_valid(gm_ftq_pre_ftdi_valid),
+      .gm_ftq_pre_ftdi(gm_ftq_pre_ftdi),
       .gm_iag_ftq_rd_idx(gm_iag_ftq_rd_idx),
       .gm_ftq_rd_rec(gm_ftq_rd_rec),
       .gm_ftq_rd_fix_dinfo(gm_ftq_rd_fix_dinfo),
@@ -738,6 +792,10 @@ module gm_ifu (
       .gm_iag_ras_push_pc_p0(gm_iag_ras_push_pc_p0),
       .gm_iag_rdr_ras_op(gm_iag_rdr_ras_op),
       .gm_iag_rdr_ras_push_pc(gm_iag_rdr_ras_push_pc),
+      .gm_iag_ras_early(gm_iag_ras_early),
+      .gm_iag_ras_early_idx(gm_iag_ras_early_idx),
+      .gm_iag_ras_early_op(gm_iag_ras_early_op),
+      .gm_iag_ras_early_push_pc(gm_iag_ras_early_push_pc),
       .gm_cfg_enable(gm_cfg_enable),
       .gm_cfg_flush(gm_cfg_flush),
       .gm_ras_valid_p0(gm_ras_valid_p0),
@@ -767,6 +825,8 @@ module gm_ifu (
       .gm_cbp_stall_p0(gm_cbp_stall_p0),
       .gm_cbp_meta_p0(gm_cbp_meta_p0),
       .gm_cbp_snap_p0(gm_cbp_snap_p0),
+      .gm_iag_ahead_p0(gm_iag_ahead_p0),
+      .gm_iag_ahead_cbp(gm_iag_ahead_cbp),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_cbp(gm_iag_restore_cbp),
       .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
@@ -802,6 +862,8 @@ module gm_ifu (
       .gm_btb_stall_p0(gm_btb_stall_p0),
       .gm_btb_meta_p0(gm_btb_meta_p0),
       .gm_btb_snap_p0(gm_btb_snap_p0),
+      .gm_iag_ahead_p0(gm_iag_ahead_p0),
+      .gm_iag_ahead_btb(gm_iag_ahead_btb),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_btb(gm_iag_restore_btb),
       .gm_ghm_trn_btb_valid(gm_ghm_trn_btb_valid),
@@ -833,6 +895,8 @@ module gm_ifu (
       .gm_ijp_stall_p0(gm_ijp_stall_p0),
       .gm_ijp_meta_p0(gm_ijp_meta_p0),
       .gm_ijp_snap_p0(gm_ijp_snap_p0),
+      .gm_iag_ahead_p0(gm_iag_ahead_p0),
+      .gm_iag_ahead_ijp(gm_iag_ahead_ijp),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_ijp(gm_iag_restore_ijp),
       .gm_ghm_trn_ijp_valid(gm_ghm_trn_ijp_valid),
@@ -866,9 +930,14 @@ module gm_ifu (
       .gm_dip_stall_p0(gm_dip_stall_p0),
       .gm_dip_meta_p0(gm_dip_meta_p0),
       .gm_dip_snap_p0(gm_dip_snap_p0),
+      .gm_iag_ahead_p0(gm_iag_ahead_p0),
+      .gm_iag_ahead_dip(gm_iag_ahead_dip),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_dip(gm_iag_restore_dip),
       .gm_iag_restart_pc(gm_iag_restart_pc),
+      .gm_iag_ret_early(gm_iag_ret_early),
+      .gm_iag_ret_early_pc(gm_iag_ret_early_pc),
+      .gm_iag_rdr_early(gm_iag_rdr_early),
       .gm_ghm_trn_dip_valid(gm_ghm_trn_dip_valid),
       .gm_ghm_trn_dip_rec(gm_ghm_trn_dip_rec),
       .gm_ghm_trn_urgent(gm_iag_trn_urgent),

@@ -24,6 +24,8 @@ module tb_btb;
   logic part_en;
   logic [GM_OWNER_W-1:0] owner;
   logic [GM_PATH_W-1:0] path;
+  logic ahead;
+  logic [GM_BTB_AHEAD_W-1:0] ahead_btb;
   logic restore;
   logic [GM_BTB_SNAP_W-1:0] restore_btb;
   logic trn_valid;
@@ -60,6 +62,8 @@ module tb_btb;
       .gm_btb_stall_p0(stall),
       .gm_btb_meta_p0(meta),
       .gm_btb_snap_p0(snap),
+      .gm_iag_ahead_p0(ahead),
+      .gm_iag_ahead_btb(ahead_btb),
       .gm_iag_restore_p0(restore),
       .gm_iag_restore_btb(restore_btb),
       .gm_ghm_trn_btb_valid(trn_valid),
@@ -440,11 +444,15 @@ module tb_btb;
     rdr_valid = 1'b1;
     rdr_kind = cold ? GM_RDR_SERIAL : GM_RDR_MISPRED;
     rdr_cold = cold;
+    // the read stage of the checkpoint is presented again one cycle ahead of the restore
+    ahead = !cold || force_restore;
+    ahead_btb = saved[GM_BTB_S_RD_ROW_LSB+:GM_BTB_AHEAD_W];
     pc = blk_pc[x%N];
     @(negedge clk);
     rdr_valid = 1'b0;
     rdr_cold = 1'b0;
     flush = '0;
+    ahead = 1'b0;
     restore = !cold || force_restore;
     restore_btb = saved;
     pos = x;
@@ -571,6 +579,8 @@ module tb_btb;
     owner = 6'h3;
     path = '0;
     model_path = '0;
+    ahead = 0;
+    ahead_btb = '0;
     restore = 0;
     restore_btb = '0;
     trn_valid = 0;

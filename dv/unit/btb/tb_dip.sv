@@ -22,6 +22,8 @@ module tb_dip;
   logic part_en;
   logic [GM_OWNER_W-1:0] owner;
   logic [GM_VA_W-1:0] ras_top;
+  logic ahead;
+  logic [GM_DIP_AHEAD_W-1:0] ahead_dip;
   logic restore;
   logic [GM_DIP_SNAP_W-1:0] restore_dip;
   logic [GM_VA_W-1:0] restart_pc;
@@ -59,9 +61,14 @@ module tb_dip;
       .gm_dip_stall_p0(stall),
       .gm_dip_meta_p0(meta),
       .gm_dip_snap_p0(snap),
+      .gm_iag_ahead_p0(ahead),
+      .gm_iag_ahead_dip(ahead_dip),
       .gm_iag_restore_p0(restore),
       .gm_iag_restore_dip(restore_dip),
       .gm_iag_restart_pc(restart_pc),
+      .gm_iag_ret_early(1'b0),
+      .gm_iag_ret_early_pc('0),
+      .gm_iag_rdr_early(1'b0),
       .gm_ghm_trn_dip_valid(trn_valid),
       .gm_ghm_trn_dip_rec(trn_rec),
       .gm_ghm_trn_urgent(urgent),
@@ -236,12 +243,16 @@ module tb_dip;
     rdr_valid = 1'b1;
     rdr_kind = cold ? GM_RDR_SERIAL : GM_RDR_MISPRED;
     rdr_cold = cold;
+    // the read stage of the checkpoint is presented again one cycle ahead of the restore
+    ahead = !cold || force_restore;
+    ahead_dip = saved[GM_DIP_S_RD_IDX_LSB+:GM_DIP_AHEAD_W];
     flush[GM_FL_DIP] = do_flush;
     pc = blk_pc[x%N];
     @(negedge clk);
     rdr_valid = 1'b0;
     rdr_cold = 1'b0;
     flush = '0;
+    ahead = 1'b0;
     restore = !cold || force_restore;
     restore_dip = saved;
     pos = x;
@@ -355,6 +366,8 @@ module tb_dip;
     part_en = 0;
     owner = 6'h3;
     ras_top = '0;
+    ahead = 0;
+    ahead_dip = '0;
     restore = 0;
     restore_dip = '0;
     restart_pc = '0;

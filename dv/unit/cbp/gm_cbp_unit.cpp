@@ -417,6 +417,14 @@ bool Bench::run() {
       in.rdr_kind = kRdrMispred;
     }
 
+    // the target is chosen now, because its read stages are presented again in this cycle
+    bool pick_newest = false;
+    int pick_back = 0;
+    if (start_restore) {
+      pick_newest = uniform() < spec_.newest;
+      if (!pick_newest) pick_back = 1 + pick(std::min<int>(4, int(window_.size()) - 1));
+    }
+
     // training record on offer
     in.trn_valid = !queue_.empty();
     if (in.trn_valid) in.rec = queue_.front().rec;
@@ -451,6 +459,12 @@ bool Bench::run() {
       set_bits(dut_->gm_ghm_fold, t * fold_w, fold_w, f);
     }
     dut_->gm_iag_restore_p0 = in.restore;
+    dut_->gm_iag_ahead_p0 = start_restore && !pick_newest;
+    clear_words(dut_->gm_iag_ahead_snap, int(dut_->gm_unit_snap_w));
+    if (start_restore && !pick_newest) {
+      const std::vector<uint32_t>& ahead = window_[window_.size() - pick_back].rtl_snap;
+      for (size_t i = 0; i < ahead.size(); ++i) dut_->gm_iag_ahead_snap[i] = ahead[i];
+    }
     dut_->gm_iag_ftq_idx_p0 = unsigned(pos_) & 31u;
     dut_->gm_iag_rdr_ftq_idx = unsigned(in.live ? pos_ : pos_ - 1) & 31u;
     clear_words(dut_->gm_iag_restore_cbp, int(dut_->gm_unit_snap_w));
@@ -587,7 +601,7 @@ bool Bench::run() {
     }
 
     // a redirect of the block still in the register, whose row was never written
-    if (start_restore && uniform() < spec_.newest) {
+    if (start_restore && pick_newest) {
       restore_bits.assign(dut_->gm_cbp_snap_p0.data(),
                           dut_->gm_cbp_snap_p0.data() + (dut_->gm_unit_snap_w + 31) / 32);
       restore_snap = model_.snapshot();
@@ -595,8 +609,7 @@ bool Bench::run() {
       redirect_phase = 2;
       ++restores_;
     } else if (start_restore) {
-      int back = 1 + pick(std::min<int>(4, int(window_.size()) - 1));
-      const Position& target = window_[window_.size() - back];
+      const Position& target = window_[window_.size() - pick_back];
       restore_bits = target.rtl_snap;
       restore_snap = target.model_snap;
       hist_ = target.hist;

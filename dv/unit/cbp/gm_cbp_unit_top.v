@@ -16,6 +16,8 @@ module gm_cbp_unit_top (
     gm_cbp_stall_p0,
     gm_cbp_meta_p0,
     gm_cbp_snap_p0,
+    gm_iag_ahead_p0,
+    gm_iag_ahead_snap,
     gm_iag_restore_p0,
     gm_iag_restore_cbp,
     gm_iag_ftq_idx_p0,
@@ -55,8 +57,25 @@ module gm_cbp_unit_top (
   output gm_cbp_stall_p0;
   output [GM_CBP_META_W-1:0] gm_cbp_meta_p0;
   output [GM_CBP_SNAP_W-1:0] gm_cbp_snap_p0;
+  input gm_iag_ahead_p0;
+  input [GM_CBP_SNAP_W-1:0] gm_iag_ahead_snap;
   input gm_iag_restore_p0;
   input [GM_CBP_SNAP_W-1:0] gm_iag_restore_cbp;
+
+  // read stages of a checkpoint, as the final-selection unit keeps them per FTQ entry
+  wire [GM_CBP_AHEAD_W-1:0] gm_unit_ahead_cbp;
+
+  genvar ut;
+  generate
+    for (ut = 0; ut < GM_CBP_TABLES; ut = ut + 1) begin : g_ahead
+      assign gm_unit_ahead_cbp[ut*GM_CBP_TS3_W+:GM_CBP_TS3_W] =
+          gm_iag_ahead_snap[GM_CBP_SNAP_T_LSB+ut*GM_CBP_TSNAP_W+:GM_CBP_TS3_W];
+    end
+  endgenerate
+
+  assign gm_unit_ahead_cbp[GM_CBP_AHEAD_B_LSB+:GM_CBP_BS3_W] =
+      gm_iag_ahead_snap[GM_CBP_SNAP_B_LSB+:GM_CBP_BS3_W];
+  assign gm_unit_ahead_cbp[GM_CBP_AHEAD_V_BIT] = gm_iag_ahead_snap[GM_CBP_SNAP_V_LSB];
   input [4:0] gm_iag_ftq_idx_p0;
   input [4:0] gm_iag_rdr_ftq_idx;
   input gm_ghm_trn_cbp_valid;
@@ -104,6 +123,8 @@ module gm_cbp_unit_top (
       .gm_cbp_stall_p0(gm_cbp_stall_p0),
       .gm_cbp_meta_p0(gm_cbp_meta_p0),
       .gm_cbp_snap_p0(gm_cbp_snap_p0),
+      .gm_iag_ahead_p0(gm_iag_ahead_p0),
+      .gm_iag_ahead_cbp(gm_unit_ahead_cbp),
       .gm_iag_restore_p0(gm_iag_restore_p0),
       .gm_iag_restore_cbp(gm_iag_restore_cbp),
       .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),

@@ -221,6 +221,11 @@ class Bench {
     dut->gm_iag_rdr_fetch_offset = 0;
     dut->gm_iag_epoch = 0;
     dut->gm_iag_ftq_rd_idx = 0;
+    dut->gm_iag_ftq_fix_wr = 0;
+    dut->gm_iag_ftq_fix_idx = 0;
+    dut->gm_iag_ftq_fix_exit = 0;
+    dut->gm_iag_ftq_fix_next = 0;
+    dut->gm_iag_ftq_pre_idx = 0;
     dut->gm_icache_fetch_ready_f0 = 1;
     dut->gm_icache_pf_ready = 1;
     dut->gm_align_ftq_rd_idx = 0;

@@ -120,6 +120,10 @@ struct Bench {
     dut->gm_iag_ras_push_pc_p0 = 0;
     dut->gm_iag_rdr_ras_op = kOpNone;
     dut->gm_iag_rdr_ras_push_pc = 0;
+    dut->gm_iag_ras_early = 0;
+    dut->gm_iag_ras_early_idx = 0;
+    dut->gm_iag_ras_early_op = kOpNone;
+    dut->gm_iag_ras_early_push_pc = 0;
     dut->gm_cfg_flush = 0;
     dut->gm_cfg_enable = enabled ? 0x7f : (0x7f & ~(1 << kEnRas));
   }
