@@ -36,10 +36,10 @@ bool Testbench::probes_ready() {
   fetch_epoch_probe_ = Probe(top + "gm_ftq_fetch_epoch_f0");
   fetch_offset_ = Probe(top + "gm_ftq_fetch_offset_f0");
   fetch_pc_ = Probe(top + "gm_icache_fetch_pc_f0");
-  history_ = Probe(top + "u_ghm.gm_ghm_obs_hist");
-  history_count_ = Probe(top + "u_ghm.gm_ghm_obs_count");
-  ras_pointer_ = Probe(top + "u_ras.gm_ras_obs_ptr");
-  ras_top_ = Probe(top + "u_ras.gm_ras_obs_top");
+  history_ = Probe(top + "u_ghm.gm_ghm_obs_fix_hist");
+  history_count_ = Probe(top + "u_ghm.gm_ghm_obs_fix_count");
+  ras_pointer_ = Probe(top + "u_ras.gm_ras_obs_fix_ptr");
+  ras_top_ = Probe(top + "u_ras.gm_ras_obs_fix_top");
   alloc_idx_ = Probe(top + "gm_iag_alloc_idx");
   training_queue_ = Probe(top + "u_ghm.u_trnq.gm_ghm_used_t");
   training_drop_ = Probe(top + "gm_ghm_trn_drop");
