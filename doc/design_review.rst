@@ -436,10 +436,11 @@ After three designs missed the restart target, the plan was changed so that X's 
 selected in r+1 from the checkpoint RAM output, the reads for positions m+2 to m+4 are presented
 in r from addresses kept in B(m)'s record, and the BTB way is selected late by the partial tags,
 with no tag correction. The change was reviewed from the requirements and the plan, and the plan
-was fixed before design. The selection of X's successor in r+1 with the reads for positions m+2
-to m+4 presented in r is not built yet, so the first five rows run on a restart that selects X's
-successor in r+2 from the loaded checkpoint row, and they check the committed stream, history,
-stack and loop counts there. Each finding has a directed top-level row that counts its case and fails
+was fixed before design. The corrected block is selected in r+1 for a mispredict that leaves no
+rest of its block and for a serializing commit that changes nothing, with the reads for positions
+m+2 to m+4 presented in r. The other restarts (the rest of a block, a misfetch, a redirect of the
+block still in final selection, and a serializing commit that changes a mode) still select the
+corrected block in r+2. Each finding has a directed top-level row that counts its case and fails
 when the case is reached fewer times than its minimum.
 
 .. list-table::

@@ -462,6 +462,11 @@ predicted. A refetch changes no count.
 A count set back in this way may belong to an entry that was allocated after B was predicted.
 Such an entry is not yet synced, so the count does not reach a prediction.
 
+The corrected block that follows B is predicted in the cycle that sets the counts back, so it
+takes no override, whatever its entries hold. Its lookup still records the hits, and the count
+it records for each entry it hits is the set-back and corrected count. Its own update, when it
+is followed by its successor, applies to the set-back and corrected counts.
+
 Training
 ^^^^^^^^
 
@@ -967,7 +972,12 @@ Fetch-block generation rate
 On warm code whose control flow is fully predictable, the block accepts one fetch block per
 cycle into the cache. After a back-end redirect presented in cycle r, the corrected block is
 to be accepted by the cache in cycle r + 1, and the next four blocks are to follow with at most
-one bubble, so the fifth block is accepted in r + 6 at the latest. The corrected block is the
+one bubble, so the fifth block is accepted in r + 6 at the latest. The restart itself spends no cycle of
+that bubble for a mispredict that leaves no rest of its block and for a serializing commit
+without a command or a change of mode: the block after the corrected block is offered to the
+cache in r + 2. After the rest of a block, a misfetch, a redirect of a block that is still in
+final selection, or any other serializing commit, the block
+after the corrected block is offered in r + 3. The corrected block is the
 resolved target of a taken mispredict, the rest of the block or the instruction after a
 not-taken mispredict, the named instruction of a refetch, or the restart address of a
 serializing commit. The rule applies to every mispredict and refetch, and to a serializing

@@ -983,6 +983,9 @@ each unit drops what is younger than the redirect point. Every redirect starts a
 which guards responses that return late and the reuse of FTQ indices.
 
 A redirect takes two cycles in ``gm_iag``, arbitration in cycle r and repair in cycle r+1.
+Most mispredicts restart early: the corrected block X enters the final-selection register at the
+end of r and is selected in r+1, so its successor reaches F0 in r+2. The other redirects load X
+at the end of r+1 and select it in r+2.
 
 .. list-table:: Restart pipeline
    :header-rows: 1
@@ -993,17 +996,69 @@ A redirect takes two cycles in ``gm_iag``, arbitration in cycle r and repair in 
      - ``gm_iag_rdrq`` arbitrates the two resolve lanes, the misfetch registered in the cycle
        before and the serializing commit on the port, and registers the winner. The winner
        squashes the fetch side (``gm_iag_sq_valid``), steps the epoch and addresses row m of the
-       checkpoint RAM. Final selection and every table hold while any request is on the ports.
-       The restart address is registered with the winner.
+       checkpoint RAM. Every table loads its read stage from the copy kept for entry m and
+       presents the reads for positions m+2 (two-ahead table), m+3 (``gm_btb``, ``gm_ijp``) and
+       m+4 (``gm_cbp``) again (``gm_iag_ahead_p0``). For an early restart X is loaded into the
+       final-selection register and ``gm_ras`` restores entry m's checkpoint with B(m)'s
+       corrected push. Final selection holds while any request is on the ports.
    * - r+1
      - ``gm_iag_repair`` repeats B(m)'s selection from entry m's record with the corrected
-       input, writes the corrected record and loads X into the final-selection register. History
-       and stack are repaired, and the tables load row m. F0 takes the restart block from the
-       registered request, ahead of the FTQ and the final-selection register.
+       input and writes the corrected record. The tables take the later stages of row m straight
+       from the checkpoint output (``gm_iag_restore_p0``) and register them whether or not final
+       selection advances. ``gm_ghm`` repairs the history. F0 takes the restart block from the
+       registered request. For an early restart X is selected from those inputs and advances in
+       the same cycle, its bits going into the history on top of the repair. Otherwise X is
+       loaded into the final-selection register.
    * - r+2
-     - X's successor is selected from the restored state.
+     - Early restart: X's successor is at F0 and is selected from registered state. Otherwise X
+       is selected.
    * - r+3
-     - X's successor is at F0.
+     - Otherwise: X's successor is at F0.
+
+.. list-table:: Restarts that select X in the repair cycle
+   :header-rows: 1
+
+   * - Redirect
+     - Early restart
+   * - mispredict, taken, slot 0 or a slot 1 that is not a return
+     - yes, when the target is canonical
+   * - mispredict, not taken, block ends at the branch
+     - yes
+   * - mispredict of B(m) still in the final-selection register
+     - no, the tables must first advance past B(m)
+   * - mispredict of a slot 1 return, taken
+     - no, X's decode information comes from the return-decode table read with the new target
+   * - mispredict, not taken, rest of the block after the branch
+     - no early load is needed, because X follows the rest of the block one cycle later
+   * - misfetch, serializing commit
+     - no
+
+An early restart needs X's whole register state at the end of r. The address is the fast-path
+address that the port forms in r. The reach and the decode source follow from the resolved
+direction. The way bit, the fallthrough-successor decode information and the type of slot 1 are
+read from entry m at the port's index (``gm_iag_ftq_pre_idx``), from values that ``gm_ftq`` keeps
+per entry, so the port path is the arbitration and one 32-to-1 select. The type of slot 1 decides
+the push of a taken call, the exclusion of a taken return and the history bit of slot 1.
+
+In r+1 two records are written: X's own record at entry m+1 through the usual port, and entry m's
+new exit and next address through a narrow second port (``gm_iag_ftq_fix_*``). A mispredict
+changes no other field of entry m. Entry m+1 is freed by the redirect in the same cycle, and the
+write takes it again with all its status flags cleared but the valid bit.
+
+The history is repaired in r+1, and X's bits are inserted on top of the repaired state at the same
+edge. The folded history and path that the tables use for X's own reads in r+1 are those of the
+repaired state. This keeps the rebuild of the folds from the history buffer behind a registered
+index. A restore in r would start from the port's index, and the rebuild of the 128-bit and
+512-bit folds does not fit behind the port's input delay. The stack is restored in r instead:
+it needs one 32-to-1 select of the per-entry checkpoint and at most one push, and X's selection
+in r+1 then reads a registered top. The return-decode table is read in r+1 with that top for X's
+successor.
+
+The loop predictor loads row m's counts and corrects B(m) at the end of r+1, and X's own update
+lands on the loaded and corrected count. X is selected without an override, and its record takes
+the count of each entry it hits from row m corrected for B(m), never the live count of the
+squashed path. A training steal never takes a prediction read in r or r+1, and urgent training
+waits from r until X's fourth successor has been selected.
 
 .. list-table:: Block fetched in the repair cycle
    :header-rows: 1
@@ -1162,7 +1217,9 @@ The row is 2,266 bits and is stored in nine 64x256 macros (2,304 bits). In the c
 final-selection register, ``gm_iag`` writes the four snapshots into row m of the checkpoint
 RAM. The row then holds the stages for positions m+1 to m+4, and none of its terms comes from
 B(m+1), so it serves any successor of B(m). On a redirect of entry m in cycle r, row m is read
-in r, the tables load it at the end of r+1, and X's successor is selected in r+2. A serializing
+in r, and in r+1 the tables use its later stages straight from the RAM output and register them.
+The read stages of row m cannot wait for the RAM, so ``gm_iag`` also keeps them in flops per
+FTQ entry, written together with the row, and presents them in r. A serializing
 commit that changes the owner, the policy, an enable or a flush restarts cold: the checkpoint
 is ignored and every ahead stage is invalidated, so no prediction read under the old mode
 steers the new one.
@@ -1206,8 +1263,11 @@ in r+1 when ``gm_iag_restore_p0`` and ``gm_iag_valid_p0`` are high and ``gm_iag_
 equals ``gm_iag_rdr_ftq_idx``, the condition that ``gm_ghm`` and ``gm_ras`` use for their live
 state. If a training steal took a prediction read in r, the rows for B(m+3) are lost, and that
 block leaves the step with an invalid lookup stage, so it gets no prediction from ``gm_cbp``
-and trains nothing. In every case row m is written again in r+2 from the state the tables then
-hold.
+and trains nothing. Row m is not written again after a restore, because none of its fields
+depends on B(m)'s exit and a later redirect at entry m (an older slot, or a mispredict after a
+misfetch) must find it as it was. It is written after the restart only when its write was still
+pending in r, from the live state that equals it, or when B(m) was still in the register and the
+tables have just advanced past it.
 
 Every stage of every table carries its own valid bit in the snapshot, and a restore loads these
 bits with the stages. A row written in the first four blocks after a reset or a cold restart
