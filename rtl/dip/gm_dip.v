@@ -184,8 +184,14 @@ module gm_dip (
   assign gm_dip_pred_idx = gm_iag_ahead_p0 ? gm_dip_ahead_idx :
       gm_dip_adv ? gm_dip_idx_p2 : gm_dip_rd_idx_p1_q;
 
-  // a held stage keeps its result, so the read is made again only when it was lost
-  assign gm_dip_pred_read = gm_dip_next_vld && (gm_iag_ahead_p0 || gm_dip_adv ||
+  // A held stage keeps its result, so the read is made again only when it was lost. The row read
+  // in the arbitration cycle returns while the register still holds the squashed block, unless
+  // the corrected block entered it at that edge, so the repair cycle then reads it again for the
+  // tag compare with the corrected block.
+  wire gm_dip_reread;
+
+  assign gm_dip_reread = gm_dip_restore && !gm_iag_rdr_early;
+  assign gm_dip_pred_read = gm_dip_next_vld && (gm_iag_ahead_p0 || gm_dip_adv || gm_dip_reread ||
       (!gm_dip_rd_ok_p1_q && !gm_dip_cap_vld_p1_q));
   assign gm_dip_steal = gm_ghm_trn_urgent && !gm_dip_restore && !gm_iag_ahead_p0;
   assign gm_dip_rd_go = (gm_dip_pend_t_q == PEND_READ) && (!gm_dip_pred_read || gm_dip_steal);
@@ -227,7 +233,7 @@ module gm_dip (
       end else begin
         gm_dip_out_hit_p0_q  <= gm_dip_out_hit_e;
         gm_dip_out_look_p0_q <= gm_dip_out_look_e;
-        if (gm_iag_ahead_p0) begin
+        if (gm_iag_ahead_p0 || gm_dip_reread) begin
           gm_dip_cap_vld_p1_q <= 1'b0;
         end else if (gm_dip_rd_ok_p1_q && gm_dip_rd_vld_p1_q) begin
           gm_dip_cap_vld_p1_q <= 1'b1;

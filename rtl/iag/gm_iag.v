@@ -544,6 +544,8 @@ module gm_iag (
   wire [GM_HW_OFF_W-1:0] gm_iag_win_offset;
   wire [GM_VA_W-1:0] gm_iag_win_pc;
   wire [GM_VA_W-1:0] gm_iag_win_after;
+  wire [3:0] gm_iag_win_pick;
+  wire [FTQ_IDX_W-1:0] gm_iag_mf_idx;
   wire gm_iag_req_valid_q;
   wire [GM_RDR_W-1:0] gm_iag_req_kind_q;
   wire [FTQ_IDX_W-1:0] gm_iag_req_idx_q;
@@ -600,6 +602,8 @@ module gm_iag (
       .gm_iag_win_offset(gm_iag_win_offset),
       .gm_iag_win_pc(gm_iag_win_pc),
       .gm_iag_win_after(gm_iag_win_after),
+      .gm_iag_win_pick(gm_iag_win_pick),
+      .gm_iag_mf_idx(gm_iag_mf_idx),
       .gm_iag_req_valid_q(gm_iag_req_valid_q),
       .gm_iag_req_kind_q(gm_iag_req_kind_q),
       .gm_iag_req_idx_q(gm_iag_req_idx_q),
@@ -760,7 +764,21 @@ module gm_iag (
     end
   end
 
-  assign gm_iag_ahead_rd = gm_iag_ahead_q[gm_iag_win_idx];
+  // Each candidate's copy is read by its own index beside the arbitration, and the winner only
+  // picks one of the four, which keeps the port-to-port path of the unit short.
+  wire [AHEAD_W-1:0] gm_iag_ahead_l0;
+  wire [AHEAD_W-1:0] gm_iag_ahead_l1;
+  wire [AHEAD_W-1:0] gm_iag_ahead_mf;
+  wire [AHEAD_W-1:0] gm_iag_ahead_ser;
+
+  assign gm_iag_ahead_l0 = gm_iag_ahead_q[gm_ifu_res_ftq_idx[0+:FTQ_IDX_W]];
+  assign gm_iag_ahead_l1 = gm_iag_ahead_q[gm_ifu_res_ftq_idx[FTQ_IDX_W+:FTQ_IDX_W]];
+  assign gm_iag_ahead_mf = gm_iag_ahead_q[gm_iag_mf_idx];
+  assign gm_iag_ahead_ser = gm_iag_ahead_q[gm_ifu_ser_ftq_idx];
+  assign gm_iag_ahead_rd = ({AHEAD_W{gm_iag_win_pick[0]}} & gm_iag_ahead_l0) |
+      ({AHEAD_W{gm_iag_win_pick[1]}} & gm_iag_ahead_l1) |
+      ({AHEAD_W{gm_iag_win_pick[2]}} & gm_iag_ahead_mf) |
+      ({AHEAD_W{gm_iag_win_pick[3]}} & gm_iag_ahead_ser);
   assign gm_iag_ahead_p0 = gm_iag_win_restart && !gm_iag_win_held &&
       !(gm_iag_row_pend_q && (gm_iag_prev_idx_q == gm_iag_win_idx));
   assign gm_iag_ahead_cbp = gm_iag_ahead_rd[0+:GM_CBP_AHEAD_W];

@@ -36,6 +36,8 @@ module gm_iag_rdrq (
     gm_iag_win_offset,
     gm_iag_win_pc,
     gm_iag_win_after,
+    gm_iag_win_pick,
+    gm_iag_mf_idx,
     gm_iag_req_valid_q,
     gm_iag_req_kind_q,
     gm_iag_req_idx_q,
@@ -94,6 +96,8 @@ module gm_iag_rdrq (
   output [GM_HW_OFF_W-1:0] gm_iag_win_offset;
   output [GM_VA_W-1:0] gm_iag_win_pc;
   output [GM_VA_W-1:0] gm_iag_win_after;
+  output [3:0] gm_iag_win_pick;
+  output [FTQ_IDX_W-1:0] gm_iag_mf_idx;
   output reg gm_iag_req_valid_q;
   output reg [GM_RDR_W-1:0] gm_iag_req_kind_q;
   output reg [FTQ_IDX_W-1:0] gm_iag_req_idx_q;
@@ -419,6 +423,12 @@ module gm_iag_rdrq (
       ((gm_iag_any_kind == GM_RDR_MISPRED) || (gm_iag_any_kind == GM_RDR_SERIAL));
   assign gm_iag_win_pc = gm_iag_fast_pc;
   assign gm_iag_win_after = gm_iag_lane_after[gm_iag_lane];
+
+  assign gm_iag_mf_idx = gm_iag_mf_idx_q;
+
+  // one-hot winner {serializing commit, misfetch, lane 1, lane 0}, for selects that are made
+  // per candidate ahead of the arbitration
+  assign gm_iag_win_pick = {gm_iag_ser_wins, gm_iag_mf_sel, gm_iag_lane1_sel, gm_iag_lane0_sel};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
