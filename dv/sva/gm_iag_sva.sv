@@ -27,6 +27,7 @@ module gm_iag_sva #(
     input logic gm_iag_rdr_restart,
     input logic gm_iag_early_q,
     input logic gm_iag_x_early,
+    input logic [FTQ_IDX_W-1:0] gm_iag_win_idx,
     input logic gm_iag_ahead_p0,
     input logic gm_iag_ftq_fix_wr,
     input logic gm_iag_live_sel,
@@ -174,10 +175,13 @@ module gm_iag_sva #(
                     age(gm_iag_ftq_idx_p0, gm_ftq_head_idx) > age(gm_iag_rdr_ftq_idx, gm_ftq_head_idx)));
   rewrite_in_use :
   assert property (gm_iag_rdr_restart |-> in_use[gm_iag_rdr_ftq_idx] || gm_iag_live_sel);
+  // the corrected block loaded at the arbitration edge decides its wait from that cycle's head
   wait_for_entry :
-  assert property (gm_iag_rdr_restart && next_idx(
+  assert property (gm_iag_rdr_restart && !gm_iag_early_q && !gm_iag_x_early && next_idx(
       gm_iag_rdr_ftq_idx
   ) == gm_ftq_head_idx |=> !gm_iag_valid_p0);
+  wait_for_entry_early :
+  assert property (gm_iag_x_early && next_idx(gm_iag_win_idx) == gm_ftq_head_idx |=> gm_iag_wait_q);
   waiting_not_valid :
   assert property (gm_iag_wait_q |-> !gm_iag_valid_p0);
   write_in_window :
@@ -249,7 +253,7 @@ module gm_iag_sva #(
 
   // a fault block stops the unit until a redirect
   stopped_until_redirect :
-  assert property (gm_iag_stop_q && !gm_iag_rdr_restart |=> !gm_iag_valid_p0);
+  assert property (gm_iag_stop_q && !gm_iag_rdr_restart && !gm_iag_x_early |=> !gm_iag_valid_p0);
 
   // late way select: exactly one candidate stands, a matching way always wins over no entry,
   // and the predicted way only breaks a tie
@@ -412,6 +416,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_rdr_restart(gm_iag_rdr_restart),
     .gm_iag_early_q(gm_iag_early_q),
     .gm_iag_x_early(gm_iag_x_early),
+    .gm_iag_win_idx(gm_iag_win_idx),
     .gm_iag_ahead_p0(gm_iag_ahead_p0),
     .gm_iag_ftq_fix_wr(gm_iag_ftq_fix_wr),
     .gm_iag_live_sel(gm_iag_live_sel),

@@ -340,7 +340,7 @@ class Bench {
   void drive_idle();
   void reset_model();
   void apply_reset(int cycles);
-  void check_history();
+  void check_history(const History& shown);
   void check_queue(const bool discard[kTables]);
   void fail(const char* what, uint64_t expected, uint64_t seen);
   void tick();
@@ -442,7 +442,9 @@ void Bench::apply_reset(int cycles) {
   ++stat_resets_;
 }
 
-void Bench::check_history() {
+// the folds and the path are shown as the tables use them, so a repair shows its result in its
+// own cycle; the newest bits and the count are the registered state
+void Bench::check_history(const History& shown) {
   Root* root = dut_->rootp;
   const uint32_t* fold = dut_->gm_ghm_fold.data();
   for (int t = 0; t < 4; ++t) {
@@ -451,7 +453,7 @@ void Bench::check_history() {
     int widths[3] = {kFoldIdxW, kFoldTag1W, kFoldTag2W};
     int offset = 0;
     for (int f = 0; f < 3; ++f) {
-      uint64_t expected = hist_.fold(kHistLength[t], widths[f]);
+      uint64_t expected = shown.fold(kHistLength[t], widths[f]);
       uint64_t seen = get_field(fold, lsb + offset, widths[f]);
       if (expected != seen) {
         char what[64];
@@ -461,8 +463,8 @@ void Bench::check_history() {
       offset += widths[f];
     }
   }
-  if (dut_->gm_ghm_path != hist_.path) {
-    fail("path", hist_.path, dut_->gm_ghm_path);
+  if (dut_->gm_ghm_path != shown.path) {
+    fail("path", shown.path, dut_->gm_ghm_path);
   }
   if (root->gm_ghm__DOT__gm_ghm_obs_hist != hist_.newest()) {
     fail("newest bits", hist_.newest(), root->gm_ghm__DOT__gm_ghm_obs_hist);
@@ -796,7 +798,7 @@ int Bench::run() {
     dut_->gm_lp_trn_ready = ready_now[4];
 
     dut_->eval();
-    check_history();
+    check_history(repair ? repair_result : hist_);
     check_queue(discard);
     uint8_t valid_seen[kTables] = {dut_->gm_ghm_trn_cbp_valid, dut_->gm_ghm_trn_btb_valid,
                                    dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid,

@@ -163,6 +163,28 @@ struct Model {
   long turn_meets_update = 0;
   long desyncs = 0;
 
+  // the count of an entry after this cycle's load and correction, before any update; a lookup
+  // in the cycle of a repair records it
+  int base_count(const Inputs& in, int e) const {
+    int count = in.load ? in.counts[e] : ent[e].count;
+    if (in.fix) {
+      for (int s = 1; s >= 0; --s) {
+        SlotMeta m = meta_slot(in.fix_meta, s);
+        if (!m.hit || m.set * kWays + m.way != e) continue;
+        const Entry& x = ent[e];
+        if (!(x.valid && x.alloc == m.alloc && (!in.part_en || x.owner == in.fix_owner))) continue;
+        if (!((in.fix_reach >> s) & 1)) {
+          count = m.count;
+        } else if (((in.fix_taken >> s) & 1) == (int)x.dir) {
+          count = sat_inc(m.count);
+        } else {
+          count = 0;
+        }
+      }
+    }
+    return count;
+  }
+
   Look lookup(const Inputs& in) const {
     Look lk;
     SlotMeta m[2];
@@ -192,7 +214,7 @@ struct Model {
       m[s].way = lk.entry[s] % kWays;
       m[s].off = slot_off(in.dinfo, s);
       m[s].alloc = e.alloc;
-      m[s].count = e.count;
+      m[s].count = base_count(in, lk.entry[s]);
       m[s].set = lk.entry[s] / kWays;
     }
     lk.meta = pack_meta(m[0], m[1]);
@@ -222,14 +244,6 @@ struct Model {
 
     // speculative update of a selection that stands
     bool updated[kEntries] = {};
-    if (in.adv) {
-      for (int s = 0; s < 2; ++s) {
-        int e = lk.entry[s];
-        if (e < 0 || !((in.reach >> s) & 1)) continue;
-        updated[e] = true;
-        next[e].count = (((in.taken >> s) & 1) == (int)ent[e].dir) ? sat_inc(ent[e].count) : 0;
-      }
-    }
 
     // repair: the load sets every count back, then the correction of the hit slots
     if (in.load) {
@@ -257,6 +271,16 @@ struct Model {
         } else {
           next[e].count = 0;
         }
+      }
+    }
+
+    // the update of a standing selection lands on the loaded and corrected count
+    if (in.adv) {
+      for (int s = 0; s < 2; ++s) {
+        int e = lk.entry[s];
+        if (e < 0 || !((in.reach >> s) & 1)) continue;
+        updated[e] = true;
+        next[e].count = (((in.taken >> s) & 1) == (int)ent[e].dir) ? sat_inc(next[e].count) : 0;
       }
     }
 
