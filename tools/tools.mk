@@ -72,3 +72,11 @@ define gate_synth
 	  --stat $(1)/stat.txt -o $(1)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f \
 	  $(GM_ROOT)/dv/gate/gm_gate_observe.v $(GM_ROOT)/dv/gate/gm_gate_bind.sv > $(1)/synth.log 2>&1
 endef
+
+# worst paths through the repair-cycle selection and the late way select, on the synthesized netlist
+.PHONY: synth-paths
+synth-paths:
+	cd $(SYNTH_DIR) && PATHS_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" PATHS_NETLIST=$(SYNTH_DIR)/netlist.v \
+	  PATHS_SDC=$(GM_ROOT)/syn/gm_ifu.sdc TMPDIR=/tmp $(SYNTH) $(GM_ROOT)/tools/synth_paths.tcl \
+	  > $(SYNTH_DIR)/paths.log 2>&1
+	grep -E "^==|slack|Startpoint|Endpoint" $(SYNTH_DIR)/paths.log
