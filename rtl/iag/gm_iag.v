@@ -948,24 +948,27 @@ module gm_iag (
 
   // Redirects that follow each other within the window would hold an urgent queue back for good,
   // and a queue that never drains keeps the tables cold. An urgent queue held back for
-  // RESTART_HELD cycles in a row therefore steals even inside the window.
+  // RESTART_HELD cycles in a row therefore steals in the last two cycles of a window, which keeps
+  // the steal behind the selection of the corrected block's fourth successor.
   reg [3:0] gm_iag_held_q;
   wire gm_iag_trn_masked;
+  wire gm_iag_trn_force;
 
   assign gm_iag_trn_masked = (gm_iag_quiet_q != 3'd0) || gm_iag_port_req;
+  assign gm_iag_trn_force = (gm_iag_held_q == RESTART_HELD) && !gm_iag_port_req &&
+      (gm_iag_quiet_q <= 3'd2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_held_q <= 4'd0;
-    end else if (!gm_ghm_trn_urgent || !gm_iag_trn_masked || (gm_iag_held_q == RESTART_HELD)) begin
+    end else if (!gm_ghm_trn_urgent || !gm_iag_trn_masked || gm_iag_trn_force) begin
       gm_iag_held_q <= 4'd0;
-    end else begin
+    end else if (gm_iag_held_q != RESTART_HELD) begin
       gm_iag_held_q <= gm_iag_held_q + 1'b1;
     end
   end
 
-  assign gm_iag_trn_urgent = gm_ghm_trn_urgent &&
-      (!gm_iag_trn_masked || (gm_iag_held_q == RESTART_HELD));
+  assign gm_iag_trn_urgent = gm_ghm_trn_urgent && (!gm_iag_trn_masked || gm_iag_trn_force);
 
   // restart fetch in the repair cycle
   // The block after a restart is fetched from the registered request while X is selected. X's

@@ -260,6 +260,23 @@ module gm_ijp (
   wire gm_ijp_wait;
   wire gm_ijp_wait_expired;
 
+  // An operation past its wait limit does not steal in the four cycles after a repair, where the
+  // corrected block's successors are selected.
+  reg [2:0] gm_ijp_quiet_q;
+  wire gm_ijp_quiet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_ijp_quiet_q <= 3'd0;
+    end else if (gm_iag_rdr_valid) begin
+      gm_ijp_quiet_q <= 3'd4;
+    end else if (gm_ijp_quiet_q != 3'd0) begin
+      gm_ijp_quiet_q <= gm_ijp_quiet_q - 1'b1;
+    end
+  end
+
+  assign gm_ijp_quiet = gm_iag_rdr_valid || (gm_ijp_quiet_q != 3'd0);
+
   assign gm_ijp_new_row = gm_ijp_meta_t[GM_IJP_META_ROW_LSB+:ROW_W];
   assign gm_ijp_new_reset = !gm_ijp_row_valid_q[gm_ijp_new_row] ||
       (gm_cfg_part_en && gm_ijp_row_owner_q[gm_ijp_new_row] != gm_ijp_owner_t);
@@ -322,8 +339,9 @@ module gm_ijp (
       gm_ijp_miss_q <= 1'b0;
     end else begin
       gm_ijp_state_q <= gm_ijp_state_next;
-      gm_ijp_steal_q <= gm_ijp_wait && (gm_ghm_trn_urgent || gm_ijp_wait_expired);
-      gm_ijp_miss_q  <= gm_ijp_trn_go && gm_ijp_pred_read;
+      gm_ijp_steal_q <= gm_ijp_wait && !gm_iag_ahead_p0 &&
+          (gm_ghm_trn_urgent || (gm_ijp_wait_expired && !gm_ijp_quiet));
+      gm_ijp_miss_q <= gm_ijp_trn_go && gm_ijp_pred_read;
       if (gm_ijp_flush) begin
         gm_ijp_buf_valid_q <= 1'b0;
         gm_ijp_row_valid_q <= {ROWS{1'b0}};
