@@ -4,6 +4,7 @@ module gm_ijp_sva (
     input logic gm_iag_adv_p0,
     input logic gm_iag_restore_p0,
     input logic gm_iag_ahead_p0,
+    input logic gm_ijp_quiet,
     input logic gm_ijp_cold,
     input logic gm_ijp_en,
     input logic gm_ijp_stall_p0,
@@ -52,7 +53,7 @@ module gm_ijp_sva (
   logic [5:0] wait_run;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wait_run <= '0;
-    else if (!gm_ijp_wait || gm_iag_restore_p0 || gm_iag_ahead_p0) wait_run <= '0;
+    else if (!gm_ijp_wait || gm_iag_restore_p0 || gm_iag_ahead_p0 || gm_ijp_quiet) wait_run <= '0;
     else wait_run <= wait_run + 6'd1;
   end
   a_wait_bound :
