@@ -14,12 +14,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``review08_restart_per_kind``
-     - The restart target is missed. 348 of 351 warm redirects meet it (252 of 384 on the RTL before the late way select). X's successor is still selected in r+2, after the tables load the checkpoint row, so a taken redirect spends its one allowed bubble there and any other idle cycle in its five blocks misses the target. The three warm misses are not-taken slot 0 mispredicts. Over all redirects of the row 722 idle cycles are the restart's own and 252 are table stalls in the first five cycles after a redirect, which the specification does not excuse. In a verbose run of the first 12,000 cycles 98 of those stalls fall in r+2, the cycle of the late successor, and 25 in r+3 to r+6 (the first after the indirect-call mispredict presented in cycle 1414), and whether they are training steals was not traced (see Missed targets).
-   * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
-     - The same measurement with an FTQ of 8 and of 64 entries misses the target for the same cause. At 8 entries 239 of 242 warm redirects meet it (158 of 278 before the late way select), at 64 entries 375 of 379 (255 of 338).
-   * - ``restart_kind_serialize``
-     - A serializing commit that carries no command and changes no mode restarts at an address inside the committed block B(m), which is fetched as a block X of its own and predicted from X's own BTB entry. 299 of 306 warm commits meet the target (270 of 308 before the late way select) and 63 of 238 cold ones. The first warm miss is a misfetch of the fifth block after a commit, a block whose start had been committed before, so its entry was lost in between. The successor of X comes in r+3 as for a taken mispredict (see ``review_successor_after_redirect``).
+   * - ``restart_per_kind_ftq64``
+     - ``restart_per_kind_ftq8`` passes on commit ``b4f6390`` (252 of 252 warm redirects). ``restart_per_kind_ftq64`` was run only on commit ``e2ac661``, before training steals were kept out of the restart window, where 350 of 376 warm redirects met the target. It stays listed until it passes on the current RTL.
    * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
      - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
    * - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``
@@ -28,20 +24,22 @@ Failing tests
      - The model agrees with the design in every lookup and count. Each owner now keeps one entry for the loop branch (0x80000086), with 3 allocations in the run instead of 86, and 4,800 overrides are used without a wrong one. The override is used at only 8 of the 28 exits, because the entries are out of sync or below confidence 3 at the others, and 6 exits after the warm-up of 16 are mispredicted by the conditional predictor, which also mispredicts 304 continues of the branch. Why the entries leave sync after the owner switches was not traced.
    * - ``lp_replace_queued`` and its FTQ twins, ``lp_redirect_young``
      - These rows passed before this change and fail now, because ``replaced_record`` and ``allocation_in_flight`` no longer happen. Loop e now replaces loop d instead of loop a: loop a loses counts at misfetches in every run of the second phase, so each of its exits finds it out of sync and it keeps the confidence 3 and trip count of 201 from the first phase, which protects its age, while loop d, whose runs also lose counts, never reached confidence 3 and aged out first. Loop d's records are all trained when loop e replaces it, so no record reaches a replaced entry. The rows need the repair to count the misfetched branches, as for ``lp_diff_start``. ``lp_redirect_young`` requires the event ``allocation_in_flight``, a second allocation for a branch whose records were in flight, which the allocation rule of this landing (allocate only for a branch that has no entry in its set) no longer makes; every loop check of the row passes (22,477 lookups and 2,336 count checks against the model). The row passed before this landing.
-   * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
-     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 351 warm redirects meet it) and cleared (409 of 414). Every loop predictor check of the rows passes.
    * - ``tag_fixes_warm_restart``
-     - No tag correction exists any more, and the row now fails on any idle cycle of the restart itself in the five blocks after the kernel's own redirects past its warm-up. 666 of 743 such windows hold one (731 of 752 before the late way select), nearly all the cycle in r+2 in which X's successor is selected after a taken redirect. The bandwidth kernels and ``restart_kinds`` pass the same check.
-   * - ``tag_fixes_after_redirects``, ``tag_fixes_after_redirects_restart``
-     - The rows now fail on any idle cycle of the restart itself in the warm five-block windows after a redirect. On ``restart_kinds`` with every redirect kind injected 281 of 573 warm windows hold one, on the restart kernel with its own mispredicts and refetches 421 of 521 (287 of 548 and 468 of 519 before the late way select), for the cause given under ``review08_restart_per_kind``.
-   * - ``review_successor_after_redirect``
-     - After every warm taken mispredict and serializing commit the successor of the corrected block reaches the cache two cycles after it (250 of 497 warm redirects, 3 of them four cycles after), while after a not-taken mispredict or a refetch, which continue in the corrected block's own entry, it follows in the next cycle. Selecting X's successor in r+1 is not built. 5 of the late redirects miss the target with one more idle cycle in their five blocks.
+     - The row fails on any idle cycle of the restart itself in the five blocks after the kernel's own redirects past its warm-up. On commit ``b4f6390`` 5 of 764 such windows hold one (666 of 743 before the corrected block was selected in the repair cycle), the first after the taken indirect-jump mispredict of cycle 13028, whose five blocks come in cycles 13029 and 13031 to 13034. Its cause was not traced.
+   * - ``tag_fixes_after_redirects_restart``
+     - The row fails on any idle cycle of the restart itself in the warm five-block windows after a redirect. On commit ``b4f6390`` 2 of 518 windows hold one (421 of 521 before the corrected block was selected in the repair cycle), the first after the taken slot 0 mispredict of cycle 6982, whose five blocks come in cycles 6983 and 6985 to 6988. Its cause was not traced. ``tag_fixes_after_redirects`` now passes.
    * - ``finding_return_target_x``
      - After a not-taken slot 0 mispredict whose block ends in a return, the return target misfetches in 8 of 374 cases with a target committed at least 16 times, the first at 0x800000c6 in cycle 1615 (entry 3, after the mispredict of entry 2 presented in cycle 1607). The restart that keeps the return-decode output in row m is not built, and the RTL before the late way select shows the same 8 cases.
    * - ``coverage``
      - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row. The trigger queue has one entry per MSHR, and ``tpf_review_full_trigger_queue`` reaches four fills in consecutive cycles followed by queued triggers without a drop, also with L2 latencies of 1 to 8 cycles. Whether a drop can happen at the top level was not shown either way. The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
    * - ``tpf_reset_mid_stream``
      - After the second reset in mid-stream the row reads TPF_HINTED_FILLS as 0 where the reference model counts one hinted fill recorded since that reset (seed 315, cycle 9006). The row passed on the temporal prefetcher's own branch and fails since the merge with the ITLB's registered prefetch answer, which moves the cache's fetch-directed prefetches by one cycle. Every hint and record of the run agrees with the model, and whether the model or the design counts wrongly at the reset was not traced.
+   * - ``restart_fault2_small``, ``restart_fault2_stall``
+     - Warm code misfetches after the corrected block is selected in the repair cycle. With ``--no-warm-misfetch`` the rows fail on the first such misfetch, for example entry 26 (block at 0x80000090, fetched in cycle 15064, misfetched in 15070) in ``restart_fault2_stall`` (seed 129), with 10 warm misfetches over the run, 4 of them of a corrected block. Both rows pass on the RTL before that change. The rows hold commits for 60 cycles, so many restarts wait in final selection for an FTQ entry. The cause was not found.
+   * - ``finding_loop_x_redirect``
+     - The corrected block is selected in the repair cycle without a loop override, because the counts of row m are loaded only at the end of that cycle. The row's loop check compares that lookup with the counts already restored and reports a different override direction (the first at block 0x80000040 in cycle 650). The check has to follow the rule that the corrected block takes no override, which ``doc/interface.rst`` ("Speculative counts") now states.
+   * - ``unit-iag``, ``unit-cbp``
+     - Both unit testbenches carry cycle models of the earlier restart. ``unit-iag`` loads the corrected block at the repair edge, and ``unit-cbp`` (its model is in ``dv/model/cbp``) presents the read stage of the restored row in the repair cycle and lets a steal take the arbitration cycle. ``unit-iag`` fails 19 of 114 runs and ``unit-cbp`` 7 of 15, the latter on stall and ready only. The models were not changed.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -146,12 +144,12 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles on average; 348 of 351 warm redirects meet the target, 514 of 1,077 over all (``make test-top``, ``review08_restart_per_kind``); at 8 FTQ entries 238 of 241 warm, at 64 374 of 378 warm (``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``); serializing commits 299 of 306 warm (``restart_kind_serialize``). Before the late way select the same rows gave 252 of 384, 158 of 278, 255 of 338 and 270 of 308.
-     - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. Final selection now picks the BTB way late by the partial tags and makes no tag correction. By kind in ``review08_restart_per_kind`` (warm met of warm, before the late way select in parentheses): not-taken slot 0 148 of 151 (91 of 153), taken slot 0 71 of 71 (53 of 93), taken indirect jump 72 of 72 (46 of 72), indirect jump not taken 13 of 13 (8 of 10), indirect call 9 of 9 (8 of 9), return 7 of 7 (7 of 7), refetch 28 of 28 (39 of 40). The rows print the idle cycles by cause over all redirects of a kind: after not-taken slot 0 mispredicts 116 of the restart itself, 40 table stalls in the first five cycles, 37 cache stalls and 37 charged to BTB misses; after taken slot 0 mispredicts 180, 64, 108 and 112. X's successor is still selected in r+2, after the tables load the checkpoint row, so every taken redirect and serializing commit spends its one allowed bubble there (``review_successor_after_redirect``), and any other idle cycle in the window then misses the target. Most table stalls charged to the first five cycles fall in r+2 as well. Selecting X's successor in r+1 from the checkpoint RAM output, with the reads for positions m+2 to m+4 presented in r, is not built.
+     - corrected block after 1.00 cycles on average; 426 of 426 warm redirects meet the target, 526 of 1,077 over all (``review08_restart_per_kind``, commit ``b4f6390``); at 8 FTQ entries 252 of 252 warm (``restart_per_kind_ftq8``), serializing commits 353 of 353 warm (``restart_kind_serialize``), both on ``b4f6390``; at 64 FTQ entries 350 of 376 warm on commit ``e2ac661`` only (``restart_per_kind_ftq64``). Before the corrected block was selected in the repair cycle the same rows gave 348 of 351, 238 of 241, 299 of 306 and 374 of 378, and before the late way select 252 of 384, 158 of 278, 270 of 308 and 255 of 338.
+     - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. A mispredict that leaves no rest of its block and a plain serializing commit select the corrected block in the repair cycle, so its successor reaches the cache in r+2 and the restart itself spends no cycle (``review_successor_after_redirect`` passes). On ``b4f6390`` no table stall falls in the first five cycles after a redirect in these rows: an urgent training queue held back for eight cycles steals only in the last two cycles of the quiet window, and the indirect predictor's own steals after its wait limit wait out the four cycles after a repair. Without the eight-cycle limit, restarts that follow each other within the quiet window kept an urgent queue from draining for good (``lp_flush_warm`` then dropped 22,431 records and never reached its second phase). The restart of the rest of a block, of a misfetch and of a mode-changing serializing commit still selects the corrected block in r+2. ``restart_per_kind_ftq64`` was not run on ``b4f6390``.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - worst setup slack -9.5 ps at the slow corner, hold +67.9 ps, +308.4 ps and +34.7 ps at the fast corner, 27,332 cells, no router DRC violation, equivalence proved (``make pnr-gm_iag``, commit ``baa9cff``, the RTL of this landing). The best figure was +14.5 ps (``make pnr-gm_iag``, commit ``3d0c960``), before the loop predictor's counts grew to 12 bits
-     - The failing paths run from input ports to output ports, from the prepared decode information of the FTQ read (``gm_ftq_rd_fix_dinfo``) through the repeated selection to the record rewrite (``gm_iag_ftq_rec_p0``). Preparing the repair's decode information and targets per FTQ entry took the earlier miss of 55.7 ps to +14.5 ps. The 12-bit counts widen the loop correction that the repair forms from the record, which cost 24 ps. Two attempts at these paths were made in this landing (the prepared repair inputs and the late way select's own module), so the miss is listed with its best figure.
+     - On commit ``1c03dcb`` the unit's synthesis estimates a miss of 96 ps (147 ps before the read stages were picked per candidate), on the path from the FTQ head index (``gm_ftq_head_idx``) through the age compares of the arbitration to the read-stage outputs (``gm_iag_ahead_*``). ``make pnr-gm_iag`` was started on that commit and had not finished when this was written. On the RTL before the restart change the unit missed by 9.5 ps (``make pnr-gm_iag``).
+     - The read stages kept per FTQ entry leave ``gm_iag`` as outputs that depend on the redirect ports, and the unit's constraints give such a path 700 ps between the 900 ps input and output budgets. Keeping each table's copy in the table itself, selected there by the candidate indices, would leave only the 4-bit pick on that path.
 
 Surviving mutants
 -----------------
@@ -241,7 +239,7 @@ Not built or not run
    * - Gate-level tests
      - ``make gate`` passed on the RTL of this landing (commit ``0585f52``, whose RTL equals the final one): ``smoke_loops`` with ``--loop-check`` on the 515,506-cell netlist (7,823 cycles, 12,576 instructions committed, 7,180 loop lookups and 635 count checks against the model with none different), and the reset check from an unknown state, while the same run without a reset failed it as it must. Its observation points cover every net of ``gm_lp`` that the loop check probes. No probe of ``gm_tpf`` is observed, so the netlist run checks no hint.
    * - Findings of the last design review
-     - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` finds X's successor a cycle late (see Failing tests). ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
+     - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` passes since the corrected block is selected in the repair cycle. ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
    * - Trigger and fill outputs of the cache
      - ``make unit-icache`` passes with these outputs unchecked. They are compared with the bursts and read beats at the ports only in the top-level ``tpf_`` rows, where the checker ``gm_tpf_mshr_sva`` also asserts the hinted and record-enable bits of the MSHRs.
    * - Depth of the temporal prefetcher's proof

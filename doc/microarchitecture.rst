@@ -1058,7 +1058,19 @@ The loop predictor loads row m's counts and corrects B(m) at the end of r+1, and
 lands on the loaded and corrected count. X is selected without an override, and its record takes
 the count of each entry it hits from row m corrected for B(m), never the live count of the
 squashed path. A training steal never takes a prediction read in r or r+1, and urgent training
-waits from r until X's fourth successor has been selected.
+waits from r until X's fourth successor has been selected. An urgent queue that has been held
+back for eight cycles in a row (``RESTART_HELD``) steals in the last two cycles of a window,
+because restarts that follow each other within the window would otherwise keep it from draining,
+and the tables would stay cold. ``gm_ijp`` lets an operation past its own wait limit steal only
+outside the four cycles after a repair.
+
+The two-ahead row that r presents returns in r+1. When X enters the register only at the end of
+r+1, the register still holds the squashed block in r+1, so ``gm_dip`` reads the row again in
+r+1 and keeps no captured result, and the tag compare of r+2 is made with X.
+
+The copies of the read stages are read by the index of each of the four candidate requests
+beside the arbitration, and the winner picks one of the four. The path from the redirect ports
+to the read addresses is then the arbitration and a 4-to-1 select.
 
 .. list-table:: Block fetched in the repair cycle
    :header-rows: 1
