@@ -148,7 +148,7 @@ Missed targets
      - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. A mispredict that leaves no rest of its block and a plain serializing commit select the corrected block in the repair cycle, so its successor reaches the cache in r+2 and the restart itself spends no cycle (``review_successor_after_redirect`` passes). On ``b4f6390`` no table stall falls in the first five cycles after a redirect in these rows: an urgent training queue held back for eight cycles steals only in the last two cycles of the quiet window, and the indirect predictor's own steals after its wait limit wait out the four cycles after a repair. Without the eight-cycle limit, restarts that follow each other within the quiet window kept an urgent queue from draining for good (``lp_flush_warm`` then dropped 22,431 records and never reached its second phase). The restart of the rest of a block, of a misfetch and of a mode-changing serializing commit still selects the corrected block in r+2. ``restart_per_kind_ftq64`` was not run on ``b4f6390``.
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - On commit ``1c03dcb`` the unit's synthesis estimates a miss of 96 ps (147 ps before the read stages were picked per candidate), on the path from the FTQ head index (``gm_ftq_head_idx``) through the age compares of the arbitration to the read-stage outputs (``gm_iag_ahead_*``). ``make pnr-gm_iag`` on that commit reached detailed routing with a worst setup slack of -234.8 ps at the slow corner after global routing (-285.6 ps after clock tree synthesis), on the path from ``gm_ftq_head_idx`` to ``gm_iag_ahead_cbp``; the routed result and the fast corner were not read. On the RTL before the restart change the unit missed by 9.5 ps (``make pnr-gm_iag``).
+     - On commit ``1c03dcb`` the unit's synthesis estimates a miss of 96 ps (147 ps before the read stages were picked per candidate), on the path from the FTQ head index (``gm_ftq_head_idx``) through the age compares of the arbitration to the read-stage outputs (``gm_iag_ahead_*``). ``make pnr-gm_iag`` on that commit routes the unit with a worst setup slack of -210.8 ps at the slow corner, all on paths from input to output ports (the worst from ``gm_ftq_head_idx`` to ``gm_iag_ahead_cbp``), +824.4 ps on paths that end at registers, hold +28.3 ps, and setup +203.9 ps and hold +17.7 ps at the fast corner. Its equivalence check compared the routed netlist with the RTL of a later commit (``53262a8`` changed ``gm_iag_trn_urgent`` while the run was going) and reported that output as different, so the check was not valid for this run. On the RTL before the restart change the unit missed by 9.5 ps (``make pnr-gm_iag``).
      - The read stages kept per FTQ entry leave ``gm_iag`` as outputs that depend on the redirect ports, and the unit's constraints give such a path 700 ps between the 900 ps input and output budgets. Keeping each table's copy in the table itself, selected there by the candidate indices, would leave only the 4-bit pick on that path.
 
 Surviving mutants
