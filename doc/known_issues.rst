@@ -34,8 +34,8 @@ Failing tests
      - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row. The trigger queue has one entry per MSHR, and ``tpf_review_full_trigger_queue`` reaches four fills in consecutive cycles followed by queued triggers without a drop, also with L2 latencies of 1 to 8 cycles. Whether a drop can happen at the top level was not shown either way. The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
    * - ``tpf_reset_mid_stream``
      - After the second reset in mid-stream the row reads TPF_HINTED_FILLS as 0 where the reference model counts one hinted fill recorded since that reset (seed 315, cycle 9006). The row passed on the temporal prefetcher's own branch and fails since the merge with the ITLB's registered prefetch answer, which moves the cache's fetch-directed prefetches by one cycle. Every hint and record of the run agrees with the model, and whether the model or the design counts wrongly at the reset was not traced.
-   * - ``restart_fault2_small``, ``restart_fault2_stall``
-     - Warm code misfetches after the corrected block is selected in the repair cycle. With ``--no-warm-misfetch`` the rows fail on the first such misfetch, for example entry 26 (block at 0x80000090, fetched in cycle 15064, misfetched in 15070) in ``restart_fault2_stall`` (seed 129), with 10 warm misfetches over the run, 4 of them of a corrected block. Both rows pass on the RTL before that change. The rows hold commits for 60 cycles, so many restarts wait in final selection for an FTQ entry. The cause was not found.
+   * - ``restart_fault2_small``, ``restart_fault2_stall``, ``review_return_to_return_block_ftq8``
+     - Warm code misfetches after the corrected block is selected in the repair cycle (``review_return_to_return_block_ftq8``: entry 5, block at 0x80000020, fetched in cycle 2611, misfetched in 2617, 7 warm misfetches). With ``--no-warm-misfetch`` the rows fail on the first such misfetch, for example entry 26 (block at 0x80000090, fetched in cycle 15064, misfetched in 15070) in ``restart_fault2_stall`` (seed 129), with 10 warm misfetches over the run, 4 of them of a corrected block. Both rows pass on the RTL before that change. The rows hold commits for 60 cycles, so many restarts wait in final selection for an FTQ entry. The cause was not found.
    * - ``finding_loop_x_redirect``
      - The corrected block is selected in the repair cycle without a loop override, because the counts of row m are loaded only at the end of that cycle. The row's loop check compares that lookup with the counts already restored and reports a different override direction (the first at block 0x80000040 in cycle 650). The check has to follow the rule that the corrected block takes no override, which ``doc/interface.rst`` ("Speculative counts") now states.
    * - ``unit-iag``, ``unit-cbp``
