@@ -493,9 +493,8 @@ bool CbpModel::dispatch(const CbpInputs& in, CbpDecoded* dec) const {
   return true;
 }
 
-CbpMeta CbpModel::meta_out(unsigned cur0, unsigned cur1) const {
+CbpMeta CbpModel::meta_out(const CbpLast& s0, unsigned cur0, unsigned cur1) const {
   CbpMeta m;
-  const CbpLast& s0 = st_.s0;
   const CbpPick& p = s0.pick[cur1 * 2 + cur0];
   m.valid = true;
   for (int t = 0; t < kTables; ++t) {
@@ -520,9 +519,13 @@ CbpOutputs CbpModel::eval(const CbpInputs& in) const {
   CbpOutputs o;
   unsigned cur0 = cur_bit(in.pc);
   unsigned cur1 = cur1_bit(in.pc);
-  bool v0 = (st_.valid >> 3) & 1;
-  o.taken = v0 ? st_.s0.pick[cur1 * 2 + cur0].taken : 0;
-  if (v0) o.meta = meta_out(cur0, cur1);
+  // the repair cycle predicts from the output stage of the checkpoint row
+  bool from_row = in.restore && !in.live;
+  const CbpLast& s0 = from_row ? in.restore_snap.s0 : st_.s0;
+  unsigned valid = from_row ? (cold_q_ ? 0 : in.restore_snap.valid) : st_.valid;
+  bool v0 = (valid >> 3) & 1;
+  o.taken = v0 ? s0.pick[cur1 * 2 + cur0].taken : 0;
+  if (v0) o.meta = meta_out(s0, cur0, cur1);
   o.stall = steal_q_ || beng_.miss;
   for (int t = 0; t < kTables; ++t) o.stall = o.stall || eng_[t].miss;
   CbpDecoded dec;
@@ -534,6 +537,7 @@ void CbpModel::step(const CbpInputs& given) {
   // Row m of a block still in the register was never written, and its stages hold B(m)'s own
   // lookup, so the repair cycle advances from B(m) as a normal advance would.
   CbpInputs in = given;
+  bool no_steal = in.rdr_valid || in.ahead || in.restore;
   if (in.restore && in.live) {
     in.restore = false;
     in.adv = true;
@@ -545,6 +549,7 @@ void CbpModel::step(const CbpInputs& given) {
   bool flush_bim = (in.flush >> kFlBim) & 1;
   bool cold = in.rdr_valid && in.rdr_cold && in.rdr_kind == kRdrSerial;
   unsigned restore_valid = cold_q_ ? 0 : (in.restore_snap.valid & 0xf);
+  unsigned ahead_valid = cold_q_ ? 0 : (in.ahead_snap.valid & 1);
   bool s3_valid = st_.valid & 1;
   bool lost = beng_.miss;
   for (int t = 0; t < kTables; ++t) lost = lost || eng_[t].miss;
@@ -657,15 +662,19 @@ void CbpModel::step(const CbpInputs& given) {
     Engine& e = eng_[t];
     bool op_valid = disp && dec.need[t];
     const CbpOp& nop = dec.op[t];
-    bool pred_read = tage_en && (in.restore ? (restore_valid & 1) : (in.adv || s3_valid));
-    unsigned pred_row = in.restore ? in.restore_snap.t[t].s3_row : (in.adv ? nx.t[t].s3_row : st_.t[t].s3_row);
+    bool pred_read = tage_en && (in.ahead     ? (ahead_valid & 1)
+                                 : in.restore ? (restore_valid & 1)
+                                              : (in.adv || s3_valid));
+    unsigned pred_row = in.ahead     ? in.ahead_snap.t[t].s3_row
+                        : in.restore ? in.restore_snap.t[t].s3_row
+                                     : (in.adv ? nx.t[t].s3_row : st_.t[t].s3_row);
     bool writing = e.state == kCapture || e.state == kWrite;
     const CbpRow& base = e.state == kCapture ? tab_[t][e.op.row] : e.buf;
     CbpRow merged = merge(base, e.op, row_uvalid_[t][e.op.row], cfg.part_en);
     bool same = writing && same_row(merged, base);
     bool port_need = e.state == kRead || (writing && !same);
     bool conflict = pred_read && ((pred_row >> 8) & 1) == ((e.op.row >> 8) & 1);
-    bool grant = !conflict || (steal_q_ && !in.restore);
+    bool grant = !conflict || (steal_q_ && !no_steal);
     bool go = port_need && grant && !flush_tage;
     bool wr = go && writing;
     bool done = writing && (same || grant) && !flush_tage;
@@ -736,9 +745,12 @@ void CbpModel::step(const CbpInputs& given) {
     const CbpBimOp& nop = dec.bop;
     unsigned op_bank = e.op.col >> 5;
     unsigned op_half = e.op.row * 2 + op_bank;
-    bool pred_read = bim_en && (in.restore ? (restore_valid & 1) : (in.adv || s3_valid));
-    unsigned pred_bank = in.restore ? (in.restore_snap.b.s3_colp >> 1)
-                                    : (in.adv ? (nx.b.s3_colp >> 1) : (st_.b.s3_colp >> 1));
+    bool pred_read = bim_en && (in.ahead     ? (ahead_valid & 1)
+                                : in.restore ? (restore_valid & 1)
+                                             : (in.adv || s3_valid));
+    unsigned pred_bank = in.ahead     ? (in.ahead_snap.b.s3_colp >> 1)
+                         : in.restore ? (in.restore_snap.b.s3_colp >> 1)
+                                      : (in.adv ? (nx.b.s3_colp >> 1) : (st_.b.s3_colp >> 1));
     bool foreign = cfg.part_en && brow_owner_[e.op.row] != e.op.owner;
     bool writing = e.state == kCapture || e.state == kWrite;
     CbpBimHalf base = e.buf;
@@ -756,7 +768,7 @@ void CbpModel::step(const CbpInputs& given) {
     bool same = writing && merged == base;
     bool port_need = e.state == kRead || (writing && !same);
     bool conflict = pred_read && pred_bank == op_bank;
-    bool grant = !conflict || (steal_q_ && !in.restore);
+    bool grant = !conflict || (steal_q_ && !no_steal);
     bool go = port_need && grant && !flush_bim;
     bool wr = go && writing;
     bool done = writing && (same || grant) && !flush_bim;

@@ -155,6 +155,8 @@ struct CbpInputs {
   CbpConfig cfg;
   unsigned flush = 0;
   std::array<CbpFold, kTables> fold{};
+  bool ahead = false;  // the read stages of the restored row, presented in the arbitration cycle
+  CbpSnap ahead_snap;
   bool restore = false;
   bool live = false;  // the redirected block is the one in the final-selection register
   CbpSnap restore_snap;
@@ -281,7 +283,7 @@ class CbpModel {
   uint64_t agings_ = 0;
 
   bool dispatch(const CbpInputs& in, CbpDecoded* dec) const;
-  CbpMeta meta_out(unsigned cur0, unsigned cur1) const;
+  CbpMeta meta_out(const CbpLast& s0, unsigned cur0, unsigned cur1) const;
 };
 
 }  // namespace gm

@@ -425,6 +425,11 @@ bool Bench::run() {
       if (!pick_newest) pick_back = 1 + pick(std::min<int>(4, int(window_.size()) - 1));
     }
 
+    if (start_restore && !pick_newest) {
+      in.ahead = true;
+      in.ahead_snap = window_[window_.size() - pick_back].model_snap;
+    }
+
     // training record on offer
     in.trn_valid = !queue_.empty();
     if (in.trn_valid) in.rec = queue_.front().rec;
@@ -459,9 +464,9 @@ bool Bench::run() {
       set_bits(dut_->gm_ghm_fold, t * fold_w, fold_w, f);
     }
     dut_->gm_iag_restore_p0 = in.restore;
-    dut_->gm_iag_ahead_p0 = start_restore && !pick_newest;
+    dut_->gm_iag_ahead_p0 = in.ahead;
     clear_words(dut_->gm_iag_ahead_snap, int(dut_->gm_unit_snap_w));
-    if (start_restore && !pick_newest) {
+    if (in.ahead) {
       const std::vector<uint32_t>& ahead = window_[window_.size() - pick_back].rtl_snap;
       for (size_t i = 0; i < ahead.size(); ++i) dut_->gm_iag_ahead_snap[i] = ahead[i];
     }
