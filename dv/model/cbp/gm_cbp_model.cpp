@@ -537,7 +537,7 @@ void CbpModel::step(const CbpInputs& given) {
   // Row m of a block still in the register was never written, and its stages hold B(m)'s own
   // lookup, so the repair cycle advances from B(m) as a normal advance would.
   CbpInputs in = given;
-  bool no_steal = in.rdr_valid || in.ahead || in.restore;
+  bool no_steal = in.ahead || in.restore;
   if (in.restore && in.live) {
     in.restore = false;
     in.adv = true;
