@@ -537,7 +537,9 @@ void CbpModel::step(const CbpInputs& given) {
   // Row m of a block still in the register was never written, and its stages hold B(m)'s own
   // lookup, so the repair cycle advances from B(m) as a normal advance would.
   CbpInputs in = given;
-  bool no_steal = in.ahead || in.restore;
+  // a steal waits while a checkpoint row is presented or loaded, but not when the redirected
+  // block is still in the register, because no row is read for it
+  bool no_steal = in.ahead || (in.restore && !in.live);
   if (in.restore && in.live) {
     in.restore = false;
     in.adv = true;
