@@ -11,6 +11,7 @@ module gm_ras_fv (
     input logic [55:0] push_pc,
     input logic [1:0] rdr_op,
     input logic [55:0] rdr_push_pc,
+    input logic early_req,
     input logic [6:0] enable,
     input logic [10:0] flush
 );
@@ -42,10 +43,31 @@ module gm_ras_fv (
   logic restore;
   logic adv;
 
+  // An early restart restores in the arbitration cycle through its own port, never for the
+  // block still in final selection, and the registered request of the next cycle is ignored.
+  logic early;
+  logic shadow_q;
+  logic [1:0] shadow_kind_q;
+  logic [2:0] shadow_m_q;
+
   assign live = valid && (ftq_idx == rdr_m);
-  assign rdr_valid = rdr_req && ((rdr_kind == GM_RDR_REFETCH) || live || saved_valid_q[rdr_m]);
+  assign rdr_valid = !shadow_q && rdr_req &&
+      ((rdr_kind == GM_RDR_REFETCH) || live || saved_valid_q[rdr_m]);
   assign restore = rdr_valid && (rdr_kind != GM_RDR_REFETCH);
+  assign early = restore && early_req && !live;
   assign adv = adv_req && valid && !rdr_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= 1'b0;
+      shadow_kind_q <= GM_RDR_MISPRED;
+      shadow_m_q <= '0;
+    end else begin
+      shadow_q <= early;
+      shadow_kind_q <= rdr_kind;
+      shadow_m_q <= rdr_m;
+    end
+  end
 
   logic [GM_VA_W-1:0] top;
 
@@ -60,9 +82,9 @@ module gm_ras_fv (
       .gm_iag_valid_p0(valid),
       .gm_iag_pc_p0(56'd0),
       .gm_iag_ftq_idx_p0(ftq_idx),
-      .gm_iag_rdr_valid(rdr_valid),
-      .gm_iag_rdr_kind(rdr_kind),
-      .gm_iag_rdr_ftq_idx(rdr_m),
+      .gm_iag_rdr_valid((rdr_valid && !early) || shadow_q),
+      .gm_iag_rdr_kind(shadow_q ? shadow_kind_q : rdr_kind),
+      .gm_iag_rdr_ftq_idx(shadow_q ? shadow_m_q : rdr_m),
       .gm_iag_rdr_slot(1'b0),
       .gm_iag_rdr_offset(4'd0),
       .gm_iag_rdr_cold(1'b0),
@@ -70,6 +92,10 @@ module gm_ras_fv (
       .gm_iag_ras_push_pc_p0(push_pc),
       .gm_iag_rdr_ras_op(rdr_op),
       .gm_iag_rdr_ras_push_pc(rdr_push_pc),
+      .gm_iag_ras_early(early),
+      .gm_iag_ras_early_idx(rdr_m),
+      .gm_iag_ras_early_op(rdr_op),
+      .gm_iag_ras_early_push_pc(rdr_push_pc),
       .gm_cfg_enable(enable),
       .gm_cfg_flush(flush),
       .gm_ras_valid_p0(),
