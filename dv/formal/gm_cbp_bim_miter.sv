@@ -7,8 +7,10 @@ module gm_cbp_bim_miter (
     gm_cfg_part_en,
     gm_cfg_owner,
     gm_cbp_s3_valid,
+    gm_iag_ahead_p0,
+    gm_cbp_ahead_s3_valid,
+    gm_cbp_ahead_s3,
     gm_iag_restore_p0,
-    gm_cbp_restore_s3_valid,
     gm_cbp_restore_snap,
     gm_cbp_op_valid_t,
     gm_cbp_op_t,
@@ -30,8 +32,10 @@ module gm_cbp_bim_miter (
   input logic gm_cfg_part_en;
   input logic [GM_OWNER_W-1:0] gm_cfg_owner;
   input logic gm_cbp_s3_valid;
+  input logic gm_iag_ahead_p0;
+  input logic gm_cbp_ahead_s3_valid;
+  input logic [GM_CBP_BS3_W-1:0] gm_cbp_ahead_s3;
   input logic gm_iag_restore_p0;
-  input logic gm_cbp_restore_s3_valid;
   input logic [GM_CBP_BSNAP_W-1:0] gm_cbp_restore_snap;
   input logic gm_cbp_op_valid_t;
   input logic [GM_CBP_BOP_W-1:0] gm_cbp_op_t;
@@ -61,8 +65,10 @@ module gm_cbp_bim_miter (
       .gm_cfg_part_en         (gm_cfg_part_en),
       .gm_cfg_owner           (gm_cfg_owner),
       .gm_cbp_s3_valid        (gm_cbp_s3_valid),
+      .gm_iag_ahead_p0        (gm_iag_ahead_p0),
+      .gm_cbp_ahead_s3_valid  (gm_cbp_ahead_s3_valid),
+      .gm_cbp_ahead_s3        (gm_cbp_ahead_s3),
       .gm_iag_restore_p0      (gm_iag_restore_p0),
-      .gm_cbp_restore_s3_valid(gm_cbp_restore_s3_valid),
       .gm_cbp_restore_snap    (gm_cbp_restore_snap),
       .gm_cbp_snap            (snap[0]),
       .gm_cbp_cand0_p1        (cand0[0]),
@@ -86,8 +92,10 @@ module gm_cbp_bim_miter (
       .gm_cfg_part_en         (gm_cfg_part_en),
       .gm_cfg_owner           (gm_cfg_owner),
       .gm_cbp_s3_valid        (gm_cbp_s3_valid),
+      .gm_iag_ahead_p0        (gm_iag_ahead_p0),
+      .gm_cbp_ahead_s3_valid  (gm_cbp_ahead_s3_valid),
+      .gm_cbp_ahead_s3        (gm_cbp_ahead_s3),
       .gm_iag_restore_p0      (gm_iag_restore_p0),
-      .gm_cbp_restore_s3_valid(gm_cbp_restore_s3_valid),
       .gm_cbp_restore_snap    (gm_cbp_restore_snap),
       .gm_cbp_snap            (snap[1]),
       .gm_cbp_cand0_p1        (cand0[1]),
@@ -168,8 +176,8 @@ module gm_cbp_bim_miter (
       h_valid: assert ((u_design.gm_cbp_half_valid_q == u_mutant.gm_cbp_half_valid_q) &&
                        (u_design.gm_cbp_miss_q == u_mutant.gm_cbp_miss_q));
       h_stages: assert ((u_design.gm_cbp_s3_q == u_mutant.gm_cbp_s3_q) &&
-                        (u_design.gm_cbp_s2_q == u_mutant.gm_cbp_s2_q) &&
-                        (u_design.gm_cbp_s1_q == u_mutant.gm_cbp_s1_q));
+                        (u_design.u_stages.gm_cbp_s2_q == u_mutant.u_stages.gm_cbp_s2_q) &&
+                        (u_design.u_stages.gm_cbp_s1_q == u_mutant.u_stages.gm_cbp_s1_q));
     end
   end
 
