@@ -280,6 +280,10 @@ struct Model {
   int row_prev;
   bool restore_live;
   int quiet;
+  // cycles an urgent training record has been held back in a row
+  int held;
+  // the request in req loaded the corrected block at the arbitration edge
+  bool early;
   // loop predictor result kept from the first cycle of the block in the register
   bool lp_fresh;
   int lp_ovr_q, lp_dir_q;
@@ -312,6 +316,9 @@ struct Expect {
   int lp_look, lp_look_off, lp_look_reach, lp_look_taken;
   u64 lp_lpm, lp_fix_pc;
   int lp_m_dir;
+  bool fix;
+  int fix_idx, fix_exit;
+  u64 fix_next;
 };
 
 static bool older(int ai, int ao, int bi, int bo, int head) {
@@ -543,6 +550,17 @@ class Bench {
     return (int)((meta >> (s * (int)top->lp_ms_w + (int)top->lp_ms_off_lsb)) & 15);
   }
 
+  // values the queue keeps per entry for an early restart, read at the port's index
+  void drive_pre(int i) {
+    const Rec &r = ftq[i];
+    u32 d = pdi_valid[i] ? pdi[i] : r.dinfo;
+    top->pre_slot0 = d & 0xff;
+    top->pre_slot1 = (d >> 8) & 0xff;
+    top->pre_ways = r.ways;
+    top->pre_ftdiv = r.ftdiv;
+    top->pre_ftdi = r.ftdi;
+  }
+
   void drive_rd(int i) {
     const Rec &r = ftq[i];
     top->rd_pc = r.pc;
@@ -651,6 +669,12 @@ class Bench {
     lp_ovr = none ? 0 : m.lp_fresh ? t.lp_ovr[w] : m.lp_ovr_q;
     lp_dir = none ? 0 : m.lp_fresh ? t.lp_dir[w] : m.lp_dir_q;
     lp_meta = none ? 0 : m.lp_fresh ? t.lp_meta[w] : m.lp_meta_q;
+    // the corrected block selected in the repair cycle takes no override
+    if (lp_hold) {
+      int ms_w = top->lp_ms_w;
+      lp_ovr = 0;
+      for (int s = 0; s < 2; s++) lp_meta &= ~(2ULL << (s * ms_w));
+    }
     for (int s = 0; s < 2; s++) {
       in.cond[s] = cond_en && ((t.cbp_taken >> s) & 1);
       if ((lp_ovr >> s) & 1) in.cond[s] = (lp_dir >> s) & 1;
@@ -718,6 +742,15 @@ class Bench {
   bool cold_now = false;
   bool catch_up = false;
   bool ckpt_read = false;
+  // corrected block loaded at the arbitration edge, from the port and the entry's own values
+  bool x_early = false, lp_hold = false, trn_masked = false, trn_force = false;
+  struct Early {
+    u64 pc;
+    int reach, dsrc, way, idx;
+    bool wait, ftdiv;
+    u32 ftdi;
+    int hcnt, hbits;
+  } xe;
   int m_idx = 0;
   Req pending_mf;
 
@@ -726,6 +759,7 @@ class Bench {
     memset(&e, 0, sizeof(e));
     int priv = (owner >> 4) & 3;
     bad_now = m.check && non_canonical(m.bad_pc, mode, priv);
+    lp_hold = m.req.valid && !m.boot && m.early;
     bool valid_p0 = has_entry() && !m.fault && !m.stop && !bad_now;
     int cond_en = ((enable_late >> EN_BIM) & 1) || ((enable_late >> EN_TAGE) & 1);
     select_current(cond_en);
@@ -739,7 +773,8 @@ class Bench {
     rdr_restart = rdr_any && kind != K_REFETCH;
     m_idx = m.req.idx;
     bool port_req = lanes[0].valid || lanes[1].valid || m.mf.valid || ser_pending;
-    adv = ready && room && !stall && !m.req.valid && !port_req;
+    bool early_now = rdr_any && m.early;
+    adv = ready && room && !stall && !(m.req.valid && !m.early) && !port_req;
     fault_write = has_entry() && m.fault && !m.stop && !rdr_restart;
     cold_now = ser_wins && ser_q_cold;
 
@@ -962,6 +997,7 @@ class Bench {
         e.fetch_off = m.req.off;
       }
       pack_hist(hv, ht, e.rdr_hcnt, e.rdr_hbits);
+      if (early_now) e.rdr_hcnt = xe.hcnt, e.rdr_hbits = xe.hbits;
       e.rdr_cold = cold_now;
 
       // corrected block
@@ -993,9 +1029,18 @@ class Bench {
     }
 
     // queue write
-    e.wr = rdr_restart || fault_write || e.valid;
+    // after an early load the corrected block writes its own record through the main port, and
+    // entry m takes its new exit and next address through the second one
+    bool rdr_late = rdr_restart && !early_now;
+    e.fix = rdr_restart && early_now;
+    if (e.fix) {
+      e.fix_idx = m_idx;
+      e.fix_exit = fix_rec.exit;
+      e.fix_next = fix_rec.next;
+    }
+    e.wr = rdr_late || fault_write || e.valid;
     e.meta_live = true;
-    if (rdr_restart) {
+    if (rdr_late) {
       e.wr_idx = m_idx;
       e.rec = fix_rec;
       e.rec_full = true;
@@ -1089,8 +1134,44 @@ class Bench {
     } else if (ser_pending) {
       st.ser_drop++;
     }
-    // an urgent training record waits for five cycles after any redirect is arbitrated
-    e.urgent = urgent_in && m.quiet == 0;
+    // an urgent training record waits while a request is on the ports and for five cycles after
+    // any redirect is arbitrated, but one held back for eight cycles in a row takes the last two
+    trn_masked = m.quiet != 0 || port_req;
+    trn_force = m.held == 8 && !port_req && m.quiet <= 2;
+    e.urgent = urgent_in && (!trn_masked || trn_force);
+
+    // an early restart loads the corrected block at this edge, unless B(m) is still in the register
+    bool win_held = m.valid && !m.wait && !m.stop && port_win.idx == m.idx;
+    x_early = port_win_valid && !m.boot && !win_held && port_win.fast && !port_win.fast_entry &&
+              (port_win.kind == K_MISPRED || port_win.kind == K_SERIAL);
+    if (x_early) {
+      int wi = port_win.idx;
+      const Rec &pr = ftq[wi];
+      u32 fd = pdi_valid[wi] ? pdi[wi] : pr.dinfo;
+      bool ser_x = port_win.kind == K_SERIAL;
+      int slot = port_win.slot, tk = port_win.taken;
+      bool cond1 = slot_valid(fd, 1) && slot_type(fd, 1) == T_COND;
+      bool ret_taken = !ser_x && tk && slot == 1 && slot_valid(fd, 1) && slot_type(fd, 1) == T_RET;
+      int ex_exit = (ser_x || !tk) ? X_FALL : slot ? X_SLOT1 : X_SLOT0;
+      xe.pc = port_win.fast_pc;
+      xe.reach = ser_x ? R_RESTART : ret_taken ? R_RET : tk ? R_TAKEN : R_FALL;
+      xe.dsrc = ret_taken ? D_RET : (ser_x || tk) ? D_OWN : pr.ftdiv ? D_FTSUCC : D_TWO;
+      xe.way = way_for_exit(pr.ways, ex_exit);
+      xe.ftdi = pr.ftdi;
+      xe.ftdiv = pr.ftdiv;
+      xe.idx = idx_inc(wi);
+      xe.wait = idx_inc(wi) == head_now;
+      if (ser_x) {
+        int c0 = slot_valid(fd, 0) && slot_type(fd, 0) == T_COND && slot_off(fd, 0) < port_win.off;
+        int c1 = cond1 && slot_off(fd, 1) < port_win.off;
+        xe.hcnt = c0 + c1;
+        xe.hbits = 0;
+      } else {
+        bool bit = !slot || cond1;
+        xe.hcnt = bit ? 1 : 0;
+        xe.hbits = tk && bit;
+      }
+    }
     e.sq = port_win_valid;
     e.sq_kind = port_win.kind;
     e.sq_idx = port_win.idx;
@@ -1100,7 +1181,8 @@ class Bench {
   u64 seeds_now[5];
 
   void model_edge(int head_now) {
-    bool lp_fresh_next = m.boot || rdr_restart || adv;
+    bool rdr_late = rdr_restart && !m.early;
+    bool lp_fresh_next = m.boot || rdr_late || adv || x_early;
     int lw = cur_pick == 1 ? 1 : 0;
     if (m.lp_fresh) {
       m.lp_ovr_q = cur_lp_ovr;
@@ -1118,11 +1200,16 @@ class Bench {
       for (int t = 0; t < 5; t++) m.rowval[m.row_prev][t] = seeds_now[t];
     }
     if (ckpt_read) m.restore_live = !m.row_written[port_win.idx];
-    if (rdr_restart) {
-      // row m is written again only when B(m) never left final selection and has no row
-      m.row_pend = live_sel;
+    if (rdr_restart) m.row_written[idx_inc(m_idx)] = false;
+    if (x_early) {
+      // only a write of row m that is still pending survives the early load
+      m.row_pend = m.row_pend && !row_write && m.row_prev == port_win.idx;
+      m.row_prev = port_win.idx;
+    } else if (rdr_late) {
+      // row m is written again only when B(m) never left final selection, or when its write was
+      // still pending
+      m.row_pend = catch_up || (m.row_pend && !row_write && m.row_prev == m_idx);
       m.row_prev = m_idx;
-      m.row_written[idx_inc(m_idx)] = false;
     } else if (adv) {
       m.row_pend = true;
       m.row_prev = m.idx;
@@ -1135,12 +1222,27 @@ class Bench {
       m.quiet = 5;
     else if (m.quiet)
       m.quiet--;
+    if (!urgent_in || !trn_masked || trn_force)
+      m.held = 0;
+    else if (m.held != 8)
+      m.held++;
     if (m.boot) {
       // B(0) enters from the reset address one cycle after reset
       m.boot = false;
       m.valid = true;
       m.pc = reset_pc;
-    } else if (rdr_restart) {
+    } else if (x_early) {
+      m.valid = true;
+      m.wait = xe.wait;
+      m.fault = m.stop = m.check = false;
+      m.way = xe.way;
+      m.ftdi = xe.ftdi;
+      m.ftdiv = xe.ftdiv;
+      m.pc = xe.pc;
+      m.idx = xe.idx;
+      m.reach = xe.reach;
+      m.dsrc = xe.dsrc;
+    } else if (rdr_late) {
       m.valid = true;
       m.wait = !x_free;
       m.fault = m.stop = false;
@@ -1186,6 +1288,7 @@ class Bench {
     m.guard_past = m.guard && (m.guard_past || passed(m.guard_idx));
     m.req = port_win;
     m.req.valid = port_win_valid;
+    m.early = x_early;
     m.req_past = port_win_valid && passed(port_win.idx);
     m.mf = pending_mf;
   }
@@ -1238,6 +1341,12 @@ class Bench {
         else
           check("rec.meta(queue)", top->w_meta_rd, 1);
       }
+    }
+    check("fix_wr", top->fix_wr, e.fix);
+    if (e.fix && top->fix_wr) {
+      check("fix_idx", top->fix_idx, e.fix_idx);
+      check("fix_exit", top->fix_exit, e.fix_exit);
+      check("fix_next", top->fix_next, e.fix_next);
     }
     check("trn_urgent", top->trn_urgent, e.urgent);
     check("sq_valid", top->sq_valid, e.sq);
@@ -1502,6 +1611,9 @@ class Bench {
         commit_hold = !warm && rng.chance(1, 3);
         phase_left = 50 + (int)rng.below(150);
       }
+      // the corrected block of an early restart is selected from the checkpoint output of row m
+      if (m.req.valid && !m.boot && m.early && !m.restore_live)
+        for (int t = 0; t < 4; t++) seed[t] = m.rowval[m.req.idx][t];
       make_tables(m.pc);
       make_lp();
       drive_tables();
@@ -1518,7 +1630,23 @@ class Bench {
       drive_requests(lanes, mf);
       top->eval();
       drive_rd(top->rd_idx);
+      drive_pre(top->pre_idx);
       top->eval();
+      // the misfetch lookup finds an entry only for a slot it looked up, at the offset it used
+      if (top->lp_fix) {
+        int ms_w = top->lp_ms_w, off_lsb = top->lp_ms_off_lsb;
+        for (int sl = 0; sl < 2; sl++) {
+          if (!((top->lp_fix_look >> sl) & 1)) {
+            tab.lp_found &= ~(1ULL << (sl * ms_w));
+            continue;
+          }
+          u64 off = (top->lp_fix_look_off >> (4 * sl)) & 15;
+          tab.lp_found &= ~(15ULL << (sl * ms_w + off_lsb));
+          tab.lp_found |= off << (sl * ms_w + off_lsb);
+        }
+        top->lp_found_meta = tab.lp_found;
+        top->eval();
+      }
 
       Req mlanes[2];
       for (int l = 0; l < 2; l++) {
@@ -1562,10 +1690,28 @@ class Bench {
       bool d_lp_load = top->lp_load, d_lp_fix = top->lp_fix, d_lp_adv = top->lp_adv;
       u64 d_lp_counts = top->lp_counts;
       if (ex.lp_load) st.lp_load++;
+      for (int l = 0; l < 2; l++) {
+        if (lanes[l].valid && lanes[l].kind != RES_REFETCH) {
+          res_valid[lanes[l].idx] |= 1 << lanes[l].slot;
+          res_taken[lanes[l].idx] &= ~(1 << lanes[l].slot);
+          res_taken[lanes[l].idx] |= lanes[l].taken << lanes[l].slot;
+        }
+      }
+      int head_before = head;
+      if (d_restart) {
+        int am = age_of(d_m, head);
+        for (int a = am + 1; a < N; a++) {
+          int i = (head + a) % N;
+          written[i] = false;
+          pdi_valid[i] = 0;
+          res_valid[i] = 0;
+        }
+      }
+      // records are written after the squash, which may free the corrected block's own entry
       if (top->wr) {
         int i = top->wr_idx;
         Rec &r = ftq[i];
-        bool alloc_write = !d_restart;
+        bool alloc_write = !d_restart || top->fix_wr;
         r.pc = top->w_pc;
         r.dinfo = top->w_dinfo;
         r.dsrc = top->w_dsrc;
@@ -1588,22 +1734,9 @@ class Bench {
         if (alloc_write) r.meta = rng.next();
         written[i] = true;
       }
-      for (int l = 0; l < 2; l++) {
-        if (lanes[l].valid && lanes[l].kind != RES_REFETCH) {
-          res_valid[lanes[l].idx] |= 1 << lanes[l].slot;
-          res_taken[lanes[l].idx] &= ~(1 << lanes[l].slot);
-          res_taken[lanes[l].idx] |= lanes[l].taken << lanes[l].slot;
-        }
-      }
-      int head_before = head;
-      if (d_restart) {
-        int am = age_of(d_m, head);
-        for (int a = am + 1; a < N; a++) {
-          int i = (head + a) % N;
-          written[i] = false;
-          pdi_valid[i] = 0;
-          res_valid[i] = 0;
-        }
+      if (top->fix_wr) {
+        ftq[top->fix_idx].exit = top->fix_exit;
+        ftq[top->fix_idx].next = top->fix_next;
       }
       if (top->ser_accept) {
         // the serializing commit releases its own entry
@@ -1647,16 +1780,15 @@ class Bench {
         for (int t = 0; t < 4; t++) seed[t] = rs[t];
       } else if (d_rdr && top->rdr_cold) {
         for (int t = 0; t < 4; t++) seed[t] = 0;
-      } else if (d_adv) {
+      }
+      if (d_adv) {
         for (int t = 0; t < 4; t++) seed[t] = mix(seed[t] + t, d_pc) | 1;
       }
       if (d_adv || d_restart) ras_seed = rng.next();
       // the loop predictor loads the counts, then corrects them; only a standing selection counts
       if (d_lp_load) seed[4] = d_lp_counts;
-      if (d_lp_fix)
-        seed[4] = mix(seed[4], 55) | 1;
-      else if (d_lp_adv)
-        seed[4] = mix(seed[4] + 4, d_pc) | 1;
+      if (d_lp_fix) seed[4] = mix(seed[4], 55) | 1;
+      if (d_lp_adv) seed[4] = mix(seed[4] + 4, d_pc) | 1;
       for (int t = 0; t < 4; t++) stall_next[t] = rng.chance(1, 40);
 
       model_edge(head_before);

@@ -68,6 +68,11 @@ module tb_iag_top (
     input  logic [55:0] pd_target1,
     input  logic [ 1:0] rd_res_taken,
     input  logic [ 1:0] rd_res_valid,
+    input  logic [ 7:0] pre_slot0,
+    input  logic [ 7:0] pre_slot1,
+    input  logic [ 2:0] pre_ways,
+    input  logic        pre_ftdiv,
+    input  logic [20:0] pre_ftdi,
     // tables
     input  logic [ 1:0] cbp_taken,
     input  logic [63:0] cbp_seed,
@@ -172,6 +177,11 @@ module tb_iag_top (
     output logic [15:0] snap_w_ijp,
     output logic [15:0] snap_w_dip,
     output logic [ 7:0] rd_idx,
+    output logic [ 7:0] pre_idx,
+    output logic        fix_wr,
+    output logic [ 7:0] fix_idx,
+    output logic [ 1:0] fix_exit,
+    output logic [55:0] fix_next,
     output logic        sq_valid,
     output logic [ 1:0] sq_kind,
     output logic [ 7:0] sq_idx,
@@ -242,6 +252,8 @@ module tb_iag_top (
   logic [FTQ_IDX_W-1:0] alloc_w;
   logic [FTQ_IDX_W-1:0] rd_idx_w;
   logic [FTQ_IDX_W-1:0] sq_idx_w;
+  logic [FTQ_IDX_W-1:0] pre_idx_w;
+  logic [FTQ_IDX_W-1:0] fix_idx_w;
 
   assign res_idx = {res_idx1[FTQ_IDX_W-1:0], res_idx0[FTQ_IDX_W-1:0]};
 
@@ -364,16 +376,16 @@ module tb_iag_top (
       .gm_ftq_room_p0(room),
       .gm_ftq_head_idx(head[FTQ_IDX_W-1:0]),
       .gm_iag_ftq_rd_idx(rd_idx_w),
-      .gm_iag_ftq_fix_wr(),
-      .gm_iag_ftq_fix_idx(),
-      .gm_iag_ftq_fix_exit(),
-      .gm_iag_ftq_fix_next(),
-      .gm_iag_ftq_pre_idx(),
-      .gm_ftq_pre_slot0('0),
-      .gm_ftq_pre_slot1('0),
-      .gm_ftq_pre_ways(3'b000),
-      .gm_ftq_pre_ftdi_valid(1'b0),
-      .gm_ftq_pre_ftdi('0),
+      .gm_iag_ftq_fix_wr(fix_wr),
+      .gm_iag_ftq_fix_idx(fix_idx_w),
+      .gm_iag_ftq_fix_exit(fix_exit),
+      .gm_iag_ftq_fix_next(fix_next),
+      .gm_iag_ftq_pre_idx(pre_idx_w),
+      .gm_ftq_pre_slot0(pre_slot0),
+      .gm_ftq_pre_slot1(pre_slot1),
+      .gm_ftq_pre_ways(pre_ways),
+      .gm_ftq_pre_ftdi_valid(pre_ftdiv),
+      .gm_ftq_pre_ftdi(pre_ftdi),
       .gm_ftq_rd_rec(rd_rec),
       .gm_ftq_rd_fix_dinfo(pdi_valid ? pdi : rd_rec[GM_FR_DINFO_LSB+:GM_DINFO_W]),
       .gm_ftq_rd_fix_target0(pdi_valid ? pd_target0 : rd_rec[GM_FR_TGT0_LSB+:GM_VA_W]),
@@ -454,6 +466,8 @@ module tb_iag_top (
   assign alloc_idx = 8'(alloc_w);
   assign rd_idx = 8'(rd_idx_w);
   assign sq_idx = 8'(sq_idx_w);
+  assign pre_idx = 8'(pre_idx_w);
+  assign fix_idx = 8'(fix_idx_w);
 
   assign w_pc = wr_rec[GM_FR_PC_LSB+:GM_VA_W];
   assign w_dinfo = wr_rec[GM_FR_DINFO_LSB+:GM_DINFO_W];
