@@ -122,7 +122,11 @@ module gm_cbp (
         gm_cbp_valid_q <= 4'b0000;
       end else if (gm_cbp_adv) begin
         // a step right after a read lost to training has no rows for that block
-        gm_cbp_valid_q <= {gm_cbp_valid_e[2:1], gm_cbp_valid_e[0] && !gm_cbp_lost, gm_iag_valid_p0};
+        gm_cbp_valid_q <= {
+          gm_cbp_valid_e[2:1],
+          gm_cbp_valid_e[0] && !gm_cbp_lost,
+          gm_iag_ahead_p0 ? gm_cbp_ahead_valid : gm_iag_valid_p0
+        };
       end else begin
         gm_cbp_valid_q <= {
           gm_cbp_valid_e[3:1], gm_iag_ahead_p0 ? gm_cbp_ahead_valid : gm_cbp_valid_e[0]

@@ -59,7 +59,8 @@ module gm_cbp_stages (
       gm_cbp_s2_q <= {S2_W{1'b0}};
       gm_cbp_s1_q <= {S1_W{1'b0}};
     end else if (gm_iag_adv_p0) begin
-      gm_cbp_s3_q <= gm_cbp_s3_next;
+      // a catch-up advance in the arbitration cycle of an older redirect takes its read stage
+      gm_cbp_s3_q <= gm_iag_ahead_p0 ? gm_cbp_ahead_s3 : gm_cbp_s3_next;
       gm_cbp_s2_q <= gm_cbp_s2_next;
       gm_cbp_s1_q <= gm_cbp_s1_next;
     end else begin

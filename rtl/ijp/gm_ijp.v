@@ -137,14 +137,18 @@ module gm_ijp (
       if (gm_ijp_cold) begin
         gm_ijp_valid_q <= 3'b000;
       end else if (gm_iag_adv_p0) begin
-        gm_ijp_valid_q <= {gm_ijp_valid_e[1:0], gm_iag_valid_p0};
+        gm_ijp_valid_q <= {
+          gm_ijp_valid_e[1:0], gm_iag_ahead_p0 ? gm_ijp_ahead_valid : gm_iag_valid_p0
+        };
       end else begin
         gm_ijp_valid_q <= {
           gm_ijp_valid_e[2:1], gm_iag_ahead_p0 ? gm_ijp_ahead_valid : gm_ijp_valid_e[0]
         };
       end
+      // A catch-up advance can meet the arbitration cycle of an older redirect, whose read stage
+      // then wins. The later stages are loaded from the checkpoint in the next cycle anyway.
       if (gm_iag_adv_p0) begin
-        gm_ijp_s2_q <= gm_ijp_s2_next;
+        gm_ijp_s2_q <= gm_iag_ahead_p0 ? gm_ijp_ahead_s2 : gm_ijp_s2_next;
         gm_ijp_s1_q <= gm_ijp_s1_next;
         gm_ijp_s0_q <= gm_ijp_s0_next;
       end else begin
