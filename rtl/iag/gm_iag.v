@@ -693,9 +693,6 @@ module gm_iag (
   assign gm_iag_win_ret_taken = !gm_iag_win_serial && gm_iag_win_taken && gm_iag_win_slot &&
       gm_iag_win_ret;
 
-  // a mispredicted return reads the return-decode table now with its resolved target
-  assign gm_iag_ret_early = gm_iag_x_early && gm_iag_win_ret_taken;
-  assign gm_iag_ret_early_pc = gm_iag_win_pc;
   assign gm_iag_early_exit = (gm_iag_win_serial || !gm_iag_win_taken) ? GM_EXIT_FALL :
       gm_iag_win_slot ? GM_EXIT_SLOT1 : GM_EXIT_SLOT0;
   assign gm_iag_early_dsrc = gm_iag_win_ret_taken ? GM_DSRC_RET :
@@ -1135,6 +1132,14 @@ module gm_iag (
 
   assign gm_iag_catch_up = gm_iag_rdr_restart && !gm_iag_cold && gm_iag_live_sel &&
       gm_iag_valid_p0 && !gm_iag_stall;
+
+  // return-decode lookup outside a restore
+  // A mispredicted return reads the return-decode table in its arbitration cycle with its
+  // resolved target. A catch-up cycle loads X without a restore, so X's lookup is made here with
+  // X's own address, unless a new redirect of that cycle squashes X.
+  assign gm_iag_ret_early = (gm_iag_x_early && gm_iag_win_ret_taken) ||
+      (gm_iag_catch_up && !gm_iag_win_valid);
+  assign gm_iag_ret_early_pc = gm_iag_win_valid ? gm_iag_win_pc : gm_iag_x_ret_pc;
   assign gm_iag_tbl_adv_p0 = gm_iag_adv_p0 || gm_iag_catch_up;
   assign gm_iag_restore = gm_iag_live_q ? gm_iag_snap : gm_iag_ckpt_rdata;
   assign gm_iag_restore_p0 = gm_iag_rdr_restart && !gm_iag_cold && !gm_iag_catch_up;
