@@ -112,6 +112,12 @@ module gm_ghm_hist (
 
   assign gm_ghm_path_next = {gm_ghm_path_one[GM_PATH_W-3:0], gm_ghm_path_bits_p0};
 
+  // A block still in the register takes its checkpoint path from the live path, which keeps the
+  // repair of that block out of a loop through the repaired path.
+  wire [GM_PATH_W-1:0] gm_ghm_live_path;
+
+  assign gm_ghm_live_path = {gm_ghm_path_q[GM_PATH_W-3:0], gm_ghm_path_bits_p0};
+
   // Checkpoints hold only head, count and path, in flops. The folds and newest bits of a
   // checkpoint are rebuilt from the buffer, whose bits before the checkpoint head are still
   // intact, so a repair completes in the redirect cycle.
@@ -133,7 +139,7 @@ module gm_ghm_hist (
         if ((gm_ghm_adv || (gm_ghm_repair && gm_ghm_live)) && (gm_iag_ftq_idx_p0 == entry)) begin
           gm_ghm_ck_head_q  <= gm_ghm_save_head;
           gm_ghm_ck_count_q <= gm_ghm_save_count;
-          gm_ghm_ck_path_q  <= gm_ghm_path_next;
+          gm_ghm_ck_path_q  <= (gm_ghm_repair && gm_ghm_live) ? gm_ghm_live_path : gm_ghm_path_next;
         end
       end
 
@@ -145,7 +151,7 @@ module gm_ghm_hist (
 
   assign gm_ghm_ck_head  = gm_ghm_live ? gm_ghm_head_q : gm_ghm_ck_heads[gm_iag_rdr_ftq_idx];
   assign gm_ghm_ck_count = gm_ghm_live ? gm_ghm_count_q : gm_ghm_ck_counts[gm_iag_rdr_ftq_idx];
-  assign gm_ghm_ck_path  = gm_ghm_live ? gm_ghm_path_next : gm_ghm_ck_paths[gm_iag_rdr_ftq_idx];
+  assign gm_ghm_ck_path  = gm_ghm_live ? gm_ghm_live_path : gm_ghm_ck_paths[gm_iag_rdr_ftq_idx];
 
   wire [GM_FOLDS_W-1:0] gm_ghm_ck_fold;
   wire [OBS_W-1:0] gm_ghm_ck_obs;
@@ -323,9 +329,14 @@ module gm_ghm_hist (
     end
   end
 
-  // the tables index the corrected block's successor from the repaired state
-  assign gm_ghm_fold = gm_ghm_fold_one;
-  assign gm_ghm_path = gm_ghm_path_one;
+  // The tables index the corrected block's successor from the repaired state. A redirect of the
+  // block still in the register advances the tables past that block instead, so they index from
+  // the state before it, as in any other advance.
+  wire gm_ghm_catch_up;
+
+  assign gm_ghm_catch_up = gm_ghm_repair && gm_ghm_live;
+  assign gm_ghm_fold = gm_ghm_catch_up ? gm_ghm_fold_q : gm_ghm_fold_one;
+  assign gm_ghm_path = gm_ghm_catch_up ? gm_ghm_path_q : gm_ghm_path_one;
   assign gm_ghm_obs_hist = gm_ghm_obs_q;
   assign gm_ghm_obs_count = gm_ghm_count_q;
 
