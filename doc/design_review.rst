@@ -462,23 +462,23 @@ when the case is reached fewer times than its minimum.
    * - A misfetch at entry m makes X the block m+1 in r+1, and the usual rule then writes row m from the registers of the squashed path. A later mispredict of an older slot of B(m) restores that row, loop counts included.
      - serious
      - No checkpoint row is written in r+1. Row m stays valid, because none of its fields depends on B(m)'s exit.
-     - ``finding_misfetch_then_older``
+     - ``finding_misfetch_then_older``, ``finding_misfetch_then_older_loop``
    * - Final selection holds in r+1 (FTQ of 8, commit stalled). The RAM output is gone when X advances, so X's successor is selected from stale registers and X's count update is applied twice.
      - serious
      - The inputs taken from the RAM output and the merged fields are registered at the end of r+1 whether or not final selection advances, and X's counts change only when X advances.
-     - ``finding_hold_first_ftq8``
+     - ``finding_hold_first_ftq8``, ``finding_hold_first_loop_ftq8``
    * - X holds a loop branch while iterations of the loop are in flight on the squashed path. X's lookup in r+1 takes the live count (0 after a squashed exit), so commit trains a trip of 1 and a later restore at X loads 0.
      - serious
      - X's record takes its count from the row m output corrected for B(m).
      - ``finding_loop_x_redirect``
    * - B(m) holds a slot 0 branch predicted taken and a return in slot 1. The branch resolves not taken, so X is the return target, but the return-decode table was read with the stack top of the squashed path and row m does not hold its output, so X misfetches.
      - serious
-     - Row m holds the return-decode output registered for position m+1, and a mispredicted return reads the table in r with the resolved target.
-     - ``finding_return_target_x``
+     - Row m holds the return-decode output registered for position m+1, and a mispredicted return reads the table in r with the resolved target. Only the second half is built. Row m does not hold the return-decode output, and ``finding_return_target_x`` fails (see ``doc/known_issues.rst``).
+     - ``finding_return_target_x``, ``finding_return_mispredict_x``
    * - A trap commit changes the owner with partitioning on. The restart takes row m's predictions of the old owner, hashes the reads for m+2 to m+4 with history that the owner change clears, and passes over a BTB flush or disable applied by that commit.
      - serious
      - The checkpoint serves mispredicts, misfetches and serializing commits that change nothing. Any other serializing commit refills the pipelines from the restart address under the new mode.
-     - ``finding_trap_owner_flush``
+     - ``finding_trap_owner_flush``, ``finding_trap_owner_disable``
    * - The plan's sections on decode information and the loop predictor still named the predicted way and one registered dinfo.
      - minor
      - Targets and the loop lookup are formed for each BTB way and selected late, and the predicted way only breaks a tie between two matching ways.

@@ -1056,17 +1056,17 @@ at the end of r+1 and select it in r+2.
 
    * - Redirect
      - Early restart
-   * - mispredict, taken, slot 0 or a slot 1 that is not a return
+   * - mispredict, taken, in either slot (a call or a return included)
      - yes, when the target is canonical
    * - mispredict, not taken, block ends at the branch
      - yes
+   * - serializing commit that changes nothing in the configuration, canonical address
+     - yes
    * - mispredict of B(m) still in the final-selection register
      - no, the tables must first advance past B(m)
-   * - mispredict of a slot 1 return, taken
-     - no, X's decode information comes from the return-decode table read with the new target
    * - mispredict, not taken, rest of the block after the branch
      - no early load is needed, because X follows the rest of the block one cycle later
-   * - misfetch, serializing commit
+   * - misfetch, serializing commit that changes the configuration
      - no
 
 An early restart needs X's whole register state at the end of r. The address is the fast-path
@@ -1074,7 +1074,8 @@ address that the port forms in r. The reach and the decode source follow from th
 direction. The way bit, the fallthrough-successor decode information and the type of slot 1 are
 read from entry m at the port's index (``gm_iag_ftq_pre_idx``), from values that ``gm_ftq`` keeps
 per entry, so the port path is the arbitration and one 32-to-1 select. The type of slot 1 decides
-the push of a taken call, the exclusion of a taken return and the history bit of slot 1.
+the push of a taken call, the pop of a taken return, whose X takes its decode information from
+the return-decode table read in r with the resolved target, and the history bit of slot 1.
 
 In r+1 two records are written: X's own record at entry m+1 through the usual port, and entry m's
 new exit and next address through a narrow second port (``gm_iag_ftq_fix_*``). A mispredict
@@ -1093,8 +1094,11 @@ successor.
 The loop predictor loads row m's counts and corrects B(m) at the end of r+1, and X's own update
 lands on the loaded and corrected count. X is selected without an override, and its record takes
 the count of each entry it hits from row m corrected for B(m), never the live count of the
-squashed path. A training steal never takes a prediction read in r or r+1, and urgent training
-waits from r until X's fourth successor has been selected. An urgent queue that has been held
+squashed path. A training steal never takes a prediction read in r or r+1 of a restart that
+presents the read stages again, and urgent training waits from r until X's fourth successor has
+been selected. A redirect of the block still in final selection presents no read stages, and a
+steal can take the read in its r or r+1, which loses that block's lookup as described under
+"Checkpoint rows". An urgent queue that has been held
 back for eight cycles in a row (``RESTART_HELD``) steals in the last two cycles of a window,
 because restarts that follow each other within the window would otherwise keep it from draining,
 and the tables would stay cold. ``gm_ijp`` lets an operation past its own wait limit steal only
@@ -1232,7 +1236,8 @@ Ordering rules
   state is given under "Checkpoint rows" below.
 * An urgent training record may not take a table's prediction port for five cycles after any
   redirect is arbitrated, a refetch included, so no training steal stalls the first five blocks.
-  A steal can still take a read in the arbitration cycle.
+  A steal can still take a read in the arbitration cycle and the repair cycle of a redirect of
+  the block still in final selection, which presents no read stages.
 
 Checkpoint rows
 ~~~~~~~~~~~~~~~
