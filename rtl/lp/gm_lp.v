@@ -477,7 +477,8 @@ module gm_lp (
       gm_lp_learn_e = gm_lp_trn_entry_t[s*ENTRY_W+:ENTRY_W];
       gm_lp_learn_seen = gm_lp_trn_seen_t[s*GM_LP_CNT_W+:GM_LP_CNT_W];
       gm_lp_learn_base[s] = gm_lp_base[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W] == gm_lp_learn_seen;
-      gm_lp_learn_inc[s] = count_inc(gm_lp_count_q[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W]) ==
+      // the update lands on the restored count, so the learned exit compares that count too
+      gm_lp_learn_inc[s] = count_inc(gm_lp_base[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W]) ==
           gm_lp_learn_seen;
       gm_lp_learn_zero[s] = gm_lp_learn_seen == {GM_LP_CNT_W{1'b0}};
     end
