@@ -14,36 +14,22 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``restart_per_kind_ftq64``
-     - ``restart_per_kind_ftq8`` passes on commit ``b4f6390`` (252 of 252 warm redirects). ``restart_per_kind_ftq64`` was run only on commit ``e2ac661``, before training steals were kept out of the restart window, where 350 of 376 warm redirects met the target. It stays listed until it passes on the current RTL.
-   * - ``restart_fault1_misfetch_7103``, ``restart_fault1_misfetch_7105``
-     - Every instruction is committed equal to the trace, but only 43 and 48 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. Because the misfetch request is registered one cycle after the check, a misfetch comes 6 cycles after its fetch instead of 5, and only one of the jump blocks of ``restart_misfetch`` misfetches before the return mispredict squashes it, where two did before. The same seeds reached 198 and 190 on commit ``7f47ab8``, before that change. No design fault was found, and the stimulus was not changed. The ``restart_fault1_misfetch_dense`` rows run the race on ``restart_misfetch_dense``, with sixteen sites of one to eight plain blocks, and reach 376 to 416 races at the default build and 256 at the small one with the same minimum.
-   * - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``
-     - The loop branch at 0x8000005a ran uncounted in blocks that final selection took with the decode information of the other block of its line or with none, which predecode corrected with a misfetch, and training then took its entry out of sync at every run. A misfetch now looks up the branches of the corrected block that its lookup missed, counts them and takes their override (``doc/interface.rst``, Speculative counts). The loop check of the testbench still corrects only the entries that the block's lookup found, so it reports a count difference at the first misfetch that finds an entry (cycle 102 of ``lp_diff_start``: entry 4 has a count of 1, the model 0), and the rows stay failing until the check follows the specification. Against a loop check that follows it, ``lp_diff_start`` and ``lp_refetch_mid_loop`` pass at the default build (12 exits of 0x8000005a, none mispredicted after the warm-up, 7 overridden, 2,371 count checks without a difference).
-   * - ``lp_partition_owners`` and its FTQ twins, ``lp_shared_owners``
-     - The first block of each run of the loop, 0x80000080 reached by the call, often misfetched after the owner switch (final selection took it with the decode information of another block, such as 0x1d8823, which holds no conditional). The branch at 0x80000086 then ran uncounted in the run's first iteration, training took the entry out of sync for the rest of the run, and the exit only synced it again, so the override was used at 8 of 28 exits. The misfetch lookup now counts that iteration. The loop check reports a count difference at the first misfetch that finds an entry (cycle 120), as for ``lp_diff_start``. A loop check that follows the specification and treats a misfetched block as unsure when its first halfword can be the second half of a 32-bit instruction (block 0x80000060 after the call at 0x8000005e) passes the three rows (29 loop exits, none mispredicted after the warm-up of 16) and ``lp_shared_owners``. Without that, the check decodes block 0x80000060 from its start, finds the branch at 0x80000068 and fails all four rows at a count difference (cycle 4351 of ``lp_partition_owners``: entry 16 has a count of 0, the model 1). ``lp_shared_owners`` passed before the misfetch lookup.
-   * - ``lp_replace_queued`` and its FTQ twins, ``lp_redirect_young`` and its FTQ twins
-     - These rows passed before allocation was limited to branches without an entry. With the misfetch lookup, loop a loses its confidence at its first exit of the second phase (trip 150 against 201, cycle 9177 of ``lp_replace_queued``), which sets its age to zero, and loop e replaces it at e's next mispredict. That mispredict was e's first iteration of the next round (cycle 10138, after block 0x80000a02 missed in the BTB and misfetched), 209 iterations before loop a runs, so no record of loop a is in flight when its entry is replaced and ``replaced_record`` does not happen (8 allocations, 5 failed, 0 records of replaced entries). The event needs e's allocating mispredict to be its exit, which the rule allows but this run's timing does not give. ``allocation_in_flight`` happens (5 allocations with the branch in flight) when the loop check counts blocks that a misfetch corrected. ``lp_redirect_young`` allocates only for its three branches' first mispredicts (cycles 406, 407 and 3,490), and its two first allocations have the branch in flight in blocks that misfetched while the BTB was still cold, so the event is reachable. The check of the rewritten metadata in the training record then stops the row at cycle 737: the record of block 0x80000040 holds the metadata that the model wrote at the misfetch of entry 27, and the check compares it with that of the misfetch of entry 26, a block at the same address. ``lp_redirect_young_small`` and ``lp_redirect_young_large``, which passed before, stop at the same check (cycles 928 and 430).
-   * - ``lp_restart_per_kind``, ``lp_restart_per_kind_off``
-     - The restart target is missed as in ``review08_restart_per_kind``, with LP_EN set (348 of 351 warm redirects meet it) and cleared (409 of 414). Every loop predictor check of the rows passes.
-   * - ``tag_fixes_warm_restart``
-     - The row fails on any idle cycle of the restart itself in the five blocks after the kernel's own redirects past its warm-up. On commit ``b4f6390`` 5 of 764 such windows hold one (666 of 743 before the corrected block was selected in the repair cycle), the first after the taken indirect-jump mispredict of cycle 13028, whose five blocks come in cycles 13029 and 13031 to 13034. Its cause was not traced.
-   * - ``tag_fixes_after_redirects_restart``
-     - The row fails on any idle cycle of the restart itself in the warm five-block windows after a redirect. On commit ``b4f6390`` 2 of 518 windows hold one (421 of 521 before the corrected block was selected in the repair cycle), the first after the taken slot 0 mispredict of cycle 6982, whose five blocks come in cycles 6983 and 6985 to 6988. Its cause was not traced. ``tag_fixes_after_redirects`` now passes.
+   * - ``restart_per_kind_ftq8``, ``restart_per_kind_ftq64``
+     - Every warm redirect meets the restart target (263 of 263 at 8 FTQ entries, 451 of 451 at 64), but the rows also fail on any bubble of the restart itself in a window on warm blocks, and 2 of 539 and 3 of 537 such windows hold one (at 8 entries both after taken slot 0 mispredicts, 138 of 140 of their windows keep the timing). The windows were not traced. The restart of a block still in final selection keeps the repair-cycle timing and is one candidate (``.ci/run`` of this landing).
+   * - ``restart_fault1_misfetch_small``
+     - Every instruction is committed equal to the trace, but only 29 redirects meet a pending misfetch in the next cycle, against the row's minimum of 50. The row passed before the early restart, which moves the blocks after a redirect one cycle earlier, so fewer misfetches are still pending when the next redirect comes. No design fault was found, and the stimulus was not changed. The dense rows reach their race counts.
+   * - ``tag_fixes_warm_restart``, ``tag_fixes_after_redirects_restart``
+     - The rows fail on any bubble of the restart itself in the warm five-block windows after a redirect. 5 of 742 windows hold one in the first row (666 of 743 before the early restart), the first after the not-taken indirect-jump mispredict of cycle 8372 with blocks in cycles 8373, 8375, 8376, 8377 and 8380, and 2 of 515 in the second (421 of 521 before), the first after the taken slot 0 mispredict of cycle 6932. A taken mispredict of a block still in final selection, which keeps the repair-cycle timing, was found among them in an earlier run (cycle 6982 of the second row). The others were not traced.
    * - ``finding_return_target_x``
      - After a not-taken slot 0 mispredict whose block ends in a return, the return target misfetches in 8 of 374 cases with a target committed at least 16 times, the first at 0x800000c6 in cycle 1615 (entry 3, after the mispredict of entry 2 presented in cycle 1607). The restart that keeps the return-decode output in row m is not built, and the RTL before the late way select shows the same 8 cases.
-   * - ``restart_kind_mispredict_taken``
-     - The row now also checks the restart timing on every warm-block window, and no injected taken mispredict keeps it (0 of 596, while all 596 meet the target). X's successor is selected in r+2, so every window holds one idle cycle of the restart itself. The not-taken and refetch rows keep the timing in every window (578 of 578 and 404 of 404). The row passed before the timing check.
-   * - ``finding_return_mispredict_x``
-     - After a mispredict of a return whose resolved target has been committed at least 16 times as a block start, the target misfetches in 2 of 305 cases, the first at 0x800000c6 (entry 28) in cycle 4466 (seed 307). The return-decode table is not read with the resolved target in the redirect cycle, so the corrected block can be predicted without its jump.
+   * - ``finding_hold_first_ftq8``
+     - 1 of 141 warm windows that follow a hold in the cycle after the redirect has a misfetch. The row passed before the repair of the history in a catch-up cycle was changed to take the checkpoint from the live path (a combinational loop before that change, found by ``restart_fault2_stall``), which makes more windows warm. The window was not traced.
+   * - ``lp_diff_start`` and its FTQ twins, ``lp_refetch_mid_loop``
+     - With the misfetch lookup the loop branch at 0x8000005a is counted in the blocks that misfetch, and the rows passed on the loop predictor's own branch. With the early restart merged, each row mispredicts one exit after the warm-up (``lp_diff_start``: 12 exits, 7 mispredicted, 5 overridden, none wrong with the override, 1 after the warm-up). The specification selects the corrected block X without an override in the cycle that sets the counts back, and 2,467 blocks of ``lp_diff_start`` were selected in that cycle. Whether the late exit was one of them was not traced. Every lookup and count agrees with the model (23,277 lookups, 2,505 count checks).
+   * - ``lp_replace_queued`` and its FTQ twins
+     - These rows passed before allocation was limited to branches without an entry, and their event ``replaced_record`` (a training record that reaches an entry whose branch was replaced) no longer happens. Loop a loses its confidence at cycle 9177, so its age falls to zero, and loop e allocates over it at e's first iteration of the next round (cycle 10138), 209 iterations before loop a runs again, so no record of loop a is in flight. The event would need loop e to allocate at its exit. ``allocation_in_flight`` happens again (5 in ``lp_replace_queued``).
    * - ``coverage``
      - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row, including ``tpf_trigger_queue_count`` and its small twin, which run the densest triggers and recorded fills found (see ``gm_tpf_sva.c_trigger_dropped`` at the top level). The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
-   * - ``restart_fault2_small``, ``restart_fault2_stall``, ``review_return_to_return_block_ftq8``
-     - Warm code misfetches after the corrected block is selected in the repair cycle (``review_return_to_return_block_ftq8``: entry 5, block at 0x80000020, fetched in cycle 2611, misfetched in 2617, 7 warm misfetches). With ``--no-warm-misfetch`` the rows fail on the first such misfetch, for example entry 26 (block at 0x80000090, fetched in cycle 15064, misfetched in 15070) in ``restart_fault2_stall`` (seed 129), with 10 warm misfetches over the run, 4 of them of a corrected block. Both rows pass on the RTL before that change. The rows hold commits for 60 cycles, so many restarts wait in final selection for an FTQ entry. The cause was not found.
-   * - ``finding_loop_x_redirect``
-     - The corrected block is selected in the repair cycle without a loop override, because the counts of row m are loaded only at the end of that cycle. The row's loop check compares that lookup with the counts already restored and reports a different override direction (the first at block 0x80000040 in cycle 650). The check has to follow the rule that the corrected block takes no override, which ``doc/interface.rst`` ("Speculative counts") now states.
-   * - ``unit-iag``, ``unit-cbp``
-     - Both unit testbenches carry cycle models of the earlier restart. ``unit-iag`` loads the corrected block at the repair edge, and ``unit-cbp`` (its model is in ``dv/model/cbp``) presents the read stage of the restored row in the repair cycle and lets a steal take the arbitration cycle. ``unit-iag`` fails 19 of 114 runs and ``unit-cbp`` 7 of 15, the latter on stall and ready only. The models were not changed.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -160,12 +146,24 @@ Missed targets
      - Reason
    * - Restart
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
-     - corrected block after 1.00 cycles on average; 426 of 426 warm redirects meet the target, 526 of 1,077 over all (``review08_restart_per_kind``, commit ``b4f6390``); at 8 FTQ entries 252 of 252 warm (``restart_per_kind_ftq8``), serializing commits 353 of 353 warm (``restart_kind_serialize``), both on ``b4f6390``; at 64 FTQ entries 350 of 376 warm on commit ``e2ac661`` only (``restart_per_kind_ftq64``). Before the corrected block was selected in the repair cycle the same rows gave 348 of 351, 238 of 241, 299 of 306 and 374 of 378, and before the late way select 252 of 384, 158 of 278, 270 of 308 and 255 of 338.
-     - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. A mispredict that leaves no rest of its block and a plain serializing commit select the corrected block in the repair cycle, so its successor reaches the cache in r+2 and the restart itself spends no cycle (``review_successor_after_redirect`` passes). On ``b4f6390`` no table stall falls in the first five cycles after a redirect in these rows: an urgent training queue held back for eight cycles steals only in the last two cycles of the quiet window, and the indirect predictor's own steals after its wait limit wait out the four cycles after a repair. Without the eight-cycle limit, restarts that follow each other within the quiet window kept an urgent queue from draining for good (``lp_flush_warm`` then dropped 22,431 records and never reached its second phase). The restart of the rest of a block, of a misfetch and of a mode-changing serializing commit still selects the corrected block in r+2. ``restart_per_kind_ftq64`` was not run on ``b4f6390``.
+     - corrected block after 1.00 cycles on average and every warm redirect meets the target: 422 of 422 in ``review08_restart_per_kind`` (520 of 1,072 over all), 263 of 263 at 8 FTQ entries (``restart_per_kind_ftq8``), 451 of 451 at 64 (``restart_per_kind_ftq64``), 335 of 335 serializing commits (``restart_kind_serialize``), all in the ``.ci/run`` of this landing. The stricter check that no window on warm blocks holds a bubble of the restart itself fails in 2 of 539 windows at 8 entries, 3 of 537 at 64, and 5 and 2 windows of the two ``tag_fixes`` rows that fail. Before the early restart the same rows gave 348 of 351, 238 of 241, 374 of 378 and 299 of 306, and before the late way select 252 of 384, 158 of 278, 255 of 338 and 270 of 308.
+     - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. By kind in ``review08_restart_per_kind`` (warm met of warm, windows that kept the timing): not-taken slot 0 180 of 180 (210 of 210), taken slot 0 106 of 106 (141 of 141), indirect call 9 of 9, not-taken indirect jump 15 of 15 (66 of 66), taken indirect jump 72 of 72 (74 of 74), return 6 of 6, refetch 34 of 34, with no idle cycle of the restart itself and no table stall in the first five cycles. Over all redirects the idle cycles are cache stalls (1,104) and BTB misses (552), which the target does not excuse and which no warm window holds. The restart of the rest of a block, of a misfetch, of a redirect of the block still in final selection and of a serializing commit that changes the configuration still selects the corrected block in r+2, which is where the remaining bubbles are expected; they were not traced. Row m does not hold the return-decode output for position m+1 (``finding_return_target_x``).
    * - Layout timing of ``gm_iag``
      - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - On commit ``1c03dcb`` the unit's synthesis estimates a miss of 96 ps (147 ps before the read stages were picked per candidate), on the path from the FTQ head index (``gm_ftq_head_idx``) through the age compares of the arbitration to the read-stage outputs (``gm_iag_ahead_*``). ``make pnr-gm_iag`` on that commit routes the unit with a worst setup slack of -210.8 ps at the slow corner, all on paths from input to output ports (the worst from ``gm_ftq_head_idx`` to ``gm_iag_ahead_cbp``), +824.4 ps on paths that end at registers, hold +28.3 ps, and setup +203.9 ps and hold +17.7 ps at the fast corner. Its equivalence check compared the routed netlist with the RTL of a later commit (``53262a8`` changed ``gm_iag_trn_urgent`` while the run was going) and reported that output as different, so the check was not valid for this run. On the RTL before the restart change the unit missed by 9.5 ps (``make pnr-gm_iag``).
-     - The read stages kept per FTQ entry leave ``gm_iag`` as outputs that depend on the redirect ports, and the unit's constraints give such a path 700 ps between the 900 ps input and output budgets. Keeping each table's copy in the table itself, selected there by the candidate indices, would leave only the 4-bit pick on that path.
+     - ``make pnr-gm_iag`` on commit ``374b848`` (the RTL of this landing before the repair of held and catch-up restarts): setup -221.8 ps at the slow corner on 541 ends, all paths from input to output ports (the worst from ``gm_ftq_head_idx`` to ``gm_iag_ahead_cbp``), +753.0 ps on paths that end at registers, hold +53.0 ps, and setup +186.6 ps and hold +32.7 ps at the fast corner. Its equivalence check ran after the RTL had changed and is not valid. On commit ``1c03dcb`` the miss was 210.8 ps. The best figure is +14.5 ps (commit ``3d0c960``, before the early restart), and the RTL before this landing missed by 9.5 ps.
+     - The read stages kept per FTQ entry leave ``gm_iag`` as outputs that depend on the redirect ports, and the unit's constraints give such a path 700 ps between the 900 ps input and output budgets. Keeping each table's copy in the table itself, selected there by the candidate indices, would leave only the 4-bit pick on that path. That change is not built.
+   * - Layout timing of ``gm_lp``
+     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
+     - ``make pnr-gm_lp`` on the RTL of this landing: setup -50.1 ps at the slow corner on 159 ends, all from input to output ports (the lookup metadata ``gm_lp_way_meta_p0``), +189.3 ps on paths that end at registers, hold +95.2 ps, fast corner setup +295.1 ps and hold +38.6 ps. Before the merge with the early restart the unit closed with +4.1 ps (commit ``a00c1ff``).
+     - The corrected block's record takes the counts of row m as the restore sets them, so the checkpoint output that enters the unit reaches the lookup metadata through the count mux in the same cycle. Registering that count in the record one cycle later, or forming it in ``gm_iag`` from the row output, would take the path off the port budget. That change is not built.
+   * - Synthesis of the whole block, slow corner, 2.5 ns
+     - clock met (``make synth``)
+     - 543,026 cells and 103,206 registers on the RTL of this landing, clock missed by 96 ps on the estimate before layout. The latest path runs from the resolve port's FTQ index (``gm_ifu_res_ftq_idx``) to the return-decode table's output register (``gm_dip_ret_out_vld_q``), the read that a mispredicted return makes in the arbitration cycle with its resolved target. With ``SYNTH_ARGS="--effort 3"`` the RTL of commit ``374b848`` met the clock by 4 ps (533,354 cells). ``make synth-paths`` reports the repair-cycle selection with 706.8 ps of slack and the late way select with 736.3 ps (commit ``374b848``).
+     - The return-decode read of a mispredicted return waits for the arbitration of the resolve lanes in the same cycle. Registering the resolved target first would cost that restart its early timing.
+   * - Accuracy
+     - conditional mispredictions within 10% of the model without ahead indexing over the program set (``make accuracy``)
+     - In the ``.ci/run`` of this landing 4 of the 17 programs gave no figure within the time limit per run, on a machine that ran the layout and synthesis beside the run, so the target was not checked over the set. Over the other 13 the design gives 69.358 MPKI against the reference's 67.930 (ratio 1.021). On the loop predictor branch ``make accuracy`` gave 116.515 MPKI with LP_EN set against 120.155 cleared over 15 programs, a gain of 3.640.
+     - The four programs were not run again on their own. The run's summary line compares the ahead model's subset sum with its full-set sum when programs are missing (it prints a gain of 119.643), a fault of the report script that was not fixed.
 
 Surviving mutants
 -----------------
