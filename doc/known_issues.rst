@@ -162,8 +162,8 @@ Missed targets
      - The return-decode read of a mispredicted return waits for the arbitration of the resolve lanes in the same cycle. Registering the resolved target first would cost that restart its early timing.
    * - Accuracy
      - conditional mispredictions within 10% of the model without ahead indexing over the program set (``make accuracy``)
-     - In the ``.ci/run`` of this landing 4 of the 17 programs gave no figure within the time limit per run, on a machine that ran the layout and synthesis beside the run, so the target was not checked over the set. Over the other 13 the design gives 69.358 MPKI against the reference's 67.930 (ratio 1.021). On the loop predictor branch ``make accuracy`` gave 116.515 MPKI with LP_EN set against 120.155 cleared over 15 programs, a gain of 3.640.
-     - The four programs were not run again on their own. The run's summary line compares the ahead model's subset sum with its full-set sum when programs are missing (it prints a gain of 119.643), a fault of the report script that was not fixed.
+     - In the ``.ci/run`` of commit ``8a4e1f5`` 4 of the 17 programs (``quicksort``, ``huffman``, ``graph_search``, ``tokenizer``) stopped at an assertion of the loop predictor's checker (``a_exit_bit``, and ``a_dir_rule`` in ``tokenizer``), so the target was not checked over the set. Over the other 13 the design gives 69.358 MPKI against the reference's 67.930 (ratio 1.021). On the loop predictor branch ``make accuracy`` gave 116.515 MPKI with LP_EN set against 120.155 cleared over 15 programs, a gain of 3.640.
+     - With the early restart the speculative update lands on the count that the restore sets, but the exit bit of an entry whose trip count was learned in the same cycle still compared the count before the restore. Commit ``d7e6e1d`` compares the restored count, and the four programs then run to their end with LP_EN set and no assertion (the design's run alone, ``dv/model/cbp/gm_cbp_accuracy.sh``'s command, not the whole ``make accuracy``). ``make accuracy`` was not run again. When programs are missing, the run's summary line compares the ahead model's subset sum with its full-set sum (it printed a gain of 119.643), a fault of the report script that was not fixed.
 
 Surviving mutants
 -----------------
@@ -247,7 +247,7 @@ Not built or not run
    * - Layout on the final RTL
      - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run and was not run whole again. On the RTL of this landing ``gm_lp`` (+4.1 ps setup and +80.8 ps hold at the slow corner, +319.4 and +38.5 ps at the fast corner, 30,050 cells, commit ``a00c1ff`` with the misfetch lookup), ``gm_cfg`` (+119.8, +90.4, +396.6, +38.5 ps) and ``gm_icache`` (+137.8, +43.8, +408.2, +30.5 ps) pass, each alone, and ``gm_iag`` missed setup by 9.5 ps before the misfetch lookup (see Missed targets). ``gm_iag`` was not laid out again with the misfetch lookup, which adds to its repair cycle the loop metadata and the override of the entries that ``gm_lp`` finds, on a path through ``gm_lp`` that the per-unit port delays do not cover. ``gm_itlb`` passed on commit ``abd41e9`` (+32.5, +66.1, +328.6, +36.2 ps), ``gm_tpf`` on ``0d4b70a`` (+99.7, +80.5, +385.2, +29.2 ps) and ``gm_ftq`` on ``3d0c960`` (+14.7, +48.2, +284.4, +35.5 ps). Since those commits the flush input of ``gm_itlb`` gained a bit that it does not use, and the FTQ record of ``gm_ftq`` grew with the 12-bit loop counts, so these two were not laid out on their final RTL. The other units' RTL is that of ``5dabf80`` apart from include files.
    * - CI time
-     - The ``.ci/run`` of this landing (fresh clone of commit ``0585f52``, started 09:07) ran its lint, elaboration, unit, proof, mutant, coverage (657 s) and accuracy lanes within about 35 minutes, but its top-level lane ran its 258 rows two at a time to the end and was still running after 50 minutes, with the layout of three units and the gate-level run beside it on the same 8 cores. The coverage lane, which ended last before, now ends first, because its models compile hot code at -O1, and it took over the cores of the other lanes while the top-level lane kept its two. In that run the top-level rows took 6,960 s of simulator time in all (a row that had not run is counted at its coverage run's time times 3.8, the ratio of the two simulators on the rows that ran in both), the accuracy set 4,085 s, the coverage rows 1,884 s and the proofs 1,875 s. One CI run is therefore about 18,000 core-seconds of work with the builds and mutants, which takes at least 38 minutes on 8 cores whatever the schedule, so the half-hour aim is not met by scheduling alone. ``scripts/ci.sh`` now starts the twenty longest top-level rows first, gives the top-level rows every core that the other lanes leave while the coverage rows keep three, and runs the accuracy set three at a time. A model of the lanes with the times of that run puts the end at about 39 minutes with this schedule, 42 minutes with the one before it and 67 minutes with two top-level rows at a time. The schedule was not timed in a whole run.
+     - The ``.ci/run`` of commit ``8a4e1f5`` (fresh clone, empty HOME) took 28 minutes from 14:35 to 15:03, within the half hour, with the top-level rows (1,477 s) starting with the longest and taking every core the other lanes left. The layout of two units, a synthesis run and two equivalence checks ran beside it on the same 8 cores. It ended with ``404 passed, 2 failed``: ``restart_per_kind_ftq8``, which that commit's list of known failures had lost in a merge and which is listed again, and ``accuracy``, in which 4 of 17 programs gave no figure (see Missed targets).
    * - Layout of the whole block
      - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
    * - Gate-level tests
