@@ -158,7 +158,7 @@ Missed targets
      - The corrected block's record takes the counts of row m as the restore sets them, so the checkpoint output that enters the unit reaches the lookup metadata through the count mux in the same cycle. Registering that count in the record one cycle later, or forming it in ``gm_iag`` from the row output, would take the path off the port budget. That change is not built.
    * - Synthesis of the whole block, slow corner, 2.5 ns
      - clock met (``make synth``)
-     - 543,026 cells and 103,206 registers on the RTL of this landing, clock missed by 96 ps on the estimate before layout. The latest path runs from the resolve port's FTQ index (``gm_ifu_res_ftq_idx``) to the return-decode table's output register (``gm_dip_ret_out_vld_q``), the read that a mispredicted return makes in the arbitration cycle with its resolved target. With ``SYNTH_ARGS="--effort 3"`` the RTL of commit ``374b848`` met the clock by 4 ps (533,354 cells). ``make synth-paths`` reports the repair-cycle selection with 706.8 ps of slack and the late way select with 736.3 ps (commit ``374b848``).
+     - 543,026 cells and 103,206 registers on the RTL of commit ``8a4e1f5``, clock missed by 96 ps on the estimate before layout. The latest path runs from the resolve port's FTQ index (``gm_ifu_res_ftq_idx``) to the return-decode table's output register (``gm_dip_ret_out_vld_q``), the read that a mispredicted return makes in the arbitration cycle with its resolved target. At a higher effort of synthesis (``SYNTH_ARGS``, see ``tools/README.rst``) the RTL of commit ``374b848`` met the clock by 4 ps (533,354 cells). ``make synth-paths`` reports the repair-cycle selection with 706.8 ps of slack and the late way select with 736.3 ps (commit ``374b848``).
      - The return-decode read of a mispredicted return waits for the arbitration of the resolve lanes in the same cycle. Registering the resolved target first would cost that restart its early timing.
    * - Accuracy
      - conditional mispredictions within 10% of the model without ahead indexing over the program set (``make accuracy``)
