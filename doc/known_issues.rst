@@ -160,10 +160,10 @@ Missed targets
      - clock met (``make synth``)
      - 543,026 cells and 103,206 registers on the RTL of commit ``8a4e1f5``, clock missed by 96 ps on the estimate before layout. The latest path runs from the resolve port's FTQ index (``gm_ifu_res_ftq_idx``) to the return-decode table's output register (``gm_dip_ret_out_vld_q``), the read that a mispredicted return makes in the arbitration cycle with its resolved target. At a higher effort of synthesis (``SYNTH_ARGS``, see ``tools/README.rst``) the RTL of commit ``374b848`` met the clock by 4 ps (533,354 cells). ``make synth-paths`` reports the repair-cycle selection with 706.8 ps of slack and the late way select with 736.3 ps (commit ``374b848``).
      - The return-decode read of a mispredicted return waits for the arbitration of the resolve lanes in the same cycle. Registering the resolved target first would cost that restart its early timing.
-   * - Accuracy
-     - conditional mispredictions within 10% of the model without ahead indexing over the program set (``make accuracy``)
-     - In the ``.ci/run`` of commit ``8a4e1f5`` 4 of the 17 programs (``quicksort``, ``huffman``, ``graph_search``, ``tokenizer``) stopped at an assertion of the loop predictor's checker (``a_exit_bit``, and ``a_dir_rule`` in ``tokenizer``), so the target was not checked over the set. Over the other 13 the design gives 69.358 MPKI against the reference's 67.930 (ratio 1.021). On the loop predictor branch ``make accuracy`` gave 116.515 MPKI with LP_EN set against 120.155 cleared over 15 programs, a gain of 3.640.
-     - With the early restart the speculative update lands on the count that the restore sets, but the exit bit of an entry whose trip count was learned in the same cycle still compared the count before the restore. Commit ``d7e6e1d`` compares the restored count, and the four programs then run to their end with LP_EN set and no assertion (the design's run alone, ``dv/model/cbp/gm_cbp_accuracy.sh``'s command, not the whole ``make accuracy``). ``make accuracy`` was not run again. When programs are missing, the run's summary line compares the ahead model's subset sum with its full-set sum (it printed a gain of 119.643), a fault of the report script that was not fixed.
+   * - Loop predictor gain
+     - the design gains from the loop predictor as the models do (``make accuracy``)
+     - 186.956 MPKI with LP_EN set against 187.621 cleared over the seventeen programs (a gain of 0.665), against 2.148 for the ahead model and 2.966 for the reference, on the RTL of this landing. On the loop predictor's branch, before the early restart, the gain was 3.640 over 15 programs.
+     - The design gains, but less than the ahead model. ``make lp-gain-shares`` on the RTL before this landing put 1.158 of the 1.097 MPKI gap on entries out of sync after a misfetched block, which the misfetch lookup addresses. Since the early restart the corrected block is selected without an override in the cycle that sets the counts back, and the four loop rows that lose one exit since then point there. The shares were not measured again on the final RTL. In the ``.ci/run`` of commit ``8a4e1f5`` four programs (``quicksort``, ``huffman``, ``graph_search``, ``tokenizer``) stopped at the checker's ``a_exit_bit``: the exit bit of a trip count learned in the cycle of a restore compared the count before the restore, on which the speculative update no longer lands. Commit ``d7e6e1d`` fixed it, and ``make accuracy`` then passed (1.081 over 17 of 17). When programs are missing, the run's summary line compares the ahead model's subset sum with its full-set sum, a fault of the report script that was not fixed.
 
 Surviving mutants
 -----------------
