@@ -98,34 +98,47 @@ mutants-equiv:
 	@cat $(BUILD)/results/mutants_equiv.txt
 	@test -s $(BUILD)/results/mutants_equiv.txt && ! grep -qv '^PASS' $(BUILD)/results/mutants_equiv.txt
 
-# layout of each unit as its own top, from one flow configuration and SDC (syn/)
+# layout from one flow configuration and SDC (syn/): the whole block at the reduced sizes of
+# the range end, which times every path between units, and each unit as its own top at its
+# default size
 FLOW_HOME ?= /opt/orfs/flow
 PNR_BUILD := $(BUILD)/pnr
-PNR_CORES ?= 3
+PNR_CORES ?= 4
 PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb gm_align gm_ghm gm_ftq \
   $(if $(wildcard rtl/lp/gm_lp.f),gm_lp) gm_tpf
+
+PNR_PARAMS_gm_ifu := $(PARAMS_min)
+PNR_FLOW_ARGS_gm_ifu := CORE_UTILIZATION=50
 
 # the final selection has 6,422 port bits beside eight RAM macros, and its global route
 # ran out of tracks along the die edge at the common utilization, so its core is larger
 PNR_FLOW_ARGS_gm_iag := CORE_UTILIZATION=25
 
-# flow stages of one unit; the netlist comes from synthesis, not from the flow's own
+# flow stages of one top; the netlist comes from synthesis, not from the flow's own
 define pnr_flow
 	nice -n 5 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(GM_ROOT)/syn/config.mk \
 	  DESIGN_NAME=$(1) WORK_HOME=$(PNR_BUILD)/$(1)/flow GM_PNR_DIR=$(PNR_BUILD)/$(1) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS_$(1)) $(2)
 endef
 
-# every unit runs even if one fails; the table then fails the target for any failed unit
-.PHONY: pnr pnr-table
+.PHONY: pnr pnr-table pnr-units pnr-units-table
 pnr:
-	-$(MAKE) -k $(addprefix pnr-,$(PNR_UNITS))
-	$(MAKE) pnr-table
+	$(MAKE) pnr-flow-gm_ifu
+	$(MAKE) pnr-equiv-gm_ifu
+	python3 scripts/pnr_report.py $(PNR_BUILD)/gm_ifu
 
 pnr-table:
+	python3 scripts/pnr_report.py --table $(PNR_BUILD) gm_ifu
+
+# every unit runs even if one fails; the table then fails the target for any failed unit
+pnr-units:
+	-$(MAKE) -k $(addprefix pnr-unit-,$(PNR_UNITS))
+	$(MAKE) pnr-units-table
+
+pnr-units-table:
 	python3 scripts/pnr_report.py --table $(PNR_BUILD) $(PNR_UNITS)
 
-pnr-%:
+pnr-unit-%:
 	$(MAKE) pnr-flow-$*
 	$(MAKE) pnr-equiv-$*
 	python3 scripts/pnr_report.py $(PNR_BUILD)/$*

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the layout of each unit from the flow's reports; a missing figure fails."""
+"""Check the layout of the block or of each unit from the flow's reports; a missing figure fails."""
 import json
 import os
 import re
@@ -7,9 +7,17 @@ import sys
 
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
-FIGURES = ["cells", "macros", "area_um2", "die_um", "unrouted_nets"] + [
-    f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold")
+FIGURES = ["cells", "macros", "area_um2", "die_um", "unrouted_nets", "reset_pins"] + [
+    f"{check}_slack_{corner}" for corner in CORNERS
+    for check in ("setup", "hold", "recovery", "removal")
 ] + [f"{name}_{corner}" for corner in CORNERS for name in ("port_clock", "clock_insertion")]
+# worst slack of each kind of path, "none" where a top has no such path
+KINDS = ("internal", "input", "output", "through")
+KIND_FIGURES = [f"{check}_slack_{kind}_{corner}" for corner in CORNERS
+                for check in ("setup", "hold") for kind in KINDS]
+# the block times every path; a unit's budgets leave a path from an input to an output no time
+# of its own, so a unit passes with those failing, and the layout of the block times them
+BLOCK = "gm_ifu"
 # the port delays count from the clock at a flop of the unit; the arrival that they add must
 # be the flops' own insertion delay at each corner, within this share of it or this many ps
 PORT_CLOCK_SHARE = 0.1
@@ -50,15 +58,29 @@ def unit_result(unit_dir):
         signoff = ""
     for line in signoff.splitlines():
         words = line.split()
-        if len(words) == 2 and words[0] in FIGURES:
+        if len(words) == 2 and words[0] in FIGURES + KIND_FIGURES:
             result[words[0]] = words[1]
-    for name in FIGURES:
+    for name in FIGURES + KIND_FIGURES:
         if name not in result:
             failures.append(f"no figure {name}")
-    for name in FIGURES:
-        if name.endswith(tuple(f"_slack_{corner}" for corner in CORNERS)) and name in result:
-            if float(result[name]) < 0:
+    for corner in CORNERS:
+        for check in ("recovery", "removal"):
+            name = f"{check}_slack_{corner}"
+            if name in result and float(result[name]) < 0:
                 failures.append(f"{name} {result[name]} ps")
+        for check in ("setup", "hold"):
+            name = f"{check}_slack_{corner}"
+            if name not in result or float(result[name]) >= 0:
+                continue
+            missed = [kind for kind in KINDS
+                      if result.get(f"{check}_slack_{kind}_{corner}", "none") != "none"
+                      and float(result[f"{check}_slack_{kind}_{corner}"]) < 0]
+            if unit != BLOCK and missed == ["through"]:
+                result.setdefault("notes", []).append(
+                    f"{check}_slack_through_{corner} {result[f'{check}_slack_through_{corner}']} ps, "
+                    "timed in the layout of the block")
+            else:
+                failures.append(f"{name} {result[name]} ps ({', '.join(missed) or 'no kind'} paths)")
     for corner in CORNERS:
         port, flops = result.get(f"port_clock_{corner}"), result.get(f"clock_insertion_{corner}")
         if port is not None and flops is not None:
@@ -91,6 +113,7 @@ def unit_result(unit_dir):
 def print_table(results):
     columns = ["unit", "params", "synth_cells", "cells", "area_um2", "macros",
                "setup_slack_WC", "hold_slack_WC", "setup_slack_BC", "hold_slack_BC",
+               "recovery_slack_WC", "removal_slack_BC",
                "port_clock_WC", "port_clock_BC", "drc", "unrouted_nets", "equivalence"]
     print(" | ".join(columns))
     for result in results:
@@ -118,6 +141,8 @@ def main():
         for failure in result["failures"]:
             print(f"FAIL {result['unit']} {failure}")
             failed = True
+        for note in result.get("notes", []):
+            print(f"NOTE {result['unit']} {note}")
         if not result["failures"]:
             print(f"PASS {result['unit']}")
     sys.exit(1 if failed or not results else 0)

@@ -2,30 +2,52 @@
 create_clock -name clk -period 2500 [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# port delays
-# The back end, L2, page walker and APB master launch and capture in registers of their own,
-# and inside the block every port of a unit is driven and captured by registers of other units
-# on the same clock tree. The delays therefore count from the clock as it arrives at a flop of
-# the unit, not from the ideal edge: after the clock tree is built this adds the insertion delay
-# of each corner to the maximum and the minimum delay alike, and before it nothing. The median
-# insertion at the flops of the routed layouts at commit a1af4ba (gm_signoff.rpt) was 443 ps
-# slow and 241 ps fast in gm_iag, 205 and 114 ps in gm_align, and 167 and 91 ps in gm_itlb.
-# Counted from the ideal edge, the inputs of gm_iag could change some 250 ps before its flops
-# were clocked at the fast corner, and the hold buffers for that made up 1.8 ns of its 2.0 ns
-# port paths at the slow corner. A virtual clock with a latency cannot stand in here, because
-# one constraint mode times both corners and holds one latency for both.
-# No common clock path is credited against the reference, so a path from an input to an output
-# loses the gap between the late and early arrival there (21 ps slow in gm_itlb).
-# The signoff report of each layout gives the figure that was added (port_clock_WC, _BC).
+# the block holds the reset synchronizer, a unit laid out as its own top does not
+set gm_sync [get_cells -quiet -hierarchical *gm_rst_sync_q*]
+set gm_block [expr { [llength $gm_sync] > 0 }]
+
+# port budgets
+# The back end, L2, page walker and APB master launch and capture in registers of their own and
+# keep 900 ps of the cycle at their side of a port of the block. At a port of a unit the other
+# side is another unit, so the maximum input and output delays add up to the cycle less the
+# uncertainty, and a path from a register of one unit to a register of the next fits when both
+# units meet their budgets. A path from an input to an output of a unit then has no time in
+# the unit's own run, and the layout of the whole block times it.
+# Every input may change 50 ps after the clock at the earliest, and every output holds its
+# value for those 50 ps, so the minimum output delay is the negative of the minimum input delay.
+if { $gm_block } {
+  set gm_input_max 900
+  set gm_output_max 900
+} else {
+  set gm_input_max 1225
+  set gm_output_max 1225
+}
+set gm_hold_min 50
+
+# Both sides sit on the same clock tree, so the delays count from the clock as it arrives at a
+# flop of the top, not from the ideal edge: after the clock tree is built each corner's
+# insertion delay is added to the maximum and the minimum delay alike. A virtual clock with a
+# latency cannot stand in here, because one constraint mode times both corners and holds one
+# latency for both. No common clock path is credited against the reference, so a path from an
+# input to an output loses the gap between the late and early arrival there. The signoff
+# report of each layout gives the figure that was added (port_clock_WC, _BC).
 set gm_reference_flop [lindex [get_cells -filter "ref_name =~ DFF*"] 0]
 set gm_reference [get_pins -of_objects $gm_reference_flop -filter "is_register_clock"]
 set gm_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -reference_pin $gm_reference -max 900 $gm_inputs
-set_input_delay -clock clk -reference_pin $gm_reference -min 50 $gm_inputs
-set_output_delay -clock clk -reference_pin $gm_reference -max 900 [all_outputs]
-set_output_delay -clock clk -reference_pin $gm_reference -min 50 [all_outputs]
+set_input_delay -clock clk -reference_pin $gm_reference -max $gm_input_max $gm_inputs
+set_input_delay -clock clk -reference_pin $gm_reference -min $gm_hold_min $gm_inputs
+set_output_delay -clock clk -reference_pin $gm_reference -max $gm_output_max [all_outputs]
+set_output_delay -clock clk -reference_pin $gm_reference -min [expr { -$gm_hold_min }] [all_outputs]
 
-# rst_n is asserted asynchronously and released through the two-flop synchronizer of the
-# block, so its path from the port is not timed. A unit laid out as its own top receives the
-# synchronizer's output on rst_n, so the release into that unit is left untimed as well.
-set_false_path -from [get_ports rst_n]
+# port drive and load
+# Inputs are driven by the platform's hold buffer, and each output carries four of its inputs
+# (BUFx2 A is 0.51 fF slow and 0.58 fF fast).
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $gm_inputs
+set_load 2.3 [all_outputs]
+
+# rst_n of the block is asserted asynchronously and released through the two-flop
+# synchronizer, so only its path into the synchronizer is cut. The synchronizer's output, the
+# rst_n of every unit, is timed as data and for recovery and removal at every flop it resets.
+if { $gm_block } {
+  set_false_path -from [get_ports rst_n] -to $gm_sync
+}

@@ -73,6 +73,26 @@ namespace eval gm {
     }
   }
 
+  # recovery and removal at the asynchronous resets, with the worst path of each corner
+  set resets [get_pins -quiet -of_objects [all_registers] -filter "lib_pin_name == RESETN"]
+  figure reset_pins [llength $resets]
+  set reset_paths {}
+  if { [llength $resets] } {
+    foreach corner $::env(CORNERS) {
+      foreach {check delay} {recovery max removal min} {
+        set text [captured {report_checks -path_delay $delay -scenes $corner -to $resets \
+          -group_path_count 1 -digits 1}]
+        if { [regexp {(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)} $text -> slack]
+             && [regexp "library $check time" $text] } {
+          figure ${check}_slack_$corner $slack
+          lappend reset_paths "# worst $check path, corner $corner" $text
+        } else {
+          puts "signoff: no $check path at $corner"
+        }
+      }
+    }
+  }
+
   # clock arrival that the port delays count from, read off a timed input path, and the median
   # arrival at the flops; the two must agree once the clock tree is built
   foreach {corner delay} {WC max BC min} {
@@ -96,7 +116,21 @@ namespace eval gm {
     }
   }
 
-  # failing ends, and the worst setup path between registers, which no port budget shapes
+  # failing ends, and the worst path of each kind: between registers and RAM macros (internal),
+  # from an input, to an output, and from an input to an output (through)
+  set macros [get_cells -quiet -filter "ref_name =~ fakeram*"]
+  set macro_clocks [get_pins -quiet -of_objects $macros -filter "is_register_clock"]
+  set launch [concat [all_registers -clock_pins] $macro_clocks]
+  set capture [concat [all_registers -data_pins] \
+    [delete_from_list [get_pins -quiet -of_objects $macros -filter "direction == input"] $macro_clocks]]
+  set inputs [delete_from_list [all_inputs] [get_ports clk]]
+  set outputs [all_outputs]
+  set kinds {
+    internal {-from $launch -to $capture}
+    input {-from $inputs -to $capture}
+    output {-from $launch -to $outputs}
+    through {-from $inputs -to $outputs}
+  }
   set ends {}
   foreach corner $::env(CORNERS) {
     foreach {check delay} {setup max hold min} {
@@ -104,15 +138,21 @@ namespace eval gm {
         -slack_max 0 -group_path_count 100000 -endpoint_path_count 1"]
       figure ${check}_failing_ends_$corner [regexp -all {\(VIOLATED\)} $text]
       lappend ends "# failing ends, $check, corner $corner" $text
-    }
-    set text [captured "report_checks -path_delay max -scenes $corner -from \[all_registers\] \
-      -to \[all_registers\] -format end -group_path_count 1 -digits 1"]
-    if { [regexp {(-?[0-9.]+) \((?:MET|VIOLATED)\)} $text -> slack] } {
-      figure setup_slack_registers_$corner $slack
+      foreach {kind range} $kinds {
+        set text [captured "report_checks -path_delay $delay -scenes $corner $range -format end \
+          -group_path_count 1 -digits 1"]
+        set worst none
+        foreach {-> slack} [regexp -all -inline {(-?[0-9.]+) \((?:MET|VIOLATED)\)} $text] {
+          if { $worst eq "none" || $slack < $worst } {
+            set worst $slack
+          }
+        }
+        figure ${check}_slack_${kind}_$corner $worst
+      }
     }
   }
 
-  foreach line $ends {
+  foreach line [concat $reset_paths $ends] {
     puts $gm::file $line
   }
 
