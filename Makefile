@@ -109,6 +109,9 @@ PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb 
 
 PNR_PARAMS_gm_ifu := $(PARAMS_min)
 PNR_FLOW_ARGS_gm_ifu := CORE_UTILIZATION=50
+# the block's equivalence check is bounded in memory, so that on a shared machine it ends with
+# no answer instead of running the machine out of memory
+PNR_EQUIV_ENV_gm_ifu := EQUIV_BUDGET_S=3600 EQUIV_RSS_GB=12
 
 # the final selection has 6,422 port bits beside eight RAM macros, and its global route
 # ran out of tracks along the die edge at the common utilization, so its core is larger
@@ -122,9 +125,10 @@ define pnr_flow
 endef
 
 .PHONY: pnr pnr-table pnr-units pnr-units-table
+# the report runs after a failed equivalence check too, and fails for it
 pnr:
 	$(MAKE) pnr-flow-gm_ifu
-	$(MAKE) pnr-equiv-gm_ifu
+	-$(MAKE) pnr-equiv-gm_ifu
 	python3 scripts/pnr_report.py $(PNR_BUILD)/gm_ifu
 
 pnr-table:
@@ -140,7 +144,7 @@ pnr-units-table:
 
 pnr-unit-%:
 	$(MAKE) pnr-flow-$*
-	$(MAKE) pnr-equiv-$*
+	-$(MAKE) pnr-equiv-$*
 	python3 scripts/pnr_report.py $(PNR_BUILD)/$*
 
 pnr-flow-%:
@@ -152,7 +156,7 @@ pnr-flow-%:
 	$(call pnr_flow,$*,finish) > $(PNR_BUILD)/$*/flow.log 2>&1
 
 pnr-equiv-%:
-	$(call pnr_equiv,$*,$(PNR_BUILD)/$*,$(PNR_PARAMS_$*))
+	$(PNR_EQUIV_ENV_$*) $(call pnr_equiv,$*,$(PNR_BUILD)/$*,$(PNR_PARAMS_$*))
 
 # gate-level runs of the synthesized block: one top-level test, and the reset from unknown state
 GATE_BUILD := $(BUILD)/gate
