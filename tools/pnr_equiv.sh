@@ -1,6 +1,6 @@
 #!/bin/bash
-# equivalence of a unit's routed netlist with its RTL
-# usage: pnr_equiv.sh UNIT_DIR TOP [-GNAME=VALUE ..]
+# equivalence of a routed netlist, the block or one unit, with its RTL
+# usage: pnr_equiv.sh RUN_DIR TOP [-GNAME=VALUE ..]
 set -u
 unit_dir=$(realpath "$1")
 top=$2
@@ -32,6 +32,9 @@ if [ "$golden_x" = dont_care ]; then
   grep -E '^(x|undriven|full_case|parallel_case|warning) ' "$work/in/findings.txt"
 fi
 equiv_job "$work" "$top" replace "$golden_x" "${EQUIV_BUDGET_S:-1800}" "${EQUIV_THREADS:-3}"
+if [ -n "${EQUIV_RSS_GB:-}" ]; then
+  echo "budget_rss_gb: $EQUIV_RSS_GB" >> "$work/job.yaml"
+fi
 
 (cd "$work" && nice -n 5 eqcheck --config job.yaml) > "$work/eq.log" 2>&1
 status=$?
