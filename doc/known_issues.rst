@@ -30,6 +30,8 @@ Failing tests
      - These rows passed before allocation was limited to branches without an entry, and their event ``replaced_record`` (a training record that reaches an entry whose branch was replaced) no longer happens. Loop a loses its confidence at cycle 9177, so its age falls to zero, and loop e allocates over it at e's first iteration of the next round (cycle 10138), 209 iterations before loop a runs again, so no record of loop a is in flight. The event would need loop e to allocate at its exit. ``allocation_in_flight`` happens again (5 in ``lp_replace_queued``).
    * - ``coverage``
      - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row, including ``tpf_trigger_queue_count`` and its small twin, which run the densest triggers and recorded fills found (see ``gm_tpf_sva.c_trigger_dropped`` at the top level). The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
+   * - ``lp_ser_hold_ftq8``
+     - At 8 FTQ entries the serializing commit of a held block sets the loop counts back to values six iterations ahead of the model, the iterations of the next run that were fetched behind the held block (entry 24 count 6, model 0, at the fifth serializing commit). Before it a misfetch of the newest entry was applied while the held block was the uncommitted head with the FTQ full, which happens in every hold of this row. The default and large twins fill the FTQ in 17 and 14 of 24 holds but reach no misfetch of the newest entry, and pass.
 
 Weaknesses found outside the suite
 ----------------------------------

@@ -14,6 +14,7 @@
 #include "gm_ifu_regs.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
+#include "gm_tb_holds.h"
 #include "gm_tb_loop.h"
 #include "gm_tb_lp_rows.h"
 #include "gm_tb_memory.h"
@@ -164,6 +165,19 @@ struct Options {
   // cleared, a misfetch corrects only the block's hit slots, as before misfetch lookups were specified
   bool loop_misfetch_lookup = true;
   std::vector<std::string> lp_gain;
+  // program serializing commits held for MIN to MAX cycles from their arrival at the back end
+  unsigned ser_hold_min = 0;
+  unsigned ser_hold_max = 0;
+  unsigned min_held_misfetches = 0;
+  // FLUSH bits written so that the serializing commits from the Nth on apply them
+  uint32_t run_flush = 0;
+  unsigned run_flush_from = 1;
+  // serializing inputs high in the last cycle of reset, or in every reset cycle
+  std::string reset_ser;
+  // CONTEXT written after reset and after every serializing commit, alternating between 0 and this value
+  unsigned ser_context = 0;
+  // LOOP_OVERRIDES and LOOP_WRONG against the model's overrides and the program's directions
+  bool loop_wrong_check = false;
 };
 
 struct Record {
@@ -409,6 +423,7 @@ class Testbench {
   friend class TpfCheck;
   friend class StatusCheck;
   friend class GainRun;
+  friend class HoldRows;
 
  public:
   explicit Testbench(const Options &options);
@@ -823,6 +838,7 @@ class Testbench {
   std::unique_ptr<TpfCheck> tpf_;
   std::unique_ptr<StatusCheck> status_;
   std::unique_ptr<GainRun> gain_;
+  std::unique_ptr<HoldRows> holds_;
 };
 
 bool parse(int argc, char **argv, Options &options);

@@ -33,6 +33,7 @@ void Testbench::drive() {
   dut_->gm_ifu_res_valid = 0;
   dut_->gm_ifu_cmt_valid = 0;
   dut_->gm_ifu_ser_valid = 0;
+  holds_->drive_reset();
   if (request_.active && cycle_ > request_.presented + 12) {
     fail("redirect presented in cycle " + std::to_string(request_.presented) + " (" + request_.label + ", entry " +
          std::to_string(request_.ftq_idx) + ") was not applied");
@@ -210,6 +211,7 @@ void Testbench::drive_commit() {
 
 void Testbench::drive_serialize() {
   if (!ser_.active || ser_.presented || ser_.due > cycle_) return;
+  if (holds_->hold_serialize()) return;
   for (const BackBlock &block : blocks_) {
     if (block.id == ser_.block) break;
     return;

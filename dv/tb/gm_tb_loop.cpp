@@ -1167,6 +1167,14 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
                  slot && slot->hit ? slot->trip : 0u, slot && slot->hit ? slot->desync_cause : 0u);
   }
 
+  if (!looked) path_unknown_++;
+  for (unsigned s = 0; s < 2 && looked; s++) {
+    const LoopSlot &slot = looked->slot[s];
+    if (!slot.hit || !slot.override_used || slot.offset != lane.offset) continue;
+    path_overrides_++;
+    path_wrong_ += slot.direction != taken;
+  }
+
   if (displacement >= 0) return;
   LoopBranch &branch = branches_[lane.pc];
   bool wrong = predicted_taken != taken;
@@ -1191,6 +1199,21 @@ void LoopCheck::branch(const Lane &lane, unsigned length, int64_t displacement, 
   }
 }
 
+// A count from the model's overrides on the program's path. A dropped record can take away at most two slots, and
+// a branch delivered without a known lookup may add one, so the register must lie between those bounds.
+std::string LoopCheck::path_check(const char *name, uint32_t value, uint64_t expected) const {
+  uint64_t lowest = expected - std::min<uint64_t>(expected, 2 * bench_.training_drops_);
+  uint64_t highest = std::min<uint64_t>(expected + path_unknown_, 0xffffffffu);
+  if (value >= lowest && value <= highest) return "";
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "%s reads %u at the end of the run, the model's overrides on the program's path give %llu (%llu to %llu "
+                "with %llu training records dropped and %llu branches without a known lookup)",
+                name, value, (unsigned long long)expected, (unsigned long long)lowest, (unsigned long long)highest,
+                (unsigned long long)bench_.training_drops_, (unsigned long long)path_unknown_);
+  return text;
+}
+
 // the status registers are read once the training queue has drained
 bool LoopCheck::finished() {
   if (!ready_) return true;
@@ -1207,10 +1230,14 @@ bool LoopCheck::finished() {
         read.expect_now = [this]() { return uint32_t(std::min<uint64_t>(stat_overrides_, 0xffffffffu)); };
         read.expect_mask = ~0u;
         read.what = "LOOP_OVERRIDES at the end of the run";
+        if (bench_.options_.loop_wrong_check)
+          read.check = [this](uint32_t value) { return path_check("LOOP_OVERRIDES", value, path_overrides_); };
         bench_.apb_queue_.push_back(read);
         read.address = GM_IFU_LOOP_WRONG;
         read.expect_now = [this]() { return uint32_t(std::min<uint64_t>(stat_wrong_total_, 0xffffffffu)); };
         read.what = "LOOP_WRONG at the end of the run";
+        if (bench_.options_.loop_wrong_check)
+          read.check = [this](uint32_t value) { return path_check("LOOP_WRONG", value, path_wrong_); };
         bench_.apb_queue_.push_back(read);
       }
       final_state_ = 1;
@@ -1347,6 +1374,14 @@ void LoopCheck::report(std::string &text, bool &met) {
                 (unsigned long long)late, (unsigned long long)continues_wrong, (unsigned long long)lookups_compared_,
                 (unsigned long long)count_checks_);
   text += figure;
+  if (bench_.options_.loop_wrong_check) {
+    std::snprintf(figure, sizeof figure,
+                  "; %llu overridden branches on the program's path, %llu resolved against the override, %llu "
+                  "branches without a known lookup",
+                  (unsigned long long)path_overrides_, (unsigned long long)path_wrong_,
+                  (unsigned long long)path_unknown_);
+    text += figure;
+  }
   (void)met;
 }
 

@@ -143,6 +143,7 @@ class LoopCheck {
   void apply_training();
   bool counts_match(std::string &difference) const;
   void check_counts();
+  std::string path_check(const char *name, uint32_t value, uint64_t expected) const;
 
   Testbench &bench_;
   Layout layout_;
@@ -274,6 +275,11 @@ class LoopCheck {
   std::unordered_map<uint64_t, unsigned> lengths_;
   uint64_t straddle_fixes_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
+  // overridden branches on the program's path, those resolved against the override, and branches whose
+  // block's lookup is not known
+  uint64_t path_overrides_ = 0;
+  uint64_t path_wrong_ = 0;
+  uint64_t path_unknown_ = 0;
   FILE *dump_ = nullptr;
 
   // end of run register reads

@@ -117,6 +117,7 @@ bool Testbench::probes_ready() {
     ready = status_->probes() && ready;
   }
   if (!options_.lp_gain.empty()) gain_.reset(new GainRun(*this, options_.lp_gain));
+  holds_.reset(new HoldRows(*this));
   return ready;
 }
 
@@ -201,12 +202,13 @@ void Testbench::hard_reset(unsigned cycles) {
   // ready is ignored in reset, so it is left high
   dut_->gm_ifu_hint_ready = 1;
   dut_->gm_ifu_reset_pc = steps_.front().pc;
+  holds_->reset_inputs(cycles);
   // at power-on the reset synchronizer needs two edges before the block is in reset, so the
   // bound checkers are enabled only from then on
   bool power_on = cycle_ == 0;
   if (power_on) context_->assertOn(false);
   for (unsigned i = 0; i < cycles; i++) {
-    if (power_on && i == 2) context_->assertOn(true);
+    if (power_on && i == 2 && !options_.assertions_off) context_->assertOn(true);
     dut_->clk = 0;
     dut_->eval();
     context_->timeInc(1);
@@ -279,6 +281,7 @@ void Testbench::hard_reset(unsigned cycles) {
   }
 
   tpf_->after_reset();
+  holds_->after_reset();
   // partitioning is on from the first serializing commit for the traps that change the owner
   if (trap_owner_rows()) {
     ApbAccess write;
@@ -377,6 +380,7 @@ void Testbench::sample_and_clock() {
   if (loop_) loop_->sample();
   tpf_->sample();
   if (status_) status_->sample();
+  holds_->sample();
   if (out_of_reset && directed()) track_advance(seen);
   if (out_of_reset && options_.owners && cycle_ > config_changed_ + 4) {
     bool hit = btb_hit_.read();
@@ -748,10 +752,11 @@ void Testbench::report() {
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
 
-  for (int part = 0; part < 2; part++) {
+  for (int part = 0; part < 3; part++) {
     std::string text = figure;
     if (part == 0 && status_) status_->report(text, target_met);
     if (part == 1 && gain_) gain_->report(text, target_met);
+    if (part == 2) holds_->report(text, target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
 
@@ -974,6 +979,10 @@ bool parse(int argc, char **argv, Options &options) {
       options.tpf_drop_count = true;
       continue;
     }
+    if (key == "--loop-wrong-check") {
+      options.loop_wrong_check = true;
+      continue;
+    }
     if (i + 1 >= argc) return false;
     std::string value = argv[++i];
     if (key == "--name") options.name = value;
@@ -1063,6 +1072,22 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--lp-status") options.lp_status = std::stoul(value);
     else if (key == "--lp-status-timed") options.lp_status_timed = std::stoul(value);
     else if (key == "--loop-dump") options.loop_dump = value;
+    else if (key == "--ser-hold") {
+      size_t comma = value.find(',');
+      if (comma == std::string::npos) return false;
+      options.ser_hold_min = std::stoul(value.substr(0, comma));
+      options.ser_hold_max = std::stoul(value.substr(comma + 1));
+      if (!options.ser_hold_max || options.ser_hold_min > options.ser_hold_max) return false;
+    } else if (key == "--min-held-misfetches") options.min_held_misfetches = std::stoul(value);
+    else if (key == "--run-flush") options.run_flush = uint32_t(std::stoul(value, nullptr, 0));
+    else if (key == "--run-flush-from") options.run_flush_from = std::stoul(value);
+    else if (key == "--reset-ser") {
+      if (value != "last" && value != "all") return false;
+      options.reset_ser = value;
+    } else if (key == "--ser-context") {
+      options.ser_context = std::stoul(value);
+      if (options.ser_context < 1 || options.ser_context > 15) return false;
+    }
     else if (key == "--loop-misfetch-lookup") options.loop_misfetch_lookup = std::stoul(value) != 0;
     else if (key == "--lp-gain") {
       for (size_t start = 0; start <= value.size();) {

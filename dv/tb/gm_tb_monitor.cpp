@@ -75,6 +75,7 @@ void Testbench::observe_redirect(const Observation &seen) {
   }
   bool mine = request_.active && ftq_idx == request_.ftq_idx &&
               !(options_.order_test && kind_value == kRdrMisfetch);
+  holds_->redirect(seen, mine);
   if (directed()) directed_redirect(seen, mine);
   if (finding_rows()) finding_redirect(seen, mine);
   if (loop_) {
