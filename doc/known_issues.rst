@@ -32,6 +32,8 @@ Failing tests
      - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row, including ``tpf_trigger_queue_count`` and its small twin, which run the densest triggers and recorded fills found (see ``gm_tpf_sva.c_trigger_dropped`` at the top level). The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
    * - ``lp_ser_hold_ftq8``
      - At 8 FTQ entries the serializing commit of a held block sets the loop counts back to values six iterations ahead of the model, the iterations of the next run that were fetched behind the held block (entry 24 count 6, model 0, at the fifth serializing commit). Before it a misfetch of the newest entry was applied while the held block was the uncommitted head with the FTQ full, which happens in every hold of this row. The default and large twins fill the FTQ in 17 and 14 of 24 holds but reach no misfetch of the newest entry, and pass.
+   * - ``lp_flush_btb_runs``, ``lp_flush_dip_runs``, ``lp_flush_btb_dip_runs``
+     - LOOP_WRONG reads 30, 15 and 30 at the end of the run, where the model's overrides on the program's path give 0. No branch is resolved against the override's direction and no exit after the warm-up is mispredicted. 16 serializing commits of each row apply the flush before a run, whose first blocks misfetch and are overridden through the misfetch lookup. The count of the design's own training records agrees with the register, so the records carry a direction other than the override's for those slots. LOOP_OVERRIDES agrees with the path.
 
 Weaknesses found outside the suite
 ----------------------------------
