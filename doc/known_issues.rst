@@ -34,6 +34,10 @@ Failing tests
      - At 8 FTQ entries the serializing commit of a held block sets the loop counts back to values six iterations ahead of the model, the iterations of the next run that were fetched behind the held block (entry 24 count 6, model 0, at the fifth serializing commit). Before it a misfetch of the newest entry was applied while the held block was the uncommitted head with the FTQ full, which happens in every hold of this row. The default and large twins fill the FTQ in 17 and 14 of 24 holds but reach no misfetch of the newest entry, and pass.
    * - ``lp_flush_btb_runs``, ``lp_flush_dip_runs``, ``lp_flush_btb_dip_runs``
      - LOOP_WRONG reads 30, 15 and 30 at the end of the run, where the model's overrides on the program's path give 0. No branch is resolved against the override's direction and no exit after the warm-up is mispredicted. 16 serializing commits of each row apply the flush before a run, whose first blocks misfetch and are overridden through the misfetch lookup. The count of the design's own training records agrees with the register, so the records carry a direction other than the override's for those slots. LOOP_OVERRIDES agrees with the path.
+   * - ``reset_ser_last``, ``reset_ser_all``
+     - The checker ``gm_cfg_sva.a_ser_registered`` fires at the first edge after the power-on reset (cycle 8), because ``gm_ifu_ser_valid`` was high in the last reset cycle, which the interface says the block ignores. With ``--assertions-off`` both rows pass every other check over both resets.
+   * - ``ghm_clear_owner_ftq8``, ``ghm_clear_owner_calls``
+     - The checker ``gm_ghm_sva.a_ckpt_written`` fires after a history clear, when a repair names an entry that no block has taken since the clear except a corrected block that advanced in the repair cycle of an early restart. In ``ghm_clear_owner_ftq8`` (seed 28 of the same row shows it at the first owner change) the serializing commit of entry 7 clears the history, the return of entry 6 offset 3 is mispredicted 16 cycles later with the FTQ full, its corrected block advances into entry 7 in the repair cycle, and the mispredict of that block 10 cycles later fires the checker. ``ghm_clear_owner_calls`` fires at cycle 1370, after the owner change of cycle 1133, the mispredict of entry 13 in cycle 1362 and the misfetch of its corrected block in entry 14 in cycle 1369. With ``--assertions-off`` both rows pass every other check.
 
 Weaknesses found outside the suite
 ----------------------------------
