@@ -37,7 +37,7 @@ Failing tests
    * - ``reset_ser_last``, ``reset_ser_all``
      - The checker ``gm_cfg_sva.a_ser_registered`` fires at the first edge after the power-on reset (cycle 8), because ``gm_ifu_ser_valid`` was high in the last reset cycle, which the interface says the block ignores. With ``--assertions-off`` both rows pass every other check over both resets.
    * - ``ghm_clear_owner_ftq8``, ``ghm_clear_owner_calls``
-     - The checker ``gm_ghm_sva.a_ckpt_written`` fires after a history clear, when a repair names an entry that no block has taken since the clear except a corrected block that advanced in the repair cycle of an early restart. In ``ghm_clear_owner_ftq8`` (seed 28 of the same row shows it at the first owner change) the serializing commit of entry 7 clears the history, the return of entry 6 offset 3 is mispredicted 16 cycles later with the FTQ full, its corrected block advances into entry 7 in the repair cycle, and the mispredict of that block 10 cycles later fires the checker. ``ghm_clear_owner_calls`` fires at cycle 1370, after the owner change of cycle 1133, the mispredict of entry 13 in cycle 1362 and the misfetch of its corrected block in entry 14 in cycle 1369. With ``--assertions-off`` both rows pass every other check.
+     - The checker ``gm_ghm_sva.a_ckpt_written`` fires after a history clear, when a repair names an entry that no block has taken since the clear except a corrected block that advanced in the repair cycle of an early restart. In ``ghm_clear_owner_ftq8`` the second owner change, at the serializing commit of entry 4 in cycle 453, clears the history, the return of entry 3 offset 3 is mispredicted in cycle 468 with the FTQ full, its corrected block advances into entry 4 in the repair cycle, and the mispredict of that block's own return in cycle 479 fires the checker. ``ghm_clear_owner_calls`` fires at cycle 1370, after the owner change of cycle 1133, the mispredict of entry 13 in cycle 1362 and the misfetch of its corrected block in entry 14 in cycle 1369. With ``--assertions-off`` both rows pass every other check.
 
 Weaknesses found outside the suite
 ----------------------------------
