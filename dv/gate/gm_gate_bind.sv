@@ -15,9 +15,13 @@ bind gm_ifu gm_gate_observe #(.W($bits(gm_ghm_trn_cbp_valid))) u_observe_trn_cbp
 bind gm_ifu gm_gate_observe #(.W($bits(gm_cbp_trn_ready))) u_observe_trn_ready (.value(gm_cbp_trn_ready));
 bind gm_ghm gm_gate_observe #(.W($bits(gm_ghm_obs_hist))) u_observe_hist (.value(gm_ghm_obs_hist));
 bind gm_ghm gm_gate_observe #(.W($bits(gm_ghm_obs_count))) u_observe_count (.value(gm_ghm_obs_count));
+bind gm_ghm gm_gate_observe #(.W($bits(gm_ghm_obs_fix_hist))) u_observe_fix_hist (.value(gm_ghm_obs_fix_hist));
+bind gm_ghm gm_gate_observe #(.W($bits(gm_ghm_obs_fix_count))) u_observe_fix_count (.value(gm_ghm_obs_fix_count));
 bind gm_ghm_trnq gm_gate_observe #(.W($bits(gm_ghm_used_t))) u_observe_used (.value(gm_ghm_used_t));
 bind gm_ras gm_gate_observe #(.W($bits(gm_ras_obs_ptr))) u_observe_ptr (.value(gm_ras_obs_ptr));
 bind gm_ras gm_gate_observe #(.W($bits(gm_ras_obs_top))) u_observe_top (.value(gm_ras_obs_top));
+bind gm_ras gm_gate_observe #(.W($bits(gm_ras_obs_fix_ptr))) u_observe_fix_ptr (.value(gm_ras_obs_fix_ptr));
+bind gm_ras gm_gate_observe #(.W($bits(gm_ras_obs_fix_top))) u_observe_fix_top (.value(gm_ras_obs_fix_top));
 bind gm_ifu gm_gate_observe #(.W($bits(gm_ftq_fetch_valid_f0))) u_observe_fetch_valid (.value(gm_ftq_fetch_valid_f0));
 bind gm_ifu gm_gate_observe #(.W($bits(gm_icache_fetch_ready_f0))) u_observe_fetch_ready (.value(gm_icache_fetch_ready_f0));
 bind gm_ifu gm_gate_observe #(.W($bits(gm_iag_valid_p0))) u_observe_iag_valid (.value(gm_iag_valid_p0));
