@@ -660,7 +660,15 @@ void Testbench::on_path(const Lane &lane) {
     }
     if (lane.pc == step.pc && (axi || walk)) {
       unsigned cause = axi ? 1 : 12;
-      if (lane.cause != cause || (axi && lane.tval != lane.pc)) {
+      // an AXI error names the part of the instruction that the failed read had to supply, so a
+      // 32-bit instruction across a 32-byte block end may report its second half; the injected
+      // lines of the whole run do not tell which read failed, so either half of a failed line is taken
+      bool tval_ok = lane.tval == lane.pc;
+      if (axi && (step.bits & 3) == 3 && (lane.pc & 31) == 30 && lane.tval == lane.pc + 2) {
+        Translation second = translate(image_, mode_, lane.pc + 2);
+        tval_ok = second.ok && l2_->injected(second.physical & ~63ull);
+      }
+      if (lane.cause != cause || (axi && !tval_ok)) {
         std::snprintf(text, sizeof text, "injected %s fault at %llx delivered with cause %u tval %llx",
                       axi ? "AXI" : "walk", (unsigned long long)lane.pc, lane.cause, (unsigned long long)lane.tval);
         fail(text);
