@@ -18,6 +18,9 @@ DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolle
   restart_misfetch_dense order_misfetch rest_misfetch return_chain lp_flush \
   tpf_kernel tpf_kernel_long tpf_sequences tpf_shared tpf_long lp_smc_moved \
   restart_return misfetch_older btb_two_ways lp_status loop_counts misfetch_older_loop
+DV_TOP_PROGRAMS := top_sv39_32 top_sv39_16 top_sv39_straddle top_sv48_32 top_sv48_16 top_sv48_straddle \
+  top_sv39_upper top_sv48_upper
+DV_ASM_PROGRAMS += full_refetch full_refetch_vm full_younger full_restart full_restart_vm top_m_32 top_m_straddle $(DV_TOP_PROGRAMS)
 DV_C_PROGRAMS := calls rvc_dense quicksort hash_table bytecode huffman graph_search tokenizer long_history \
   deep_recursion
 DV_PROGRAMS := $(DV_ASM_PROGRAMS) $(DV_C_PROGRAMS)
@@ -63,6 +66,9 @@ $(DV_BUILD)/prog/mid_pattern.elf: $(DV_CASES)/long_pattern.S
 $(DV_BUILD)/prog/ras_fill_small.elf $(DV_BUILD)/prog/ras_fill_large.elf: $(DV_CASES)/ras_fill.S
 $(DV_BUILD)/prog/tpf_kernel_long.elf: $(DV_CASES)/tpf_kernel.S
 $(DV_BUILD)/prog/tpf_shared.elf $(DV_BUILD)/prog/tpf_long.elf: $(DV_CASES)/tpf_sequences.S
+$(DV_TOP_PROGRAMS:%=$(DV_BUILD)/prog/%.elf): $(DV_CASES)/top_space.S
+$(DV_BUILD)/prog/full_refetch_vm.elf: $(DV_CASES)/full_refetch.S
+$(DV_BUILD)/prog/full_restart_vm.elf: $(DV_CASES)/full_restart.S
 
 $(DV_BUILD)/prog/%.elf: $(DV_CASES)/%.c $(DV_CASES)/gm_crt.S $(DV_CASES)/gm_test.h $(DV_CASES)/gm_test.ld
 	@mkdir -p $(@D)

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <unordered_map>
 
@@ -15,7 +16,11 @@ class Image {
  public:
   bool load_elf(const std::string &path, std::string &error);
 
-  bool in_ram(uint64_t address) const { return address >= kRamBase && address < kRamBase + kRamSize; }
+  bool in_ram(uint64_t address) const {
+    return (address >= kRamBase && address < kRamBase + kRamSize) || memory_pages_.count(address >> 12);
+  }
+  // a page outside the RAM range that answers like RAM
+  void add_memory(uint64_t page) { memory_pages_.insert(page); }
   uint8_t read8(uint64_t address) const;
   uint16_t read16(uint64_t address) const { return read8(address) | (read8(address + 1) << 8); }
   uint32_t read32(uint64_t address) const { return read16(address) | (uint32_t(read16(address + 2)) << 16); }
@@ -33,6 +38,7 @@ class Image {
   using Page = std::array<uint8_t, 4096>;
   std::unordered_map<uint64_t, std::unique_ptr<Page>> pages_;
   std::map<std::string, uint64_t> symbols_;
+  std::set<uint64_t> memory_pages_;
   uint64_t entry_ = 0;
 };
 

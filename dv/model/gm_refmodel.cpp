@@ -72,7 +72,7 @@ std::vector<ArchBlock> partition(const std::vector<Step> &steps, bool no_bypass,
     uint64_t actual = has_next ? steps[i + 1].pc : next;
 
     uint64_t carried_start = 0;
-    if (open && step.pc + insn.length > block_limit(block.start)) {
+    if (open && step.pc + insn.length - block.start > block_length(block.start)) {
       carried_start = block_limit(block.start);
       finish(false);
     }
@@ -80,7 +80,7 @@ std::vector<ArchBlock> partition(const std::vector<Step> &steps, bool no_bypass,
       block = ArchBlock();
       block.first_step = i;
       block.start = carried_start ? carried_start : step.pc;
-      if (!carried_start && step.pc + insn.length > block_limit(step.pc)) {
+      if (!carried_start && insn.length > block_length(step.pc)) {
         blocks.push_back(block);
         block.start = block_limit(step.pc);
       }
@@ -88,7 +88,7 @@ std::vector<ArchBlock> partition(const std::vector<Step> &steps, bool no_bypass,
       open = true;
     }
     uint64_t last_half = step.pc + insn.length - 2;
-    if (last_half < block.start || last_half >= block_limit(block.start)) {
+    if (last_half - block.start >= block_length(block.start)) {
       error = "instruction at " + hex(step.pc) + " does not fit its block";
       return blocks;
     }
@@ -149,6 +149,7 @@ void FetchModel::reset(uint64_t reset_pc) {
   count_ = 0;
   stack_.reset(config_.ras_entries);
   expected_pc_ = reset_pc;
+  expected_from_lane_ = false;
   chain_known_ = true;
   fault_pending_ = false;
   stack_repair_pending_ = false;
@@ -321,7 +322,7 @@ std::string FetchModel::add_entry(Block &block, const Lane &lane, const Insn &in
   }
   if (int(lane.offset) <= block.last_offset) return "offset not increasing within a block" + where;
   block.last_offset = lane.offset;
-  if (lane.offset > 15 || block.start + 2 * lane.offset >= block_limit(block.start))
+  if (lane.offset > 15 || 2 * lane.offset >= block_length(block.start))
     return "instruction beyond the block limit" + where;
 
   Entry entry;
@@ -357,7 +358,8 @@ std::string FetchModel::deliver(const Lane &lane) {
   std::string where = " at pc " + hex(lane.pc) + " (ftq " + std::to_string(lane.ftq_idx) + ")";
   if (fault_pending_) return "delivery after a fault packet and before a redirect" + where;
   if (chain_known_ && lane.pc != expected_pc_)
-    return "delivered pc " + hex(lane.pc) + " but the predicted path continues at " + hex(expected_pc_);
+    return "delivered pc " + hex(lane.pc) + " but the predicted path continues at " + hex(expected_pc_) +
+           (expected_from_lane_ ? ", the prediction of the lane at " + hex(expected_from_) : "");
 
   Insn insn = decode(lane.bits);
   if (lane.exc) {
@@ -396,11 +398,14 @@ std::string FetchModel::deliver(const Lane &lane) {
 
   std::string error = add_entry(*current, lane, insn);
   expected_pc_ = lane.pred_taken ? lane.pred_target : lane.pc + insn.length;
+  expected_from_lane_ = true;
+  expected_from_ = lane.pc;
   return error;
 }
 
 std::string FetchModel::redirect(const Redirect &event) {
   fault_pending_ = false;
+  if (event.kind != Kind::misfetch) expected_from_lane_ = false;
   if (event.kind == Kind::misfetch) {
     // the misfetched block is delivered later, but the squash happens now
     squash_may_fill_ = squash_may_fill_ || may_reach_depth(latest_stack());

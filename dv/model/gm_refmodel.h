@@ -58,9 +58,12 @@ struct Expected {
 
 // line and size limit of a block that starts at the given address
 inline uint64_t block_limit(uint64_t start) {
-  uint64_t line_end = (start | 63) + 1;
-  return start + 32 < line_end ? start + 32 : line_end;
+  uint64_t to_line_end = 64 - (start & 63);
+  return start + (to_line_end < 32 ? to_line_end : 32);
 }
+
+// the limit of a block in the last line of the address space wraps to 0, so blocks are compared by their length
+inline uint64_t block_length(uint64_t start) { return block_limit(start) - start; }
 
 inline uint64_t block_start_of(const Lane &lane, unsigned length) { return lane.pc + length - 2 - 2 * lane.offset; }
 
@@ -221,6 +224,9 @@ class FetchModel {
   uint64_t count_ = 0;
   StackState stack_;
   uint64_t expected_pc_ = 0;
+  // the lane whose prediction gave expected_pc_, when no redirect came after it
+  bool expected_from_lane_ = false;
+  uint64_t expected_from_ = 0;
   bool chain_known_ = false;
   bool fault_pending_ = false;
   bool stack_repair_pending_ = false;

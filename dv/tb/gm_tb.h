@@ -14,6 +14,7 @@
 #include "gm_ifu_regs.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
+#include "gm_tb_fulladdr.h"
 #include "gm_tb_loop.h"
 #include "gm_tb_lp_rows.h"
 #include "gm_tb_memory.h"
@@ -164,6 +165,11 @@ struct Options {
   // cleared, a misfetch corrects only the block's hit slots, as before misfetch lookups were specified
   bool loop_misfetch_lookup = true;
   std::vector<std::string> lp_gain;
+  // addresses the block cannot fetch
+  bool refetch_traps = false;
+  bool chain_check = false;
+  unsigned younger_full = 0;
+  bool top_code = false;
 };
 
 struct Record {
@@ -409,6 +415,7 @@ class Testbench {
   friend class TpfCheck;
   friend class StatusCheck;
   friend class GainRun;
+  friend class FullAddressCheck;
 
  public:
   explicit Testbench(const Options &options);
@@ -823,6 +830,7 @@ class Testbench {
   std::unique_ptr<TpfCheck> tpf_;
   std::unique_ptr<StatusCheck> status_;
   std::unique_ptr<GainRun> gain_;
+  std::unique_ptr<FullAddressCheck> full_;
 };
 
 bool parse(int argc, char **argv, Options &options);

@@ -43,7 +43,9 @@ void Testbench::drive() {
     if (finding_rows()) finding_drive();
     drive_commit();
     drive_serialize();
+    if (full_) full_->drive_early();
     drive_resolve();
+    if (full_) full_->drive_late();
     directed_drive_late();
     schedule_changes();
   }
@@ -597,6 +599,7 @@ void Testbench::accept_lane(const Lane &lane) {
   if (!error.empty()) fail("reference model: " + error);
   check_memory(lane);
   if ((options_.owners || trap_owner_rows()) && !in_reset_) check_owner_prediction(lane);
+  if (full_) full_->lane(lane);
 
   if (discarding_ || trace_done_) {
     wrong_path_++;
@@ -636,6 +639,7 @@ void Testbench::on_path(const Lane &lane) {
                     (unsigned long long)step.tval);
       fail(text);
     }
+    if (full_ && full_->refetch_trap(lane)) return;
     new_record(record);
     if (arch_ + 1 >= steps_.size()) {
       fail("trace ends at a fault");
@@ -737,7 +741,7 @@ void Testbench::on_path(const Lane &lane) {
   if (insn.serializing || (want_synthetic_ser_ && !is_cti(insn.cti) && apb_queue_.empty() && !apb_busy_)) {
     Serialize ser;
     ser.restart = next.pc;
-    ser.mode = next.mode;
+    ser.mode = next.trap ? mode_after(step) : next.mode;
     ser.resume_step = arch_ + 1;
     if (insn.fence_i) ser.command = kCommandFenceI;
     if (insn.sfence_vma) {
@@ -769,6 +773,7 @@ void Testbench::on_path(const Lane &lane) {
     std::string label = std::string("mispredict-") + cti_name(insn.cti) + "-slot" + std::to_string(lane.slot) +
                         (taken ? "-taken" : "-nottaken");
     schedule_resolve(record, kMispredict, taken, taken ? actual : 0, label, lane.pred_taken);
+    if (full_) full_->mispredicted(lane, taken, actual);
     last_entry_ = record.ftq_idx;
     discarding_ = true;
     arch_++;

@@ -144,6 +144,7 @@ void Testbench::restart_program() {
   std::string error;
   image_ = Image();
   if (!image_.load_elf(options_.elf, error)) fail(error);
+  if (full_) full_->place(image_);
   arch_ = 0;
   mode_ = Mode();
   records_.clear();
@@ -177,6 +178,7 @@ void Testbench::restart_program() {
   history_sample_next_ = false;
   reconfigs_ = 0;
   if (loop_) loop_->reset();
+  if (full_) full_->reset();
   tpf_->reset();
 }
 
@@ -537,6 +539,14 @@ int Testbench::run() {
   walker_->latency_max = options_.walk_max;
   walker_->faults_to_inject = options_.walk_faults;
   if (directed()) directed_setup();
+  if (options_.refetch_traps || options_.chain_check || options_.younger_full || options_.top_code) {
+    full_.reset(new FullAddressCheck(*this));
+    error = full_->prepare();
+    if (!error.empty()) {
+      std::printf("FAIL %s: %s\n", options_.name.c_str(), error.c_str());
+      return 1;
+    }
+  }
   for (unsigned i = 0; options_.refetch_fault; i++) {
     uint64_t address = image_.symbol("refetch_fault_" + std::to_string(i));
     if (!address) break;
@@ -745,6 +755,11 @@ void Testbench::report() {
   {
     std::string text = figure;
     tpf_->report(text, target_met);
+    std::snprintf(figure, sizeof figure, "%s", text.c_str());
+  }
+  if (full_) {
+    std::string text = figure;
+    full_->report(text, target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
 
@@ -974,6 +989,18 @@ bool parse(int argc, char **argv, Options &options) {
       options.tpf_drop_count = true;
       continue;
     }
+    if (key == "--refetch-traps") {
+      options.refetch_traps = true;
+      continue;
+    }
+    if (key == "--chain-check") {
+      options.chain_check = true;
+      continue;
+    }
+    if (key == "--top-code") {
+      options.top_code = true;
+      continue;
+    }
     if (i + 1 >= argc) return false;
     std::string value = argv[++i];
     if (key == "--name") options.name = value;
@@ -1062,6 +1089,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--loop-train-delay") options.loop_train_delay = std::stoul(value);
     else if (key == "--lp-status") options.lp_status = std::stoul(value);
     else if (key == "--lp-status-timed") options.lp_status_timed = std::stoul(value);
+    else if (key == "--younger-full") options.younger_full = std::stoul(value);
     else if (key == "--loop-dump") options.loop_dump = value;
     else if (key == "--loop-misfetch-lookup") options.loop_misfetch_lookup = std::stoul(value) != 0;
     else if (key == "--lp-gain") {
@@ -1079,6 +1107,8 @@ bool parse(int argc, char **argv, Options &options) {
     }
     else return false;
   }
+  // both hold the block of the instruction they refetch
+  if (options.refetch_traps && options.younger_full) return false;
   return !options.elf.empty() && !options.trace.empty();
 }
 

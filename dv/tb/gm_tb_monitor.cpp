@@ -263,6 +263,7 @@ void Testbench::observe_redirect(const Observation &seen) {
   }
   history_dropped_ += history_checks_.size();
   history_checks_.clear();
+  Request applied = request_;
   request_ = Request();
   discarding_ = false;
   if (queued_.active) {
@@ -270,6 +271,7 @@ void Testbench::observe_redirect(const Observation &seen) {
     queued_ = Request();
     discarding_ = true;
   }
+  if (full_) full_->redirected(applied);
 }
 
 std::string Testbench::compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected) {

@@ -1,0 +1,2 @@
+#define FULL_TRANSLATED_ONLY
+#include "full_restart.S"
