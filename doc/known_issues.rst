@@ -32,6 +32,8 @@ Failing tests
      - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row, including ``tpf_trigger_queue_count`` and its small twin, which run the densest triggers and recorded fills found (see ``gm_tpf_sva.c_trigger_dropped`` at the top level). The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
    * - ``top_sv39_last32``, ``top_sv39_last16``, ``top_sv39_straddle``, ``top_sv48_last32``, ``top_sv48_last16``, ``top_sv48_straddle``, ``top_m_last32``, ``top_m_reset_straddle`` and their FTQ twins
      - The address after the end of the translated range, or of the 56-bit space in machine mode, wraps instead of faulting. Under Sv39 the lane at 0x3f_ffff_fffc predicts 0xffff_ffc0_0000_0000 where 0x40_0000_0000 and a page fault there are expected, and the 32-bit instruction at 0x3f_ffff_fffe faults with tval 0xffff_ffc0_0000_0000 (Sv48 the same at 0x8000_0000_0000). In machine mode the lane at 0xff_ffff_ffff_fffc predicts 0, and a reset at 0xff_ffff_ffff_fffe delivers an instruction whose upper half comes from physical address 0 with a predicted target of 2.
+   * - ``refetch_fault_lane_full`` and its FTQ twins
+     - A refetch that names a fault lane of an address above the 56-bit space loses the high address bits. After the mispredict to 0xc000_0000_8000_0100 the fault lane is correct, but the epoch of its refetch delivers an instruction with that PC, read from physical address 0x8000_0100, and predicts 0x8000_0102. The Sv39 and Sv48 cases of ``refetch_fault_lane_full_vm`` pass.
 
 Weaknesses found outside the suite
 ----------------------------------

@@ -94,6 +94,7 @@ void FullAddressCheck::place(Image &image) const {
 
 void FullAddressCheck::reset() {
   holds_.clear();
+  exit_pending_ = false;
   if (phase_ != idle) younger_aborted_++;
   phase_ = idle;
 }
@@ -190,8 +191,11 @@ void FullAddressCheck::mispredicted(const Lane &lane, bool taken, uint64_t targe
 
 void FullAddressCheck::lane(const Lane &lane) {
   Testbench &bench = bench_;
+  // the model has compared this lane with the prediction of the lane before
+  chain_exits_ += exit_pending_;
+  exit_pending_ = lane.pred_taken && !lane.exc;
   for (const Hold &held : holds_) release(held.step, held.delay);
-  chain_checked_ += holds_.size();
+  chain_held_ += holds_.size();
   holds_.clear();
 
   if (phase_ == wait_younger && bench.discarding_ && !lane.exc && indirect(decode(lane.bits).cti)) {
@@ -221,6 +225,7 @@ void FullAddressCheck::lane(const Lane &lane) {
 
 void FullAddressCheck::redirected(const Request &applied) {
   Testbench &bench = bench_;
+  exit_pending_ = false;
   switch (phase_) {
     case younger_applied:
       if (applied.label != kYoungerLabel) break;
@@ -342,11 +347,12 @@ void FullAddressCheck::report(std::string &text, bool &met) {
   }
   if (options.chain_check) {
     std::snprintf(line, sizeof line,
-                  "%s%llu mispredicted taken exits held until the next lane (%llu released after %llu cycles)",
-                  added.empty() ? "" : ", ", (unsigned long long)chain_checked_, (unsigned long long)chain_timeouts_,
-                  (unsigned long long)kHoldLimit);
+                  "%s%llu taken exits compared with the next lane of their epoch, %llu mispredicts of taken exits held "
+                  "until it (%llu released after %llu cycles)",
+                  added.empty() ? "" : ", ", (unsigned long long)chain_exits_, (unsigned long long)chain_held_,
+                  (unsigned long long)chain_timeouts_, (unsigned long long)kHoldLimit);
     added += line;
-    if (!chain_checked_) met = false;
+    if (!chain_exits_) met = false;
   }
   if (options.younger_full) {
     std::snprintf(line, sizeof line,

@@ -57,7 +57,9 @@ class FullAddressCheck {
   uint64_t faults_again_ = 0;
 
   std::vector<Hold> holds_;
-  uint64_t chain_checked_ = 0;
+  bool exit_pending_ = false;
+  uint64_t chain_exits_ = 0;
+  uint64_t chain_held_ = 0;
   uint64_t chain_timeouts_ = 0;
 
   Phase phase_ = idle;
