@@ -34,6 +34,8 @@ Failing tests
      - The address after the end of the translated range, or of the 56-bit space in machine mode, wraps instead of faulting. Under Sv39 the lane at 0x3f_ffff_fffc predicts 0xffff_ffc0_0000_0000 where 0x40_0000_0000 and a page fault there are expected, and the 32-bit instruction at 0x3f_ffff_fffe faults with tval 0xffff_ffc0_0000_0000 (Sv48 the same at 0x8000_0000_0000). In machine mode the lane at 0xff_ffff_ffff_fffc predicts 0, and a reset at 0xff_ffff_ffff_fffe delivers an instruction whose upper half comes from physical address 0 with a predicted target of 2.
    * - ``refetch_fault_lane_full`` and its FTQ twins
      - A refetch that names a fault lane of an address above the 56-bit space loses the high address bits. After the mispredict to 0xc000_0000_8000_0100 the fault lane is correct, but the epoch of its refetch delivers an instruction with that PC, read from physical address 0x8000_0100, and predicts 0x8000_0102. The Sv39 and Sv48 cases of ``refetch_fault_lane_full_vm`` pass.
+   * - ``younger_full_refetch_ftq8``, ``younger_full_refetch``, ``restart_full_chain``, ``restart_full_chain_vm`` and their FTQ twins
+     - A target that the block could not fetch reappears as the predicted target of a later exit. At 8 FTQ entries, after a younger mispredict of the return at 0x8000_0084 to 0x0100_0000_8000_00c4, the older mispredict of the branch at 0x8000_0080 (taken to 0x8000_0086) and a refetch of that branch, the branch is delivered with that full target. After a restart at 0x0100_0000_8000_0060 and the early restart of its trap's return, the loop branch at 0x8000_00d6 predicts 0x0100_0000_8000_0060 while the next lane is at 0x8000_00d2, and after a switch to Sv39 whose restart address 0x410_0010_0054 faults, the loop branch at 0x8000_0088 predicts that address.
 
 Weaknesses found outside the suite
 ----------------------------------
