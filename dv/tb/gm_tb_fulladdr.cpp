@@ -27,11 +27,11 @@ bool indirect(Cti kind) { return kind == Cti::ijmp || kind == Cti::icall || kind
 
 }  // namespace
 
+// csrrw, csrrs and csrrc of satp
 Mode mode_after(const Step &step) {
   Mode mode = step.mode;
-  Insn insn = decode(step.bits);
   unsigned funct3 = (step.bits >> 12) & 7;
-  if ((step.bits & 0x7f) != 0x73 || (step.bits >> 20) != 0x180 || insn.length != 4) return mode;
+  if ((step.bits & 0x7f) != 0x73 || (step.bits >> 20) != 0x180) return mode;
   if (funct3 == 1) mode.satp = step.rs1_value;
   if (funct3 == 2) mode.satp |= step.rs1_value;
   if (funct3 == 3) mode.satp &= ~step.rs1_value;
