@@ -18,7 +18,6 @@ DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolle
   restart_misfetch_dense order_misfetch rest_misfetch return_chain lp_flush \
   tpf_kernel tpf_kernel_long tpf_sequences tpf_shared tpf_long lp_smc_moved \
   restart_return misfetch_older btb_two_ways lp_status loop_counts misfetch_older_loop axi_straddle
-  restart_return misfetch_older btb_two_ways lp_status loop_counts misfetch_older_loop
 DV_TOP_PROGRAMS := top_sv39_32 top_sv39_16 top_sv39_straddle top_sv48_32 top_sv48_16 top_sv48_straddle \
   top_sv39_upper top_sv48_upper
 DV_ASM_PROGRAMS += full_refetch full_refetch_vm full_younger full_restart full_restart_vm top_m_32 top_m_straddle $(DV_TOP_PROGRAMS)
