@@ -20,7 +20,7 @@ DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolle
   restart_return misfetch_older btb_two_ways lp_status loop_counts misfetch_older_loop axi_straddle
 DV_TOP_PROGRAMS := top_sv39_32 top_sv39_16 top_sv39_straddle top_sv48_32 top_sv48_16 top_sv48_straddle \
   top_sv39_upper top_sv48_upper
-DV_ASM_PROGRAMS += full_refetch full_refetch_vm full_younger full_restart full_restart_vm top_m_32 top_m_straddle $(DV_TOP_PROGRAMS)
+DV_ASM_PROGRAMS += full_refetch full_refetch_vm full_return_far full_younger full_restart full_restart_vm top_m_32 top_m_straddle $(DV_TOP_PROGRAMS)
 DV_C_PROGRAMS := calls rvc_dense quicksort hash_table bytecode huffman graph_search tokenizer long_history \
   deep_recursion
 DV_PROGRAMS := $(DV_ASM_PROGRAMS) $(DV_C_PROGRAMS)

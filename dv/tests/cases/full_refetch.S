@@ -14,22 +14,25 @@
 #define SATP_SV39 ((8 << 60) | (3 << 44) | (ROOT_SV39 >> 12))
 #define SATP_SV48 ((9 << 60) | (4 << 44) | (ROOT_SV48 >> 12))
 #define ROUNDS 6
+#ifndef FAR_REG
+#define FAR_REG t1
+#endif
 
 # an indirect jump (not a return) to an address that the block cannot fetch, whose trap returns to s11
 .macro far_jump target
   la s11, .Lback\@
-  li t1, \target
-  jr t1
+  li FAR_REG, \target
+  jr FAR_REG
 .Lback\@:
 .endm
 
 # the same to a block of the loop, with bits set above the range that the mode fetches
 .macro far_jump_alias label, high
   la s11, .Lback\@
-  la t1, \label
+  la FAR_REG, \label
   li t2, \high
-  or t1, t1, t2
-  jr t1
+  or FAR_REG, FAR_REG, t2
+  jr FAR_REG
 .Lback\@:
 .endm
 
