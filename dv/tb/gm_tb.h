@@ -14,6 +14,7 @@
 #include "gm_ifu_regs.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
+#include "gm_tb_fulladdr.h"
 #include "gm_tb_holds.h"
 #include "gm_tb_loop.h"
 #include "gm_tb_lp_rows.h"
@@ -178,6 +179,11 @@ struct Options {
   unsigned ser_context = 0;
   // LOOP_OVERRIDES and LOOP_WRONG against the model's overrides and the program's directions
   bool loop_wrong_check = false;
+  // addresses the block cannot fetch
+  bool refetch_traps = false;
+  bool chain_check = false;
+  unsigned younger_full = 0;
+  bool top_code = false;
 };
 
 struct Record {
@@ -424,6 +430,7 @@ class Testbench {
   friend class StatusCheck;
   friend class GainRun;
   friend class HoldRows;
+  friend class FullAddressCheck;
 
  public:
   explicit Testbench(const Options &options);
@@ -839,6 +846,7 @@ class Testbench {
   std::unique_ptr<StatusCheck> status_;
   std::unique_ptr<GainRun> gain_;
   std::unique_ptr<HoldRows> holds_;
+  std::unique_ptr<FullAddressCheck> full_;
 };
 
 bool parse(int argc, char **argv, Options &options);
