@@ -309,12 +309,14 @@ module gm_ftq (
       && gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_ftq_fptr_q);
 
   // In a redirect cycle only the restart block of the redirect is fetched, at the restart point
-  // the redirect names, and the fetch pointer then steps past it.
+  // the redirect names, and the fetch pointer then steps past it. A refetch fetches it from the
+  // entry's own record, so a fault record stays a fault.
   assign gm_ftq_fetch_valid_f0 = gm_iag_rdr_valid ? gm_iag_fast_valid :
       gm_ftq_src_entry_f0 || gm_ftq_src_iag_f0;
   assign gm_ftq_fetch_pc_f0 = gm_iag_rdr_valid ? gm_iag_fast_pc :
       gm_ftq_src_entry_f0 ? gm_ftq_f_rec[GM_FR_PC_LSB+:GM_VA_W] : gm_iag_pc_p0;
-  assign gm_ftq_fetch_fault_f0 = gm_iag_rdr_valid ? 1'b0 :
+  assign gm_ftq_fetch_fault_f0 = gm_iag_rdr_valid ?
+      ((gm_iag_rdr_kind == GM_RDR_REFETCH) && gm_ftq_rd_rec[GM_FR_FAULT_BIT]) :
       gm_ftq_src_entry_f0 ? gm_ftq_f_rec[GM_FR_FAULT_BIT] : gm_iag_ftq_rec_p0[GM_FR_FAULT_BIT];
   assign gm_ftq_fetch_idx_f0 = gm_iag_rdr_valid ? gm_iag_rdr_fetch_idx : gm_ftq_fptr_q;
   assign gm_ftq_fetch_offset_f0 = gm_iag_rdr_valid ? gm_iag_rdr_fetch_offset : gm_ftq_foff_q;
