@@ -1187,6 +1187,17 @@ module gm_iag (
     end
   end
 
+  // address of a block that cannot be fetched
+  // Every restart with a checked target records it, an early one too, because the aligner reads
+  // the mark of the corrected exit from here.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gm_iag_bad_pc_q <= {GM_XLEN{1'b0}};
+    end else if (gm_iag_rdr_restart && gm_iag_x_check) begin
+      gm_iag_bad_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc : gm_iag_req_target_q;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_boot_q <= 1'b1;
@@ -1205,7 +1216,6 @@ module gm_iag (
       gm_iag_dsrc_q <= GM_DSRC_NONE;
       gm_iag_ftdi_q <= {GM_DINFO_W{1'b0}};
       gm_iag_epoch_q <= {GM_EPOCH_W{1'b0}};
-      gm_iag_bad_pc_q <= {GM_XLEN{1'b0}};
     end else begin
       if (gm_iag_sq_valid) begin
         gm_iag_epoch_q <= gm_iag_epoch_q + 1'b1;
@@ -1251,9 +1261,6 @@ module gm_iag (
         gm_iag_reach_q <= gm_iag_x_reach;
         gm_iag_dsrc_q <= gm_iag_x_dsrc;
         gm_iag_ftdi_q <= gm_iag_x_ftdi;
-        if (gm_iag_x_check) begin
-          gm_iag_bad_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc : gm_iag_req_target_q;
-        end
       end else if (gm_iag_adv_p0) begin
         gm_iag_check_q <= 1'b0;
         gm_iag_row_pend_q <= 1'b1;
