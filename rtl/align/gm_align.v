@@ -345,6 +345,8 @@ module gm_align (
   wire [GM_XLEN-1:0] gm_align_tval = (gm_align_p_fault | gm_align_next_raw) ? gm_iag_bad_pc :
       {{(GM_XLEN - GM_VA_W) {1'b0}}, gm_align_fault_at};
   wire [3:0] gm_align_cause = (gm_align_h_exc == GM_EXC_PAGE) ? GM_CAUSE_PAGE : GM_CAUSE_ACCESS;
+  // a joined first half keeps the address it was fetched at, and only tval is the full address
+  wire gm_align_pc_raw = gm_align_p_fault && !gm_align_fault_join;
 
   // head actions
   wire gm_align_s3_ready;
@@ -564,7 +566,8 @@ module gm_align (
       .gm_align_exc(gm_align_h_fault),
       .gm_align_cause(gm_align_cause),
       .gm_align_tval(gm_align_tval),
-      .gm_align_pc_raw(gm_align_p_fault),
+      .gm_align_pc_raw(gm_align_pc_raw),
+      .gm_align_tval_raw(gm_align_p_fault),
       .gm_align_next_raw(gm_align_next_raw),
       .gm_cfg_mode(gm_cfg_mode),
       .gm_ifu_dec_valid(gm_ifu_dec_valid),

@@ -22,6 +22,7 @@ module gm_align_ibuf (
     gm_align_cause,
     gm_align_tval,
     gm_align_pc_raw,
+    gm_align_tval_raw,
     gm_align_next_raw,
     gm_cfg_mode,
     gm_ifu_dec_valid,
@@ -67,6 +68,7 @@ module gm_align_ibuf (
   input [3:0] gm_align_cause;
   input [GM_XLEN-1:0] gm_align_tval;
   input gm_align_pc_raw;
+  input gm_align_tval_raw;
   input gm_align_next_raw;
   input [GM_MODE_W-1:0] gm_cfg_mode;
   output [7:0] gm_ifu_dec_valid;
@@ -109,7 +111,8 @@ module gm_align_ibuf (
   localparam integer B_CAUSE = B_IDX + FTQ_IDX_W;
   localparam integer B_TVAL = B_CAUSE + 4;
   localparam integer B_RAW = B_TVAL + GM_XLEN;
-  localparam integer B_NEXT_RAW = B_RAW + 1;
+  localparam integer B_TVAL_RAW = B_RAW + 1;
+  localparam integer B_NEXT_RAW = B_TVAL_RAW + 1;
   localparam integer B_W = B_NEXT_RAW + 1;
 
   // staged block
@@ -172,6 +175,7 @@ module gm_align_ibuf (
       gm_align_s3_exc_q <= gm_align_exc;
       gm_align_s3_block_q <= {
         gm_align_next_raw,
+        gm_align_tval_raw,
         gm_align_pc_raw,
         gm_align_tval,
         gm_align_cause,
@@ -337,6 +341,7 @@ module gm_align_ibuf (
   reg [GM_VA_W-1:0] gm_align_seq56;
   reg [GM_VA_W-7:0] gm_align_line;
   reg [6:0] gm_align_seq_low;
+  reg gm_align_seq_end;
   integer out_lane;
   always @(*) begin
     gm_align_out_cause = 4'd0;
@@ -355,10 +360,13 @@ module gm_align_ibuf (
       gm_align_seq56 = {
         gm_align_seq_low[6] ? gm_align_line + 1'b1 : gm_align_line, gm_align_seq_low[5:0]
       };
+      // the carry out of the last line of Bare or machine mode goes to bit 56
+      gm_align_seq_end = gm_align_seq_low[6] && (&gm_align_line) && (gm_cfg_mode == GM_MODE_BARE);
       gm_align_out_pc[GM_XLEN*out_lane+:GM_XLEN] = gm_align_blk[B_RAW] ?
           gm_align_blk[B_TVAL+:GM_XLEN] : extend(gm_align_pc56, gm_cfg_mode);
       gm_align_out_target[GM_XLEN*out_lane+:GM_XLEN] = !gm_align_ent[E_TAKEN] ?
-          extend(gm_align_seq56, gm_cfg_mode) : gm_align_blk[B_NEXT_RAW] ?
+          (gm_align_seq_end ? {{(GM_XLEN - GM_VA_W - 1) {1'b0}}, 1'b1, gm_align_seq56} :
+          extend(gm_align_seq56, gm_cfg_mode)) : gm_align_blk[B_NEXT_RAW] ?
           gm_align_blk[B_TVAL+:GM_XLEN] : extend(gm_align_blk[B_NEXT+:GM_VA_W], gm_cfg_mode);
       gm_align_out_instr[32*out_lane+:32] = gm_align_ent[E_WORD+:32];
       gm_align_out_rvc[out_lane] = gm_align_ent[E_RVC];
@@ -370,7 +378,7 @@ module gm_align_ibuf (
       gm_align_out_exc[out_lane] = gm_align_lane_valid[out_lane] & gm_align_ent[E_EXC];
       if (gm_align_out_exc[out_lane]) begin
         gm_align_out_cause = gm_align_blk[B_CAUSE+:4];
-        gm_align_out_tval = gm_align_blk[B_RAW] ? gm_align_blk[B_TVAL+:GM_XLEN] :
+        gm_align_out_tval = gm_align_blk[B_TVAL_RAW] ? gm_align_blk[B_TVAL+:GM_XLEN] :
             extend(gm_align_blk[B_TVAL+:GM_VA_W], gm_cfg_mode);
       end
     end

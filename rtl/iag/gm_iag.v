@@ -344,6 +344,7 @@ module gm_iag (
   reg gm_iag_stop_q;
   reg gm_iag_live_q;
   reg gm_iag_check_q;
+  reg gm_iag_end_q;
   reg gm_iag_row_pend_q;
   reg gm_iag_way_q;
   reg gm_iag_ftdi_valid_q;
@@ -387,9 +388,9 @@ module gm_iag (
   wire gm_iag_has_entry;
   wire gm_iag_stall;
 
-  assign gm_iag_bad_now = gm_iag_check_q && !canonical(
+  assign gm_iag_bad_now = gm_iag_check_q && (gm_iag_end_q || !canonical(
       gm_iag_bad_pc_q[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W]
-  );
+  ));
   assign gm_iag_has_entry = gm_iag_valid_q && !gm_iag_wait_q;
   assign gm_iag_valid_p0 = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_bad_now;
   assign gm_iag_pc_p0 = gm_iag_pc_q;
@@ -441,6 +442,7 @@ module gm_iag (
   wire [2:0] gm_iag_pick;
   wire [GM_EXIT_W-1:0] gm_iag_sel_exit;
   wire [GM_VA_W-1:0] gm_iag_sel_next;
+  wire gm_iag_sel_fall_line;
   wire [GM_RAS_OP_W-1:0] gm_iag_sel_ras_op;
   wire [GM_VA_W-1:0] gm_iag_sel_push;
   wire [1:0] gm_iag_sel_hist_valid;
@@ -515,6 +517,7 @@ module gm_iag (
       .gm_iag_lp_sel(gm_iag_lp_sel),
       .gm_iag_sel_exit(gm_iag_sel_exit),
       .gm_iag_sel_next(gm_iag_sel_next),
+      .gm_iag_sel_fall_line(gm_iag_sel_fall_line),
       .gm_iag_sel_ras_op(gm_iag_sel_ras_op),
       .gm_iag_sel_push(gm_iag_sel_push),
       .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid),
@@ -538,6 +541,16 @@ module gm_iag (
   );
 
   assign gm_iag_noent = gm_iag_pick[2] && gm_iag_en_btb;
+
+  // end of the address space
+  // Bare and machine mode addresses have no bits above the 56 kept here, so the carry out of the
+  // last line is detected beside the incrementer, and the block after it is checked and faulted.
+  // Translated addresses keep the carry out of bit 38 or 47 in the 56 bits.
+  wire gm_iag_bare;
+  wire gm_iag_next_end;
+
+  assign gm_iag_bare = gm_cfg_mode == GM_MODE_BARE;
+  assign gm_iag_next_end = gm_iag_bare && (&gm_iag_pc_q[GM_VA_W-1:6]) && gm_iag_sel_fall_line;
 
   // selection results read by the testbench only
   wire gm_iag_unused;
@@ -862,6 +875,7 @@ module gm_iag (
   wire [GM_FR_W-1:0] gm_iag_fix_rec;
   wire gm_iag_x_free;
   wire gm_iag_x_check;
+  wire gm_iag_x_end;
   wire [GM_VA_W-1:0] gm_iag_x_pc;
   wire [GM_VA_W-1:0] gm_iag_x_ret_pc;
   wire gm_iag_x_way;
@@ -882,6 +896,7 @@ module gm_iag (
       .FTQ_IDX_W  (FTQ_IDX_W)
   ) u_repair (
       .gm_iag_en_ras(gm_iag_en_ras),
+      .gm_iag_bare(gm_iag_bare),
       .gm_ras_rdr_valid(gm_ras_rdr_valid),
       .gm_iag_ser_wins(gm_iag_ser_wins),
       .gm_iag_is_mispred(gm_iag_is_mispred),
@@ -920,6 +935,7 @@ module gm_iag (
       .gm_iag_rdr_fetch_offset(gm_iag_rdr_fetch_offset),
       .gm_iag_x_free(gm_iag_x_free),
       .gm_iag_x_check(gm_iag_x_check),
+      .gm_iag_x_end(gm_iag_x_end),
       .gm_iag_x_pc(gm_iag_x_pc),
       .gm_iag_x_ret_pc(gm_iag_x_ret_pc),
       .gm_iag_x_way(gm_iag_x_way),
@@ -1189,12 +1205,15 @@ module gm_iag (
 
   // address of a block that cannot be fetched
   // Every restart with a checked target records it, an early one too, because the aligner reads
-  // the mark of the corrected exit from here.
+  // the mark of the corrected exit from here. A block past the end of the space records its own
+  // address with the carry in bit 56 in its check cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_bad_pc_q <= {GM_XLEN{1'b0}};
     end else if (gm_iag_rdr_restart && gm_iag_x_check) begin
       gm_iag_bad_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc : gm_iag_req_target_q;
+    end else if (gm_iag_check_q && gm_iag_end_q) begin
+      gm_iag_bad_pc_q <= {{(GM_XLEN - GM_VA_W - 1) {1'b0}}, 1'b1, gm_iag_pc_q};
     end
   end
 
@@ -1206,6 +1225,7 @@ module gm_iag (
       gm_iag_fault_q <= 1'b0;
       gm_iag_stop_q <= 1'b0;
       gm_iag_check_q <= 1'b0;
+      gm_iag_end_q <= 1'b0;
       gm_iag_row_pend_q <= 1'b0;
       gm_iag_way_q <= 1'b0;
       gm_iag_ftdi_valid_q <= 1'b0;
@@ -1234,6 +1254,7 @@ module gm_iag (
         gm_iag_fault_q <= 1'b0;
         gm_iag_stop_q <= 1'b0;
         gm_iag_check_q <= 1'b0;
+        gm_iag_end_q <= 1'b0;
         gm_iag_row_pend_q <= gm_iag_row_pend_q && (gm_iag_prev_idx_q == gm_iag_win_idx);
         gm_iag_way_q <= way_bit(gm_ftq_pre_ways, gm_iag_early_exit);
         gm_iag_ftdi_valid_q <= gm_ftq_pre_ftdi_valid;
@@ -1250,7 +1271,8 @@ module gm_iag (
         gm_iag_wait_q <= !gm_iag_x_free;
         gm_iag_fault_q <= 1'b0;
         gm_iag_stop_q <= 1'b0;
-        gm_iag_check_q <= gm_iag_x_check && !gm_iag_fast_q;
+        gm_iag_check_q <= (gm_iag_x_check && !gm_iag_fast_q) || gm_iag_x_end;
+        gm_iag_end_q <= gm_iag_x_end;
         gm_iag_row_pend_q <= gm_iag_catch_up ||
             (gm_iag_row_pend_q && !gm_iag_ckpt_done && (gm_iag_prev_idx_q == gm_iag_m));
         gm_iag_way_q <= gm_iag_x_way;
@@ -1262,7 +1284,8 @@ module gm_iag (
         gm_iag_dsrc_q <= gm_iag_x_dsrc;
         gm_iag_ftdi_q <= gm_iag_x_ftdi;
       end else if (gm_iag_adv_p0) begin
-        gm_iag_check_q <= 1'b0;
+        gm_iag_check_q <= gm_iag_next_end;
+        gm_iag_end_q <= gm_iag_next_end;
         gm_iag_row_pend_q <= 1'b1;
         gm_iag_way_q <= gm_iag_next_way;
         gm_iag_ftdi_valid_q <= gm_iag_next_ftdi_valid;

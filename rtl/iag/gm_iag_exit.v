@@ -18,6 +18,7 @@ module gm_iag_exit (
     gm_iag_next_slot0,
     gm_iag_next_slot1,
     gm_iag_next_fall,
+    gm_iag_next_fall_line,
     gm_iag_exit_type,
     gm_iag_ras_op,
     gm_iag_push_pc,
@@ -47,6 +48,7 @@ module gm_iag_exit (
   output [GM_VA_W-1:0] gm_iag_next_slot0;
   output [GM_VA_W-1:0] gm_iag_next_slot1;
   output [GM_VA_W-1:0] gm_iag_next_fall;
+  output gm_iag_next_fall_line;
   output [GM_TYPE_W-1:0] gm_iag_exit_type;
   output [GM_RAS_OP_W-1:0] gm_iag_ras_op;
   output [GM_VA_W-1:0] gm_iag_push_pc;
@@ -150,6 +152,7 @@ module gm_iag_exit (
   assign gm_iag_next_slot0 = gm_iag_slot_target[0];
   assign gm_iag_next_slot1 = gm_iag_slot_target[1];
   assign gm_iag_next_fall = gm_iag_fall_pc;
+  assign gm_iag_next_fall_line = gm_iag_fall_carry;
   assign gm_iag_exit_type = gm_iag_exit0 ? gm_iag_slot_type[0] : gm_iag_slot_type[1];
 
   // return stack operation of the exit

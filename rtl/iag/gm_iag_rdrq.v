@@ -241,6 +241,7 @@ module gm_iag_rdrq (
   wire [5:0] gm_iag_lane_sum[0:1];
   wire [GM_VA_W-1:0] gm_iag_lane_after[0:1];
   wire [1:0] gm_iag_lane_rest;
+  wire [1:0] gm_iag_lane_end;
   wire [1:0] gm_iag_lane_raw;
   wire [1:0] gm_iag_lane_req;
 
@@ -278,6 +279,9 @@ module gm_iag_rdrq (
       };
       assign gm_iag_lane_rest[l] = !gm_ifu_res_slot[l] && !gm_iag_lane_sum[l][5] &&
           (gm_iag_lane_off[l] != {GM_HW_OFF_W{1'b1}});
+      // the carry of the line number leaves Bare or machine mode's 56 bits
+      assign gm_iag_lane_end[l] = gm_iag_lane_sum[l][5] && (&gm_iag_lane_start[l][GM_VA_W-1:6]) &&
+          ((gm_cfg_priv == GM_PRIV_M) || (gm_cfg_mode == GM_MODE_BARE));
     end
   endgenerate
 
@@ -394,11 +398,13 @@ module gm_iag_rdrq (
 
   assign gm_iag_fast_entry = (gm_iag_any_kind == GM_RDR_REFETCH) ||
       ((gm_iag_any_kind == GM_RDR_MISPRED) && gm_iag_lane_rest_win);
+  // an instruction after a not-taken resolve that lies past the end of the space is checked
+  // like a target
   assign gm_iag_fast = gm_iag_fast_entry ||
-      ((gm_iag_any_kind == GM_RDR_MISPRED) && (!gm_iag_lane_taken ||
-      canonical(
+      ((gm_iag_any_kind == GM_RDR_MISPRED) && (gm_iag_lane_taken ? canonical(
       gm_iag_lane_target[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv
-  ))) || ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm && canonical(
+  ) : !gm_iag_lane_end[gm_iag_lane])) ||
+      ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm && canonical(
       gm_ifu_ser_pc[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv
   ));
   // each lane's address is ready before the winner is known

@@ -1,5 +1,6 @@
 module gm_iag_repair (
     gm_iag_en_ras,
+    gm_iag_bare,
     gm_ras_rdr_valid,
     gm_iag_ser_wins,
     gm_iag_is_mispred,
@@ -38,6 +39,7 @@ module gm_iag_repair (
     gm_iag_rdr_fetch_offset,
     gm_iag_x_free,
     gm_iag_x_check,
+    gm_iag_x_end,
     gm_iag_x_pc,
     gm_iag_x_ret_pc,
     gm_iag_x_way,
@@ -62,6 +64,7 @@ module gm_iag_repair (
   parameter integer FTQ_IDX_W = 5;
 
   input gm_iag_en_ras;
+  input gm_iag_bare;
   input gm_ras_rdr_valid;
   input gm_iag_ser_wins;
   input gm_iag_is_mispred;
@@ -100,6 +103,7 @@ module gm_iag_repair (
   output [GM_HW_OFF_W-1:0] gm_iag_rdr_fetch_offset;
   output gm_iag_x_free;
   output gm_iag_x_check;
+  output gm_iag_x_end;
   output [GM_VA_W-1:0] gm_iag_x_pc;
   output [GM_VA_W-1:0] gm_iag_x_ret_pc;
   output gm_iag_x_way;
@@ -189,6 +193,7 @@ module gm_iag_repair (
   wire [GM_VA_W-1:0] gm_iag_rep_next_slot0;
   wire [GM_VA_W-1:0] gm_iag_rep_next_slot1;
   wire [GM_VA_W-1:0] gm_iag_rep_next_fall;
+  wire gm_iag_rep_fall_line;
   wire [GM_TYPE_W-1:0] gm_iag_rep_type;
   wire [GM_RAS_OP_W-1:0] gm_iag_rep_ras_op;
   wire [GM_VA_W-1:0] gm_iag_rep_push;
@@ -216,6 +221,7 @@ module gm_iag_repair (
       .gm_iag_next_slot0(gm_iag_rep_next_slot0),
       .gm_iag_next_slot1(gm_iag_rep_next_slot1),
       .gm_iag_next_fall(gm_iag_rep_next_fall),
+      .gm_iag_next_fall_line(gm_iag_rep_fall_line),
       .gm_iag_exit_type(gm_iag_rep_type),
       .gm_iag_ras_op(gm_iag_rep_ras_op),
       .gm_iag_push_pc(gm_iag_rep_push),
@@ -305,6 +311,9 @@ module gm_iag_repair (
   assign gm_iag_x_free = gm_iag_m_next != gm_ftq_head_idx;
   assign gm_iag_x_check = gm_iag_ser_wins || (gm_iag_is_mispred && gm_iag_req_taken_q);
   assign gm_iag_x_pc = gm_iag_fix_next;
+  // a fall-through from the last line of Bare or machine mode lands past the end of the space
+  assign gm_iag_x_end = gm_iag_bare && !gm_iag_ser_wins && (gm_iag_fix_exit == GM_EXIT_FALL) &&
+      gm_iag_rep_fall_line && (&gm_iag_m_pc[GM_VA_W-1:6]);
   // a taken resolve forces its own target, any other return exit takes the recorded stack top
   assign gm_iag_x_ret_pc = (gm_iag_is_mispred && gm_iag_req_taken_q) ? gm_iag_req_target_q :
       gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W];

@@ -30,6 +30,7 @@ module gm_iag_sel (
     gm_iag_lp_sel,
     gm_iag_sel_exit,
     gm_iag_sel_next,
+    gm_iag_sel_fall_line,
     gm_iag_sel_ras_op,
     gm_iag_sel_push,
     gm_iag_sel_hist_valid,
@@ -90,6 +91,7 @@ module gm_iag_sel (
   output [1:0] gm_iag_lp_sel;
   output [GM_EXIT_W-1:0] gm_iag_sel_exit;
   output [GM_VA_W-1:0] gm_iag_sel_next;
+  output gm_iag_sel_fall_line;
   output [GM_RAS_OP_W-1:0] gm_iag_sel_ras_op;
   output [GM_VA_W-1:0] gm_iag_sel_push;
   output [1:0] gm_iag_sel_hist_valid;
@@ -193,6 +195,7 @@ module gm_iag_sel (
   wire [GM_VA_W-1:0] gm_iag_c_next_slot0[0:CANDS-1];
   wire [GM_VA_W-1:0] gm_iag_c_next_slot1[0:CANDS-1];
   wire [GM_VA_W-1:0] gm_iag_c_next_fall[0:CANDS-1];
+  wire gm_iag_c_fall_line[0:CANDS-1];
   wire [GM_VA_W-1:0] gm_iag_c_next[0:CANDS-1];
   wire [GM_TYPE_W-1:0] gm_iag_c_type[0:CANDS-1];
   wire [GM_RAS_OP_W-1:0] gm_iag_c_ras_op[0:CANDS-1];
@@ -270,6 +273,7 @@ module gm_iag_sel (
           .gm_iag_next_slot0(gm_iag_c_next_slot0[c]),
           .gm_iag_next_slot1(gm_iag_c_next_slot1[c]),
           .gm_iag_next_fall(gm_iag_c_next_fall[c]),
+          .gm_iag_next_fall_line(gm_iag_c_fall_line[c]),
           .gm_iag_exit_type(gm_iag_c_type[c]),
           .gm_iag_ras_op(gm_iag_c_ras_op[c]),
           .gm_iag_push_pc(gm_iag_c_push[c]),
@@ -316,6 +320,11 @@ module gm_iag_sel (
   assign gm_iag_sel_next = ({GM_VA_W{gm_iag_pick[0]}} & gm_iag_c_next[0]) |
       ({GM_VA_W{gm_iag_pick[1]}} & gm_iag_c_next[1]) |
       ({GM_VA_W{gm_iag_pick[2]}} & gm_iag_c_next[2]);
+  // the block falls through to the next line
+  assign gm_iag_sel_fall_line = (gm_iag_pick[0] && gm_iag_c_fall_line[0] &&
+      (gm_iag_c_exit[0] == GM_EXIT_FALL)) || (gm_iag_pick[1] && gm_iag_c_fall_line[1] &&
+      (gm_iag_c_exit[1] == GM_EXIT_FALL)) || (gm_iag_pick[2] && gm_iag_c_fall_line[2] &&
+      (gm_iag_c_exit[2] == GM_EXIT_FALL));
   assign gm_iag_sel_ras_op = ({GM_RAS_OP_W{gm_iag_pick[0]}} & gm_iag_c_ras_op[0]) |
       ({GM_RAS_OP_W{gm_iag_pick[1]}} & gm_iag_c_ras_op[1]) |
       ({GM_RAS_OP_W{gm_iag_pick[2]}} & gm_iag_c_ras_op[2]);

@@ -1,12 +1,12 @@
+// A translated address is extended from bit 55. A canonical one extends as from bit 38 or 47, and
+// a sum that ran past the end of the lower half keeps the carry it holds in bit 38 or 47, so it
+// stays the non-canonical address it is.
 function [GM_XLEN-1:0] extend;
   input [GM_VA_W-1:0] address;
   input [GM_MODE_W-1:0] mode;
   begin
-    case (mode)
-      GM_MODE_SV39: extend = {{(GM_XLEN - 39) {address[38]}}, address[38:0]};
-      GM_MODE_SV48: extend = {{(GM_XLEN - 48) {address[47]}}, address[47:0]};
-      default: extend = {{(GM_XLEN - GM_VA_W) {1'b0}}, address};
-    endcase
+    if (mode == GM_MODE_BARE) extend = {{(GM_XLEN - GM_VA_W) {1'b0}}, address};
+    else extend = {{(GM_XLEN - GM_VA_W) {address[GM_VA_W-1]}}, address};
   end
 endfunction
 
