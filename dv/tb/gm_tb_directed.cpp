@@ -1,0 +1,1078 @@
+#include <cstdarg>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vgm_ifu.h"
+#include "gm_image.h"
+#include "gm_refmodel.h"
+#include "gm_rv.h"
+#include "gm_tb_signals.h"
+#include "verilated.h"
+
+namespace gm {
+
+int run_directed(int argc, char **argv);
+
+namespace {
+
+constexpr unsigned kLanes = 8;
+constexpr uint32_t kNop = 0x00000013;
+constexpr uint16_t kCompressedNop = 0x0001;
+constexpr uint32_t kMret = 0x30200073;
+constexpr unsigned kCauseAccess = 1;
+constexpr unsigned kCausePage = 12;
+constexpr unsigned kSatpBare = 0;
+constexpr unsigned kSatpSv39 = 8;
+constexpr unsigned kSatpSv48 = 9;
+constexpr uint64_t kVpnMask = (1ull << 36) - 1;
+
+uint32_t encode_jal(int64_t offset) {
+  uint64_t imm = uint64_t(offset);
+  return uint32_t(((imm >> 20) & 1) << 31 | ((imm >> 1) & 0x3ff) << 21 | ((imm >> 11) & 1) << 20 |
+                  ((imm >> 12) & 0xff) << 12 | 0x6f);
+}
+
+// beq x0, x0 is always taken, bne x0, x0 never
+uint32_t encode_branch(int64_t offset, bool equal) {
+  uint64_t imm = uint64_t(offset);
+  return uint32_t(((imm >> 12) & 1) << 31 | ((imm >> 5) & 0x3f) << 25 | ((imm >> 1) & 0xf) << 8 |
+                  ((imm >> 11) & 1) << 7 | (equal ? 0u : 1u) << 12 | 0x63);
+}
+
+// jalr x0, 0(x6): an indirect jump whose target the case gives
+constexpr uint32_t kIndirectJump = (6u << 15) | 0x67;
+
+struct Leaf {
+  uint64_t ppn = 0;
+  bool user = false;
+};
+
+struct FetchMode {
+  unsigned priv = 3;
+  unsigned satp = kSatpBare;
+  unsigned asid = 0;
+  bool translated() const { return priv != 3 && satp != kSatpBare; }
+};
+
+struct Fault {
+  bool fault = false;
+  unsigned cause = 0;
+  uint64_t tval = 0;
+};
+
+struct Block {
+  unsigned ftq_idx = 0;
+  std::vector<unsigned> offsets;
+  bool complete = false;
+  uint64_t complete_cycle = 0;
+  unsigned unresolved = 0;
+};
+
+struct Resolve {
+  uint64_t due = 0;
+  unsigned ftq_idx = 0;
+  unsigned offset = 0;
+  unsigned slot = 0;
+  unsigned kind = 0;
+  bool taken = false;
+  uint64_t target = 0;
+  // position of the stream that the redirect restarts, and whether it is the program's own
+  uint64_t resume_pc = 0;
+  bool resume_on_path = true;
+  bool counted = true;
+};
+
+struct Trap {
+  bool active = false;
+  bool presented = false;
+  uint64_t due = 0;
+  unsigned ftq_idx = 0;
+  unsigned offset = 0;
+  uint64_t restart = 0;
+  FetchMode mode;
+};
+
+class Harness;
+
+// one directed case: memory, the start, and what the back end does at chosen lanes
+class Case {
+ public:
+  virtual ~Case() = default;
+  virtual void setup(Harness &h) = 0;
+  // an on-path instruction lane, before the default handling; true when the case handled it
+  virtual bool instruction(Harness &h, const Lane &lane) {
+    (void)h;
+    (void)lane;
+    return false;
+  }
+  // an on-path fault lane that matched the program's own fault
+  virtual void fault(Harness &h, const Lane &lane) = 0;
+  // a lane of a stream the case redirected to off the program's path
+  virtual void off_path(Harness &h, const Lane &lane) {
+    (void)h;
+    (void)lane;
+  }
+  virtual void cycle(Harness &h) { (void)h; }
+};
+
+class Harness {
+ public:
+  Harness(const std::string &name, unsigned ftq_entries, const std::string &coverage)
+      : name_(name), ftq_entries_(ftq_entries), coverage_(coverage), context_(new VerilatedContext) {
+    context_->randReset(2);
+    context_->fatalOnError(false);
+    context_->randSeed(1);
+    dut_.reset(new Vgm_ifu(context_.get(), "TOP"));
+    while ((1u << idx_width_) < ftq_entries) idx_width_++;
+  }
+  ~Harness() { dut_->final(); }
+
+  // program and translation
+  Image memory;
+  std::map<uint64_t, Leaf> pages;
+  FetchMode mode;
+  uint64_t reset_pc = 0x80000000ull;
+  std::map<uint64_t, uint64_t> indirect_targets;
+  uint64_t max_cycles = 6000;
+  bool done = false;
+  // no block commits until the next refetch is presented, so the refetch may name any of them
+  bool hold_commits = false;
+
+  void put32(uint64_t address, uint32_t bits) {
+    memory.write16(address, uint16_t(bits));
+    memory.write16(address + 2, uint16_t(bits >> 16));
+  }
+  void put16(uint64_t address, uint16_t bits) { memory.write16(address, bits); }
+  void map(uint64_t virtual_address, uint64_t physical, bool user) {
+    Leaf leaf;
+    leaf.ppn = physical >> 12;
+    leaf.user = user;
+    pages[(virtual_address >> 12) & kVpnMask] = leaf;
+  }
+
+  void fail(const std::string &reason) {
+    if (errors_.size() < 12) errors_.push_back("cycle " + std::to_string(cycle_) + ": " + reason);
+  }
+  void note(const char *format, ...) __attribute__((format(printf, 2, 3))) {
+    char text[400];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    std::printf("%8llu %s\n", (unsigned long long)cycle_, text);
+  }
+  uint64_t cycle() const { return cycle_; }
+  uint64_t arch_pc() const { return arch_pc_; }
+
+  // back-end requests, presented after delay cycles
+  // A mispredict of an on-path lane counts as its resolve, and the lanes after it leave the path
+  // until the redirect is presented.
+  // A held lane already counts its resolve.
+  void mispredict(const Lane &lane, bool taken, uint64_t target, unsigned delay, bool on_path, uint64_t resume,
+                  bool held = false) {
+    Resolve request;
+    request.due = cycle_ + delay;
+    request.ftq_idx = lane.ftq_idx;
+    request.offset = lane.offset;
+    request.slot = lane.slot;
+    request.kind = 1;
+    request.taken = taken;
+    request.target = target;
+    request.resume_pc = resume;
+    request.resume_on_path = on_path;
+    request.counted = held || !wrong_path_;
+    if (!held && !wrong_path_ && !blocks_.empty()) blocks_.back().unresolved++;
+    resolves_.push_back(request);
+    wrong_path_ = true;
+  }
+  void refetch(const Lane &lane, unsigned delay) {
+    Resolve request;
+    request.due = cycle_ + delay;
+    request.ftq_idx = lane.ftq_idx;
+    request.offset = lane.offset;
+    request.slot = lane.slot;
+    request.kind = 2;
+    request.resume_pc = lane.pc;
+    request.counted = false;
+    resolves_.push_back(request);
+    wrong_path_ = true;
+  }
+  void trap(const Lane &lane, uint64_t restart, const FetchMode &next, unsigned delay) {
+    trap_ = Trap();
+    trap_.active = true;
+    trap_.due = cycle_ + delay;
+    trap_.ftq_idx = lane.ftq_idx;
+    trap_.offset = lane.offset;
+    trap_.restart = restart;
+    trap_.mode = next;
+    wrong_path_ = true;
+  }
+  // the lanes after this one are off the program's path until a redirect the case presents
+  void leave_path() {
+    if (!blocks_.empty()) blocks_.back().unresolved++;
+    wrong_path_ = true;
+  }
+
+  // the fault that the program's fetch at pc takes, from the specification's rules
+  Fault fetch_fault(uint64_t pc) const {
+    Fault first = translate_fault(pc);
+    if (first.fault) return first;
+    uint64_t physical = 0;
+    translate_ok(pc, physical);
+    if (insn_length(memory.read16(physical)) == 4 && ((pc + 2) >> 12) != (pc >> 12)) {
+      Fault second = translate_fault(pc + 2);
+      if (second.fault) {
+        second.tval = (pc + 2) & ~0xfffull;
+        return second;
+      }
+    }
+    return Fault();
+  }
+
+  int run(Case &which);
+
+ private:
+  Fault translate_fault(uint64_t address) const {
+    Fault result;
+    result.tval = address;
+    if (!mode.translated()) {
+      if (address >> 56) {
+        result.fault = true;
+        result.cause = kCauseAccess;
+      }
+      return result;
+    }
+    unsigned bits = mode.satp == kSatpSv48 ? 48 : 39;
+    int64_t shifted = int64_t(address << (64 - bits)) >> (64 - bits);
+    auto found = pages.find((address >> 12) & kVpnMask);
+    bool permitted = found != pages.end() && found->second.user == (mode.priv == 0);
+    if (uint64_t(shifted) != address || !permitted) {
+      result.fault = true;
+      result.cause = kCausePage;
+    }
+    return result;
+  }
+  bool translate_ok(uint64_t address, uint64_t &physical) const {
+    if (!mode.translated()) {
+      physical = address;
+      return true;
+    }
+    auto found = pages.find((address >> 12) & kVpnMask);
+    if (found == pages.end()) return false;
+    physical = (found->second.ppn << 12) | (address & 0xfff);
+    return true;
+  }
+  uint32_t program_bits(uint64_t pc, unsigned &length) const {
+    uint64_t low = 0;
+    uint64_t high = 0;
+    translate_ok(pc, low);
+    uint32_t bits = memory.read16(low);
+    length = insn_length(bits);
+    if (length == 4) {
+      translate_ok(pc + 2, high);
+      bits |= uint32_t(memory.read16(high)) << 16;
+    }
+    return bits;
+  }
+
+  void reset();
+  void drive();
+  void clock();
+  void accept(const Lane &lane);
+  void show(const Lane &lane, const char *how);
+  void on_path(Case &which, const Lane &lane);
+  void start_block(const Lane &lane);
+  void drive_requests();
+  void drive_commits();
+  void drive_trap();
+
+  std::string name_;
+  unsigned ftq_entries_;
+  std::string coverage_;
+  unsigned idx_width_ = 0;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vgm_ifu> dut_;
+  std::vector<std::string> errors_;
+  uint64_t cycle_ = 0;
+  uint64_t release_ = 0;
+  Case *case_ = nullptr;
+
+  // architectural stream and the chain of predictions on the decode port
+  uint64_t arch_pc_ = 0;
+  bool wrong_path_ = false;
+  bool discarding_ = false;
+  uint64_t resume_pc_ = 0;
+  bool resume_on_path_ = true;
+  bool resume_position_ = false;
+  unsigned resume_idx_ = 0;
+  unsigned resume_offset_ = 0;
+  bool chain_valid_ = false;
+  uint64_t chain_pc_ = 0;
+  bool faulted_ = false;
+  std::deque<Block> blocks_;
+  bool have_last_ = false;
+  unsigned last_idx_ = 0;
+  std::vector<Resolve> resolves_;
+  Trap trap_;
+
+  // memory side
+  struct Burst {
+    unsigned id = 0;
+    uint64_t address = 0;
+    uint64_t due = 0;
+    unsigned beats = 0;
+  };
+  std::deque<Burst> bursts_;
+  bool walk_pending_ = false;
+  uint64_t walk_vpn_ = 0;
+  uint64_t walk_due_ = 0;
+};
+
+void Harness::reset() {
+  dut_->clk = 0;
+  dut_->rst_n = 1;
+  dut_->eval();
+  context_->timeInc(1);
+  dut_->eval();
+  dut_->rst_n = 0;
+  dut_->gm_ifu_reset_pc = reset_pc & ((1ull << 56) - 1);
+  dut_->gm_ifu_psel = 0;
+  dut_->gm_ifu_penable = 0;
+  dut_->gm_ifu_res_valid = 0;
+  dut_->gm_ifu_cmt_valid = 0;
+  dut_->gm_ifu_ser_valid = 0;
+  dut_->gm_ifu_r_valid = 0;
+  dut_->gm_ifu_ptw_resp_valid = 0;
+  dut_->gm_ifu_dec_ready = 0;
+  dut_->gm_ifu_ar_ready = 0;
+  dut_->gm_ifu_ptw_req_ready = 0;
+  dut_->gm_ifu_hint_ready = 1;
+  context_->assertOn(false);
+  for (unsigned i = 0; i < 5; i++) {
+    if (i == 2) context_->assertOn(true);
+    dut_->clk = 0;
+    dut_->eval();
+    context_->timeInc(1);
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    cycle_++;
+  }
+  dut_->rst_n = 1;
+  release_ = cycle_ + 2;
+  arch_pc_ = reset_pc;
+}
+
+void Harness::drive() {
+  bool live = cycle_ >= release_;
+  dut_->gm_ifu_dec_ready = live;
+  dut_->gm_ifu_ar_ready = live;
+  dut_->gm_ifu_ptw_req_ready = live && !walk_pending_;
+
+  // read data: two beats per burst in request order, the critical half first
+  dut_->gm_ifu_r_valid = 0;
+  if (!bursts_.empty() && bursts_.front().due <= cycle_) {
+    const Burst &burst = bursts_.front();
+    uint64_t address = burst.beats == 0 ? burst.address : burst.address ^ 32;
+    dut_->gm_ifu_r_valid = 1;
+    dut_->gm_ifu_r_id = burst.id;
+    dut_->gm_ifu_r_resp = 0;
+    dut_->gm_ifu_r_last = burst.beats == 1;
+    dut_->gm_ifu_r_user = 0;
+    for (unsigned byte = 0; byte < 32; byte++) set_bits(dut_->gm_ifu_r_data, 8 * byte, 8, memory.read8(address + byte));
+  }
+
+  // walks
+  dut_->gm_ifu_ptw_resp_valid = 0;
+  if (walk_pending_ && walk_due_ <= cycle_) {
+    walk_pending_ = false;
+    auto found = pages.find(walk_vpn_);
+    dut_->gm_ifu_ptw_resp_valid = 1;
+    dut_->gm_ifu_ptw_resp_page_fault = found == pages.end();
+    dut_->gm_ifu_ptw_resp_access_fault = 0;
+    dut_->gm_ifu_ptw_resp_level = 0;
+    dut_->gm_ifu_ptw_resp_ppn = found == pages.end() ? 0 : found->second.ppn;
+    // {G, U, X, A}
+    dut_->gm_ifu_ptw_resp_perm = (found != pages.end() && found->second.user ? 4 : 0) | 2 | 1;
+  }
+
+  dut_->gm_ifu_res_valid = 0;
+  dut_->gm_ifu_cmt_valid = 0;
+  dut_->gm_ifu_ser_valid = 0;
+  if (!live) return;
+  // a block commits in a cycle after its last resolve
+  drive_commits();
+  drive_trap();
+  if (!dut_->gm_ifu_ser_valid) drive_requests();
+}
+
+void Harness::drive_requests() {
+  unsigned lane = 0;
+  for (size_t i = 0; i < resolves_.size() && lane < 2;) {
+    Resolve &request = resolves_[i];
+    if (request.due > cycle_) {
+      i++;
+      continue;
+    }
+    set_bits(dut_->gm_ifu_res_ftq_idx, lane * idx_width_, idx_width_, request.ftq_idx);
+    set_bits(dut_->gm_ifu_res_offset, lane * 4, 4, request.offset);
+    set_bits(dut_->gm_ifu_res_slot, lane, 1, request.slot);
+    set_bits(dut_->gm_ifu_res_kind, lane * 2, 2, request.kind);
+    set_bits(dut_->gm_ifu_res_taken, lane, 1, request.taken);
+    set_bits(dut_->gm_ifu_res_target, lane * 64, 64, request.target);
+    dut_->gm_ifu_res_valid |= 1u << lane;
+    lane++;
+    if (request.counted) {
+      for (Block &block : blocks_)
+        if (block.ftq_idx == request.ftq_idx && block.unresolved) {
+          block.unresolved--;
+          break;
+        }
+    }
+    if (request.kind == 2) hold_commits = false;
+    if (request.kind != 0) {
+      const char *kind = request.kind == 1 ? "mispredict" : "refetch";
+      note("%s of entry %u offset %u presented, taken %d target %llx", kind, request.ftq_idx, request.offset,
+           request.taken, (unsigned long long)request.target);
+      discarding_ = true;
+      chain_valid_ = false;
+      faulted_ = false;
+      resume_pc_ = request.resume_pc;
+      resume_on_path_ = request.resume_on_path;
+      resume_position_ = request.kind == 2;
+      resume_idx_ = request.ftq_idx;
+      resume_offset_ = request.offset;
+      // the redirected stream replaces every block from the redirect point on
+      if (request.kind == 2) {
+        for (size_t b = 0; b < blocks_.size(); b++) {
+          if (blocks_[b].ftq_idx != request.ftq_idx) continue;
+          std::vector<unsigned> kept;
+          for (unsigned offset : blocks_[b].offsets)
+            if (offset < request.offset) kept.push_back(offset);
+          blocks_[b].offsets = kept;
+          blocks_[b].complete = false;
+          blocks_.resize(b + 1);
+          if (kept.empty()) blocks_.pop_back();
+          break;
+        }
+        have_last_ = !blocks_.empty();
+        if (have_last_) last_idx_ = blocks_.back().ftq_idx;
+        else last_idx_ = (request.ftq_idx + ftq_entries_ - 1) % ftq_entries_;
+        have_last_ = true;
+      }
+    }
+    resolves_.erase(resolves_.begin() + i);
+  }
+}
+
+void Harness::drive_commits() {
+  unsigned lane = 0;
+  while (lane < 2 && !blocks_.empty() && !hold_commits) {
+    Block &block = blocks_.front();
+    if (!block.complete || block.unresolved || cycle_ < block.complete_cycle + 2) break;
+    if (trap_.active && block.ftq_idx == trap_.ftq_idx) break;
+    set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
+    set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.offsets.size());
+    dut_->gm_ifu_cmt_valid |= 1u << lane;
+    blocks_.pop_front();
+    lane++;
+  }
+}
+
+void Harness::drive_trap() {
+  if (!trap_.active || trap_.presented || trap_.due > cycle_) return;
+  if (blocks_.empty() || blocks_.front().ftq_idx != trap_.ftq_idx || blocks_.front().unresolved) return;
+  dut_->gm_ifu_ser_valid = 1;
+  dut_->gm_ifu_ser_ftq_idx = trap_.ftq_idx;
+  dut_->gm_ifu_ser_offset = trap_.offset;
+  dut_->gm_ifu_ser_pc = trap_.restart;
+  dut_->gm_ifu_ser_priv = trap_.mode.priv;
+  dut_->gm_ifu_ser_satp_mode = trap_.mode.satp;
+  dut_->gm_ifu_ser_asid = trap_.mode.asid;
+  dut_->gm_ifu_ser_cmd = 0;
+  dut_->gm_ifu_ser_sfence_addr_valid = 0;
+  dut_->gm_ifu_ser_sfence_asid_valid = 0;
+  dut_->gm_ifu_ser_sfence_addr = 0;
+  dut_->gm_ifu_ser_sfence_asid = 0;
+  note("serializing commit of entry %u offset %u presented, restart %llx", trap_.ftq_idx, trap_.offset,
+       (unsigned long long)trap_.restart);
+  trap_.presented = true;
+  trap_.active = false;
+  blocks_.pop_front();
+  have_last_ = true;
+  last_idx_ = trap_.ftq_idx;
+  mode = trap_.mode;
+  discarding_ = true;
+  chain_valid_ = false;
+  faulted_ = false;
+  resume_pc_ = trap_.restart;
+  resume_on_path_ = true;
+  resume_position_ = false;
+}
+
+void Harness::start_block(const Lane &lane) {
+  if (!blocks_.empty() && blocks_.back().ftq_idx == lane.ftq_idx && !blocks_.back().complete) {
+    blocks_.back().offsets.push_back(lane.offset);
+    return;
+  }
+  if (!blocks_.empty() && !blocks_.back().complete) {
+    blocks_.back().complete = true;
+    blocks_.back().complete_cycle = cycle_;
+  }
+  // an entry skipped between two blocks held only the first half of a straddling instruction
+  if (have_last_ && ((lane.ftq_idx + ftq_entries_ - last_idx_) % ftq_entries_) == 2) {
+    Block empty;
+    empty.ftq_idx = (last_idx_ + 1) % ftq_entries_;
+    empty.complete = true;
+    empty.complete_cycle = cycle_;
+    blocks_.push_back(empty);
+  }
+  Block block;
+  block.ftq_idx = lane.ftq_idx;
+  block.offsets.push_back(lane.offset);
+  blocks_.push_back(block);
+  have_last_ = true;
+  last_idx_ = lane.ftq_idx;
+}
+
+void Harness::show(const Lane &lane, const char *how) {
+  note("lane pc %llx bits %08x entry %u offset %u slot %d/%u taken %d target %llx%s%s", (unsigned long long)lane.pc,
+       lane.bits, lane.ftq_idx, lane.offset, lane.slot_valid, lane.slot, lane.pred_taken,
+       (unsigned long long)lane.pred_target, lane.exc ? " fault" : "", how);
+  if (lane.exc) note("  cause %u tval %llx", lane.cause, (unsigned long long)lane.tval);
+}
+
+void Harness::accept(const Lane &lane) {
+  if (done) return;
+  char text[300];
+  if (discarding_) {
+    // a refetch restarts at the instruction it names, which is known by its position
+    bool named = resume_position_ && lane.ftq_idx == resume_idx_ && lane.offset == resume_offset_;
+    if (named && lane.pc != resume_pc_) {
+      std::snprintf(text, sizeof text, "refetched entry %u offset %u delivered at %llx, expected %llx", lane.ftq_idx,
+                    lane.offset, (unsigned long long)lane.pc, (unsigned long long)resume_pc_);
+      fail(text);
+    }
+    if (lane.pc != resume_pc_ && !named) {
+      show(lane, " (discarded)");
+      return;
+    }
+    discarding_ = false;
+    wrong_path_ = !resume_on_path_;
+    if (resume_on_path_) arch_pc_ = resume_pc_;
+  }
+  show(lane, wrong_path_ ? " (off the path)" : "");
+  if (faulted_) {
+    std::snprintf(text, sizeof text, "lane at %llx delivered after a fault lane of the same epoch",
+                  (unsigned long long)lane.pc);
+    fail(text);
+  }
+  if (chain_valid_ && lane.pc != chain_pc_) {
+    std::snprintf(text, sizeof text,
+                  "lane at %llx follows a lane whose predicted next instruction is %llx in the same epoch",
+                  (unsigned long long)lane.pc, (unsigned long long)chain_pc_);
+    fail(text);
+  }
+  if (lane.exc) {
+    faulted_ = true;
+    chain_valid_ = false;
+  } else {
+    unsigned length = lane.rvc ? 2 : 4;
+    if (!lane.pred_taken && lane.pred_target != lane.pc + length) {
+      std::snprintf(text, sizeof text, "lane at %llx predicts fall-through to %llx, expected %llx",
+                    (unsigned long long)lane.pc, (unsigned long long)lane.pred_target,
+                    (unsigned long long)(lane.pc + length));
+      fail(text);
+    }
+    chain_valid_ = true;
+    chain_pc_ = lane.pred_target;
+  }
+  if (wrong_path_) {
+    case_->off_path(*this, lane);
+    return;
+  }
+  on_path(*case_, lane);
+}
+
+void Harness::on_path(Case &which, const Lane &lane) {
+  char text[300];
+  Fault expected = fetch_fault(arch_pc_);
+  if (expected.fault) {
+    if (!lane.exc || lane.pc != arch_pc_ || lane.cause != expected.cause || lane.tval != expected.tval) {
+      std::snprintf(text, sizeof text,
+                    "expected a fault lane at %llx cause %u tval %llx, got %s at %llx cause %u tval %llx",
+                    (unsigned long long)arch_pc_, expected.cause, (unsigned long long)expected.tval,
+                    lane.exc ? "a fault lane" : "an instruction", (unsigned long long)lane.pc, lane.cause,
+                    (unsigned long long)lane.tval);
+      fail(text);
+      done = true;
+      return;
+    }
+    start_block(lane);
+    which.fault(*this, lane);
+    return;
+  }
+  unsigned length = 0;
+  uint32_t bits = program_bits(arch_pc_, length);
+  if (lane.exc || lane.pc != arch_pc_ || lane.bits != bits) {
+    std::snprintf(text, sizeof text, "expected %08x at %llx, got %s %08x at %llx", bits, (unsigned long long)arch_pc_,
+                  lane.exc ? "a fault lane" : "instruction", lane.bits, (unsigned long long)lane.pc);
+    fail(text);
+    done = true;
+    return;
+  }
+  start_block(lane);
+  if (which.instruction(*this, lane)) return;
+
+  // next instruction in program order
+  Insn insn = decode(bits);
+  uint64_t after = lane.pc + length;
+  uint64_t next = after;
+  if (insn.cti == Cti::jump || insn.cti == Cti::call) next = lane.pc + uint64_t(insn.offset);
+  if (insn.cti == Cti::cond && ((bits >> 12) & 7) == 0) next = lane.pc + uint64_t(insn.offset);
+  if (insn.cti == Cti::ijmp || insn.cti == Cti::icall) {
+    auto found = indirect_targets.find(lane.pc);
+    if (found == indirect_targets.end()) {
+      fail("indirect jump without a target in the case");
+      done = true;
+      return;
+    }
+    next = found->second;
+  }
+  uint64_t predicted = lane.pred_taken ? lane.pred_target : after;
+  bool resolved = insn.cti == Cti::cond || insn.cti == Cti::ijmp || insn.cti == Cti::icall || insn.cti == Cti::ret;
+  if (predicted != next) {
+    note("mispredicted at %llx: predicted %llx, next %llx", (unsigned long long)lane.pc,
+         (unsigned long long)predicted, (unsigned long long)next);
+    mispredict(lane, next != after, next, 3, true, next);
+    blocks_.back().complete = true;
+    blocks_.back().complete_cycle = cycle_;
+    return;
+  }
+  if (resolved) {
+    Resolve request;
+    request.due = cycle_ + 2;
+    request.ftq_idx = lane.ftq_idx;
+    request.offset = lane.offset;
+    request.slot = lane.slot;
+    request.taken = lane.pred_taken;
+    request.target = lane.pred_taken ? lane.pred_target : 0;
+    resolves_.push_back(request);
+    blocks_.back().unresolved++;
+  }
+  arch_pc_ = next;
+}
+
+void Harness::clock() {
+  dut_->clk = 0;
+  dut_->eval();
+  context_->timeInc(1);
+
+  bool live = cycle_ >= release_;
+  std::vector<Lane> lanes;
+  uint8_t valid = dut_->gm_ifu_dec_valid;
+  if (live && valid && dut_->gm_ifu_dec_ready) {
+    for (unsigned lane = 0; lane < kLanes && ((valid >> lane) & 1); lane++) {
+      Lane out;
+      out.pc = get_bits(dut_->gm_ifu_dec_pc, 64 * lane, 64);
+      out.bits = uint32_t(get_bits(dut_->gm_ifu_dec_instr, 32 * lane, 32));
+      out.rvc = (dut_->gm_ifu_dec_rvc >> lane) & 1;
+      out.ftq_idx = unsigned(get_bits(dut_->gm_ifu_dec_ftq_idx, idx_width_ * lane, idx_width_));
+      out.offset = unsigned(get_bits(dut_->gm_ifu_dec_offset, 4 * lane, 4));
+      out.slot_valid = (dut_->gm_ifu_dec_slot_valid >> lane) & 1;
+      out.slot = (dut_->gm_ifu_dec_slot >> lane) & 1;
+      out.pred_taken = (dut_->gm_ifu_dec_pred_taken >> lane) & 1;
+      out.pred_target = get_bits(dut_->gm_ifu_dec_pred_target, 64 * lane, 64);
+      out.exc = (dut_->gm_ifu_dec_exc >> lane) & 1;
+      if (out.exc) {
+        out.cause = dut_->gm_ifu_dec_exc_cause;
+        out.tval = dut_->gm_ifu_dec_exc_tval;
+      }
+      lanes.push_back(out);
+    }
+  }
+  bool ar_fire = live && dut_->gm_ifu_ar_valid && dut_->gm_ifu_ar_ready;
+  unsigned ar_id = dut_->gm_ifu_ar_id;
+  uint64_t ar_addr = dut_->gm_ifu_ar_addr;
+  bool r_fire = dut_->gm_ifu_r_valid && dut_->gm_ifu_r_ready;
+  bool walk_fire = live && dut_->gm_ifu_ptw_req_valid && dut_->gm_ifu_ptw_req_ready;
+  uint64_t walk_vpn = dut_->gm_ifu_ptw_req_vpn;
+
+  dut_->clk = 1;
+  dut_->eval();
+  context_->timeInc(1);
+
+  if (ar_fire) {
+    Burst burst;
+    burst.id = ar_id;
+    burst.address = ar_addr;
+    burst.due = cycle_ + 3;
+    bursts_.push_back(burst);
+  }
+  if (r_fire && !bursts_.empty() && ++bursts_.front().beats == 2) bursts_.pop_front();
+  if (walk_fire) {
+    walk_pending_ = true;
+    walk_vpn_ = walk_vpn & kVpnMask;
+    walk_due_ = cycle_ + 3;
+  }
+  for (const Lane &lane : lanes) accept(lane);
+  case_->cycle(*this);
+  cycle_++;
+}
+
+int Harness::run(Case &which) {
+  case_ = &which;
+  which.setup(*this);
+  reset();
+  while (cycle_ < max_cycles && !done && errors_.empty()) {
+    drive();
+    clock();
+    if (context_->gotError() || context_->gotFinish()) {
+      fail("an assertion failed or the simulation stopped (message above)");
+      break;
+    }
+  }
+  if (!done && errors_.empty()) fail("the case did not finish within " + std::to_string(max_cycles) + " cycles");
+#if VM_COVERAGE
+  context_->coveragep()->write(coverage_.c_str());
+#endif
+  if (errors_.empty()) {
+    std::printf("PASS %s: directed case at full addresses\n", name_.c_str());
+    return 0;
+  }
+  std::string reason;
+  for (const std::string &error : errors_) reason += (reason.empty() ? "" : "; ") + error;
+  std::printf("FAIL %s: %s\n", name_.c_str(), reason.c_str());
+  return 1;
+}
+
+// nops from start up to end, 32-bit ones and a compressed one where two bytes are left
+void fill(Harness &h, uint64_t start, uint64_t end) {
+  uint64_t address = start;
+  for (; end - address >= 4; address += 4) h.put32(address, kNop);
+  if (end - address == 2) h.put16(address, kCompressedNop);
+}
+
+// an mret at reset, whose serializing commit enters the case's own mode
+class ModeEntry : public Case {
+ public:
+  bool enter(Harness &h, const Lane &lane, uint64_t restart, unsigned priv, unsigned satp) {
+    if (entered_ || lane.pc != h.reset_pc) return false;
+    entered_ = true;
+    FetchMode next;
+    next.priv = priv;
+    next.satp = satp;
+    next.asid = 1;
+    h.trap(lane, restart, next, 2);
+    return true;
+  }
+
+ private:
+  bool entered_ = false;
+};
+
+// a mispredicted indirect jump to a full address whose fault lane is refetched
+class RefetchFault : public ModeEntry {
+ public:
+  // the refetch names the fault lane, or the jump whose corrected exit leads to it
+  RefetchFault(unsigned satp, uint64_t target, bool at_jump) : satp_(satp), target_(target), at_jump_(at_jump) {}
+  void setup(Harness &h) override {
+    h.hold_commits = at_jump_ && satp_ == kSatpBare;
+    h.put32(0x80000000ull, satp_ == kSatpBare ? kIndirectJump : kMret);
+    fill(h, 0x80000004ull, 0x80000400ull);
+    h.indirect_targets[0x80000000ull] = target_;
+    h.map(kCode, 0x80001000ull, false);
+    h.put32(0x80001000ull, kIndirectJump);
+    fill(h, 0x80001004ull, 0x80002000ull);
+    h.indirect_targets[kCode] = target_;
+  }
+  bool instruction(Harness &h, const Lane &lane) override {
+    if (satp_ != kSatpBare && enter(h, lane, kCode, 1, satp_)) {
+      h.hold_commits = at_jump_;
+      return true;
+    }
+    if (h.indirect_targets.count(lane.pc)) {
+      if (refetched_ && (!lane.pred_taken || lane.pred_target != target_)) {
+        char text[200];
+        std::snprintf(text, sizeof text, "refetched jump predicts taken %d target %llx, expected taken to %llx",
+                      lane.pred_taken, (unsigned long long)lane.pred_target, (unsigned long long)target_);
+        h.fail(text);
+      }
+      jump_ = lane;
+    }
+    return false;
+  }
+  void fault(Harness &h, const Lane &lane) override {
+    if (!refetched_) {
+      refetched_ = true;
+      h.refetch(at_jump_ ? jump_ : lane, 3);
+      return;
+    }
+    if (!trapped_) {
+      trapped_ = true;
+      FetchMode handler;
+      h.trap(lane, kHandler, handler, 2);
+    }
+  }
+  void cycle(Harness &h) override {
+    if (trapped_ && h.arch_pc() >= kHandler + 0x40 && h.arch_pc() < 0x80000400ull) h.done = true;
+  }
+
+ private:
+  static constexpr uint64_t kCode = 0x40400000ull;
+  static constexpr uint64_t kHandler = 0x80000200ull;
+  unsigned satp_;
+  uint64_t target_;
+  bool at_jump_;
+  Lane jump_;
+  bool refetched_ = false;
+  bool trapped_ = false;
+};
+
+// a younger wrong-path jump resolved to a full address, then the older branch resolved taken to a
+// fetchable address, then a refetch of the branch
+class StaleRefetch : public Case {
+ public:
+  void setup(Harness &h) override {
+    h.hold_commits = true;
+    h.put32(0x80000000ull, kNop);
+    h.put32(kBranch, encode_branch(kTarget - kBranch, true));
+    h.put32(kBranch + 4, kIndirectJump);
+    fill(h, kBranch + 8, kTarget);
+    fill(h, kTarget, 0x80000400ull);
+  }
+  bool instruction(Harness &h, const Lane &lane) override {
+    if (lane.pc == kBranch && !held_) {
+      held_ = true;
+      branch_ = lane;
+      h.leave_path();
+      return true;
+    }
+    if (lane.pc == kBranch && refetched_) {
+      seen_ = true;
+      if (!lane.pred_taken || lane.pred_target != kTarget) {
+        char text[200];
+        std::snprintf(text, sizeof text, "refetched branch predicts taken %d target %llx, expected taken to %llx",
+                      lane.pred_taken, (unsigned long long)lane.pred_target, (unsigned long long)kTarget);
+        h.fail(text);
+      }
+    }
+    if (seen_ && lane.pc >= kTarget + 0x40) h.done = true;
+    return false;
+  }
+  void off_path(Harness &h, const Lane &lane) override {
+    if (lane.pc == kBranch + 4 && !jumped_) {
+      jumped_ = true;
+      jump_cycle_ = h.cycle();
+      h.mispredict(lane, true, kFull, 1, false, kFull);
+    }
+  }
+  void fault(Harness &h, const Lane &lane) override {
+    (void)h;
+    (void)lane;
+  }
+  void cycle(Harness &h) override {
+    if (jumped_ && !older_ && h.cycle() == jump_cycle_ + 5) {
+      older_ = true;
+      h.mispredict(branch_, true, kTarget, 1, true, kTarget, true);
+    }
+    if (older_ && !refetched_ && h.cycle() == jump_cycle_ + 7) {
+      refetched_ = true;
+      h.refetch(branch_, 1);
+    }
+  }
+
+ private:
+  static constexpr uint64_t kBranch = 0x80000004ull;
+  static constexpr uint64_t kTarget = 0x80000044ull;
+  static constexpr uint64_t kFull = 0x02000000801a57fcull;
+  bool held_ = false;
+  bool jumped_ = false;
+  bool older_ = false;
+  bool refetched_ = false;
+  bool seen_ = false;
+  Lane branch_;
+  uint64_t jump_cycle_ = 0;
+};
+
+// a warm loop, a serializing restart at a full address, and the trap that restarts the loop
+class StaleLoop : public Case {
+ public:
+  void setup(Harness &h) override {
+    h.put32(kLoop, kNop);
+    h.put32(kLoop + 4, kNop);
+    h.put32(kLoop + 8, encode_jal(-8));
+    h.max_cycles = 4000;
+  }
+  bool instruction(Harness &h, const Lane &lane) override {
+    if (!restarted_ && h.cycle() > 600 && lane.pc == kLoop) {
+      restarted_ = true;
+      FetchMode same;
+      h.trap(lane, kFull, same, 2);
+      return true;
+    }
+    if (trapped_ && h.cycle() > trap_cycle_ + 800) h.done = true;
+    return false;
+  }
+  void fault(Harness &h, const Lane &lane) override {
+    if (trapped_) return;
+    trapped_ = true;
+    trap_cycle_ = h.cycle();
+    FetchMode same;
+    h.trap(lane, kLoop, same, 2);
+  }
+
+ private:
+  static constexpr uint64_t kLoop = 0x80000000ull;
+  static constexpr uint64_t kFull = 0x01000000800000c4ull;
+  bool restarted_ = false;
+  bool trapped_ = false;
+  uint64_t trap_cycle_ = 0;
+};
+
+// straight code that runs off the end of the address space or of the lower half
+struct EndSpec {
+  unsigned satp = kSatpBare;
+  uint64_t start = 0;
+  uint64_t end = 0;
+  // the last instruction is compressed, or a 32-bit one starts at end - 2
+  bool compressed_last = false;
+  bool straddle = false;
+  // the back end reports the last instruction as a mispredict resolved not taken
+  bool not_taken = false;
+  // the next page is fetchable and is run into
+  bool wraps = false;
+  // the fault lane is refetched once
+  bool refetch = false;
+};
+
+class RunOffEnd : public ModeEntry {
+ public:
+  explicit RunOffEnd(const EndSpec &spec) : spec_(spec) {}
+  void setup(Harness &h) override {
+    uint64_t physical = spec_.satp == kSatpBare ? spec_.start : 0x80005000ull | (spec_.start & 0xfff);
+    uint64_t last = spec_.end - (spec_.compressed_last ? 2 : 4);
+    if (spec_.straddle) last = spec_.end - 2;
+    fill(h, physical, physical + (last - spec_.start));
+    if (spec_.compressed_last) {
+      h.put16(physical + (last - spec_.start), kCompressedNop);
+    } else if (spec_.straddle) {
+      h.put16(physical + (last - spec_.start), uint16_t(kNop));
+    } else {
+      h.put32(physical + (last - spec_.start), kNop);
+    }
+    last_ = last;
+    // bits that a wrapped fetch would read at physical address 0
+    h.put32(0, 0x8848d473u);
+    if (spec_.satp == kSatpBare) {
+      h.reset_pc = spec_.start;
+      return;
+    }
+    h.put32(0x80000000ull, kMret);
+    fill(h, 0x80000004ull, 0x80000400ull);
+    h.map(spec_.start, 0x80005000ull, true);
+    if (spec_.wraps) {
+      h.map(spec_.end, 0x80007000ull, true);
+      fill(h, 0x80007000ull, 0x80007100ull);
+    }
+  }
+  bool instruction(Harness &h, const Lane &lane) override {
+    if (spec_.satp != kSatpBare && enter(h, lane, spec_.start, 0, spec_.satp)) return true;
+    if (spec_.wraps && h.arch_pc() == spec_.end + 0x40) h.done = true;
+    if (spec_.not_taken && lane.pc == last_) {
+      h.mispredict(lane, false, 0, 3, true, lane.pc + 4);
+      return true;
+    }
+    return false;
+  }
+  void fault(Harness &h, const Lane &lane) override {
+    if (spec_.refetch && !refetched_) {
+      refetched_ = true;
+      h.refetch(lane, 3);
+      return;
+    }
+    h.done = true;
+  }
+
+ private:
+  bool refetched_ = false;
+  EndSpec spec_;
+  uint64_t last_ = 0;
+};
+
+std::unique_ptr<Case> make_case(const std::string &name) {
+  EndSpec spec;
+  static const struct {
+    const char *name;
+    unsigned satp;
+    uint64_t target;
+  } refetches[] = {{"machine", kSatpBare, 0xc000000080000100ull},
+                   {"sv39", kSatpSv39, 0x0000011100020100ull},
+                   {"sv48", kSatpSv48, 0x0001000000020100ull}};
+  for (const auto &refetch : refetches) {
+    std::string base = std::string("refetch_fault_") + refetch.name;
+    if (name == base) return std::unique_ptr<Case>(new RefetchFault(refetch.satp, refetch.target, false));
+    if (name == base + "_jump") return std::unique_ptr<Case>(new RefetchFault(refetch.satp, refetch.target, true));
+  }
+  if (name == "stale_target_refetch") return std::unique_ptr<Case>(new StaleRefetch);
+  if (name == "stale_target_loop") return std::unique_ptr<Case>(new StaleLoop);
+  if (name.rfind("end_", 0) != 0) return nullptr;
+  std::string rest = name.substr(4);
+  if (rest.rfind("machine", 0) == 0) {
+    spec.satp = kSatpBare;
+    spec.start = 0x00ffffffffffff00ull;
+    spec.end = 0x0100000000000000ull;
+  } else if (rest.rfind("sv39", 0) == 0) {
+    spec.satp = kSatpSv39;
+    spec.start = 0x0000003ffffff000ull;
+    spec.end = 0x0000004000000000ull;
+  } else if (rest.rfind("sv48", 0) == 0) {
+    spec.satp = kSatpSv48;
+    spec.start = 0x00007ffffffff000ull;
+    spec.end = 0x0000800000000000ull;
+  } else {
+    return nullptr;
+  }
+  if (rest.find("_top") != std::string::npos) {
+    spec.start = 0xfffffffffffff000ull;
+    spec.end = 0;
+    spec.wraps = true;
+  }
+  spec.compressed_last = rest.find("_rvc") != std::string::npos;
+  spec.straddle = rest.find("_straddle") != std::string::npos;
+  spec.not_taken = rest.find("_nottaken") != std::string::npos;
+  spec.refetch = rest.find("_refetch") != std::string::npos;
+  // the machine-mode straddle starts at the last halfword itself
+  if (spec.straddle && spec.satp == kSatpBare) spec.start = spec.end - 2;
+  return std::unique_ptr<Case>(new RunOffEnd(spec));
+}
+
+}  // namespace
+
+int run_directed(int argc, char **argv) {
+  std::string name = "directed";
+  std::string which;
+  std::string coverage = "coverage.dat";
+  unsigned ftq_entries = 32;
+  for (int i = 1; i + 1 < argc; i++) {
+    std::string key = argv[i];
+    if (key == "--name") name = argv[++i];
+    else if (key == "--directed") which = argv[++i];
+    else if (key == "--ftq") ftq_entries = unsigned(std::stoul(argv[++i]));
+    else if (key == "--coverage-file") coverage = argv[++i];
+  }
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  std::unique_ptr<Case> chosen = make_case(which);
+  if (!chosen) {
+    std::printf("FAIL %s: no directed case named '%s'\n", name.c_str(), which.c_str());
+    return 2;
+  }
+  Harness harness(name, ftq_entries, coverage);
+  return harness.run(*chosen);
+}
+
+}  // namespace gm
