@@ -569,6 +569,7 @@ module gm_iag (
   wire gm_iag_win_slot;
   wire gm_iag_win_taken;
   wire gm_iag_win_quick;
+  wire gm_iag_win_end;
   wire gm_iag_win_serial;
   wire [GM_HW_OFF_W-1:0] gm_iag_win_offset;
   wire [GM_VA_W-1:0] gm_iag_win_pc;
@@ -627,6 +628,7 @@ module gm_iag (
       .gm_iag_win_slot(gm_iag_win_slot),
       .gm_iag_win_taken(gm_iag_win_taken),
       .gm_iag_win_quick(gm_iag_win_quick),
+      .gm_iag_win_end(gm_iag_win_end),
       .gm_iag_win_serial(gm_iag_win_serial),
       .gm_iag_win_offset(gm_iag_win_offset),
       .gm_iag_win_pc(gm_iag_win_pc),
@@ -1253,8 +1255,8 @@ module gm_iag (
         gm_iag_wait_q <= gm_iag_win_next == gm_ftq_head_idx;
         gm_iag_fault_q <= 1'b0;
         gm_iag_stop_q <= 1'b0;
-        gm_iag_check_q <= 1'b0;
-        gm_iag_end_q <= 1'b0;
+        gm_iag_check_q <= gm_iag_win_end;
+        gm_iag_end_q <= gm_iag_win_end;
         gm_iag_row_pend_q <= gm_iag_row_pend_q && (gm_iag_prev_idx_q == gm_iag_win_idx);
         gm_iag_way_q <= way_bit(gm_ftq_pre_ways, gm_iag_early_exit);
         gm_iag_ftdi_valid_q <= gm_ftq_pre_ftdi_valid;

@@ -32,6 +32,7 @@ module gm_iag_rdrq (
     gm_iag_win_slot,
     gm_iag_win_taken,
     gm_iag_win_quick,
+    gm_iag_win_end,
     gm_iag_win_serial,
     gm_iag_win_offset,
     gm_iag_win_pc,
@@ -92,6 +93,7 @@ module gm_iag_rdrq (
   output gm_iag_win_slot;
   output gm_iag_win_taken;
   output gm_iag_win_quick;
+  output gm_iag_win_end;
   output gm_iag_win_serial;
   output [GM_HW_OFF_W-1:0] gm_iag_win_offset;
   output [GM_VA_W-1:0] gm_iag_win_pc;
@@ -398,15 +400,21 @@ module gm_iag_rdrq (
 
   assign gm_iag_fast_entry = (gm_iag_any_kind == GM_RDR_REFETCH) ||
       ((gm_iag_any_kind == GM_RDR_MISPRED) && gm_iag_lane_rest_win);
-  // an instruction after a not-taken resolve that lies past the end of the space is checked
-  // like a target
-  assign gm_iag_fast = gm_iag_fast_entry ||
-      ((gm_iag_any_kind == GM_RDR_MISPRED) && (gm_iag_lane_taken ? canonical(
+  // The instruction after a not-taken resolve can lie past the end of the space. Its carry detect
+  // is kept off the early restart, which loads the block and checks it in the repair cycle, and
+  // only keeps it from the fast fetch.
+  wire gm_iag_fast_known;
+
+  assign gm_iag_fast_known = gm_iag_fast_entry ||
+      ((gm_iag_any_kind == GM_RDR_MISPRED) && (!gm_iag_lane_taken ||
+      canonical(
       gm_iag_lane_target[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv
-  ) : !gm_iag_lane_end[gm_iag_lane])) ||
-      ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm && canonical(
+  ))) || ((gm_iag_any_kind == GM_RDR_SERIAL) && gm_cfg_ser_warm && canonical(
       gm_ifu_ser_pc[GM_XLEN-1:38], gm_cfg_mode, gm_cfg_priv
   ));
+  assign gm_iag_win_end = (gm_iag_any_kind == GM_RDR_MISPRED) && !gm_iag_lane_taken &&
+      gm_iag_lane_end[gm_iag_lane];
+  assign gm_iag_fast = gm_iag_fast_known && !gm_iag_win_end;
   // each lane's address is ready before the winner is known
   wire [GM_VA_W-1:0] gm_iag_lane_fast_pc[0:1];
 
@@ -425,7 +433,7 @@ module gm_iag_rdrq (
   assign gm_iag_win_taken = gm_iag_lane_taken;
   assign gm_iag_win_serial = gm_iag_ser_wins;
   assign gm_iag_win_offset = gm_iag_any_off;
-  assign gm_iag_win_quick = gm_iag_any && !gm_iag_fast_entry && gm_iag_fast &&
+  assign gm_iag_win_quick = gm_iag_any && !gm_iag_fast_entry && gm_iag_fast_known &&
       ((gm_iag_any_kind == GM_RDR_MISPRED) || (gm_iag_any_kind == GM_RDR_SERIAL));
   assign gm_iag_win_pc = gm_iag_fast_pc;
   assign gm_iag_win_after = gm_iag_lane_after[gm_iag_lane];
