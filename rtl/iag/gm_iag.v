@@ -549,7 +549,8 @@ module gm_iag (
   wire gm_iag_bare;
   wire gm_iag_next_end;
 
-  assign gm_iag_bare = gm_cfg_mode == GM_MODE_BARE;
+  assign gm_iag_bare = (gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W] == GM_PRIV_M) ||
+      (gm_cfg_mode == GM_MODE_BARE);
   assign gm_iag_next_end = gm_iag_bare && (&gm_iag_pc_q[GM_VA_W-1:6]) && gm_iag_sel_fall_line;
 
   // selection results read by the testbench only
