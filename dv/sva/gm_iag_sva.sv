@@ -36,6 +36,7 @@ module gm_iag_sva #(
     input logic gm_iag_wait_q,
     input logic gm_iag_stop_q,
     input logic gm_iag_check_q,
+    input logic gm_iag_end_q,
     input logic [FTQ_IDX_W-1:0] gm_iag_idx_q,
     input logic gm_iag_sq_valid,
     input logic gm_iag_win_valid,
@@ -255,6 +256,12 @@ module gm_iag_sva #(
   stopped_until_redirect :
   assert property (gm_iag_stop_q && !gm_iag_rdr_restart && !gm_iag_x_early |=> !gm_iag_valid_p0);
 
+  // a block past the end of the space is never offered to fetch
+  end_not_offered :
+  assert property (gm_iag_check_q && gm_iag_end_q |-> !gm_iag_valid_p0);
+  c_end_block :
+  cover property (gm_iag_check_q && gm_iag_end_q);
+
   // late way select: exactly one candidate stands, a matching way always wins over no entry,
   // and the predicted way only breaks a tie
   way_pick_one_hot :
@@ -425,6 +432,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_wait_q(gm_iag_wait_q),
     .gm_iag_stop_q(gm_iag_stop_q),
     .gm_iag_check_q(gm_iag_check_q),
+    .gm_iag_end_q(gm_iag_end_q),
     .gm_iag_idx_q(gm_iag_idx_q),
     .gm_iag_sq_valid(gm_iag_sq_valid),
     .gm_iag_win_valid(gm_iag_win_valid),

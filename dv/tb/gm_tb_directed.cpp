@@ -459,9 +459,7 @@ void Harness::drive_requests() {
           if (kept.empty()) blocks_.pop_back();
           break;
         }
-        have_last_ = !blocks_.empty();
-        if (have_last_) last_idx_ = blocks_.back().ftq_idx;
-        else last_idx_ = (request.ftq_idx + ftq_entries_ - 1) % ftq_entries_;
+        last_idx_ = blocks_.empty() ? (request.ftq_idx + ftq_entries_ - 1) % ftq_entries_ : blocks_.back().ftq_idx;
         have_last_ = true;
       }
     }

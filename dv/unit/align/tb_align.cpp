@@ -278,11 +278,17 @@ bool matches(const Dinfo& p, const Dinfo& d, int exit) {
   return p.s0 == d.s0 && p.s1 == d.s1 && p.end == d.end;
 }
 
+// a translated address extends from bit 55, which keeps a sum that ran past the lower half
 uint64_t extend(uint64_t a, int mode) {
   a &= kVaMask;
-  if (mode == kSv39) return static_cast<uint64_t>(sext(a, 39));
-  if (mode == kSv48) return static_cast<uint64_t>(sext(a, 48));
-  return a;
+  if (mode == kBare) return a;
+  return static_cast<uint64_t>(sext(a, 56));
+}
+
+// the address after an instruction, whose carry out of Bare's 56 bits is kept
+uint64_t after(uint64_t pc, unsigned length, int mode) {
+  uint64_t sum = (pc & kVaMask) + length;
+  return mode == kBare ? sum : extend(sum, mode);
 }
 
 struct Expect {
@@ -511,7 +517,8 @@ void Bench::push_expect(const Block& b, int from) {
     uint64_t pc = join ? b.start - 2 : b.start + 2 * from;
     for (const auto& in : b.insts)
       if (from > 0 && in.off == from && !in.d.rvc) pc = in.pc;
-    e.pc = b.bad ? b.bad_pc : extend(pc, mode_);
+    // a joined first half keeps its own address, and only tval is the full one
+    e.pc = b.bad && !join ? b.bad_pc : extend(pc, mode_);
     e.tval = b.bad ? b.bad_pc : extend(join ? b.start : pc, mode_);
     e.seq = b.seq;
     e.exc = true;
@@ -536,7 +543,7 @@ void Bench::push_expect(const Block& b, int from) {
     e.slot = (b.d.s1.valid && b.d.s1.off == in.off) ? 1 : 0;
     e.taken = (b.fexit == kSlot0 && b.d.s0.off == in.off) ||
               (b.fexit == kSlot1 && b.d.s1.valid && b.d.s1.off == in.off);
-    e.target = e.taken ? extend(b.fnext, mode_) : extend(in.pc + (e.rvc ? 2 : 4), mode_);
+    e.target = e.taken ? extend(b.fnext, mode_) : after(in.pc, e.rvc ? 2 : 4, mode_);
     expect_.push_back(e);
   }
 }

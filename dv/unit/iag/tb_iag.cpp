@@ -105,6 +105,8 @@ struct SelOut {
   u32 deff;
   int exit_off;
   int exit_type;
+  // the fall-through carries out of the 56 bits
+  bool past_end;
 };
 
 static SelOut select_block(const SelIn &in) {
@@ -144,6 +146,7 @@ static SelOut select_block(const SelIn &in) {
     es = 1;
   o.exit = (es == 0) ? X_SLOT0 : (es == 1) ? X_SLOT1 : X_FALL;
   o.next = (es >= 0) ? st[es] : ((in.pc + 2 * (u64)(end + 1)) & VA_MASK);
+  o.past_end = es < 0 && ((in.pc + 2 * (u64)(end + 1)) >> 56) != 0;
   o.exit_off = (es >= 0) ? slot_off(in.dinfo, es) : end;
   o.exit_type = (es >= 0) ? slot_type(in.dinfo, es) : slot_type(in.dinfo, 1);
   o.rasop = OP_NONE;
@@ -246,6 +249,8 @@ struct Req {
   bool fast;
   bool fast_entry;
   u64 fast_pc;
+  // the instruction after a not-taken resolve lies past the end of Bare's 56 bits
+  bool end;
 };
 
 struct Stats {
@@ -255,12 +260,15 @@ struct Stats {
   long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_moved_reach = 0, lp_look = 0, lp_ser_fix = 0;
   long mf_inner = 0, mf_own_lane[2] = {0, 0};
   long lp_wait_kept = 0, lp_wait_masked = 0;
+  long end = 0;
 };
 
 // reference state of gm_iag
 struct Model {
   bool boot;
   bool valid, wait, fault, stop, check, ftdiv;
+  // the block in the register lies past the end of the address space
+  bool end;
   int way;
   u64 pc;
   int idx;
@@ -735,7 +743,7 @@ class Bench {
   bool port_win_valid;
   int x_idx_applied = -1;
   bool rdr_restart = false, rdr_any = false, ser_wins = false, adv = false;
-  bool x_free = true, x_check = false, live_sel = false, fault_write = false, bad_now = false;
+  bool x_free = true, x_check = false, x_end = false, live_sel = false, fault_write = false, bad_now = false;
   Rec fix_rec;
   u64 x_pc, x_bad;
   int x_reach, x_dsrc, x_way;
@@ -758,7 +766,7 @@ class Bench {
     Expect &e = ex;
     memset(&e, 0, sizeof(e));
     int priv = (owner >> 4) & 3;
-    bad_now = m.check && non_canonical(m.bad_pc, mode, priv);
+    bad_now = m.check && (m.end || non_canonical(m.bad_pc, mode, priv));
     lp_hold = m.req.valid && !m.boot && m.early;
     bool valid_p0 = has_entry() && !m.fault && !m.stop && !bad_now;
     int cond_en = ((enable_late >> EN_BIM) & 1) || ((enable_late >> EN_TAGE) & 1);
@@ -1003,6 +1011,7 @@ class Bench {
       // corrected block
       x_pc = (kind == K_SERIAL) ? (ser_q.target & VA_MASK) : so.next;
       x_check = kind == K_SERIAL || (is_mp && m.req.taken);
+      x_end = (priv == 3 || mode == MODE_BARE) && kind != K_SERIAL && exit == X_FALL && so.past_end;
       x_bad = (kind == K_SERIAL) ? ser_q.target : m.req.target;
       if (kind == K_SERIAL)
         x_reach = R_RESTART;
@@ -1126,6 +1135,8 @@ class Bench {
         w.rest = best.kind == K_MISPRED && !best.taken && best.slot == 0 && sum < 32 && best.off != 15;
         w.fast_entry = best.kind == K_REFETCH || w.rest;
         w.fast = w.fast_entry || (best.kind == K_MISPRED && (!best.taken || !non_canonical(best.target, mode, priv)));
+        w.end = best.kind == K_MISPRED && !best.taken && (priv == 3 || mode == MODE_BARE) && (after >> 56) != 0;
+        w.fast = w.fast && !w.end;
         w.fast_pc = best.taken ? (best.target & VA_MASK) : (after & VA_MASK);
       }
       if (!ser_port_wins) w.dinfo = m.mf.dinfo, w.t0 = m.mf.t0, w.t1 = m.mf.t1;
@@ -1142,7 +1153,7 @@ class Bench {
 
     // an early restart loads the corrected block at this edge, unless B(m) is still in the register
     bool win_held = m.valid && !m.wait && !m.stop && port_win.idx == m.idx;
-    x_early = port_win_valid && !m.boot && !win_held && port_win.fast && !port_win.fast_entry &&
+    x_early = port_win_valid && !m.boot && !win_held && (port_win.fast || port_win.end) && !port_win.fast_entry &&
               (port_win.kind == K_MISPRED || port_win.kind == K_SERIAL);
     if (x_early) {
       int wi = port_win.idx;
@@ -1226,6 +1237,11 @@ class Bench {
       m.held = 0;
     else if (m.held != 8)
       m.held++;
+    // every restart with a checked target records it, and a block past the end its own address
+    if (rdr_restart && x_check)
+      m.bad_pc = x_bad;
+    else if (m.check && m.end)
+      m.bad_pc = (1ULL << 56) | m.pc;
     if (m.boot) {
       // B(0) enters from the reset address one cycle after reset
       m.boot = false;
@@ -1234,7 +1250,8 @@ class Bench {
     } else if (x_early) {
       m.valid = true;
       m.wait = xe.wait;
-      m.fault = m.stop = m.check = false;
+      m.fault = m.stop = false;
+      m.check = m.end = port_win.end;
       m.way = xe.way;
       m.ftdi = xe.ftdi;
       m.ftdiv = xe.ftdiv;
@@ -1246,8 +1263,8 @@ class Bench {
       m.valid = true;
       m.wait = !x_free;
       m.fault = m.stop = false;
-      m.check = x_check && !m.req.fast;
-      if (x_check) m.bad_pc = x_bad;
+      m.check = (x_check && !m.req.fast) || x_end;
+      m.end = x_end;
       m.way = x_way;
       m.ftdi = fix_rec.ftdi;
       m.ftdiv = fix_rec.ftdiv;
@@ -1256,7 +1273,8 @@ class Bench {
       m.reach = x_reach;
       m.dsrc = x_dsrc;
     } else if (adv) {
-      m.check = false;
+      m.check = m.end = (((owner >> 4) & 3) == 3 || mode == MODE_BARE) && cur_sel.past_end;
+      if (m.end) st.end++;
       m.way = way_for_exit(cur_rec.ways, cur_sel.exit);
       m.ftdiv = cur_rec.ftdiv;
       m.ftdi = cur_rec.ftdi;
@@ -1900,6 +1918,22 @@ int main(int argc, char **argv) {
       sum.failed++;
   }
 
+  // code from a reset in the last line of Bare's space falls through past its end
+  for (int s = 0; s < 8; s++) {
+    char name[64];
+    snprintf(name, sizeof(name), "ftq%d-end%d", N, s + 1);
+    Bench b((u64)(s + 201) * 7919 + N, name, 3);
+    b.reset_pc = 0x00FFFFFFFFFFFFC0ULL | (b.rng.next() & 0x3EULL);
+    bool ok = b.run(cycles / 16);
+    printf("%s %s: %ld blocks past the end, %ld fault blocks, %ld errors\n", ok ? "PASS" : "FAIL", name, b.st.end,
+           b.st.fault, b.errors);
+    if (ok)
+      sum.passed++;
+    else
+      sum.failed++;
+    total.end += b.st.end;
+  }
+
   // every scenario the cases need must have occurred
   struct {
     const char *what;
@@ -1914,6 +1948,7 @@ int main(int argc, char **argv) {
                {"redirect of the block in the register", total.live},
                {"redirect with no free entry", total.full_redirect},
                {"fault block", total.fault},
+               {"block past the end of the address space", total.end},
                {"cold restart", total.cold},
                {"rest of block first", total.rest},
                {"stale request dropped", total.stale},
