@@ -47,6 +47,7 @@ module gm_iag_sva #(
     input logic gm_iag_ckpt_rd,
     input logic gm_iag_row_pend_q,
     input logic gm_iag_ckpt_done,
+    input logic [FTQ_ENTRIES-1:0] gm_iag_ckpt_written_q,
     input logic gm_cfg_ser_warm,
     input logic gm_iag_entry_valid,
     input logic [1:0] gm_iag_way_hit,
@@ -231,6 +232,16 @@ module gm_iag_sva #(
   no_row_rewrite :
   assert property (gm_iag_rdr_restart && !gm_iag_catch_up && !gm_iag_row_pend_q |=> !gm_iag_row_pend_q ||
                    $past(gm_iag_adv_p0));
+
+  // a corrected block that waits for the head's entry leaves the head's row written
+  head_row_kept_at_redirect :
+  assert property (gm_iag_rdr_restart && !gm_iag_x_free && gm_iag_ckpt_written_q[gm_ftq_head_idx]
+                   |=> gm_iag_ckpt_written_q[$past(gm_ftq_head_idx)]);
+  head_row_kept_in_wait :
+  assert property (gm_iag_wait_q && gm_ftq_head_idx == gm_iag_idx_q &&
+                   gm_iag_ckpt_written_q[gm_iag_idx_q] |=> gm_iag_ckpt_written_q[$past(gm_iag_idx_q)]);
+  c_head_row_kept :
+  cover property (gm_iag_rdr_restart && !gm_iag_x_free && gm_iag_ckpt_written_q[gm_ftq_head_idx]);
 
   // with X's entry free, the corrected block is offered to F0 in the repair cycle
   fast_when_free :
@@ -436,6 +447,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_ckpt_rd(gm_iag_ckpt_rd),
     .gm_iag_row_pend_q(gm_iag_row_pend_q),
     .gm_iag_ckpt_done(gm_iag_ckpt_done),
+    .gm_iag_ckpt_written_q(u_ckpt.gm_iag_ckpt_written_q),
     .gm_cfg_ser_warm(gm_cfg_ser_warm),
     .gm_iag_entry_valid(gm_iag_entry_valid),
     .gm_iag_way_hit(gm_iag_way_hit),

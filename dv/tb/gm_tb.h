@@ -110,6 +110,7 @@ struct Options {
   bool younger_resolve = false;
   bool redirect_pair = false;
   bool full_ftq = false;
+  bool full_ftq_head = false;
   bool entry_check = false;
   bool no_warm_misfetch = false;
   unsigned misfetch_race = 0;
@@ -481,6 +482,7 @@ class Testbench {
   void squash_after(size_t index, bool keep_point);
   bool resolve_pending(size_t step) const;
   void full_ftq_step();
+  bool inject_at_head();
   void present_younger();
   void on_presented();
   void directed_redirect(const Observation &seen, bool mine);

@@ -894,6 +894,11 @@ bool parse(int argc, char **argv, Options &options) {
       options.full_ftq = true;
       continue;
     }
+    if (key == "--full-ftq-head") {
+      options.full_ftq = true;
+      options.full_ftq_head = true;
+      continue;
+    }
     if (key == "--entry-check") {
       options.entry_check = true;
       continue;

@@ -195,7 +195,30 @@ void Testbench::inject() {
   inject_at(kind, SIZE_MAX, 0);
 }
 
-// commits and resolves are held until the FTQ is full, then the newest block is redirected twice
+// a mispredict of a branch of the oldest uncommitted block, with its architectural outcome
+bool Testbench::inject_at_head() {
+  uint64_t head = blocks_.front().id;
+  for (size_t i = records_.size(); i-- > 0;) {
+    const Record record = records_[i];
+    if (record.block != head) continue;
+    const Step &step = steps_[record.step];
+    if (step.trap || record.straddle || record.step + 1 >= steps_.size() || steps_[record.step + 1].trap) continue;
+    Insn insn = decode(step.bits);
+    bool taken = steps_[record.step + 1].pc != step.pc + insn.length;
+    if (needs_resolve(insn.cti) && !resolve_pending(record.step)) continue;
+    if (!(is_cti(insn.cti) && taken) && !(insn.cti == Cti::cond && record.slot_valid && record.slot == 0)) continue;
+    inject_mispredict(i, taken);
+    injected_++;
+    injected_kinds_[taken ? "taken" : "nottaken"]++;
+    note("injected %s at pc %llx of the head block (entry %u offset %u)", taken ? "taken" : "nottaken",
+         (unsigned long long)step.pc, record.ftq_idx, record.offset);
+    return true;
+  }
+  return false;
+}
+
+// commits and resolves are held until the FTQ is full, then the newest block is redirected twice,
+// and optionally the head block after that, while the corrected block waits for the head's entry
 void Testbench::full_ftq_step() {
   if (!options_.full_ftq) return;
   auto release = [&](bool done) {
@@ -237,6 +260,16 @@ void Testbench::full_ftq_step() {
       full_since_ = cycle_;
       return;
     }
+    case 3:
+      if (options_.full_ftq_head) {
+        if (cycle_ > full_since_ + 400) return release(false);
+        if (discarding_ || request_.active || !quiet || blocks_.empty()) return;
+        if (!inject_at_head()) return release(false);
+        full_phase_++;
+        full_since_ = cycle_;
+        return;
+      }
+      [[fallthrough]];
     default:
       if (request_.active) return;
       if (cycle_ > full_since_ + 60) release(true);
@@ -526,8 +559,9 @@ void Testbench::directed_report(std::string &text, bool &target_met) {
     if (pairs_ < options_.min_injections) fail("only " + std::to_string(pairs_) + " redirect pairs were presented");
   }
   if (options_.full_ftq) {
-    std::snprintf(part, sizeof part, "; %llu double redirects of the newest block with the FTQ full (%llu abandoned)",
-                  (unsigned long long)full_done_, (unsigned long long)full_aborted_);
+    std::snprintf(part, sizeof part, "; %llu double redirects of the newest block with the FTQ full%s (%llu abandoned)",
+                  (unsigned long long)full_done_, options_.full_ftq_head ? ", each followed by one of the head block" : "",
+                  (unsigned long long)full_aborted_);
     text += part;
     if (full_done_ < std::max(1u, options_.min_injections))
       fail("the FTQ-full double redirect completed only " + std::to_string(full_done_) + " times");

@@ -1093,6 +1093,9 @@ module gm_iag (
   wire [SNAP_W-1:0] gm_iag_snap;
   wire [SNAP_W-1:0] gm_iag_restore;
   wire [FTQ_IDX_W-1:0] gm_iag_next_idx;
+  wire gm_iag_x_clr;
+  wire gm_iag_take_clr;
+  wire [FTQ_IDX_W-1:0] gm_iag_take_idx;
 
   // the row is read in the arbitration cycle, so the tables can load it with the repair
   assign gm_iag_ckpt_rd = gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH);
@@ -1101,6 +1104,14 @@ module gm_iag (
     gm_lp_snap_p0, gm_dip_snap_p0, gm_ijp_snap_p0, gm_btb_snap_p0, gm_cbp_snap_p0
   };
   assign gm_iag_next_idx = idx_inc(gm_iag_idx_q);
+
+  // row unwritten from the allocation of its entry
+  // A redirect of the newest entry with the queue full leaves X waiting for the head's entry, and
+  // the head's row still holds the head's checkpoint. X takes that entry, and its row is cleared,
+  // only when the head has committed and the wait ends.
+  assign gm_iag_x_clr = gm_iag_rdr_restart && gm_iag_x_free;
+  assign gm_iag_take_clr = gm_iag_adv_p0 || (gm_iag_wait_q && (gm_ftq_head_idx != gm_iag_idx_q));
+  assign gm_iag_take_idx = gm_iag_wait_q ? gm_iag_idx_q : gm_iag_next_idx;
 
   gm_iag_ckpt #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
@@ -1114,10 +1125,10 @@ module gm_iag (
       .gm_iag_ckpt_wr(gm_iag_ckpt_wr),
       .gm_iag_ckpt_wr_idx(gm_iag_prev_idx_q),
       .gm_iag_ckpt_wdata(gm_iag_snap),
-      .gm_iag_ckpt_clr(gm_iag_rdr_restart),
+      .gm_iag_ckpt_clr(gm_iag_x_clr),
       .gm_iag_ckpt_clr_idx(gm_iag_m_next),
-      .gm_iag_ckpt_clr2(gm_iag_adv_p0),
-      .gm_iag_ckpt_clr2_idx(gm_iag_next_idx),
+      .gm_iag_ckpt_clr2(gm_iag_take_clr),
+      .gm_iag_ckpt_clr2_idx(gm_iag_take_idx),
       .gm_iag_ckpt_written(gm_iag_ckpt_written),
       .gm_iag_ckpt_done(gm_iag_ckpt_done),
       .gm_iag_ckpt_rdata(gm_iag_ckpt_rdata)

@@ -1200,7 +1200,10 @@ class Bench {
       for (int t = 0; t < 5; t++) m.rowval[m.row_prev][t] = seeds_now[t];
     }
     if (ckpt_read) m.restore_live = !m.row_written[port_win.idx];
-    if (rdr_restart) m.row_written[idx_inc(m_idx)] = false;
+    // a row is unwritten from the allocation of its entry to a new block, and a corrected block
+    // that waits for the head's entry takes it only once the head has committed
+    if (rdr_restart && x_free) m.row_written[idx_inc(m_idx)] = false;
+    if (m.wait && head_now != m.idx) m.row_written[m.idx] = false;
     if (x_early) {
       // only a write of row m that is still pending survives the early load
       m.row_pend = m.row_pend && !row_write && m.row_prev == port_win.idx;
