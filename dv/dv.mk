@@ -17,7 +17,7 @@ DV_ASM_PROGRAMS := loops callret straddle smc vm_sv39 vm_sv48 bw_loop bw_unrolle
   lp_two_close lp_diff_start lp_replace lp_owners \
   restart_misfetch_dense order_misfetch rest_misfetch return_chain lp_flush \
   tpf_kernel tpf_kernel_long tpf_sequences tpf_shared tpf_long lp_smc_moved \
-  restart_return misfetch_older btb_two_ways lp_status loop_counts misfetch_older_loop
+  restart_return misfetch_older btb_two_ways lp_status loop_counts misfetch_older_loop lp_flush_runs
 DV_C_PROGRAMS := calls rvc_dense quicksort hash_table bytecode huffman graph_search tokenizer long_history \
   deep_recursion
 DV_PROGRAMS := $(DV_ASM_PROGRAMS) $(DV_C_PROGRAMS)

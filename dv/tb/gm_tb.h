@@ -128,6 +128,7 @@ struct Options {
   bool lp_no_bypass = false;
   unsigned loop_train_delay = 1;
   bool lp_flush_phase = false;
+  unsigned flush_runs = 0;
   std::vector<std::string> loop_need;
   std::string window_check;
   unsigned order_test = 0;

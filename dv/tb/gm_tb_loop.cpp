@@ -13,6 +13,13 @@
 
 namespace gm {
 
+namespace {
+
+// runs of a --flush-runs program before the first flush, so its loops are confident
+constexpr uint64_t kLearningRuns = 9;
+
+}  // namespace
+
 WideProbe::WideProbe(const std::string &path) : path_(path) {
   handle_ = vpi_handle_by_name(const_cast<PLI_BYTE8 *>(path.c_str()), nullptr);
   if (handle_) width_ = vpi_get(vpiSize, handle_);
@@ -235,6 +242,13 @@ bool LoopCheck::probes() {
     phase_pc_ = bench_.image_.symbol("lp_phase2");
     if (!phase_pc_) {
       fail("the program has no lp_phase2 symbol for the flush");
+      ok = false;
+    }
+  }
+  if (bench_.options_.flush_runs) {
+    run_pc_ = bench_.image_.symbol("lp_run");
+    if (!run_pc_) {
+      fail("the program has no lp_run symbol for the flushes");
       ok = false;
     }
   }
@@ -766,6 +780,15 @@ void LoopCheck::train() {
     // every block committed before the drop has had its record once nothing is pending
     if (metadata_unsure_ && found + 1 == committed_.size()) metadata_unsure_ = false;
     record.misfetched = committed_[found].misfetched;
+    // the recorded direction of a slot that the misfetch's metadata overrides is the override's
+    if (committed_[found].rewritten && !metadata_unsure_)
+      for (unsigned s = 0; s < 2; s++) {
+        const LoopSlot &slot = committed_[found].lookup.slot[s];
+        if (!slot.hit || !slot.override_used || !record.override_used[s] || record.lookup_offset[s] != slot.offset)
+          continue;
+        misfetch_directions_ += record.predicted[s] != slot.direction;
+        record.predicted[s] = slot.direction;
+      }
     for (size_t i = 0; i < found; i++) discarded_before_ += committed_[i].generation < generation_;
     generation = committed_[found].generation;
     committed_.erase(committed_.begin(), committed_.begin() + long(found) + 1);
@@ -1070,6 +1093,21 @@ void LoopCheck::edge() {
     phase_flushed_ = true;
   }
 
+  // after the learning runs, each run writes FLUSH, which the serializing commit at its end applies
+  if (run_pc_ && bench_.arch_ < bench_.steps_.size() && bench_.steps_[bench_.arch_].pc == run_pc_ &&
+      bench_.arch_ != run_step_) {
+    run_step_ = bench_.arch_;
+    if (++runs_ > kLearningRuns) {
+      ApbAccess write;
+      write.write = true;
+      write.address = kRegFlush;
+      write.data = bench_.options_.flush_runs;
+      bench_.apb_queue_.push_back(write);
+      bench_.flush_pending_ |= bench_.options_.flush_runs;
+      run_flushes_++;
+    }
+  }
+
   train();
   // records still on their way into the entries come from blocks committed before the flush
   if (now_.flush) {
@@ -1294,12 +1332,12 @@ void LoopCheck::report(std::string &text, bool &met) {
   std::fprintf(stderr, "%s: misfetch corrections: %llu entries found for branches the lookup missed, %llu hit slots "
                "moved to the other slot, %llu records of misfetched blocks checked (%llu differ, %llu skipped after training drops, %llu differences "
                "left unfailed near a drop, %llu drops placed at their block), %llu with the straddle taken from the "
-               "program's path\n",
+               "program's path, %llu overridden slots whose record predicted another direction\n",
                bench_.options_.name.c_str(), (unsigned long long)misfetch_found_, (unsigned long long)misfetch_moved_,
                (unsigned long long)metadata_checks_, (unsigned long long)metadata_mismatches_,
                (unsigned long long)metadata_skipped_, (unsigned long long)metadata_near_drops_,
                (unsigned long long)drops_placed_,
-               (unsigned long long)straddle_fixes_);
+               (unsigned long long)straddle_fixes_, (unsigned long long)misfetch_directions_);
   std::fprintf(stderr, "%s: %llu entries committed while their block was still in final selection\n",
                bench_.options_.name.c_str(), (unsigned long long)commits_before_stand_);
   std::fprintf(stderr, "%s: status outputs over the run: %llu overrides, %llu wrong; model %llu and %llu\n",
@@ -1316,6 +1354,11 @@ void LoopCheck::report(std::string &text, bool &met) {
   if ((restores_ || corrections_) && !count_checks_) fail("redirects were applied and no count was checked");
   if (final_state_ != 2) fail("LOOP_OVERRIDES and LOOP_WRONG were not read at the end of the run");
   if (phase_pc_ && !phase_flushed_) fail("the program never reached lp_phase2, so FLUSH.LP was not written");
+  if (run_pc_) {
+    std::fprintf(stderr, "%s: %llu runs, FLUSH %03x written in %llu of them\n", bench_.options_.name.c_str(),
+                 (unsigned long long)runs_, bench_.options_.flush_runs, (unsigned long long)run_flushes_);
+    if (!run_flushes_) fail("no run after the learning runs, so FLUSH was never written");
+  }
   if (bench_.options_.loop_exits >= 0) {
     if (late) fail(std::to_string(late) + " loop exits mispredicted after " +
                    std::to_string(bench_.options_.loop_exits) + " exits of their branch");

@@ -258,6 +258,7 @@ class LoopCheck {
   uint64_t discarded_before_ = 0;
   uint64_t stand_mismatches_ = 0;
   uint64_t misfetch_found_ = 0;
+  uint64_t misfetch_directions_ = 0;
   uint64_t misfetch_moved_ = 0;
   uint64_t metadata_checks_ = 0;
   uint64_t metadata_mismatches_ = 0;
@@ -280,6 +281,10 @@ class LoopCheck {
   unsigned final_state_ = 0;
   uint64_t phase_pc_ = 0;
   bool phase_flushed_ = false;
+  uint64_t run_pc_ = 0;
+  size_t run_step_ = SIZE_MAX;
+  uint64_t runs_ = 0;
+  uint64_t run_flushes_ = 0;
   uint64_t final_quiet_ = 0;
 };
 

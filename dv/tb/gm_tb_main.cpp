@@ -1066,6 +1066,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--loop-need") options.loop_need.push_back(value);
     else if (key == "--loop-train-delay") options.loop_train_delay = std::stoul(value);
     else if (key == "--lp-status") options.lp_status = std::stoul(value);
+    else if (key == "--flush-runs") options.flush_runs = std::stoul(value, nullptr, 0);
     else if (key == "--lp-status-timed") options.lp_status_timed = std::stoul(value);
     else if (key == "--loop-dump") options.loop_dump = value;
     else if (key == "--loop-misfetch-lookup") options.loop_misfetch_lookup = std::stoul(value) != 0;

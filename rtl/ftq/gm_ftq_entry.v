@@ -165,7 +165,20 @@ module gm_ftq_entry (
 
   // block record
   // A rewrite in a redirect cycle corrects the record but keeps the original prediction for training.
-  // A block redirected before its first write has only the corrected one.
+  // A block redirected before its first write has only the corrected one. A slot that a loop entry
+  // found by a misfetch overrode takes the override's direction, because the loop predictor's
+  // training compares the outcome with the direction the override gave.
+  wire gm_ftq_wr_first;
+  wire gm_ftq_wr_misfetch;
+  wire [1:0] gm_ftq_wr_ovr;
+
+  assign gm_ftq_wr_first = gm_ftq_wr && (gm_ftq_wr_fresh || !gm_ftq_valid_q || gm_ftq_renew);
+  assign gm_ftq_wr_misfetch = gm_ftq_wr &&
+      (gm_ftq_wr_rec[GM_FR_DSRC_LSB+:GM_DSRC_W] == GM_DSRC_REDIRECT);
+  assign gm_ftq_wr_ovr[0] = gm_ftq_wr_misfetch && gm_ftq_wr_rec[GM_FR_LPM_LSB+GM_LP_MS_OVR_BIT];
+  assign gm_ftq_wr_ovr[1] = gm_ftq_wr_misfetch &&
+      gm_ftq_wr_rec[GM_FR_LPM_LSB+GM_LP_MS_W+GM_LP_MS_OVR_BIT];
+
   always @(posedge clk) begin
     if (gm_ftq_wr) begin
       gm_ftq_rec_q <= gm_ftq_wr_rec;
@@ -173,10 +186,17 @@ module gm_ftq_entry (
       gm_ftq_rec_q[GM_FR_EXIT_LSB+:GM_EXIT_W] <= gm_ftq_fix_exit;
       gm_ftq_rec_q[GM_FR_NEXT_LSB+:GM_VA_W]   <= gm_ftq_fix_next;
     end
-    if (gm_ftq_wr && (gm_ftq_wr_fresh || !gm_ftq_valid_q || gm_ftq_renew)) begin
+    if (gm_ftq_wr_first) begin
       gm_ftq_pred_taken_q <= gm_ftq_wr_rec[GM_FR_TAKEN_LSB+:2];
       gm_ftq_pred_exit_q  <= gm_ftq_wr_rec[GM_FR_EXIT_LSB+:GM_EXIT_W];
       gm_ftq_pred_next_q  <= gm_ftq_wr_rec[GM_FR_NEXT_LSB+:GM_VA_W];
+    end else begin
+      if (gm_ftq_wr_ovr[0]) begin
+        gm_ftq_pred_taken_q[0] <= gm_ftq_wr_rec[GM_FR_TAKEN_LSB];
+      end
+      if (gm_ftq_wr_ovr[1]) begin
+        gm_ftq_pred_taken_q[1] <= gm_ftq_wr_rec[GM_FR_TAKEN_LSB+1];
+      end
     end
   end
 

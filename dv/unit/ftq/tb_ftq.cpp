@@ -697,6 +697,14 @@ class Bench {
             entry.pred_taken = int(rewrite.get(layout("GM_FR_TAKEN_LSB"), 2));
             entry.pred_exit = int(rewrite.get(layout("GM_FR_EXIT_LSB"), 2));
             entry.pred_next = rewrite.get(layout("GM_FR_NEXT_LSB"), kVa);
+          } else if (rewrite.get(layout("GM_FR_DSRC_LSB"), 3) == kDsrcRedirect) {
+            // a slot that a misfetch's loop metadata overrides records the override's direction
+            for (int s = 0; s < 2; s++) {
+              int ovr = layout("GM_FR_LPM_LSB") + s * layout("GM_LP_MS_W") + layout("GM_LP_MS_OVR_BIT");
+              if (!rewrite.get(ovr, 1)) continue;
+              int taken = int(rewrite.get(layout("GM_FR_TAKEN_LSB") + s, 1));
+              entry.pred_taken = (entry.pred_taken & ~(1 << s)) | (taken << s);
+            }
           }
           entry.written = true;
           entry.rec = rewrite;
