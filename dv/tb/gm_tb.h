@@ -112,6 +112,7 @@ struct Options {
   bool younger_resolve = false;
   bool redirect_pair = false;
   bool full_ftq = false;
+  bool full_ftq_head = false;
   bool entry_check = false;
   bool no_warm_misfetch = false;
   unsigned misfetch_race = 0;
@@ -129,6 +130,7 @@ struct Options {
   bool lp_no_bypass = false;
   unsigned loop_train_delay = 1;
   bool lp_flush_phase = false;
+  unsigned flush_runs = 0;
   std::vector<std::string> loop_need;
   std::string window_check;
   unsigned order_test = 0;
@@ -503,6 +505,7 @@ class Testbench {
   void squash_after(size_t index, bool keep_point);
   bool resolve_pending(size_t step) const;
   void full_ftq_step();
+  bool inject_at_head();
   void present_younger();
   void on_presented();
   void directed_redirect(const Observation &seen, bool mine);

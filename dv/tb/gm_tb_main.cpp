@@ -914,6 +914,11 @@ bool parse(int argc, char **argv, Options &options) {
       options.full_ftq = true;
       continue;
     }
+    if (key == "--full-ftq-head") {
+      options.full_ftq = true;
+      options.full_ftq_head = true;
+      continue;
+    }
     if (key == "--entry-check") {
       options.entry_check = true;
       continue;
@@ -1097,6 +1102,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--loop-need") options.loop_need.push_back(value);
     else if (key == "--loop-train-delay") options.loop_train_delay = std::stoul(value);
     else if (key == "--lp-status") options.lp_status = std::stoul(value);
+    else if (key == "--flush-runs") options.flush_runs = std::stoul(value, nullptr, 0);
     else if (key == "--lp-status-timed") options.lp_status_timed = std::stoul(value);
     else if (key == "--younger-full") options.younger_full = std::stoul(value);
     else if (key == "--loop-dump") options.loop_dump = value;
