@@ -61,8 +61,10 @@ module gm_cfg_sva (
   assert property (@(posedge clk) disable iff (!rst_n) gm_ifu_penable |-> gm_ifu_psel);
 
   // serializing request is the port registered once
+  // The port is ignored in reset, so the first edge after the release is not compared.
   a_ser_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) gm_cfg_ser_req == $past(gm_ifu_ser_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> gm_cfg_ser_req == $past(gm_ifu_ser_valid));
 
   // commands and flushes only with a serializing redirect
   a_flush_serial :

@@ -41,6 +41,8 @@ module gm_ghm_sva (
   assert property (@(posedge clk) disable iff (!rst_n) gm_ghm_clear |-> !gm_iag_adv_p0);
 
   // a repair names an entry whose checkpoint was taken since the last clear
+  // The corrected block of an early restart advances in the repair cycle and takes its
+  // checkpoint there, as every advance does.
   logic [63:0] written_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,7 +50,7 @@ module gm_ghm_sva (
     end else begin
       if (gm_ghm_clear) begin
         written_q <= '0;
-      end else if (gm_iag_adv_p0 && gm_iag_valid_p0 && !repair_in) begin
+      end else if (gm_iag_adv_p0 && gm_iag_valid_p0) begin
         written_q[gm_iag_ftq_idx_p0[5:0]] <= 1'b1;
       end else if (repair_in && gm_iag_valid_p0 && gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx) begin
         written_q[gm_iag_ftq_idx_p0[5:0]] <= 1'b1;
