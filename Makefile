@@ -72,7 +72,8 @@ coverage:
 	$(MAKE) coverage-sim
 	bash dv/tb/run_top.sh $(COV_BUILD) dv/tests/cases/top_tests.list $(COV_BUILD)/top.txt \
 	  || echo "note: some top-level tests failed their checks (see $(COV_BUILD)/top.txt); their coverage is counted"
-	python3 scripts/coverage.py $(COV_BUILD)/log 90 --list dv/tests/cases/top_tests.list --results $(COV_BUILD)/top.txt
+	python3 scripts/coverage.py $(COV_BUILD)/log 90 --list dv/tests/cases/top_tests.list --results $(COV_BUILD)/top.txt \
+	  --plan doc/test_plan.rst
 
 ci:
 	./scripts/ci.sh

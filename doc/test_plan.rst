@@ -10,10 +10,15 @@ named after the two bins it joins.
 
 ``make coverage`` builds the three simulator configurations with line and user coverage, runs
 every top-level test of ``dv/tests/cases/top_tests.list`` and merges the results. It fails
-when RTL line or branch coverage is below 90%, when a cover point was never hit, when a
-simulator build or a program trace fails, or when a test leaves no coverage file. A test that
-fails its own checks still counts, and the run names it. Points of one checker in the three
-configurations are merged.
+when RTL line or branch coverage is below 90%, when a cover point was never hit, when a point
+named in the cover point tables below is in no coverage file, when a simulator build or a
+program trace fails, or when a test leaves no coverage file. A test that fails its own checks
+still counts, and the run names it. Points of one checker in the three configurations are
+merged.
+
+A point that no top-level test is known to reach is excluded by name in the list ``EXCLUDED`` of
+``scripts/coverage.py``, with its reason beside it. The run prints each excluded point with its
+reason and whether it was hit, and fails when an excluded name matches no point.
 
 Definitions
 -----------
@@ -776,7 +781,7 @@ A row names the events it must reach with ``--tpf-need``, and fails when one was
      - ``tpf_kernel_check``, ``tpf_hint_port_held``
    * - ``gm_tpf_sva.c_trigger_dropped``
      - a trigger dropped by a full trigger queue
-     - ``unit-tpf`` only (no top-level row drops a trigger, see Known issues)
+     - ``unit-tpf`` only, excluded from ``make coverage`` (no top-level row drops a trigger, see Known issues)
    * - ``gm_tpf_sva.c_hinted_fill_recorded``
      - a recorded fill whose hinted bit is set
      - ``tpf_review_late_hinted_fill``

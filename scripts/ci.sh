@@ -40,10 +40,29 @@ succeeded() {
   [ "$(cat "build/ci/$1.status" 2>/dev/null)" = 0 ]
 }
 
-# a failing check named in dv/known_failures.txt, or a waived mutant, is a known issue and does
-# not fail the run
+# a failing case named in dv/known_failures.txt, or a waived mutant, is a known issue and does
+# not fail the run; whole checks are never looked up there
 is_known() {
-  grep -qx "$1" dv/known_failures.txt 2>/dev/null || grep -q "^$1	waived	" dv/mutants_survivors.txt 2>/dev/null
+  grep -Fqx "$1" dv/known_failures.txt 2>/dev/null || grep -q "^$1	waived	" dv/mutants_survivors.txt 2>/dev/null
+}
+
+# every name in dv/known_failures.txt must be a top-level row or a proof
+known_names() {
+  local name unit
+  while read -r name; do
+    [ -n "$name" ] || continue
+    unit=${name%%.*}
+    if awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' dv/tests/cases/top_tests.list; then
+      continue
+    fi
+    if [ "$unit" != "$name" ] && awk -v unit="$unit" -v property="${name#*.}" \
+      '$1 == unit && ($2 == property || "a_" $2 "_sva" == property) { found = 1 } END { exit !found }' \
+      dv/formal/checks.txt; then
+      continue
+    fi
+    echo "FAIL known failure $name in dv/known_failures.txt names no top-level row or proof"
+    failed=$((failed + 1))
+  done <dv/known_failures.txt
 }
 
 # a surviving mutant passes when its proof of equality with the design passed in this run
@@ -57,9 +76,6 @@ verdict() {
   if succeeded "$name"; then
     echo "PASS $name"
     passed=$((passed + 1))
-  elif is_known "$name"; then
-    echo "KNOWN $name (build/ci/$name.log)"
-    known=$((known + 1))
   else
     echo "FAIL $name (build/ci/$name.log)"
     failed=$((failed + 1))
@@ -258,6 +274,7 @@ start smoke make smoke
 wait
 
 # verdicts in a fixed order
+known_names
 for build in $builds; do
   verdict "lint-verilator-$build"
   verdict "lint-slang-$build"

@@ -5,14 +5,24 @@ import argparse
 import collections
 import glob
 import os
+import re
 import subprocess
 import sys
+
+# cover points that the top-level rows are not required to hit, each with its reason
+EXCLUDED = {
+    "gm_tpf_sva.c_trigger_dropped":
+        "no top-level row drops a trigger. A drop needs a fifth trigger while four queued triggers "
+        "wait for the index port, which the densest stimulus found (tpf_trigger_queue_count) never "
+        "reached. unit-tpf hits the point, and its bench writes no coverage file to merge.",
+}
 
 parser = argparse.ArgumentParser()
 parser.add_argument("log_dir")
 parser.add_argument("minimum", type=float)
 parser.add_argument("--list", help="test list whose simulator rows must each leave a coverage file")
 parser.add_argument("--results", help="runner results, to name tests that failed their checks")
+parser.add_argument("--plan", help="test plan whose cover point tables name the points that must be hit")
 args = parser.parse_args()
 
 failures = []
@@ -70,7 +80,7 @@ branch_pct = 100.0 * bhit / max(btotal, 1)
 if not total or not btotal:
     failures.append("no RTL line or branch points were found")
 if line_pct < args.minimum or branch_pct < args.minimum:
-    failures.append(f"line or branch coverage below {args.minimum:.0f}%")
+    failures.append(f"line or branch coverage below {args.minimum:g}%")
 
 
 # cover properties and covergroup bins, read from the coverage files themselves
@@ -89,13 +99,67 @@ def points(path):
             yield fields.get("h", "?"), int(count)
 
 
+# names in the first column of the plan's cover point tables: a point, a bin range written as
+# "cg.point.bin[0]`` to ``[3]" or every bin of a coverpoint written as "cg.point.*"
+def plan_points(path):
+    names = []
+    lines = open(path).read().split("\n")
+    header = table = False
+    for number, text in enumerate(lines):
+        if text.startswith(".. list-table::"):
+            header = True
+            table = False
+            continue
+        row = re.match(r"   \* - (.*)", text)
+        if not row:
+            continue
+        if header:
+            header = False
+            table = row.group(1).strip() == "Cover point"
+            continue
+        if not table:
+            continue
+        cell = row.group(1)
+        for more in lines[number + 1:]:
+            if not more.startswith("       "):
+                break
+            cell += " " + more.strip()
+        ranges = re.findall(r"``([\w.]+)\[(\d+)\]`` to ``\[(\d+)\]``", cell)
+        for stem, low, high in ranges:
+            names += [f"{stem}[{index}]" for index in range(int(low), int(high) + 1)]
+        cell = re.sub(r"``[\w.]+\[\d+\]`` to ``\[\d+\]``", "", cell)
+        names += re.findall(r"``([\w.\[\]*]+)``", cell)
+    return names
+
+
 cover = collections.Counter()
 for path in files:
     for name, count in points(path):
         cover[name] += count
-missed = sorted(name for name, count in cover.items() if count == 0)
 if not cover:
     failures.append("no cover points were found (was the build made with --coverage-user?)")
+
+if args.plan:
+    planned = plan_points(args.plan)
+    if not planned:
+        failures.append(f"no cover points were read from {args.plan}")
+    for name in planned:
+        if name.endswith(".*"):
+            found = any(point.startswith(name[:-1]) for point in cover)
+        else:
+            found = name in cover
+        if not found:
+            failures.append(f"cover point {name} of the test plan is in no coverage file")
+
+for name, reason in sorted(EXCLUDED.items()):
+    if name not in cover:
+        failures.append(f"excluded cover point {name} is in no coverage file")
+    else:
+        state = "hit" if cover[name] else "not hit"
+        print(f"excluded cover point {name} ({state}): {reason}")
+
+required = [name for name in cover if name not in EXCLUDED]
+missed = sorted(name for name in required if cover[name] == 0)
 if missed:
     failures.append(f"{len(missed)} cover points were never hit")
     for name in missed:
@@ -103,7 +167,8 @@ if missed:
 
 verdict = "FAIL" if failures else "PASS"
 print(f"{verdict} coverage lines {line_pct:.1f}% branches {branch_pct:.1f}% cover points "
-      f"{len(cover) - len(missed)}/{len(cover)} over {len(files)} tests (target {args.minimum:.0f}% and every cover point)")
+      f"{len(required) - len(missed)}/{len(required)} with {len(cover) - len(required)} excluded over "
+      f"{len(files)} tests (target {args.minimum:g}% and every cover point not excluded)")
 for reason in failures:
     print(f"  {reason}")
 sys.exit(0 if verdict == "PASS" else 1)
