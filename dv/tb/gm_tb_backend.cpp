@@ -33,6 +33,7 @@ void Testbench::drive() {
   dut_->gm_ifu_res_valid = 0;
   dut_->gm_ifu_cmt_valid = 0;
   dut_->gm_ifu_ser_valid = 0;
+  holds_->drive_reset();
   if (request_.active && cycle_ > request_.presented + 12) {
     fail("redirect presented in cycle " + std::to_string(request_.presented) + " (" + request_.label + ", entry " +
          std::to_string(request_.ftq_idx) + ") was not applied");
@@ -43,7 +44,9 @@ void Testbench::drive() {
     if (finding_rows()) finding_drive();
     drive_commit();
     drive_serialize();
+    if (full_) full_->drive_early();
     drive_resolve();
+    if (full_) full_->drive_late();
     directed_drive_late();
     schedule_changes();
   }
@@ -210,6 +213,7 @@ void Testbench::drive_commit() {
 
 void Testbench::drive_serialize() {
   if (!ser_.active || ser_.presented || ser_.due > cycle_) return;
+  if (holds_->hold_serialize()) return;
   for (const BackBlock &block : blocks_) {
     if (block.id == ser_.block) break;
     return;
@@ -597,6 +601,7 @@ void Testbench::accept_lane(const Lane &lane) {
   if (!error.empty()) fail("reference model: " + error);
   check_memory(lane);
   if ((options_.owners || trap_owner_rows()) && !in_reset_) check_owner_prediction(lane);
+  if (full_) full_->lane(lane);
 
   if (discarding_ || trace_done_) {
     wrong_path_++;
@@ -636,6 +641,7 @@ void Testbench::on_path(const Lane &lane) {
                     (unsigned long long)step.tval);
       fail(text);
     }
+    if (full_ && full_->refetch_trap(lane)) return;
     new_record(record);
     if (arch_ + 1 >= steps_.size()) {
       fail("trace ends at a fault");
@@ -660,7 +666,15 @@ void Testbench::on_path(const Lane &lane) {
     }
     if (lane.pc == step.pc && (axi || walk)) {
       unsigned cause = axi ? 1 : 12;
-      if (lane.cause != cause || (axi && lane.tval != lane.pc)) {
+      // an AXI error names the part of the instruction that the failed read had to supply, so a
+      // 32-bit instruction across a 32-byte block end may report its second half; the injected
+      // lines of the whole run do not tell which read failed, so either half of a failed line is taken
+      bool tval_ok = lane.tval == lane.pc;
+      if (axi && (step.bits & 3) == 3 && (lane.pc & 31) == 30 && lane.tval == lane.pc + 2) {
+        Translation second = translate(image_, mode_, lane.pc + 2);
+        tval_ok = second.ok && l2_->injected(second.physical & ~63ull);
+      }
+      if (lane.cause != cause || (axi && !tval_ok)) {
         std::snprintf(text, sizeof text, "injected %s fault at %llx delivered with cause %u tval %llx",
                       axi ? "AXI" : "walk", (unsigned long long)lane.pc, lane.cause, (unsigned long long)lane.tval);
         fail(text);
@@ -737,7 +751,7 @@ void Testbench::on_path(const Lane &lane) {
   if (insn.serializing || (want_synthetic_ser_ && !is_cti(insn.cti) && apb_queue_.empty() && !apb_busy_)) {
     Serialize ser;
     ser.restart = next.pc;
-    ser.mode = next.mode;
+    ser.mode = next.trap ? mode_after(step) : next.mode;
     ser.resume_step = arch_ + 1;
     if (insn.fence_i) ser.command = kCommandFenceI;
     if (insn.sfence_vma) {
@@ -769,6 +783,7 @@ void Testbench::on_path(const Lane &lane) {
     std::string label = std::string("mispredict-") + cti_name(insn.cti) + "-slot" + std::to_string(lane.slot) +
                         (taken ? "-taken" : "-nottaken");
     schedule_resolve(record, kMispredict, taken, taken ? actual : 0, label, lane.pred_taken);
+    if (full_) full_->mispredicted(lane, taken, actual);
     last_entry_ = record.ftq_idx;
     discarding_ = true;
     arch_++;

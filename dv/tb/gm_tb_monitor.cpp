@@ -75,6 +75,7 @@ void Testbench::observe_redirect(const Observation &seen) {
   }
   bool mine = request_.active && ftq_idx == request_.ftq_idx &&
               !(options_.order_test && kind_value == kRdrMisfetch);
+  holds_->redirect(seen, mine);
   if (directed()) directed_redirect(seen, mine);
   if (finding_rows()) finding_redirect(seen, mine);
   if (loop_) {
@@ -263,6 +264,7 @@ void Testbench::observe_redirect(const Observation &seen) {
   }
   history_dropped_ += history_checks_.size();
   history_checks_.clear();
+  Request applied = request_;
   request_ = Request();
   discarding_ = false;
   if (queued_.active) {
@@ -270,6 +272,7 @@ void Testbench::observe_redirect(const Observation &seen) {
     queued_ = Request();
     discarding_ = true;
   }
+  if (full_) full_->redirected(applied);
 }
 
 std::string Testbench::compare_state(const HistoryCheck &check, const ObservedState &state, const Expected &expected) {
