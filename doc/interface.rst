@@ -175,7 +175,14 @@ mode (and in machine mode) it is zero-extended. Under Sv39 it is sign-extended f
 and under Sv48 from bit 47. A resolved target or restart address that the block cannot fetch because it is
 not canonical is kept whole. Every lane that predicts it (the corrected exit, also when a
 refetch delivers that exit again) carries it whole in ``gm_ifu_dec_pred_target``, and the fault
-lane that follows carries it whole as its PC.
+lane that follows carries it whole as its PC. A sequential or fall-through address past the end
+of the address space (a carry out of bit 38 under Sv39, of bit 47 under Sv48, or of bit 55 in
+Bare and machine mode) is not wrapped. It is an address the block cannot fetch and is kept whole
+as the full 64-bit value. It is the ``gm_ifu_dec_pred_target`` of the last instruction before it,
+and the lane that follows is a fault lane with that address as PC and tval, with cause 12 under
+Sv39 and Sv48 and cause 1 in Bare and machine mode. A 32-bit instruction whose second half lies
+past the end faults with tval equal to the address past the end. The top of the upper half
+(0xffff_ffff_ffff_fffc + 4) wraps to 0, as RISC-V computes it in 64 bits.
 
 Every instruction of a block is delivered at most once per epoch, and the blocks of one
 epoch are delivered in the order of their FTQ entries. The predicted exit of a block is the
@@ -188,7 +195,11 @@ Fetch exceptions
 
 A fetch exception is delivered as a lane with ``gm_ifu_dec_exc`` set. It is the last valid
 lane of its cycle, it carries the PC of the instruction that could not be fetched, and after
-it the block delivers nothing until the next redirect.
+it the block delivers nothing until the next redirect. Its ``gm_ifu_dec_ftq_idx`` and
+``gm_ifu_dec_offset`` are the entry and offset with which that instruction is delivered once it
+can be fetched. A fault on the second half of a 32-bit instruction whose first half is alone in a
+block that starts at the last halfword of a line is therefore reported in the next block's
+entry at offset 0, because the instruction belongs to the next block.
 
 .. list-table:: Fetch exceptions
    :header-rows: 1
@@ -204,7 +215,10 @@ it the block delivers nothing until the next redirect.
      - PC; tval equal to PC
    * - AXI response other than OKAY for the line
      - 1
-     - PC of the first instruction of the block that needs the line; tval equal to PC
+     - PC of the first instruction of the block that needs the line, and tval equal to PC. When that
+       instruction is a 32-bit instruction whose first half came from an earlier read (across a line
+       end, or across a 32-byte block end when the line is read again after an eviction or flush),
+       tval is PC + 2, the address of the part that the failed read had to supply
    * - Non-canonical address under Sv39 or Sv48 (bits 63 to 38, or 63 to 47, not all equal)
      - 12
      - the full 64-bit address as PC and as tval
@@ -221,6 +235,7 @@ Resolve port
 The back end reports resolved control transfers and replays on two lanes. Lane 0 is older
 than lane 1 when both are valid. Every conditional branch, indirect jump, indirect call and
 return must be resolved once, and a mispredict or refetch may be reported for any instruction.
+A mispredict of an instruction that is not a control transfer resolves not taken.
 
 .. list-table:: Resolve port (two lanes)
    :header-rows: 1
@@ -365,8 +380,8 @@ Every redirect starts a new epoch. Instructions delivered before a redirect from
 than the redirect point stay valid. Instructions delivered after the redirect come from the
 new epoch. After presenting a mispredict, a refetch or a serializing commit, the back end
 discards delivered instructions that are younger than its redirect point until the first
-instruction of the redirected stream arrives, because lanes already on the decode port in the
-cycles after the request may still belong to the old epoch.
+instruction of the redirected stream arrives, because lanes on the decode port in cycle r + 1 of
+a request presented in cycle r may still belong to the old epoch.
 
 Return stack
 ------------
@@ -533,8 +548,10 @@ record. The slot then takes the first of these cases that applies:
   confidence of zero, age 3, not synced, a speculative count of zero and the next allocation
   number (a counter of allocations, modulo 256).
 
-With LP_EN clear the loop predictor is not trained and allocates nothing. FLUSH.LP and a change
-of POLICY invalidate every entry, and training records from blocks committed before or with the
+Training takes LP_EN as it stands when a record reaches the loop predictor. A record that
+arrives while LP_EN is clear trains nothing and allocates nothing, and the record of a block
+predicted while LP_EN was clear trains when it arrives after LP_EN is set again. FLUSH.LP and a
+change of POLICY invalidate every entry, and training records from blocks committed before or with the
 serializing commit that applies the flush are discarded for the loop predictor. The
 LOOP_OVERRIDES and LOOP_WRONG registers count, over the committed blocks whose records reach the
 loop predictor, the resolved slots that the override predicted and that predecode shows to hold a
@@ -563,17 +580,18 @@ Triggers and fills
 A trigger is every allocation of an MSHR for a cacheable read, made for a fetch or for the
 cache's prefetcher. Each trigger issues exactly one burst with ``gm_ifu_ar_cache`` 0b1111, with
 the MSHR number as its ID. Triggers are taken in the order of their allocation, at most one per
-cycle. A burst leaves after its allocation, and bursts leave in allocation order except that a
-fetch's burst may pass waiting prefetch bursts. Reads made while IC_EN is clear are not
-triggers.
+cycle. For an allocation in cycle a, ``gm_ifu_ar_valid`` of its burst is high in cycle a + 2 at
+the latest while ``gm_ifu_ar_ready`` is high and no older burst waits. Bursts leave in allocation
+order except that a fetch's burst may pass waiting prefetch bursts. Reads made while IC_EN is
+clear are not triggers.
 
 Each trigger is answered in its own cycle by the window check below. The MSHR keeps the answer
 as its hinted bit. It also has a record-enable bit, set at allocation and cleared in every MSHR
 in flight, and in one allocated in that cycle, when FLUSH.TPF is applied.
 
 A fill is reported when a cacheable burst ends with OKAY on both beats and the MSHR was not
-poisoned by ``fence.i``. It carries the line, the owner, the hinted bit, the record-enable bit
-and the L2-miss bit (``gm_ifu_r_user`` bit 0 of the last beat). Fills are reported in the order
+poisoned by ``fence.i`` or FLUSH.IC. It carries the line, the owner, the hinted bit, the
+record-enable bit and the L2-miss bit (``gm_ifu_r_user`` bit 0 of the last beat). Fills are reported in the order
 of their last beats, at most one per cycle. A reported fill is recorded when TPF_EN is set in
 its cycle, its record-enable bit is set and its L2-miss bit or its hinted bit is set. Recorded
 fills enter the record queue (four entries), which never overflows.
@@ -647,9 +665,9 @@ Changes and reset
 
 The changes below are applied with the serializing commit that applies the pending registers.
 Each of them clears the stream, its window and the trigger queue, and clears the hint queue
-except the hint that the port presents in the cycle the change is applied. That hint stays
-until it is sent, so at most one hint from before a change is sent after it, and none when the
-hint was sent in that cycle.
+except the hint that the port presents in cycle s + 2 of a serializing commit presented in s.
+That hint stays until it is sent, so at most one hint from before a change is sent after it,
+and none when the hint was sent in that cycle.
 
 .. list-table:: Changes of the temporal prefetcher
    :header-rows: 1
@@ -668,9 +686,11 @@ hint was sent in that cycle.
    * - Change of PART_EN
      - none
 
-A change of POLICY, ``fence.i``, ``sfence.vma`` and the cache flush do not touch the temporal
-prefetcher. Reset clears the valid bits of the index, the stream, every queue and the head, and
-``gm_ifu_hint_valid`` is low until the reset ends.
+A change of POLICY and ``sfence.vma`` do not touch the temporal prefetcher. ``fence.i`` and
+FLUSH.IC leave its index, history and stream as they are, but they poison the outstanding misses,
+so the fills of those misses are not reported and their lines are not recorded. Reset clears
+the valid bits of the index, the stream, every queue and the head, and ``gm_ifu_hint_valid`` is
+low until the reset ends.
 
 Timing
 ^^^^^^
@@ -834,11 +854,15 @@ Configuration registers
 
 The registers sit on an APB4 slave with 32-bit data and 12-bit addresses. They are accepted
 without wait states (``gm_ifu_pready`` is high outside reset). An access to an offset not
-listed sets ``gm_ifu_pslverr`` and reads zero. ``gm_ifu_pstrb`` is honoured per byte.
+listed sets ``gm_ifu_pslverr`` and reads zero. ``gm_ifu_pstrb`` is honoured per byte. Bits of
+CTRL, CONTEXT and FLUSH that are not listed read as zero and ignore writes.
 
 CTRL, CONTEXT and FLUSH are written into pending registers. They take effect together at the
 next serializing commit that is applied, and not before, so software that changes them must
-follow the write with a serializing instruction.
+follow the write with a serializing instruction. A serializing commit presented in cycle s
+applies the CTRL, CONTEXT and FLUSH writes whose access completes in cycle s or earlier, and
+later writes stay pending. Reads in s and s + 1 return the values from before the commit, and
+RECONFIGS counts it in cycle s + 1.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -891,7 +915,7 @@ follow the write with a serializing instruction.
    * - 0x020
      - RECONF_CYCLES
      - RO
-     - cycles from the last applied serializing commit to its restart block being accepted by the cache
+     - cycles from the last applied serializing commit to its restart block being accepted by the cache, counted from the cycle in which ``gm_ifu_ser_valid`` was high, so a restart block accepted in the next cycle reads 1
      - 0
    * - 0x024
      - MISFETCHES
@@ -939,7 +963,9 @@ owner in effect when the block that trains it commits. With PART_EN set, a
 lookup hits only entries of the current owner, so no entry trained in one context or privilege
 steers another. Training keeps this. A committed block trains with the owner it was
 predicted under, even when the owner changes before its record is applied, and with PART_EN set
-it updates only entries of that owner. It may replace an entry of another owner. When the owner changes at a serializing commit, the return stack and the
+it updates only entries of that owner. It may replace an entry of another owner. A block released
+by a serializing commit trains no predictor, not even from the branches before the serializing
+instruction. When the owner changes at a serializing commit, the return stack and the
 global history are cleared, whether or not PART_EN is set. ACTIVE_MODE.MODE reads 0 (Bare)
 while PRIV is 3, because machine mode fetches untranslated. With RAS_EN clear, calls and
 returns leave the return stack unchanged and a return has no predicted target. A disabled structure is neither read nor trained, and its lookups
@@ -960,13 +986,13 @@ Requests that meet
    * - Case
      - Outcome
    * - Two resolve lanes in one cycle
-     - Both are recorded. If both redirect, the older (lane order when they name the same block, else FTQ age) is applied and the other is dropped.
+     - Both are recorded. If both redirect, the older (lane order when they name the same block, else FTQ age) is applied and the other is dropped. When both lanes name the same instruction, lane 0 is applied, so a mispredict goes in lane 0.
    * - Resolve redirect and serializing commit in one cycle
      - The older of the two is applied and the younger is dropped (see Order of redirects).
    * - Misfetch correction and back-end redirect in one cycle
      - The older is applied. A misfetch of a block younger than the back-end redirect point is dropped, and a back-end redirect younger than the misfetched block is dropped.
    * - ``fence.i`` with a miss to the same line outstanding
-     - Every valid bit is cleared and every outstanding miss is poisoned. A poisoned fill installs nothing and delivers nothing. A fetch of that line after the ``fence.i`` waits for the poisoned burst to end and then reads the line again, so it sees memory as of after the ``fence.i``.
+     - Every valid bit is cleared and every outstanding miss is poisoned. A poisoned fill installs nothing and delivers nothing. A fetch of that line after the ``fence.i`` waits for the poisoned burst to end and then reads the line again, so it sees memory as of after the ``fence.i``. FLUSH.IC poisons the outstanding misses in the same way.
    * - Fill write and fetch read on one cache bank
      - The fill write goes first and the fetch read waits a cycle. A fetch waiting for that line is served from the fill buffer.
    * - Training write and prediction read on one predictor RAM
@@ -994,7 +1020,9 @@ Fetch-block generation rate
 ---------------------------
 
 On warm code whose control flow is fully predictable, the block accepts one fetch block per
-cycle into the cache. After a back-end redirect presented in cycle r, the corrected block is
+cycle into the cache. A block that is accepted by the cache in cycle a, hits and needs no
+misfetch correction presents its first instruction on the decode port in cycle a + 6 when
+decode is ready and no earlier instruction waits. After a back-end redirect presented in cycle r, the corrected block is
 to be accepted by the cache in cycle r + 1, and the next four blocks are to follow with at most
 one bubble, so the fifth block is accepted in r + 6 at the latest. The restart itself spends no cycle of
 that bubble for a mispredict that leaves no rest of its block and for a serializing commit
