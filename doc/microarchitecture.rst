@@ -1277,11 +1277,11 @@ commit that changes the owner, the policy, an enable or a flush restarts cold: t
 is ignored and every ahead stage is invalidated, so no prediction read under the old mode
 steers the new one.
 
-``gm_iag_ckpt`` keeps a written flag per row. Reset clears every flag, the advance of a block
-into the final-selection register clears the flag of that block's entry, a restart clears the
-flag of X's entry, and a completed row write sets the flag. A row whose flag is clear is never
-loaded from the RAM, so a row of an earlier lap or the power-up contents of the macros never
-reach a table. For a redirect of entry m the restored state comes from one of three sources:
+``gm_iag_ckpt`` keeps a written flag per row. Reset clears every flag, the allocation of an FTQ
+entry to a new block clears the flag of that entry's row, and a completed row write sets the
+flag. A redirect of the newest block while the FTQ is full therefore leaves the head's row in
+place. A row whose flag is clear is never loaded from the RAM, so a row of an earlier lap or
+the power-up contents of the macros never reach a table. For a redirect of entry m the restored state comes from one of three sources:
 
 .. list-table::
    :header-rows: 1
@@ -1758,7 +1758,8 @@ RAMs
 
 Every RAM is reached through ``gm_ram_sp`` (single port, no write mask) or ``gm_ram_1r1w``.
 Arrays over 4,096 bits are tiled onto the ASAP7 fakeram macros by depth and width, and smaller
-ones are flops. Read data is valid in the cycle after the address edge and is not held.
+ones are flops. Read data is valid in the cycle after the address edge and is not held. A read
+of ``gm_ram_1r1w`` at the address written at the same edge returns the old data.
 Contents are not reset, so every structure in RAM is qualified by reset flops.
 
 .. list-table:: Macros at the default sizes (counted in the netlist of ``make synth``)
