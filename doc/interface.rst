@@ -197,9 +197,9 @@ A fetch exception is delivered as a lane with ``gm_ifu_dec_exc`` set. It is the 
 lane of its cycle, it carries the PC of the instruction that could not be fetched, and after
 it the block delivers nothing until the next redirect. Its ``gm_ifu_dec_ftq_idx`` and
 ``gm_ifu_dec_offset`` are the entry and offset with which that instruction is delivered once it
-can be fetched. A fault on the second half of a 32-bit instruction whose first half is alone in a
-block that starts at the last halfword of a line is therefore reported in the next block's
-entry at offset 0, because the instruction belongs to the next block.
+can be fetched. When a block starts at the last halfword of a line and holds only the first half
+of a 32-bit instruction, a fault on the second half is reported in the next block's entry at
+offset 0.
 
 .. list-table:: Fetch exceptions
    :header-rows: 1
