@@ -36,6 +36,7 @@ module gm_iag_sva #(
     input logic gm_iag_wait_q,
     input logic gm_iag_stop_q,
     input logic gm_iag_check_q,
+    input logic gm_iag_end_q,
     input logic [FTQ_IDX_W-1:0] gm_iag_idx_q,
     input logic gm_iag_sq_valid,
     input logic gm_iag_win_valid,
@@ -47,6 +48,7 @@ module gm_iag_sva #(
     input logic gm_iag_ckpt_rd,
     input logic gm_iag_row_pend_q,
     input logic gm_iag_ckpt_done,
+    input logic [FTQ_ENTRIES-1:0] gm_iag_ckpt_written_q,
     input logic gm_cfg_ser_warm,
     input logic gm_iag_entry_valid,
     input logic [1:0] gm_iag_way_hit,
@@ -232,6 +234,16 @@ module gm_iag_sva #(
   assert property (gm_iag_rdr_restart && !gm_iag_catch_up && !gm_iag_row_pend_q |=> !gm_iag_row_pend_q ||
                    $past(gm_iag_adv_p0));
 
+  // a corrected block that waits for the head's entry leaves the head's row written
+  head_row_kept_at_redirect :
+  assert property (gm_iag_rdr_restart && !gm_iag_x_free && gm_iag_ckpt_written_q[gm_ftq_head_idx]
+                   |=> gm_iag_ckpt_written_q[$past(gm_ftq_head_idx)]);
+  head_row_kept_in_wait :
+  assert property (gm_iag_wait_q && gm_ftq_head_idx == gm_iag_idx_q &&
+                   gm_iag_ckpt_written_q[gm_iag_idx_q] |=> gm_iag_ckpt_written_q[$past(gm_iag_idx_q)]);
+  c_head_row_kept :
+  cover property (gm_iag_rdr_restart && !gm_iag_x_free && gm_iag_ckpt_written_q[gm_ftq_head_idx]);
+
   // with X's entry free, the corrected block is offered to F0 in the repair cycle
   fast_when_free :
   assert property (gm_iag_rdr_restart && gm_iag_fast_q && !gm_iag_rdr_cold && gm_iag_x_free
@@ -254,6 +266,12 @@ module gm_iag_sva #(
   // a fault block stops the unit until a redirect
   stopped_until_redirect :
   assert property (gm_iag_stop_q && !gm_iag_rdr_restart && !gm_iag_x_early |=> !gm_iag_valid_p0);
+
+  // a block past the end of the space is never offered to fetch
+  end_not_offered :
+  assert property (gm_iag_check_q && gm_iag_end_q |-> !gm_iag_valid_p0);
+  c_end_block :
+  cover property (gm_iag_check_q && gm_iag_end_q);
 
   // late way select: exactly one candidate stands, a matching way always wins over no entry,
   // and the predicted way only breaks a tie
@@ -425,6 +443,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_wait_q(gm_iag_wait_q),
     .gm_iag_stop_q(gm_iag_stop_q),
     .gm_iag_check_q(gm_iag_check_q),
+    .gm_iag_end_q(gm_iag_end_q),
     .gm_iag_idx_q(gm_iag_idx_q),
     .gm_iag_sq_valid(gm_iag_sq_valid),
     .gm_iag_win_valid(gm_iag_win_valid),
@@ -436,6 +455,7 @@ bind gm_iag gm_iag_sva #(
     .gm_iag_ckpt_rd(gm_iag_ckpt_rd),
     .gm_iag_row_pend_q(gm_iag_row_pend_q),
     .gm_iag_ckpt_done(gm_iag_ckpt_done),
+    .gm_iag_ckpt_written_q(u_ckpt.gm_iag_ckpt_written_q),
     .gm_cfg_ser_warm(gm_cfg_ser_warm),
     .gm_iag_entry_valid(gm_iag_entry_valid),
     .gm_iag_way_hit(gm_iag_way_hit),

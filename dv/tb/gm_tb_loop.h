@@ -143,6 +143,7 @@ class LoopCheck {
   void apply_training();
   bool counts_match(std::string &difference) const;
   void check_counts();
+  std::string path_check(const char *name, uint32_t value, uint64_t expected) const;
 
   Testbench &bench_;
   Layout layout_;
@@ -258,6 +259,7 @@ class LoopCheck {
   uint64_t discarded_before_ = 0;
   uint64_t stand_mismatches_ = 0;
   uint64_t misfetch_found_ = 0;
+  uint64_t misfetch_directions_ = 0;
   uint64_t misfetch_moved_ = 0;
   uint64_t metadata_checks_ = 0;
   uint64_t metadata_mismatches_ = 0;
@@ -274,12 +276,21 @@ class LoopCheck {
   std::unordered_map<uint64_t, unsigned> lengths_;
   uint64_t straddle_fixes_ = 0;
   std::map<uint64_t, LoopBranch> branches_;
+  // overridden branches on the program's path, those resolved against the override, and branches whose
+  // block's lookup is not known
+  uint64_t path_overrides_ = 0;
+  uint64_t path_wrong_ = 0;
+  uint64_t path_unknown_ = 0;
   FILE *dump_ = nullptr;
 
   // end of run register reads
   unsigned final_state_ = 0;
   uint64_t phase_pc_ = 0;
   bool phase_flushed_ = false;
+  uint64_t run_pc_ = 0;
+  size_t run_step_ = SIZE_MAX;
+  uint64_t runs_ = 0;
+  uint64_t run_flushes_ = 0;
   uint64_t final_quiet_ = 0;
 };
 

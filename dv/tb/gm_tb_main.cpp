@@ -117,6 +117,7 @@ bool Testbench::probes_ready() {
     ready = status_->probes() && ready;
   }
   if (!options_.lp_gain.empty()) gain_.reset(new GainRun(*this, options_.lp_gain));
+  holds_.reset(new HoldRows(*this));
   return ready;
 }
 
@@ -144,6 +145,7 @@ void Testbench::restart_program() {
   std::string error;
   image_ = Image();
   if (!image_.load_elf(options_.elf, error)) fail(error);
+  if (full_) full_->place(image_);
   arch_ = 0;
   mode_ = Mode();
   records_.clear();
@@ -177,6 +179,7 @@ void Testbench::restart_program() {
   history_sample_next_ = false;
   reconfigs_ = 0;
   if (loop_) loop_->reset();
+  if (full_) full_->reset();
   tpf_->reset();
 }
 
@@ -201,12 +204,13 @@ void Testbench::hard_reset(unsigned cycles) {
   // ready is ignored in reset, so it is left high
   dut_->gm_ifu_hint_ready = 1;
   dut_->gm_ifu_reset_pc = steps_.front().pc;
+  holds_->reset_inputs(cycles);
   // at power-on the reset synchronizer needs two edges before the block is in reset, so the
   // bound checkers are enabled only from then on
   bool power_on = cycle_ == 0;
   if (power_on) context_->assertOn(false);
   for (unsigned i = 0; i < cycles; i++) {
-    if (power_on && i == 2) context_->assertOn(true);
+    if (power_on && i == 2 && !options_.assertions_off) context_->assertOn(true);
     dut_->clk = 0;
     dut_->eval();
     context_->timeInc(1);
@@ -279,6 +283,7 @@ void Testbench::hard_reset(unsigned cycles) {
   }
 
   tpf_->after_reset();
+  holds_->after_reset();
   // partitioning is on from the first serializing commit for the traps that change the owner
   if (trap_owner_rows()) {
     ApbAccess write;
@@ -377,6 +382,7 @@ void Testbench::sample_and_clock() {
   if (loop_) loop_->sample();
   tpf_->sample();
   if (status_) status_->sample();
+  holds_->sample();
   if (out_of_reset && directed()) track_advance(seen);
   if (out_of_reset && options_.owners && cycle_ > config_changed_ + 4) {
     bool hit = btb_hit_.read();
@@ -537,6 +543,14 @@ int Testbench::run() {
   walker_->latency_max = options_.walk_max;
   walker_->faults_to_inject = options_.walk_faults;
   if (directed()) directed_setup();
+  if (options_.refetch_traps || options_.chain_check || options_.younger_full || options_.top_code) {
+    full_.reset(new FullAddressCheck(*this));
+    error = full_->prepare();
+    if (!error.empty()) {
+      std::printf("FAIL %s: %s\n", options_.name.c_str(), error.c_str());
+      return 1;
+    }
+  }
   for (unsigned i = 0; options_.refetch_fault; i++) {
     uint64_t address = image_.symbol("refetch_fault_" + std::to_string(i));
     if (!address) break;
@@ -747,11 +761,17 @@ void Testbench::report() {
     tpf_->report(text, target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
+  if (full_) {
+    std::string text = figure;
+    full_->report(text, target_met);
+    std::snprintf(figure, sizeof figure, "%s", text.c_str());
+  }
 
-  for (int part = 0; part < 2; part++) {
+  for (int part = 0; part < 3; part++) {
     std::string text = figure;
     if (part == 0 && status_) status_->report(text, target_met);
     if (part == 1 && gain_) gain_->report(text, target_met);
+    if (part == 2) holds_->report(text, target_met);
     std::snprintf(figure, sizeof figure, "%s", text.c_str());
   }
 
@@ -894,6 +914,11 @@ bool parse(int argc, char **argv, Options &options) {
       options.full_ftq = true;
       continue;
     }
+    if (key == "--full-ftq-head") {
+      options.full_ftq = true;
+      options.full_ftq_head = true;
+      continue;
+    }
     if (key == "--entry-check") {
       options.entry_check = true;
       continue;
@@ -972,6 +997,22 @@ bool parse(int argc, char **argv, Options &options) {
     }
     if (key == "--tpf-drop-count") {
       options.tpf_drop_count = true;
+      continue;
+    }
+    if (key == "--loop-wrong-check") {
+      options.loop_wrong_check = true;
+      continue;
+    }
+    if (key == "--refetch-traps") {
+      options.refetch_traps = true;
+      continue;
+    }
+    if (key == "--chain-check") {
+      options.chain_check = true;
+      continue;
+    }
+    if (key == "--top-code") {
+      options.top_code = true;
       continue;
     }
     if (i + 1 >= argc) return false;
@@ -1061,8 +1102,26 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--loop-need") options.loop_need.push_back(value);
     else if (key == "--loop-train-delay") options.loop_train_delay = std::stoul(value);
     else if (key == "--lp-status") options.lp_status = std::stoul(value);
+    else if (key == "--flush-runs") options.flush_runs = std::stoul(value, nullptr, 0);
     else if (key == "--lp-status-timed") options.lp_status_timed = std::stoul(value);
+    else if (key == "--younger-full") options.younger_full = std::stoul(value);
     else if (key == "--loop-dump") options.loop_dump = value;
+    else if (key == "--ser-hold") {
+      size_t comma = value.find(',');
+      if (comma == std::string::npos) return false;
+      options.ser_hold_min = std::stoul(value.substr(0, comma));
+      options.ser_hold_max = std::stoul(value.substr(comma + 1));
+      if (!options.ser_hold_max || options.ser_hold_min > options.ser_hold_max) return false;
+    } else if (key == "--min-held-misfetches") options.min_held_misfetches = std::stoul(value);
+    else if (key == "--run-flush") options.run_flush = uint32_t(std::stoul(value, nullptr, 0));
+    else if (key == "--run-flush-from") options.run_flush_from = std::stoul(value);
+    else if (key == "--reset-ser") {
+      if (value != "last" && value != "all") return false;
+      options.reset_ser = value;
+    } else if (key == "--ser-context") {
+      options.ser_context = std::stoul(value);
+      if (options.ser_context < 1 || options.ser_context > 15) return false;
+    }
     else if (key == "--loop-misfetch-lookup") options.loop_misfetch_lookup = std::stoul(value) != 0;
     else if (key == "--lp-gain") {
       for (size_t start = 0; start <= value.size();) {
@@ -1079,12 +1138,21 @@ bool parse(int argc, char **argv, Options &options) {
     }
     else return false;
   }
+  // both hold the block of the instruction they refetch
+  if (options.refetch_traps && options.younger_full) return false;
   return !options.elf.empty() && !options.trace.empty();
 }
 
 }  // namespace gm
 
+namespace gm {
+int run_directed(int argc, char **argv);
+}
+
 int main(int argc, char **argv) {
+  // a directed case drives the ports on its own, without a program trace
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]) == "--directed") return gm::run_directed(argc, argv);
   gm::Options options;
   if (!gm::parse(argc, argv, options)) {
     std::printf("FAIL %s: bad arguments\n", options.name.c_str());
