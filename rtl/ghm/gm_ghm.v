@@ -3,6 +3,7 @@ module gm_ghm (
     rst_n,
     gm_iag_adv_p0,
     gm_iag_valid_p0,
+    gm_iag_entry_p0,
     gm_iag_pc_p0,
     gm_iag_ftq_idx_p0,
     gm_iag_rdr_valid,
@@ -49,6 +50,7 @@ module gm_ghm (
   input rst_n;
   input gm_iag_adv_p0;
   input gm_iag_valid_p0;
+  input gm_iag_entry_p0;
   input [GM_VA_W-1:0] gm_iag_pc_p0;
   input [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
   input gm_iag_rdr_valid;
@@ -103,6 +105,7 @@ module gm_ghm (
       .rst_n(rst_n),
       .gm_iag_adv_p0(gm_iag_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
+      .gm_iag_entry_p0(gm_iag_entry_p0),
       .gm_ghm_path_bits_p0(gm_ghm_path_bits_p0),
       .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
       .gm_iag_hist_cnt_p0(gm_iag_hist_cnt_p0),

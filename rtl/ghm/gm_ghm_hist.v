@@ -3,6 +3,7 @@ module gm_ghm_hist (
     rst_n,
     gm_iag_adv_p0,
     gm_iag_valid_p0,
+    gm_iag_entry_p0,
     gm_ghm_path_bits_p0,
     gm_iag_ftq_idx_p0,
     gm_iag_hist_cnt_p0,
@@ -34,6 +35,7 @@ module gm_ghm_hist (
   input rst_n;
   input gm_iag_adv_p0;
   input gm_iag_valid_p0;
+  input gm_iag_entry_p0;
   input [1:0] gm_ghm_path_bits_p0;
   input [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
   input [1:0] gm_iag_hist_cnt_p0;
@@ -86,9 +88,10 @@ module gm_ghm_hist (
 
   // A block still in the final-selection register has no checkpoint yet. The live state is the
   // state before it, and its recorded bits are those of its selection in this cycle. Its
-  // checkpoint is taken in the repair cycle, because a later redirect may name it again.
+  // checkpoint is taken in the repair cycle, because a later redirect may name it again. A fault
+  // block never advances, so it is such a block too.
   wire gm_ghm_live;
-  assign gm_ghm_live = gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
+  assign gm_ghm_live = gm_iag_entry_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
 
   // Slot 1 executed, so slot 0 was not taken and the recorded bits beyond slot 1's own count
   // belong to slot 0. The checkpoint of (m,1) is the slot-0 checkpoint advanced by that bit.
@@ -331,10 +334,10 @@ module gm_ghm_hist (
 
   // The tables index the corrected block's successor from the repaired state. A redirect of the
   // block still in the register advances the tables past that block instead, so they index from
-  // the state before it, as in any other advance.
+  // the state before it, as in any other advance. The tables never advance past a fault block.
   wire gm_ghm_catch_up;
 
-  assign gm_ghm_catch_up = gm_ghm_repair && gm_ghm_live;
+  assign gm_ghm_catch_up = gm_ghm_repair && gm_ghm_live && gm_iag_valid_p0;
   assign gm_ghm_fold = gm_ghm_catch_up ? gm_ghm_fold_q : gm_ghm_fold_one;
   assign gm_ghm_path = gm_ghm_catch_up ? gm_ghm_path_q : gm_ghm_path_one;
   assign gm_ghm_obs_hist = gm_ghm_obs_q;

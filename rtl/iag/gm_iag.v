@@ -5,6 +5,7 @@ module gm_iag (
     gm_iag_adv_p0,
     gm_iag_tbl_adv_p0,
     gm_iag_valid_p0,
+    gm_iag_entry_p0,
     gm_iag_pc_p0,
     gm_iag_ftq_idx_p0,
     gm_iag_epoch,
@@ -169,6 +170,7 @@ module gm_iag (
   output gm_iag_adv_p0;
   output gm_iag_tbl_adv_p0;
   output gm_iag_valid_p0;
+  output gm_iag_entry_p0;
   output [GM_VA_W-1:0] gm_iag_pc_p0;
   output [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
   output [GM_EPOCH_W-1:0] gm_iag_epoch;
@@ -393,6 +395,9 @@ module gm_iag (
   ));
   assign gm_iag_has_entry = gm_iag_valid_q && !gm_iag_wait_q;
   assign gm_iag_valid_p0 = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_bad_now;
+  // A fault block holds its entry without being valid, and it never advances, so a redirect that
+  // names it restores the live state as for any block still in the register.
+  assign gm_iag_entry_p0 = gm_iag_has_entry;
   assign gm_iag_pc_p0 = gm_iag_pc_q;
   assign gm_iag_ftq_idx_p0 = gm_iag_idx_q;
   assign gm_iag_epoch = gm_iag_epoch_q;
@@ -677,7 +682,9 @@ module gm_iag (
   // arbitration cycle, and the rest of that block's state comes from values kept per FTQ entry at
   // the port's index. The block then enters final selection at the next edge and is selected in
   // the repair cycle from the checkpoint output. A redirect of the block still in the register,
-  // and a return's new target, keep the repair-cycle load.
+  // and a return's new target, keep the repair-cycle load. A fault block that has written its
+  // record is still in the register, because the stack and the history take its live state only
+  // in the repair cycle and its own row was never written.
   wire gm_iag_win_held;
   wire gm_iag_win_restart;
   wire [FTQ_IDX_W-1:0] gm_iag_win_next;
@@ -695,8 +702,7 @@ module gm_iag (
   wire gm_iag_win_ret_taken;
 
   assign gm_iag_ftq_pre_idx = gm_iag_win_idx;
-  assign gm_iag_win_held = gm_iag_valid_q && !gm_iag_wait_q && !gm_iag_stop_q &&
-      (gm_iag_win_idx == gm_iag_idx_q);
+  assign gm_iag_win_held = gm_iag_has_entry && (gm_iag_win_idx == gm_iag_idx_q);
   assign gm_iag_win_restart = gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH);
   assign gm_iag_win_next = idx_inc(gm_iag_win_idx);
   assign gm_iag_win_type1 = gm_ftq_pre_slot1[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
@@ -891,8 +897,7 @@ module gm_iag (
   wire [1:0] gm_iag_fix_hist_cnt;
   wire [1:0] gm_iag_fix_hist_bits;
 
-  assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_valid_q && !gm_iag_wait_q &&
-      !gm_iag_stop_q;
+  assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_has_entry;
 
   gm_iag_repair #(
       .FTQ_ENTRIES(FTQ_ENTRIES),

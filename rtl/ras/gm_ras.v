@@ -3,6 +3,7 @@ module gm_ras (
     rst_n,
     gm_iag_adv_p0,
     gm_iag_valid_p0,
+    gm_iag_entry_p0,
     gm_iag_pc_p0,
     gm_iag_ftq_idx_p0,
     gm_iag_rdr_valid,
@@ -41,6 +42,7 @@ module gm_ras (
   input rst_n;
   input gm_iag_adv_p0;
   input gm_iag_valid_p0;
+  input gm_iag_entry_p0;
   input [GM_VA_W-1:0] gm_iag_pc_p0;
   input [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
   input gm_iag_rdr_valid;
@@ -126,8 +128,8 @@ module gm_ras (
   // restore source
   // A block still in the final-selection register has saved no checkpoint yet, and the live state is
   // exactly its state before its own operation. That state is saved as its checkpoint in the same
-  // cycle, because a later redirect may name the block again.
-  assign gm_ras_live = !gm_iag_ras_early && gm_iag_valid_p0 &&
+  // cycle, because a later redirect may name the block again. A fault block is such a block too.
+  assign gm_ras_live = !gm_iag_ras_early && gm_iag_entry_p0 &&
       (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx);
   assign gm_ras_ckpt_rd = gm_ras_ckpt[gm_ras_rd_idx*RAS_CKPT_W+:RAS_CKPT_W];
 
@@ -135,7 +137,7 @@ module gm_ras (
   // keeps the arbitration cycle's index off the repair path
   wire [RAS_CNT_W-1:0] gm_ras_m_count;
 
-  assign gm_ras_m_count = (gm_iag_valid_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx)) ?
+  assign gm_ras_m_count = (gm_iag_entry_p0 && (gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx)) ?
       gm_ras_count_q : gm_ras_ckpt[gm_iag_rdr_ftq_idx*RAS_CKPT_W+RAS_IDX_W+:RAS_CNT_W];
   assign gm_ras_rdr_count = gm_ras_live ? gm_ras_count_q : gm_ras_ckpt_rd[RAS_IDX_W+:RAS_CNT_W];
 
@@ -287,6 +289,7 @@ module gm_ras (
   end
 
   assign gm_ras_unused = ^{
+    gm_iag_valid_p0,
     gm_iag_pc_p0,
     gm_iag_rdr_slot,
     gm_iag_rdr_offset,

@@ -210,6 +210,7 @@ module gm_ifu (
   wire [GM_ASID_W-1:0] gm_cfg_sfence_asid;
   wire gm_iag_adv_p0;
   wire gm_iag_valid_p0;
+  wire gm_iag_entry_p0;
   wire [GM_VA_W-1:0] gm_iag_pc_p0;
   wire [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
   wire [GM_EPOCH_W-1:0] gm_iag_epoch;
@@ -498,6 +499,7 @@ module gm_ifu (
       .gm_iag_adv_p0(gm_iag_adv_p0),
       .gm_iag_tbl_adv_p0(gm_iag_tbl_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
+      .gm_iag_entry_p0(gm_iag_entry_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
       .gm_iag_epoch(gm_iag_epoch),
@@ -749,6 +751,7 @@ module gm_ifu (
       .rst_n(gm_ifu_rst_n),
       .gm_iag_adv_p0(gm_iag_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
+      .gm_iag_entry_p0(gm_iag_entry_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
@@ -796,6 +799,7 @@ module gm_ifu (
       .rst_n(gm_ifu_rst_n),
       .gm_iag_adv_p0(gm_iag_adv_p0),
       .gm_iag_valid_p0(gm_iag_valid_p0),
+      .gm_iag_entry_p0(gm_iag_entry_p0),
       .gm_iag_pc_p0(gm_iag_pc_p0),
       .gm_iag_ftq_idx_p0(gm_iag_ftq_idx_p0),
       .gm_iag_rdr_valid(gm_iag_rdr_valid),
