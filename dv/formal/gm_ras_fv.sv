@@ -3,6 +3,7 @@ module gm_ras_fv (
     input logic rst_n,
     input logic adv_req,
     input logic valid,
+    input logic fault,
     input logic [2:0] ftq_idx,
     input logic rdr_req,
     input logic [1:0] rdr_kind,
@@ -38,6 +39,8 @@ module gm_ras_fv (
   logic [GM_VA_W-1:0] saved_top_q[FTQ_N];
   logic [GM_VA_W-1:0] saved_below_q[FTQ_N];
 
+  // a fault block holds its entry without being valid and never advances
+  logic entry;
   logic live;
   logic rdr_valid;
   logic restore;
@@ -50,7 +53,8 @@ module gm_ras_fv (
   logic [1:0] shadow_kind_q;
   logic [2:0] shadow_m_q;
 
-  assign live = valid && (ftq_idx == rdr_m);
+  assign entry = valid || fault;
+  assign live = entry && (ftq_idx == rdr_m);
   assign rdr_valid = !shadow_q && rdr_req &&
       ((rdr_kind == GM_RDR_REFETCH) || live || saved_valid_q[rdr_m]);
   assign restore = rdr_valid && (rdr_kind != GM_RDR_REFETCH);
@@ -80,6 +84,7 @@ module gm_ras_fv (
       .rst_n(rst_n),
       .gm_iag_adv_p0(adv),
       .gm_iag_valid_p0(valid),
+      .gm_iag_entry_p0(entry),
       .gm_iag_pc_p0(56'd0),
       .gm_iag_ftq_idx_p0(ftq_idx),
       .gm_iag_rdr_valid((rdr_valid && !early) || shadow_q),
@@ -162,7 +167,7 @@ module gm_ras_fv (
       check_top_q <= restore && !flush[GM_FL_RAS];
       if (flush[GM_FL_RAS]) begin
         saved_valid_q <= '0;
-      end else if (adv) begin
+      end else if (adv || (restore && live)) begin
         saved_valid_q[ftq_idx] <= 1'b1;
       end
     end

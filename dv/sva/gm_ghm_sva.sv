@@ -3,6 +3,7 @@ module gm_ghm_sva (
     input logic rst_n,
     input logic gm_iag_adv_p0,
     input logic gm_iag_valid_p0,
+    input logic gm_iag_entry_p0,
     input logic [6:0] gm_iag_ftq_idx_p0,
     input logic gm_iag_rdr_valid,
     input logic [1:0] gm_iag_rdr_kind,
@@ -42,7 +43,8 @@ module gm_ghm_sva (
 
   // a repair names an entry whose checkpoint was taken since the last clear
   // The corrected block of an early restart advances in the repair cycle and takes its
-  // checkpoint there, as every advance does.
+  // checkpoint there, as every advance does. A block still in the register, a fault block
+  // included, is restored from the live state and takes its checkpoint in the repair cycle.
   logic [63:0] written_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,7 +54,7 @@ module gm_ghm_sva (
         written_q <= '0;
       end else if (gm_iag_adv_p0 && gm_iag_valid_p0) begin
         written_q[gm_iag_ftq_idx_p0[5:0]] <= 1'b1;
-      end else if (repair_in && gm_iag_valid_p0 && gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx) begin
+      end else if (repair_in && gm_iag_entry_p0 && gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx) begin
         written_q[gm_iag_ftq_idx_p0[5:0]] <= 1'b1;
       end
     end
@@ -61,7 +63,7 @@ module gm_ghm_sva (
   a_ckpt_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       repair_in && !gm_ghm_clear |-> written_q[gm_iag_rdr_ftq_idx[5:0]]
-      || (gm_iag_valid_p0 && gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx));
+      || (gm_iag_entry_p0 && gm_iag_ftq_idx_p0 == gm_iag_rdr_ftq_idx));
 
   a_ftq_idx_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -288,6 +290,7 @@ bind gm_ghm gm_ghm_sva #(
     .rst_n(rst_n),
     .gm_iag_adv_p0(gm_iag_adv_p0),
     .gm_iag_valid_p0(gm_iag_valid_p0),
+    .gm_iag_entry_p0(gm_iag_entry_p0),
     .gm_iag_ftq_idx_p0(7'(gm_iag_ftq_idx_p0)),
     .gm_iag_rdr_valid(gm_iag_rdr_valid),
     .gm_iag_rdr_kind(gm_iag_rdr_kind),

@@ -374,6 +374,8 @@ class Bench {
   uint64_t stat_adv_ = 0;
   uint64_t stat_repair_ = 0;
   uint64_t stat_slot1_ = 0;
+  uint64_t stat_register_ = 0;
+  uint64_t stat_register_fault_ = 0;
   uint64_t stat_clear_ = 0;
   uint64_t stat_taken_ = 0;
   uint64_t stat_discard_ = 0;
@@ -401,6 +403,7 @@ void Bench::tick() {
 void Bench::drive_idle() {
   dut_->gm_iag_adv_p0 = 0;
   dut_->gm_iag_valid_p0 = 0;
+  dut_->gm_iag_entry_p0 = 0;
   dut_->gm_iag_rdr_valid = 0;
   dut_->gm_ftq_trn_valid = 0;
   dut_->gm_cfg_flush = 0;
@@ -425,6 +428,7 @@ void Bench::apply_reset(int cycles) {
     // random traffic on the inputs must be ignored in reset
     dut_->gm_iag_adv_p0 = rng_.below(2);
     dut_->gm_iag_valid_p0 = 1;
+    dut_->gm_iag_entry_p0 = 1;
     dut_->gm_iag_hist_cnt_p0 = rng_.below(3);
     dut_->gm_iag_hist_bits_p0 = rng_.below(4);
     dut_->gm_ftq_trn_valid = rng_.below(4);
@@ -600,6 +604,7 @@ int Bench::run() {
     dut_->gm_iag_rdr_hist_bits = rng_.below(4);
     dut_->gm_iag_adv_p0 = 0;
     dut_->gm_iag_valid_p0 = rng_.below(2);
+    dut_->gm_iag_entry_p0 = dut_->gm_iag_valid_p0 || rng_.below(2);
     dut_->gm_iag_pc_p0 = rng_.bits() & 0x00fffffffffffffeull;
     dut_->gm_iag_ftq_idx_p0 = alloc_;
     dut_->gm_iag_hist_cnt_p0 = rng_.below(4);
@@ -611,17 +616,37 @@ int Bench::run() {
     bool redirect_ok = hold_ == 0 || (hold_ == 1 && rng_.chance(knobs_.back_to_back));
     bool redirect = !draining && !live_.empty() && redirect_ok && rng_.chance(knobs_.redirect);
     History repair_result;
+    // the block in the register holds its entry, faulting or not, and has saved no checkpoint
+    bool in_register = false;
+    bool register_valid = false;
+    Entry register_entry;
     bool advance = false;
     Block advance_block;
 
     if (redirect) {
       int pick = static_cast<int>(rng_.below(live_.size()));
       int m = live_[pick];
-      Entry& entry = entries_[m];
+      in_register = rng_.chance(0.1);
+      if (in_register) {
+        m = alloc_;
+        register_valid = rng_.chance(0.5);
+        register_entry.before = hist_;
+        register_entry.block.pc = dut_->gm_iag_pc_p0;
+        History shifted = hist_;
+        shifted.shift_path(dut_->gm_iag_pc_p0);
+        register_entry.path_after = shifted.path;
+        dut_->gm_iag_valid_p0 = register_valid;
+        dut_->gm_iag_entry_p0 = 1;
+      }
+      Entry& entry = in_register ? register_entry : entries_[m];
       int kind_roll = static_cast<int>(rng_.below(100));
       int kind = kind_roll < 50 ? kRdrMispred : kind_roll < 65 ? kRdrMisfetch
                                               : kind_roll < 75 ? kRdrSerial
                                                                : kRdrRefetch;
+      // a fault block is named only by a serializing commit or a refetch
+      if (in_register && kind != kRdrRefetch) {
+        kind = register_valid && kind_roll < 60 ? kRdrMisfetch : kRdrSerial;
+      }
       int slot = 0;
       std::vector<int> bits;
       if (kind == kRdrMispred) {
@@ -677,8 +702,16 @@ int Bench::run() {
             repair_result.insert(bit);
           }
           entry.block = corrected;
-          while (!live_.empty() && live_.back() != m) {
+          while (!in_register && !live_.empty() && live_.back() != m) {
             live_.pop_back();
+          }
+          if (in_register) {
+            entries_[m] = entry;
+            live_.push_back(m);
+            while (static_cast<int>(live_.size()) > kFtqEntries - 2) {
+              live_.pop_front();
+            }
+            ++(register_valid ? stat_register_ : stat_register_fault_);
           }
           alloc_ = (m + 1) % kFtqEntries;
           ++stat_repair_;
@@ -798,7 +831,11 @@ int Bench::run() {
     dut_->gm_lp_trn_ready = ready_now[4];
 
     dut_->eval();
-    check_history(repair ? repair_result : hist_);
+    if (repair && in_register && register_valid) {
+      check_history(hist_);
+    } else {
+      check_history(repair ? repair_result : hist_);
+    }
     check_queue(discard);
     uint8_t valid_seen[kTables] = {dut_->gm_ghm_trn_cbp_valid, dut_->gm_ghm_trn_btb_valid,
                                    dut_->gm_ghm_trn_ijp_valid, dut_->gm_ghm_trn_dip_valid,
@@ -903,10 +940,11 @@ int Bench::run() {
   }
 
   std::printf("  cycles %" PRIu64 " advances %" PRIu64 " repairs %" PRIu64 " slot1 %" PRIu64
-              " clears %" PRIu64 " handed %" PRIu64 " discards %" PRIu64 " drops %" PRIu64
-              " resets %" PRIu64 "\n",
-              cycle_, stat_adv_, stat_repair_, stat_slot1_, stat_clear_, stat_taken_,
-              stat_discard_, drops_, stat_resets_);
+              " in register %" PRIu64 " (faulting %" PRIu64 ") clears %" PRIu64 " handed %" PRIu64
+              " discards %" PRIu64 " drops %" PRIu64 " resets %" PRIu64 "\n",
+              cycle_, stat_adv_, stat_repair_, stat_slot1_, stat_register_ + stat_register_fault_,
+              stat_register_fault_,
+              stat_clear_, stat_taken_, stat_discard_, drops_, stat_resets_);
   dut_->final();
   return errors_ == 0 ? 0 : 1;
 }

@@ -254,7 +254,7 @@ struct Req {
 };
 
 struct Stats {
-  long adv = 0, ties = 0, noent = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
+  long adv = 0, ties = 0, noent = 0, rdr[4] = {0, 0, 0, 0}, live = 0, live_fault = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long past_drop = 0, stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
   long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_moved_reach = 0, lp_look = 0, lp_ser_fix = 0;
@@ -299,7 +299,7 @@ struct Model {
 };
 
 struct Expect {
-  bool valid, adv, tbl_adv, wr, rdr, ser_accept, restore;
+  bool valid, entry, adv, tbl_adv, wr, rdr, ser_accept, restore;
   bool sq, fast, urgent;
   int sq_kind, sq_idx;
   u64 fast_pc;
@@ -743,7 +743,8 @@ class Bench {
   bool port_win_valid;
   int x_idx_applied = -1;
   bool rdr_restart = false, rdr_any = false, ser_wins = false, adv = false;
-  bool x_free = true, x_check = false, x_end = false, live_sel = false, fault_write = false, bad_now = false;
+  bool x_free = true, x_check = false, x_end = false, live_sel = false, live_fault = false, fault_write = false,
+       bad_now = false;
   Rec fix_rec;
   u64 x_pc, x_bad;
   int x_reach, x_dsrc, x_way;
@@ -787,6 +788,7 @@ class Bench {
     cold_now = ser_wins && ser_q_cold;
 
     e.valid = valid_p0;
+    e.entry = has_entry();
     for (int l = 0; l < 2; l++) {
       bool dv;
       u32 d;
@@ -843,11 +845,14 @@ class Bench {
       e.fast_pc = m.req.fast_entry ? ftq[m.req.idx].pc : m.req.fast_pc;
     }
     live_sel = false;
+    live_fault = false;
     if (rdr_any) {
       int mi = m_idx;
       e.rdr_kind = kind;
       e.rdr_idx = mi;
-      live_sel = mi == m.idx && m.valid && !m.wait && !m.stop;
+      // a fault block in the register, stopped or not, has no row and restores its live state
+      live_sel = mi == m.idx && has_entry();
+      live_fault = live_sel && (m.fault || m.stop || bad_now);
       // a block still in the register wrote its record in the arbitration cycle
       Rec r = ftq[mi];
       bool is_mp = kind == K_MISPRED, is_mf = kind == K_MISFETCH;
@@ -1151,8 +1156,9 @@ class Bench {
     trn_force = m.held == 8 && !port_req && m.quiet <= 2;
     e.urgent = urgent_in && (!trn_masked || trn_force);
 
-    // an early restart loads the corrected block at this edge, unless B(m) is still in the register
-    bool win_held = m.valid && !m.wait && !m.stop && port_win.idx == m.idx;
+    // an early restart loads the corrected block at this edge, unless B(m) is still in the
+    // register, a fault block included
+    bool win_held = has_entry() && port_win.idx == m.idx;
     x_early = port_win_valid && !m.boot && !win_held && (port_win.fast || port_win.end) && !port_win.fast_entry &&
               (port_win.kind == K_MISPRED || port_win.kind == K_SERIAL);
     if (x_early) {
@@ -1318,6 +1324,7 @@ class Bench {
   void compare() {
     const Expect &e = ex;
     check("valid", top->valid, e.valid);
+    check("entry", top->entry, e.entry);
     check("pc", top->pc, e.pc);
     check("idx", top->idx, e.idx);
     check("epoch", top->epoch, e.epoch);
@@ -1695,6 +1702,7 @@ class Bench {
       if (has_entry() && ((enable_late >> EN_BTB) & 1) && tab.hit == 0) st.noent++;
       if (ex.rdr) st.rdr[ex.rdr_kind]++;
       if (ex.rdr && live_sel) st.live++;
+      if (ex.rdr && live_fault) st.live_fault++;
       if (ex.rdr && ex.rdr_cold) st.cold++;
       if (rdr_restart && !x_free) st.full_redirect++;
       if (m.wait) st.wait++;
@@ -1881,6 +1889,7 @@ int main(int argc, char **argv) {
     total.noent += b.st.noent;
     for (int k = 0; k < 4; k++) total.rdr[k] += b.st.rdr[k];
     total.live += b.st.live;
+    total.live_fault += b.st.live_fault;
     total.full_redirect += b.st.full_redirect;
     total.fault += b.st.fault;
     total.cold += b.st.cold;
@@ -1949,6 +1958,7 @@ int main(int argc, char **argv) {
                {"refetch redirect", total.rdr[K_REFETCH]},
                {"misfetch redirect", total.rdr[K_MISFETCH]},
                {"redirect of the block in the register", total.live},
+               {"redirect of a fault block in the register", total.live_fault},
                {"redirect with no free entry", total.full_redirect},
                {"fault block", total.fault},
                {"block past the end of the address space", total.end},

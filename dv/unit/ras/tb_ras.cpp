@@ -141,6 +141,7 @@ struct Bench {
   void reset() {
     dut->rst_n = 0;
     dut->gm_iag_valid_p0 = 0;
+    dut->gm_iag_entry_p0 = 0;
     dut->gm_iag_pc_p0 = 0;
     dut->gm_iag_ftq_idx_p0 = 0;
     idle_inputs();
@@ -179,6 +180,7 @@ struct Bench {
     }
     idle_inputs();
     dut->gm_iag_valid_p0 = 1;
+    dut->gm_iag_entry_p0 = 1;
     dut->gm_iag_ftq_idx_p0 = idx;
     dut->gm_iag_adv_p0 = 1;
     dut->gm_iag_ras_op_p0 = op;
@@ -192,6 +194,7 @@ struct Bench {
   void hold(int idx) {
     idle_inputs();
     dut->gm_iag_valid_p0 = 1;
+    dut->gm_iag_entry_p0 = 1;
     dut->gm_iag_ftq_idx_p0 = idx;
     dut->gm_iag_ras_op_p0 = kOpPush;
     dut->gm_iag_ras_push_pc_p0 = 0x123456;
@@ -199,12 +202,14 @@ struct Bench {
     compare();
   }
 
-  void redirect(int kind, int m, int op, uint64_t pc, int register_idx) {
+  // a fault block in the register holds its entry without being valid
+  void redirect(int kind, int m, int op, uint64_t pc, int register_idx, bool register_fault = false) {
     if (trace) {
       std::printf("%llu redirect kind %d entry %d op %d\n", (unsigned long long)cycle, kind, m, op);
     }
     idle_inputs();
-    dut->gm_iag_valid_p0 = 1;
+    dut->gm_iag_valid_p0 = !register_fault;
+    dut->gm_iag_entry_p0 = 1;
     dut->gm_iag_ftq_idx_p0 = register_idx;
     dut->gm_iag_rdr_valid = 1;
     dut->gm_iag_rdr_kind = kind;
@@ -220,7 +225,9 @@ struct Bench {
            want_rdr_valid);
 
     if (kind != kRdrRefetch) {
-      model.restore(m == register_idx ? model.live() : model.saved[m]);
+      // the block in the register saves the state before it in the repair cycle
+      if (m == register_idx) model.saved[m] = model.live();
+      model.restore(model.saved[m]);
       if (enabled) model.apply(op, pc & kVaMask);
     }
     tick();
@@ -254,6 +261,30 @@ bool test_overflow_wrap(Bench& bench, uint32_t) {
                  bench.dut->gm_ras_top_p0, want);
     bench.advance(idx, kOpPop, 0);
     idx = (idx + 1) % FTQ_N;
+  }
+  return bench.errors == 0;
+}
+
+// A return mispredicted to an address that cannot be fetched leaves a fault block in the
+// register, which never advances. The trap's serializing commit names it and restores the
+// state after the return's pop. The second lap puts the fault block on entry 1, whose
+// checkpoint still holds the first lap.
+bool test_fault_block(Bench& bench, uint32_t) {
+  for (int lap = 0; lap < 2; ++lap) {
+    int base = lap * (FTQ_N - 3);
+    auto at = [&](int offset) { return (base + offset) % FTQ_N; };
+    bench.advance(at(0), kOpPush, 0x100);
+    bench.advance(at(1), kOpPush, 0x104);
+    bench.advance(at(2), kOpPush, 0x108);
+    bench.advance(at(3), kOpNone, 0);
+    bench.hold(at(4));
+    bench.redirect(kRdrMispred, at(3), kOpPop, 0, at(4));
+    bench.redirect(kRdrSerial, at(4), kOpNone, 0, at(4), true);
+    bench.expect(bench.dut->gm_ras_valid_p0 && bench.dut->gm_ras_top_p0 == 0x104, "top after the trap",
+                 bench.dut->gm_ras_top_p0, 0x104);
+    bench.advance(at(5), kOpPop, 0);
+    bench.advance(at(6), kOpPop, 0);
+    bench.advance(at(7), kOpPush, 0x200);
   }
   return bench.errors == 0;
 }
@@ -456,6 +487,7 @@ bool test_poppush_rejected(Bench& bench, uint32_t repair_port) {
 
   bench.idle_inputs();
   bench.dut->gm_iag_valid_p0 = 1;
+  bench.dut->gm_iag_entry_p0 = 1;
   bench.dut->gm_iag_ftq_idx_p0 = 3;
   if (repair_port) {
     bench.dut->gm_iag_rdr_valid = 1;
@@ -495,11 +527,19 @@ bool test_random(Bench& bench, uint32_t seed) {
       int pick = rng() % inflight.size();
       int m = inflight[pick];
       int kind = rng() % 4;
+      int op = rng() % 3;
       bool use_live = chance(5);
+      // a fault block is named by a serializing commit or a refetch and has no stack operation
+      bool fault = use_live && chance(50);
       if (use_live) m = idx;
-      bench.redirect(kind, m, rng() % 3, (uint64_t(rng()) << 20 | rng()) & ~1ull, idx);
+      if (fault && kind != kRdrRefetch) kind = kRdrSerial;
+      if (fault) op = kOpNone;
+      bench.redirect(kind, m, op, (uint64_t(rng()) << 20 | rng()) & ~1ull, idx, fault);
       if (kind != kRdrRefetch) {
         if (!use_live) inflight.resize(pick + 1);
+        // a later redirect may name the block again, from the checkpoint it took in the repair
+        if (use_live) inflight.push_back(m);
+        if (int(inflight.size()) > FTQ_N - 2) inflight.erase(inflight.begin());
         idx = (m + 1) % FTQ_N;
       }
     } else if (roll < 95) {
@@ -508,6 +548,7 @@ bool test_random(Bench& bench, uint32_t seed) {
     } else {
       bench.idle_inputs();
       bench.dut->gm_iag_valid_p0 = 0;
+      bench.dut->gm_iag_entry_p0 = 0;
       bench.tick();
       bench.compare();
     }
@@ -527,7 +568,7 @@ int main(int argc, char** argv) {
   };
   const Case cases[] = {
       {"overflow_wrap", test_overflow_wrap, 0}, {"underflow", test_underflow, 0},
-      {"filled", test_filled, 0},
+      {"filled", test_filled, 0},                {"fault_block", test_fault_block, 0},
       {"repair", test_repair, 0},               {"flush_disable", test_flush_disable, 0},
       {"reset_mid_traffic", test_reset_mid_traffic, 0},
       {"architectural_1", test_architectural, 7}, {"architectural_2", test_architectural, 8},
