@@ -483,3 +483,23 @@ when the case is reached fewer times than its minimum.
      - minor
      - Targets and the loop lookup are formed for each BTB way and selected late, and the predicted way only breaks a tie between two matching ways.
      - ``finding_both_btb_ways_small``, ``lp_replace_queued`` (its ``tag_fix`` event counts overrides on blocks selected from the way that their predecessor did not name)
+
+Fault block in final selection
+------------------------------
+
+Top-level rows that fault on the last line of the address space, or on a return to an address
+that cannot be fetched, showed that the plan's rule for a redirect of the block still in final
+selection named only a valid block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A return is mispredicted to an address with a bit set above 55, so the corrected block is a fault block that stays in final selection and never advances. The trap's serializing commit names it. ``gm_ras`` and ``gm_ghm`` took their live state only for a valid block, and a fault block that had written its record also took the early restart, so both read entry m's checkpoint of an earlier lap (stack pointer 0 where the model has 31). At the top of the space the entry had no checkpoint at all, and the history checker fired.
+     - serious
+     - A block that holds its entry is still in final selection, whether or not it is valid (``gm_iag_entry_p0``). A redirect that names it never restarts early. ``gm_ras`` and ``gm_ghm`` restore its live state in the repair cycle and save that state as its checkpoint, and the tables load the live snapshot without advancing past a fault block.
+     - ``far_return_stack_pointer``, ``top_m_last32``, ``top_m_reset_straddle`` and their ``_small`` and ``_large`` forms, ``unit-ras`` ``fault_block``, the in-register redirects of ``unit-ghm``, and the cover point of ``unit-iag`` for a redirect of a fault block in the register

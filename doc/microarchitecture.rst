@@ -1064,6 +1064,8 @@ at the end of r+1 and select it in r+2.
      - yes
    * - mispredict of B(m) still in the final-selection register
      - no, the tables must first advance past B(m)
+   * - serializing commit of a fault block still in the final-selection register
+     - no, the history and the stack take their live state in r+1
    * - mispredict, not taken, rest of the block after the branch
      - no early load is needed, because X follows the rest of the block one cycle later
    * - misfetch, serializing commit that changes the configuration
@@ -1301,8 +1303,12 @@ the power-up contents of the macros never reach a table. For a redirect of entry
        ``gm_iag_restore_p0`` low), with the folded history and path up to B(m-1) that ``gm_ghm``
        presents until the end of r+1. If a table stalls in r+1, the tables are given the
        live snapshot instead, and ``gm_cbp`` advances its own stages as described below
+   * - B(m) a fault block still in the final-selection register (its address cannot be
+       fetched, so it never advances)
+     - no row exists. ``gm_ghm`` and ``gm_ras`` take their live state before B(m) as in the
+       case above. The tables do not advance past a fault block and load the live snapshot
 
-The loop counts come from the same sources, except in the last case. There B(m) never
+The loop counts come from the same sources, except in the last two cases. There B(m) never
 advanced, so its update was never made, the live counts are already those of row m, and
 ``gm_iag_lp_load`` stays low. The correction of B(m) is made in every case. The loop field holds
 the counts of the cycle in which the row is written, so it also holds the training of the edge
@@ -1310,18 +1316,19 @@ that made B(m)'s update, and of later edges when the write was displaced. An ent
 that training has a count of zero in the row and is not synced, so its count reaches no
 prediction.
 
-The live snapshot in the last case is one position behind row m: its output stage holds B(m)'s
-own lookup, so it is loaded only when a table stalls in r+1. ``gm_cbp`` recognizes that case
-in r+1 when ``gm_iag_restore_p0`` and ``gm_iag_valid_p0`` are high and ``gm_iag_ftq_idx_p0``
-equals ``gm_iag_rdr_ftq_idx``, the condition that ``gm_ghm`` and ``gm_ras`` use for their live
-state. If a training steal took a prediction read in r, the rows for B(m+3) are lost, and that
-block leaves the step with an invalid lookup stage, so it gets no prediction from ``gm_cbp``
-and trains nothing. Row m is not written again after a restore, because none of its fields
-depends on B(m)'s exit and a later redirect at entry m (an older slot, or a mispredict after a
-misfetch) must find it as it was. It is written after the restart only when its write was still
+The live snapshot in the last two cases is one position behind row m: its output stage holds B(m)'s
+own lookup, so it is loaded only when a table stalls in r+1 or B(m) is a fault block. ``gm_cbp``
+recognizes a stall in r+1 when ``gm_iag_restore_p0`` and ``gm_iag_valid_p0`` are high and
+``gm_iag_ftq_idx_p0`` equals ``gm_iag_rdr_ftq_idx``. ``gm_ghm`` and ``gm_ras`` take their live
+state on the same index match with ``gm_iag_entry_p0``, which is high for any block that holds its
+entry, a fault block included. If a training steal took a prediction read in r, the rows for B(m+3)
+are lost, and that block leaves the step with an invalid lookup stage, so it gets no prediction
+from ``gm_cbp`` and trains nothing. Row m is not written again after a restore, because none of its
+fields depends on B(m)'s exit and a later redirect at entry m (an older slot, or a mispredict after
+a misfetch) must find it as it was. It is written after the restart only when its write was still
 pending in r, from the live state that equals it, or when B(m) was still in the register and the
-tables have just advanced past it. A later correction starts again from B(m)'s record and the
-loop metadata that a misfetch wrote into it.
+tables have just advanced past it. A later correction starts again from B(m)'s record and the loop
+metadata that a misfetch wrote into it.
 
 Every stage of every table carries its own valid bit in the snapshot, and a restore loads these
 bits with the stages. A row written in the first four blocks after a reset or a cold restart
