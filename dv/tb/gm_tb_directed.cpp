@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 #include <deque>
@@ -41,6 +42,26 @@ uint32_t encode_branch(int64_t offset, bool equal) {
   uint64_t imm = uint64_t(offset);
   return uint32_t(((imm >> 12) & 1) << 31 | ((imm >> 5) & 0x3f) << 25 | ((imm >> 1) & 0xf) << 8 |
                   ((imm >> 11) & 1) << 7 | (equal ? 0u : 1u) << 12 | 0x63);
+}
+
+// c.j, and c.beqz x8, whose register the directed cases take as zero
+uint16_t encode_compressed_jump(int64_t offset) {
+  uint64_t imm = uint64_t(offset);
+  return uint16_t(0x5u << 13 | ((imm >> 11) & 1) << 12 | ((imm >> 4) & 1) << 11 | ((imm >> 8) & 3) << 9 |
+                  ((imm >> 10) & 1) << 8 | ((imm >> 6) & 1) << 7 | ((imm >> 7) & 1) << 6 | ((imm >> 1) & 7) << 3 |
+                  ((imm >> 5) & 1) << 2 | 0x1);
+}
+
+uint16_t encode_compressed_branch(int64_t offset) {
+  uint64_t imm = uint64_t(offset);
+  return uint16_t(0x6u << 13 | ((imm >> 8) & 1) << 12 | ((imm >> 3) & 3) << 10 | ((imm >> 6) & 3) << 5 |
+                  ((imm >> 1) & 3) << 3 | ((imm >> 5) & 1) << 2 | 0x1);
+}
+
+// beq x0, x0 and c.beqz are taken, bne x0, x0 and c.bnez are not
+bool branch_taken(uint32_t bits) {
+  if (insn_length(bits) == 2) return ((bits >> 13) & 7) == 6;
+  return ((bits >> 12) & 7) == 0;
 }
 
 // jalr x0, 0(x6): an indirect jump whose target the case gives
@@ -631,7 +652,7 @@ void Harness::on_path(Case &which, const Lane &lane) {
   uint64_t after = lane.pc + length;
   uint64_t next = after;
   if (insn.cti == Cti::jump || insn.cti == Cti::call) next = lane.pc + uint64_t(insn.offset);
-  if (insn.cti == Cti::cond && ((bits >> 12) & 7) == 0) next = lane.pc + uint64_t(insn.offset);
+  if (insn.cti == Cti::cond && branch_taken(bits)) next = lane.pc + uint64_t(insn.offset);
   if (insn.cti == Cti::ijmp || insn.cti == Cti::icall) {
     auto found = indirect_targets.find(lane.pc);
     if (found == indirect_targets.end()) {
@@ -1002,7 +1023,116 @@ class RunOffEnd : public ModeEntry {
   uint64_t last_ = 0;
 };
 
+// a direct jump or branch in Bare mode whose target, computed over 64 bits, lies above the 56-bit space or below
+// zero, run again after each trap so that later passes take it from the BTB
+enum class Direct { jal, beq, compressed_jump, compressed_branch };
+
+struct TargetSpec {
+  Direct kind = Direct::jal;
+  uint64_t at = 0;
+  int64_t offset = 0;
+};
+
+class DirectTargetEnd : public Case {
+ public:
+  explicit DirectTargetEnd(const TargetSpec &spec) : spec_(spec) {}
+  void setup(Harness &h) override {
+    // two lines of other code run ahead of the transfer's block, because the restart block itself takes no
+    // prediction after a cold restart
+    start_ = (spec_.at & ~0x1full) - 0x80;
+    fill(h, start_, spec_.at);
+    bool compressed = spec_.kind == Direct::compressed_jump || spec_.kind == Direct::compressed_branch;
+    if (spec_.kind == Direct::jal) h.put32(spec_.at, encode_jal(spec_.offset));
+    if (spec_.kind == Direct::beq) h.put32(spec_.at, encode_branch(spec_.offset, true));
+    if (spec_.kind == Direct::compressed_jump) h.put16(spec_.at, encode_compressed_jump(spec_.offset));
+    if (spec_.kind == Direct::compressed_branch) h.put16(spec_.at, encode_compressed_branch(spec_.offset));
+    uint64_t after = spec_.at + (compressed ? 2 : 4);
+    uint64_t end = after < kTop ? std::min(kTop, after + 0x40) : after;
+    fill(h, after, end);
+    h.reset_pc = start_;
+    h.max_cycles = 12000;
+    redirect_valid_ = Probe("TOP.gm_ifu.gm_iag_rdr_valid");
+    redirect_kind_ = Probe("TOP.gm_ifu.gm_iag_rdr_kind");
+    if (!redirect_valid_.found() || !redirect_kind_.found()) h.fail("the redirect nets cannot be read");
+  }
+  bool instruction(Harness &h, const Lane &lane) override {
+    if (lane.pc != spec_.at) return false;
+    uint64_t target = spec_.at + uint64_t(spec_.offset);
+    bool conditional = spec_.kind == Direct::beq || spec_.kind == Direct::compressed_branch;
+    char text[240];
+    if (lane.pred_taken && lane.pred_target != target) {
+      std::snprintf(text, sizeof text, "pass %u: transfer at %llx predicts %llx, expected the whole target %llx",
+                    passes_, (unsigned long long)lane.pc, (unsigned long long)lane.pred_target,
+                    (unsigned long long)target);
+      h.fail(text);
+    } else if (!lane.pred_taken && !conditional) {
+      std::snprintf(text, sizeof text, "pass %u: jump at %llx delivered without its predecoded target %llx",
+                    passes_, (unsigned long long)lane.pc, (unsigned long long)target);
+      h.fail(text);
+    }
+    taken_ = lane.pred_taken;
+    return false;
+  }
+  void fault(Harness &h, const Lane &lane) override {
+    if (taken_ && !misfetched_) predicted_++;
+    passes_++;
+    taken_ = false;
+    misfetched_ = false;
+    // The trap alternates between machine mode and supervisor mode under Bare, so the owner changes and every
+    // restart is cold. A warm trap on the fault block's own entry restores checkpoints that the block never
+    // wrote, which is a known failure of its own.
+    if (passes_ < kPasses) {
+      FetchMode next;
+      next.priv = passes_ % 2 ? 1 : 3;
+      h.trap(lane, start_, next, 2);
+      return;
+    }
+    h.note("%u passes, %u with the target from a prediction without a misfetch", passes_, predicted_);
+    if (!predicted_) h.fail("no pass took the target from a prediction without a misfetch");
+    h.done = true;
+  }
+  void cycle(Harness &h) override {
+    (void)h;
+    if (redirect_valid_.read() && redirect_kind_.read() == kMisfetchKind) misfetched_ = true;
+  }
+
+ private:
+  static constexpr uint64_t kTop = 1ull << 56;
+  static constexpr unsigned kPasses = 8;
+  // GM_RDR_MISFETCH on the block's internal redirect
+  static constexpr uint64_t kMisfetchKind = 3;
+  TargetSpec spec_;
+  uint64_t start_ = 0;
+  Probe redirect_valid_;
+  Probe redirect_kind_;
+  unsigned passes_ = 0;
+  unsigned predicted_ = 0;
+  bool taken_ = false;
+  bool misfetched_ = false;
+};
+
 std::unique_ptr<Case> make_case(const std::string &name) {
+  static const struct {
+    const char *name;
+    Direct kind;
+    uint64_t at;
+    int64_t offset;
+  } targets[] = {{"target_above_jal", Direct::jal, 0x00fffffffffffff0ull, 0x100},
+                 {"target_below_jal", Direct::jal, 0x1010ull, -0x2000},
+                 {"target_above_beq", Direct::beq, 0x00ffffffffffffe4ull, 0x200},
+                 {"target_below_beq", Direct::beq, 0x804ull, -0xe00},
+                 {"target_above_cj", Direct::compressed_jump, 0x00fffffffffffff6ull, 0x80},
+                 {"target_below_cj", Direct::compressed_jump, 0x90ull, -0x800},
+                 {"target_above_cbeqz", Direct::compressed_branch, 0x00fffffffffffffaull, 0x20},
+                 {"target_below_cbeqz", Direct::compressed_branch, 0x88ull, -0x100}};
+  for (const auto &target : targets) {
+    if (name != target.name) continue;
+    TargetSpec spec;
+    spec.kind = target.kind;
+    spec.at = target.at;
+    spec.offset = target.offset;
+    return std::unique_ptr<Case>(new DirectTargetEnd(spec));
+  }
   EndSpec spec;
   static const struct {
     const char *name;

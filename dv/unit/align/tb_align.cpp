@@ -285,6 +285,18 @@ uint64_t extend(uint64_t a, int mode) {
   return static_cast<uint64_t>(sext(a, 56));
 }
 
+// A direct offset reaches at most 1 MiB, so a 56-bit direct target in the first 2 MiB of a block in the last 2 MiB
+// ran past the top, and one in the last 2 MiB of a block in the first 2 MiB ran below zero.
+bool direct_wrapped(uint64_t base, uint64_t target) {
+  const uint64_t window = 1ull << 21;
+  bool base_top = base >= kVaMask + 1 - window, base_bottom = base < window;
+  return (base_top && target < window) || (base_bottom && target >= kVaMask + 1 - window);
+}
+
+// the whole address that a wrapped 56-bit address stands for: above the space from the lower half, below zero
+// from the upper half
+uint64_t whole_past_end(uint64_t a) { return ((a >> 55) & 1) ? (a | ~kVaMask) : (a | (1ull << 56)); }
+
 // the address after an instruction, whose carry out of Bare's 56 bits is kept
 uint64_t after(uint64_t pc, unsigned length, int mode) {
   uint64_t sum = (pc & kVaMask) + length;
@@ -320,6 +332,7 @@ class Bench {
     prog_.add_region(0x00007ffffffff000ull);
     prog_.add_region(0x0000004000000000ull);
     prog_.add_region(0x0000800010000000ull);
+    prog_.add_region(0x0000000000000100ull);
   }
 
   bool run(int cycles);
@@ -401,6 +414,7 @@ class Bench {
   uint64_t refetch_faults_wide_ = 0;
   uint64_t refetch_faults_line_end_ = 0;
   uint64_t refetch_faults_page_end_ = 0;
+  uint64_t wrapped_targets_ = 0;
 
  public:
   std::string stats;
@@ -544,6 +558,12 @@ void Bench::push_expect(const Block& b, int from) {
     e.taken = (b.fexit == kSlot0 && b.d.s0.off == in.off) ||
               (b.fexit == kSlot1 && b.d.s1.valid && b.d.s1.off == in.off);
     e.target = e.taken ? extend(b.fnext, mode_) : after(in.pc, e.rvc ? 2 : 4, mode_);
+    // a taken direct exit whose target wrapped around an end of Bare's space predicts it whole
+    bool direct = e.slot == 0 || b.d.s1.type == kCond || b.d.s1.type == kJump || b.d.s1.type == kCall;
+    if (e.taken && direct && mode_ == kBare && direct_wrapped(b.start, b.fnext)) {
+      e.target = whole_past_end(b.fnext);
+      ++wrapped_targets_;
+    }
     expect_.push_back(e);
   }
 }
@@ -966,12 +986,14 @@ bool Bench::run(int cycles) {
     if (++idle_ > 3000) return fail("no progress");
   }
   if (insts_ < static_cast<uint64_t>(cycles) / 4) return fail("too few instructions", insts_);
+  if (!wrapped_targets_) return fail("no taken direct target past an end of Bare's space");
   char buf[512];
   snprintf(buf, sizeof buf,
            "%llu instructions, %llu misfetches, %llu straddles (%llu in a slot, %llu faulting), "
            "%llu refetches (%llu into a straddle, %llu faulting, %llu of them on a 32-bit "
            "instruction, %llu at a line end, %llu at a page end, %llu after a fault that cleared), "
-           "%llu faults, %llu resends (%llu after the corrected block left the decode port)",
+           "%llu faults, %llu resends (%llu after the corrected block left the decode port), "
+           "%llu taken direct targets past an end of Bare's space",
            (unsigned long long)insts_, (unsigned long long)misfetches_,
            (unsigned long long)straddles_, (unsigned long long)straddle_slots_,
            (unsigned long long)straddle_faults_, (unsigned long long)refetches_,
@@ -979,7 +1001,8 @@ bool Bench::run(int cycles) {
            (unsigned long long)refetch_faults_wide_, (unsigned long long)refetch_faults_line_end_,
            (unsigned long long)refetch_faults_page_end_, (unsigned long long)refetch_cleared_,
            (unsigned long long)faults_,
-           (unsigned long long)resends_, (unsigned long long)late_resends_);
+           (unsigned long long)resends_, (unsigned long long)late_resends_,
+           (unsigned long long)wrapped_targets_);
   stats = buf;
   return true;
 }

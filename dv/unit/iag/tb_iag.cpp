@@ -94,6 +94,8 @@ struct SelIn {
   int ovr_v[2];
   int ovr_t[2];
   u64 ovr_tgt;
+  // the direct target, computed over 64 bits, lies outside the 56-bit space
+  bool tgt_end[2];
 };
 struct SelOut {
   int exit;
@@ -105,7 +107,7 @@ struct SelOut {
   u32 deff;
   int exit_off;
   int exit_type;
-  // the fall-through carries out of the 56 bits
+  // the fall-through carries out of the 56 bits, or the taken direct target lies outside them
   bool past_end;
 };
 
@@ -146,7 +148,10 @@ static SelOut select_block(const SelIn &in) {
     es = 1;
   o.exit = (es == 0) ? X_SLOT0 : (es == 1) ? X_SLOT1 : X_FALL;
   o.next = (es >= 0) ? st[es] : ((in.pc + 2 * (u64)(end + 1)) & VA_MASK);
-  o.past_end = es < 0 && ((in.pc + 2 * (u64)(end + 1)) >> 56) != 0;
+  if (es < 0)
+    o.past_end = ((in.pc + 2 * (u64)(end + 1)) >> 56) != 0;
+  else
+    o.past_end = is_direct(slot_type(in.dinfo, es)) && !in.ovr_v[es] && in.tgt_end[es];
   o.exit_off = (es >= 0) ? slot_off(in.dinfo, es) : end;
   o.exit_type = (es >= 0) ? slot_type(in.dinfo, es) : slot_type(in.dinfo, 1);
   o.rasop = OP_NONE;
@@ -166,13 +171,28 @@ static SelOut select_block(const SelIn &in) {
   return o;
 }
 
-static u64 expand_target(u64 pc, u32 field) {
+// the target over 64 bits, which runs past the top or below zero at either end of the space
+static u64 expand_whole(u64 pc, u32 field) {
   u64 hi = pc >> 21;
   int region = (field >> 20) & 3;
   if (region == REGION_UP) hi += 1;
   if (region == REGION_DOWN) hi -= 1;
-  return ((hi << 21) | ((u64)(field & 0xFFFFF) << 1)) & VA_MASK;
+  return (hi << 21) | ((u64)(field & 0xFFFFF) << 1);
 }
+
+static u64 expand_target(u64 pc, u32 field) { return expand_whole(pc, field) & VA_MASK; }
+
+// A direct offset reaches at most 1 MiB, so a 56-bit direct target in the first 2 MiB of a block in the last 2 MiB
+// ran past the top, and one in the last 2 MiB of a block in the first 2 MiB ran below zero.
+static bool direct_wrapped(u64 base, u64 target) {
+  const u64 window = 1ULL << 21;
+  bool base_top = base >= VA_MASK + 1 - window, base_bottom = base < window;
+  return (base_top && target < window) || (base_bottom && target >= VA_MASK + 1 - window);
+}
+
+// the whole address that a wrapped 56-bit address stands for: past the top from the lower half, below zero from
+// the upper half
+static u64 whole_past_end(u64 a) { return ((a >> 55) & 1) ? (a | ~VA_MASK) : (a | (1ULL << 56)); }
 
 static int way_for_exit(int ways, int exit) {
   return (exit == X_SLOT0) ? ((ways >> 1) & 1) : (exit == X_SLOT1) ? ((ways >> 2) & 1) : (ways & 1);
@@ -261,6 +281,7 @@ struct Stats {
   long mf_inner = 0, mf_own_lane[2] = {0, 0};
   long lp_wait_kept = 0, lp_wait_masked = 0;
   long end = 0;
+  long target_above = 0, target_below = 0, target_end_fix = 0;
 };
 
 // reference state of gm_iag
@@ -383,6 +404,9 @@ class Bench {
   bool dec_fire = false;
   bool urgent_in = false;
   u64 reset_pc;
+  // restarts return to the page of the reset half of the time, so code at an end of the space
+  // runs there again
+  bool home = false;
 
   Bench(u64 s, const char *n, int rate) : rng(s), rdr_rate(rate), name(n) {
     Verilated::threadContextp()->time(0);
@@ -688,8 +712,10 @@ class Bench {
       if ((lp_ovr >> s) & 1) in.cond[s] = (lp_dir >> s) & 1;
     }
     in.dirv[0] = in.dirv[1] = entry;
-    in.tgt[0] = expand_target(m.pc, t.w_tgt[w][0]);
-    in.tgt[1] = expand_target(m.pc, t.w_tgt[w][1]);
+    for (int k = 0; k < 2; k++) {
+      in.tgt[k] = expand_target(m.pc, t.w_tgt[w][k]);
+      in.tgt_end[k] = (expand_whole(m.pc, t.w_tgt[w][k]) >> 56) != 0;
+    }
     in.rasv = t.rasv && ((enable_late >> EN_RAS) & 1);
     in.ras = t.ras;
     in.ijv = t.ijpv && ((enable_late >> EN_IJP) & 1);
@@ -859,6 +885,7 @@ class Bench {
       in.dinfo = is_mf ? m.req.dinfo : use_pdi ? pdi[mi] : r.dinfo;
       in.tgt[0] = is_mf ? m.req.t0 : use_pdi ? pd_t[mi][0] : r.tgt[0];
       in.tgt[1] = is_mf ? m.req.t1 : use_pdi ? pd_t[mi][1] : r.tgt[1];
+      for (int k = 0; k < 2; k++) in.tgt_end[k] = direct_wrapped(r.pc, in.tgt[k]);
       in.dirv[0] = (is_mf || use_pdi) ? 1 : (r.tgtv & 1);
       in.dirv[1] = (is_mf || use_pdi) ? 1 : ((r.tgtv >> 1) & 1);
       // a misfetch takes the override of an entry that its loop lookup found
@@ -1011,7 +1038,8 @@ class Bench {
       // corrected block
       x_pc = (kind == K_SERIAL) ? (ser_q.target & VA_MASK) : so.next;
       x_check = kind == K_SERIAL || (is_mp && m.req.taken);
-      x_end = (priv == 3 || mode == MODE_BARE) && kind != K_SERIAL && exit == X_FALL && so.past_end;
+      x_end = (priv == 3 || mode == MODE_BARE) && kind != K_SERIAL && so.past_end;
+      if (x_end && exit != X_FALL) st.target_end_fix++;
       x_bad = (kind == K_SERIAL) ? ser_q.target : m.req.target;
       if (kind == K_SERIAL)
         x_reach = R_RESTART;
@@ -1244,7 +1272,7 @@ class Bench {
     if (rdr_restart && x_check)
       m.bad_pc = x_bad;
     else if (m.check && m.end)
-      m.bad_pc = (1ULL << 56) | m.pc;
+      m.bad_pc = whole_past_end(m.pc);
     if (m.boot) {
       // B(0) enters from the reset address one cycle after reset
       m.boot = false;
@@ -1278,6 +1306,8 @@ class Bench {
     } else if (adv) {
       m.check = m.end = (((owner >> 4) & 3) == 3 || mode == MODE_BARE) && cur_sel.past_end;
       if (m.end) st.end++;
+      if (m.end && cur_sel.exit != X_FALL && (cur_sel.next >> 55)) st.target_below++;
+      if (m.end && cur_sel.exit != X_FALL && !(cur_sel.next >> 55)) st.target_above++;
       m.way = way_for_exit(cur_rec.ways, cur_sel.exit);
       m.ftdiv = cur_rec.ftdiv;
       m.ftdi = cur_rec.ftdi;
@@ -1441,6 +1471,7 @@ class Bench {
 
   // ---- stimulus ----
   u64 rand_target() {
+    if (home && rng.chance(1, 2)) return (reset_pc & ~0xFFFULL) | (rng.next() & 0xFFEULL);
     u64 t = rng.next() & 0xFFFFFFFFFEULL;
     int k = (int)rng.below(24);
     if (k == 0) t = 0x0100000080000000ULL;
@@ -1449,6 +1480,13 @@ class Bench {
     if (k == 3) t = 0x0000004000000100ULL;
     if (k == 4) t = 0xFFFF800000002000ULL;
     return t;
+  }
+
+  // a predecoded direct target, within 1 MiB of its block and wrapped to 56 bits, or an unrelated address
+  u64 rand_direct(u64 base) {
+    if (rng.chance(1, 2)) return rng.next() & 0xFFFFFFFFFEULL;
+    u64 offset = rng.below(1ULL << 21) - (1ULL << 20);
+    return (base + offset) & VA_MASK & ~1ULL;
   }
 
   // entries a request may name: in use and holding a record, or the block in the register
@@ -1534,8 +1572,8 @@ class Bench {
         mf.off = rng.chance(1, 2) ? 0 : (int)rng.below(16);
         if (mf.off) st.mf_inner++;
         mf.dinfo = rand_dinfo(rng.next(), true, r.pc);
-        mf.t0 = rng.next() & 0xFFFFFFFFFEULL;
-        mf.t1 = rng.next() & 0xFFFFFFFFFEULL;
+        mf.t0 = rand_direct(r.pc);
+        mf.t1 = rand_direct(r.pc);
       }
     }
   }
@@ -1887,6 +1925,9 @@ int main(int argc, char **argv) {
     total.rest += b.st.rest;
     total.stale += b.st.stale;
     total.past_drop += b.st.past_drop;
+    total.target_above += b.st.target_above;
+    total.target_below += b.st.target_below;
+    total.target_end_fix += b.st.target_end_fix;
     total.restore_live += b.st.restore_live;
     total.ser_drop += b.st.ser_drop;
     total.ser_over_req += b.st.ser_over_req;
@@ -1927,7 +1968,8 @@ int main(int argc, char **argv) {
     snprintf(name, sizeof(name), "ftq%d-end%d", N, s + 1);
     Bench b((u64)(s + 201) * 7919 + N, name, 3);
     b.reset_pc = 0x00FFFFFFFFFFFFC0ULL | (b.rng.next() & 0x3EULL);
-    bool ok = b.run(cycles / 16);
+    b.home = true;
+    bool ok = b.run(cycles / 4);
     printf("%s %s: %ld blocks past the end, %ld fault blocks, %ld errors\n", ok ? "PASS" : "FAIL", name, b.st.end,
            b.st.fault, b.errors);
     if (ok)
@@ -1935,6 +1977,26 @@ int main(int argc, char **argv) {
     else
       sum.failed++;
     total.end += b.st.end;
+    total.target_above += b.st.target_above;
+    total.target_end_fix += b.st.target_end_fix;
+  }
+
+  // code from a reset in the first line, whose direct targets can run below zero
+  for (int s = 0; s < 4; s++) {
+    char name[64];
+    snprintf(name, sizeof(name), "ftq%d-zero%d", N, s + 1);
+    Bench b((u64)(s + 301) * 7919 + N, name, 3);
+    b.reset_pc = b.rng.next() & 0x3EULL;
+    b.home = true;
+    bool ok = b.run(cycles / 4);
+    printf("%s %s: %ld direct targets below zero, %ld fault blocks, %ld errors\n", ok ? "PASS" : "FAIL", name,
+           b.st.target_below, b.st.fault, b.errors);
+    if (ok)
+      sum.passed++;
+    else
+      sum.failed++;
+    total.target_below += b.st.target_below;
+    total.target_end_fix += b.st.target_end_fix;
   }
 
   // every scenario the cases need must have occurred
@@ -1952,6 +2014,9 @@ int main(int argc, char **argv) {
                {"redirect with no free entry", total.full_redirect},
                {"fault block", total.fault},
                {"block past the end of the address space", total.end},
+               {"direct target past the top of the address space", total.target_above},
+               {"direct target below zero", total.target_below},
+               {"corrected direct target past the end", total.target_end_fix},
                {"cold restart", total.cold},
                {"rest of block first", total.rest},
                {"stale request dropped", total.stale},
