@@ -315,6 +315,16 @@ module gm_align (
       !gm_align_h_fault;
   wire gm_align_raw_clear = gm_iag_rdr_valid & (gm_iag_rdr_kind != GM_RDR_REFETCH);
 
+  // a taken direct exit whose target wrapped around an end of Bare's space, as final selection
+  // and the repair find it from the block address and the target
+  wire [GM_TYPE_W-1:0] gm_align_s1type =
+      gm_align_dinfo[GM_DI_SLOT1_LSB+GM_SLOT_TYPE_LSB+:GM_TYPE_W];
+  wire gm_align_exit_direct = gm_align_exit0 | (gm_align_exit1 &
+      ((gm_align_s1type == GM_TYPE_COND) | (gm_align_s1type == GM_TYPE_JUMP) |
+       (gm_align_s1type == GM_TYPE_CALL)));
+  wire gm_align_next_end = (gm_cfg_mode == GM_MODE_BARE) & gm_align_exit_direct &
+      direct_wraps(gm_align_h_pc[GM_VA_W-1:21], gm_align_p_next[GM_VA_W-1:21]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_align_raw_arm_q   <= 1'b0;
@@ -569,6 +579,7 @@ module gm_align (
       .gm_align_pc_raw(gm_align_pc_raw),
       .gm_align_tval_raw(gm_align_p_fault),
       .gm_align_next_raw(gm_align_next_raw),
+      .gm_align_next_end(gm_align_next_end),
       .gm_cfg_mode(gm_cfg_mode),
       .gm_ifu_dec_valid(gm_ifu_dec_valid),
       .gm_ifu_dec_ready(gm_ifu_dec_ready),

@@ -24,6 +24,7 @@ module gm_align_ibuf (
     gm_align_pc_raw,
     gm_align_tval_raw,
     gm_align_next_raw,
+    gm_align_next_end,
     gm_cfg_mode,
     gm_ifu_dec_valid,
     gm_ifu_dec_ready,
@@ -70,6 +71,7 @@ module gm_align_ibuf (
   input gm_align_pc_raw;
   input gm_align_tval_raw;
   input gm_align_next_raw;
+  input gm_align_next_end;
   input [GM_MODE_W-1:0] gm_cfg_mode;
   output [7:0] gm_ifu_dec_valid;
   input gm_ifu_dec_ready;
@@ -113,7 +115,8 @@ module gm_align_ibuf (
   localparam integer B_RAW = B_TVAL + GM_XLEN;
   localparam integer B_TVAL_RAW = B_RAW + 1;
   localparam integer B_NEXT_RAW = B_TVAL_RAW + 1;
-  localparam integer B_W = B_NEXT_RAW + 1;
+  localparam integer B_NEXT_END = B_NEXT_RAW + 1;
+  localparam integer B_W = B_NEXT_END + 1;
 
   // staged block
   reg gm_align_s3_valid_q;
@@ -174,6 +177,7 @@ module gm_align_ibuf (
       gm_align_s3_exoff_q <= gm_align_exit_off;
       gm_align_s3_exc_q <= gm_align_exc;
       gm_align_s3_block_q <= {
+        gm_align_next_end,
         gm_align_next_raw,
         gm_align_tval_raw,
         gm_align_pc_raw,
@@ -365,9 +369,10 @@ module gm_align_ibuf (
       gm_align_out_pc[GM_XLEN*out_lane+:GM_XLEN] = gm_align_blk[B_RAW] ?
           gm_align_blk[B_TVAL+:GM_XLEN] : extend(gm_align_pc56, gm_cfg_mode);
       gm_align_out_target[GM_XLEN*out_lane+:GM_XLEN] = !gm_align_ent[E_TAKEN] ?
-          (gm_align_seq_end ? {{(GM_XLEN - GM_VA_W - 1) {1'b0}}, 1'b1, gm_align_seq56} :
-          extend(gm_align_seq56, gm_cfg_mode)) : gm_align_blk[B_NEXT_RAW] ?
-          gm_align_blk[B_TVAL+:GM_XLEN] : extend(gm_align_blk[B_NEXT+:GM_VA_W], gm_cfg_mode);
+          (gm_align_seq_end ? past_end(gm_align_seq56) : extend(gm_align_seq56, gm_cfg_mode)) :
+          gm_align_blk[B_NEXT_RAW] ? gm_align_blk[B_TVAL+:GM_XLEN] :
+          gm_align_blk[B_NEXT_END] ? past_end(gm_align_blk[B_NEXT+:GM_VA_W]) :
+          extend(gm_align_blk[B_NEXT+:GM_VA_W], gm_cfg_mode);
       gm_align_out_instr[32*out_lane+:32] = gm_align_ent[E_WORD+:32];
       gm_align_out_rvc[out_lane] = gm_align_ent[E_RVC];
       gm_align_out_idx[FTQ_IDX_W*out_lane+:FTQ_IDX_W] = gm_align_blk[B_IDX+:FTQ_IDX_W];

@@ -335,6 +335,7 @@ module gm_iag (
   endfunction
 
   `include "gm_iag_func.vh"
+  `include "gm_va_func.vh"
 
   // final-selection register
   reg gm_iag_boot_q;
@@ -443,6 +444,7 @@ module gm_iag (
   wire [GM_EXIT_W-1:0] gm_iag_sel_exit;
   wire [GM_VA_W-1:0] gm_iag_sel_next;
   wire gm_iag_sel_fall_line;
+  wire gm_iag_sel_target_end;
   wire [GM_RAS_OP_W-1:0] gm_iag_sel_ras_op;
   wire [GM_VA_W-1:0] gm_iag_sel_push;
   wire [1:0] gm_iag_sel_hist_valid;
@@ -518,6 +520,7 @@ module gm_iag (
       .gm_iag_sel_exit(gm_iag_sel_exit),
       .gm_iag_sel_next(gm_iag_sel_next),
       .gm_iag_sel_fall_line(gm_iag_sel_fall_line),
+      .gm_iag_sel_target_end(gm_iag_sel_target_end),
       .gm_iag_sel_ras_op(gm_iag_sel_ras_op),
       .gm_iag_sel_push(gm_iag_sel_push),
       .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid),
@@ -544,14 +547,16 @@ module gm_iag (
 
   // end of the address space
   // Bare and machine mode addresses have no bits above the 56 kept here, so the carry out of the
-  // last line is detected beside the incrementer, and the block after it is checked and faulted.
-  // Translated addresses keep the carry out of bit 38 or 47 in the 56 bits.
+  // last line and a direct target that wraps around either end are detected beside the adders, and
+  // the block after them is checked and faulted. Translated addresses keep the carry out of bit 38
+  // or 47 in the 56 bits, and a direct target that wraps there is the address RISC-V computes.
   wire gm_iag_bare;
   wire gm_iag_next_end;
 
   assign gm_iag_bare = (gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W] == GM_PRIV_M) ||
       (gm_cfg_mode == GM_MODE_BARE);
-  assign gm_iag_next_end = gm_iag_bare && (&gm_iag_pc_q[GM_VA_W-1:6]) && gm_iag_sel_fall_line;
+  assign gm_iag_next_end = gm_iag_bare &&
+      (((&gm_iag_pc_q[GM_VA_W-1:6]) && gm_iag_sel_fall_line) || gm_iag_sel_target_end);
 
   // selection results read by the testbench only
   wire gm_iag_unused;
@@ -1219,15 +1224,15 @@ module gm_iag (
 
   // address of a block that cannot be fetched
   // Every restart with a checked target records it, an early one too, because the aligner reads
-  // the mark of the corrected exit from here. A block past the end of the space records its own
-  // address with the carry in bit 56 in its check cycle.
+  // the mark of the corrected exit from here. A block past either end of the space records its
+  // whole address in its check cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_bad_pc_q <= {GM_XLEN{1'b0}};
     end else if (gm_iag_rdr_restart && gm_iag_x_check) begin
       gm_iag_bad_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc : gm_iag_req_target_q;
     end else if (gm_iag_check_q && gm_iag_end_q) begin
-      gm_iag_bad_pc_q <= {{(GM_XLEN - GM_VA_W - 1) {1'b0}}, 1'b1, gm_iag_pc_q};
+      gm_iag_bad_pc_q <= past_end(gm_iag_pc_q);
     end
   end
 

@@ -7,6 +7,7 @@ module gm_iag_exit (
     gm_iag_dir_valid,
     gm_iag_target0,
     gm_iag_target1,
+    gm_iag_target_end,
     gm_iag_ras_valid,
     gm_iag_ras_top,
     gm_iag_ind_valid,
@@ -19,6 +20,7 @@ module gm_iag_exit (
     gm_iag_next_slot1,
     gm_iag_next_fall,
     gm_iag_next_fall_line,
+    gm_iag_next_target_end,
     gm_iag_exit_type,
     gm_iag_ras_op,
     gm_iag_push_pc,
@@ -37,6 +39,7 @@ module gm_iag_exit (
   input [1:0] gm_iag_dir_valid;
   input [GM_VA_W-1:0] gm_iag_target0;
   input [GM_VA_W-1:0] gm_iag_target1;
+  input [1:0] gm_iag_target_end;
   input gm_iag_ras_valid;
   input [GM_VA_W-1:0] gm_iag_ras_top;
   input gm_iag_ind_valid;
@@ -49,6 +52,7 @@ module gm_iag_exit (
   output [GM_VA_W-1:0] gm_iag_next_slot1;
   output [GM_VA_W-1:0] gm_iag_next_fall;
   output gm_iag_next_fall_line;
+  output gm_iag_next_target_end;
   output [GM_TYPE_W-1:0] gm_iag_exit_type;
   output [GM_RAS_OP_W-1:0] gm_iag_ras_op;
   output [GM_VA_W-1:0] gm_iag_push_pc;
@@ -74,6 +78,7 @@ module gm_iag_exit (
   wire [1:0] gm_iag_take_tk;
   wire [1:0] gm_iag_take;
   wire [GM_VA_W-1:0] gm_iag_slot_target[0:1];
+  wire [1:0] gm_iag_slot_end;
   wire [4:0] gm_iag_fall_sum;
   wire gm_iag_fall_carry;
   wire [1:0] gm_iag_push_carry;
@@ -123,6 +128,7 @@ module gm_iag_exit (
       assign gm_iag_slot_target[s] = gm_iag_ovr_valid[s] ? gm_iag_ovr_target :
           gm_iag_is_dir[s] ? ((s == 0) ? gm_iag_target0 : gm_iag_target1) :
           gm_iag_is_ret[s] ? gm_iag_ras_top : gm_iag_ind_target;
+      assign gm_iag_slot_end[s] = gm_iag_is_dir[s] && !gm_iag_ovr_valid[s] && gm_iag_target_end[s];
 
       // return address after the slot
       assign gm_iag_push_sum[s] = gm_iag_pc[5:1] + {1'b0, gm_iag_slot_off[s]} + 5'd1;
@@ -153,6 +159,8 @@ module gm_iag_exit (
   assign gm_iag_next_slot1 = gm_iag_slot_target[1];
   assign gm_iag_next_fall = gm_iag_fall_pc;
   assign gm_iag_next_fall_line = gm_iag_fall_carry;
+  assign gm_iag_next_target_end = (gm_iag_exit0 && gm_iag_slot_end[0]) ||
+      (gm_iag_exit1 && gm_iag_slot_end[1]);
   assign gm_iag_exit_type = gm_iag_exit0 ? gm_iag_slot_type[0] : gm_iag_slot_type[1];
 
   // return stack operation of the exit

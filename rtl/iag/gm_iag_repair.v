@@ -139,6 +139,7 @@ module gm_iag_repair (
   endfunction
 
   `include "gm_iag_func.vh"
+  `include "gm_va_func.vh"
 
   // record of entry m
   // A block still in the final-selection register rewrites its record in every cycle it is
@@ -194,12 +195,19 @@ module gm_iag_repair (
   wire [GM_VA_W-1:0] gm_iag_rep_next_slot1;
   wire [GM_VA_W-1:0] gm_iag_rep_next_fall;
   wire gm_iag_rep_fall_line;
+  wire [1:0] gm_iag_rep_target_end;
+  wire gm_iag_rep_next_end;
   wire [GM_TYPE_W-1:0] gm_iag_rep_type;
   wire [GM_RAS_OP_W-1:0] gm_iag_rep_ras_op;
   wire [GM_VA_W-1:0] gm_iag_rep_push;
   wire [1:0] gm_iag_rep_hist_valid;
   wire [1:0] gm_iag_rep_hist_taken;
   wire [GM_DINFO_W-1:0] gm_iag_rep_dinfo_eff;
+
+  assign gm_iag_rep_target_end = {
+    direct_wraps(gm_iag_m_pc[GM_VA_W-1:21], gm_iag_rep_target1[GM_VA_W-1:21]),
+    direct_wraps(gm_iag_m_pc[GM_VA_W-1:21], gm_iag_rep_target0[GM_VA_W-1:21])
+  };
 
   gm_iag_exit u_rep (
       .gm_iag_pc(gm_iag_m_pc),
@@ -210,6 +218,7 @@ module gm_iag_repair (
       .gm_iag_dir_valid(gm_iag_rep_dir_valid),
       .gm_iag_target0(gm_iag_rep_target0),
       .gm_iag_target1(gm_iag_rep_target1),
+      .gm_iag_target_end(gm_iag_rep_target_end),
       .gm_iag_ras_valid(gm_iag_en_ras && gm_ras_rdr_valid),
       .gm_iag_ras_top(gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W]),
       .gm_iag_ind_valid(gm_iag_mrec[GM_FR_IJPV_BIT]),
@@ -222,6 +231,7 @@ module gm_iag_repair (
       .gm_iag_next_slot1(gm_iag_rep_next_slot1),
       .gm_iag_next_fall(gm_iag_rep_next_fall),
       .gm_iag_next_fall_line(gm_iag_rep_fall_line),
+      .gm_iag_next_target_end(gm_iag_rep_next_end),
       .gm_iag_exit_type(gm_iag_rep_type),
       .gm_iag_ras_op(gm_iag_rep_ras_op),
       .gm_iag_push_pc(gm_iag_rep_push),
@@ -311,9 +321,10 @@ module gm_iag_repair (
   assign gm_iag_x_free = gm_iag_m_next != gm_ftq_head_idx;
   assign gm_iag_x_check = gm_iag_ser_wins || (gm_iag_is_mispred && gm_iag_req_taken_q);
   assign gm_iag_x_pc = gm_iag_fix_next;
-  // a fall-through from the last line of Bare or machine mode lands past the end of the space
-  assign gm_iag_x_end = gm_iag_bare && !gm_iag_ser_wins && (gm_iag_fix_exit == GM_EXIT_FALL) &&
-      gm_iag_rep_fall_line && (&gm_iag_m_pc[GM_VA_W-1:6]);
+  // a fall-through from the last line of Bare or machine mode, or a direct target that wraps
+  // around either end, lands past the end of the space
+  assign gm_iag_x_end = gm_iag_bare && !gm_iag_ser_wins && (((gm_iag_fix_exit == GM_EXIT_FALL) &&
+      gm_iag_rep_fall_line && (&gm_iag_m_pc[GM_VA_W-1:6])) || gm_iag_rep_next_end);
   // a taken resolve forces its own target, any other return exit takes the recorded stack top
   assign gm_iag_x_ret_pc = (gm_iag_is_mispred && gm_iag_req_taken_q) ? gm_iag_req_target_q :
       gm_iag_mrec[GM_FR_RAS_LSB+:GM_VA_W];

@@ -31,6 +31,7 @@ module gm_iag_sel (
     gm_iag_sel_exit,
     gm_iag_sel_next,
     gm_iag_sel_fall_line,
+    gm_iag_sel_target_end,
     gm_iag_sel_ras_op,
     gm_iag_sel_push,
     gm_iag_sel_hist_valid,
@@ -92,6 +93,7 @@ module gm_iag_sel (
   output [GM_EXIT_W-1:0] gm_iag_sel_exit;
   output [GM_VA_W-1:0] gm_iag_sel_next;
   output gm_iag_sel_fall_line;
+  output gm_iag_sel_target_end;
   output [GM_RAS_OP_W-1:0] gm_iag_sel_ras_op;
   output [GM_VA_W-1:0] gm_iag_sel_push;
   output [1:0] gm_iag_sel_hist_valid;
@@ -127,6 +129,16 @@ module gm_iag_sel (
         field[GM_BTBT_LOW_W-1:0],
         1'b0
       };
+    end
+  endfunction
+
+  // a target one region past the first or last region of the space wraps around its end
+  function region_end;
+    input [1:0] region;
+    input hi_top;
+    input hi_zero;
+    begin
+      region_end = ((region == GM_REGION_UP) && hi_top) || ((region == GM_REGION_DOWN) && hi_zero);
     end
   endfunction
 
@@ -172,11 +184,15 @@ module gm_iag_sel (
   wire [HI_W-1:0] gm_iag_hi_up;
   wire [HI_W-1:0] gm_iag_hi_down;
   wire [LINE_W-1:0] gm_iag_line_inc;
+  wire gm_iag_hi_top;
+  wire gm_iag_hi_zero;
   wire [1:0] gm_iag_cbp_dir;
 
   assign gm_iag_hi = gm_iag_pc_q[GM_VA_W-1:GM_BTBT_LOW_W+1];
   assign gm_iag_hi_up = gm_iag_hi + 1'b1;
   assign gm_iag_hi_down = gm_iag_hi - 1'b1;
+  assign gm_iag_hi_top = &gm_iag_hi;
+  assign gm_iag_hi_zero = !(|gm_iag_hi);
   assign gm_iag_line_inc = gm_iag_pc_q[GM_VA_W-1:6] + 1'b1;
   assign gm_iag_cbp_dir = gm_cbp_taken_p0 & {2{gm_iag_en_cond}};
 
@@ -185,6 +201,8 @@ module gm_iag_sel (
   wire gm_iag_c_entry_valid[0:CANDS-1];
   wire [GM_VA_W-1:0] gm_iag_c_target0[0:CANDS-1];
   wire [GM_VA_W-1:0] gm_iag_c_target1[0:CANDS-1];
+  wire [1:0] gm_iag_c_target_end[0:CANDS-1];
+  wire gm_iag_c_next_end[0:CANDS-1];
   wire gm_iag_c_dinfo_valid[0:CANDS-1];
   wire [GM_DINFO_W-1:0] gm_iag_c_dinfo[0:CANDS-1];
   wire [1:0] gm_iag_c_lp_ovr[0:CANDS-1];
@@ -223,6 +241,14 @@ module gm_iag_sel (
       assign gm_iag_c_target1[c] = expand_target(
           gm_iag_c_entry[c][GM_BTBE_TGT1_LSB+:GM_BTBT_W], gm_iag_hi, gm_iag_hi_up, gm_iag_hi_down
       );
+      assign gm_iag_c_target_end[c] = {
+        region_end(
+            gm_iag_c_entry[c][GM_BTBE_TGT1_LSB+GM_BTBT_LOW_W+:2], gm_iag_hi_top, gm_iag_hi_zero
+        ),
+        region_end(
+            gm_iag_c_entry[c][GM_BTBE_TGT0_LSB+GM_BTBT_LOW_W+:2], gm_iag_hi_top, gm_iag_hi_zero
+        )
+      };
       assign gm_iag_c_dinfo_valid[c] = gm_iag_own ? gm_iag_c_entry_valid[c] : gm_iag_src_valid;
       assign gm_iag_c_dinfo[c] = gm_iag_own ? gm_iag_c_entry[c][GM_BTBE_DINFO_LSB+:GM_DINFO_W] :
           gm_iag_src_dinfo;
@@ -262,6 +288,7 @@ module gm_iag_sel (
           .gm_iag_dir_valid({2{gm_iag_c_entry_valid[c]}}),
           .gm_iag_target0(gm_iag_c_target0[c]),
           .gm_iag_target1(gm_iag_c_target1[c]),
+          .gm_iag_target_end(gm_iag_c_target_end[c]),
           .gm_iag_ras_valid(gm_ras_valid_p0 && gm_iag_en_ras),
           .gm_iag_ras_top(gm_ras_top_p0),
           .gm_iag_ind_valid(gm_ijp_valid_p0 && gm_iag_en_ijp),
@@ -274,6 +301,7 @@ module gm_iag_sel (
           .gm_iag_next_slot1(gm_iag_c_next_slot1[c]),
           .gm_iag_next_fall(gm_iag_c_next_fall[c]),
           .gm_iag_next_fall_line(gm_iag_c_fall_line[c]),
+          .gm_iag_next_target_end(gm_iag_c_next_end[c]),
           .gm_iag_exit_type(gm_iag_c_type[c]),
           .gm_iag_ras_op(gm_iag_c_ras_op[c]),
           .gm_iag_push_pc(gm_iag_c_push[c]),
@@ -325,6 +353,9 @@ module gm_iag_sel (
       (gm_iag_c_exit[0] == GM_EXIT_FALL)) || (gm_iag_pick[1] && gm_iag_c_fall_line[1] &&
       (gm_iag_c_exit[1] == GM_EXIT_FALL)) || (gm_iag_pick[2] && gm_iag_c_fall_line[2] &&
       (gm_iag_c_exit[2] == GM_EXIT_FALL));
+  // the taken direct target wraps around an end of the space
+  assign gm_iag_sel_target_end = (gm_iag_pick[0] && gm_iag_c_next_end[0]) ||
+      (gm_iag_pick[1] && gm_iag_c_next_end[1]) || (gm_iag_pick[2] && gm_iag_c_next_end[2]);
   assign gm_iag_sel_ras_op = ({GM_RAS_OP_W{gm_iag_pick[0]}} & gm_iag_c_ras_op[0]) |
       ({GM_RAS_OP_W{gm_iag_pick[1]}} & gm_iag_c_ras_op[1]) |
       ({GM_RAS_OP_W{gm_iag_pick[2]}} & gm_iag_c_ras_op[2]);

@@ -26,3 +26,22 @@ function [GM_VA_W-1:0] halfword_address;
     };
   end
 endfunction
+
+// A direct offset reaches at most 1 MiB, so a 56-bit direct target that wrapped lies in the first
+// 2 MiB when its base lies in the last, or the reverse.
+function direct_wraps;
+  input [GM_VA_W-1:21] base;
+  input [GM_VA_W-1:21] target;
+  begin
+    direct_wraps = ((&base) && !(|target)) || (!(|base) && (&target));
+  end
+endfunction
+
+// whole address of a wrapped 56-bit address, which lies above the space when its bit 55 is clear
+// and below zero when it is set
+function [GM_XLEN-1:0] past_end;
+  input [GM_VA_W-1:0] address;
+  begin
+    past_end = {{(GM_XLEN - GM_VA_W - 1) {address[GM_VA_W-1]}}, 1'b1, address};
+  end
+endfunction
