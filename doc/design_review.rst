@@ -483,3 +483,22 @@ when the case is reached fewer times than its minimum.
      - minor
      - Targets and the loop lookup are formed for each BTB way and selected late, and the predicted way only breaks a tie between two matching ways.
      - ``finding_both_btb_ways_small``, ``lp_replace_queued`` (its ``tag_fix`` event counts overrides on blocks selected from the way that their predecessor did not name)
+
+Direct targets at the ends of the space
+---------------------------------------
+
+The plan kept resolved and restart targets whole and detected a fall-through past the end of
+Bare's space, but it left the direct targets that the block computes itself to 56-bit adders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - In Bare or machine mode a jal at 0xff_ffff_ffff_fff0 with offset +0x100 predicts 0xf0 instead of 0x0100_0000_0000_00f0, and one at 0x1010 with offset -0x2000 predicts 0xff_ffff_ffff_f010 instead of 0xffff_ffff_ffff_f010, whether a misfetch or the BTB gives the target. The next block is fetched at the wrapped address.
+     - serious
+     - A direct target wrapped when the block address lies in the last 2 MiB and the target in the first, or the reverse, because a direct offset reaches at most 1 MiB. Final selection reads this from the BTB region code, the repair and the aligner from the block address and the target. The block at the target becomes a fault block with its whole address, as the block after the last line does.
+     - ``directed_target_above_jal``, ``directed_target_below_jal`` and the beq, c.j and c.beqz rows with their FTQ twins, ``unit-iag``, ``unit-align``

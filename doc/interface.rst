@@ -180,9 +180,12 @@ of the address space (a carry out of bit 38 under Sv39, of bit 47 under Sv48, or
 Bare and machine mode) is not wrapped. It is an address the block cannot fetch and is kept whole
 as the full 64-bit value. It is the ``gm_ifu_dec_pred_target`` of the last instruction before it,
 and the lane that follows is a fault lane with that address as PC and tval, with cause 12 under
-Sv39 and Sv48 and cause 1 in Bare and machine mode. A 32-bit instruction whose second half lies
-past the end faults with tval equal to the address past the end. The top of the upper half
-(0xffff_ffff_ffff_fffc + 4) wraps to 0, as RISC-V computes it in 64 bits.
+Sv39 and Sv48 and cause 1 in Bare and machine mode. A direct jump or branch target is computed
+over 64 bits in the same way, so in Bare and machine mode a target above 0xff_ffff_ffff_ffff
+or below zero is the exit's ``gm_ifu_dec_pred_target`` in full and faults with cause 1. A 32-bit
+instruction whose second half lies past the end faults with tval equal to the address past the
+end. The top of the upper half (0xffff_ffff_ffff_fffc + 4) wraps to 0, as RISC-V computes it in
+64 bits.
 
 Every instruction of a block is delivered at most once per epoch, and the blocks of one
 epoch are delivered in the order of their FTQ entries. The predicted exit of a block is the

@@ -686,6 +686,28 @@ enters final selection without dinfo, so the late copy never steers a selection.
 a redirect creates), no table stalls, no target check is pending, and no redirect request is
 on the ports or being applied.
 
+Ends of the address space
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Addresses are kept in 56 bits. Under Sv39 and Sv48 a sum that runs past the lower half keeps its
+carry in bit 38 or 47 and is extended from bit 55, and a direct target that wraps within the 56
+bits is the address that RISC-V computes over 64 bits. In Bare and machine mode the space ends
+at bit 55, and two kinds of next address leave it: the fall-through of a block in the last line
+and a taken direct target that wrapped. The first is found from an all-ones line number and the
+carry out of the line. A direct offset reaches at most 1 MiB, so a direct target wrapped exactly
+when bits 55:21 of the block address are all ones and those of the target all zeros (past the
+top), or the reverse (below zero). Final selection reads this from the region code of the BTB
+target and the block address, and the repair and the aligner compare the block address with the
+target. A target from the return stack or the indirect predictor, or one that the back end
+resolved, is not tested this way.
+
+Each detect only sets the check and end bits of the next block, so no address path waits on
+it. That block enters the final-selection register with its check cycle, becomes a fault block
+and records its whole address in ``gm_iag_bad_pc``: bits 63:56 are 0x01 when bit 55 of the
+wrapped address is clear and 0xff when it is set. The aligner gives the lane before it the same
+address as its predicted target, from its own detect, and the fault lane carries it as PC and
+tval with cause 1.
+
 Return stack
 ------------
 
