@@ -74,9 +74,11 @@ module gm_ftq_fv (
   logic [3:0] expect_offset_q;
   logic first_q;
 
-  // redirect of a fetched entry that the back end has not committed
+  // redirect of a fetched entry that the back end has not committed, or a mispredict that ends
+  // the youngest block committed in the same cycle
   logic [W-1:0] port_head;
   logic serial;
+  logic meet;
   logic [W-1:0] m;
   logic [W-1:0] m_age;
   logic [W-1:0] m_next;
@@ -98,7 +100,9 @@ module gm_ftq_fv (
   assign m = serial ? port_head : rdr_m;
   assign rdr_kind = serial ? GM_RDR_SERIAL : (rdr_pick == 2'd0) ? GM_RDR_REFETCH :
       (rdr_pick == 2'd1) ? GM_RDR_MISFETCH : GM_RDR_MISPRED;
-  assign rdr_valid = serial || (rdr_req && ref_fetched_q[rdr_m] && ((W + 1)'(m_age) < pending));
+  assign meet = rdr_req && !serial && rdr_pick[1] && !rdr_rest && (cmt_q != 2'b00) &&
+      (rdr_m == W'(port_head - 1'b1)) && ref_fetched_q[rdr_m];
+  assign rdr_valid = serial || meet || (rdr_req && ref_fetched_q[rdr_m] && ((W + 1)'(m_age) < pending));
   assign rdr_free = rdr_valid && (rdr_kind != GM_RDR_REFETCH);
   assign rdr_fetch_idx = ((rdr_kind == GM_RDR_REFETCH) || (rdr_rest && !serial)) ? m : m_next;
   assign rdr_fetch_offset = ((rdr_kind == GM_RDR_REFETCH) || (rdr_rest && !serial)) ? rdr_offset : 4'd0;
@@ -122,7 +126,7 @@ module gm_ftq_fv (
 
   assign cmt_idx0 = port_head;
   assign cmt_idx1 = port_head + 1'b1;
-  assign rdr_limit = serial ? (W + 1)'(0) : rdr_valid ? (W + 1)'(m_age) + 1'b1 : pending;
+  assign rdr_limit = (serial || meet) ? (W + 1)'(0) : rdr_valid ? (W + 1)'(m_age) + 1'b1 : pending;
   assign cmt_valid[0] = cmt_req[0] && ref_fetched_q[cmt_idx0] && ((W + 1)'(0) < rdr_limit) &&
       !(iag_valid_q && (iag_idx_q == cmt_idx0));
   assign cmt_valid[1] = cmt_req[1] && cmt_valid[0] && ref_fetched_q[cmt_idx1] &&
@@ -339,7 +343,7 @@ module gm_ftq_fv (
   end
 
   // distance of the fetch point from the head, one full turn after a redirect that found no
-  // free entry
+  // free entry while its own entry stays in use
   logic [W-1:0] head_after;
   logic [W:0] fetch_dist_q;
   assign head_after = port_head + W'(serial);
@@ -347,7 +351,7 @@ module gm_ftq_fv (
     if (!rst_n) begin
       fetch_dist_q <= '0;
     end else if (rdr_valid) begin
-      fetch_dist_q <= {rdr_free && !serial && (rdr_fetch_idx != m) && (rdr_fetch_idx == head_after),
+      fetch_dist_q <= {rdr_free && !serial && !meet && (rdr_fetch_idx != m) && (rdr_fetch_idx == head_after),
                        W'(rdr_fetch_idx - head_after)} + (W + 1)'(fire);
     end else begin
       fetch_dist_q <= fetch_dist_q + (W + 1)'(fire) - (W + 1)'(cmt_q[0]) - (W + 1)'(cmt_q[1]);

@@ -186,6 +186,8 @@ struct Options {
   bool chain_check = false;
   unsigned younger_full = 0;
   bool top_code = false;
+  // the block is committed in the cycle its own mispredict is presented, at least this many times
+  unsigned commit_meet = 0;
 };
 
 struct Record {
@@ -455,6 +457,9 @@ class Testbench {
   void drive_resolve();
   void present_dropped_serialize(unsigned ftq_idx, unsigned offset, const char *what);
   void drive_commit();
+  void commit_front(unsigned lane);
+  bool meet_lane(const Resolve &resolve, unsigned &lane) const;
+  std::string meet_report(bool &target_met);
   void drive_serialize();
   void drive_apb();
   void schedule_changes();
@@ -705,6 +710,12 @@ class Testbench {
   unsigned younger_slot_ = 0;
   uint64_t younger_presented_ = 0;
   uint64_t younger_serializing_ = 0;
+  // mispredicts presented with the commit of their block, on lane 1, at entry 0 and at the last entry
+  uint64_t meetings_ = 0;
+  uint64_t meet_lane1_ = 0;
+  uint64_t meet_first_ = 0;
+  uint64_t meet_last_ = 0;
+  uint64_t meet_deferred_ = 0;
   uint64_t pair_due_ = 0;
   size_t pair_step_ = 0;
   uint64_t pairs_ = 0;

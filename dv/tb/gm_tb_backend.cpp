@@ -174,41 +174,60 @@ void Testbench::drive_commit() {
     if (hold_commits_) break;
     if (hold_block_ && block.id == hold_block_) break;
     if (commit_limit_ == 0) break;
-    if (commit_limit_ > 0) commit_limit_--;
-    set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
-    set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.count);
-    dut_->gm_ifu_cmt_valid |= 1u << lane;
-    if (alloc_idx_.found()) {
-      occupancy_sum_ += (alloc_idx_.read() - block.ftq_idx) & (options_.ftq_entries - 1);
-      queue_sum_ += training_queue_.read();
-      occupancy_samples_++;
-    }
-
-    misfetched_.erase(block.ftq_idx);
-    if (loop_) loop_->committed(block.ftq_idx);
-    remember_block_start(block.id);
-    for (const Record &record : records_) {
-      if (record.block != block.id) continue;
-      if (options_.owners || trap_owner_rows()) train_owner(record);
-      if (!steps_[record.step].trap) {
-        committed_instructions_++;
-        if (decode(steps_[record.step].bits).cti == Cti::cond) committed_conditionals_++;
-      }
-      if (record.step != next_commit_step_) {
-        while (next_commit_step_ < steps_.size() && steps_[next_commit_step_].trap) next_commit_step_++;
-        if (record.step != next_commit_step_)
-          fail("committed step " + std::to_string(record.step) + " where the trace continues at step " +
-               std::to_string(next_commit_step_));
-      }
-      next_commit_step_ = record.step + 1;
-      committed_++;
-      if (options_.no_warm_misfetch) committed_pcs_[record.pc & ((1ull << 56) - 1)]++;
-    }
-    while (!records_.empty() && records_.front().block == block.id) records_.pop_front();
-    blocks_.pop_front();
-    last_progress_ = cycle_;
+    commit_front(lane);
     lane++;
   }
+}
+
+// the oldest block goes out on the lane
+void Testbench::commit_front(unsigned lane) {
+  BackBlock &block = blocks_.front();
+  if (commit_limit_ > 0) commit_limit_--;
+  set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
+  set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.count);
+  dut_->gm_ifu_cmt_valid |= 1u << lane;
+  if (alloc_idx_.found()) {
+    occupancy_sum_ += (alloc_idx_.read() - block.ftq_idx) & (options_.ftq_entries - 1);
+    queue_sum_ += training_queue_.read();
+    occupancy_samples_++;
+  }
+
+  misfetched_.erase(block.ftq_idx);
+  if (loop_) loop_->committed(block.ftq_idx);
+  remember_block_start(block.id);
+  for (const Record &record : records_) {
+    if (record.block != block.id) continue;
+    if (options_.owners || trap_owner_rows()) train_owner(record);
+    if (!steps_[record.step].trap) {
+      committed_instructions_++;
+      if (decode(steps_[record.step].bits).cti == Cti::cond) committed_conditionals_++;
+    }
+    if (record.step != next_commit_step_) {
+      while (next_commit_step_ < steps_.size() && steps_[next_commit_step_].trap) next_commit_step_++;
+      if (record.step != next_commit_step_)
+        fail("committed step " + std::to_string(record.step) + " where the trace continues at step " +
+             std::to_string(next_commit_step_));
+    }
+    next_commit_step_ = record.step + 1;
+    committed_++;
+    if (options_.no_warm_misfetch) committed_pcs_[record.pc & ((1ull << 56) - 1)]++;
+  }
+  while (!records_.empty() && records_.front().block == block.id) records_.pop_front();
+  blocks_.pop_front();
+  last_progress_ = cycle_;
+}
+
+// A mispredict that leaves no rest of its block ends the block, so the back end may commit it in
+// the cycle the mispredict is presented, once every older block has gone and a lane is left.
+bool Testbench::meet_lane(const Resolve &resolve, unsigned &lane) const {
+  if (resolve.kind != kMispredict || (!resolve.taken && resolve.slot == 0)) return false;
+  if (blocks_.empty() || blocks_.front().id != resolve.block) return false;
+  const BackBlock &block = blocks_.front();
+  if (block.released || block.unresolved != 1) return false;
+  if (options_.commit_hold && cycle_ % 1500 < options_.commit_hold) return false;
+  if (hold_commits_ || (hold_block_ && block.id == hold_block_) || commit_limit_ == 0) return false;
+  lane = (dut_->gm_ifu_cmt_valid & 1) + ((dut_->gm_ifu_cmt_valid >> 1) & 1);
+  return lane < 2;
 }
 
 void Testbench::drive_serialize() {
@@ -324,6 +343,15 @@ void Testbench::drive_resolve() {
       i++;
       continue;
     }
+    // a mispredict that ends its block waits, within a bound, until its block can commit with it
+    unsigned meet = 2;
+    bool meets = options_.commit_meet && meet_lane(resolve, meet);
+    if (options_.commit_meet && !meets && resolve.kind == kMispredict && (resolve.taken || resolve.slot == 1) &&
+        cycle_ < resolve.due + 64) {
+      meet_deferred_++;
+      i++;
+      continue;
+    }
     set_bits(dut_->gm_ifu_res_ftq_idx, lane * idx_width_, idx_width_, resolve.ftq_idx);
     set_bits(dut_->gm_ifu_res_offset, lane * 4, 4, resolve.offset);
     set_bits(dut_->gm_ifu_res_slot, lane, 1, resolve.slot);
@@ -388,7 +416,30 @@ void Testbench::drive_resolve() {
       }
     }
     resolves_.erase(resolves_.begin() + i);
+
+    if (meets) {
+      unsigned entry = blocks_.front().ftq_idx;
+      blocks_.front().complete = true;
+      commit_front(meet);
+      meetings_++;
+      meet_lane1_ += meet == 1;
+      meet_first_ += entry == 0;
+      meet_last_ += entry == options_.ftq_entries - 1;
+      note("entry %u committed on lane %u with its mispredict", entry, meet);
+    }
   }
+}
+
+std::string Testbench::meet_report(bool &target_met) {
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "%llu mispredicts presented with the commit of their block (at least %u), %llu on commit lane 1, "
+                "%llu at entry 0, %llu at entry %u, %llu cycles a mispredict waited for its block",
+                (unsigned long long)meetings_, options_.commit_meet, (unsigned long long)meet_lane1_,
+                (unsigned long long)meet_first_, (unsigned long long)meet_last_, options_.ftq_entries - 1,
+                (unsigned long long)meet_deferred_);
+  if (meetings_ < options_.commit_meet || !meet_lane1_ || !meet_first_ || !meet_last_) target_met = false;
+  return text;
 }
 
 void Testbench::refetch_now() {

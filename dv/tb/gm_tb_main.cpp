@@ -735,12 +735,13 @@ void Testbench::report() {
     if (!younger_serializing_) fail("no younger serializing commit was presented");
   }
 
-  for (int part = 0; part < 4; part++) {
+  for (int part = 0; part < 5; part++) {
     std::string added;
     if (part == 0 && !options_.window_check.empty()) added = window_report(target_met);
     if (part == 1 && options_.successor_gap) added = successor_report(target_met);
     if (part == 2 && options_.order_test) added = order_report(target_met);
     if (part == 3 && finding_rows()) added = finding_report(target_met);
+    if (part == 4 && options_.commit_meet) added = meet_report(target_met);
     if (added.empty()) continue;
     size_t used = std::strlen(figure);
     std::snprintf(figure + used, sizeof figure - used, "%s%s", used ? "; " : "", added.c_str());
@@ -1105,6 +1106,7 @@ bool parse(int argc, char **argv, Options &options) {
     else if (key == "--flush-runs") options.flush_runs = std::stoul(value, nullptr, 0);
     else if (key == "--lp-status-timed") options.lp_status_timed = std::stoul(value);
     else if (key == "--younger-full") options.younger_full = std::stoul(value);
+    else if (key == "--commit-meet") options.commit_meet = std::stoul(value);
     else if (key == "--loop-dump") options.loop_dump = value;
     else if (key == "--ser-hold") {
       size_t comma = value.find(',');

@@ -162,6 +162,9 @@ class Bench {
   int refetches = 0;
   int full_redirects = 0;
   int fault_fetches = 0;
+  int meetings = 0;
+  // entry whose mispredict was presented with its commit, redirected in the next cycle
+  int meet_m = -1;
   bool trace = std::getenv("GM_TRACE") != nullptr;
 
   explicit Bench(uint64_t seed) : context(new VerilatedContext), dut(new Vgm_ftq(context.get())), rng(seed) {
@@ -276,6 +279,7 @@ class Bench {
     pf_last_valid = false;
     halted = false;
     waiting = false;
+    meet_m = -1;
     enter_register(random_pc(), false);
   }
 
@@ -858,6 +862,20 @@ class Bench {
     // blocks before the fetch point that the back end may commit
     int committable = std::max(0, fcount - presented);
 
+    // the mispredict presented with the commit of its block is applied one cycle later, and
+    // nothing younger than it is committed meanwhile
+    if (meet_m >= 0) {
+      stim.rdr = true;
+      stim.rdr_kind = kRdrMispred;
+      stim.rdr_m = meet_m;
+      stim.fetch_idx = wrap(meet_m + 1);
+      stim.fetch_offset = 0;
+      stim.adv = false;
+      meet_m = -1;
+      ++meetings;
+      return stim;
+    }
+
     // serializing commit of the oldest fetched block
     if (committable > 0 && chance(1)) {
       int idx = order[presented];
@@ -932,16 +950,19 @@ class Bench {
       if (!stim.resolves.empty() && stim.resolves[0].idx == idx && stim.resolves[0].slot == res.slot) continue;
       stim.resolves.push_back(res);
     }
-    // a resolve in the same cycle as the commit of its block
+    // a resolve in the same cycle as the commit of its block, sometimes a mispredict that ends
+    // the youngest committed block
     if (stim.lanes > 0 && chance(10) && stim.resolves.size() < 2) {
+      bool meet = chance(40);
       Resolve res;
-      res.idx = order[presented];
+      res.idx = order[presented + (meet ? stim.lanes - 1 : 0)];
       res.slot = rand_int(2);
-      res.kind = kResResolved;
-      res.taken = rand_int(2);
+      res.kind = meet ? kResMispredict : kResResolved;
+      res.taken = meet ? (res.slot == 0 || chance(50)) : rand_int(2);
       res.target = rand64() & ~1ull;
       stim.resolves.clear();
       stim.resolves.push_back(res);
+      if (meet) meet_m = res.idx;
     }
 
     // predecode write for an allocated block that is not committed
@@ -1221,6 +1242,66 @@ bool test_fault_not_prefetched(Bench& bench) {
   return bench.errors == 0;
 }
 
+// The back end commits a block in the cycle it reports the mispredict that ends it, on one lane
+// or two. The corrected block takes the next entry, which is the head once the commit is applied.
+bool test_mispredict_meets_commit(Bench& bench) {
+  int meetings = 0;
+  int second_lane = 0;
+  int wrapped = 0;
+  for (int round = 0; round < 3 * FTQ_N; ++round) {
+    for (int i = 0; i < 3; ++i) {
+      Stim stim;
+      stim.adv = bench.reg_valid && bench.room();
+      bench.step(stim);
+    }
+    for (int i = 0; i < 2; ++i) bench.step(Stim());
+    int committable = bench.fcount;
+    int lanes = std::min(committable, 1 + round % 2);
+    while (lanes > 0 && !bench.ent[bench.order[lanes - 1]].written) --lanes;
+    if (lanes == 0) continue;
+
+    int m = bench.order[lanes - 1];
+    Stim commit;
+    commit.lanes = lanes;
+    Resolve res;
+    res.idx = m;
+    res.slot = 1;
+    res.kind = kResMispredict;
+    res.taken = bench.chance(50);
+    res.target = bench.rand64() & ~1ull;
+    commit.resolves.push_back(res);
+    bench.step(commit);
+
+    int fires = bench.fires;
+    Stim redirect;
+    redirect.rdr = true;
+    redirect.rdr_kind = kRdrMispred;
+    redirect.rdr_m = m;
+    redirect.fetch_idx = wrap(m + 1);
+    bench.step(redirect);
+    for (int i = 0; i < 3; ++i) bench.step(Stim());
+    bench.expect(bench.head == wrap(m + 1), "head after the commit", bench.head, wrap(m + 1));
+    bench.expect(bench.fires == fires + 1, "corrected block fetched once", bench.fires, fires + 1);
+    ++meetings;
+    second_lane += lanes == 2;
+    wrapped += m == FTQ_N - 1;
+  }
+  // the queue keeps fetching and committing after the meetings
+  for (int i = 0; i < 4 * FTQ_N; ++i) {
+    Stim stim;
+    stim.adv = bench.reg_valid && bench.room();
+    int committable = bench.fcount - int(bench.pending_commit.size());
+    if (committable > 0 && bench.ent[bench.order[bench.pending_commit.size()]].written) stim.lanes = 1;
+    bench.step(stim);
+  }
+  bench.drain(4);
+  bench.expect(bench.fires >= 2 * meetings, "fetch progress", bench.fires, 2 * meetings);
+  bench.expect(second_lane > 0 && wrapped > 0, "meetings on lane 1 and at the last index", second_lane, wrapped);
+  std::printf("  %s: %d meetings, %d on lane 1, %d at entry %d\n", bench.test.c_str(), meetings, second_lane,
+              wrapped, FTQ_N - 1);
+  return bench.errors == 0;
+}
+
 bool run_random(Bench& bench, int cycles, bool with_resets) {
   bench.fault_percent = 2;
   bench.fast_percent = 50;
@@ -1244,10 +1325,11 @@ bool run_random(Bench& bench, int cycles, bool with_resets) {
   bench.expect(bench.bypass_hits > 0, "resolve and commit in one cycle", bench.bypass_hits, 1);
   bench.expect(bench.serials > 0 && bench.refetches > 0 && bench.fault_fetches > 0, "redirect kinds",
                bench.serials, 1);
+  bench.expect(bench.meetings > 0, "mispredicts applied with the commit of their block", bench.meetings, 1);
   std::printf("  %s: %d fetches, %d prefetches, %d training records, %d redirects (%d serializing, %d refetch, "
-              "%d newest with no free entry), %d fault packets\n",
+              "%d newest with no free entry, %d with the commit of their entry), %d fault packets\n",
               bench.test.c_str(), bench.fires, bench.pf_fires, bench.trn_seen, bench.redirects, bench.serials,
-              bench.refetches, bench.full_redirects, bench.fault_fetches);
+              bench.refetches, bench.full_redirects, bench.meetings, bench.fault_fetches);
   return bench.errors == 0;
 }
 
@@ -1275,6 +1357,7 @@ int main(int argc, char** argv) {
       {"register_fetch_once", test_register_fetch_once, 5},
       {"fault_block", test_fault_block, 6},
       {"fault_not_prefetched", test_fault_not_prefetched, 7},
+      {"mispredict_meets_commit", test_mispredict_meets_commit, 8},
       {"random_1", test_random, 11},
       {"random_2", test_random, 12},
       {"random_resets", test_random_resets, 13},
