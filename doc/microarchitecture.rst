@@ -1342,6 +1342,11 @@ cycle. Ages count from the head h, so entry e is younger when (e - h) mod N is g
 (m - h) mod N, where N is the number of entries. Any redirect, a refetch included, clears the
 fetched and prefetched flags of all entries.
 
+After a redirect the fetch point is counted from the head that the commits of the same cycle
+leave, because the back end can commit entry m in the cycle it presents the mispredict that ends
+it. The fetch point is one full turn past the head only when the corrected block finds no free
+entry while entry m stays in use, and fetch then waits until the head is released.
+
 Each entry also prepares the inputs of a repair from its own flops: the predecoded dinfo and
 targets once ``gm_align`` has written them back, else those of the record, with both targets
 marked valid in the first case. The read port of the repair (``gm_iag_ftq_rd_idx``) only

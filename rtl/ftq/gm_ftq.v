@@ -324,10 +324,12 @@ module gm_ftq (
   assign gm_ftq_fire_f0 = gm_ftq_fetch_valid_f0 && gm_icache_fetch_ready_f0;
 
   // fetch pointer
-  // A redirect that leaves no free entry puts the fetch point one full turn past the head.
+  // A redirect that leaves no free entry puts the fetch point one full turn past the head. When
+  // an entry is released in the same cycle, the named entry is one of them and the restart entry
+  // is the new head, so no turn is added.
   assign gm_ftq_rdr_fd_raw = gm_iag_rdr_fetch_idx - gm_ftq_head_next;
   assign gm_ftq_rdr_fd_wrap = (gm_ftq_rdr_fd_raw == {FTQ_IDX_W{1'b0}}) && gm_ftq_rdr_free
-      && !gm_ftq_ser_commit && (gm_iag_rdr_fetch_idx != gm_iag_rdr_ftq_idx);
+      && (gm_ftq_commits == 2'd0) && (gm_iag_rdr_fetch_idx != gm_iag_rdr_ftq_idx);
   assign gm_ftq_fptr_next = (gm_iag_rdr_valid ? gm_iag_rdr_fetch_idx : gm_ftq_fptr_q) +
       {{(FTQ_IDX_W - 1) {1'b0}}, gm_ftq_fire_f0};
   assign gm_ftq_fdist_next = gm_iag_rdr_valid ?
