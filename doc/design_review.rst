@@ -483,3 +483,24 @@ when the case is reached fewer times than its minimum.
      - minor
      - Targets and the loop lookup are formed for each BTB way and selected late, and the predicted way only breaks a tie between two matching ways.
      - ``finding_both_btb_ways_small``, ``lp_replace_queued`` (its ``tag_fix`` event counts overrides on blocks selected from the way that their predecessor did not name)
+
+Mispredict and commit of one entry
+----------------------------------
+
+The interface lets the back end commit a block in the cycle it presents a resolve of that block,
+and a mispredict in the block's last slot can be one. The plan, the FTQ proof environment and
+the testbenches had never presented a mispredict together with the commit of its block, and a
+probe of the FTQ checker found the fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The back end commits the head, entry 0, in the cycle it presents the mispredict that ends that block. The corrected block takes entry 1, the new head, but the fetch point was placed one full turn past it as for a redirect that finds no free entry, so nothing was fetched from the queue until another redirect. The same happened at any entry, on either commit lane and at the wrap of the index, and a top-level run with the checkers off hung after 70 such meetings.
+     - hang
+     - The full turn is added only when no entry is released in the cycle of the redirect. With a release in that cycle, a restart entry equal to the new head means that the named entry was released too, so the fetch point is the head.
+     - ``unit-ftq`` (``mispredict_meets_commit`` and the random cases), ``ftq_commit_meets_mispredict``, ``ftq_commit_meets_mispredict_small``, ``ftq_commit_meets_mispredict_large``, the FTQ proof ``fetch_live``, ``gm_ftq_sva.a_fetch_bound``
