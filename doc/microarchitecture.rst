@@ -686,6 +686,28 @@ enters final selection without dinfo, so the late copy never steers a selection.
 a redirect creates), no table stalls, no target check is pending, and no redirect request is
 on the ports or being applied.
 
+Ends of the address space
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Addresses are kept in 56 bits. Under Sv39 and Sv48 a sum that runs past the lower half keeps its
+carry in bit 38 or 47 and is extended from bit 55, and a direct target that wraps within the 56
+bits is the address that RISC-V computes over 64 bits. In Bare and machine mode the space ends
+at bit 55, and two kinds of next address leave it: the fall-through of a block in the last line
+and a taken direct target that wrapped. The first is found from an all-ones line number and the
+carry out of the line. A direct offset reaches at most 1 MiB, so a direct target wrapped exactly
+when bits 55:21 of the block address are all ones and those of the target all zeros (past the
+top), or the reverse (below zero). Final selection reads this from the region code of the BTB
+target and the block address, and the repair and the aligner compare the block address with the
+target. A target from the return stack or the indirect predictor, or one that the back end
+resolved, is not tested this way.
+
+Each detect only sets the check and end bits of the next block, so no address path waits on
+it. That block enters the final-selection register with its check cycle, becomes a fault block
+and records its whole address in ``gm_iag_bad_pc``: bits 63:56 are 0x01 when bit 55 of the
+wrapped address is clear and 0xff when it is set. The aligner gives the lane before it the same
+address as its predicted target, from its own detect, and the fault lane carries it as PC and
+tval with cause 1.
+
 Return stack
 ------------
 
@@ -1348,6 +1370,11 @@ A redirect other than a refetch releases every entry younger than its entry m in
 cycle. Ages count from the head h, so entry e is younger when (e - h) mod N is greater than
 (m - h) mod N, where N is the number of entries. Any redirect, a refetch included, clears the
 fetched and prefetched flags of all entries.
+
+After a redirect the fetch point is counted from the head that the commits of the same cycle
+leave, because the back end can commit entry m in the cycle it presents the mispredict that ends
+it. The fetch point is one full turn past the head only when the corrected block finds no free
+entry while entry m stays in use, and fetch then waits until the head is released.
 
 Each entry also prepares the inputs of a repair from its own flops: the predecoded dinfo and
 targets once ``gm_align`` has written them back, else those of the record, with both targets
