@@ -363,9 +363,10 @@ module gm_iag_repair (
   // Each looked-up branch is followed to the corrected slot that holds a conditional at the
   // offset its lookup used, and takes that slot's reach and direction. A misfetch can move it to
   // the other slot, and it counts as not reached only when neither slot holds it. A slot that
-  // missed has no offset in its metadata and is never reached. A serializing commit runs through
-  // B(m) up to the serializing instruction in the recorded directions, or the resolved ones
-  // where the back end has resolved a slot.
+  // missed has no offset in its metadata and is never reached. Two lookups at one offset follow
+  // one branch, so only the one whose own slot holds it is followed. A serializing commit runs
+  // through B(m) up to the serializing instruction in the recorded directions, or the resolved
+  // ones where the back end has resolved a slot.
   wire [1:0] gm_iag_lp_slot_reach;
   wire [1:0] gm_iag_lp_slot_taken;
   wire [1:0] gm_iag_lp_same;
@@ -389,7 +390,7 @@ module gm_iag_repair (
       assign gm_iag_lp_same[s] = gm_iag_lp_hit && gm_iag_lp_here[GM_SLOT_VALID_BIT] &&
           (gm_iag_lp_here[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
           (gm_iag_lp_here[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] == gm_iag_lp_off);
-      assign gm_iag_lp_moved[s] = gm_iag_lp_hit && !gm_iag_lp_same[s] &&
+      assign gm_iag_lp_moved[s] = gm_iag_lp_hit && !gm_iag_lp_same[s] && !gm_iag_lp_same[1-s] &&
           gm_iag_lp_other[GM_SLOT_VALID_BIT] &&
           (gm_iag_lp_other[GM_SLOT_TYPE_LSB+:GM_TYPE_W] == GM_TYPE_COND) &&
           (gm_iag_lp_other[GM_SLOT_OFF_LSB+:GM_HW_OFF_W] == gm_iag_lp_off);
