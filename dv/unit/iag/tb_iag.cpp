@@ -398,7 +398,7 @@ class Bench {
   int phase_left = 0;
   bool ser_pending = false;
   Req ser;
-  int ser_cold = 0;
+  int ser_cold = 0, ser_warm = 1;
   Req ser_q;
   int ser_q_cold = 0;
   bool dec_fire = false;
@@ -938,14 +938,19 @@ class Bench {
         }
         int held_at[2] = {-1, -1};
         for (int sl = 0; sl < 2; sl++) {
-          int held = -1;
           bool hit = (r.lpm >> (sl * (int)top->lp_ms_w)) & 1;
-          for (int c = 0; c < 2 && hit && held < 0; c++) {
+          for (int c = 0; c < 2 && hit && held_at[sl] < 0; c++) {
             int cc = c == 0 ? sl : 1 - sl;
             if (slot_valid(so.deff, cc) && slot_type(so.deff, cc) == T_COND &&
                 slot_off(so.deff, cc) == lp_meta_off(r.lpm, sl))
-              held = cc;
+              held_at[sl] = cc;
           }
+        }
+        // two lookups at one offset follow one branch: the one in its own slot keeps it
+        for (int sl = 0; sl < 2; sl++)
+          if (held_at[sl] == 1 - sl && held_at[1 - sl] == 1 - sl) held_at[sl] = -1;
+        for (int sl = 0; sl < 2; sl++) {
+          int held = held_at[sl];
           int reach = held >= 0 && slot_reach[held];
           int taken = held >= 0 && slot_taken[held];
           if (held >= 0 && held != sl) {
@@ -954,7 +959,6 @@ class Bench {
           }
           e.lp_fix_reach |= reach << sl;
           e.lp_fix_taken |= (reach && taken) << sl;
-          held_at[sl] = held;
         }
         // a misfetch looks up the corrected conditional slots that no hit slot followed, and
         // the record takes the corrected block's loop metadata
@@ -1151,7 +1155,7 @@ class Bench {
         w.idx = ser.idx;
         w.off = ser.off;
         w.fast_pc = ser.target & VA_MASK;
-        w.fast = !ser_cold && !non_canonical(ser.target, mode, priv);
+        w.fast = ser_warm && !non_canonical(ser.target, mode, priv);
       } else if (mf_wins) {
         w = m.mf;
         w.valid = true;
@@ -1613,7 +1617,7 @@ class Bench {
     top->ser_idx = ser.idx;
     top->ser_off = ser.off;
     top->ser_pc = ser.target;
-    top->ser_warm = !ser_cold;
+    top->ser_warm = ser_warm;
     top->ser_cold = ser_q_cold;
     top->ser_q_off = ser_q.off;
     top->ser_q_pc = ser_q.target;
@@ -1882,6 +1886,10 @@ class Bench {
           next_enable = rng.chance(1, 4) ? (int)(rng.next() & 0x7f) : enable;
           next_owner = rng.chance(1, 3) ? (int)(rng.next() & 0x3f) : owner;
           next_mode = rng.chance(1, 3) ? (int)rng.below(3) : mode;
+          // as the configuration unit: a change of enables or owner refills the tables, and any
+          // change, satp included, never restarts at once
+          if (next_enable != enable || next_owner != owner) ser_cold = 1;
+          ser_warm = !ser_cold && next_mode == mode;
         }
       }
 
