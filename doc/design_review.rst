@@ -523,3 +523,23 @@ probe of the FTQ checker found the fault below.
      - hang
      - The full turn is added only when no entry is released in the cycle of the redirect. With a release in that cycle, a restart entry equal to the new head means that the named entry was released too, so the fetch point is the head.
      - ``unit-ftq`` (``mispredict_meets_commit`` and the random cases), ``ftq_commit_meets_mispredict``, ``ftq_commit_meets_mispredict_small``, ``ftq_commit_meets_mispredict_large``, the FTQ proof ``fetch_live``, ``gm_ftq_sva.a_fetch_bound``
+
+Fault block in final selection
+------------------------------
+
+Top-level rows that fault on the last line of the address space, or on a return to an address
+that cannot be fetched, showed that the plan's rule for a redirect of the block still in final
+selection named only a valid block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A return is mispredicted to an address with a bit set above 55, so the corrected block is a fault block that stays in final selection and never advances. The trap's serializing commit names it. ``gm_ras`` and ``gm_ghm`` took their live state only for a valid block, and a fault block that had written its record also took the early restart, so both read entry m's checkpoint of an earlier lap (stack pointer 0 where the model has 31). At the top of the space the entry had no checkpoint at all, and the history checker fired.
+     - serious
+     - A block that holds its entry is still in final selection, whether or not it is valid (``gm_iag_entry_p0``). A redirect that names it never restarts early. ``gm_ras`` and ``gm_ghm`` restore its live state in the repair cycle and save that state as its checkpoint, and the tables load the live snapshot without advancing past a fault block.
+     - ``far_return_stack_pointer``, ``top_m_last32``, ``top_m_reset_straddle`` and their ``_small`` and ``_large`` forms, ``unit-ras`` ``fault_block``, the in-register redirects of ``unit-ghm``, and the cover point of ``unit-iag`` for a redirect of a fault block in the register
