@@ -94,6 +94,8 @@ struct SelIn {
   int ovr_v[2];
   int ovr_t[2];
   u64 ovr_tgt;
+  // the direct target, computed over 64 bits, lies outside the 56-bit space
+  bool tgt_end[2];
 };
 struct SelOut {
   int exit;
@@ -105,7 +107,7 @@ struct SelOut {
   u32 deff;
   int exit_off;
   int exit_type;
-  // the fall-through carries out of the 56 bits
+  // the fall-through carries out of the 56 bits, or the taken direct target lies outside them
   bool past_end;
 };
 
@@ -146,7 +148,10 @@ static SelOut select_block(const SelIn &in) {
     es = 1;
   o.exit = (es == 0) ? X_SLOT0 : (es == 1) ? X_SLOT1 : X_FALL;
   o.next = (es >= 0) ? st[es] : ((in.pc + 2 * (u64)(end + 1)) & VA_MASK);
-  o.past_end = es < 0 && ((in.pc + 2 * (u64)(end + 1)) >> 56) != 0;
+  if (es < 0)
+    o.past_end = ((in.pc + 2 * (u64)(end + 1)) >> 56) != 0;
+  else
+    o.past_end = is_direct(slot_type(in.dinfo, es)) && !in.ovr_v[es] && in.tgt_end[es];
   o.exit_off = (es >= 0) ? slot_off(in.dinfo, es) : end;
   o.exit_type = (es >= 0) ? slot_type(in.dinfo, es) : slot_type(in.dinfo, 1);
   o.rasop = OP_NONE;
@@ -166,13 +171,28 @@ static SelOut select_block(const SelIn &in) {
   return o;
 }
 
-static u64 expand_target(u64 pc, u32 field) {
+// the target over 64 bits, which runs past the top or below zero at either end of the space
+static u64 expand_whole(u64 pc, u32 field) {
   u64 hi = pc >> 21;
   int region = (field >> 20) & 3;
   if (region == REGION_UP) hi += 1;
   if (region == REGION_DOWN) hi -= 1;
-  return ((hi << 21) | ((u64)(field & 0xFFFFF) << 1)) & VA_MASK;
+  return (hi << 21) | ((u64)(field & 0xFFFFF) << 1);
 }
+
+static u64 expand_target(u64 pc, u32 field) { return expand_whole(pc, field) & VA_MASK; }
+
+// A direct offset reaches at most 1 MiB, so a 56-bit direct target in the first 2 MiB of a block in the last 2 MiB
+// ran past the top, and one in the last 2 MiB of a block in the first 2 MiB ran below zero.
+static bool direct_wrapped(u64 base, u64 target) {
+  const u64 window = 1ULL << 21;
+  bool base_top = base >= VA_MASK + 1 - window, base_bottom = base < window;
+  return (base_top && target < window) || (base_bottom && target >= VA_MASK + 1 - window);
+}
+
+// the whole address that a wrapped 56-bit address stands for: past the top from the lower half, below zero from
+// the upper half
+static u64 whole_past_end(u64 a) { return ((a >> 55) & 1) ? (a | ~VA_MASK) : (a | (1ULL << 56)); }
 
 static int way_for_exit(int ways, int exit) {
   return (exit == X_SLOT0) ? ((ways >> 1) & 1) : (exit == X_SLOT1) ? ((ways >> 2) & 1) : (ways & 1);
@@ -254,13 +274,14 @@ struct Req {
 };
 
 struct Stats {
-  long adv = 0, ties = 0, noent = 0, rdr[4] = {0, 0, 0, 0}, live = 0, wait = 0, fault = 0, cold = 0, rest = 0;
+  long adv = 0, ties = 0, noent = 0, rdr[4] = {0, 0, 0, 0}, live = 0, live_fault = 0, wait = 0, fault = 0, cold = 0, rest = 0;
   long resets = 0, warm_cycles = 0, warm_adv = 0;
   long past_drop = 0, stale = 0, ser_drop = 0, ser_over_req = 0, restore_live = 0, full_redirect = 0;
   long lp_held = 0, lp_steer = 0, lp_load = 0, lp_live_fix = 0, lp_rest_slot1 = 0, lp_moved = 0, lp_moved_reach = 0, lp_look = 0, lp_ser_fix = 0;
   long mf_inner = 0, mf_own_lane[2] = {0, 0};
   long lp_wait_kept = 0, lp_wait_masked = 0;
   long end = 0;
+  long target_above = 0, target_below = 0, target_end_fix = 0;
 };
 
 // reference state of gm_iag
@@ -299,7 +320,7 @@ struct Model {
 };
 
 struct Expect {
-  bool valid, adv, tbl_adv, wr, rdr, ser_accept, restore;
+  bool valid, entry, adv, tbl_adv, wr, rdr, ser_accept, restore;
   bool sq, fast, urgent;
   int sq_kind, sq_idx;
   u64 fast_pc;
@@ -377,12 +398,15 @@ class Bench {
   int phase_left = 0;
   bool ser_pending = false;
   Req ser;
-  int ser_cold = 0;
+  int ser_cold = 0, ser_warm = 1;
   Req ser_q;
   int ser_q_cold = 0;
   bool dec_fire = false;
   bool urgent_in = false;
   u64 reset_pc;
+  // restarts return to the page of the reset half of the time, so code at an end of the space
+  // runs there again
+  bool home = false;
 
   Bench(u64 s, const char *n, int rate) : rng(s), rdr_rate(rate), name(n) {
     Verilated::threadContextp()->time(0);
@@ -688,8 +712,10 @@ class Bench {
       if ((lp_ovr >> s) & 1) in.cond[s] = (lp_dir >> s) & 1;
     }
     in.dirv[0] = in.dirv[1] = entry;
-    in.tgt[0] = expand_target(m.pc, t.w_tgt[w][0]);
-    in.tgt[1] = expand_target(m.pc, t.w_tgt[w][1]);
+    for (int k = 0; k < 2; k++) {
+      in.tgt[k] = expand_target(m.pc, t.w_tgt[w][k]);
+      in.tgt_end[k] = (expand_whole(m.pc, t.w_tgt[w][k]) >> 56) != 0;
+    }
     in.rasv = t.rasv && ((enable_late >> EN_RAS) & 1);
     in.ras = t.ras;
     in.ijv = t.ijpv && ((enable_late >> EN_IJP) & 1);
@@ -743,7 +769,8 @@ class Bench {
   bool port_win_valid;
   int x_idx_applied = -1;
   bool rdr_restart = false, rdr_any = false, ser_wins = false, adv = false;
-  bool x_free = true, x_check = false, x_end = false, live_sel = false, fault_write = false, bad_now = false;
+  bool x_free = true, x_check = false, x_end = false, live_sel = false, live_fault = false, fault_write = false,
+       bad_now = false;
   Rec fix_rec;
   u64 x_pc, x_bad;
   int x_reach, x_dsrc, x_way;
@@ -787,6 +814,7 @@ class Bench {
     cold_now = ser_wins && ser_q_cold;
 
     e.valid = valid_p0;
+    e.entry = has_entry();
     for (int l = 0; l < 2; l++) {
       bool dv;
       u32 d;
@@ -843,11 +871,14 @@ class Bench {
       e.fast_pc = m.req.fast_entry ? ftq[m.req.idx].pc : m.req.fast_pc;
     }
     live_sel = false;
+    live_fault = false;
     if (rdr_any) {
       int mi = m_idx;
       e.rdr_kind = kind;
       e.rdr_idx = mi;
-      live_sel = mi == m.idx && m.valid && !m.wait && !m.stop;
+      // a fault block in the register, stopped or not, has no row and restores its live state
+      live_sel = mi == m.idx && has_entry();
+      live_fault = live_sel && (m.fault || m.stop || bad_now);
       // a block still in the register wrote its record in the arbitration cycle
       Rec r = ftq[mi];
       bool is_mp = kind == K_MISPRED, is_mf = kind == K_MISFETCH;
@@ -859,6 +890,7 @@ class Bench {
       in.dinfo = is_mf ? m.req.dinfo : use_pdi ? pdi[mi] : r.dinfo;
       in.tgt[0] = is_mf ? m.req.t0 : use_pdi ? pd_t[mi][0] : r.tgt[0];
       in.tgt[1] = is_mf ? m.req.t1 : use_pdi ? pd_t[mi][1] : r.tgt[1];
+      for (int k = 0; k < 2; k++) in.tgt_end[k] = direct_wrapped(r.pc, in.tgt[k]);
       in.dirv[0] = (is_mf || use_pdi) ? 1 : (r.tgtv & 1);
       in.dirv[1] = (is_mf || use_pdi) ? 1 : ((r.tgtv >> 1) & 1);
       // a misfetch takes the override of an entry that its loop lookup found
@@ -906,14 +938,19 @@ class Bench {
         }
         int held_at[2] = {-1, -1};
         for (int sl = 0; sl < 2; sl++) {
-          int held = -1;
           bool hit = (r.lpm >> (sl * (int)top->lp_ms_w)) & 1;
-          for (int c = 0; c < 2 && hit && held < 0; c++) {
+          for (int c = 0; c < 2 && hit && held_at[sl] < 0; c++) {
             int cc = c == 0 ? sl : 1 - sl;
             if (slot_valid(so.deff, cc) && slot_type(so.deff, cc) == T_COND &&
                 slot_off(so.deff, cc) == lp_meta_off(r.lpm, sl))
-              held = cc;
+              held_at[sl] = cc;
           }
+        }
+        // two lookups at one offset follow one branch: the one in its own slot keeps it
+        for (int sl = 0; sl < 2; sl++)
+          if (held_at[sl] == 1 - sl && held_at[1 - sl] == 1 - sl) held_at[sl] = -1;
+        for (int sl = 0; sl < 2; sl++) {
+          int held = held_at[sl];
           int reach = held >= 0 && slot_reach[held];
           int taken = held >= 0 && slot_taken[held];
           if (held >= 0 && held != sl) {
@@ -922,7 +959,6 @@ class Bench {
           }
           e.lp_fix_reach |= reach << sl;
           e.lp_fix_taken |= (reach && taken) << sl;
-          held_at[sl] = held;
         }
         // a misfetch looks up the corrected conditional slots that no hit slot followed, and
         // the record takes the corrected block's loop metadata
@@ -1011,7 +1047,8 @@ class Bench {
       // corrected block
       x_pc = (kind == K_SERIAL) ? (ser_q.target & VA_MASK) : so.next;
       x_check = kind == K_SERIAL || (is_mp && m.req.taken);
-      x_end = (priv == 3 || mode == MODE_BARE) && kind != K_SERIAL && exit == X_FALL && so.past_end;
+      x_end = (priv == 3 || mode == MODE_BARE) && kind != K_SERIAL && so.past_end;
+      if (x_end && exit != X_FALL) st.target_end_fix++;
       x_bad = (kind == K_SERIAL) ? ser_q.target : m.req.target;
       if (kind == K_SERIAL)
         x_reach = R_RESTART;
@@ -1118,7 +1155,7 @@ class Bench {
         w.idx = ser.idx;
         w.off = ser.off;
         w.fast_pc = ser.target & VA_MASK;
-        w.fast = !ser_cold && !non_canonical(ser.target, mode, priv);
+        w.fast = ser_warm && !non_canonical(ser.target, mode, priv);
       } else if (mf_wins) {
         w = m.mf;
         w.valid = true;
@@ -1151,8 +1188,9 @@ class Bench {
     trn_force = m.held == 8 && !port_req && m.quiet <= 2;
     e.urgent = urgent_in && (!trn_masked || trn_force);
 
-    // an early restart loads the corrected block at this edge, unless B(m) is still in the register
-    bool win_held = m.valid && !m.wait && !m.stop && port_win.idx == m.idx;
+    // an early restart loads the corrected block at this edge, unless B(m) is still in the
+    // register, a fault block included
+    bool win_held = has_entry() && port_win.idx == m.idx;
     x_early = port_win_valid && !m.boot && !win_held && (port_win.fast || port_win.end) && !port_win.fast_entry &&
               (port_win.kind == K_MISPRED || port_win.kind == K_SERIAL);
     if (x_early) {
@@ -1244,7 +1282,7 @@ class Bench {
     if (rdr_restart && x_check)
       m.bad_pc = x_bad;
     else if (m.check && m.end)
-      m.bad_pc = (1ULL << 56) | m.pc;
+      m.bad_pc = whole_past_end(m.pc);
     if (m.boot) {
       // B(0) enters from the reset address one cycle after reset
       m.boot = false;
@@ -1278,6 +1316,8 @@ class Bench {
     } else if (adv) {
       m.check = m.end = (((owner >> 4) & 3) == 3 || mode == MODE_BARE) && cur_sel.past_end;
       if (m.end) st.end++;
+      if (m.end && cur_sel.exit != X_FALL && (cur_sel.next >> 55)) st.target_below++;
+      if (m.end && cur_sel.exit != X_FALL && !(cur_sel.next >> 55)) st.target_above++;
       m.way = way_for_exit(cur_rec.ways, cur_sel.exit);
       m.ftdiv = cur_rec.ftdiv;
       m.ftdi = cur_rec.ftdi;
@@ -1318,6 +1358,7 @@ class Bench {
   void compare() {
     const Expect &e = ex;
     check("valid", top->valid, e.valid);
+    check("entry", top->entry, e.entry);
     check("pc", top->pc, e.pc);
     check("idx", top->idx, e.idx);
     check("epoch", top->epoch, e.epoch);
@@ -1441,6 +1482,7 @@ class Bench {
 
   // ---- stimulus ----
   u64 rand_target() {
+    if (home && rng.chance(1, 2)) return (reset_pc & ~0xFFFULL) | (rng.next() & 0xFFEULL);
     u64 t = rng.next() & 0xFFFFFFFFFEULL;
     int k = (int)rng.below(24);
     if (k == 0) t = 0x0100000080000000ULL;
@@ -1449,6 +1491,13 @@ class Bench {
     if (k == 3) t = 0x0000004000000100ULL;
     if (k == 4) t = 0xFFFF800000002000ULL;
     return t;
+  }
+
+  // a predecoded direct target, within 1 MiB of its block and wrapped to 56 bits, or an unrelated address
+  u64 rand_direct(u64 base) {
+    if (rng.chance(1, 2)) return rng.next() & 0xFFFFFFFFFEULL;
+    u64 offset = rng.below(1ULL << 21) - (1ULL << 20);
+    return (base + offset) & VA_MASK & ~1ULL;
   }
 
   // entries a request may name: in use and holding a record, or the block in the register
@@ -1534,8 +1583,8 @@ class Bench {
         mf.off = rng.chance(1, 2) ? 0 : (int)rng.below(16);
         if (mf.off) st.mf_inner++;
         mf.dinfo = rand_dinfo(rng.next(), true, r.pc);
-        mf.t0 = rng.next() & 0xFFFFFFFFFEULL;
-        mf.t1 = rng.next() & 0xFFFFFFFFFEULL;
+        mf.t0 = rand_direct(r.pc);
+        mf.t1 = rand_direct(r.pc);
       }
     }
   }
@@ -1568,7 +1617,7 @@ class Bench {
     top->ser_idx = ser.idx;
     top->ser_off = ser.off;
     top->ser_pc = ser.target;
-    top->ser_warm = !ser_cold;
+    top->ser_warm = ser_warm;
     top->ser_cold = ser_q_cold;
     top->ser_q_off = ser_q.off;
     top->ser_q_pc = ser_q.target;
@@ -1695,6 +1744,7 @@ class Bench {
       if (has_entry() && ((enable_late >> EN_BTB) & 1) && tab.hit == 0) st.noent++;
       if (ex.rdr) st.rdr[ex.rdr_kind]++;
       if (ex.rdr && live_sel) st.live++;
+      if (ex.rdr && live_fault) st.live_fault++;
       if (ex.rdr && ex.rdr_cold) st.cold++;
       if (rdr_restart && !x_free) st.full_redirect++;
       if (m.wait) st.wait++;
@@ -1836,6 +1886,10 @@ class Bench {
           next_enable = rng.chance(1, 4) ? (int)(rng.next() & 0x7f) : enable;
           next_owner = rng.chance(1, 3) ? (int)(rng.next() & 0x3f) : owner;
           next_mode = rng.chance(1, 3) ? (int)rng.below(3) : mode;
+          // as the configuration unit: a change of enables or owner refills the tables, and any
+          // change, satp included, never restarts at once
+          if (next_enable != enable || next_owner != owner) ser_cold = 1;
+          ser_warm = !ser_cold && next_mode == mode;
         }
       }
 
@@ -1881,12 +1935,16 @@ int main(int argc, char **argv) {
     total.noent += b.st.noent;
     for (int k = 0; k < 4; k++) total.rdr[k] += b.st.rdr[k];
     total.live += b.st.live;
+    total.live_fault += b.st.live_fault;
     total.full_redirect += b.st.full_redirect;
     total.fault += b.st.fault;
     total.cold += b.st.cold;
     total.rest += b.st.rest;
     total.stale += b.st.stale;
     total.past_drop += b.st.past_drop;
+    total.target_above += b.st.target_above;
+    total.target_below += b.st.target_below;
+    total.target_end_fix += b.st.target_end_fix;
     total.restore_live += b.st.restore_live;
     total.ser_drop += b.st.ser_drop;
     total.ser_over_req += b.st.ser_over_req;
@@ -1927,7 +1985,8 @@ int main(int argc, char **argv) {
     snprintf(name, sizeof(name), "ftq%d-end%d", N, s + 1);
     Bench b((u64)(s + 201) * 7919 + N, name, 3);
     b.reset_pc = 0x00FFFFFFFFFFFFC0ULL | (b.rng.next() & 0x3EULL);
-    bool ok = b.run(cycles / 16);
+    b.home = true;
+    bool ok = b.run(cycles / 4);
     printf("%s %s: %ld blocks past the end, %ld fault blocks, %ld errors\n", ok ? "PASS" : "FAIL", name, b.st.end,
            b.st.fault, b.errors);
     if (ok)
@@ -1935,6 +1994,26 @@ int main(int argc, char **argv) {
     else
       sum.failed++;
     total.end += b.st.end;
+    total.target_above += b.st.target_above;
+    total.target_end_fix += b.st.target_end_fix;
+  }
+
+  // code from a reset in the first line, whose direct targets can run below zero
+  for (int s = 0; s < 4; s++) {
+    char name[64];
+    snprintf(name, sizeof(name), "ftq%d-zero%d", N, s + 1);
+    Bench b((u64)(s + 301) * 7919 + N, name, 3);
+    b.reset_pc = b.rng.next() & 0x3EULL;
+    b.home = true;
+    bool ok = b.run(cycles / 4);
+    printf("%s %s: %ld direct targets below zero, %ld fault blocks, %ld errors\n", ok ? "PASS" : "FAIL", name,
+           b.st.target_below, b.st.fault, b.errors);
+    if (ok)
+      sum.passed++;
+    else
+      sum.failed++;
+    total.target_below += b.st.target_below;
+    total.target_end_fix += b.st.target_end_fix;
   }
 
   // every scenario the cases need must have occurred
@@ -1949,9 +2028,13 @@ int main(int argc, char **argv) {
                {"refetch redirect", total.rdr[K_REFETCH]},
                {"misfetch redirect", total.rdr[K_MISFETCH]},
                {"redirect of the block in the register", total.live},
+               {"redirect of a fault block in the register", total.live_fault},
                {"redirect with no free entry", total.full_redirect},
                {"fault block", total.fault},
                {"block past the end of the address space", total.end},
+               {"direct target past the top of the address space", total.target_above},
+               {"direct target below zero", total.target_below},
+               {"corrected direct target past the end", total.target_end_fix},
                {"cold restart", total.cold},
                {"rest of block first", total.rest},
                {"stale request dropped", total.stale},
