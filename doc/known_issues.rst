@@ -28,22 +28,6 @@ Failing tests
      - With the misfetch lookup the loop branch at 0x8000005a is counted in the blocks that misfetch, and the rows passed on the loop predictor's own branch. With the early restart merged, each row mispredicts one exit after the warm-up (``lp_diff_start``: 12 exits, 7 mispredicted, 5 overridden, none wrong with the override, 1 after the warm-up). The specification selects the corrected block X without an override in the cycle that sets the counts back, and 2,467 blocks of ``lp_diff_start`` were selected in that cycle. Whether the late exit was one of them was not traced. Every lookup and count agrees with the model (23,277 lookups, 2,505 count checks).
    * - ``lp_replace_queued`` and its FTQ twins
      - These rows passed before allocation was limited to branches without an entry, and their event ``replaced_record`` (a training record that reaches an entry whose branch was replaced) no longer happens. Loop a loses its confidence at cycle 9177, so its age falls to zero, and loop e allocates over it at e's first iteration of the next round (cycle 10138), 209 iterations before loop a runs again, so no record of loop a is in flight. The event would need loop e to allocate at its exit. ``allocation_in_flight`` happens again (5 in ``lp_replace_queued``).
-   * - ``coverage``
-     - The temporal prefetcher's cover point ``gm_tpf_sva.c_trigger_dropped`` (a trigger dropped because the trigger queue was full) is hit by ``unit-tpf`` and by no top-level row, including ``tpf_trigger_queue_count`` and its small twin, which run the densest triggers and recorded fills found (see ``gm_tpf_sva.c_trigger_dropped`` at the top level). The loop predictor's ``c_lp_fix_moved_reached`` is now hit by ``lp_smc_moved``.
-   * - ``top_sv39_last32``, ``top_sv39_last16``, ``top_sv39_straddle``, ``top_sv48_last32``, ``top_sv48_last16``, ``top_sv48_straddle``, ``top_m_last32``, ``top_m_reset_straddle`` and their FTQ twins
-     - The address after the end of the translated range, or of the 56-bit space in machine mode, wraps instead of faulting. Under Sv39 the lane at 0x3f_ffff_fffc predicts 0xffff_ffc0_0000_0000 where 0x40_0000_0000 and a page fault there are expected, and the 32-bit instruction at 0x3f_ffff_fffe faults with tval 0xffff_ffc0_0000_0000 (Sv48 the same at 0x8000_0000_0000). In machine mode the lane at 0xff_ffff_ffff_fffc predicts 0, and a reset at 0xff_ffff_ffff_fffe delivers an instruction whose upper half comes from physical address 0 with a predicted target of 2.
-   * - ``refetch_fault_lane_full`` and its FTQ twins
-     - A refetch that names a fault lane of an address above the 56-bit space loses the high address bits. After the mispredict to 0xc000_0000_8000_0100 the fault lane is correct, but the epoch of its refetch delivers an instruction with that PC, read from physical address 0x8000_0100, and predicts 0x8000_0102. The Sv39 and Sv48 cases of ``refetch_fault_lane_full_vm`` pass.
-   * - ``younger_full_refetch_ftq8``, ``younger_full_refetch``, ``restart_full_chain``, ``restart_full_chain_vm`` and their FTQ twins
-     - A target that the block could not fetch reappears as the predicted target of a later exit. At 8 FTQ entries, after a younger mispredict of the return at 0x8000_0084 to 0x0100_0000_8000_00c4, the older mispredict of the branch at 0x8000_0080 (taken to 0x8000_0086) and a refetch of that branch, the branch is delivered with that full target. After a restart at 0x0100_0000_8000_0060 and the early restart of its trap's return, the loop branch at 0x8000_00d6 predicts 0x0100_0000_8000_0060 while the next lane is at 0x8000_00d2, and after a switch to Sv39 whose restart address 0x410_0010_0054 faults, the loop branch at 0x8000_0088 predicts that address.
-   * - ``lp_ser_hold_ftq8``
-     - At 8 FTQ entries the serializing commit of a held block sets the loop counts back to values six iterations ahead of the model, the iterations of the next run that were fetched behind the held block (entry 24 count 6, model 0, at the fifth serializing commit). Before it a misfetch of the newest entry was applied while the held block was the uncommitted head with the FTQ full, which happens in every hold of this row. The default and large twins fill the FTQ in 17 and 14 of 24 holds but reach no misfetch of the newest entry, and pass.
-   * - ``lp_flush_btb_runs``, ``lp_flush_dip_runs``, ``lp_flush_btb_dip_runs``
-     - LOOP_WRONG reads 30, 15 and 30 at the end of the run, where the model's overrides on the program's path give 0. No branch is resolved against the override's direction and no exit after the warm-up is mispredicted. 16 serializing commits of each row apply the flush before a run, whose first blocks misfetch and are overridden through the misfetch lookup. The count of the design's own training records agrees with the register, so the records carry a direction other than the override's for those slots. LOOP_OVERRIDES agrees with the path.
-   * - ``reset_ser_last``, ``reset_ser_all``
-     - The checker ``gm_cfg_sva.a_ser_registered`` fires at the first edge after the power-on reset (cycle 8), because ``gm_ifu_ser_valid`` was high in the last reset cycle, which the interface says the block ignores. With ``--assertions-off`` both rows pass every other check over both resets.
-   * - ``ghm_clear_owner_ftq8``, ``ghm_clear_owner_calls``
-     - The checker ``gm_ghm_sva.a_ckpt_written`` fires after a history clear, when a repair names an entry that no block has taken since the clear except a corrected block that advanced in the repair cycle of an early restart. In ``ghm_clear_owner_ftq8`` the second owner change, at the serializing commit of entry 4 in cycle 453, clears the history, the return of entry 3 offset 3 is mispredicted in cycle 468 with the FTQ full, its corrected block advances into entry 4 in the repair cycle, and the mispredict of that block's own return in cycle 479 fires the checker. ``ghm_clear_owner_calls`` fires at cycle 1370, after the owner change of cycle 1133, the mispredict of entry 13 in cycle 1362 and the misfetch of its corrected block in entry 14 in cycle 1369. With ``--assertions-off`` both rows pass every other check.
 
 Weaknesses found outside the suite
 ----------------------------------
@@ -263,9 +247,13 @@ Not built or not run
    * - CI time
      - The ``.ci/run`` of commit ``8a4e1f5`` (fresh clone, empty HOME) took 28 minutes from 14:35 to 15:03, within the half hour, with the top-level rows (1,477 s) starting with the longest and taking every core the other lanes left. The layout of two units, a synthesis run and two equivalence checks ran beside it on the same 8 cores. It ended with ``404 passed, 2 failed``: ``restart_per_kind_ftq8``, which that commit's list of known failures had lost in a merge and which is listed again, and ``accuracy``, in which 4 of 17 programs gave no figure (see Missed targets).
    * - Layout of the whole block
-     - Not run. The block is laid out unit by unit (``make pnr``), so the paths between units are timed only against the port delays of the constraint file.
+     - ``make pnr`` on commit ``5d00d22`` (RTL equal to the final one), at the sizes of the small range end: setup -150.6 ps at the slow corner on 57 ends, on paths from input ports, with internal paths at -1.6 ps; hold, recovery, removal and the fast corner pass; 0 router DRC violations and 0 unrouted nets. This is the second layout of the whole block (the first, on commit ``f084725``, missed setup by 231.9 ps on port paths), so the miss is listed here with its best figure. The equivalence check of the routed block gave no answer within its bound of one hour and 12 GB, which counts as a failure. The input budgets of the block's ports were not revised after this run.
    * - Gate-level tests
-     - ``make gate`` passed on the RTL of this landing (commit ``0585f52``, whose RTL equals the final one): ``smoke_loops`` with ``--loop-check`` on the 515,506-cell netlist (7,823 cycles, 12,576 instructions committed, 7,180 loop lookups and 635 count checks against the model with none different), and the reset check from an unknown state, while the same run without a reset failed it as it must. Its observation points cover every net of ``gm_lp`` that the loop check probes. No probe of ``gm_tpf`` is observed, so the netlist run checks no hint.
+     - ``make gate`` was not run on the final RTL. It last passed on commit ``0585f52``, whose RTL differs from the final one in the early restart, the loop predictor fixes and the fault address fixes.
+   * - Synthesis of the whole block at full size
+     - ``make synth`` was not run on the final RTL; its last figures (commit ``8a4e1f5``) are under Missed targets.
+   * - ``make coverage`` and ``.ci/run``
+     - Not run on the final RTL. ``make coverage`` last passed on commit ``85720a4``. The final commit was checked with ``make test`` (368 of 382 top-level rows pass, the 14 listed above fail, every unit testbench and ``smoke`` pass), and the Verilator and slang lint of the default build were run on the final RTL; the small and large builds were not linted again.
    * - Findings of the last design review
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` passes since the corrected block is selected in the repair cycle. ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
    * - Trigger and fill outputs of the cache
