@@ -7,12 +7,16 @@ set gm_sync [get_cells -quiet -hierarchical *gm_rst_sync_q*]
 set gm_block [expr { [llength $gm_sync] > 0 }]
 
 # port budgets
-# The back end, L2, page walker and APB master launch and capture in registers of their own and
-# keep 900 ps of the cycle at their side of a port of the block. At a port of a unit the other
-# side is another unit, so the maximum input and output delays add up to the cycle less the
-# uncertainty, and a path from a register of one unit to a register of the next fits when both
-# units meet their budgets. A path from an input to an output of a unit then has no time in
-# the unit's own run, and the layout of the whole block times it.
+# The back end launches its resolve, commit and serializing requests from registers of its own,
+# so at those inputs of the block its side holds only the clock-to-output delay and the wire
+# across the core, 500 ps. The restart of a mispredict uses them combinationally in the cycle of
+# the request, so they get no wider budget. L2, the page walker, the APB master and decode
+# keep 900 ps of the cycle at their side of the other ports, and every output is timed against
+# 900 ps at the receiving side.
+# At a port of a unit the other side is another unit, so the maximum input and output delays
+# add up to the cycle less the uncertainty, and a path from a register of one unit to a register
+# of the next fits when both units meet their budgets. A path from an input to an output of a
+# unit then has no time in the unit's own run, and the layout of the whole block times it.
 # Every input may change 50 ps after the clock at the earliest, and every output holds its
 # value for those 50 ps, so the minimum output delay is the negative of the minimum input delay.
 if { $gm_block } {
@@ -22,6 +26,7 @@ if { $gm_block } {
   set gm_input_max 1225
   set gm_output_max 1225
 }
+set gm_registered_input_max 500
 set gm_hold_min 50
 
 # Both sides sit on the same clock tree, so the delays count from the clock as it arrives at a
@@ -35,6 +40,10 @@ set gm_reference_flop [lindex [get_cells -filter "ref_name =~ DFF*"] 0]
 set gm_reference [get_pins -of_objects $gm_reference_flop -filter "is_register_clock"]
 set gm_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -reference_pin $gm_reference -max $gm_input_max $gm_inputs
+if { $gm_block } {
+  set gm_registered_inputs [get_ports {gm_ifu_res_* gm_ifu_cmt_* gm_ifu_ser_*}]
+  set_input_delay -clock clk -reference_pin $gm_reference -max $gm_registered_input_max $gm_registered_inputs
+}
 set_input_delay -clock clk -reference_pin $gm_reference -min $gm_hold_min $gm_inputs
 set_output_delay -clock clk -reference_pin $gm_reference -max $gm_output_max [all_outputs]
 set_output_delay -clock clk -reference_pin $gm_reference -min [expr { -$gm_hold_min }] [all_outputs]

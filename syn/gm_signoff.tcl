@@ -148,6 +148,10 @@ namespace eval gm {
           }
         }
         figure ${check}_slack_${kind}_$corner $worst
+        if { $kind eq "internal" && $worst ne "none" && $worst < 0 } {
+          lappend ends "# worst internal path, $check, corner $corner" \
+            [captured "report_checks -path_delay $delay -scenes $corner $range -digits 1"]
+        }
       }
     }
   }
