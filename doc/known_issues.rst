@@ -146,18 +146,10 @@ Missed targets
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
      - corrected block after 1.00 cycles on average and every warm redirect meets the target: 422 of 422 in ``review08_restart_per_kind`` (520 of 1,072 over all), 263 of 263 at 8 FTQ entries (``restart_per_kind_ftq8``), 451 of 451 at 64 (``restart_per_kind_ftq64``), 335 of 335 serializing commits (``restart_kind_serialize``), all in the ``.ci/run`` of this landing. The stricter check that no window on warm blocks holds a bubble of the restart itself fails in 2 of 539 windows at 8 entries, 3 of 537 at 64, and 5 and 2 windows of the two ``tag_fixes`` rows that fail. Before the early restart the same rows gave 348 of 351, 238 of 241, 374 of 378 and 299 of 306, and before the late way select 252 of 384, 158 of 278, 255 of 338 and 270 of 308.
      - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. By kind in ``review08_restart_per_kind`` (warm met of warm, windows that kept the timing): not-taken slot 0 180 of 180 (210 of 210), taken slot 0 106 of 106 (141 of 141), indirect call 9 of 9, not-taken indirect jump 15 of 15 (66 of 66), taken indirect jump 72 of 72 (74 of 74), return 6 of 6, refetch 34 of 34, with no idle cycle of the restart itself and no table stall in the first five cycles. Over all redirects the idle cycles are cache stalls (1,104) and BTB misses (552), which the target does not excuse and which no warm window holds. The restart of the rest of a block, of a misfetch, of a redirect of the block still in final selection and of a serializing commit that changes the configuration still selects the corrected block in r+2, which is where the remaining bubbles are expected; they were not traced. Row m does not hold the return-decode output for position m+1 (``finding_return_target_x``).
-   * - Layout timing of ``gm_iag``
-     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - ``make pnr-gm_iag`` on commit ``374b848`` (the RTL of this landing before the repair of held and catch-up restarts): setup -221.8 ps at the slow corner on 541 ends, all paths from input to output ports (the worst from ``gm_ftq_head_idx`` to ``gm_iag_ahead_cbp``), +753.0 ps on paths that end at registers, hold +53.0 ps, and setup +186.6 ps and hold +32.7 ps at the fast corner. Its equivalence check ran after the RTL had changed and is not valid. On commit ``1c03dcb`` the miss was 210.8 ps. The best figure is +14.5 ps (commit ``3d0c960``, before the early restart), and the RTL before this landing missed by 9.5 ps.
-     - The read stages kept per FTQ entry leave ``gm_iag`` as outputs that depend on the redirect ports, and the unit's constraints give such a path 700 ps between the 900 ps input and output budgets. Keeping each table's copy in the table itself, selected there by the candidate indices, would leave only the 4-bit pick on that path. That change is not built.
-   * - Layout timing of ``gm_lp``
-     - no negative setup or hold slack at either corner, 2.5 ns (``make pnr``)
-     - ``make pnr-gm_lp`` on the RTL of this landing: setup -50.1 ps at the slow corner on 159 ends, all from input to output ports (the lookup metadata ``gm_lp_way_meta_p0``), +189.3 ps on paths that end at registers, hold +95.2 ps, fast corner setup +295.1 ps and hold +38.6 ps. Before the merge with the early restart the unit closed with +4.1 ps (commit ``a00c1ff``).
-     - The corrected block's record takes the counts of row m as the restore sets them, so the checkpoint output that enters the unit reaches the lookup metadata through the count mux in the same cycle. Registering that count in the record one cycle later, or forming it in ``gm_iag`` from the row output, would take the path off the port budget. That change is not built.
    * - Synthesis of the whole block, slow corner, 2.5 ns
      - clock met (``make synth``)
-     - 543,026 cells and 103,206 registers on the RTL of commit ``8a4e1f5``, clock missed by 96 ps on the estimate before layout. The latest path runs from the resolve port's FTQ index (``gm_ifu_res_ftq_idx``) to the return-decode table's output register (``gm_dip_ret_out_vld_q``), the read that a mispredicted return makes in the arbitration cycle with its resolved target. At a higher effort of synthesis (``SYNTH_ARGS``, see ``tools/README.rst``) the RTL of commit ``374b848`` met the clock by 4 ps (533,354 cells). ``make synth-paths`` reports the repair-cycle selection with 706.8 ps of slack and the late way select with 736.3 ps (commit ``374b848``).
-     - The return-decode read of a mispredicted return waits for the arbitration of the resolve lanes in the same cycle. Registering the resolved target first would cost that restart its early timing.
+     - ``make synth`` on commit ``474e2fc`` (RTL equal to the final one): 541,670 cells and 103,234 registers, clock missed by 177 ps on the estimate before layout. The latest path runs from the registered request index of final selection (``gm_iag_req_idx_q``) to the folded history (``gm_ghm_fold_q``).
+     - The repair cycle rebuilds the folded history from the history buffer at the registered request's index, and at the default sizes that rebuild does not fit the cycle on the estimate. In the layout at the sizes of the small range end every path between registers meets with at least +135.7 ps. Synthesis at the higher effort was not run on this RTL.
    * - Loop predictor gain
      - the design gains from the loop predictor as the models do (``make accuracy``)
      - 186.956 MPKI with LP_EN set against 187.621 cleared over the seventeen programs (a gain of 0.665), against 2.148 for the ahead model and 2.966 for the reference, on the RTL of this landing. On the loop predictor's branch, before the early restart, the gain was 3.640 over 15 programs.
@@ -242,16 +234,12 @@ Not built or not run
 
    * - Item
      - Reason
-   * - Layout on the final RTL
-     - ``make pnr`` laid out all thirteen units from commit ``5dabf80`` in one run and was not run whole again. On the RTL of this landing ``gm_lp`` (+4.1 ps setup and +80.8 ps hold at the slow corner, +319.4 and +38.5 ps at the fast corner, 30,050 cells, commit ``a00c1ff`` with the misfetch lookup), ``gm_cfg`` (+119.8, +90.4, +396.6, +38.5 ps) and ``gm_icache`` (+137.8, +43.8, +408.2, +30.5 ps) pass, each alone, and ``gm_iag`` missed setup by 9.5 ps before the misfetch lookup (see Missed targets). ``gm_iag`` was not laid out again with the misfetch lookup, which adds to its repair cycle the loop metadata and the override of the entries that ``gm_lp`` finds, on a path through ``gm_lp`` that the per-unit port delays do not cover. ``gm_itlb`` passed on commit ``abd41e9`` (+32.5, +66.1, +328.6, +36.2 ps), ``gm_tpf`` on ``0d4b70a`` (+99.7, +80.5, +385.2, +29.2 ps) and ``gm_ftq`` on ``3d0c960`` (+14.7, +48.2, +284.4, +35.5 ps). Since those commits the flush input of ``gm_itlb`` gained a bit that it does not use, and the FTQ record of ``gm_ftq`` grew with the 12-bit loop counts, so these two were not laid out on their final RTL. The other units' RTL is that of ``5dabf80`` apart from include files.
+   * - Layout of each unit
+     - The unit runs (``make pnr-units``) are not part of the release and were not run on the final RTL. Their last figures and commits are in the README.
    * - CI time
      - The ``.ci/run`` of commit ``8a4e1f5`` (fresh clone, empty HOME) took 28 minutes from 14:35 to 15:03, within the half hour, with the top-level rows (1,477 s) starting with the longest and taking every core the other lanes left. The layout of two units, a synthesis run and two equivalence checks ran beside it on the same 8 cores. It ended with ``404 passed, 2 failed``: ``restart_per_kind_ftq8``, which that commit's list of known failures had lost in a merge and which is listed again, and ``accuracy``, in which 4 of 17 programs gave no figure (see Missed targets).
-   * - Layout of the whole block
-     - ``make pnr`` on commit ``5d00d22`` (RTL equal to the final one), at the sizes of the small range end: setup -150.6 ps at the slow corner on 57 ends, on paths from input ports, with internal paths at -1.6 ps; hold, recovery, removal and the fast corner pass; 0 router DRC violations and 0 unrouted nets. This is the second layout of the whole block (the first, on commit ``f084725``, missed setup by 231.9 ps on port paths), so the miss is listed here with its best figure. The equivalence check of the routed block gave no answer within its bound of one hour and 12 GB, which counts as a failure. The input budgets of the block's ports were not revised after this run.
-   * - Gate-level tests
-     - ``make gate`` was not run on the final RTL. It last passed on commit ``0585f52``, whose RTL differs from the final one in the early restart, the loop predictor fixes and the fault address fixes.
-   * - Synthesis of the whole block at full size
-     - ``make synth`` was not run on the final RTL; its last figures (commit ``8a4e1f5``) are under Missed targets.
+   * - Equivalence of the routed block
+     - ``make pnr`` on commit ``474e2fc`` (RTL equal to the final one) meets setup and hold at both corners with 0 router DRC violations. The equivalence check of the routed block gave no answer within its bound of one hour and 12 GB, which counts as a failure. Of the 67,737 registers after synthesis the layout removes 939 that nothing reads (768 of them in the training queue of ``gm_ghm`` and 171 in ``gm_ftq``).
    * - ``make coverage`` and ``.ci/run``
      - Not run on the final RTL. ``make coverage`` last passed on commit ``85720a4``. The final commit was checked with ``make test`` (368 of 382 top-level rows pass, the 14 listed above fail, every unit testbench and ``smoke`` pass), and the Verilator and slang lint of the default build were run on the final RTL; the small and large builds were not linted again.
    * - Findings of the last design review

@@ -896,7 +896,7 @@ selection. The override and exit bits are formed for every entry beside the tag 
 loaded count with the trip count minus one, so no count mux or adder lies between the lookup and
 the outputs. The allocation number and count seen of the metadata are an and-or of the first
 matching way over fields that the set selects early. In a layout of ``gm_lp`` alone (``make
-pnr-gm_lp``) an indexed select of these fields missed setup by 86 ps on the path from
+pnr-unit-gm_lp``) an indexed select of these fields missed setup by 86 ps on the path from
 ``gm_iag_lp_fix_pc`` to ``gm_lp_fix_found_meta``. Without them a block that
 misfetches in the exit iteration of a confident loop continues and is mispredicted. The found
 entries are written at the same edge as the other corrections, the count seen plus one, zero
@@ -1568,7 +1568,7 @@ owner 0b100000, a privilege that never occurs. The oldest way is found by a tree
 of 11-bit compares of ``(p - 1 - q) mod 2048``, in which the lower way wins a tie. The update
 path (macro output, eight tag compares, eight subtractions, the tree and the row mux into the
 macro's data input) fits one cycle. The routed unit keeps 356 ps of register-to-register setup
-slack at the slow corner (``make pnr-gm_tpf``).
+slack at the slow corner (``make pnr-unit-gm_tpf``).
 
 Stream
 ~~~~~~
