@@ -139,8 +139,9 @@ class Program {
  public:
   explicit Program(std::mt19937_64& rng) : rng_(rng) {}
 
-  void add_region(uint64_t base) {
-    regions_.push_back({base, base});
+  // a region that reaches limit ends there with a whole instruction
+  void add_region(uint64_t base, uint64_t limit = ~0ull) {
+    regions_.push_back({base, base, limit});
     grow(regions_.size() - 1, base + 256);
   }
 
@@ -168,6 +169,7 @@ class Program {
   struct Region {
     uint64_t base;
     uint64_t top;
+    uint64_t limit;
   };
 
   static uint64_t hash(uint64_t a) {
@@ -213,7 +215,7 @@ class Program {
 
   void grow(size_t i, uint64_t upto) {
     Region& r = regions_[i];
-    while (r.top < upto) {
+    while (r.top < upto && r.top < r.limit) {
       uint32_t w;
       int p = static_cast<int>(rng_() % 100);
       if (p < 14) {
@@ -224,6 +226,7 @@ class Program {
         w = static_cast<uint32_t>(rng_()) & 0xffffu;
         if ((w & 3) == 3) w &= ~1u;
       }
+      if (r.limit - r.top == 2 && (w & 3) == 3) w = 0x0001u;
       starts_.insert(r.top);
       mem_[r.top] = static_cast<uint16_t>(w);
       if ((w & 3) == 3) {
@@ -256,6 +259,8 @@ struct Block {
   int taken0, taken1, ijpv;
   int exit, fexit;
   uint64_t next, fnext;
+  // the corrected next address is past the end of the 56 bits
+  bool fnext_end;
   bool misfetch;
   int fault;  // 0 none, 1 access, 2 page
   bool bad;
@@ -305,13 +310,16 @@ struct Expect {
   bool exc;
   int cause;
   uint64_t tval;
+  // the instruction is the last one before the end of the 56 bits
+  bool end;
+  bool bare;
 };
 
 class Bench {
  public:
-  Bench(uint64_t seed, int policy_bias, int redirect_rate, int stall_rate)
+  Bench(uint64_t seed, int policy_bias, int redirect_rate, int stall_rate, bool space_end = false)
       : rng_(seed), prog_(rng_), policy_bias_(policy_bias), redirect_rate_(redirect_rate),
-        stall_rate_(stall_rate) {
+        stall_rate_(stall_rate), space_end_(space_end) {
     ctx_ = std::make_unique<VerilatedContext>();
     ctx_->randSeed(static_cast<int>(seed));
     dut_ = std::make_unique<Vgm_align>(ctx_.get());
@@ -320,6 +328,11 @@ class Bench {
     prog_.add_region(0x00007ffffffff000ull);
     prog_.add_region(0x0000004000000000ull);
     prog_.add_region(0x0000800010000000ull);
+    // code that runs to the end of the 56 bits, and the start of the space it wraps to
+    if (space_end_) {
+      prog_.add_region(0x00ffffffffffff00ull, 1ull << 56);
+      prog_.add_region(0);
+    }
   }
 
   bool run(int cycles);
@@ -347,6 +360,7 @@ class Bench {
   std::mt19937_64 rng_;
   Program prog_;
   int policy_bias_, redirect_rate_, stall_rate_;
+  bool space_end_;
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vgm_align> dut_;
   uint64_t cycle_ = 0;
@@ -401,6 +415,9 @@ class Bench {
   uint64_t refetch_faults_wide_ = 0;
   uint64_t refetch_faults_line_end_ = 0;
   uint64_t refetch_faults_page_end_ = 0;
+  uint64_t end_bare_ = 0;
+  uint64_t end_translated_ = 0;
+  uint64_t end_faults_ = 0;
 
  public:
   std::string stats;
@@ -497,6 +514,7 @@ Block Bench::make_block(uint64_t seq, uint64_t start) {
     b.fexit = b.exit;
     b.fnext = b.next;
   }
+  b.fnext_end = (b.fnext >> 56) != 0;
   b.next &= kVaMask;
   b.fnext &= kVaMask;
 
@@ -544,6 +562,8 @@ void Bench::push_expect(const Block& b, int from) {
     e.taken = (b.fexit == kSlot0 && b.d.s0.off == in.off) ||
               (b.fexit == kSlot1 && b.d.s1.valid && b.d.s1.off == in.off);
     e.target = e.taken ? extend(b.fnext, mode_) : after(in.pc, e.rvc ? 2 : 4, mode_);
+    e.end = !e.taken && (((in.pc & kVaMask) + (e.rvc ? 2 : 4)) >> 56) != 0;
+    e.bare = mode_ == kBare;
     expect_.push_back(e);
   }
 }
@@ -638,6 +658,7 @@ bool Bench::check_lanes() {
       if (dut_->gm_ifu_dec_exc_tval != e.tval) return fail("tval", dut_->gm_ifu_dec_exc_tval, e.tval);
       fault_seen_ = true;
       ++faults_;
+      if (e.tval >> 56 == 1) ++end_faults_;
       history_.push_back({e.seq, off});
       continue;
     }
@@ -655,6 +676,7 @@ bool Bench::check_lanes() {
     if (target != e.target) return fail("predicted target", target, e.target);
     history_.push_back({e.seq, off});
     ++insts_;
+    if (e.end) ++(e.bare ? end_bare_ : end_translated_);
   }
   return true;
 }
@@ -781,7 +803,15 @@ bool Bench::run(int cycles) {
                rng_() % 5) {
       if (!blocks_.count(fseq_)) {
         const Block& prev = blocks_[fseq_ - 1];
+        bool past_end = prev.fnext_end && mode_ == kBare;
         blocks_[fseq_] = make_block(fseq_, prev.fnext);
+        // Bare's sequential address past the end is kept whole, and the block there faults
+        if (past_end) {
+          Block& b = blocks_[fseq_];
+          b.fault = 1;
+          b.bad = true;
+          b.bad_pc = (1ull << 56) | b.start;
+        }
         last_seq_ = fseq_;
         alloc(blocks_[fseq_]);
       }
@@ -966,6 +996,9 @@ bool Bench::run(int cycles) {
     if (++idle_ > 3000) return fail("no progress");
   }
   if (insts_ < static_cast<uint64_t>(cycles) / 4) return fail("too few instructions", insts_);
+  if (space_end_ && (end_bare_ == 0 || end_translated_ == 0 || end_faults_ == 0))
+    return fail("no last instruction of the space in Bare and translated modes, or no fault past it",
+                end_bare_ * 1000 + end_translated_, end_faults_);
   char buf[512];
   snprintf(buf, sizeof buf,
            "%llu instructions, %llu misfetches, %llu straddles (%llu in a slot, %llu faulting), "
@@ -981,6 +1014,13 @@ bool Bench::run(int cycles) {
            (unsigned long long)faults_,
            (unsigned long long)resends_, (unsigned long long)late_resends_);
   stats = buf;
+  if (space_end_) {
+    snprintf(buf, sizeof buf,
+             ", %llu last instructions of the space in Bare and %llu translated, %llu faults past the end",
+             (unsigned long long)end_bare_, (unsigned long long)end_translated_,
+             (unsigned long long)end_faults_);
+    stats += buf;
+  }
   return true;
 }
 
@@ -995,6 +1035,7 @@ int main(int argc, char** argv) {
     int redirect_rate;
     int stall_rate;
     int cycles;
+    bool space_end;
   };
   const Run runs[] = {
       {"bypass, few redirects", 1, 0, 2, 20, 40000},
@@ -1003,10 +1044,11 @@ int main(int argc, char** argv) {
       {"heavy decode stalls", 4, 50, 4, 75, 40000},
       {"no stalls", 5, 30, 3, 0, 40000},
       {"long run", 6, 50, 5, 40, 120000},
+      {"end of the address space", 7, 50, 5, 30, 40000, true},
   };
   int passed = 0, failed = 0;
   for (const Run& r : runs) {
-    Bench bench(r.seed, r.policy_bias, r.redirect_rate, r.stall_rate);
+    Bench bench(r.seed, r.policy_bias, r.redirect_rate, r.stall_rate, r.space_end);
     bool ok = bench.run(r.cycles);
     printf("ftq %d, %s: %s: %s\n", kFtqEntries, r.name, ok ? "pass" : "FAIL", ok ? bench.stats.c_str() : bench.error.c_str());
     (ok ? passed : failed)++;
