@@ -162,6 +162,7 @@ class Bench {
   int refetches = 0;
   int full_redirects = 0;
   int fault_fetches = 0;
+  int refetch_fault_fetches = 0;
   bool trace = std::getenv("GM_TRACE") != nullptr;
 
   explicit Bench(uint64_t seed) : context(new VerilatedContext), dut(new Vgm_ftq(context.get())), rng(seed) {
@@ -508,6 +509,8 @@ class Bench {
     }
     dut->gm_icache_fetch_ready_f0 = stim.ready;
     dut->gm_icache_pf_ready = stim.pf_ready;
+    // address generation reads the redirected entry in a redirect cycle
+    if (stim.rdr) stim.rd_idx = stim.rdr_m;
     dut->gm_iag_ftq_rd_idx = stim.rd_idx;
     dut->gm_align_ftq_rd_idx = stim.al_idx;
 
@@ -582,6 +585,13 @@ class Bench {
       expect(dut->gm_ftq_fetch_pc_f0 == stim.fast_pc, "restart fetch pc", dut->gm_ftq_fetch_pc_f0, stim.fast_pc);
       expect(dut->gm_ftq_fetch_epoch_f0 == uint32_t(epoch), "restart fetch epoch", dut->gm_ftq_fetch_epoch_f0,
              epoch);
+      // a refetch fetches its block as recorded, so a fault block is a fault packet again
+      const Entry& named = ent[stim.rdr_m];
+      if (named.written) {
+        bool fault = stim.rdr_kind == kRdrRefetch && rec_fault(named.rec);
+        expect(dut->gm_ftq_fetch_fault_f0 == fault, "restart fetch fault", dut->gm_ftq_fetch_fault_f0, fault);
+        if (fault) ++refetch_fault_fetches;
+      }
     }
     if (trace) {
       std::printf("%llu fetch %d %llx pf %d %llx fcount %d used %d\n", (unsigned long long)cycle,
@@ -1196,6 +1206,30 @@ bool test_fault_block(Bench& bench) {
   return bench.errors == 0;
 }
 
+// A refetch of a written fault block fetches it again as a fault packet.
+bool test_refetch_fault_block(Bench& bench) {
+  bench.fast_percent = 100;
+  for (int i = 0; i < 3; ++i) {
+    Stim stim;
+    stim.adv = true;
+    bench.reg_rec.set(layout("GM_FR_FAULT_BIT"), 1, i == 1);
+    bench.step(stim);
+  }
+  for (int i = 0; i < 3; ++i) bench.step(Stim());
+  int fault_idx = bench.order[1];
+  bench.expect(bench.ent[fault_idx].fetched, "fault block fetched", fault_idx, 1);
+  Stim refetch;
+  refetch.rdr = true;
+  refetch.rdr_kind = kRdrRefetch;
+  refetch.rdr_m = fault_idx;
+  refetch.fetch_idx = fault_idx;
+  bench.step(refetch);
+  bench.expect(bench.refetch_fault_fetches == 1, "refetch fetched as a fault packet", bench.refetch_fault_fetches,
+               1);
+  bench.drain(4);
+  return bench.errors == 0;
+}
+
 // A written fault block is never prefetched.
 bool test_fault_not_prefetched(Bench& bench) {
   for (int i = 0; i < 5; ++i) {
@@ -1275,6 +1309,7 @@ int main(int argc, char** argv) {
       {"register_fetch_once", test_register_fetch_once, 5},
       {"fault_block", test_fault_block, 6},
       {"fault_not_prefetched", test_fault_not_prefetched, 7},
+      {"refetch_fault_block", test_refetch_fault_block, 8},
       {"random_1", test_random, 11},
       {"random_2", test_random, 12},
       {"random_resets", test_random_resets, 13},
