@@ -261,6 +261,9 @@ struct Stats {
   long mf_inner = 0, mf_own_lane[2] = {0, 0};
   long lp_wait_kept = 0, lp_wait_masked = 0;
   long end = 0;
+  // not-taken resolves whose next instruction carries out of the 56 bits, past the end of Bare's
+  // space or wrapping at the top of a translated one
+  long end_resolve = 0, top_wrap = 0;
 };
 
 // reference state of gm_iag
@@ -367,12 +370,16 @@ class Bench {
   // configuration
   int enable = 0x7f, policy = 0, owner = 0x30, mode = MODE_BARE;
   int next_enable = 0x7f, next_owner = 0x30, next_mode = MODE_BARE;
+  // owner and mode on the ports in this cycle, before a serializing commit changes them at the edge
+  int port_owner = 0x30, port_mode = MODE_BARE;
   // final selection registers the enables, so they act one cycle after the port
   int enable_late = 0;
 
   // stimulus knobs
   int rdr_rate;
   bool warm = false;
+  // half of the redirect targets lie in the last line of the space
+  bool end_targets = false;
   bool commit_hold = false;
   int phase_left = 0;
   bool ser_pending = false;
@@ -1136,6 +1143,7 @@ class Bench {
         w.fast_entry = best.kind == K_REFETCH || w.rest;
         w.fast = w.fast_entry || (best.kind == K_MISPRED && (!best.taken || !non_canonical(best.target, mode, priv)));
         w.end = best.kind == K_MISPRED && !best.taken && (priv == 3 || mode == MODE_BARE) && (after >> 56) != 0;
+        if (best.kind == K_MISPRED && !best.taken && (after >> 56) != 0) ++(w.end ? st.end_resolve : st.top_wrap);
         w.fast = w.fast && !w.end;
         w.fast_pc = best.taken ? (best.target & VA_MASK) : (after & VA_MASK);
       }
@@ -1276,7 +1284,7 @@ class Bench {
       m.reach = x_reach;
       m.dsrc = x_dsrc;
     } else if (adv) {
-      m.check = m.end = (((owner >> 4) & 3) == 3 || mode == MODE_BARE) && cur_sel.past_end;
+      m.check = m.end = (((port_owner >> 4) & 3) == 3 || port_mode == MODE_BARE) && cur_sel.past_end;
       if (m.end) st.end++;
       m.way = way_for_exit(cur_rec.ways, cur_sel.exit);
       m.ftdiv = cur_rec.ftdiv;
@@ -1441,6 +1449,12 @@ class Bench {
 
   // ---- stimulus ----
   u64 rand_target() {
+    // a block at the last halfword has its slots there, so a not-taken one carries out of the line
+    if (end_targets && rng.chance(1, 2)) {
+      bool bare = ((owner >> 4) & 3) == 3 || mode == MODE_BARE;
+      u64 low = rng.chance(1, 2) ? 0x3EULL : (rng.next() & 0x3EULL);
+      return (bare ? 0x00FFFFFFFFFFFFC0ULL : 0xFFFFFFFFFFFFFFC0ULL) | low;
+    }
     u64 t = rng.next() & 0xFFFFFFFFFEULL;
     int k = (int)rng.below(24);
     if (k == 0) t = 0x0100000080000000ULL;
@@ -1463,6 +1477,16 @@ class Bench {
     if (c.empty()) return -1;
     if (newest) return c.back();
     return c[rng.below(c.size())];
+  }
+
+  // an entry a request may name whose block lies in the last line of the 56 bits
+  int pick_last_line(int alloc) {
+    int cnt = count_in_use(alloc);
+    for (int a = cnt - 1; a >= 0; a--) {
+      int i = (head + a) % N;
+      if (can_name(i, alloc) && ((view_of(i).pc & VA_MASK) >> 6) == (VA_MASK >> 6)) return i;
+    }
+    return -1;
   }
 
   bool can_name(int i, int alloc) {
@@ -1489,6 +1513,10 @@ class Bench {
     for (int q = 0; q < nreq; q++) {
       int i = pick_entry(alloc, newest);
       if (i < 0) return;
+      if (end_targets && rng.chance(1, 2)) {
+        int last = pick_last_line(alloc);
+        if (last >= 0) i = last;
+      }
       // now and then the entry of the pending misfetch, at offsets on both sides of its block
       if (m.mf.valid && rng.chance(1, 3) && can_name(m.mf.idx, alloc)) i = m.mf.idx;
       // a serializing commit in this cycle has retired everything up to its own entry
@@ -1574,8 +1602,8 @@ class Bench {
     top->ser_q_pc = ser_q.target;
     top->cfg_enable = enable;
     top->cfg_policy = policy;
-    top->cfg_owner = owner;
-    top->cfg_mode = mode;
+    top->cfg_owner = port_owner = owner;
+    top->cfg_mode = port_mode = mode;
     top->head = head;
   }
 
@@ -1903,6 +1931,8 @@ int main(int argc, char **argv) {
     for (int k = 0; k < 2; k++) total.mf_own_lane[k] += b.st.mf_own_lane[k];
     total.lp_wait_kept += b.st.lp_wait_kept;
     total.lp_wait_masked += b.st.lp_wait_masked;
+    total.end_resolve += b.st.end_resolve;
+    total.top_wrap += b.st.top_wrap;
   }
   // straight-line and taken-target blocks that hit the predicted way advance every cycle
   for (int s = 0; s < 2; s++) {
@@ -1935,6 +1965,31 @@ int main(int argc, char **argv) {
     else
       sum.failed++;
     total.end += b.st.end;
+    total.end_resolve += b.st.end_resolve;
+    total.top_wrap += b.st.top_wrap;
+  }
+
+  // the same from the top line under Sv39 and Sv48 in supervisor mode, where the carry wraps to 0,
+  // with redirects to the last line
+  for (int s = 0; s < 8; s++) {
+    char name[64];
+    snprintf(name, sizeof(name), "ftq%d-top%d", N, s + 1);
+    Bench b((u64)(s + 301) * 7919 + N, name, 10);
+    b.reset_pc = 0x00FFFFFFFFFFFFC0ULL | (b.rng.next() & 0x3EULL);
+    b.mode = b.next_mode = (s % 2) ? MODE_SV48 : MODE_SV39;
+    b.owner = b.next_owner = 0x10;
+    b.end_targets = true;
+    bool ok = b.run(cycles / 4);
+    printf("%s %s: %ld blocks past the end, %ld not-taken resolves past the end, %ld at the top of a translated"
+           " space, %ld errors\n",
+           ok ? "PASS" : "FAIL", name, b.st.end, b.st.end_resolve, b.st.top_wrap, b.errors);
+    if (ok)
+      sum.passed++;
+    else
+      sum.failed++;
+    total.end += b.st.end;
+    total.end_resolve += b.st.end_resolve;
+    total.top_wrap += b.st.top_wrap;
   }
 
   // every scenario the cases need must have occurred
@@ -1952,6 +2007,8 @@ int main(int argc, char **argv) {
                {"redirect with no free entry", total.full_redirect},
                {"fault block", total.fault},
                {"block past the end of the address space", total.end},
+               {"not-taken resolve past the end of the address space", total.end_resolve},
+               {"not-taken resolve that wraps at the top of a translated space", total.top_wrap},
                {"cold restart", total.cold},
                {"rest of block first", total.rest},
                {"stale request dropped", total.stale},
