@@ -146,6 +146,19 @@ def run_one(row):
     if apply(row, copy) is None:
         return f"FAIL {ident} drawn line {path}:{number} is gone and the row must leave the table"
     env = dict(os.environ, GM_ROOT=copy)
+    # several benches report a build that failed as a failed test, so a copy that does not
+    # elaborate is caught here before its test runs
+    try:
+        check = subprocess.run(["slang", "-f", "rtl/gm_ifu.f", "-f", "rtl/macros.f", "--top", "gm_ifu",
+                                "--error-limit", "0", "-q"], cwd=copy, env=env,
+                               capture_output=True, text=True, timeout=300)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        return f"FAIL {ident} elaboration check did not run ({error})"
+    if check.returncode != 0:
+        with open(os.path.join(ROOT, "build", "mutant", ident + ".log"), "w") as handle:
+            handle.write(check.stdout + check.stderr)
+        shutil.rmtree(copy, ignore_errors=True)
+        return f"FAIL {ident} does not elaborate, which is no kill"
     try:
         proc = subprocess.run(["make", "-C", copy, test, f"BUILD={copy}/build"], env=env,
                               capture_output=True, text=True, timeout=900)
