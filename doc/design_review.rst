@@ -483,3 +483,63 @@ when the case is reached fewer times than its minimum.
      - minor
      - Targets and the loop lookup are formed for each BTB way and selected late, and the predicted way only breaks a tie between two matching ways.
      - ``finding_both_btb_ways_small``, ``lp_replace_queued`` (its ``tag_fix`` event counts overrides on blocks selected from the way that their predecessor did not name)
+
+Direct targets at the ends of the space
+---------------------------------------
+
+The plan kept resolved and restart targets whole and detected a fall-through past the end of
+Bare's space, but it left the direct targets that the block computes itself to 56-bit adders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - In Bare or machine mode a jal at 0xff_ffff_ffff_fff0 with offset +0x100 predicts 0xf0 instead of 0x0100_0000_0000_00f0, and one at 0x1010 with offset -0x2000 predicts 0xff_ffff_ffff_f010 instead of 0xffff_ffff_ffff_f010, whether a misfetch or the BTB gives the target. The next block is fetched at the wrapped address.
+     - serious
+     - A direct target wrapped when the block address lies in the last 2 MiB and the target in the first, or the reverse, because a direct offset reaches at most 1 MiB. Final selection reads this from the BTB region code, the repair and the aligner from the block address and the target. The block at the target becomes a fault block with its whole address, as the block after the last line does.
+     - ``directed_target_above_jal``, ``directed_target_below_jal`` and the beq, c.j and c.beqz rows with their FTQ twins, ``unit-iag``, ``unit-align``
+
+Mispredict and commit of one entry
+----------------------------------
+
+The interface lets the back end commit a block in the cycle it presents a resolve of that block,
+and a mispredict in the block's last slot can be one. The plan, the FTQ proof environment and
+the testbenches had never presented a mispredict together with the commit of its block, and a
+probe of the FTQ checker found the fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The back end commits the head, entry 0, in the cycle it presents the mispredict that ends that block. The corrected block takes entry 1, the new head, but the fetch point was placed one full turn past it as for a redirect that finds no free entry, so nothing was fetched from the queue until another redirect. The same happened at any entry, on either commit lane and at the wrap of the index, and a top-level run with the checkers off hung after 70 such meetings.
+     - hang
+     - The full turn is added only when no entry is released in the cycle of the redirect. With a release in that cycle, a restart entry equal to the new head means that the named entry was released too, so the fetch point is the head.
+     - ``unit-ftq`` (``mispredict_meets_commit`` and the random cases), ``ftq_commit_meets_mispredict``, ``ftq_commit_meets_mispredict_small``, ``ftq_commit_meets_mispredict_large``, the FTQ proof ``fetch_live``, ``gm_ftq_sva.a_fetch_bound``
+
+Fault block in final selection
+------------------------------
+
+Top-level rows that fault on the last line of the address space, or on a return to an address
+that cannot be fetched, showed that the plan's rule for a redirect of the block still in final
+selection named only a valid block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A return is mispredicted to an address with a bit set above 55, so the corrected block is a fault block that stays in final selection and never advances. The trap's serializing commit names it. ``gm_ras`` and ``gm_ghm`` took their live state only for a valid block, and a fault block that had written its record also took the early restart, so both read entry m's checkpoint of an earlier lap (stack pointer 0 where the model has 31). At the top of the space the entry had no checkpoint at all, and the history checker fired.
+     - serious
+     - A block that holds its entry is still in final selection, whether or not it is valid (``gm_iag_entry_p0``). A redirect that names it never restarts early. ``gm_ras`` and ``gm_ghm`` restore its live state in the repair cycle and save that state as its checkpoint, and the tables load the live snapshot without advancing past a fault block.
+     - ``far_return_stack_pointer``, ``top_m_last32``, ``top_m_reset_straddle`` and their ``_small`` and ``_large`` forms, ``unit-ras`` ``fault_block``, the in-register redirects of ``unit-ghm``, and the cover point of ``unit-iag`` for a redirect of a fault block in the register

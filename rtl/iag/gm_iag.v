@@ -5,6 +5,7 @@ module gm_iag (
     gm_iag_adv_p0,
     gm_iag_tbl_adv_p0,
     gm_iag_valid_p0,
+    gm_iag_entry_p0,
     gm_iag_pc_p0,
     gm_iag_ftq_idx_p0,
     gm_iag_epoch,
@@ -169,6 +170,7 @@ module gm_iag (
   output gm_iag_adv_p0;
   output gm_iag_tbl_adv_p0;
   output gm_iag_valid_p0;
+  output gm_iag_entry_p0;
   output [GM_VA_W-1:0] gm_iag_pc_p0;
   output [FTQ_IDX_W-1:0] gm_iag_ftq_idx_p0;
   output [GM_EPOCH_W-1:0] gm_iag_epoch;
@@ -335,6 +337,7 @@ module gm_iag (
   endfunction
 
   `include "gm_iag_func.vh"
+  `include "gm_va_func.vh"
 
   // final-selection register
   reg gm_iag_boot_q;
@@ -393,6 +396,9 @@ module gm_iag (
   ));
   assign gm_iag_has_entry = gm_iag_valid_q && !gm_iag_wait_q;
   assign gm_iag_valid_p0 = gm_iag_has_entry && !gm_iag_fault_q && !gm_iag_stop_q && !gm_iag_bad_now;
+  // A fault block holds its entry without being valid, and it never advances, so a redirect that
+  // names it restores the live state as for any block still in the register.
+  assign gm_iag_entry_p0 = gm_iag_has_entry;
   assign gm_iag_pc_p0 = gm_iag_pc_q;
   assign gm_iag_ftq_idx_p0 = gm_iag_idx_q;
   assign gm_iag_epoch = gm_iag_epoch_q;
@@ -443,6 +449,7 @@ module gm_iag (
   wire [GM_EXIT_W-1:0] gm_iag_sel_exit;
   wire [GM_VA_W-1:0] gm_iag_sel_next;
   wire gm_iag_sel_fall_line;
+  wire gm_iag_sel_target_end;
   wire [GM_RAS_OP_W-1:0] gm_iag_sel_ras_op;
   wire [GM_VA_W-1:0] gm_iag_sel_push;
   wire [1:0] gm_iag_sel_hist_valid;
@@ -518,6 +525,7 @@ module gm_iag (
       .gm_iag_sel_exit(gm_iag_sel_exit),
       .gm_iag_sel_next(gm_iag_sel_next),
       .gm_iag_sel_fall_line(gm_iag_sel_fall_line),
+      .gm_iag_sel_target_end(gm_iag_sel_target_end),
       .gm_iag_sel_ras_op(gm_iag_sel_ras_op),
       .gm_iag_sel_push(gm_iag_sel_push),
       .gm_iag_sel_hist_valid(gm_iag_sel_hist_valid),
@@ -544,14 +552,16 @@ module gm_iag (
 
   // end of the address space
   // Bare and machine mode addresses have no bits above the 56 kept here, so the carry out of the
-  // last line is detected beside the incrementer, and the block after it is checked and faulted.
-  // Translated addresses keep the carry out of bit 38 or 47 in the 56 bits.
+  // last line and a direct target that wraps around either end are detected beside the adders, and
+  // the block after them is checked and faulted. Translated addresses keep the carry out of bit 38
+  // or 47 in the 56 bits, and a direct target that wraps there is the address RISC-V computes.
   wire gm_iag_bare;
   wire gm_iag_next_end;
 
   assign gm_iag_bare = (gm_cfg_owner[GM_OWNER_W-1:GM_CTX_W] == GM_PRIV_M) ||
       (gm_cfg_mode == GM_MODE_BARE);
-  assign gm_iag_next_end = gm_iag_bare && (&gm_iag_pc_q[GM_VA_W-1:6]) && gm_iag_sel_fall_line;
+  assign gm_iag_next_end = gm_iag_bare &&
+      (((&gm_iag_pc_q[GM_VA_W-1:6]) && gm_iag_sel_fall_line) || gm_iag_sel_target_end);
 
   // selection results read by the testbench only
   wire gm_iag_unused;
@@ -677,7 +687,9 @@ module gm_iag (
   // arbitration cycle, and the rest of that block's state comes from values kept per FTQ entry at
   // the port's index. The block then enters final selection at the next edge and is selected in
   // the repair cycle from the checkpoint output. A redirect of the block still in the register,
-  // and a return's new target, keep the repair-cycle load.
+  // and a return's new target, keep the repair-cycle load. A fault block that has written its
+  // record is still in the register, because the stack and the history take its live state only
+  // in the repair cycle and its own row was never written.
   wire gm_iag_win_held;
   wire gm_iag_win_restart;
   wire [FTQ_IDX_W-1:0] gm_iag_win_next;
@@ -695,8 +707,7 @@ module gm_iag (
   wire gm_iag_win_ret_taken;
 
   assign gm_iag_ftq_pre_idx = gm_iag_win_idx;
-  assign gm_iag_win_held = gm_iag_valid_q && !gm_iag_wait_q && !gm_iag_stop_q &&
-      (gm_iag_win_idx == gm_iag_idx_q);
+  assign gm_iag_win_held = gm_iag_has_entry && (gm_iag_win_idx == gm_iag_idx_q);
   assign gm_iag_win_restart = gm_iag_win_valid && (gm_iag_win_kind != GM_RDR_REFETCH);
   assign gm_iag_win_next = idx_inc(gm_iag_win_idx);
   assign gm_iag_win_type1 = gm_ftq_pre_slot1[GM_SLOT_TYPE_LSB+:GM_TYPE_W];
@@ -891,8 +902,7 @@ module gm_iag (
   wire [1:0] gm_iag_fix_hist_cnt;
   wire [1:0] gm_iag_fix_hist_bits;
 
-  assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_valid_q && !gm_iag_wait_q &&
-      !gm_iag_stop_q;
+  assign gm_iag_live_sel = (gm_iag_m == gm_iag_idx_q) && gm_iag_has_entry;
 
   gm_iag_repair #(
       .FTQ_ENTRIES(FTQ_ENTRIES),
@@ -1219,15 +1229,15 @@ module gm_iag (
 
   // address of a block that cannot be fetched
   // Every restart with a checked target records it, an early one too, because the aligner reads
-  // the mark of the corrected exit from here. A block past the end of the space records its own
-  // address with the carry in bit 56 in its check cycle.
+  // the mark of the corrected exit from here. A block past either end of the space records its
+  // whole address in its check cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gm_iag_bad_pc_q <= {GM_XLEN{1'b0}};
     end else if (gm_iag_rdr_restart && gm_iag_x_check) begin
       gm_iag_bad_pc_q <= gm_iag_ser_wins ? gm_cfg_ser_pc : gm_iag_req_target_q;
     end else if (gm_iag_check_q && gm_iag_end_q) begin
-      gm_iag_bad_pc_q <= {{(GM_XLEN - GM_VA_W - 1) {1'b0}}, 1'b1, gm_iag_pc_q};
+      gm_iag_bad_pc_q <= past_end(gm_iag_pc_q);
     end
   end
 
