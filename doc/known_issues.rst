@@ -183,12 +183,13 @@ Surviving mutants
 -----------------
 
 A mutant that survives its test is either killed by a new test or proved equal to the design,
-and only a survivor that is neither is waived. One mutant is waived, m39, whose reason is given
-in ``dv/mutants_survivors.txt``. Five survivors are proved equal to the design from reset on the
+and only a survivor that is neither is waived. One mutant is waived, m69, whose reason is given
+in ``dv/mutants_survivors.txt``. Seven survivors are proved equal to the design from reset on the
 current RTL by ``make mutants-equiv``, which applies each row to a copy of the RTL, so no input
 sequence tells them apart and no test can kill them.
 ``dv/mutants_survivors.txt`` gives the argument for each, and ``make ci`` counts such a row as
-passed only when its proof passes in the same run. In the ``.ci/run`` of this landing ``make mutants-equiv`` proved all five (m27 107 s, m43 51 s, m49 20 s, m50 5 s, m26 255 s). At most two survivors may be waived, each
+passed only when its proof passes in the same run. On the RTL of this landing ``make mutants-equiv``
+proved all seven (m26 94 s, m27 10 s, m43 11 s, m49 4 s, m50 1 s, m59 14 s, m72 14 s). At most two survivors may be waived, each
 with its reason in that file, and ``make ci`` fails with a third.
 
 .. list-table::
@@ -213,9 +214,15 @@ with its reason in that file, and ``make ci`` fails with a third.
    * - m50
      - bound of the set-valid update loop of ``gm_tpf_index``
      - equivalence check of ``gm_tpf_index`` from reset
-   * - m39 (waived)
-     - reset value of ``gm_btb_last_a_t0_q`` in ``gm_btb_train``
-     - none; the equivalence check reports a difference, because ``gm_btb_last_pc_t0_q`` is not reset, and no check sees the skipped update of a way bit that only breaks a tie
+   * - m59
+     - fill of the observation copy of the stack pointer in ``gm_ras``
+     - equivalence check of ``gm_ras`` from reset
+   * - m72
+     - reset value of ``gm_ras_obs_fix_top``, the stack top that the testbench reads after a repair
+     - equivalence check of ``gm_ras`` from reset
+   * - m69 (waived)
+     - padding of the row address in the checkpoint snapshot of ``gm_btb``
+     - none. The equivalence check reports the snapshot output different, because the padding is written into the checkpoint row, and a restore never reads it back
 
 Training records dropped on the program set
 -------------------------------------------
