@@ -198,11 +198,15 @@ Fetch exceptions
 
 A fetch exception is delivered as a lane with ``gm_ifu_dec_exc`` set. It is the last valid
 lane of its cycle, it carries the PC of the instruction that could not be fetched, and after
-it the block delivers nothing until the next redirect. Its ``gm_ifu_dec_ftq_idx`` and
-``gm_ifu_dec_offset`` are the entry and offset with which that instruction is delivered once it
-can be fetched. When a block starts at the last halfword of a line and holds only the first half
-of a 32-bit instruction, a fault on the second half is reported in the next block's entry at
-offset 0.
+it the block delivers nothing until the next redirect. Its ``gm_ifu_dec_ftq_idx`` is the entry
+of the block whose fetch faulted. Its ``gm_ifu_dec_offset`` is the offset of the instruction's
+first halfword in that block, and 0 for an instruction that starts in the block before. Note that
+this differs from the offset of a delivered instruction, which is that of its last halfword,
+because a faulting fetch brings none of the instruction's bytes. A 32-bit instruction at the start
+of a block whose line read fails is therefore reported at offset 0 and delivered at offset 1 once
+it can be fetched. When the fetch of the instruction named by a refetch faults, the exception lane
+has the entry and offset that the refetch named. A refetch that names the entry and offset of an
+exception lane restarts fetch at its instruction.
 
 .. list-table:: Fetch exceptions
    :header-rows: 1
@@ -286,7 +290,8 @@ a commit. A block is committed when all of its delivered instructions have retir
 
 A block that starts at the last halfword of a line and holds only the first half of a
 straddling instruction delivers nothing, because the instruction belongs to the next block.
-Its entry must still be committed, in order, before the next block. The back end sees it as
+When its own fetch faults, it delivers the exception lane of that instruction. Its entry must
+still be committed, in order, before the next block. The back end sees it as
 an FTQ index skipped between two consecutive blocks of one epoch, or between the block named
 by a mispredict or serializing commit and the first block delivered after it.
 

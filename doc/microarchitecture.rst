@@ -1498,14 +1498,15 @@ the output budget of the unit. Registering it adds one cycle to every misfetch.
    * - c+4
      - the block can be delivered to its corrected exit, and X is at F0
 
-A refetch restarts fetch at the offset it names, which is the last halfword of an instruction.
-When that fetch faults there are no bytes to find the instruction's first halfword in, so
-``gm_align`` keeps, for every FTQ entry, the ends of the 32-bit instructions of the block it
-last delivered from that entry (15 bits per entry). The fault lane takes its PC from them, two
-bytes before the named offset when a 32-bit instruction ends there. The first half of a
-straddling instruction is written back to its FTQ entry by every delivery of the block, a fault
-lane included, so a refetch at offset 0 joins the instruction, or names it in a fault lane,
-even when its earlier fetch faulted on the second page.
+A refetch restarts fetch at the offset it names, which is the last halfword of a delivered
+instruction or the offset of an exception lane. When that fetch faults there are no bytes to
+find the instruction's first halfword in, so ``gm_align`` keeps, for every FTQ entry, the ends
+of the 32-bit instructions of the block it last delivered from that entry (15 bits per entry).
+The fault lane takes its PC from them, two bytes before the named offset when a 32-bit
+instruction ends there. The first half of a straddling instruction is written back to its FTQ
+entry by every delivery of the block, a fault lane included, so a refetch at offset 0 joins the
+instruction, or names it in a fault lane, even when its earlier fetch faulted on the second
+page.
 
 A taken mispredict or a serializing restart whose target does not fit the 56-bit internal
 address keeps the full target only in ``gm_iag``, which stops prediction at the faulting block.
