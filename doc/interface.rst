@@ -242,7 +242,9 @@ Resolve port
 The back end reports resolved control transfers and replays on two lanes. Lane 0 is older
 than lane 1 when both are valid. Every conditional branch, indirect jump, indirect call and
 return must be resolved once, and a mispredict or refetch may be reported for any instruction.
-A mispredict of an instruction that is not a control transfer resolves not taken.
+The back end must report a mispredict of an instruction that is not a control transfer as not
+taken. A taken mispredict of such an instruction is outside these rules, and the block then
+fetches the reported target.
 
 .. list-table:: Resolve port (two lanes)
    :header-rows: 1
