@@ -32,8 +32,8 @@ Failing tests
 Weaknesses found outside the suite
 ----------------------------------
 
-These were found by seed sweeps, by probe builds or by reading the compiled programs, and are
-not rows of the test list.
+These were found by seed sweeps, by probe builds, by running rows on the RTL before their fixes
+or by reading the testbench and the compiled programs, and are not rows of the test list.
 
 .. list-table::
    :header-rows: 1
@@ -75,6 +75,16 @@ not rows of the test list.
      - Where the specification gives no cycle, the model assumes that a lookup is made within 64 cycles of its trigger, that a stream owing a push makes it within 64 cycles, that a trigger issues its burst within 400 cycles and that a fill is reported within 64 cycles of its last beat. A design slower than these would fail rows without breaking the specification. A trigger in the cycle that applies an owner change is given the owner from before the change.
    * - Checks of the temporal prefetcher that are weaker than the specification
      - The trigger queue's level and the lookups that miss are not visible at the boundary. TPF_TRIGGER_DROPS is checked against the triggers that could have found the queue full and the queued triggers less the restarts, which in ``tpf_trigger_queue_count`` still allows 208 drops. A lower bound (the queued triggers whose line was in the index, less the restarts) is checked only by the two ``--tpf-drop-count`` rows, at the read after the trace. Elsewhere a lookup that had to hit and restarted nothing is reported only for a trigger that the model did not count as possibly dropped, and a restart is taken for any queued trigger that can hit until the first push settles which, so with hint ready held low it is never settled. Each burst is matched to the oldest trigger of its line, so neither its ID nor the allocation order of bursts is checked. A record that a flush or disable may have dropped is kept by the model with both outcomes allowed, and TPF_HINTED_FILLS may fall short by every such record since the reset. A burst that had ended but whose fill was not yet reported when FLUSH.TPF was applied takes the record-enable bit that the design reports, and one that had ended unreported at a ``fence.i``, or whose trigger came in the cycle of the ``fence.i``, may be poisoned or not. The hint port may present nothing for up to two cycles while the model's hint queue holds lines. The limit of 4 cycles for an appended record to reach the index is not checked on its own, and a late update shows only as a lookup that misses or restarts at another position. A record that is overwritten while a stream is still to read it is read as the model holds it. The counters are read about every thousand cycles and after the trace, and their clear by a write and their saturation are checked only by ``unit-cfg``.
+   * - ``refetch_fault_lane_full_vm``, ``refetch_fault_lane_full_vm_small``, ``directed_refetch_fault_sv39``, ``directed_refetch_fault_sv48``, ``directed_refetch_fault_machine_jump``
+     - The rows also pass on the RTL before the fix of the fault lane of a refetch, so they do not show that fix.
+   * - ``top_sv39_upper_wrap``, ``top_sv48_upper_wrap``, ``directed_end_sv39_top``, ``directed_end_sv48_top``
+     - The rows check the legal wrap to 0 at the top of the upper half, which the RTL before the fixes at the end of the address space also makes, so they pass on it and do not show those fixes.
+   * - ``lp_ser_hold``, ``lp_ser_hold_ftq64``
+     - The rows never reach a misfetch of the newest entry while the held block is at the head, so they also pass on the RTL before the fix of that case. Only ``lp_ser_hold_ftq8`` reaches it (``--min-held-misfetches``).
+   * - Checkers bound to a signal that the RTL lacks
+     - Such a checker builds without a warning and reads an undriven value, so the assertions that use that signal do not check the design. The testbench build turns off Verilator's lint warnings, and with them the warning for an implicitly declared net.
+   * - End-of-space and top-of-space loops of ``dv/unit/iag/tb_iag.cpp``
+     - The unit testbench of final selection repeats the report and tally lines of its end-of-space loop in the top-of-space loop beside it, with no shared helper, so a change to one loop can miss the other.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows, the rows with ``--measure``,
