@@ -210,7 +210,16 @@ module gm_ghm_hist (
   assign gm_ghm_save_count = (gm_ghm_repair && gm_ghm_live) ? gm_ghm_count_q : gm_ghm_count_one;
 
   // bits leaving each window at the second insertion
+  // The buffer is read at the head before the repair's own insertion, three words wide, and the
+  // corrected count only picks the bits within that window. The count arrives late, because it
+  // waits for the recorded bits of the redirected entry, so it is kept out of the buffer select.
+  wire [HEAD_W-1:0] gm_ghm_base_head;
+  wire [2:0] gm_ghm_base_step;
   wire [3*GM_TAGE_TABLES-1:0] gm_ghm_one_out_bits;
+
+  assign gm_ghm_base_head = gm_ghm_repair ? gm_ghm_ck_head : gm_ghm_head_q;
+  assign gm_ghm_base_step = {1'b0, gm_ghm_base_head[1:0]} +
+      {1'b0, (gm_ghm_repair ? gm_ghm_fix_cnt : 2'd0)};
 
   genvar table_id;
   generate
@@ -226,16 +235,19 @@ module gm_ghm_hist (
         localparam [WORD_IDX_W-1:0] WORD_BACK = LENGTH[WORD_IDX_W+1:2];
         wire [WORD_IDX_W-1:0] gm_ghm_word;
         wire [WORD_IDX_W-1:0] gm_ghm_word_next;
-        wire [  2*WORD_W-1:0] gm_ghm_window;
+        wire [WORD_IDX_W-1:0] gm_ghm_word_last;
+        wire [  3*WORD_W-1:0] gm_ghm_window;
 
         // the bits this far back lie before every checkpoint head, so the buffer still holds them
-        assign gm_ghm_word = gm_ghm_head_one[HEAD_W-1:2] - WORD_BACK;
+        assign gm_ghm_word = gm_ghm_base_head[HEAD_W-1:2] - WORD_BACK;
         assign gm_ghm_word_next = gm_ghm_word + 1'b1;
+        assign gm_ghm_word_last = gm_ghm_word + {{(WORD_IDX_W - 2) {1'b0}}, 2'd2};
         assign gm_ghm_window = {
+          gm_ghm_buf_q[{gm_ghm_word_last, 2'b00}+:WORD_W],
           gm_ghm_buf_q[{gm_ghm_word_next, 2'b00}+:WORD_W],
           gm_ghm_buf_q[{gm_ghm_word, 2'b00}+:WORD_W]
         };
-        assign gm_ghm_one_out_bits[3*table_id+:3] = gm_ghm_window[{1'b0, gm_ghm_head_one[1:0]}+:3];
+        assign gm_ghm_one_out_bits[3*table_id+:3] = gm_ghm_window[{1'b0, gm_ghm_base_step}+:3];
       end
     end
   endgenerate
