@@ -18,7 +18,7 @@ PARAMS_max := -GBTB_ENTRIES=8192 -GFTQ_ENTRIES=64 -GRAS_ENTRIES=64 -GIC_WAYS=8
 all: lint elab test
 
 # lint
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) $(addprefix lint-checkers-,$(BUILDS))
 
 lint-verilator-%:
 	verilator --lint-only -Wall rtl/gm_ifu.vlt -f $(RTL_F) -f $(MACROS_F) --top-module $(TOP) $(PARAMS_$*)
@@ -27,6 +27,14 @@ lint-verilator-%:
 # Verilog-2005 part-selects as a type mismatch, so it is not used
 lint-slang-%:
 	slang -f $(RTL_F) -f $(MACROS_F) --top $(TOP) $(PARAMS_$*) -Wextra -Werror --error-limit 0
+
+# the bound checkers in each build. A bind to a name that its module lacks, or one that leaves a
+# checker port open, is an error, also in a file without default_nettype none around its binds.
+# The checkers are not held to the RTL's -Wall, because its unused-signal and width warnings on
+# them say nothing about their binds.
+lint-checkers-%:
+	verilator --lint-only --assert -Wno-lint -Wno-style -Wwarn-IMPLICIT -Werror-IMPLICIT -Wwarn-PINMISSING \
+	  -Werror-PINMISSING rtl/gm_ifu.vlt -f $(RTL_F) -f $(MACROS_F) $(DV_CHECKERS) --top-module $(TOP) $(PARAMS_$*)
 
 # elaboration check of each shipped build
 elab: $(addprefix elab-,$(BUILDS))

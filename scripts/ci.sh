@@ -129,6 +129,8 @@ lane_static() {
     wait $!
     start "lint-slang-$build" make "lint-slang-$build"
     wait $!
+    start "lint-checkers-$build" make "lint-checkers-$build"
+    wait $!
     start "elab-$build" make "elab-$build"
     wait $!
   done
@@ -203,6 +205,7 @@ done
 for build in $builds; do
   lane_share[lint-verilator-$build]=1
   lane_share[lint-slang-$build]=1
+  lane_share[lint-checkers-$build]=1
   lane_share[elab-$build]=1
 done
 
@@ -278,6 +281,7 @@ known_names
 for build in $builds; do
   verdict "lint-verilator-$build"
   verdict "lint-slang-$build"
+  verdict "lint-checkers-$build"
   verdict "elab-$build"
 done
 for target in $units; do

@@ -133,6 +133,7 @@ module gm_align_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_align gm_align_sva #(
     .FTQ_IDX_W(FTQ_IDX_W)
 ) u_gm_align_sva (
@@ -154,3 +155,4 @@ bind gm_align gm_align_sva #(
     .gm_align_hd_wait_q(gm_align_hd_wait_q),
     .gm_align_buf_count_q(u_ibuf.gm_align_count_q)
 );
+`default_nettype wire

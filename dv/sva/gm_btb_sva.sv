@@ -124,6 +124,7 @@ module gm_btb_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_btb gm_btb_sva u_gm_btb_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -160,6 +161,7 @@ bind gm_btb gm_btb_sva u_gm_btb_sva (
     .gm_cfg_part_en(gm_cfg_part_en),
     .gm_cfg_owner(gm_cfg_owner)
 );
+`default_nettype wire
 
 // training pipeline hazards
 module gm_btb_train_sva #(
@@ -270,6 +272,7 @@ module gm_btb_train_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_btb_train gm_btb_train_sva #(
     .ROW_W(ROW_W),
     .OPQ_CNT_W(OPQ_CNT_W),
@@ -300,3 +303,4 @@ bind gm_btb_train gm_btb_train_sva #(
     .gm_btb_wq_count(gm_btb_wq_count),
     .gm_btb_wr_go(gm_btb_wr_go)
 );
+`default_nettype wire

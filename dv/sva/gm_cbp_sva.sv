@@ -152,6 +152,7 @@ module gm_cbp_bim_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_cbp gm_cbp_sva u_sva (.*);
 bind gm_cbp_table gm_cbp_table_sva u_sva (.*);
 bind gm_cbp_bim gm_cbp_bim_sva u_sva (
@@ -170,3 +171,4 @@ bind gm_cbp_bim gm_cbp_bim_sva u_sva (
     .gm_cfg_part_en(gm_cfg_part_en),
     .gm_cfg_owner(gm_cfg_owner)
 );
+`default_nettype wire

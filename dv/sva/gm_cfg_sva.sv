@@ -116,6 +116,7 @@ module gm_cfg_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_cfg gm_cfg_sva u_gm_cfg_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -148,3 +149,4 @@ bind gm_cfg gm_cfg_sva u_gm_cfg_sva (
     .gm_cfg_loop_ovr_q(u_loop_overrides.gm_stat_count_q),
     .gm_cfg_loop_wrong_q(u_loop_wrong.gm_stat_count_q)
 );
+`default_nettype wire

@@ -142,6 +142,7 @@ module gm_dip_ret_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_dip gm_dip_sva u_gm_dip_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -181,3 +182,4 @@ bind gm_dip_ret gm_dip_ret_sva u_gm_dip_ret_sva (
     .gm_cfg_part_en(gm_cfg_part_en),
     .gm_cfg_owner(gm_cfg_owner)
 );
+`default_nettype wire

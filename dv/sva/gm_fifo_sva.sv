@@ -70,6 +70,7 @@ module gm_fifo_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_fifo gm_fifo_sva #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH),
@@ -87,3 +88,4 @@ bind gm_fifo gm_fifo_sva #(
     .gm_fifo_rd_q(gm_fifo_rd_q),
     .gm_fifo_wr_q(gm_fifo_wr_q)
 );
+`default_nettype wire

@@ -236,6 +236,7 @@ module gm_ftq_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_ftq gm_ftq_sva #(
     .FTQ_ENTRIES(FTQ_ENTRIES),
     .FTQ_IDX_W  (FTQ_IDX_W),
@@ -278,3 +279,4 @@ bind gm_ftq gm_ftq_sva #(
     .gm_ftq_p_behind(gm_ftq_p_behind),
     .gm_ftq_trn_valid(gm_ftq_trn_valid)
 );
+`default_nettype wire

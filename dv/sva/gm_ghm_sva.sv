@@ -283,6 +283,7 @@ module gm_ghm_trnq_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_ghm gm_ghm_sva #(
     .FTQ_ENTRIES(FTQ_ENTRIES)
 ) u_gm_ghm_sva (
@@ -330,3 +331,4 @@ bind gm_ghm_trnq gm_ghm_trnq_sva u_gm_ghm_trnq_sva (
     .gm_ghm_read_t_q(gm_ghm_read_t_q),
     .gm_ghm_trn_urgent(gm_ghm_trn_urgent)
 );
+`default_nettype wire

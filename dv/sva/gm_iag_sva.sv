@@ -405,6 +405,7 @@ module gm_iag_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_iag gm_iag_sva #(
     .FTQ_ENTRIES(FTQ_ENTRIES),
     .FTQ_IDX_W  (FTQ_IDX_W)
@@ -488,6 +489,7 @@ bind gm_iag gm_iag_sva #(
     .gm_ifu_dec_valid(gm_ifu_dec_valid),
     .gm_ifu_dec_ready(gm_ifu_dec_ready)
 );
+`default_nettype wire
 
 // restart seen from the fetch side
 module gm_iag_restart_sva #(
@@ -557,6 +559,7 @@ module gm_iag_restart_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_ifu gm_iag_restart_sva #(
     .FTQ_ENTRIES(FTQ_ENTRIES),
     .FTQ_IDX_W  (FTQ_IDX_W)
@@ -579,3 +582,4 @@ bind gm_ifu gm_iag_restart_sva #(
     .gm_iag_ser_accept(gm_iag_ser_accept),
     .gm_cfg_ser_ftq_idx(gm_cfg_ser_ftq_idx)
 );
+`default_nettype wire

@@ -118,6 +118,7 @@ module gm_icache_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_icache gm_icache_sva #(
     .IC_WAYS(IC_WAYS),
     .WAY_W(WAY_W),
@@ -164,3 +165,4 @@ bind gm_icache gm_icache_sva #(
     .gm_icache_free_two(gm_icache_free_two),
     .gm_icache_free_any(gm_icache_free_any)
 );
+`default_nettype wire

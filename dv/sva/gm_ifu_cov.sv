@@ -327,6 +327,7 @@ module gm_ifu_cov #(
 
 endmodule
 
+`default_nettype none
 bind gm_ifu gm_ifu_cov #(
     .FTQ_ENTRIES(FTQ_ENTRIES),
     .FTQ_IDX_W  (FTQ_IDX_W)
@@ -410,3 +411,4 @@ bind gm_ifu gm_ifu_cov #(
     .gm_lp_fix_meta(u_lp.gm_iag_lp_fix_meta),
     .gm_lp_snap(u_lp.gm_lp_snap_p0)
 );
+`default_nettype wire

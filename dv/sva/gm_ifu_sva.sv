@@ -19,6 +19,7 @@ module gm_ifu_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_ifu gm_ifu_sva u_gm_ifu_sva (
     .clk(clk),
     .rst_n(gm_ifu_rst_n),
@@ -29,3 +30,4 @@ bind gm_ifu gm_ifu_sva u_gm_ifu_sva (
     .gm_itlb_cur_mode_q(u_itlb.gm_itlb_cur_mode_q),
     .gm_itlb_cur_asid_q(u_itlb.gm_itlb_cur_asid_q)
 );
+`default_nettype wire

@@ -81,7 +81,9 @@ module gm_ijp_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_ijp gm_ijp_sva u_sva (.*);
+`default_nettype wire
 
 // partitioning and valid checks of the lookup
 module gm_ijp_part_sva (
@@ -125,6 +127,7 @@ module gm_ijp_part_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_ijp gm_ijp_part_sva u_part_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -140,3 +143,4 @@ bind gm_ijp gm_ijp_part_sva u_part_sva (
     .gm_cfg_part_en(gm_cfg_part_en),
     .gm_cfg_owner(gm_cfg_owner)
 );
+`default_nettype wire

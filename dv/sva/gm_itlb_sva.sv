@@ -81,6 +81,7 @@ module gm_itlb_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_itlb gm_itlb_sva #(
     .ENTRIES(ENTRIES)
 ) u_gm_itlb_sva (
@@ -111,3 +112,4 @@ bind gm_itlb gm_itlb_sva #(
     .gm_itlb_asid_q(gm_itlb_asid_q),
     .gm_itlb_asid_zero_q(gm_itlb_asid_zero_q)
 );
+`default_nettype wire

@@ -439,6 +439,7 @@ module gm_lp_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_lp gm_lp_sva u_gm_lp_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -495,3 +496,4 @@ bind gm_lp gm_lp_sva u_gm_lp_sva (
     .gm_lp_trn_turn_t(gm_lp_trn_turn_t),
     .gm_lp_desync_t(gm_lp_desync_t)
 );
+`default_nettype wire

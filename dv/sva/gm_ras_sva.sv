@@ -189,6 +189,7 @@ module gm_ras_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_ras gm_ras_sva #(
     .FTQ_ENTRIES(FTQ_ENTRIES),
     .FTQ_IDX_W  (FTQ_IDX_W),
@@ -217,3 +218,4 @@ bind gm_ras gm_ras_sva #(
     .gm_ras_obs_ptr(gm_ras_obs_ptr),
     .gm_ras_obs_top(gm_ras_obs_top)
 );
+`default_nettype wire

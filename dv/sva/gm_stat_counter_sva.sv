@@ -32,6 +32,7 @@ module gm_stat_counter_sva #(
 
 endmodule
 
+`default_nettype none
 bind gm_stat_counter gm_stat_counter_sva #(
     .WIDTH(WIDTH),
     .INC_W(INC_W),
@@ -45,3 +46,4 @@ bind gm_stat_counter gm_stat_counter_sva #(
     .gm_stat_value(gm_stat_value),
     .gm_stat_count_q(gm_stat_count_q)
 );
+`default_nettype wire

@@ -29,6 +29,7 @@ module gm_tpf_mshr_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_icache_mshr gm_tpf_mshr_sva u_gm_tpf_mshr_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -39,3 +40,4 @@ bind gm_icache_mshr gm_tpf_mshr_sva u_gm_tpf_mshr_sva (
     .gm_icache_mshr_hinted_q(gm_icache_mshr_hinted_q),
     .gm_icache_mshr_rec_en_q(gm_icache_mshr_rec_en_q)
 );
+`default_nettype wire

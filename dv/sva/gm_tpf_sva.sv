@@ -97,6 +97,7 @@ module gm_tpf_sva (
 
 endmodule
 
+`default_nettype none
 bind gm_tpf gm_tpf_sva u_gm_tpf_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -125,3 +126,4 @@ bind gm_tpf gm_tpf_sva u_gm_tpf_sva (
     .gm_ifu_hint_ready(gm_ifu_hint_ready),
     .gm_ifu_hint_addr(gm_ifu_hint_addr)
 );
+`default_nettype wire
