@@ -1931,6 +1931,19 @@ struct Summary {
   int passed = 0, failed = 0;
 };
 
+// verdict line and totals of a run from a reset in the last line of the space
+static void tally_end_run(const Bench &b, bool ok, const char *detail, Summary &sum, Stats &total) {
+  printf("%s %s: %ld blocks past the end, %s, %ld errors\n", ok ? "PASS" : "FAIL", b.name.c_str(), b.st.end, detail,
+         b.errors);
+  if (ok)
+    sum.passed++;
+  else
+    sum.failed++;
+  total.end += b.st.end;
+  total.end_resolve += b.st.end_resolve;
+  total.top_wrap += b.st.top_wrap;
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   long cycles = 20000;
@@ -2017,15 +2030,9 @@ int main(int argc, char **argv) {
     b.reset_pc = 0x00FFFFFFFFFFFFC0ULL | (b.rng.next() & 0x3EULL);
     b.home = true;
     bool ok = b.run(cycles / 4);
-    printf("%s %s: %ld blocks past the end, %ld fault blocks, %ld errors\n", ok ? "PASS" : "FAIL", name, b.st.end,
-           b.st.fault, b.errors);
-    if (ok)
-      sum.passed++;
-    else
-      sum.failed++;
-    total.end += b.st.end;
-    total.end_resolve += b.st.end_resolve;
-    total.top_wrap += b.st.top_wrap;
+    char detail[64];
+    snprintf(detail, sizeof(detail), "%ld fault blocks", b.st.fault);
+    tally_end_run(b, ok, detail, sum, total);
     total.target_above += b.st.target_above;
     total.target_end_fix += b.st.target_end_fix;
   }
@@ -2041,16 +2048,10 @@ int main(int argc, char **argv) {
     b.owner = b.next_owner = 0x10;
     b.end_targets = true;
     bool ok = b.run(cycles / 4);
-    printf("%s %s: %ld blocks past the end, %ld not-taken resolves past the end, %ld at the top of a translated"
-           " space, %ld errors\n",
-           ok ? "PASS" : "FAIL", name, b.st.end, b.st.end_resolve, b.st.top_wrap, b.errors);
-    if (ok)
-      sum.passed++;
-    else
-      sum.failed++;
-    total.end += b.st.end;
-    total.end_resolve += b.st.end_resolve;
-    total.top_wrap += b.st.top_wrap;
+    char detail[128];
+    snprintf(detail, sizeof(detail), "%ld not-taken resolves past the end, %ld at the top of a translated space",
+             b.st.end_resolve, b.st.top_wrap);
+    tally_end_run(b, ok, detail, sum, total);
   }
 
   // code from a reset in the first line, whose direct targets can run below zero
