@@ -33,7 +33,7 @@ Weaknesses found outside the suite
 ----------------------------------
 
 These were found by seed sweeps, by probe builds, by running rows on the RTL before their fixes
-or by reading the testbench and the compiled programs, and are not rows of the test list.
+or by reading the compiled programs, and are not rows of the test list.
 
 .. list-table::
    :header-rows: 1
@@ -81,10 +81,6 @@ or by reading the testbench and the compiled programs, and are not rows of the t
      - The rows check the legal wrap to 0 at the top of the upper half, which the RTL before the fixes at the end of the address space also makes, so they pass on it and do not show those fixes.
    * - ``lp_ser_hold``, ``lp_ser_hold_ftq64``
      - The rows never reach a misfetch of the newest entry while the held block is at the head, so they also pass on the RTL before the fix of that case. Only ``lp_ser_hold_ftq8`` reaches it (``--min-held-misfetches``).
-   * - Checkers bound to a signal that the RTL lacks
-     - Such a checker builds without a warning and reads an undriven value, so the assertions that use that signal do not check the design. The testbench build turns off Verilator's lint warnings, and with them the warning for an implicitly declared net.
-   * - End-of-space and top-of-space loops of ``dv/unit/iag/tb_iag.cpp``
-     - The unit testbench of final selection repeats the report and tally lines of its end-of-space loop in the top-of-space loop beside it, with no shared helper, so a change to one loop can miss the other.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows, the rows with ``--measure``,
