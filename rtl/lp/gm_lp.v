@@ -94,11 +94,33 @@ module gm_lp (
     end
   endfunction
 
+  // The exit tests compare a late count with the trip count less one or two, which the
+  // registered trip count gives early, so no adder follows the count.
   function automatic near_exit;
     input [GM_LP_CNT_W-1:0] count;
     input [GM_LP_CNT_W-1:0] trip;
     begin
-      near_exit = ({1'b0, count} + 1'b1) == {1'b0, trip};
+      near_exit = (trip != {GM_LP_CNT_W{1'b0}}) && (count == trip - 1'b1);
+    end
+  endfunction
+
+  // near_exit of count_inc(count)
+  function automatic near_exit_next;
+    input [GM_LP_CNT_W-1:0] count;
+    input [GM_LP_CNT_W-1:0] trip;
+    begin
+      near_exit_next = (trip > {{(GM_LP_CNT_W - 2) {1'b0}}, 2'd1}) &&
+          (count == trip - {{(GM_LP_CNT_W - 2) {1'b0}}, 2'd2});
+    end
+  endfunction
+
+  // count_inc(count) == seen
+  function automatic next_equal;
+    input [GM_LP_CNT_W-1:0] count;
+    input [GM_LP_CNT_W-1:0] seen;
+    begin
+      next_equal = ((count == GM_LP_CNT_MAX) && (seen == GM_LP_CNT_MAX)) ||
+          ((seen != {GM_LP_CNT_W{1'b0}}) && (count == seen - 1'b1));
     end
   endfunction
 
@@ -478,8 +500,8 @@ module gm_lp (
       gm_lp_learn_seen = gm_lp_trn_seen_t[s*GM_LP_CNT_W+:GM_LP_CNT_W];
       gm_lp_learn_base[s] = gm_lp_base[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W] == gm_lp_learn_seen;
       // the update lands on the restored count, so the learned exit compares that count too
-      gm_lp_learn_inc[s] = count_inc(gm_lp_base[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W]) ==
-          gm_lp_learn_seen;
+      gm_lp_learn_inc[s] = next_equal(gm_lp_base[gm_lp_learn_e*GM_LP_CNT_W+:GM_LP_CNT_W],
+                                      gm_lp_learn_seen);
       gm_lp_learn_zero[s] = gm_lp_learn_seen == {GM_LP_CNT_W{1'b0}};
     end
   end
@@ -603,11 +625,11 @@ module gm_lp (
         end else if (gm_lp_learn_e1) begin
           gm_lp_exit_d[e] = gm_lp_cont_e ? gm_lp_learn_inc[1] : gm_lp_learn_zero[1];
         end else begin
-          gm_lp_exit_d[e] = gm_lp_cont_e ? near_exit(gm_lp_inc_e, gm_lp_old_trip_e) :
+          gm_lp_exit_d[e] = gm_lp_cont_e ? near_exit_next(gm_lp_base_e, gm_lp_old_trip_e) :
               near_exit({GM_LP_CNT_W{1'b0}}, gm_lp_old_trip_e);
         end
         gm_lp_sure_d[e] = (gm_lp_conf_e == GM_LP_CONF_MAX) && gm_lp_synced_d[e] &&
-            (!gm_lp_cont_e || (gm_lp_inc_e != GM_LP_CNT_MAX));
+            (!gm_lp_cont_e || (gm_lp_base_e[GM_LP_CNT_W-1:1] != GM_LP_CNT_MAX[GM_LP_CNT_W-1:1]));
       end else begin
         gm_lp_count_d[e*GM_LP_CNT_W+:GM_LP_CNT_W] = gm_lp_base_e;
         if (gm_lp_learn_e0) begin
