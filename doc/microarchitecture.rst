@@ -872,6 +872,9 @@ so the exit bit of that entry is the next count equal to the count seen. These c
 made for the two trained entries only, which keeps the adders out of the training path. In
 the same synthesis, with the update inputs arriving 1,600 ps after the clock, the latest
 register path runs from the training record register to the compare bits with 120 ps to spare.
+The exit bit of an entry that the update continues compares the count before the update with
+the trip count minus two, which the registered trip count gives early, so no adder lies between
+the late count and the exit bit.
 
 ``gm_iag_lp_load`` writes all 32 counts at the end of its cycle. ``gm_iag_lp_fix`` corrects
 B(m)'s hit slots at the same edge: the count seen plus one (saturating) when the corrected path
@@ -1109,7 +1112,9 @@ write takes it again with all its status flags cleared but the valid bit.
 The history is repaired in r+1, and X's bits are inserted on top of the repaired state at the same
 edge. The folded history and path that the tables use for X's own reads in r+1 are those of the
 repaired state. This keeps the rebuild of the folds from the history buffer behind a registered
-index. A restore in r would start from the port's index, and the rebuild of the 128-bit and
+index. The bits that leave the 128-bit and 512-bit windows when X's bits are inserted are read from
+the buffer three words wide at the checkpoint's head, and the corrected bit count of B(m) only
+picks them within those words, because that count waits for B(m)'s recorded bits. A restore in r would start from the port's index, and the rebuild of the 128-bit and
 512-bit folds does not fit behind the port's input delay. The stack is restored in r instead:
 it needs one 32-to-1 select of the per-entry checkpoint and at most one push, and X's selection
 in r+1 then reads a registered top. The return-decode table is read in r+1 with that top for X's
