@@ -152,10 +152,6 @@ Missed targets
      - corrected block at the cache the cycle after the redirect, at most one bubble in the first five blocks
      - corrected block after 1.00 cycles on average and every warm redirect meets the target: 422 of 422 in ``review08_restart_per_kind`` (520 of 1,072 over all), 263 of 263 at 8 FTQ entries (``restart_per_kind_ftq8``), 451 of 451 at 64 (``restart_per_kind_ftq64``), 335 of 335 serializing commits (``restart_kind_serialize``), all in the ``.ci/run`` of this landing. The stricter check that no window on warm blocks holds a bubble of the restart itself fails in 2 of 539 windows at 8 entries, 3 of 537 at 64, and 5 and 2 windows of the two ``tag_fixes`` rows that fail. Before the early restart the same rows gave 348 of 351, 238 of 241, 374 of 378 and 299 of 306, and before the late way select 252 of 384, 158 of 278, 255 of 338 and 270 of 308.
      - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. By kind in ``review08_restart_per_kind`` (warm met of warm, windows that kept the timing): not-taken slot 0 180 of 180 (210 of 210), taken slot 0 106 of 106 (141 of 141), indirect call 9 of 9, not-taken indirect jump 15 of 15 (66 of 66), taken indirect jump 72 of 72 (74 of 74), return 6 of 6, refetch 34 of 34, with no idle cycle of the restart itself and no table stall in the first five cycles. Over all redirects the idle cycles are cache stalls (1,104) and BTB misses (552), which the target does not excuse and which no warm window holds. The restart of the rest of a block, of a misfetch, of a redirect of the block still in final selection and of a serializing commit that changes the configuration still selects the corrected block in r+2, which is where the remaining bubbles are expected; they were not traced. Row m does not hold the return-decode output for position m+1 (``finding_return_target_x``).
-   * - Synthesis of the whole block, slow corner, 2.5 ns
-     - clock met (``make synth``)
-     - ``make synth`` on commit ``474e2fc`` (RTL equal to the final one): 541,670 cells and 103,234 registers, clock missed by 177 ps on the estimate before layout. The latest path runs from the registered request index of final selection (``gm_iag_req_idx_q``) to the folded history (``gm_ghm_fold_q``).
-     - The repair cycle rebuilds the folded history from the history buffer at the registered request's index, and at the default sizes that rebuild does not fit the cycle on the estimate. In the layout at the sizes of the small range end every path between registers meets with at least +135.7 ps. Synthesis at the higher effort was not run on this RTL.
    * - Loop predictor gain
      - the design gains from the loop predictor as the models do (``make accuracy``)
      - 186.956 MPKI with LP_EN set against 187.621 cleared over the seventeen programs (a gain of 0.665), against 2.148 for the ahead model and 2.966 for the reference, on the RTL of this landing. On the loop predictor's branch, before the early restart, the gain was 3.640 over 15 programs.
