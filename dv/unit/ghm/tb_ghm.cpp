@@ -149,6 +149,8 @@ constexpr int kQueueDepth = 16;
 // cycles the oldest record may wait before the queue asks for a stolen cycle
 constexpr int kWaitLimit = 31;
 constexpr int kHistLength[4] = {4, 32, 128, 512};
+// share of early restarts whose corrected block advances in the repair cycle
+constexpr double kRepairAdvance = 0.6;
 
 // redirect kinds and flush bits
 constexpr int kRdrSerial = 0;
@@ -373,6 +375,7 @@ class Bench {
   // statistics
   uint64_t stat_adv_ = 0;
   uint64_t stat_repair_ = 0;
+  uint64_t stat_repair_adv_ = 0;
   uint64_t stat_slot1_ = 0;
   uint64_t stat_register_ = 0;
   uint64_t stat_register_fault_ = 0;
@@ -622,6 +625,9 @@ int Bench::run() {
     Entry register_entry;
     bool advance = false;
     Block advance_block;
+    int kind = kRdrRefetch;
+    // the corrected block is selected in the repair cycle
+    bool early = false;
 
     if (redirect) {
       int pick = static_cast<int>(rng_.below(live_.size()));
@@ -640,9 +646,10 @@ int Bench::run() {
       }
       Entry& entry = in_register ? register_entry : entries_[m];
       int kind_roll = static_cast<int>(rng_.below(100));
-      int kind = kind_roll < 50 ? kRdrMispred : kind_roll < 65 ? kRdrMisfetch
-                                              : kind_roll < 75 ? kRdrSerial
-                                                               : kRdrRefetch;
+      kind = kind_roll < 50   ? kRdrMispred
+             : kind_roll < 65 ? kRdrMisfetch
+             : kind_roll < 75 ? kRdrSerial
+                              : kRdrRefetch;
       // a fault block is named only by a serializing commit or a refetch
       if (in_register && kind != kRdrRefetch) {
         kind = register_valid && kind_roll < 60 ? kRdrMisfetch : kRdrSerial;
@@ -670,6 +677,14 @@ int Bench::run() {
       } else if (kind == kRdrMisfetch || kind == kRdrSerial) {
         corrected = random_block(rng_, entry.block.pc);
         bits = block_bits(corrected);
+      }
+
+      // a redirect of the block in the register never restarts early, nor does a misfetch or
+      // a not-taken slot 0 with more of the block after it
+      if (!in_register && kind == kRdrMispred) {
+        early = slot == 1 || corrected.taken0 || corrected.slot1 == kSlotNone;
+      } else if (!in_register && kind == kRdrSerial) {
+        early = true;
       }
 
       dut_->gm_iag_rdr_valid = 1;
@@ -724,23 +739,6 @@ int Bench::run() {
       live_.clear();
     }
 
-    // a block may advance in any cycle but a repair or a clear
-    if (!repair && !clear && rng_.chance(knobs_.adv)) {
-      advance = true;
-      advance_block = random_block(rng_, rng_.bits() & 0x00fffffffffffffeull);
-      std::vector<int> bits = block_bits(advance_block);
-      unsigned packed = 0;
-      for (size_t i = 0; i < bits.size(); ++i) {
-        packed |= static_cast<unsigned>(bits[i]) << i;
-      }
-      dut_->gm_iag_adv_p0 = 1;
-      dut_->gm_iag_valid_p0 = 1;
-      dut_->gm_iag_pc_p0 = advance_block.pc;
-      dut_->gm_iag_ftq_idx_p0 = alloc_;
-      dut_->gm_iag_hist_cnt_p0 = static_cast<uint8_t>(bits.size());
-      dut_->gm_iag_hist_bits_p0 = packed;
-    }
-
     // training side inputs
     bool discard[kTables] = {false, false, false, false, false};
     if (!draining && rng_.chance(knobs_.flush)) {
@@ -788,6 +786,30 @@ int Bench::run() {
     for (int t = 0; t < kTables; ++t) {
       flushed_now[t] = discard[t];
       discard[t] = discard[t] || flushed_prev_[t];
+    }
+
+    // the corrected block of an early restart advances in the repair cycle, its bits going in
+    // on top of the repaired history
+    if (repair) {
+      advance = early && (kind != kRdrSerial || (flush == 0 && !policy_change)) &&
+                rng_.chance(kRepairAdvance);
+    } else if (!clear) {
+      advance = rng_.chance(knobs_.adv);
+    }
+    if (advance) {
+      advance_block = random_block(rng_, rng_.bits() & 0x00fffffffffffffeull);
+      std::vector<int> bits = block_bits(advance_block);
+      unsigned packed = 0;
+      for (size_t i = 0; i < bits.size(); ++i) {
+        packed |= static_cast<unsigned>(bits[i]) << i;
+      }
+      dut_->gm_iag_adv_p0 = 1;
+      dut_->gm_iag_valid_p0 = 1;
+      dut_->gm_iag_entry_p0 = 1;
+      dut_->gm_iag_pc_p0 = advance_block.pc;
+      dut_->gm_iag_ftq_idx_p0 = alloc_;
+      dut_->gm_iag_hist_cnt_p0 = static_cast<uint8_t>(bits.size());
+      dut_->gm_iag_hist_bits_p0 = packed;
     }
 
     unsigned lanes = 0;
@@ -872,6 +894,9 @@ int Bench::run() {
           live_.pop_front();
         }
         ++stat_adv_;
+        if (repair) {
+          ++stat_repair_adv_;
+        }
       }
     }
     if (repair) {
@@ -945,6 +970,7 @@ int Bench::run() {
               cycle_, stat_adv_, stat_repair_, stat_slot1_, stat_register_ + stat_register_fault_,
               stat_register_fault_,
               stat_clear_, stat_taken_, stat_discard_, drops_, stat_resets_);
+  std::printf("  repairs with an advance %" PRIu64 "\n", stat_repair_adv_);
   dut_->final();
   return errors_ == 0 ? 0 : 1;
 }
