@@ -149,7 +149,7 @@ constexpr int kQueueDepth = 16;
 // cycles the oldest record may wait before the queue asks for a stolen cycle
 constexpr int kWaitLimit = 31;
 constexpr int kHistLength[4] = {4, 32, 128, 512};
-// share of early restarts whose corrected block advances in the repair cycle
+// share of early restarts whose next block advances in the repair cycle
 constexpr double kRepairAdvance = 0.6;
 
 // redirect kinds and flush bits
@@ -626,7 +626,7 @@ int Bench::run() {
     bool advance = false;
     Block advance_block;
     int kind = kRdrRefetch;
-    // the corrected block is selected in the repair cycle
+    // the block after the corrected one can be selected in the repair cycle
     bool early = false;
 
     if (redirect) {
@@ -680,7 +680,8 @@ int Bench::run() {
       }
 
       // a redirect of the block in the register never restarts early, nor does a misfetch or
-      // a not-taken slot 0 with more of the block after it
+      // a not-taken slot 0 with more of the block after it (a block with slot 1 empty ends at
+      // slot 0)
       if (!in_register && kind == kRdrMispred) {
         early = slot == 1 || corrected.taken0 || corrected.slot1 == kSlotNone;
       } else if (!in_register && kind == kRdrSerial) {
@@ -788,8 +789,8 @@ int Bench::run() {
       discard[t] = discard[t] || flushed_prev_[t];
     }
 
-    // the corrected block of an early restart advances in the repair cycle, its bits going in
-    // on top of the repaired history
+    // the next block of an early restart advances in the repair cycle, its bits going in on
+    // top of the repaired history
     if (repair) {
       advance = early && (kind != kRdrSerial || (flush == 0 && !policy_change)) &&
                 rng_.chance(kRepairAdvance);
