@@ -1149,12 +1149,15 @@ bool parse(int argc, char **argv, Options &options) {
 
 namespace gm {
 int run_directed(int argc, char **argv);
+int run_meet(int argc, char **argv);
 }
 
 int main(int argc, char **argv) {
   // a directed case drives the ports on its own, without a program trace
-  for (int i = 1; i < argc; i++)
+  for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]) == "--directed") return gm::run_directed(argc, argv);
+    if (std::string(argv[i]) == "--meet") return gm::run_meet(argc, argv);
+  }
   gm::Options options;
   if (!gm::parse(argc, argv, options)) {
     std::printf("FAIL %s: bad arguments\n", options.name.c_str());
