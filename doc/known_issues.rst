@@ -28,6 +28,8 @@ Failing tests
      - With the misfetch lookup the loop branch at 0x8000005a is counted in the blocks that misfetch, and the rows passed on the loop predictor's own branch. With the early restart merged, each row mispredicts one exit after the warm-up (``lp_diff_start``: 12 exits, 7 mispredicted, 5 overridden, none wrong with the override, 1 after the warm-up). The specification selects the corrected block X without an override in the cycle that sets the counts back, and 2,467 blocks of ``lp_diff_start`` were selected in that cycle. Whether the late exit was one of them was not traced. Every lookup and count agrees with the model (23,277 lookups, 2,505 count checks).
    * - ``lp_replace_queued`` and its FTQ twins
      - These rows passed before allocation was limited to branches without an entry, and their event ``replaced_record`` (a training record that reaches an entry whose branch was replaced) no longer happens. Loop a loses its confidence at cycle 9177, so its age falls to zero, and loop e allocates over it at e's first iteration of the next round (cycle 10138), 209 iterations before loop a runs again, so no record of loop a is in flight. The event would need loop e to allocate at its exit. ``allocation_in_flight`` happens again (5 in ``lp_replace_queued``).
+   * - ``meet_one_set`` and its twins
+     - The row needs the misses to the lines of one set to be outstanding together, but after the fence.i each of the set's warm jumps is corrected by a misfetch instead of being predicted, so each miss starts after the one before has ended and the row stops on its stimulus check. The cause in the testbench's program was not found. No line of the set was read again after its fill in any twin.
 
 Weaknesses found outside the suite
 ----------------------------------
