@@ -371,7 +371,8 @@ halfword of the block it corrects, so an instruction delivered from the same ent
 block is older than the misfetch. Entry ages are counted from the oldest
 uncommitted entry. When several redirects are presented in one cycle, the oldest one is
 applied and the younger ones are dropped, because the older one squashes their instructions.
-Two redirects naming the same instruction are ordered mispredict before refetch. 
+Two redirects naming the same instruction are ordered mispredict before refetch, and the back
+end must present them in that lane order.
 
 A serializing commit that meets an older redirect in the same cycle is dropped, and so are
 its mode change and command. A serializing commit that meets a younger redirect is applied
@@ -996,7 +997,7 @@ Requests that meet
    * - Case
      - Outcome
    * - Two resolve lanes in one cycle
-     - Both are recorded. If both redirect, the older (lane order when they name the same block, else FTQ age) is applied and the other is dropped. When both lanes name the same instruction, lane 0 is applied, so a mispredict goes in lane 0.
+     - Both are recorded. If both redirect, the older (lane order when they name the same block, else FTQ age) is applied and the other is dropped. When both lanes name the same instruction, lane 0 is applied, so the back end must present the mispredict in lane 0.
    * - Resolve redirect and serializing commit in one cycle
      - The older of the two is applied and the younger is dropped (see Order of redirects).
    * - Misfetch correction and back-end redirect in one cycle
