@@ -9,6 +9,7 @@ public_flat_rd -module "gm_ifu" -var "gm_iag_alloc_idx"
 public_flat_rd -module "gm_ifu" -var "gm_iag_adv_p0"
 public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_drop"
 public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_cbp_valid"
+public_flat_rd -module "gm_ifu" -var "gm_ghm_trn_cbp_rec"
 public_flat_rd -module "gm_ifu" -var "gm_cbp_trn_ready"
 public_flat_rd -module "gm_ghm_trnq" -var "gm_ghm_used_t"
 public_flat_rd -module "gm_ifu" -var "gm_*_stall_p0"

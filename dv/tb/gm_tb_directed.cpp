@@ -8,9 +8,11 @@
 #include <vector>
 
 #include "Vgm_ifu.h"
+#include "cbp/gm_cbp_model.h"
 #include "gm_image.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
+#include "gm_tb_loop.h"
 #include "gm_tb_signals.h"
 #include "verilated.h"
 
@@ -91,7 +93,175 @@ struct Block {
   bool complete = false;
   uint64_t complete_cycle = 0;
   unsigned unresolved = 0;
+  uint64_t start = 0;
+  // conditional directions on the path, oldest first
+  std::vector<uint8_t> outcomes;
+  // only a fault lane
+  bool fault = false;
+  // entry skipped under a straddling instruction, start unknown
+  bool skipped = false;
 };
+
+// conditional predictor lookups of committed blocks against the model
+// A fault block never advances, so the tables skip it. It takes no position in the block sequence
+// and adds no history.
+class LookupCheck {
+ public:
+  bool setup(std::string &error);
+  void committed(const Block &block, bool record);
+  void fault_restart() {
+    restarts_++;
+    since_fault_ = 0;
+  }
+  void sample();
+  std::string failure() const { return failure_; }
+  std::string summary() const;
+  unsigned restarts() const { return restarts_; }
+  unsigned compared_after(unsigned position) const { return after_fault_[position]; }
+  void fail(const std::string &reason, uint64_t cycle) {
+    if (failure_.empty()) failure_ = "cycle " + std::to_string(cycle) + ": " + reason;
+  }
+  void set_cycle(uint64_t cycle) { cycle_ = cycle; }
+
+ private:
+  struct Pending {
+    uint64_t start = 0;
+    uint64_t position = 0;
+    int since_fault = -1;
+    bool known = false;
+    CbpMeta meta;
+  };
+
+  Layout layout_;
+  Probe valid_, ready_;
+  WideProbe record_;
+  CbpModel model_;
+  CbpConfig config_;
+  std::vector<uint64_t> starts_;
+  std::vector<std::array<CbpFold, kTables>> folds_;
+  std::deque<uint8_t> history_;
+  std::deque<Pending> pending_;
+  std::string failure_;
+  uint64_t cycle_ = 0;
+  int since_fault_ = -1;
+  unsigned restarts_ = 0;
+  uint64_t compared_ = 0;
+  uint64_t invalid_ = 0;
+  uint64_t dropped_ = 0;
+  unsigned after_fault_[4] = {};
+};
+
+bool LookupCheck::setup(std::string &error) {
+  if (!layout_.load(error)) return false;
+  valid_ = Probe("TOP.gm_ifu.gm_ghm_trn_cbp_valid");
+  ready_ = Probe("TOP.gm_ifu.gm_cbp_trn_ready");
+  record_ = WideProbe("TOP.gm_ifu.gm_ghm_trn_cbp_rec");
+  if (!valid_.found() || !ready_.found() || !record_.found()) {
+    error = "the training record of the conditional predictor cannot be read";
+    return false;
+  }
+  layout_("GM_TR_PC_LSB");
+  layout_("GM_TR_CBPM_LSB");
+  unsigned meta_width = layout_("GM_CBP_META_W");
+  unsigned width = layout_("GM_TR_W");
+  if (!layout_.missing().empty()) {
+    error = "the include files give no value for" + layout_.missing();
+    return false;
+  }
+  if (meta_width != unsigned(kMetaW) || record_.width() != width) {
+    error = "the record layout differs from the model of the conditional predictor";
+    return false;
+  }
+  return true;
+}
+
+void LookupCheck::committed(const Block &block, bool record) {
+  if (block.skipped) {
+    fail("an entry skipped under a straddling instruction leaves the block sequence unknown", cycle_);
+    return;
+  }
+  Pending entry;
+  entry.start = block.start;
+  entry.position = starts_.size();
+  entry.since_fault = since_fault_;
+  starts_.push_back(block.start);
+  folds_.push_back(cbp_fold_history(history_, true));
+  size_t k = starts_.size() - 1;
+  if (k >= 4) {
+    const uint64_t flying[4] = {starts_[k - 3], starts_[k - 2], starts_[k - 1], starts_[k]};
+    entry.meta = model_.predict(starts_[k - 4], folds_[k - 4], flying, config_);
+    entry.known = true;
+  }
+  for (uint8_t taken : block.outcomes) history_.push_front(taken);
+  while (history_.size() > 600) history_.pop_back();
+  if (since_fault_ >= 0) since_fault_++;
+  if (record) pending_.push_back(entry);
+}
+
+void LookupCheck::sample() {
+  if (!valid_.read() || !ready_.read()) return;
+  std::vector<uint32_t> words;
+  record_.read(words);
+  uint64_t pc = field_of(words, layout_("GM_TR_PC_LSB"), 56);
+  while (!pending_.empty() && pending_.front().start != pc) {
+    pending_.pop_front();
+    dropped_++;
+  }
+  char text[400];
+  if (pending_.empty()) {
+    std::snprintf(text, sizeof text, "training record of block %llx matches no committed block",
+                  (unsigned long long)pc);
+    fail(text, cycle_);
+    return;
+  }
+  Pending entry = pending_.front();
+  pending_.pop_front();
+  std::vector<uint32_t> meta_words(kMetaWords, 0);
+  unsigned low = layout_("GM_TR_CBPM_LSB");
+  for (int bit = 0; bit < kMetaW; bit++)
+    if (field_of(words, low + unsigned(bit), 1)) meta_words[bit / 32] |= 1u << (bit % 32);
+  CbpMeta seen = CbpMeta::unpack(meta_words.data());
+  if (!seen.valid || !entry.known) {
+    invalid_++;
+    return;
+  }
+  const CbpMeta &want = entry.meta;
+  std::string where;
+  for (int t = 0; t < kTables; t++) {
+    if (seen.t[t].row != want.t[t].row || seen.t[t].col != want.t[t].col || seen.t[t].tag != want.t[t].tag) {
+      std::snprintf(text, sizeof text, "table %d row %u column %u tag %03x, model row %u column %u tag %03x", t,
+                    seen.t[t].row, seen.t[t].col, seen.t[t].tag, want.t[t].row, want.t[t].col, want.t[t].tag);
+      where = text;
+      break;
+    }
+  }
+  if (where.empty() && (seen.brow != want.brow || seen.bcol != want.bcol)) {
+    std::snprintf(text, sizeof text, "bimodal row %u column %u, model row %u column %u", seen.brow, seen.bcol,
+                  want.brow, want.bcol);
+    where = text;
+  }
+  if (!where.empty()) {
+    std::string after = entry.since_fault < 0 ? "before any fault block"
+                                              : std::to_string(entry.since_fault) + " blocks after fault block " +
+                                                    std::to_string(restarts_);
+    std::snprintf(text, sizeof text, "lookup of block %llx (block %llu, %s): %s", (unsigned long long)pc,
+                  (unsigned long long)entry.position, after.c_str(), where.c_str());
+    fail(text, cycle_);
+    return;
+  }
+  compared_++;
+  if (entry.since_fault >= 0 && entry.since_fault < 4) after_fault_[entry.since_fault]++;
+}
+
+std::string LookupCheck::summary() const {
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "%llu lookups equal to the model, %llu records without a lookup, %llu records dropped, %u fault "
+                "blocks, lookups compared at the first four blocks after them %u %u %u %u",
+                (unsigned long long)compared_, (unsigned long long)invalid_, (unsigned long long)dropped_, restarts_,
+                after_fault_[0], after_fault_[1], after_fault_[2], after_fault_[3]);
+  return text;
+}
 
 struct Resolve {
   uint64_t due = 0;
@@ -138,6 +308,8 @@ class Case {
     (void)lane;
   }
   virtual void cycle(Harness &h) { (void)h; }
+  // after the run, before the verdict
+  virtual void finish(Harness &h) { (void)h; }
 };
 
 class Harness {
@@ -162,6 +334,10 @@ class Harness {
   bool done = false;
   // no block commits until the next refetch is presented, so the refetch may name any of them
   bool hold_commits = false;
+  bool check_lookups = false;
+  std::unique_ptr<LookupCheck> lookups;
+  // appended to the verdict of a passing case
+  std::string report;
 
   void put32(uint64_t address, uint32_t bits) {
     memory.write16(address, uint16_t(bits));
@@ -497,6 +673,7 @@ void Harness::drive_commits() {
     set_bits(dut_->gm_ifu_cmt_ftq_idx, lane * idx_width_, idx_width_, block.ftq_idx);
     set_bits(dut_->gm_ifu_cmt_count, lane * 5, 5, block.offsets.size());
     dut_->gm_ifu_cmt_valid |= 1u << lane;
+    if (lookups) lookups->committed(block, true);
     blocks_.pop_front();
     lane++;
   }
@@ -521,6 +698,8 @@ void Harness::drive_trap() {
        (unsigned long long)trap_.restart);
   trap_.presented = true;
   trap_.active = false;
+  if (lookups && blocks_.front().fault) lookups->fault_restart();
+  else if (lookups) lookups->committed(blocks_.front(), false);
   blocks_.pop_front();
   have_last_ = true;
   last_idx_ = trap_.ftq_idx;
@@ -546,6 +725,7 @@ void Harness::start_block(const Lane &lane) {
   if (have_last_ && ((lane.ftq_idx + ftq_entries_ - last_idx_) % ftq_entries_) == 2) {
     Block empty;
     empty.ftq_idx = (last_idx_ + 1) % ftq_entries_;
+    empty.skipped = true;
     empty.complete = true;
     empty.complete_cycle = cycle_;
     blocks_.push_back(empty);
@@ -553,6 +733,7 @@ void Harness::start_block(const Lane &lane) {
   Block block;
   block.ftq_idx = lane.ftq_idx;
   block.offsets.push_back(lane.offset);
+  block.start = block_start_of(lane, lane.rvc ? 2 : 4);
   blocks_.push_back(block);
   have_last_ = true;
   last_idx_ = lane.ftq_idx;
@@ -632,6 +813,7 @@ void Harness::on_path(Case &which, const Lane &lane) {
       return;
     }
     start_block(lane);
+    if (blocks_.back().offsets.size() == 1) blocks_.back().fault = true;
     which.fault(*this, lane);
     return;
   }
@@ -662,6 +844,7 @@ void Harness::on_path(Case &which, const Lane &lane) {
     }
     next = found->second;
   }
+  if (insn.cti == Cti::cond) blocks_.back().outcomes.push_back(next != after);
   uint64_t predicted = lane.pred_taken ? lane.pred_target : after;
   bool resolved = insn.cti == Cti::cond || insn.cti == Cti::ijmp || insn.cti == Cti::icall || insn.cti == Cti::ret;
   if (predicted != next) {
@@ -720,6 +903,10 @@ void Harness::clock() {
   bool r_fire = dut_->gm_ifu_r_valid && dut_->gm_ifu_r_ready;
   bool walk_fire = live && dut_->gm_ifu_ptw_req_valid && dut_->gm_ifu_ptw_req_ready;
   uint64_t walk_vpn = dut_->gm_ifu_ptw_req_vpn;
+  if (lookups && live) {
+    lookups->set_cycle(cycle_);
+    lookups->sample();
+  }
 
   dut_->clk = 1;
   dut_->eval();
@@ -747,6 +934,14 @@ int Harness::run(Case &which) {
   case_ = &which;
   which.setup(*this);
   reset();
+  if (check_lookups) {
+    lookups.reset(new LookupCheck);
+    std::string error;
+    if (!lookups->setup(error)) {
+      fail(error);
+      lookups.reset();
+    }
+  }
   while (cycle_ < max_cycles && !done && errors_.empty()) {
     drive();
     clock();
@@ -754,13 +949,19 @@ int Harness::run(Case &which) {
       fail("an assertion failed or the simulation stopped (message above)");
       break;
     }
+    if (lookups && !lookups->failure().empty()) {
+      errors_.push_back(lookups->failure());
+      break;
+    }
   }
   if (!done && errors_.empty()) fail("the case did not finish within " + std::to_string(max_cycles) + " cycles");
+  if (errors_.empty()) which.finish(*this);
 #if VM_COVERAGE
   context_->coveragep()->write(coverage_.c_str());
 #endif
   if (errors_.empty()) {
-    std::printf("PASS %s: directed case at full addresses\n", name_.c_str());
+    std::printf("PASS %s: directed case at full addresses%s\n", name_.c_str(),
+                report.empty() ? "" : ("; " + report).c_str());
     return 0;
   }
   std::string reason;
@@ -1111,7 +1312,109 @@ class DirectTargetEnd : public Case {
   bool misfetched_ = false;
 };
 
+// A loop meets a fault block in every pass, and its trap restarts warm in the same mode at a chain
+// of handler blocks that leads back into the loop. The fault block is the target of an indirect
+// jump outside the 56-bit space, or the fall-through past the top of the space.
+enum class Exit { jal, beq, bne_jal, compressed_jump, compressed_branch, straight, indirect };
+
+struct ChainBlock {
+  uint64_t at = 0;
+  Exit exit = Exit::jal;
+};
+
+class FaultRestartLoop : public Case {
+ public:
+  explicit FaultRestartLoop(bool run_off) : run_off_(run_off) {}
+  void setup(Harness &h) override {
+    uint64_t base = run_off_ ? kTop - 0x200 : 0x80000000ull;
+    std::vector<ChainBlock> loop = {{base, Exit::jal},
+                                    {base + 0x48, Exit::beq},
+                                    {base + 0xa4, Exit::bne_jal},
+                                    {base + 0x130, Exit::compressed_branch}};
+    if (run_off_) {
+      loop.push_back({base + 0x198, Exit::straight});
+    } else {
+      loop.push_back({base + 0x196, Exit::compressed_jump});
+      loop.push_back({base + 0x254, Exit::beq});
+      loop.push_back({base + 0x2e0, Exit::jal});
+      loop.push_back({base + 0x388, Exit::indirect});
+    }
+    std::vector<ChainBlock> handler = {{kHandler, Exit::jal},
+                                       {kHandler + 0x6c, Exit::beq},
+                                       {kHandler + 0x108, Exit::bne_jal},
+                                       {kHandler + 0x1a4, Exit::compressed_branch},
+                                       {kHandler + 0x20a, Exit::jal},
+                                       {kHandler + 0x2c8, run_off_ ? Exit::indirect : Exit::jal}};
+    place(h, loop, run_off_ ? kTop : kFar);
+    place(h, handler, base);
+    h.reset_pc = base;
+    h.max_cycles = 40000;
+    h.check_lookups = true;
+  }
+  void fault(Harness &h, const Lane &lane) override {
+    faults_++;
+    if (faults_ > kRestarts) {
+      h.done = true;
+      return;
+    }
+    FetchMode same;
+    h.trap(lane, kHandler, same, 2);
+  }
+  void finish(Harness &h) override {
+    if (!h.lookups) {
+      h.fail("the lookup check did not run");
+      return;
+    }
+    h.report = h.lookups->summary();
+    if (h.lookups->restarts() != kRestarts)
+      h.fail(std::to_string(h.lookups->restarts()) + " warm restarts at a fault block, expected " +
+             std::to_string(kRestarts));
+    // a training steal in the redirect cycle may leave a block without a lookup
+    for (unsigned position = 0; position < 4; position++)
+      if (h.lookups->compared_after(position) + kLostLookups < kRestarts)
+        h.fail("only " + std::to_string(h.lookups->compared_after(position)) + " lookups compared at block " +
+               std::to_string(position) + " after a fault block");
+  }
+
+ private:
+  static constexpr uint64_t kTop = 1ull << 56;
+  static constexpr uint64_t kFar = 0x0100000000000040ull;
+  static constexpr uint64_t kHandler = 0x80001000ull;
+  static constexpr unsigned kRestarts = 40;
+  static constexpr unsigned kLostLookups = 4;
+
+  // a nop and the exit to the next block, or to after from the last
+  static void place(Harness &h, const std::vector<ChainBlock> &blocks, uint64_t after) {
+    for (size_t i = 0; i < blocks.size(); i++) {
+      uint64_t at = blocks[i].at;
+      uint64_t next = i + 1 < blocks.size() ? blocks[i + 1].at : after;
+      uint64_t exit = at + 4;
+      h.put32(at, kNop);
+      switch (blocks[i].exit) {
+        case Exit::jal: h.put32(exit, encode_jal(int64_t(next - exit))); break;
+        case Exit::beq: h.put32(exit, encode_branch(int64_t(next - exit), true)); break;
+        case Exit::bne_jal:
+          h.put32(exit, encode_branch(8, false));
+          h.put32(exit + 4, encode_jal(int64_t(next - exit - 4)));
+          break;
+        case Exit::compressed_jump: h.put16(exit, encode_compressed_jump(int64_t(next - exit))); break;
+        case Exit::compressed_branch: h.put16(exit, encode_compressed_branch(int64_t(next - exit))); break;
+        case Exit::straight: fill(h, exit, next); break;
+        case Exit::indirect:
+          h.put32(exit, kIndirectJump);
+          h.indirect_targets[exit] = next;
+          break;
+      }
+    }
+  }
+
+  bool run_off_;
+  unsigned faults_ = 0;
+};
+
 std::unique_ptr<Case> make_case(const std::string &name) {
+  if (name == "fault_restart_far_jump") return std::unique_ptr<Case>(new FaultRestartLoop(false));
+  if (name == "fault_restart_run_off") return std::unique_ptr<Case>(new FaultRestartLoop(true));
   static const struct {
     const char *name;
     Direct kind;
