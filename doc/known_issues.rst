@@ -83,6 +83,8 @@ or by reading the compiled programs, and are not rows of the test list.
      - The rows check the legal wrap to 0 at the top of the upper half, which the RTL before the fixes at the end of the address space also makes, so they pass on it and do not show those fixes.
    * - ``lp_ser_hold``, ``lp_ser_hold_ftq64``
      - The rows never reach a misfetch of the newest entry while the held block is at the head, so they also pass on the RTL before the fix of that case. Only ``lp_ser_hold_ftq8`` reaches it (``--min-held-misfetches``).
+   * - Valid term of the history's catch-up select
+     - Without ``gm_iag_valid_p0`` in ``gm_ghm_catch_up``, only the path that ``gm_ghm`` shows in the repair cycle of a redirect naming a fault block changes, and no table reads the path in that cycle, so no top-level row can fail on it. ``unit-ghm`` checks that output in every cycle and kills m87 on that line. The rows ``directed_fault_restart_far_jump``, ``directed_fault_restart_run_off`` and their twins fail when final selection advances the tables past a fault block.
 
 The top-level rows with random stimulus were run with seeds 7101 to 7110, each row at its own
 build and with only its seed changed. The model rows, the rows with ``--measure``,
