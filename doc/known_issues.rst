@@ -85,6 +85,8 @@ or by reading the compiled programs, and are not rows of the test list.
      - The rows never reach a misfetch of the newest entry while the held block is at the head, so they also pass on the RTL before the fix of that case. Only ``lp_ser_hold_ftq8`` reaches it (``--min-held-misfetches``).
    * - Training record fields that no consumer reads
      - The FTQ's training record and the training queue of ``gm_ghm`` carry the ways, the BTB hit bits, the fall-through decode information with its valid bit and bit 0 of the targets and of the next address, which no training consumer reads. Synthesis keeps the 939 registers at the small range end (768 in the training queue, 171 in ``gm_ftq``) and layout removes them, so they cost no area in the layout, but the RTL still holds them.
+   * - Offset of the fault lane in ``meet_fault_refetch``
+     - The row compares the entry of the exception lane after an AXI error but not its offset, which the rule of the Fetch exceptions section now fixes as the offset of the instruction's first halfword.
    * - Valid term of the history's catch-up select
      - Without ``gm_iag_valid_p0`` in ``gm_ghm_catch_up``, only the path that ``gm_ghm`` shows in the repair cycle of a redirect naming a fault block changes, and no table reads the path in that cycle, so no top-level row can fail on it. ``unit-ghm`` checks that output in every cycle and kills m87 on that line. The rows ``directed_fault_restart_far_jump``, ``directed_fault_restart_run_off`` and their twins fail when final selection advances the tables past a fault block.
 
