@@ -13,6 +13,7 @@
 #include "gm_refmodel.h"
 #include "gm_rv.h"
 #include "gm_tb_loop.h"
+#include "gm_tb_ports.h"
 #include "gm_tb_signals.h"
 #include "verilated.h"
 
@@ -32,19 +33,6 @@ constexpr unsigned kSatpBare = 0;
 constexpr unsigned kSatpSv39 = 8;
 constexpr unsigned kSatpSv48 = 9;
 constexpr uint64_t kVpnMask = (1ull << 36) - 1;
-
-uint32_t encode_jal(int64_t offset) {
-  uint64_t imm = uint64_t(offset);
-  return uint32_t(((imm >> 20) & 1) << 31 | ((imm >> 1) & 0x3ff) << 21 | ((imm >> 11) & 1) << 20 |
-                  ((imm >> 12) & 0xff) << 12 | 0x6f);
-}
-
-// beq x0, x0 is always taken, bne x0, x0 never
-uint32_t encode_branch(int64_t offset, bool equal) {
-  uint64_t imm = uint64_t(offset);
-  return uint32_t(((imm >> 12) & 1) << 31 | ((imm >> 5) & 0x3f) << 25 | ((imm >> 1) & 0xf) << 8 |
-                  ((imm >> 11) & 1) << 7 | (equal ? 0u : 1u) << 12 | 0x63);
-}
 
 // c.j, and c.beqz x8, whose register the directed cases take as zero
 uint16_t encode_compressed_jump(int64_t offset) {
@@ -530,36 +518,7 @@ class Harness {
 };
 
 void Harness::reset() {
-  dut_->clk = 0;
-  dut_->rst_n = 1;
-  dut_->eval();
-  context_->timeInc(1);
-  dut_->eval();
-  dut_->rst_n = 0;
-  dut_->gm_ifu_reset_pc = reset_pc & ((1ull << 56) - 1);
-  dut_->gm_ifu_psel = 0;
-  dut_->gm_ifu_penable = 0;
-  dut_->gm_ifu_res_valid = 0;
-  dut_->gm_ifu_cmt_valid = 0;
-  dut_->gm_ifu_ser_valid = 0;
-  dut_->gm_ifu_r_valid = 0;
-  dut_->gm_ifu_ptw_resp_valid = 0;
-  dut_->gm_ifu_dec_ready = 0;
-  dut_->gm_ifu_ar_ready = 0;
-  dut_->gm_ifu_ptw_req_ready = 0;
-  dut_->gm_ifu_hint_ready = 1;
-  context_->assertOn(false);
-  for (unsigned i = 0; i < 5; i++) {
-    if (i == 2) context_->assertOn(true);
-    dut_->clk = 0;
-    dut_->eval();
-    context_->timeInc(1);
-    dut_->clk = 1;
-    dut_->eval();
-    context_->timeInc(1);
-    cycle_++;
-  }
-  dut_->rst_n = 1;
+  reset_block(*dut_, *context_, reset_pc, cycle_);
   release_ = cycle_ + 2;
   arch_pc_ = reset_pc;
 }
@@ -879,22 +838,7 @@ void Harness::clock() {
   uint8_t valid = dut_->gm_ifu_dec_valid;
   if (live && valid && dut_->gm_ifu_dec_ready) {
     for (unsigned lane = 0; lane < kLanes && ((valid >> lane) & 1); lane++) {
-      Lane out;
-      out.pc = get_bits(dut_->gm_ifu_dec_pc, 64 * lane, 64);
-      out.bits = uint32_t(get_bits(dut_->gm_ifu_dec_instr, 32 * lane, 32));
-      out.rvc = (dut_->gm_ifu_dec_rvc >> lane) & 1;
-      out.ftq_idx = unsigned(get_bits(dut_->gm_ifu_dec_ftq_idx, idx_width_ * lane, idx_width_));
-      out.offset = unsigned(get_bits(dut_->gm_ifu_dec_offset, 4 * lane, 4));
-      out.slot_valid = (dut_->gm_ifu_dec_slot_valid >> lane) & 1;
-      out.slot = (dut_->gm_ifu_dec_slot >> lane) & 1;
-      out.pred_taken = (dut_->gm_ifu_dec_pred_taken >> lane) & 1;
-      out.pred_target = get_bits(dut_->gm_ifu_dec_pred_target, 64 * lane, 64);
-      out.exc = (dut_->gm_ifu_dec_exc >> lane) & 1;
-      if (out.exc) {
-        out.cause = dut_->gm_ifu_dec_exc_cause;
-        out.tval = dut_->gm_ifu_dec_exc_tval;
-      }
-      lanes.push_back(out);
+      lanes.push_back(decode_lane(*dut_, lane, idx_width_));
     }
   }
   bool ar_fire = live && dut_->gm_ifu_ar_valid && dut_->gm_ifu_ar_ready;

@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "gm_tb.h"
+#include "gm_tb_ports.h"
 #include "verilated.h"
 #include "verilated_vpi.h"
 
@@ -334,19 +335,8 @@ void Testbench::sample_and_clock() {
     if (valid & (valid + 1)) fail("decode valid lanes are not filled from lane 0");
     for (unsigned lane = 0; lane < kLanes && ((valid >> lane) & 1); lane++) {
       Lane &out = lanes[lane_count++];
-      out.pc = get_bits(dut_->gm_ifu_dec_pc, 64 * lane, 64);
-      out.bits = uint32_t(get_bits(dut_->gm_ifu_dec_instr, 32 * lane, 32));
-      out.rvc = (dut_->gm_ifu_dec_rvc >> lane) & 1;
-      out.ftq_idx = unsigned(get_bits(dut_->gm_ifu_dec_ftq_idx, idx_width_ * lane, idx_width_));
-      out.offset = unsigned(get_bits(dut_->gm_ifu_dec_offset, 4 * lane, 4));
-      out.slot_valid = (dut_->gm_ifu_dec_slot_valid >> lane) & 1;
-      out.slot = (dut_->gm_ifu_dec_slot >> lane) & 1;
-      out.pred_taken = (dut_->gm_ifu_dec_pred_taken >> lane) & 1;
-      out.pred_target = get_bits(dut_->gm_ifu_dec_pred_target, 64 * lane, 64);
-      out.exc = (dut_->gm_ifu_dec_exc >> lane) & 1;
+      out = decode_lane(*dut_, lane, idx_width_);
       if (out.exc) {
-        out.cause = dut_->gm_ifu_dec_exc_cause;
-        out.tval = dut_->gm_ifu_dec_exc_tval;
         if ((valid >> (lane + 1)) & 1) fail("fault lane is not the last valid lane");
       }
       if (out.rvc && (out.bits >> 16)) fail("compressed instruction with upper bits set");

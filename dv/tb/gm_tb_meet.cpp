@@ -13,6 +13,7 @@
 #include "gm_ifu_regs.h"
 #include "gm_refmodel.h"
 #include "gm_rv.h"
+#include "gm_tb_ports.h"
 #include "gm_tb_signals.h"
 #include "verilated.h"
 
@@ -41,19 +42,6 @@ constexpr unsigned kCmdSfence = 2;
 constexpr uint32_t kCtrlNoPrefetch = GM_IFU_CTRL_RESET & ~GM_IFU_CTRL_PF_EN_MASK;
 constexpr uint32_t kCtrlNoCache = GM_IFU_CTRL_RESET & ~(GM_IFU_CTRL_PF_EN_MASK | GM_IFU_CTRL_IC_EN_MASK);
 constexpr uint32_t kFlushCache = 1u << 6;
-
-uint32_t encode_jal(int64_t offset) {
-  uint64_t imm = uint64_t(offset);
-  return uint32_t(((imm >> 20) & 1) << 31 | ((imm >> 1) & 0x3ff) << 21 | ((imm >> 11) & 1) << 20 |
-                  ((imm >> 12) & 0xff) << 12 | 0x6f);
-}
-
-// beq x0, x0 is always taken, bne x0, x0 never
-uint32_t encode_branch(int64_t offset, bool equal) {
-  uint64_t imm = uint64_t(offset);
-  return uint32_t(((imm >> 12) & 1) << 31 | ((imm >> 5) & 0x3f) << 25 | ((imm >> 1) & 0xf) << 8 |
-                  ((imm >> 11) & 1) << 7 | (equal ? 0u : 1u) << 12 | 0x63);
-}
 
 struct FetchMode {
   unsigned priv = 3;
@@ -411,39 +399,7 @@ class Bench {
 };
 
 void Bench::reset() {
-  dut_->clk = 0;
-  dut_->rst_n = 1;
-  dut_->eval();
-  context_->timeInc(1);
-  dut_->eval();
-  dut_->rst_n = 0;
-  dut_->gm_ifu_reset_pc = reset_pc & ((1ull << 56) - 1);
-  dut_->gm_ifu_psel = 0;
-  dut_->gm_ifu_penable = 0;
-  dut_->gm_ifu_pwrite = 0;
-  dut_->gm_ifu_pstrb = 0xf;
-  dut_->gm_ifu_pprot = 0;
-  dut_->gm_ifu_res_valid = 0;
-  dut_->gm_ifu_cmt_valid = 0;
-  dut_->gm_ifu_ser_valid = 0;
-  dut_->gm_ifu_r_valid = 0;
-  dut_->gm_ifu_ptw_resp_valid = 0;
-  dut_->gm_ifu_dec_ready = 0;
-  dut_->gm_ifu_ar_ready = 0;
-  dut_->gm_ifu_ptw_req_ready = 0;
-  dut_->gm_ifu_hint_ready = 1;
-  context_->assertOn(false);
-  for (unsigned i = 0; i < 5; i++) {
-    if (i == 2) context_->assertOn(true);
-    dut_->clk = 0;
-    dut_->eval();
-    context_->timeInc(1);
-    dut_->clk = 1;
-    dut_->eval();
-    context_->timeInc(1);
-    cycle_++;
-  }
-  dut_->rst_n = 1;
+  reset_block(*dut_, *context_, reset_pc, cycle_);
   release_ = cycle_ + 2;
   arch_pc_ = reset_pc;
 }
@@ -786,22 +742,7 @@ void Bench::clock() {
   }
   if (live && valid && dut_->gm_ifu_dec_ready) {
     for (unsigned lane = 0; lane < kLanes && ((valid >> lane) & 1); lane++) {
-      Lane out;
-      out.pc = get_bits(dut_->gm_ifu_dec_pc, 64 * lane, 64);
-      out.bits = uint32_t(get_bits(dut_->gm_ifu_dec_instr, 32 * lane, 32));
-      out.rvc = (dut_->gm_ifu_dec_rvc >> lane) & 1;
-      out.ftq_idx = unsigned(get_bits(dut_->gm_ifu_dec_ftq_idx, idx_width_ * lane, idx_width_));
-      out.offset = unsigned(get_bits(dut_->gm_ifu_dec_offset, 4 * lane, 4));
-      out.slot_valid = (dut_->gm_ifu_dec_slot_valid >> lane) & 1;
-      out.slot = (dut_->gm_ifu_dec_slot >> lane) & 1;
-      out.pred_taken = (dut_->gm_ifu_dec_pred_taken >> lane) & 1;
-      out.pred_target = get_bits(dut_->gm_ifu_dec_pred_target, 64 * lane, 64);
-      out.exc = (dut_->gm_ifu_dec_exc >> lane) & 1;
-      if (out.exc) {
-        out.cause = dut_->gm_ifu_dec_exc_cause;
-        out.tval = dut_->gm_ifu_dec_exc_tval;
-      }
-      lanes.push_back(out);
+      lanes.push_back(decode_lane(*dut_, lane, idx_width_));
     }
   }
   bool ar_fire = live && dut_->gm_ifu_ar_valid && dut_->gm_ifu_ar_ready;
