@@ -39,23 +39,27 @@ synth:
 	  -o $(SYNTH_DIR)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f $(SYNTH_ARGS) > $(SYNTH_DIR)/synth.log 2>&1
 	grep -iE "slack|worst|area|cells" $(SYNTH_DIR)/synth.log | tail -20
 
-# synthesis of one layout unit with its stages kept for the equivalence check
+# synthesis of one layout top with its stages kept for the equivalence check
 # $(1) top module, $(2) output folder, $(3) parameters
+# The units in PNR_PARTS_<top> stay modules with the ports of the RTL, each built in place with
+# the times of the whole top, so that the equivalence check can take them one at a time.
 PNR_SYNTH_THREADS ?= 3
+pnr_keep = $(if $(PNR_PARTS_$(1)),$(addprefix --keep ,$(1) $(PNR_PARTS_$(1))) --in-place)
 define pnr_synth
 	mkdir -p $(2)
 	cd $(2) && DESIGN_NAME=$(1) TMPDIR=/tmp nice -n 5 $(SYNTH) --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
 	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(PNR_SYNTH_THREADS) -D GM_SYNTH $(3) \
+	  --sdc $(GM_ROOT)/syn/gm_ifu.sdc --same-polarity --threads $(PNR_SYNTH_THREADS) -D GM_SYNTH $(3) $(call pnr_keep,$(1)) \
 	  --stages $(2)/stages --stat $(2)/stat.txt -o $(2)/netlist.v -f $(GM_ROOT)/rtl/gm_ifu.f > $(2)/synth.log 2>&1
 endef
 
 # equivalence from reset of one mutant table row with the design
 MUTANT_EQUIV = $(GM_ROOT)/tools/mutant_equiv.sh
 
-# equivalence of a routed unit with its RTL; $(1) top, $(2) unit folder, $(3) parameters
+# equivalence of a routed top with its RTL, in parts where synthesis kept units as modules;
+# $(1) top, $(2) unit folder, $(3) parameters
 define pnr_equiv
-	GM_ROOT=$(GM_ROOT) $(GM_ROOT)/tools/pnr_equiv.sh $(2) $(1) $(3)
+	GM_ROOT=$(GM_ROOT) EQUIV_PARTS="$(PNR_PARTS_$(1))" $(GM_ROOT)/tools/pnr_equiv.sh $(2) $(1) $(3)
 endef
 
 # the block for gate-level runs: the testbench's observation points are read by a black box,
