@@ -117,6 +117,9 @@ PNR_UNITS ?= gm_cfg gm_ras gm_iag gm_btb gm_icache gm_cbp gm_ijp gm_dip gm_itlb 
   $(if $(wildcard rtl/lp/gm_lp.f),gm_lp) gm_tpf
 
 PNR_PARAMS_gm_ifu := $(PARAMS_min)
+# synthesis keeps the units as modules, so that the routed block is proved equal to its RTL one
+# unit at a time (see tools/README.rst)
+PNR_PARTS_gm_ifu := $(PNR_UNITS)
 PNR_FLOW_ARGS_gm_ifu := CORE_UTILIZATION=50
 # the block's equivalence check is bounded in memory, so that on a shared machine it ends with
 # no answer instead of running the machine out of memory

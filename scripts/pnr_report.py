@@ -107,6 +107,20 @@ def unit_result(unit_dir):
     result["equivalence"] = {"0": "pass", "": "not run"}.get(status, f"exit {status}")
     if status != "0":
         failures.append(f"equivalence {result['equivalence']}")
+
+    # a check in parts passes only with a passing verdict for every part that it names
+    parts = read_text(os.path.join(unit_dir, "eq", "parts.txt"))
+    if parts is not None:
+        verdicts = {}
+        for line in (read_text(os.path.join(unit_dir, "eq", "summary.txt")) or "").splitlines():
+            match = re.match(r"(\S+) exit (\d+)", line)
+            if match:
+                verdicts[match.group(1)] = match.group(2)
+        names = parts.split()
+        for name in names:
+            if verdicts.get(name) != "0":
+                failures.append(f"equivalence of part {name} {'exit ' + verdicts[name] if name in verdicts else 'not run'}")
+        result["equivalence_parts"] = len(names)
     return result
 
 
