@@ -7,7 +7,8 @@ import sys
 
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
-FIGURES = ["cells", "macros", "area_um2", "die_um", "unrouted_nets", "reset_pins"] + [
+FIGURES = ["cells", "macros", "area_um2", "die_um", "unrouted_nets", "ports_without_delay",
+           "unconstrained_endpoints", "reset_pins"] + [
     f"{check}_slack_{corner}" for corner in CORNERS
     for check in ("setup", "hold", "recovery", "removal")
 ] + [f"{name}_{corner}" for corner in CORNERS for name in ("port_clock", "clock_insertion")]
@@ -88,6 +89,9 @@ def unit_result(unit_dir):
                 failures.append(f"port delays count from {port} ps at {corner}, the flops see {flops} ps")
     if result.get("unrouted_nets", "0") != "0":
         failures.append(f"{result['unrouted_nets']} unrouted nets")
+    for name in ("ports_without_delay", "unconstrained_endpoints"):
+        if result.get(name, "0") != "0":
+            failures.append(f"{result[name]} {name.replace('_', ' ')}")
 
     # router violations after the last iteration
     route_log = read_text(os.path.join(logs, "5_2_route.log"))

@@ -54,6 +54,20 @@ namespace eval gm {
   }
   figure unrouted_nets $unrouted
 
+  # ports without a maximum or a minimum delay, and endpoints that no clock times
+  set text [captured { check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints }]
+  puts $text
+  foreach {name pattern} {
+    ports_without_delay {There (?:is|are) ([0-9]+) (?:input|output) ports? missing}
+    unconstrained_endpoints {There (?:is|are) ([0-9]+) unconstrained endpoints?}
+  } {
+    set count 0
+    foreach {-> number} [regexp -all -inline $pattern $text] {
+      incr count $number
+    }
+    figure $name $count
+  }
+
   # worst slack of each corner and check, in ps
   foreach corner $::env(CORNERS) {
     foreach {check delay} {setup max hold min} {
