@@ -84,7 +84,7 @@ or by reading the compiled programs, and are not rows of the test list.
    * - ``lp_ser_hold``, ``lp_ser_hold_ftq64``
      - The rows never reach a misfetch of the newest entry while the held block is at the head, so they also pass on the RTL before the fix of that case. Only ``lp_ser_hold_ftq8`` reaches it (``--min-held-misfetches``).
    * - Training record fields that no consumer reads
-     - The FTQ's training record and the training queue of ``gm_ghm`` carry the ways, the BTB hit bits, the fall-through decode information with its valid bit and bit 0 of the targets and of the next address, which no training consumer reads. Synthesis keeps the 939 registers at the small range end (768 in the training queue, 171 in ``gm_ftq``) and layout removes them, so they cost no area in the layout, but the RTL still holds them.
+     - The FTQ's training record and the training queue of ``gm_ghm`` carry the ways, the BTB hit bits, the fall-through decode information with its valid bit and bit 0 of the targets and of the next address, which no training consumer reads. Synthesis keeps the 939 registers at the small range end (768 in the training queue, 171 in ``gm_ftq``). The layout of commit ``cb3156a`` holds 1,367 registers fewer than its synthesized netlist, and the equivalence check of the two shows that nothing reads them, but they were not split by source. The RTL still holds the 939.
    * - Offset of the fault lane in ``meet_fault_refetch``
      - The row compares the entry of the exception lane after an AXI error but not its offset, which the rule of the Fetch exceptions section now fixes as the offset of the instruction's first halfword.
    * - Valid term of the history's catch-up select
@@ -255,8 +255,6 @@ Not built or not run
      - The unit runs (``make pnr-units``) are not part of the release and were not run on the final RTL. Their last figures and commits are in the README.
    * - CI time
      - The ``.ci/run`` of commit ``1aeece4`` (fresh clone, empty HOME) took 35 minutes, five over the half hour that CI aims at, with the top-level rows (1,943 s) the longest lane. The equivalence check of the routed block (three threads) and the runs of other branches shared the same 8 cores with it. It ended with ``590 passed, 0 failed`` and 19 known issues (the 17 failing rows above and the waived mutants m69 and m94).
-   * - Equivalence of the routed block
-     - ``make pnr`` on commit ``84bc46e`` (RTL equal to the final one) meets setup and hold at both corners with 0 router DRC violations. The equivalence check of the routed block gave no answer within its bound of one hour and 12 GB (3,593 s, 8.8 GB peak), which counts as a failure, as on the two earlier layouts. The check is guided through the stages of synthesis, and that guide grows with the design: at 170,000 cells (``gm_ftq`` at its default size) it took 6.4 GB, so at the block's 375,853 cells it does not fit the bound and the search goes on without it. Each unit laid out alone was proved equal to its RTL. A check split along the units, on a layout that keeps the units as modules, proved all fourteen routed units, and a planted inversion in ``gm_ras`` was found in 7 s, but the router's netlist of that layout left 25 nets of the top without a driver, so the top part was refused. That flow is not part of the project.
    * - Findings of the last design review
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` passes since the corrected block is selected in the repair cycle. ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
    * - Trigger and fill outputs of the cache
