@@ -84,7 +84,7 @@ or by reading the compiled programs, and are not rows of the test list.
    * - ``lp_ser_hold``, ``lp_ser_hold_ftq64``
      - The rows never reach a misfetch of the newest entry while the held block is at the head, so they also pass on the RTL before the fix of that case. Only ``lp_ser_hold_ftq8`` reaches it (``--min-held-misfetches``).
    * - Training record fields that no consumer reads
-     - The FTQ's training record and the training queue of ``gm_ghm`` carry the ways, the BTB hit bits, the fall-through decode information with its valid bit and bit 0 of the targets and of the next address, which no training consumer reads. Synthesis keeps the 939 registers at the small range end (768 in the training queue, 171 in ``gm_ftq``). The layout of commit ``cb3156a`` holds 1,367 registers fewer than its synthesized netlist, and the equivalence check of the two shows that nothing reads them, but they were not split by source. The RTL still holds the 939.
+     - The FTQ's training record and the training queue of ``gm_ghm`` carry the ways, the BTB hit bits, the fall-through decode information with its valid bit and bit 0 of the targets and of the next address, which no training consumer reads. Synthesis keeps the 939 registers at the small range end (768 in the training queue, 171 in ``gm_ftq``). The layout of commit ``cb3156a`` holds 1,367 registers fewer than its synthesized netlist, and the equivalence check of the two shows that nothing reads them. By name they are 1,104 of the training queue's records in ``gm_ghm``, 215 record bits in ``gm_ftq`` and 48 bits of ``gm_iag_ahead_q``, so the 939 are among them. The RTL still holds the 939.
    * - Offset of the fault lane in ``meet_fault_refetch``
      - The row compares the entry of the exception lane after an AXI error but not its offset, which the rule of the Fetch exceptions section now fixes as the offset of the instruction's first halfword.
    * - Valid term of the history's catch-up select

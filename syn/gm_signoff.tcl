@@ -54,7 +54,7 @@ namespace eval gm {
   }
   figure unrouted_nets $unrouted
 
-  # ports without a maximum or a minimum delay, and endpoints that no clock times
+  # ports without an input or output delay, and endpoints that no clock times
   set text [captured { check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints }]
   puts $text
   foreach {name pattern} {
