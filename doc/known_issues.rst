@@ -162,7 +162,7 @@ Missed targets
      - A redirect is warm when its corrected block and the four after it start where committed blocks have started and its five blocks meet no hold, no cache stall and no BTB miss (a misfetch in the window); the causes are defined in ``doc/test_plan.rst``. By kind in ``review08_restart_per_kind`` (warm met of warm, windows that kept the timing): not-taken slot 0 180 of 180 (210 of 210), taken slot 0 106 of 106 (141 of 141), indirect call 9 of 9, not-taken indirect jump 15 of 15 (66 of 66), taken indirect jump 72 of 72 (74 of 74), return 6 of 6, refetch 34 of 34, with no idle cycle of the restart itself and no table stall in the first five cycles. Over all redirects the idle cycles are cache stalls (1,104) and BTB misses (552), which the target does not excuse and which no warm window holds. The restart of the rest of a block, of a misfetch, of a redirect of the block still in final selection and of a serializing commit that changes the configuration still selects the corrected block in r+2, which is where the remaining bubbles are expected; they were not traced. Row m does not hold the return-decode output for position m+1 (``finding_return_target_x``).
    * - Loop predictor gain
      - the design gains from the loop predictor as the models do (``make accuracy``)
-     - 186.957 MPKI with LP_EN set against 187.621 cleared over the seventeen programs (a gain of 0.664), against 2.148 for the ahead model and 2.966 for the reference, on the RTL of this landing. On the loop predictor's branch, before the early restart, the gain was 3.640 over 15 programs.
+     - 186.956 MPKI with LP_EN set against 187.621 cleared over the seventeen programs (a gain of 0.665), against 2.148 for the ahead model and 2.966 for the reference, in the ``.ci/run`` of commit ``db118e5`` (186.957 and 0.664 in the run of the same RTL before it). On the loop predictor's branch, before the early restart, the gain was 3.640 over 15 programs.
      - The design gains, but less than the ahead model. ``make lp-gain-shares`` on the RTL before this landing put 1.158 of the 1.097 MPKI gap on entries out of sync after a misfetched block, which the misfetch lookup addresses. Since the early restart the corrected block is selected without an override in the cycle that sets the counts back, and the four loop rows that lose one exit since then point there. The shares were not measured again on the final RTL. In the ``.ci/run`` of commit ``8a4e1f5`` four programs (``quicksort``, ``huffman``, ``graph_search``, ``tokenizer``) stopped at the checker's ``a_exit_bit``: the exit bit of a trip count learned in the cycle of a restore compared the count before the restore, on which the speculative update no longer lands. Commit ``d7e6e1d`` fixed it, and ``make accuracy`` then passed (1.081 over 17 of 17). When programs are missing, the run's summary line compares the ahead model's subset sum with its full-set sum, a fault of the report script that was not fixed.
 
 Surviving mutants
@@ -253,8 +253,6 @@ Not built or not run
      - Reason
    * - Layout of each unit
      - The unit runs (``make pnr-units``) are not part of the release and were not run on the final RTL. Their last figures and commits are in the README.
-   * - CI time
-     - The ``.ci/run`` of commit ``1aeece4`` (fresh clone, empty HOME) took 35 minutes, five over the half hour that CI aims at, with the top-level rows (1,943 s) the longest lane. The equivalence check of the routed block (three threads) and the runs of other branches shared the same 8 cores with it. It ended with ``590 passed, 0 failed`` and 19 known issues (the 17 failing rows above and the waived mutants m69 and m94).
    * - Findings of the last design review
      - Each finding has a directed row. ``review_held_block_misfetch`` and ``review_held_block_misfetch_ftq8`` run cold jump blocks with commits held and count misfetches of the newest allocated entry while final selection is held (8 of 1,210 misfetches at 8 entries, 4 of 770 at 32). The probes do not show whether that block is still in the register, so the row shows the case is reached only as far as the allocation index tells. ``review_return_to_return_block`` checks a return whose corrected block is a return reached by a return, with no misfetch of warm code and one return mispredict a round. ``review_successor_after_redirect`` passes since the corrected block is selected in the repair cycle. ``review_order_misfetch_first_halfword`` passes and ``review_order_drop_point`` fails (see Failing tests).
    * - Trigger and fill outputs of the cache
