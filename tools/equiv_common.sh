@@ -37,13 +37,20 @@ equiv_golden_x() {
 }
 
 # job file WORK/job.yaml comparing in/ref.v with in/net.v: WORK TOP MODE GOLDEN_X BUDGET THREADS
+# [BOXES]. MODE paired compares two netlists register by register, from the first cycle and
+# without the stages; BOXES is a file of black boxes that both designs read.
 # The macros' Liberty files define them for the reference, the netlist and the stages alike.
 equiv_job() {
-  local work=$1 top=$2 mode=$3 golden_x=$4 budget=$5 threads=$6 lib sep=""
+  local work=$1 top=$2 mode=$3 golden_x=$4 budget=$5 threads=$6 boxes=${7:-} lib sep=""
   {
     echo "input_paths:"
-    echo "  - 'in/ref.v'"
-    echo "  - 'in/net.v'"
+    if [ -n "$boxes" ]; then
+      echo "  - ['in/ref.v', '$boxes']"
+      echo "  - ['in/net.v', '$boxes']"
+    else
+      echo "  - 'in/ref.v'"
+      echo "  - 'in/net.v'"
+    fi
     echo "verilog_design1_top: '$top'"
     echo "verilog_design2_top: '$top'"
     echo -n "liberty_files: ["
@@ -52,13 +59,19 @@ equiv_job() {
       sep=", "
     done
     echo "]"
-    echo "mode: $mode"
-    echo "reset: {rst_n: 0}"
-    echo "reset_cycles: 2"
+    if [ "$mode" = paired ]; then
+      echo "registers: paired"
+    else
+      echo "mode: $mode"
+      echo "reset: {rst_n: 0}"
+      echo "reset_cycles: 2"
+    fi
     echo "golden_x: $golden_x"
     echo "coarse_cells: true"
     echo "clock: ['clk']"
-    echo "hints: ['in/stages']"
+    if [ "$mode" != paired ]; then
+      echo "hints: ['in/stages']"
+    fi
     echo "budget_wall_s: $budget"
     echo "threads: $threads"
     echo "report_json: report.json"

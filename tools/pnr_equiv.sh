@@ -36,6 +36,17 @@ run_job() {
   return $status
 }
 
+# golden_x of the reference in WORK for NAME, with the findings that call for dont_care
+reference_golden_x() {
+  local golden_x
+  golden_x=$(equiv_golden_x "$1")
+  if [ "$golden_x" = dont_care ]; then
+    echo "equivalence $2: golden_x dont_care for these findings:" >&2
+    grep -E '^(x|undriven|full_case|parallel_case|warning) ' "$1/in/findings.txt" >&2
+  fi
+  echo "$golden_x"
+}
+
 # the module NAME of a netlist, alone
 module_of() {
   awk -v name="$2" '$1 == "module" && $2 ~ ("^" name "([(]|$)") { on = 1 }
@@ -64,7 +75,7 @@ unit_params() {
   done
 }
 
-mkdir -p "$unit_dir/eq"
+new_work "$unit_dir/eq"
 summary=$unit_dir/eq/summary.txt
 : > "$summary"
 if [ ! -s "$routed" ]; then
@@ -76,8 +87,6 @@ fi
 # whole netlist against the RTL
 if [ -z "$parts" ]; then
   work=$unit_dir/eq
-  rm -rf "$work/in"
-  mkdir -p "$work/in"
   cp "$routed" "$work/in/net.v"
   cp -r "$unit_dir/synth/stages" "$work/in/stages"
   equiv_reference "$work" "$top" "$@" || {
@@ -85,12 +94,7 @@ if [ -z "$parts" ]; then
     echo 5 > "$work/exit"
     exit 1
   }
-  golden_x=$(equiv_golden_x "$work")
-  if [ "$golden_x" = dont_care ]; then
-    echo "equivalence $top: golden_x dont_care for these findings:"
-    grep -E '^(x|undriven|full_case|parallel_case|warning) ' "$work/in/findings.txt"
-  fi
-  equiv_job "$work" "$top" replace "$golden_x" "$budget" "$threads"
+  equiv_job "$work" "$top" replace "$(reference_golden_x "$work" "$top")" "$budget" "$threads"
   if run_job "$work" "$top"; then
     echo "PASS equivalence $top"
     exit 0
@@ -107,9 +111,7 @@ work=$unit_dir/eq/netlist
 new_work "$work"
 cp "$synthesized" "$work/in/ref.v"
 cp "$routed" "$work/in/net.v"
-equiv_job "$work" "$top" strict free "$budget" "$threads"
-sed -i '/^mode: /c registers: paired' "$work/job.yaml"
-sed -i '/^reset/d; /^hints: /d' "$work/job.yaml"
+equiv_job "$work" "$top" paired free "$budget" "$threads"
 run_job "$work" netlist || failed="$failed netlist"
 
 # each kept unit of the synthesized netlist against its RTL at the block's parameters
@@ -125,7 +127,7 @@ for part in $parts; do
     failed="$failed $part"
     continue
   fi
-  equiv_job "$work" "$part" replace "$(equiv_golden_x "$work")" "$budget" "$threads"
+  equiv_job "$work" "$part" replace "$(reference_golden_x "$work" "$part")" "$budget" "$threads"
   run_job "$work" "$part" || failed="$failed $part"
 done
 
@@ -139,9 +141,7 @@ for part in $parts; do
   unit_boxes="$unit_boxes --blackbox $part"
 done
 if equiv_reference "$work" "$top" "$@" $unit_boxes; then
-  equiv_job "$work" "$top" replace "$(equiv_golden_x "$work")" "$budget" "$threads"
-  sed -i "s#^  - 'in/ref.v'#  - ['in/ref.v', 'in/ref.v.boxes']#; s#^  - 'in/net.v'#  - ['in/net.v', 'in/ref.v.boxes']#" \
-    "$work/job.yaml"
+  equiv_job "$work" "$top" replace "$(reference_golden_x "$work" "$top")" "$budget" "$threads" in/ref.v.boxes
   run_job "$work" "$top" || failed="$failed $top"
 else
   echo "$top exit 5: no reference" >> "$summary"
